@@ -1,0 +1,479 @@
+Loire-VRC interface specification
+=================================
+
+Loire-VRC closes the voltage loop of one or two multiphase buck rails. This
+document gives everything that is seen at the block's ports and registers:
+port timing, number formats, the register map, the arithmetic that each
+sample goes through, and the outcome wherever two requests meet. A
+verification engineer should be able to write the reference model from it
+without reading the RTL. Where the RTL and this document disagree, this
+document decides which one is fixed.
+
+Units of time are clock cycles of ``clk`` (400 MHz, 2.5 ns) unless stated.
+"Cycle B" means the clock cycle in which a signal is sampled high at the
+rising edge that ends it. A register written by an APB access takes its new
+value at the rising edge that ends the access phase.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Builds
+------
+
+Both builds instantiate one core, ``lvr_top``, with two parameters.
+
+=========  ==========  ===========  ===========================================
+build      top module  NUM_RAILS    NUM_PHASES
+=========  ==========  ===========  ===========================================
+small      lvr_small   1            6
+large      lvr_large   2            16, each mapped to rail 0 or 1 by PHASE_MAP
+=========  ==========  ===========  ===========================================
+
+Below, R is NUM_RAILS and N is NUM_PHASES. Per-rail and per-phase vectors
+are flat, with rail ``r`` or phase ``p`` in the slice ``[r*W +: W]``.
+
+Ports
+-----
+
+Both wrappers have the same port names. Only the widths that depend on R and
+N differ.
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========  ===  =====  ========================================================
+port       dir  width  description
+=========  ===  =====  ========================================================
+clk        in   1      400 MHz clock, also the PWM counter clock
+rst_n      in   1      asynchronous active-low reset, released through a
+                       two-flop synchronizer (see Reset)
+irq        out  1      level, registered; high while any unmasked status bit
+                       is set
+=========  ===  =====  ========================================================
+
+APB4 slave
+~~~~~~~~~~
+
+=========  ===  =====  ========================================================
+port       dir  width  description
+=========  ===  =====  ========================================================
+paddr      in   12     byte address; bits [1:0] are ignored
+psel       in   1
+penable    in   1
+pwrite     in   1
+pwdata     in   32
+pstrb      in   4      a write with any strobe low is refused (PSLVERR)
+pprot      in   3      accepted and ignored
+prdata     out  32     valid in the access phase; zero for a refused read
+pready     out  1      low only while the internal reset is asserted
+pslverr    out  1      valid in the access phase while pready is high
+=========  ===  =====  ========================================================
+
+Every access completes in two cycles (setup, access) with no wait states.
+The read data comes from a register loaded at the end of the setup phase, so
+a read observes the state of the cycle before the access phase.
+
+Error ADC and reference DAC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============  ===  ======  ==================================================
+port            dir  width   description
+==============  ===  ======  ==================================================
+eadc_valid      in   1       one sample in this cycle
+eadc_data       in   9       signed code, 0.5 mV LSB, positive when the output
+                             is below the reference; -256 and +255 mean the
+                             converter saturated
+eadc_chan       in   2       rail; a code of R or above is dropped and counted
+dac_code        out  R*13    per rail reference, 0.25 mV LSB, registered
+==============  ===  ======  ==================================================
+
+Each rail delivers one sample every 16 cycles, sustained. The two rails'
+arrivals may have any relative phase. The DAC code sets the centre of the
+converter's window for the conversions that start after it changes.
+
+Current, input-voltage and temperature ADCs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============  ===  ======  ==================================================
+port            dir  width   description
+==============  ===  ======  ==================================================
+iadc_valid      in   1
+iadc_data       in   10      unsigned code; 62.5 mA LSB with 0 A at code 64
+                             before calibration (-4 A to +59.9 A)
+iadc_chan       in   5       phase; a code of N or above is dropped and counted
+istrobe         out  N       one-cycle pulse per phase at the middle of each
+                             on-time; the converter samples at this pulse
+vadc_valid      in   1
+vadc_data       in   12      unsigned, 5 mV LSB (0 to 20.475 V)
+vadc_chan       in   2       rail; R or above is dropped and counted
+tadc_valid      in   1
+tadc_data       in   10      unsigned, T = code / 4 - 64 degrees C
+tadc_chan       in   5       sensor, one per phase; N or above is dropped and
+                             counted
+==============  ===  ======  ==================================================
+
+Each of these ports delivers at most one sample per cycle. A newer sample
+for a channel replaces the older one, so these ports have no overrun.
+
+Power stages
+~~~~~~~~~~~~
+
+==============  ===  ======  ==================================================
+port            dir  width   description
+==============  ===  ======  ==================================================
+pwm_level       out  N       high or low level while driven
+pwm_drive       out  N       drive enable; low is the stage's tri-state "off"
+stage_en        out  N       power stage enable
+fine_code       out  N*5     fine delay for the next transition, 1/32 cycle
+==============  ===  ======  ==================================================
+
+All four are registered. The external delay line places a transition of
+``pwm_level`` at the clock edge where it changes plus ``fine_code`` x 78.125
+ps, using the code presented in the cycle before that edge. The block holds
+the code for a falling edge for at least one cycle before the edge and
+returns it to zero before the next rising edge, so rising edges fall on the
+coarse grid. A change of ``pwm_drive`` is not delayed.
+
+Reset
+-----
+
+There is one clock domain and one reset. ``rst_n`` asserts the internal reset
+asynchronously. The internal reset is released two rising edges after
+``rst_n`` rises (``lvr_rst_sync``). While the internal reset is asserted:
+
+* ``pready`` is low and no APB access completes,
+* every converter ``valid`` is ignored,
+* ``pwm_drive``, ``stage_en``, ``istrobe`` and ``irq`` are low, ``fine_code``
+  is zero and ``dac_code`` is zero,
+* every register returns to its reset value.
+
+In the first cycle after the internal reset is released, ``pready`` is high,
+an access phase completes normally, and a converter sample is accepted.
+Nothing in the block relies on initial values.
+
+Number formats
+--------------
+
+==================  =====  ============  ======================================
+quantity            width  signed        LSB and meaning
+==================  =====  ============  ======================================
+error code          9      yes           0.5 mV, reference minus output
+calibrated error e  18     yes           0.5 mV / 16 = 31.25 uV
+DAC code            13     no            0.25 mV, 0 to 2.04775 V
+extended reference  18     yes           0.25 mV / 16, inside lvr_ref
+voltage command u   18     no            2^-14 V (61.04 uV), 0 to 16 V
+on-time t_on        20     no            1/512 cycle (4.883 ps)
+period P            11     no            cycles, 200 (2 MHz) to 1333 (300 kHz)
+Vin code v          12     no            5 mV
+reciprocal R        23     no            R = 2^30 / v, see Feed-forward
+scale S             24     no            S = 512 P / Vin, 2^-18 t_on per u LSB
+guard time          12     no            1/32 cycle (78.125 ps)
+duty                10     no            duty x 1024
+current code        10     no            62.5 mA, offset 64
+temperature code    10     no            0.25 degrees C, offset -64 C
+timestamp           32     no            cycles since reset, wraps
+==================  =====  ============  ======================================
+
+Every rounding below is written out. ``>>>`` is an arithmetic shift right of
+a two's-complement value, which rounds towards minus infinity. ``sat_W(x)``
+limits x to the range of a W-bit signed value, and ``usat_W(x)`` to the
+range of a W-bit unsigned value.
+
+The sample chain
+----------------
+
+Each rail's loop runs once per error sample::
+
+   eadc ─► lvr_efe ─► lvr_comp ─► lvr_ff ─► lvr_pwm ─► pins
+             │           ▲           │
+             │     boundary, banks   └─ duty ceiling
+             └─► lvr_prot, lvr_ref
+
+Error front end (lvr_efe)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a sample with code ``c`` on rail ``r``, with the rail's committed
+EFE_CAL offset ``o`` (signed 9 bits) and gain ``g`` (unsigned Q1.10):
+
+* ``sat = (c == -256) or (c == 255)``
+* ``y = (c - o) * g``, exact
+* ``e_cal = (y + 32) >>> 6``, which is exactly zero when ``c == o``
+
+Outlier rejection uses the committed EFE_OUTLIER threshold ``T`` (codes) and
+count ``M``. The front end keeps per rail the raw code of the last accepted
+sample, the last delivered value and flags, and a replacement count. When
+``T`` is nonzero, a previous sample has been accepted since reset, ``|c -
+c_last| > T`` and the replacement count is below ``M``, the sample is
+replaced: the last delivered ``e`` and ``sat`` are delivered again with
+``outlier`` set, and the count increments. Otherwise the sample is accepted,
+delivered, becomes ``c_last``, and the count returns to zero. So a real step
+larger than ``T`` is accepted after ``M`` replaced samples.
+
+The output is a stream of (rail, e, sat, outlier) with a fixed latency of 3
+cycles from ``eadc_valid``. A sample with ``sat`` or ``outlier`` set raises
+the rail's EFE_SAT or EFE_OUTLIER status event, and an outlier also
+increments the rail's outlier count.
+
+Sample boundary and per-sample context
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rail's **sample boundary** is the cycle in which lvr_comp takes that rail's
+waiting calibrated sample and starts the rail's five MAC passes. It is the
+first cycle after the sample reaches lvr_comp in which the MAC issue slot is
+free for five cycles; the other rail's window delays it by at most five
+cycles. At the boundary lvr_comp captures the sample's context:
+
+* the error ``e`` and the rail's previous error,
+* the effective coefficient set and its bank index,
+* the active phase count, the integrator hold and the run state,
+* the commit flag (the rail's COMMIT armed) and the swap flag (the rail's
+  swap ready).
+
+All five passes of the sample use this context, including both passes over
+the derivative state, so no sample uses two coefficient sets.
+
+A boundary exists for every sample, also while a rail is off. Boundaries
+are reported to lvr_reg, which applies commits and swaps at them.
+
+Commit
+~~~~~~
+
+Software writes shadow registers (access type SH below) and then writes 1 to
+the rail's COMMIT register, which arms a commit. At the rail's next boundary
+B with a commit armed, the sample taken at B carries the commit flag, and
+lvr_reg copies every shadow register of that rail into its committed copy,
+visible from cycle B+1. Downstream stages that hold committed values switch
+to the new set when the flagged sample passes them:
+
+* lvr_comp's clamps are part of the effective coefficient set, taken at B,
+* lvr_ff takes its committed period, enable and reciprocal with the flagged
+  sample,
+* lvr_pwm takes its committed period and limits with the flagged on-time
+  command (see PWM).
+
+lvr_efe, lvr_ref, lvr_phm and lvr_prot use the committed copy from B+1 on.
+To keep two commits from overlapping in the pipeline, a commit applied at
+boundary B blocks the next one until the rail's second boundary after B;
+a commit armed earlier stays pending. RAIL_STATUS.COMMIT_PENDING is set from
+the write of COMMIT until the commit is applied. If the error stream stalls,
+a pending commit stays pending.
+
+Coefficient banks and swap
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each rail has two banks (0 and 1) of coefficient registers, stored in
+lvr_reg. One bank is active (RAIL_STATUS.ACTIVE_BANK, 0 after reset). Writing
+1 to BANK_CTRL.SWAP requests a swap to the other bank: RAIL_STATUS.SWAP_PENDING
+is set, and lvr_comp's coefficient scaler prepares the effective set of the
+other bank for the current active phase count. When it is ready
+(RAIL_STATUS.SWAP_READY), the next boundary takes the new set and carries the
+swap flag, and lvr_reg flips ACTIVE_BANK and clears SWAP_PENDING in cycle
+B+1. While a swap is pending, both banks are write-protected.
+
+A write to a register of the active bank, or of any bank of a rail with a
+swap pending, is refused with PSLVERR and has no effect. The lock state of
+the access phase's cycle decides. A swap request while one is pending has no
+effect and no error.
+
+Effective coefficients and gain scheduling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a bank with gains Kp, Ki, Kd (signed 18 bits), pole p (unsigned 18 bits,
+Q0.17), limits and gain table GS[0..N-1] (unsigned Q2.10), and an active
+phase count n, the effective set is:
+
+* ``k = max(n, 1) - 1``
+* ``K' = sat_18((K * GS[k] + 512) >>> 10)`` for each of Kp, Ki, Kd
+* ``p' = min(p, 0x1F800)``, so p' never exceeds 1 - 2^-6
+* the clamps INT_MAX, INT_MIN (signed 20 bits, u LSB) and U_MAX, U_MIN
+  (unsigned 18 bits, u LSB) unchanged
+
+The scaler recomputes the active set whenever the active phase count
+changes, and the effective set in use changes at the next boundary after the
+result is ready. A phase-count change never changes the compensator's state.
+
+Compensator arithmetic (lvr_comp)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The compensator is the parallel form
+``C(z) = Kp + Ki / (1 - z^-1) + Kd (1 - z^-1) / (1 - p z^-1)``.
+Its state per rail is the integrator I (signed 40 bits), the derivative
+state D (signed 35 bits), the previous error e_prev, and the clamp flags of
+the previous output. I, D and the sums are in accumulator units of 2^-12 u
+LSB. For sample n with context e and effective set (Kp', Ki', Kd', p',
+limits):
+
+1. ``dlt = sat_18(e - e_prev)``. A saturated difference raises EFE_SAT.
+2. ``A = p' * D[16:0]`` (unsigned product)
+3. ``Dp = (A >>> 17) + p' * D[34:17]`` (D[34:17] signed), which equals
+   floor(p' * D / 2^17)
+4. ``D_new = sat_35(Dp + Kd' * dlt)``
+5. ``q = Ki' * e``. The integrator holds (``I_c = I``) when the hold input is
+   set, or the previous output was clamped high and ``q > 0``, or it was
+   clamped low and ``q < 0``. Otherwise ``I_c = sat_40(I + q)``.
+6. ``I_new = min(max(I_c, INT_MIN * 4096), INT_MAX * 4096)``
+7. ``PD = sat_40(Kp' * e + D_new)`` and ``Y = sat_40(PD + I_new)``
+8. ``u_raw = (Y + 2048) >>> 12``
+9. ``u_hi = min(U_MAX, ceiling)``, with ``ceiling`` from lvr_ff for the
+   rail, and ``u = min(max(u_raw, U_MIN), u_hi)``; the clamp flags are
+   ``u_raw > u_hi`` and ``u_raw < U_MIN`` (when U_MIN > u_hi, u = u_hi)
+10. The state becomes ``e_prev = e``, ``D = D_new``, ``I = I_new``, and the
+    clamp flags.
+
+The MAC is an 18x18 signed multiplier with a 40-bit accumulator, shared by
+the rails. The five passes of a sample issue on consecutive cycles in the
+order p x D low, p x D high, Kd x dlt, Ki x e, Kp x e.
+
+**Start.** The compensator runs a rail while ``prot_run`` is high and
+``ref_prebias`` is low. While it does not run, I, D, e_prev and the clamp
+flags stay cleared. When it starts (on enable, hiccup, retry or the end of
+pre-bias) it waits for a fresh sample: a sample whose ``efe_valid`` came
+before the start is discarded, and the first sample after the start uses
+``e_prev = e`` (so ``dlt = 0``).
+
+**Output.** Every boundary produces exactly one output record (rail, u,
+flags, run) 9 cycles after the boundary. For a sample that the compensator
+does not run, u is 0 and the record's run bit is 0, and the record still
+carries the commit and swap flags.
+
+**Overrun.** A second calibrated sample for a rail that arrives while the
+first still waits for its window replaces the first and raises the rail's
+COMP_OVERRUN event and count.
+
+Feed-forward (lvr_ff)
+~~~~~~~~~~~~~~~~~~~~~
+
+The on-time command is ``t_on = usat_20((u * S) >>> 18)``, one multiply per
+sample, where S is the rail's scale in effect when the record reaches
+lvr_ff. The record's flags and run bit pass through unchanged, and the
+latency from the comp record to the on-time record is 3 cycles.
+
+The scale is ``S = usat_24((P * R * 25) >>> 14)``, which is 512 P / Vin in
+units of 2^-18 t_on LSB per u LSB. R is FF_RECIP when FF_CTRL.ENABLE is 0,
+and otherwise the reciprocal of the rail's latest Vin code, computed as
+follows:
+
+* ``v' = max(v, 256)``; ``n`` is the number of leading zeros of ``v'`` in 12
+  bits (0 to 3) and ``m = v' << n``, so 2048 <= m <= 4095
+* ``y0 = SEED[m[10:5]]`` with ``SEED[i] = round(2^30 / (2048 + 32 i + 16))``
+* ``y1 = (y0 * (2^31 - m * y0)) >> 30``
+* ``R = y1 << n``
+
+**Error bound.** For every code, ``(1 - 2^-14) * 2^30 / v' <= R <= 2^30 /
+v'``: the reciprocal is never above the exact value and at most 61 ppm below
+it. The bound is reached at v' = 256.
+
+S is recomputed after every Vin sample for the rail and after every change
+of the committed period, enable or reciprocal. A new Vin sample takes effect
+for records that reach lvr_ff at least 16 cycles after its ``vadc_valid``;
+a record within 16 cycles may use the old or the new value. A commit's new
+period, enable and reciprocal take effect exactly with the flagged record.
+
+The **duty ceiling** sent to lvr_comp is
+``ceiling = usat_18((v * DMAX * 5243) >>> 16)``, the largest u that the PWM's
+maximum duty lets through at the measured Vin (DMAX is PWM_MAX_DUTY). It is
+zero until the first Vin sample, so a rail cannot switch before Vin is
+known.
+
+The load line is not built in this release. lvr_ref's droop input is zero.
+
+PWM and the pulse guard (lvr_pwm)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. include:: spec/pwm.rst
+
+Phase manager (lvr_phm)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. include:: spec/phm.rst
+
+Reference generator (lvr_ref)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. include:: spec/ref.rst
+
+Protection and rail sequencing (lvr_prot)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. include:: spec/prot.rst
+
+Latency budget
+~~~~~~~~~~~~~~
+
+======================================================  =====================
+path                                                    cycles
+======================================================  =====================
+``eadc_valid`` to calibrated sample at lvr_comp         3
+wait for the MAC window                                 0 to 5
+boundary to compensator output record                   9
+compensator record to on-time record                    3
+total, ``eadc_valid`` to on-time command                at most 24 (20 used)
+offending sample to pins off or low                     at most 8, plus the
+                                                        minimum on-time
+======================================================  =====================
+
+An assertion in the lvr_comp checker enforces the 24-cycle bound for every
+sample of both rails.
+
+Register map
+------------
+
+.. include:: spec/registers.rst
+
+Collisions and error cases
+--------------------------
+
+==========================================================  ===================
+case                                                        outcome
+==========================================================  ===================
+COMMIT written in the access phase of boundary cycle B      applies at the next
+                                                            boundary
+shadow register written in cycle B while a commit applies   the commit copies
+                                                            the old value
+swap requested in cycle B                                   not taken at B
+write to the active bank, or to either bank with a swap     PSLVERR, no effect
+pending
+write to PHASE_MAP while any rail is enabled or its         PSLVERR, no effect
+sequencer is not OFF
+write to PHASE_MAP in a one-rail build                      PSLVERR (read-only)
+write with a strobe low                                     PSLVERR, no effect
+write to a read-only register                               PSLVERR, no effect
+access to an unmapped address                               PSLVERR, read data
+                                                            zero, no effect
+W1C of a status bit in the cycle a new event sets it        set wins, the new
+                                                            event is captured
+second commit armed while one is pending                    no effect
+second swap requested while one is pending                  no effect
+error sample for a rail still waiting for its window        replaces it,
+                                                            COMP_OVERRUN
+converter sample with an out-of-range channel               dropped, CVT_STATUS
+                                                            bit and drop count
+two fault classes of one rail in one cycle                  both recorded, both
+                                                            in FIRST_FAULT, the
+                                                            overvoltage action
+                                                            runs if OV is one
+==========================================================  ===================
+
+Invariants
+----------
+
+The design rests on three invariants. Each has a checker in the RTL's bound
+assertions and an independent check in the testbench.
+
+1. **Resolution.** The dithered PWM resolution referred through Vin is finer
+   than the error ADC's 0.5 mV LSB. At 2 MHz (200 cycles) and 12 V, one
+   t_on LSB in the sigma-delta average is 12 V / (200 x 512) = 117 uV.
+2. **One set per sample.** Every sample uses the effective coefficient set,
+   clamps, feed-forward values and PWM limits of one committed generation
+   and one bank.
+3. **Pulse guard.** At the delay line's output no pulse is shorter than the
+   minimum on-time, no gap between pulses is shorter than the minimum
+   off-time, the on-time within each of a phase's own periods never exceeds
+   the maximum duty times that period, and a phase with a latched fault or
+   a rail that is shut down never starts a pulse.
+
+Unit interfaces
+---------------
+
+.. include:: spec/units.rst

@@ -1,0 +1,2 @@
+# Top-level harness
+TEST_LISTS += dv/tb/tests.txt

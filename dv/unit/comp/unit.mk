@@ -1,0 +1,2 @@
+# lvr_comp unit testbench
+TEST_LISTS += dv/unit/comp/tests.txt

@@ -1,0 +1,2 @@
+# lvr_pwm unit testbench
+TEST_LISTS += dv/unit/pwm/tests.txt

@@ -1,0 +1,3 @@
+rtl/lvr_efe.v
+rtl/lvr_ref.v
+rtl/lvr_ff.v

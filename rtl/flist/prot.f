@@ -1,0 +1,1 @@
+rtl/lvr_prot.v

@@ -1,0 +1,2 @@
+rtl/lvr_pwm.v
+rtl/lvr_phm.v

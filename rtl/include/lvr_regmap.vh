@@ -1,0 +1,87 @@
+// Loire-VRC register map: byte offsets on the APB
+
+// Global block
+localparam [11:0] LVR_A_ID = 12'h000;
+localparam [11:0] LVR_A_BUILD = 12'h004;
+localparam [11:0] LVR_A_IRQ_SUMMARY = 12'h008;
+localparam [11:0] LVR_A_PHASE_MAP = 12'h010;
+localparam [11:0] LVR_A_PHASE_EN = 12'h014;
+localparam [11:0] LVR_A_TIMESTAMP = 12'h018;
+localparam [11:0] LVR_A_CVT_STATUS = 12'h020;
+localparam [11:0] LVR_A_CVT_IRQ_MASK = 12'h024;
+localparam [11:0] LVR_A_CVT_DROP0 = 12'h028;
+localparam [11:0] LVR_A_CVT_DROP1 = 12'h02C;
+
+localparam [31:0] LVR_ID_VALUE = 32'h4C56_5243;
+localparam [3:0] LVR_VERSION = 4'd1;
+
+// Rail blocks: rail r at LVR_A_RAIL_BASE + r * LVR_A_RAIL_STRIDE
+localparam [11:0] LVR_A_RAIL_BASE = 12'h100;
+localparam [11:0] LVR_A_RAIL_STRIDE = 12'h100;
+
+// Shadowed rail registers
+localparam [7:0] LVR_R_REF_SETPOINT = 8'h00;
+localparam [7:0] LVR_R_REF_SLEW = 8'h04;
+localparam [7:0] LVR_R_REF_SS_SLEW = 8'h08;
+localparam [7:0] LVR_R_REF_MARGIN = 8'h0C;
+localparam [7:0] LVR_R_REF_TRIM = 8'h10;
+localparam [7:0] LVR_R_REF_CTRL = 8'h14;
+localparam [7:0] LVR_R_EFE_CAL = 8'h18;
+localparam [7:0] LVR_R_EFE_OUTLIER = 8'h1C;
+localparam [7:0] LVR_R_FF_CTRL = 8'h20;
+localparam [7:0] LVR_R_FF_RECIP = 8'h24;
+localparam [7:0] LVR_R_PWM_PERIOD = 8'h28;
+localparam [7:0] LVR_R_PWM_MIN_ON = 8'h2C;
+localparam [7:0] LVR_R_PWM_MIN_OFF = 8'h30;
+localparam [7:0] LVR_R_PWM_MAX_DUTY = 8'h34;
+localparam [7:0] LVR_R_PWM_CTRL = 8'h38;
+localparam [7:0] LVR_R_PHM_CTRL = 8'h3C;
+localparam [7:0] LVR_R_PROT_VOUT = 8'h40;
+localparam [7:0] LVR_R_PROT_OV_ABS = 8'h44;
+localparam [7:0] LVR_R_PROT_VIN = 8'h48;
+localparam [7:0] LVR_R_PROT_LOF = 8'h4C;
+localparam [7:0] LVR_R_PROT_RESP = 8'h50;
+localparam [7:0] LVR_R_PROT_RETRY = 8'h54;
+localparam [7:0] LVR_R_PROT_OT = 8'h58;
+
+// Live rail registers
+localparam [7:0] LVR_R_RAIL_CTRL = 8'h80;
+localparam [7:0] LVR_R_COMMIT = 8'h84;
+localparam [7:0] LVR_R_BANK_CTRL = 8'h88;
+localparam [7:0] LVR_R_RAIL_STATUS = 8'h8C;
+localparam [7:0] LVR_R_STATUS = 8'h90;
+localparam [7:0] LVR_R_IRQ_MASK = 8'h94;
+localparam [7:0] LVR_R_FIRST_FAULT = 8'h98;
+localparam [7:0] LVR_R_REF_STATUS = 8'h9C;
+localparam [7:0] LVR_R_COUNTS = 8'hA0;
+localparam [7:0] LVR_R_RETRY_COUNT = 8'hA4;
+localparam [7:0] LVR_R_LOST = 8'hA8;
+localparam [7:0] LVR_R_LAST_U = 8'hAC;
+localparam [7:0] LVR_R_LAST_TON = 8'hB0;
+localparam [7:0] LVR_R_VIN = 8'hB4;
+localparam [7:0] LVR_R_CAP_BASE = 8'hC0;
+localparam [7:0] LVR_R_CAP_STRIDE = 8'h08;
+localparam [7:0] LVR_R_CAP_VALUE = 8'h00;
+localparam [7:0] LVR_R_CAP_TIME = 8'h04;
+
+// Coefficient banks: bank b of rail r at
+// LVR_A_BANK_BASE + r * LVR_A_RAIL_STRIDE + b * LVR_A_BANK_STRIDE
+localparam [11:0] LVR_A_BANK_BASE = 12'h400;
+localparam [11:0] LVR_A_BANK_STRIDE = 12'h080;
+localparam [6:0] LVR_B_KP = 7'h00;
+localparam [6:0] LVR_B_KI = 7'h04;
+localparam [6:0] LVR_B_KD = 7'h08;
+localparam [6:0] LVR_B_POLE = 7'h0C;
+localparam [6:0] LVR_B_INT_MAX = 7'h10;
+localparam [6:0] LVR_B_INT_MIN = 7'h14;
+localparam [6:0] LVR_B_U_MAX = 7'h18;
+localparam [6:0] LVR_B_U_MIN = 7'h1C;
+localparam [6:0] LVR_B_GS_BASE = 7'h20;
+
+// Phase blocks: phase p at LVR_A_PHASE_BASE + p * LVR_A_PHASE_STRIDE
+localparam [11:0] LVR_A_PHASE_BASE = 12'h800;
+localparam [11:0] LVR_A_PHASE_STRIDE = 12'h010;
+localparam [3:0] LVR_P_STATUS = 4'h0;
+localparam [3:0] LVR_P_TON = 4'h4;
+localparam [3:0] LVR_P_SAMPLE = 4'h8;
+localparam [3:0] LVR_P_OFFSET = 4'hC;

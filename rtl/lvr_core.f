@@ -1,0 +1,7 @@
++incdir+rtl/include
+-f rtl/flist/frame.f
+-f rtl/flist/reg.f
+-f rtl/flist/loop.f
+-f rtl/flist/comp.f
+-f rtl/flist/pwm.f
+-f rtl/flist/prot.f

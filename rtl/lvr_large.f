@@ -1,0 +1,2 @@
+-f rtl/lvr_core.f
+rtl/lvr_large.v

@@ -70,7 +70,53 @@ reg_fault_clr                     R*7    lvr_reg      one-cycle W1C strobes for 
 reg_timestamp                     32     lvr_reg      TIMESTAMP
 ================================  =====  ===========  ====================================================
 
-Inputs that belong to units of a later release are driven with zero in
-``lvr_top``: lvr_ref's droop (load line), lvr_pwm's per-phase trim
-(balancing), lvr_comp's integrator hold (nonlinear transient response), and
-lvr_prot's phase and total overcurrent events (current sense).
+Signals of units that belong to a later release are driven with zero in
+``lvr_top``:
+
+================  ======  =============  ======================================
+signal            width   future source  meaning
+================  ======  =============  ======================================
+ff_droop          R*18    lvr_ff         load-line droop, 1/16 DAC LSB
+bal_trim          N*12    lvr_bal        per-phase on-time trim, signed, 1/512
+                                         cycle
+nlt_hold          R       lvr_nlt        integrator hold
+isn_phase_oc      N       lvr_isn        phase overcurrent event
+isn_total_oc      R       lvr_isn        total overcurrent event
+================  ======  =============  ======================================
+
+Each unit has the parameters NUM_RAILS and NUM_PHASES (lvr_ref has RAIL
+instead and is instantiated once per rail), the ports ``clk`` and ``rst_n``,
+and exactly the signals below, named as above.
+
+=========  ====================================================================
+unit       inputs
+=========  ====================================================================
+lvr_efe    eadc_ok, eadc_data, eadc_chan, reg_cfg_efe
+lvr_ref    efe_valid, efe_rail, efe_err, efe_sat, reg_cfg_ref (the rail's
+           slice), prot_state (slice), prot_start (bit), ff_droop (slice)
+lvr_comp   efe_valid, efe_rail, efe_err, reg_bank, reg_bank_gs,
+           reg_active_bank, reg_swap_pending, reg_commit_armed, phm_count,
+           nlt_hold, ff_ceiling, prot_run, ref_prebias
+lvr_ff     vadc_ok, vadc_data, vadc_chan, comp_valid, comp_rail, comp_u,
+           comp_commit, comp_swap, comp_run, reg_cfg_ff
+lvr_pwm    ff_valid, ff_rail, ff_ton, ff_commit, ff_run, reg_cfg_pwm,
+           reg_phase_map, bal_trim, phm_active, phm_offset, phm_ramping,
+           phm_ramp_scale, ref_de, ref_down, ref_prebias, prot_run,
+           prot_shutdown, prot_hold_low, prot_phase_fault
+lvr_phm    reg_phase_map, reg_phase_en, reg_cfg_phm, pwm_period,
+           pwm_period_start, prot_run
+lvr_prot   efe_valid, efe_rail, efe_err, efe_sat, ref_dac, ref_prebias,
+           ref_abs_check, ref_ss_done, ref_stop_done, ff_vin, ff_vin_valid,
+           tadc_ok, tadc_data, tadc_chan, reg_phase_map, reg_cfg_prot,
+           reg_rail_en, reg_fault_clr, reg_timestamp, isn_phase_oc,
+           isn_total_oc
+lvr_reg    the APB ports, and every status signal of the table above that
+           a register shows, with eadc_ok, eadc_chan, iadc_ok, iadc_data,
+           iadc_chan, tadc_ok, tadc_data, tadc_chan and cvt_drop
+=========  ====================================================================
+
+lvr_ff carries PWM_MAX_DUTY in its own configuration bus (field DMAX), so it
+needs no PWM configuration. The outputs of each unit are the signals of the
+first table that name it in the "from" column, and lvr_ref's outputs are its
+rail's bits. ``lvr_cvt_gate`` has the parameters CH_W and NUM_CH, the inputs
+``valid`` and ``chan``, and the outputs ``ok`` and ``drop``.

@@ -13,6 +13,7 @@ TEST_TARGETS :=
 TEST_LISTS :=
 
 include dv/unit/comp/unit.mk
+include dv/unit/ff/unit.mk
 include dv/unit/pwm/unit.mk
 include dv/unit/prot/unit.mk
 include dv/tb/top.mk

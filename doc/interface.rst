@@ -333,7 +333,7 @@ before the start is discarded, and the first sample after the start uses
 ``e_prev = e`` (so ``dlt = 0``).
 
 **Output.** Every boundary produces exactly one output record (rail, u,
-flags, run) 9 cycles after the boundary. For a sample that the compensator
+flags, run) 11 cycles after the boundary. For a sample that the compensator
 does not run, u is 0 and the record's run bit is 0, and the record still
 carries the commit and swap flags.
 
@@ -406,9 +406,9 @@ path                                                    cycles
 ======================================================  =====================
 ``eadc_valid`` to calibrated sample at lvr_comp         3
 wait for the MAC window                                 0 to 5
-boundary to compensator output record                   9
+boundary to compensator output record                   11
 compensator record to on-time record                    3
-total, ``eadc_valid`` to on-time command                at most 24 (20 used)
+total, ``eadc_valid`` to on-time command                at most 24 (22 used)
 offending sample to pins off or low                     at most 8, plus the
                                                         minimum on-time
 ======================================================  =====================

@@ -26,7 +26,7 @@ ref_abs_check                     R      lvr_ref      the DAC sits at PROT_OV_AB
 comp_boundary                     R      lvr_comp     the rail's sample boundary (pulse)
 comp_swap_ready                   R      lvr_comp     the other bank's effective set is prepared
 comp_swap_taken                   R      lvr_comp     pulse in the boundary that took a swap
-comp_valid, comp_rail             1, 2   lvr_comp     compensator record, 9 cycles after the boundary
+comp_valid, comp_rail             1, 2   lvr_comp     compensator record, 11 cycles after the boundary
 comp_u, comp_commit, comp_swap,   18,1,  lvr_comp     u and the record's commit flag, swap flag and run
 comp_run                          1,1                 bit
 comp_clamp_hi, comp_clamp_lo      R, R   lvr_comp     clamp flags of the rail's latest record

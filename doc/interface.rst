@@ -329,7 +329,7 @@ order p x D low, p x D high, Kd x dlt, Ki x e, Kp x e.
 ``ref_prebias`` is low. While it does not run, I, D, e_prev and the clamp
 flags stay cleared. When it starts (on enable, hiccup, retry or the end of
 pre-bias) it waits for a fresh sample: a sample whose ``efe_valid`` came
-before the start is discarded, and the first sample after the start uses
+before the start is not run, and the first sample after the start uses
 ``e_prev = e`` (so ``dlt = 0``).
 
 **Output.** Every boundary produces exactly one output record (rail, u,

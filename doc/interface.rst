@@ -272,8 +272,10 @@ swap flag, and lvr_reg flips ACTIVE_BANK and clears SWAP_PENDING in cycle
 B+1. While a swap is pending, both banks are write-protected.
 
 A write to a register of the active bank, or of any bank of a rail with a
-swap pending, is refused with PSLVERR and has no effect. The lock state of
-the access phase's cycle decides. A swap request while one is pending has no
+swap pending, is refused with PSLVERR and has no effect. Every refusal is
+decided from the state in the setup phase's cycle. Locks are only set by
+APB writes, so a lock cannot appear between the setup and the access phase,
+and a lock released in that cycle still refuses the write. A swap request while one is pending has no
 effect and no error.
 
 Effective coefficients and gain scheduling

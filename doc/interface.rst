@@ -418,6 +418,26 @@ offending sample to pins off or low                     at most 8, plus the
 An assertion in the lvr_comp checker enforces the 24-cycle bound for every
 sample of both rails.
 
+Rules for units of a later release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Current sensing, balancing, the load line, the nonlinear transient response
+and telemetry are not in this release. Their signals into the units above
+are zero (see Unit interfaces). The rules below bind them when they land,
+because the units above already depend on them.
+
+* lvr_isn retires a phase that stops switching by pushing a zero through its
+  own pipeline, so the rail total never holds a stale current.
+* In diode emulation lvr_isn scales a sample by min(1, d Vin / Vout) for the
+  phase's period-average current, which feeds Iout, Pout and the totals.
+  It also passes the calibrated mid-on-time current, before that scaling,
+  to lvr_tel, which computes Pin and the energy from it, because input
+  current flows only during the on-time. For example at 12 V in, 0.75 V out,
+  d = 0.0417 and a 4.69 A mid-on-time sample, Pin is 12 x 4.69 x 0.0417 =
+  2.34 W, while the scaled current would give 1.56 W.
+* On an undershoot lvr_nlt adds every phase mapped to the rail at once and
+  holds the integrator through ``nlt_hold``.
+
 Register map
 ------------
 

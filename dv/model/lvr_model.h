@@ -1,0 +1,378 @@
+// Loire-VRC transaction-level reference model
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace lvr {
+
+// Fixed-point helpers
+int64_t sext(uint64_t value, int width);
+int64_t sat_s(int64_t value, int width);
+int64_t sat_u(int64_t value, int width);
+int64_t asr(int64_t value, int shift);
+
+constexpr int kClasses = 7;
+enum FaultClass { FC_PHASE_OC = 0, FC_TOTAL_OC, FC_OV, FC_UV, FC_OT, FC_VIN_UV, FC_LOF };
+enum RailState { RAIL_OFF = 0, RAIL_SOFTSTART, RAIL_ON, RAIL_SOFTSTOP, RAIL_SHUTDOWN, RAIL_WAIT, RAIL_LATCHED };
+enum RefState { REF_IDLE = 0, REF_PARK, REF_RAMP, REF_REG, REF_STOP, REF_HOLD };
+enum Response { RESP_LATCH = 0, RESP_HICCUP = 1, RESP_RETRY = 2 };
+
+// ---------------------------------------------------------------------------
+// Error front end, one instance per rail
+
+struct EfeConfig {
+  int offset = 0;        // signed code
+  unsigned gain = 1024;  // Q1.10
+  unsigned threshold = 0;
+  unsigned max_replaced = 0;
+};
+
+struct EfeSample {
+  int64_t e = 0;
+  bool sat = false;
+  bool outlier = false;
+};
+
+class EfeModel {
+ public:
+  void reset();
+  EfeSample sample(int code, const EfeConfig& cfg);
+  unsigned outliers() const { return outlier_count_; }
+
+ private:
+  bool have_last_ = false;
+  int last_code_ = 0;
+  EfeSample last_out_;
+  unsigned replaced_ = 0;
+  unsigned outlier_count_ = 0;
+};
+
+// ---------------------------------------------------------------------------
+// Compensator
+
+struct Bank {
+  int64_t kp = 0, ki = 0, kd = 0;  // signed 18 bits
+  uint32_t pole = 0;               // Q0.17
+  int64_t int_max = 0x7FFFF;       // signed 20 bits, u LSB
+  int64_t int_min = -0x80000;
+  uint32_t u_max = 0x3FFFF;
+  uint32_t u_min = 0;
+  std::vector<uint32_t> gs;  // Q2.10, entry k for k+1 phases
+};
+
+struct CoefSet {
+  int64_t kp = 0, ki = 0, kd = 0;
+  uint32_t pole = 0;
+  int64_t int_max = 0, int_min = 0;
+  uint32_t u_max = 0, u_min = 0;
+  int bank = 0;   // bank index the set came from
+  int count = 0;  // active phase count it was scaled for
+};
+
+// Effective set of a bank for an active phase count
+CoefSet effective_set(const Bank& bank, int count, int bank_index);
+
+struct CompState {
+  int64_t integ = 0;   // 40 bits, 2^-12 u LSB
+  int64_t dstate = 0;  // 35 bits
+  int64_t e_prev = 0;
+  bool clamp_hi = false;
+  bool clamp_lo = false;
+  bool started = false;  // a run sample has been taken since the start
+};
+
+struct CompContext {
+  int rail = 0;
+  uint64_t boundary = 0;  // cycle of comp_boundary
+  int64_t e = 0;
+  CoefSet set;
+  bool hold = false;
+  bool run = false;  // sample is run (run level and fresh)
+  uint32_t ceiling = 0x3FFFF;
+  bool commit = false;
+  bool swap = false;
+};
+
+struct CompRecord {
+  int rail = 0;
+  uint64_t cycle = 0;  // boundary + 11
+  uint32_t u = 0;
+  bool run = false, commit = false, swap = false;
+  bool clamp_hi = false, clamp_lo = false;
+  bool dsat = false;
+  // Diagnostics: any saturation or clamp that a linear model would not have
+  bool nonlinear = false;
+  int64_t u_raw = 0;
+};
+
+constexpr int kCompLatency = 11;
+
+// One sample through the five passes; updates the state
+CompRecord comp_step(CompState& state, const CompContext& ctx);
+
+// Start and fresh-sample rule for one rail. run_level is prot_run and not
+// ref_prebias; call level() every cycle, sample() on each efe_valid, and
+// take() at each boundary to learn which sample is used and whether it runs.
+class CompRunTracker {
+ public:
+  void reset();
+  void level(uint64_t cycle, bool run_level);
+  void sample(uint64_t cycle, int64_t e);
+  struct Taken {
+    bool have = false;
+    int64_t e = 0;
+    uint64_t arrival = 0;
+    bool run = false;
+  };
+  Taken take(uint64_t boundary);
+  unsigned overruns() const { return overruns_; }
+
+ private:
+  bool level_ = false;
+  uint64_t start_cycle_ = 0;
+  bool pending_ = false;
+  int64_t pending_e_ = 0;
+  uint64_t pending_at_ = 0;
+  unsigned overruns_ = 0;
+};
+
+// ---------------------------------------------------------------------------
+// Feed-forward
+
+uint32_t ff_seed(unsigned index);
+uint32_t ff_recip(uint32_t vin_code);
+uint32_t ff_scale(uint32_t period, uint32_t recip);
+uint32_t ff_ton(uint32_t u, uint32_t scale);
+uint32_t ff_ceiling(uint32_t vin_code, uint32_t dmax);
+
+struct FfConfig {
+  bool enable = true;
+  uint32_t recip = 0x6D3A0;
+  uint32_t period = 400;
+  uint32_t dmax = 922;
+};
+
+// Per rail. A Vin sample takes effect for records at least 16 cycles after
+// its vadc_valid; inside that window both values are allowed.
+class FfRail {
+ public:
+  void reset();
+  void vin(uint64_t cycle, uint32_t code);
+  void commit(const FfConfig& cfg) { cfg_ = cfg; }
+  const FfConfig& config() const { return cfg_; }
+  // Allowed on-times for a record reaching lvr_ff in `cycle` (1 or 2 values)
+  std::vector<uint32_t> ton(uint64_t cycle, uint32_t u) const;
+  uint32_t ceiling() const;
+  uint32_t latest_vin() const { return vin_now_; }
+
+ private:
+  FfConfig cfg_;
+  bool have_vin_ = false;
+  uint32_t vin_now_ = 0, vin_before_ = 0;
+  uint64_t vin_at_ = 0;
+};
+
+// ---------------------------------------------------------------------------
+// Reference generator, one instance per rail
+
+struct RefConfig {
+  uint32_t setpoint = 0;
+  uint32_t slew = 0x100;
+  uint32_t ss_slew = 0x40;
+  uint32_t margin_hi = 0, margin_lo = 0;
+  int trim = 0;  // signed 1/16 DAC LSB
+  uint32_t hyst = 4;
+  uint32_t margin_sel = 0;
+  uint32_t ov_abs = 6000;
+};
+
+struct RefOut {
+  uint32_t dac = 0;
+  int state = REF_IDLE;
+  bool prebias = false, de = false, down = false;
+  bool ss_done = false, stop_done = false, abs_check = false;
+  bool abs_fault = false;  // the PARK check saw the output at or above the limit
+};
+
+class RefModel {
+ public:
+  void reset();
+  void start();  // prot_start
+  // One error sample of the rail, with the sequencer state in effect
+  RefOut sample(int64_t efe_err, bool efe_sat, int rail_state, const RefConfig& cfg);
+  const RefOut& out() const { return out_; }
+  uint32_t ramp() const { return ramp_; }
+
+ private:
+  void set_state_from(int rail_state);
+  uint32_t ramp_ = 0;
+  RefOut out_;
+  int park_count_ = 0;
+  int prebias_samples_ = 0;
+  int return_state_ = REF_RAMP;
+};
+
+// ---------------------------------------------------------------------------
+// PWM pulse rules, for checkers
+
+// Sigma-delta step: returns the request in 1/32 cycle and advances acc
+uint32_t pwm_request(uint32_t ton, uint32_t& acc);
+// Longest on-time in one of the phase's own periods of `length` cycles
+uint32_t pwm_max_on(uint32_t dmax, uint32_t length);
+// Guarded on-time for a request in one full period (no min-off wait)
+uint32_t pwm_guard_on(uint32_t request, uint32_t min_on, uint32_t dmax, uint32_t length);
+// Cycle of istrobe after the rise
+uint32_t pwm_strobe_offset(uint32_t on);
+
+// Checks edges of one phase at the delay line output, times in 1/32 cycle
+class PulseGuardChecker {
+ public:
+  void configure(uint32_t min_on, uint32_t min_off, uint32_t dmax);
+  void period_start(uint64_t t32);
+  void rise(uint64_t t32);
+  void fall(uint64_t t32);
+  const std::vector<std::string>& errors() const { return errors_; }
+
+ private:
+  uint32_t min_on_ = 128, min_off_ = 128, dmax_ = 922;
+  bool high_ = false;
+  bool have_fall_ = false;
+  uint64_t last_rise_ = 0, last_fall_ = 0;
+  bool have_period_ = false;
+  uint64_t period_at_ = 0;
+  uint64_t on_in_period_ = 0;
+  std::vector<std::string> errors_;
+};
+
+// ---------------------------------------------------------------------------
+// Protection and rail sequencing
+
+struct ProtConfig {
+  uint32_t ov_th = 0x64, ov_rel = 0x14, uv_th = 0x64;
+  uint32_t ov_abs = 6000;
+  uint32_t vin_uv = 0x640, vin_rel = 0x708;
+  uint32_t lof = 64;
+  std::array<int, kClasses> resp{};
+  uint32_t wait = 0x64, retries = 3;
+  uint32_t ot_th = 0x2F4, ot_rel = 0x2A4;
+};
+
+// Inputs of one cycle
+struct ProtInputs {
+  bool efe_valid = false;
+  int efe_rail = 0;
+  int64_t efe_err = 0;
+  bool efe_sat = false;
+  std::vector<uint32_t> ref_dac;
+  std::vector<bool> ref_prebias, ref_abs_check, ref_ss_done, ref_stop_done;
+  std::vector<uint32_t> ff_vin;
+  std::vector<bool> ff_vin_valid;
+  bool tadc_ok = false;
+  uint32_t tadc_data = 0;
+  int tadc_chan = 0;
+  uint32_t phase_map = 0;
+  std::vector<bool> rail_en;
+  std::vector<uint32_t> fault_clr;  // per rail, class bits
+  uint32_t timestamp = 0;
+  uint32_t phase_oc = 0;  // per phase
+  std::vector<bool> total_oc;
+};
+
+struct ProtRail {
+  int state = RAIL_OFF;
+  bool start = false, run = false, shutdown = false, hold_low = false;
+  uint32_t status = 0;
+  uint32_t first_fault = 0;
+  std::array<uint32_t, kClasses> lost{};
+  std::array<uint32_t, kClasses> cap_value{};  // CAP_VALUE layout, [31] valid
+  std::array<uint32_t, kClasses> cap_time{};
+  uint32_t retry_count = 0;
+  // Internal
+  uint32_t ov_ref = 0;
+  bool have_ov_ref = false;
+  uint64_t wait_left = 0;
+  uint64_t lof_count = 0;
+  uint32_t fired = 0;       // classes fired in the latest step
+  int response = RESP_LATCH;
+  bool ov_hold = false;
+};
+
+class ProtModel {
+ public:
+  ProtModel(int rails, int phases);
+  void reset();
+  void configure(int rail, const ProtConfig& cfg) { cfg_[rail] = cfg; }
+  // Advance one cycle; outputs are those visible after the cycle's edge
+  void step(const ProtInputs& in);
+  const ProtRail& rail(int r) const { return rails_[r]; }
+  uint32_t phase_fault() const { return phase_fault_; }
+  uint32_t latest_temp(int phase) const { return temp_[phase]; }
+
+ private:
+  void fire(int r, int cls, uint32_t value, uint32_t where, uint32_t ts);
+  int rails_n_, phases_n_;
+  std::vector<ProtConfig> cfg_;
+  std::vector<ProtRail> rails_;
+  std::vector<uint32_t> temp_;
+  uint32_t phase_fault_ = 0;
+};
+
+// ---------------------------------------------------------------------------
+// Register file
+
+enum Access { ACC_RO, ACC_RW, ACC_SH, ACC_BK, ACC_W1C, ACC_CMD };
+
+struct RegInfo {
+  uint32_t addr = 0;
+  std::string name;
+  Access access = ACC_RO;
+  uint32_t reset = 0;
+  uint32_t mask = 0;  // writable or readable bits
+};
+
+struct ApbResult {
+  uint32_t rdata = 0;
+  bool slverr = false;
+};
+
+class RegModel {
+ public:
+  RegModel(int rails, int phases);
+  void reset();
+  const RegInfo* find(uint32_t addr) const;
+  // One access, decided from the state of the setup cycle
+  ApbResult write(uint32_t addr, uint32_t data, unsigned strb = 0xF);
+  ApbResult read(uint32_t addr) const;
+  // Sample boundary of a rail; returns true when a commit applied there
+  bool boundary(int rail);
+  void swap_ready(int rail, bool ready) { swap_ready_[rail] = ready; }
+  // A boundary that took a swap
+  void swap_taken(int rail);
+  bool rail_off(int rail) const { return rail_off_[rail]; }
+  void set_rail_off(int rail, bool off) { rail_off_[rail] = off; }
+  // Live status injection (W1C sources, RO values)
+  void set_ro(uint32_t addr, uint32_t value);
+  void raise_status(int rail, uint32_t bits);
+  uint32_t shadow(uint32_t addr) const;
+  uint32_t committed(uint32_t addr) const;
+  int active_bank(int rail) const { return active_bank_[rail]; }
+  bool swap_pending(int rail) const { return swap_pending_[rail]; }
+  bool commit_pending(int rail) const { return commit_pending_[rail]; }
+  const std::vector<RegInfo>& map() const { return map_; }
+
+ private:
+  int bank_of(uint32_t addr, int& rail) const;
+  int rails_n_, phases_n_;
+  std::vector<RegInfo> map_;
+  std::vector<uint32_t> value_;      // live or shadow value per map entry
+  std::vector<uint32_t> committed_;  // committed copy per map entry
+  std::vector<int> active_bank_;
+  std::vector<bool> swap_pending_, swap_ready_, commit_pending_, commit_block_;
+  std::vector<int> commit_block_count_;
+  std::vector<bool> rail_off_;
+};
+
+}  // namespace lvr

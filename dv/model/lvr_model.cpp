@@ -1,0 +1,401 @@
+// Loire-VRC reference model: arithmetic and sequencing units
+#include "lvr_model.h"
+
+#include <algorithm>
+
+namespace lvr {
+
+int64_t sext(uint64_t value, int width) {
+  const uint64_t mask = (width >= 64) ? ~0ull : ((1ull << width) - 1);
+  value &= mask;
+  if (width < 64 && (value >> (width - 1)) & 1) return static_cast<int64_t>(value | ~mask);
+  return static_cast<int64_t>(value);
+}
+
+int64_t sat_s(int64_t value, int width) {
+  const int64_t hi = (int64_t(1) << (width - 1)) - 1;
+  const int64_t lo = -(int64_t(1) << (width - 1));
+  return std::min(std::max(value, lo), hi);
+}
+
+int64_t sat_u(int64_t value, int width) {
+  const int64_t hi = (int64_t(1) << width) - 1;
+  return std::min(std::max(value, int64_t(0)), hi);
+}
+
+// Floor division by a power of two, also for negative values
+int64_t asr(int64_t value, int shift) {
+  if (value >= 0) return value >> shift;
+  return -(((-value) + (int64_t(1) << shift) - 1) >> shift);
+}
+
+// ---------------------------------------------------------------------------
+// Error front end
+
+void EfeModel::reset() { *this = EfeModel(); }
+
+EfeSample EfeModel::sample(int code, const EfeConfig& cfg) {
+  EfeSample fresh;
+  fresh.sat = (code == -256) || (code == 255);
+  const int64_t y = int64_t(code - cfg.offset) * int64_t(cfg.gain);
+  fresh.e = asr(y + 32, 6);
+
+  const int distance = code > last_code_ ? code - last_code_ : last_code_ - code;
+  if (cfg.threshold != 0 && have_last_ && distance > int(cfg.threshold) && replaced_ < cfg.max_replaced) {
+    EfeSample again = last_out_;
+    again.outlier = true;
+    replaced_++;
+    outlier_count_++;
+    last_out_ = again;
+    return again;
+  }
+
+  have_last_ = true;
+  last_code_ = code;
+  replaced_ = 0;
+  last_out_ = fresh;
+  return fresh;
+}
+
+// ---------------------------------------------------------------------------
+// Compensator
+
+static constexpr uint32_t kPoleMax = 0x1F800;
+
+CoefSet effective_set(const Bank& bank, int count, int bank_index) {
+  CoefSet set;
+  const int k = std::max(count, 1) - 1;
+  const int64_t gain = (k < int(bank.gs.size())) ? int64_t(bank.gs[k]) : 0x400;
+  auto scale = [gain](int64_t coef) { return sat_s(asr(coef * gain + 512, 10), 18); };
+  set.kp = scale(bank.kp);
+  set.ki = scale(bank.ki);
+  set.kd = scale(bank.kd);
+  set.pole = std::min(bank.pole, kPoleMax);
+  set.int_max = bank.int_max;
+  set.int_min = bank.int_min;
+  set.u_max = bank.u_max;
+  set.u_min = bank.u_min;
+  set.bank = bank_index;
+  set.count = count;
+  return set;
+}
+
+CompRecord comp_step(CompState& st, const CompContext& ctx) {
+  CompRecord rec;
+  rec.rail = ctx.rail;
+  rec.cycle = ctx.boundary + kCompLatency;
+  rec.commit = ctx.commit;
+  rec.swap = ctx.swap;
+  rec.run = ctx.run;
+  if (!ctx.run) {
+    st = CompState();
+    return rec;
+  }
+
+  const CoefSet& c = ctx.set;
+  if (!st.started) {
+    st = CompState();
+    st.e_prev = ctx.e;
+    st.started = true;
+  }
+  bool nonlinear = false;
+
+  // Difference
+  const int64_t diff = ctx.e - st.e_prev;
+  const int64_t dlt = sat_s(diff, 18);
+  rec.dsat = (dlt != diff);
+  nonlinear |= rec.dsat;
+
+  // Derivative state: two passes over D
+  const int64_t pole = std::min(c.pole, kPoleMax);
+  const int64_t d_low = st.dstate & 0x1FFFF;
+  const int64_t d_high = asr(st.dstate, 17);
+  const int64_t a = pole * d_low;
+  const int64_t dp = asr(a, 17) + pole * d_high;
+  const int64_t d_sum = dp + c.kd * dlt;
+  const int64_t d_new = sat_s(d_sum, 35);
+  nonlinear |= (d_new != d_sum);
+
+  // Integrator with conditional integration
+  const int64_t q = c.ki * ctx.e;
+  const bool freeze = ctx.hold || (st.clamp_hi && q > 0) || (st.clamp_lo && q < 0);
+  int64_t i_c = st.integ;
+  if (!freeze) {
+    const int64_t i_sum = st.integ + q;
+    i_c = sat_s(i_sum, 40);
+    nonlinear |= (i_c != i_sum);
+  } else if (q != 0) {
+    nonlinear = true;
+  }
+  const int64_t i_new = std::min(std::max(i_c, c.int_min * 4096), c.int_max * 4096);
+  nonlinear |= (i_new != i_c);
+
+  // Output
+  const int64_t pd_sum = c.kp * ctx.e + d_new;
+  const int64_t pd = sat_s(pd_sum, 40);
+  const int64_t y_sum = pd + i_new;
+  const int64_t y = sat_s(y_sum, 40);
+  nonlinear |= (pd != pd_sum) || (y != y_sum);
+  const int64_t u_raw = asr(y + 2048, 12);
+  const int64_t u_hi = std::min<int64_t>(c.u_max, ctx.ceiling);
+  const int64_t u = std::min(std::max(u_raw, int64_t(c.u_min)), u_hi);
+  rec.clamp_hi = u_raw > u_hi;
+  rec.clamp_lo = u_raw < int64_t(c.u_min);
+  nonlinear |= rec.clamp_hi || rec.clamp_lo;
+  rec.u = uint32_t(u);
+  rec.u_raw = u_raw;
+  rec.nonlinear = nonlinear;
+
+  st.e_prev = ctx.e;
+  st.dstate = d_new;
+  st.integ = i_new;
+  st.clamp_hi = rec.clamp_hi;
+  st.clamp_lo = rec.clamp_lo;
+  return rec;
+}
+
+void CompRunTracker::reset() { *this = CompRunTracker(); }
+
+void CompRunTracker::level(uint64_t cycle, bool run_level) {
+  if (run_level && !level_) start_cycle_ = cycle;
+  level_ = run_level;
+}
+
+void CompRunTracker::sample(uint64_t cycle, int64_t e) {
+  if (pending_) overruns_++;
+  pending_ = true;
+  pending_e_ = e;
+  pending_at_ = cycle;
+}
+
+CompRunTracker::Taken CompRunTracker::take(uint64_t boundary) {
+  (void)boundary;
+  Taken t;
+  if (!pending_) return t;
+  t.have = true;
+  t.e = pending_e_;
+  t.arrival = pending_at_;
+  t.run = level_ && pending_at_ >= start_cycle_;
+  pending_ = false;
+  return t;
+}
+
+// ---------------------------------------------------------------------------
+// Feed-forward
+
+uint32_t ff_seed(unsigned index) {
+  const uint64_t d = 2048 + 32 * uint64_t(index) + 16;
+  return uint32_t(((uint64_t(1) << 31) + d) / (2 * d));
+}
+
+uint32_t ff_recip(uint32_t vin_code) {
+  uint32_t v = std::max<uint32_t>(vin_code & 0xFFF, 256);
+  unsigned n = 0;
+  while (!((v << n) & 0x800)) n++;
+  const int64_t m = int64_t(v) << n;
+  const int64_t y0 = ff_seed(unsigned((m >> 5) & 0x3F));
+  const int64_t y1 = asr(y0 * ((int64_t(1) << 31) - m * y0), 30);
+  return uint32_t(y1 << n);
+}
+
+uint32_t ff_scale(uint32_t period, uint32_t recip) {
+  return uint32_t(sat_u(int64_t((uint64_t(period) * recip * 25) >> 14), 24));
+}
+
+uint32_t ff_ton(uint32_t u, uint32_t scale) {
+  return uint32_t(sat_u(int64_t((uint64_t(u) * scale) >> 18), 20));
+}
+
+uint32_t ff_ceiling(uint32_t vin_code, uint32_t dmax) {
+  return uint32_t(sat_u(int64_t((uint64_t(vin_code) * dmax * 5243) >> 16), 18));
+}
+
+void FfRail::reset() { *this = FfRail(); }
+
+void FfRail::vin(uint64_t cycle, uint32_t code) {
+  vin_before_ = have_vin_ ? vin_now_ : 0;
+  vin_now_ = code;
+  vin_at_ = cycle;
+  have_vin_ = true;
+}
+
+std::vector<uint32_t> FfRail::ton(uint64_t cycle, uint32_t u) const {
+  std::vector<uint32_t> out;
+  if (!cfg_.enable) {
+    out.push_back(ff_ton(u, ff_scale(cfg_.period, cfg_.recip)));
+    return out;
+  }
+  out.push_back(ff_ton(u, ff_scale(cfg_.period, ff_recip(vin_now_))));
+  if (have_vin_ && cycle < vin_at_ + 16) {
+    const uint32_t old = ff_ton(u, ff_scale(cfg_.period, ff_recip(vin_before_)));
+    if (old != out[0]) out.push_back(old);
+  }
+  return out;
+}
+
+uint32_t FfRail::ceiling() const { return have_vin_ ? ff_ceiling(vin_now_, cfg_.dmax) : 0; }
+
+// ---------------------------------------------------------------------------
+// Reference generator
+
+static constexpr int kParkSamples = 3;
+static constexpr int kParkInterval = 64;
+static constexpr uint32_t kDacMax = 8191;
+
+void RefModel::reset() { *this = RefModel(); }
+
+void RefModel::start() {
+  ramp_ = 0;
+  out_.prebias = true;
+  out_.de = true;
+  out_.state = REF_PARK;
+  out_.ss_done = false;
+  out_.stop_done = false;
+  out_.down = false;
+  park_count_ = 0;
+  prebias_samples_ = 0;
+  return_state_ = REF_RAMP;
+}
+
+RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const RefConfig& cfg) {
+  (void)efe_sat;
+  int64_t margin = 0;
+  if (cfg.margin_sel == 1) margin = cfg.margin_hi;
+  if (cfg.margin_sel == 2) margin = -int64_t(cfg.margin_lo);
+  const int64_t target =
+      std::min<int64_t>(std::max<int64_t>((int64_t(cfg.setpoint) + margin) * 256, 0), int64_t(kDacMax) << 8);
+
+  out_.abs_check = false;
+  bool park_dac = false;
+
+  if (rail_state == RAIL_OFF || rail_state == RAIL_LATCHED) {
+    out_ = RefOut();
+    ramp_ = 0;
+    return out_;
+  }
+  if (rail_state == RAIL_SHUTDOWN || rail_state == RAIL_WAIT) {
+    out_.state = REF_HOLD;
+    return out_;
+  }
+
+  if (rail_state == RAIL_SOFTSTOP && (out_.state == REF_RAMP || out_.state == REF_REG)) {
+    out_.state = REF_STOP;
+  }
+
+  switch (out_.state) {
+    case REF_PARK:
+      park_count_++;
+      out_.abs_check = (park_count_ == 1);
+      if (park_count_ >= kParkSamples) {
+        out_.state = return_state_;
+        park_count_ = 0;
+      } else {
+        park_dac = true;
+      }
+      break;
+    case REF_RAMP: {
+      if (out_.prebias && efe_err >= 0) out_.prebias = false;
+      const int64_t next = std::min<int64_t>(int64_t(ramp_) + cfg.ss_slew, target);
+      ramp_ = uint32_t(std::max<int64_t>(next, 0));
+      if (int64_t(ramp_) >= target) {
+        ramp_ = uint32_t(target);
+        out_.prebias = false;
+        out_.state = REF_REG;
+        out_.de = false;
+      } else if (out_.prebias) {
+        prebias_samples_++;
+        if (prebias_samples_ >= kParkInterval) {
+          prebias_samples_ = 0;
+          out_.state = REF_PARK;
+          park_count_ = 0;
+          park_dac = true;
+        }
+      }
+      break;
+    }
+    case REF_REG: {
+      const int64_t r = ramp_;
+      if (r < target)
+        ramp_ = uint32_t(std::min<int64_t>(r + cfg.slew, target));
+      else if (r > target)
+        ramp_ = uint32_t(std::max<int64_t>(r - cfg.slew, target));
+      break;
+    }
+    case REF_STOP:
+      ramp_ = uint32_t(std::max<int64_t>(int64_t(ramp_) - cfg.ss_slew, 0));
+      break;
+    default:
+      break;
+  }
+
+  out_.ss_done = (out_.state == REF_REG || out_.state == REF_STOP);
+  out_.stop_done = (out_.state == REF_STOP && ramp_ == 0);
+  out_.down = (out_.state == REF_STOP) || (out_.state == REF_REG && int64_t(ramp_) > target);
+
+  if (park_dac || out_.state == REF_PARK) {
+    out_.dac = cfg.ov_abs & kDacMax;
+  } else {
+    const int64_t x = std::min<int64_t>(std::max<int64_t>((ramp_ >> 4) + cfg.trim, 0), int64_t(kDacMax) * 16);
+    const int64_t h = std::min<uint32_t>(cfg.hyst, 7);
+    const int64_t diff = x - 16 * int64_t(out_.dac);
+    if ((diff < 0 ? -diff : diff) > 8 + h) out_.dac = uint32_t(std::min<int64_t>((x + 8) >> 4, kDacMax));
+  }
+  return out_;
+}
+
+// ---------------------------------------------------------------------------
+// PWM pulse rules
+
+uint32_t pwm_request(uint32_t ton, uint32_t& acc) {
+  const uint32_t s = (ton & 0xF) + acc;
+  acc = s & 0xF;
+  return (ton >> 4) + (s >= 16 ? 1 : 0);
+}
+
+uint32_t pwm_max_on(uint32_t dmax, uint32_t length) { return uint32_t((uint64_t(dmax) * length * 32) >> 10); }
+
+uint32_t pwm_guard_on(uint32_t request, uint32_t min_on, uint32_t dmax, uint32_t length) {
+  if (request == 0) return 0;
+  const uint32_t on = std::max(request, min_on);
+  return std::min(on, pwm_max_on(dmax, length));
+}
+
+uint32_t pwm_strobe_offset(uint32_t on) { return on / 64; }
+
+void PulseGuardChecker::configure(uint32_t min_on, uint32_t min_off, uint32_t dmax) {
+  min_on_ = min_on;
+  min_off_ = min_off;
+  dmax_ = dmax;
+}
+
+void PulseGuardChecker::period_start(uint64_t t32) {
+  if (high_) on_in_period_ += t32 - std::max(last_rise_, period_at_);
+  if (have_period_) {
+    const uint64_t length = (t32 - period_at_) / 32;
+    if (on_in_period_ > pwm_max_on(dmax_, uint32_t(length)))
+      errors_.push_back("on-time " + std::to_string(on_in_period_) + " over the limit of a " +
+                        std::to_string(length) + "-cycle period at t32=" + std::to_string(t32));
+  }
+  have_period_ = true;
+  period_at_ = t32;
+  on_in_period_ = 0;
+}
+
+void PulseGuardChecker::rise(uint64_t t32) {
+  if (have_fall_ && t32 - last_fall_ < min_off_)
+    errors_.push_back("off-time " + std::to_string(t32 - last_fall_) + " below minimum at t32=" + std::to_string(t32));
+  high_ = true;
+  last_rise_ = t32;
+}
+
+void PulseGuardChecker::fall(uint64_t t32) {
+  if (!high_) return;
+  if (t32 - last_rise_ < min_on_)
+    errors_.push_back("on-time " + std::to_string(t32 - last_rise_) + " below minimum at t32=" + std::to_string(t32));
+  on_in_period_ += t32 - (have_period_ ? std::max(last_rise_, period_at_) : last_rise_);
+  high_ = false;
+  have_fall_ = true;
+  last_fall_ = t32;
+}
+
+}  // namespace lvr

@@ -5,6 +5,8 @@ BUILD ?= build
 RESULTS := $(BUILD)/results
 BUILDS := small large
 VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
@@ -18,28 +20,49 @@ include dv/unit/pwm/unit.mk
 include dv/unit/prot/unit.mk
 include dv/tb/top.mk
 
-.PHONY: all lint elab test clean
+.PHONY: all help lint elab test clean no-test-targets
 
 all: lint elab test
 
+help:
+	@echo "make lint    Verilator -Wall and slang on the small and large builds"
+	@echo "make elab    Yosys elaboration of both builds: no latch, loop, undriven"
+	@echo "             or multiply driven net"
+	@echo "make test    unit and top-level tests, then the pass/fail summary"
+	@echo "make clean   remove $(BUILD)"
+	@echo "BUILD=dir puts every output under dir (default build)."
+
+# Lint
 lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
 
 lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall --top-module lvr_$* lint/verilator.vlt -f rtl/lvr_$*.f
 
+# slang returns zero on warnings, so any diagnostic line fails the target
 lint-slang-%:
-	slang --top lvr_$* -f rtl/lvr_$*.f -q
+	mkdir -p $(BUILD)/lint
+	$(SLANG) --top lvr_$* -f rtl/lvr_$*.f -q > $(BUILD)/lint/slang-$*.log 2>&1; \
+	  rc=$$?; cat $(BUILD)/lint/slang-$*.log; \
+	  if [ $$rc -ne 0 ] || grep -qE '(warning|error):' $(BUILD)/lint/slang-$*.log; then \
+	    echo "slang reported diagnostics on lvr_$*"; exit 1; fi
 
+# Elaboration checks
 elab: $(BUILDS:%=elab-%)
 
 elab-%:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -f rtl/lvr_$*.f --top lvr_$*; tcl syn/elab_check.tcl"
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log \
+	  -p "read_slang -f rtl/lvr_$*.f --top lvr_$*; tcl syn/elab_check.tcl"
 
+# Tests
 test:
 	rm -rf $(RESULTS) && mkdir -p $(RESULTS)
-	-$(MAKE) -k $(TEST_TARGETS)
+	-$(MAKE) -k $(or $(TEST_TARGETS),no-test-targets)
 	python3 scripts/test_summary.py --results $(RESULTS) --known dv/tests/known_failures.txt $(TEST_LISTS)
+
+# Without this, an empty TEST_TARGETS would rerun the default goal
+no-test-targets:
+	@echo "no test targets are defined"
 
 clean:
 	rm -rf $(BUILD)

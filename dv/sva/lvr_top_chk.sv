@@ -1,0 +1,180 @@
+// Top-level checks: reset outputs, sample latency and rising-edge fine code
+module lvr_top_chk #(
+    parameter int NUM_RAILS  = 1,
+    parameter int NUM_PHASES = 6
+) (
+    input logic                    clk,
+    input logic                    rst_sync_n,
+    input logic                    pready,
+    input logic                    irq,
+    input logic [NUM_PHASES-1:0]   pwm_level,
+    input logic [NUM_PHASES-1:0]   pwm_drive,
+    input logic [NUM_PHASES-1:0]   stage_en,
+    input logic [NUM_PHASES-1:0]   istrobe,
+    input logic [NUM_PHASES*5-1:0] fine_code,
+    input logic [NUM_RAILS*13-1:0] dac_code,
+    input logic                    eadc_ok,
+    input logic [             1:0] eadc_chan,
+    input logic [   NUM_RAILS-1:0] comp_overrun,
+    input logic                    ff_valid,
+    input logic [             1:0] ff_rail
+);
+
+  localparam int FINE_W = 5;
+  localparam int LATENCY_MAX = 24;
+
+  // Room for a burst of samples far denser than the 16-cycle rate
+  localparam int DEPTH = 32;
+
+  // The first edge may come before any reset has been seen, so the checks
+  // start one edge in. The flag needs its declared value for that.
+  /* verilator lint_off PROCASSINIT */
+  bit started = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) started <= 1'b1;
+
+  // Outputs while the internal reset is asserted
+  a_reset_pready :
+  assert property (@(posedge clk) disable iff (!started) !rst_sync_n |-> !pready)
+  else $error("pready high in reset");
+
+  a_reset_irq :
+  assert property (@(posedge clk) disable iff (!started) !rst_sync_n |-> !irq)
+  else $error("irq high in reset");
+
+  a_reset_pins :
+  assert property (@(posedge clk) disable iff (!started)
+      !rst_sync_n |-> pwm_drive == '0 && stage_en == '0 && istrobe == '0)
+  else $error("pwm_drive %h stage_en %h istrobe %h in reset", pwm_drive, stage_en, istrobe);
+
+  a_reset_codes :
+  assert property (@(posedge clk) disable iff (!started)
+      !rst_sync_n |-> fine_code == '0 && dac_code == '0)
+  else $error("fine_code %h dac_code %h in reset", fine_code, dac_code);
+
+  // Rising edges sit on the coarse grid
+  for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_phase
+    a_rise_fine_zero :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        !pwm_level[phase] && fine_code[phase*FINE_W+:FINE_W] != '0 |=> !pwm_level[phase])
+    else $error("phase %0d rose with a nonzero fine code", phase);
+  end
+
+  // Sample to on-time record. Each in-range error sample is stamped on
+  // arrival and retired by the next on-time record of its rail, oldest first.
+  // A sample that lvr_comp replaces on overrun never gets a record, so the
+  // overrun pulse retires the sample just before the newest one. This holds
+  // as long as no third sample of the rail arrives before the pulse.
+  int unsigned cycle;
+  int unsigned pending_stamp[NUM_RAILS][DEPTH];
+  int          pending_count[NUM_RAILS];
+  logic [NUM_RAILS-1:0] record_late;
+  logic [NUM_RAILS-1:0] record_orphan;
+  logic [NUM_RAILS-1:0] pending_full;
+  int unsigned latency_worst[NUM_RAILS];
+
+  always @(posedge clk) begin
+    if (!rst_sync_n) begin
+      cycle <= 0;
+      record_late <= '0;
+      record_orphan <= '0;
+      pending_full <= '0;
+      for (int rail = 0; rail < NUM_RAILS; rail++) pending_count[rail] <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        int unsigned stamps[DEPTH];
+        int count;
+        stamps = pending_stamp[rail];
+        count = pending_count[rail];
+        record_orphan[rail] <= 1'b0;
+        record_late[rail] <= 1'b0;
+        pending_full[rail] <= 1'b0;
+
+        // Retire on a record
+        if (ff_valid && int'(ff_rail) == rail) begin
+          if (count == 0) begin
+            record_orphan[rail] <= 1'b1;
+          end else begin
+            if (cycle - stamps[0] > latency_worst[rail]) latency_worst[rail] <= cycle - stamps[0];
+            if (cycle - stamps[0] > LATENCY_MAX) record_late[rail] <= 1'b1;
+            for (int index = 0; index < DEPTH - 1; index++) stamps[index] = stamps[index+1];
+            count--;
+          end
+        end
+
+        // Retire the replaced sample
+        if (comp_overrun[rail] && count >= 2) begin
+          stamps[count-2] = stamps[count-1];
+          count--;
+        end
+
+        // Stamp a new sample
+        if (eadc_ok && int'(eadc_chan) == rail) begin
+          if (count == DEPTH) begin
+            pending_full[rail] <= 1'b1;
+          end else begin
+            stamps[count] = cycle;
+            count++;
+          end
+        end
+
+        // A sample still waiting at the bound is late
+        if (count > 0 && cycle - stamps[0] >= LATENCY_MAX) record_late[rail] <= 1'b1;
+
+        pending_stamp[rail] <= stamps;
+        pending_count[rail] <= count;
+      end
+    end
+  end
+
+  initial begin
+    for (int rail = 0; rail < NUM_RAILS; rail++) latency_worst[rail] = 0;
+  end
+
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail
+    a_record_in_time :
+    assert property (@(posedge clk) disable iff (!rst_sync_n) !record_late[rail])
+    else $error("rail %0d: no on-time record within %0d cycles of its sample", rail, LATENCY_MAX);
+
+    a_record_has_sample :
+    assert property (@(posedge clk) disable iff (!rst_sync_n) !record_orphan[rail])
+    else $error("rail %0d: on-time record without a pending sample", rail);
+
+    a_pending_room :
+    assert property (@(posedge clk) disable iff (!rst_sync_n) !pending_full[rail])
+    else $error("rail %0d: more than %0d samples in flight", rail, DEPTH);
+
+    c_record :
+    cover property (@(posedge clk) disable iff (!rst_sync_n) ff_valid && int'(ff_rail) == rail);
+  end
+
+  final begin
+    for (int rail = 0; rail < NUM_RAILS; rail++)
+      $display("lvr_top_chk: rail %0d worst sample-to-record latency %0d cycles", rail,
+               latency_worst[rail]);
+  end
+
+endmodule
+
+bind lvr_top lvr_top_chk #(
+    .NUM_RAILS (NUM_RAILS),
+    .NUM_PHASES(NUM_PHASES)
+) u_chk (
+    .clk         (clk),
+    .rst_sync_n  (rst_sync_n),
+    .pready      (pready),
+    .irq         (irq),
+    .pwm_level   (pwm_level),
+    .pwm_drive   (pwm_drive),
+    .stage_en    (stage_en),
+    .istrobe     (istrobe),
+    .fine_code   (fine_code),
+    .dac_code    (dac_code),
+    .eadc_ok     (eadc_ok),
+    .eadc_chan   (eadc_chan),
+    .comp_overrun(comp_overrun),
+    .ff_valid    (ff_valid),
+    .ff_rail     (ff_rail)
+);

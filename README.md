@@ -1,0 +1,83 @@
+# Loire-VRC
+
+Loire-VRC is a digital controller for multiphase buck regulators. It closes
+the voltage loop of one or two rails with up to 16 phases, driving smart power
+stages through tri-state PWM outputs with a 5-bit fine-delay code, and takes
+its feedback from a windowed 9-bit error ADC. It is written in Verilog-2005
+for ASAP7 at a single 400 MHz clock, which is also the PWM counter clock.
+Configuration and status use an APB4 slave.
+
+```
+ APB4 <------> lvr_reg ------> irq
+                  |   committed settings to every unit, status back
+                  v
+ eadc --> lvr_efe ---> lvr_comp ---> lvr_ff ---> lvr_pwm ---> pwm_level, pwm_drive,
+            |                          ^            ^         stage_en, fine_code,
+            |                        vadc           |         istrobe
+            |                                    lvr_phm
+            +--> lvr_ref ---> dac_code
+            |
+            +--> lvr_prot <--- tadc, Vin from lvr_ff
+                    |
+                    +--> run, shutdown and hold to lvr_ref, lvr_comp, lvr_pwm
+```
+
+## Builds
+
+| build | top module | rails | phases | file list |
+|---|---|---|---|---|
+| small | lvr_small | 1 | 6 | rtl/lvr_small.f |
+| large | lvr_large | 2 | 16, each mapped to a rail by PHASE_MAP | rtl/lvr_large.f |
+
+Both wrappers instantiate the same core, `lvr_top`, with the parameters
+NUM_RAILS and NUM_PHASES.
+
+## Features of this release
+
+The frame of the block is in place: the top level with both wrappers, the
+reset synchronizer and the converter channel checks, together with the
+lint, elaboration and test targets. The units are being integrated, so a
+feature is listed here only once its tests pass at the top level.
+
+## Building and testing
+
+The tools are expected on PATH from the machine image: Verilator 5.052,
+Yosys 0.69 with `read_slang`, slang, Icarus Verilog, g++ and Python 3.11.
+The tests also import NumPy and SciPy, which `.ci/run` installs at pinned
+versions.
+
+```
+make lint elab test
+```
+
+`make lint` runs Verilator `-Wall` and slang on both builds, `make elab`
+elaborates both in Yosys and fails on any latch, combinational loop,
+undriven or multiply driven net, and `make test` runs every unit and
+top-level test and prints a summary ending in "N passed, N failed". Outputs
+go under `build/` (set `BUILD=dir` to move them). `make help` lists the
+targets. CI runs `.ci/run`, which checks the tools, installs the Python
+packages and then runs the three targets.
+
+## Repository layout
+
+| path | contents |
+|---|---|
+| rtl/ | RTL, one module per file; `rtl/include/` holds the shared widths, fields, states and register offsets |
+| rtl/flist/ | file lists per group of units, collected by `rtl/lvr_core.f` |
+| dv/sva/ | SystemVerilog checkers bound to each unit, listed in `dv/sva/sva.f` |
+| dv/model/ | transaction-level C++ reference model |
+| dv/tb/ | closed-loop top-level testbench |
+| dv/unit/ | unit testbenches of lvr_comp, lvr_ff, lvr_pwm and lvr_prot |
+| dv/tests/ | test inputs written for the project (`cases/`) and taken from elsewhere (`fixtures/`) |
+| doc/ | specification (`interface.rst`), design overview and known issues |
+| syn/ | Yosys elaboration checks |
+| sw/ | C register header |
+| scripts/ | test summary and other small helpers |
+
+## Known issues
+
+See doc/known_issues.rst.
+
+## Measured results
+
+None measured yet.

@@ -290,34 +290,47 @@ struct ProtRail {
   std::array<uint32_t, kClasses> cap_value{};  // CAP_VALUE layout, [31] valid
   std::array<uint32_t, kClasses> cap_time{};
   uint32_t retry_count = 0;
-  // Internal
+  // Internal state
   uint32_t ov_ref = 0;
-  bool have_ov_ref = false;
-  uint64_t wait_left = 0;
-  uint64_t lof_count = 0;
-  uint32_t fired = 0;       // classes fired in the latest step
-  int response = RESP_LATCH;
-  bool ov_hold = false;
+  bool hold = false;
+  uint32_t responses = 0;  // bit per response code seen since the last start
+  uint64_t wait_timer = 0;
+  uint32_t lof_count = 0;
+  uint32_t fired = 0;  // classes that fired in the latest decision
 };
 
+// Cycle model of lvr_prot. Call configure() with the committed values of
+// the cycle, then step() with the inputs of cycle C; the outputs read
+// afterwards are those visible in cycle C + 1.
 class ProtModel {
  public:
+  static constexpr int kPipe = 2;  // input event in T decides in T + 2
   ProtModel(int rails, int phases);
   void reset();
   void configure(int rail, const ProtConfig& cfg) { cfg_[rail] = cfg; }
-  // Advance one cycle; outputs are those visible after the cycle's edge
   void step(const ProtInputs& in);
   const ProtRail& rail(int r) const { return rails_[r]; }
   uint32_t phase_fault() const { return phase_fault_; }
-  uint32_t latest_temp(int phase) const { return temp_[phase]; }
+  bool hot(int phase) const { return hot_[phase]; }
 
  private:
-  void fire(int r, int cls, uint32_t value, uint32_t where, uint32_t ts);
+  struct Candidate {
+    uint32_t classes = 0;
+    uint32_t value[kClasses] = {};
+    uint32_t where[kClasses] = {};
+    bool uv_ok = false;  // undervoltage gating held in T and T + 1
+    bool release = false;
+    bool follow = false;
+    uint32_t follow_dac = 0;
+    uint32_t oc_phases = 0;
+  };
   int rails_n_, phases_n_;
   std::vector<ProtConfig> cfg_;
   std::vector<ProtRail> rails_;
-  std::vector<uint32_t> temp_;
+  std::vector<bool> hot_;
   uint32_t phase_fault_ = 0;
+  // pipe_[0] decides this cycle, pipe_[1] next cycle
+  std::vector<std::array<Candidate, kPipe>> pipe_;
 };
 
 // ---------------------------------------------------------------------------

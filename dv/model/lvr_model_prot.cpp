@@ -7,216 +7,271 @@ namespace lvr {
 
 static constexpr uint32_t kLostMax = 15;
 static constexpr uint32_t kRetryMax = 255;
+static constexpr uint32_t kLofMax = 0xFFFF;
 static constexpr uint32_t kCapValid = 1u << 31;
 static constexpr int kWaitUnitLog2 = 10;
+static constexpr uint32_t kDacMask = 0x1FFF;
 
 static bool switching(int state) { return state == RAIL_SOFTSTART || state == RAIL_ON || state == RAIL_SOFTSTOP; }
 
+// Response codes as a set, with 3 treated as latch
+static uint32_t response_bit(int code) { return 1u << (code == RESP_HICCUP ? 0 : code == RESP_RETRY ? 1 : 2); }
+
 ProtModel::ProtModel(int rails, int phases)
-    : rails_n_(rails), phases_n_(phases), cfg_(rails), rails_(rails), temp_(phases, 0) {}
+    : rails_n_(rails), phases_n_(phases), cfg_(rails), rails_(rails), hot_(phases, false), pipe_(rails) {}
 
 void ProtModel::reset() {
   rails_.assign(rails_n_, ProtRail());
-  temp_.assign(phases_n_, 0);
+  hot_.assign(phases_n_, false);
   phase_fault_ = 0;
+  pipe_.assign(rails_n_, std::array<Candidate, kPipe>());
 }
 
-struct Firing {
-  uint32_t value[kClasses] = {};
-  uint32_t where[kClasses] = {};
-};
-
 void ProtModel::step(const ProtInputs& in) {
-  std::vector<Firing> firing(rails_n_);
   auto rail_of = [&](int phase) { return rails_n_ > 1 ? int((in.phase_map >> phase) & 1) : 0; };
-  auto fire = [&](int r, int cls, uint32_t value, uint32_t where) {
-    rails_[r].fired |= 1u << cls;
-    firing[r].value[cls] = value;
-    firing[r].where[cls] = where;
-  };
 
-  for (auto& st : rails_) {
-    st.start = false;
-    st.fired = 0;
-  }
-
-  // Temperature
-  if (in.tadc_ok && in.tadc_chan < phases_n_) {
-    temp_[in.tadc_chan] = in.tadc_data;
-    const int r = rail_of(in.tadc_chan);
-    if (in.tadc_data >= cfg_[r].ot_th && rails_[r].state != RAIL_OFF)
-      fire(r, FC_OT, in.tadc_data & 0x3FF, uint32_t(in.tadc_chan));
-  }
-
-  // Phase overcurrent
-  for (int p = 0; p < phases_n_; p++) {
-    if (!((in.phase_oc >> p) & 1)) continue;
-    const int r = rail_of(p);
-    if (rails_[r].state == RAIL_OFF) continue;
-    fire(r, FC_PHASE_OC, 0, uint32_t(p));
-    phase_fault_ |= 1u << p;
-  }
-
+  // Candidates of the events in this cycle, decided two cycles later
+  std::vector<Candidate> fresh(rails_n_);
   for (int r = 0; r < rails_n_; r++) {
-    ProtRail& st = rails_[r];
+    const ProtRail& st = rails_[r];
     const ProtConfig& cfg = cfg_[r];
-    const uint32_t dac = in.ref_dac[r];
-    const bool tracking = st.state != RAIL_OFF && st.state != RAIL_LATCHED;
-
-    if (dac > st.ov_ref) st.ov_ref = dac;
+    Candidate& cand = fresh[r];
+    cand.uv_ok = switching(st.state) && !in.ref_prebias[r];
 
     if (in.efe_valid && in.efe_rail == r) {
       const int64_t err = in.efe_err;
-      const bool sat_neg = in.efe_sat && err < 0;
-      const bool sat_pos = in.efe_sat && err > 0;
-      const int64_t over = (int64_t(dac) - int64_t(st.ov_ref)) * 8 - err;
+      const int64_t d = in.ref_dac[r];
+      const int64_t m = std::min<int64_t>(d - int64_t(st.ov_ref), 0) * 8 - err;
       const uint32_t captured = uint32_t(sat_s(err, 16)) & 0xFFFF;
-
-      // Overvoltage, tracking and absolute
-      bool ov = false;
-      if (tracking && !in.ref_prebias[r] && (over > 16 * int64_t(cfg.ov_th) || sat_neg)) ov = true;
-      if (tracking && in.ref_abs_check[r] && (err <= 0 || sat_neg)) ov = true;
-      if (ov) fire(r, FC_OV, captured, 0);
-      if (dac < st.ov_ref && !in.efe_sat && -err <= 16 * int64_t(cfg.ov_th)) st.ov_ref = dac;
-
-      // Undervoltage
-      if (switching(st.state) && !in.ref_prebias[r] && (err > 16 * int64_t(cfg.uv_th) || sat_pos))
-        fire(r, FC_UV, captured, 0);
-
-      // Overvoltage hold release
-      if (st.ov_hold && !ov && !in.efe_sat && over < 16 * int64_t(cfg.ov_rel)) st.ov_hold = false;
-
-      st.lof_count = 0;
-    } else if (switching(st.state)) {
-      st.lof_count++;
-      if (st.lof_count == cfg.lof) fire(r, FC_LOF, dac & 0x1FFF, 0);
-    } else {
-      st.lof_count = 0;
+      const bool ov = (!in.ref_prebias[r] && (m > 16 * int64_t(cfg.ov_th) || (in.efe_sat && err < 0))) ||
+                      (in.ref_abs_check[r] && err <= 0);
+      const bool uv = err > 16 * int64_t(cfg.uv_th) || (in.efe_sat && err >= 0);
+      if (ov) {
+        cand.classes |= 1u << FC_OV;
+        cand.value[FC_OV] = captured;
+      }
+      if (uv) {
+        cand.classes |= 1u << FC_UV;
+        cand.value[FC_UV] = captured;
+      }
+      cand.release = !in.efe_sat && m < 16 * int64_t(cfg.ov_rel);
+      cand.follow = !in.efe_sat && err >= -16 * int64_t(cfg.ov_th);
+      cand.follow_dac = uint32_t(d) & kDacMask;
     }
 
-    // Input undervoltage
-    if (in.ff_vin_valid[r] && in.ff_vin[r] < cfg.vin_uv && switching(st.state))
-      fire(r, FC_VIN_UV, in.ff_vin[r] & 0xFFF, 0);
+    if (in.ff_vin_valid[r] && in.ff_vin[r] < cfg.vin_uv) {
+      cand.classes |= 1u << FC_VIN_UV;
+      cand.value[FC_VIN_UV] = in.ff_vin[r] & 0xFFF;
+    }
 
-    // Total overcurrent
-    if (in.total_oc[r] && st.state != RAIL_OFF) fire(r, FC_TOTAL_OC, 0, 0);
+    if (in.total_oc[r]) cand.classes |= 1u << FC_TOTAL_OC;
   }
+
+  if (in.tadc_ok && in.tadc_chan < phases_n_) {
+    const int r = rail_of(in.tadc_chan);
+    if (in.tadc_data >= cfg_[r].ot_th) {
+      fresh[r].classes |= 1u << FC_OT;
+      fresh[r].value[FC_OT] = in.tadc_data & 0x3FF;
+      fresh[r].where[FC_OT] = uint32_t(in.tadc_chan);
+    }
+  }
+
+  for (int p = phases_n_ - 1; p >= 0; p--) {
+    if (!((in.phase_oc >> p) & 1)) continue;
+    Candidate& cand = fresh[rail_of(p)];
+    cand.classes |= 1u << FC_PHASE_OC;
+    cand.oc_phases |= 1u << p;
+    cand.value[FC_PHASE_OC] = cand.oc_phases & 0xFFFF;
+    cand.where[FC_PHASE_OC] = uint32_t(p);
+  }
+
+  // The middle stage also needs the undervoltage gating of its T + 1
+  for (int r = 0; r < rails_n_; r++)
+    pipe_[r][1].uv_ok = pipe_[r][1].uv_ok && switching(rails_[r].state) && !in.ref_prebias[r];
+
+  uint32_t fault_set = 0;
+  uint32_t fault_clear = 0;
 
   for (int r = 0; r < rails_n_; r++) {
     ProtRail& st = rails_[r];
     const ProtConfig& cfg = cfg_[r];
-    const uint32_t clear = in.fault_clr[r];
+    const Candidate& dec = pipe_[r][0];
+    const int state = st.state;
+    const bool runs = switching(state);
 
-    // Status, capture and loss count; a clear meeting a new event loses
+    // Classes that fire in this decision cycle
+    uint32_t fired = 0;
+    const uint32_t run_classes = (1u << FC_PHASE_OC) | (1u << FC_TOTAL_OC) | (1u << FC_VIN_UV);
+    if (runs) fired |= dec.classes & run_classes;
+    const bool ov_allowed = runs || state == RAIL_WAIT || (state == RAIL_SHUTDOWN && !st.hold);
+    if (ov_allowed) fired |= dec.classes & (1u << FC_OV);
+    if (runs && dec.uv_ok && !in.ref_prebias[r]) fired |= dec.classes & (1u << FC_UV);
+    if (state != RAIL_OFF) fired |= dec.classes & (1u << FC_OT);
+
+    uint32_t value[kClasses];
+    uint32_t where[kClasses];
+    std::copy(dec.value, dec.value + kClasses, value);
+    std::copy(dec.where, dec.where + kClasses, where);
+
+    // Loss of feedback, decided in this cycle
+    const bool sample_now = in.efe_valid && in.efe_rail == r;
+    if (runs && cfg.lof != 0 && st.lof_count == cfg.lof) {
+      fired |= 1u << FC_LOF;
+      value[FC_LOF] = in.ref_dac[r] & kDacMask;
+      where[FC_LOF] = 0;
+    }
+    st.lof_count = (sample_now || !runs) ? 0 : std::min(st.lof_count + 1, kLofMax);
+
+    // Status, capture and loss count
+    const uint32_t clear = in.fault_clr[r];
     for (int c = 0; c < kClasses; c++) {
-      if ((clear >> c) & 1) {
-        st.status &= ~(1u << c);
+      const bool f = (fired >> c) & 1;
+      const bool k = (clear >> c) & 1;
+      const bool full = st.cap_value[c] & kCapValid;
+      const bool bit = (st.status >> c) & 1;
+      if (f && (!full || k)) {
+        st.cap_value[c] = kCapValid | (where[c] & 0x1F) << 16 | (value[c] & 0xFFFF);
+        st.cap_time[c] = in.timestamp;
+      } else if (k && !f) {
         st.cap_value[c] = 0;
         st.cap_time[c] = 0;
+      }
+      if (k)
         st.lost[c] = 0;
-      }
-      if ((st.fired >> c) & 1) {
+      else if (f && full)
+        st.lost[c] = std::min(st.lost[c] + 1, kLostMax);
+      if (f || (bit && !k))
         st.status |= 1u << c;
-        if (!(st.cap_value[c] & kCapValid)) {
-          st.cap_value[c] = kCapValid | (firing[r].where[c] & 0x1F) << 16 | (firing[r].value[c] & 0xFFFF);
-          st.cap_time[c] = in.timestamp;
-        } else {
-          st.lost[c] = std::min(st.lost[c] + 1, kLostMax);
-        }
-      }
+      else
+        st.status &= ~(1u << c);
     }
-    if (st.first_fault == 0 && st.fired) st.first_fault = st.fired;
-    if ((st.status & 0x7F) == 0) st.first_fault = 0;
+    if (st.first_fault == 0)
+      st.first_fault = fired;
+    else if ((st.status & 0x7F) == 0)
+      st.first_fault = 0;
+    st.fired = fired;
 
-    // Strongest response among the classes that fired
-    auto strongest = [&](uint32_t classes) {
-      int resp = -1;
-      for (int c = 0; c < kClasses; c++) {
-        if (!((classes >> c) & 1)) continue;
-        const int rc = cfg.resp[c];
-        const int rank = rc == RESP_LATCH ? 2 : (rc == RESP_RETRY ? 1 : 0);
-        const int best = resp < 0 ? -1 : (resp == RESP_LATCH ? 2 : (resp == RESP_RETRY ? 1 : 0));
-        if (rank > best) resp = rc;
-      }
-      return resp;
-    };
+    // Responses since the last start
+    for (int c = 0; c < kClasses; c++)
+      if ((fired >> c) & 1) st.responses |= response_bit((cfg.resp[c]));
 
+    // Overvoltage hold
+    const bool ov_fires = (fired >> FC_OV) & 1;
+    bool release_now = false;
+    if (ov_fires) {
+      st.hold = true;
+    } else if (st.hold && dec.release) {
+      st.hold = false;
+      release_now = true;
+    }
+    (void)release_now;
+
+    // Sequencer
     const bool en = in.rail_en[r];
-    bool temps_ok = true;
+    bool hot = false;
     for (int p = 0; p < phases_n_; p++)
-      if (rail_of(p) == r && temp_[p] >= cfg.ot_rel) temps_ok = false;
-    const bool can_start = in.ff_vin[r] >= cfg.vin_rel && temps_ok;
-
-    switch (st.state) {
+      if (rail_of(p) == r && hot_[p]) hot = true;
+    const bool start_allowed = en && in.ff_vin[r] >= cfg.vin_rel && !hot;
+    int next = state;
+    bool start = false;
+    switch (state) {
       case RAIL_OFF:
-        st.retry_count = 0;
-        st.ov_hold = false;
-        if (en && can_start) {
-          st.start = true;
-          st.state = RAIL_SOFTSTART;
+        if (start_allowed) {
+          next = RAIL_SOFTSTART;
+          start = true;
         }
         break;
       case RAIL_SOFTSTART:
+        if (fired)
+          next = RAIL_SHUTDOWN;
+        else if (!en)
+          next = RAIL_SOFTSTOP;
+        else if (in.ref_ss_done[r])
+          next = RAIL_ON;
+        break;
       case RAIL_ON:
+        if (fired)
+          next = RAIL_SHUTDOWN;
+        else if (!en)
+          next = RAIL_SOFTSTOP;
+        break;
       case RAIL_SOFTSTOP:
-        if (st.fired) {
-          st.state = RAIL_SHUTDOWN;
-          st.response = strongest(st.fired);
-          st.ov_hold = (st.fired >> FC_OV) & 1;
-        } else if (st.state == RAIL_SOFTSTART) {
-          if (!en)
-            st.state = RAIL_SOFTSTOP;
-          else if (in.ref_ss_done[r])
-            st.state = RAIL_ON;
-        } else if (st.state == RAIL_ON) {
-          if (!en) st.state = RAIL_SOFTSTOP;
-        } else if (in.ref_stop_done[r]) {
-          st.state = RAIL_OFF;
-        }
+        if (fired)
+          next = RAIL_SHUTDOWN;
+        else if (in.ref_stop_done[r])
+          next = RAIL_OFF;
         break;
       case RAIL_SHUTDOWN:
-        if (st.fired) {
-          const int resp = strongest(st.fired);
-          const int mine = st.response;
-          auto rank = [](int x) { return x == RESP_LATCH ? 2 : (x == RESP_RETRY ? 1 : 0); };
-          if (rank(resp) > rank(mine)) st.response = resp;
-          if ((st.fired >> FC_OV) & 1) st.ov_hold = true;
-        }
-        if (st.ov_hold) break;
-        if (!en) {
-          st.state = RAIL_OFF;
-        } else if (st.response == RESP_LATCH || (st.response == RESP_RETRY && st.retry_count >= cfg.retries)) {
-          st.state = RAIL_LATCHED;
-        } else {
-          st.state = RAIL_WAIT;
-          st.wait_left = uint64_t(cfg.wait) << kWaitUnitLog2;
-        }
+        if (ov_fires || st.hold)
+          next = RAIL_SHUTDOWN;
+        else if (!en)
+          next = RAIL_OFF;
+        else if (st.responses & response_bit(RESP_LATCH))
+          next = RAIL_LATCHED;
+        else if ((st.responses & response_bit(RESP_RETRY)) && st.retry_count >= cfg.retries)
+          next = RAIL_LATCHED;
+        else
+          next = RAIL_WAIT;
         break;
       case RAIL_WAIT:
-        if (!en) {
-          st.state = RAIL_OFF;
-        } else if (st.wait_left > 1) {
-          st.wait_left--;
-        } else if (can_start) {
-          st.start = true;
-          st.state = RAIL_SOFTSTART;
+        if (fired)
+          next = RAIL_SHUTDOWN;
+        else if (!en)
+          next = RAIL_OFF;
+        else if (st.wait_timer >= (uint64_t(cfg.wait) << kWaitUnitLog2) && start_allowed) {
+          next = RAIL_SOFTSTART;
+          start = true;
           st.retry_count = std::min(st.retry_count + 1, kRetryMax);
         }
         break;
       case RAIL_LATCHED:
-        if (!en) st.state = RAIL_OFF;
+        if (!en) next = RAIL_OFF;
         break;
       default:
         break;
     }
 
-    st.run = switching(st.state);
-    st.hold_low = st.state == RAIL_SHUTDOWN && st.ov_hold;
-    st.shutdown = (st.state == RAIL_SHUTDOWN && !st.ov_hold) || st.state == RAIL_WAIT || st.state == RAIL_LATCHED;
-    if (st.state == RAIL_OFF) {
-      for (int p = 0; p < phases_n_; p++)
-        if (rail_of(p) == r) phase_fault_ &= ~(1u << p);
+    if (next == RAIL_WAIT)
+      st.wait_timer = (state == RAIL_WAIT) ? st.wait_timer + 1 : 1;
+    else
+      st.wait_timer = 0;
+    if (start || next == RAIL_OFF) st.responses = 0;
+    if (next == RAIL_OFF) {
+      st.retry_count = 0;
+      st.hold = false;
     }
+
+    // Phase faults: a set wins over the clear of a start or OFF
+    for (int p = 0; p < phases_n_; p++) {
+      if (rail_of(p) != r) continue;
+      if (start || next == RAIL_OFF) fault_clear |= 1u << p;
+    }
+    if ((fired >> FC_PHASE_OC) & 1) fault_set |= dec.oc_phases;
+
+    st.state = next;
+    st.start = start;
+    st.run = switching(next);
+    st.hold_low = next == RAIL_SHUTDOWN && st.hold;
+    st.shutdown = (next == RAIL_SHUTDOWN && !st.hold) || next == RAIL_WAIT || next == RAIL_LATCHED;
+
+    // Tracking reference
+    uint32_t base = st.ov_ref;
+    if (dec.follow) base = dec.follow_dac;
+    st.ov_ref = std::max(base, in.ref_dac[r] & kDacMask);
+  }
+
+  phase_fault_ = (phase_fault_ & ~fault_clear) | fault_set;
+
+  // Hot flags are visible from the next cycle
+  if (in.tadc_ok && in.tadc_chan < phases_n_) {
+    const int r = rail_of(in.tadc_chan);
+    hot_[in.tadc_chan] = in.tadc_data >= cfg_[r].ot_rel;
+  }
+
+  // Advance the pipeline
+  for (int r = 0; r < rails_n_; r++) {
+    pipe_[r][0] = pipe_[r][1];
+    pipe_[r][1] = fresh[r];
   }
 }
 

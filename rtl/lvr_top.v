@@ -43,11 +43,14 @@ module lvr_top #(
     fine_code
 );
 
-  // Every unit takes the whole include files and uses part of them
+  // Every unit takes the whole include files and uses part of them. The
+  // sized constant of LVR_POLE_MAX widens into its integer localparam.
   /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off WIDTHEXPAND */
   `include "lvr_params.vh"
   `include "lvr_cfg.vh"
   `include "lvr_states.vh"
+  /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer APB_STRB_W = LVR_APB_DW / 8;
@@ -220,7 +223,11 @@ module lvr_top #(
   wire [          LVR_RAIL_CH_W-1:0] ff_rail;
   wire [              LVR_TON_W-1:0] ff_ton;
   wire                               ff_commit;
+  // No unit takes the swap flag after lvr_ff in this release, but the
+  // testbench monitor reads it on this net
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                               ff_swap;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                               ff_run;
   wire [      NUM_RAILS*LVR_U_W-1:0] ff_ceiling;
   wire [    NUM_RAILS*LVR_VIN_W-1:0] ff_vin;

@@ -189,26 +189,445 @@ module lvr_reg #(
   output wire [R*LVR_NCLASS-1:0] reg_fault_clr;
   output wire [LVR_TS_W-1:0] reg_timestamp;
 
-  assign prdata = {LVR_APB_DW{1'b0}};
+  localparam integer DW = LVR_APB_DW;
+  localparam integer AW = LVR_APB_AW;
+  localparam integer WADDR_W = AW - 2;
+  localparam integer GLB_WORD_W = 6;
+  localparam integer RAIL_WORD_W = 6;
+  localparam integer BANK_WORD_W = 5;
+  localparam integer BANK_DATA_W = LVR_ILIM_W;
+  localparam integer PH_SHIFT = 4;
+  localparam integer PH_INDEX_W = AW - 1 - PH_SHIFT;
+  localparam integer PH_REG_W = 2;
+  localparam integer EV_NUM = LVR_EV_W - LVR_EV_EFE_SAT;
+  localparam integer CVT_NUM = 4;
+  localparam integer LOST_W = LVR_NCLASS * LVR_LOST_W;
+  localparam integer PAGE_LSB = 8;
+  localparam integer BANK_PAGE_LSB = 7;
+
+  // Global words
+  localparam [GLB_WORD_W-1:0] W_ID = LVR_A_ID[7:2];
+  localparam [GLB_WORD_W-1:0] W_BUILD = LVR_A_BUILD[7:2];
+  localparam [GLB_WORD_W-1:0] W_IRQ_SUMMARY = LVR_A_IRQ_SUMMARY[7:2];
+  localparam [GLB_WORD_W-1:0] W_PHASE_MAP = LVR_A_PHASE_MAP[7:2];
+  localparam [GLB_WORD_W-1:0] W_PHASE_EN = LVR_A_PHASE_EN[7:2];
+  localparam [GLB_WORD_W-1:0] W_TIMESTAMP = LVR_A_TIMESTAMP[7:2];
+  localparam [GLB_WORD_W-1:0] W_CVT_STATUS = LVR_A_CVT_STATUS[7:2];
+  localparam [GLB_WORD_W-1:0] W_CVT_IRQ_MASK = LVR_A_CVT_IRQ_MASK[7:2];
+  localparam [GLB_WORD_W-1:0] W_CVT_DROP0 = LVR_A_CVT_DROP0[7:2];
+  localparam [GLB_WORD_W-1:0] W_CVT_DROP1 = LVR_A_CVT_DROP1[7:2];
+
+  // BUILD and IRQ_SUMMARY layout
+  localparam integer F_BUILD_RAILS = 8;
+  localparam integer F_BUILD_PHASES = 16;
+  localparam integer BUILD_RAILS_W = 2;
+  localparam integer BUILD_PHASES_W = 5;
+  localparam integer VERSION_W = 4;
+  localparam integer F_SUM_CVT = 8;
+  localparam [DW-1:0] BUILD_VALUE = {
+    {DW - F_BUILD_PHASES - BUILD_PHASES_W{1'b0}},
+    N[BUILD_PHASES_W-1:0],
+    {F_BUILD_PHASES - F_BUILD_RAILS - BUILD_RAILS_W{1'b0}},
+    R[BUILD_RAILS_W-1:0],
+    {F_BUILD_RAILS - VERSION_W{1'b0}},
+    LVR_VERSION
+  };
+
+  localparam [AW-1:0] GLB_ADDR = LVR_A_ID;
+  localparam [N-1:0] PHASE_EN_INIT = {N{1'b1}};
+
+  // Base address of block number index
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [AW-1:0] block_addr;
+    input [AW-1:0] base;
+    input [AW-1:0] stride;
+    input integer index;
+    begin
+      block_addr = base + stride * index[AW-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Setup-phase decode
+  wire reg_decode_s1;
+  wire reg_glb_hit_s1;
+  wire [GLB_WORD_W-1:0] reg_glb_word_s1;
+  reg [DW-1:0] reg_glb_rdata_s1;
+  reg reg_glb_mapped_s1;
+  reg reg_glb_ro_s1;
+  reg reg_glb_lock_s1;
+  wire [R-1:0] reg_rail_hit_s1;
+  wire [R*DW-1:0] reg_rail_rdata_s1;
+  wire [R-1:0] reg_rail_mapped_s1;
+  wire [R-1:0] reg_rail_ro_s1;
+  wire [2*R-1:0] reg_bank_hit_s1;
+  wire [2*R*DW-1:0] reg_bank_rdata_s1;
+  wire [2*R-1:0] reg_bank_mapped_s1;
+  wire [2*R-1:0] reg_bank_locked_s1;
+  wire reg_ph_hit_s1;
+  wire [AW-1:0] reg_ph_rel_s1;
+  wire [DW-1:0] reg_ph_rdata_s1;
+  wire reg_ph_mapped_s1;
+  reg [DW-1:0] reg_rdata_s1;
+  reg reg_mapped_s1;
+  reg reg_ro_s1;
+  reg reg_lock_s1;
+  wire reg_err_s1;
+
+  // Access-phase transfer
+  reg [DW-1:0] reg_rdata_s2;
+  reg reg_err_s2;
+  reg reg_wr_s2;
+  reg [WADDR_W-1:0] reg_waddr_s2;
+  reg [DW-1:0] reg_wdata_s2;
+  wire reg_glb_wr_s2;
+
+  // Global state
+  reg [N-1:0] reg_phase_en_q;
+  reg [LVR_TS_W-1:0] reg_timestamp_q;
+  reg [CVT_NUM-1:0] reg_cvt_status;
+  reg [CVT_NUM-1:0] reg_cvt_mask;
+  wire [CVT_NUM-1:0] reg_cvt_clear;
+  wire [CVT_NUM*LVR_DROP_W-1:0] reg_cvt_count;
+  wire reg_phase_map_lock;
+  wire reg_cvt_irq;
+  wire [DW-1:0] reg_irq_summary;
+  wire [R-1:0] reg_rail_irq;
+  wire [R*EV_NUM-1:0] reg_events;
+  wire [R*EV_NUM-1:0] reg_event_status;
+  wire [R-1:0] reg_commit_pending;
+  reg reg_irq_q;
+  wire unused_ok;
+
+  // Stale-free APB response: pready is the internal reset itself
   assign pready = rst_n;
-  assign pslverr = 1'b0;
-  assign irq = 1'b0;
-  assign reg_cfg_ref = {R * LVR_CREF_W{1'b0}};
-  assign reg_cfg_efe = {R * LVR_CEFE_W{1'b0}};
-  assign reg_cfg_ff = {R * LVR_CFF_W{1'b0}};
-  assign reg_cfg_pwm = {R * LVR_CPWM_W{1'b0}};
-  assign reg_cfg_phm = {R * LVR_CPHM_W{1'b0}};
-  assign reg_cfg_prot = {R * LVR_CPROT_W{1'b0}};
-  assign reg_bank = {2 * R * LVR_BANK_W{1'b0}};
-  assign reg_bank_gs = {2 * R * N * LVR_GS_W{1'b0}};
-  assign reg_active_bank = {R{1'b0}};
-  assign reg_swap_pending = {R{1'b0}};
-  assign reg_commit_armed = {R{1'b0}};
-  assign reg_rail_en = {R{1'b0}};
-  assign reg_phase_map = {N{1'b0}};
-  assign reg_phase_en = {N{1'b1}};
-  assign reg_fault_clr = {R * LVR_NCLASS{1'b0}};
-  assign reg_timestamp = {LVR_TS_W{1'b0}};
+  assign prdata = reg_rdata_s2;
+  assign pslverr = reg_err_s2;
+  assign irq = reg_irq_q;
+
+  // A transfer is decoded in its setup phase, and again while its access
+  // phase waits out the reset, so that an access completing in the first
+  // cycle after reset sees the state it would have seen in its setup phase.
+  assign reg_decode_s1 = psel & ~(penable & pready);
+
+  // Global block
+  assign reg_glb_hit_s1 = paddr[AW-1:PAGE_LSB] == GLB_ADDR[AW-1:PAGE_LSB];
+  assign reg_glb_word_s1 = paddr[PAGE_LSB-1:2];
+  assign reg_phase_map_lock = (|reg_rail_en) | (|prot_state);
+
+  always @(*) begin
+    reg_glb_rdata_s1 = {DW{1'b0}};
+    reg_glb_mapped_s1 = 1'b1;
+    reg_glb_ro_s1 = 1'b1;
+    reg_glb_lock_s1 = 1'b0;
+    case (reg_glb_word_s1)
+      W_ID: reg_glb_rdata_s1 = LVR_ID_VALUE;
+      W_BUILD: reg_glb_rdata_s1 = BUILD_VALUE;
+      W_IRQ_SUMMARY: reg_glb_rdata_s1 = reg_irq_summary;
+      W_PHASE_MAP: begin
+        reg_glb_rdata_s1[N-1:0] = reg_phase_map;
+        reg_glb_ro_s1 = R < 2;
+        reg_glb_lock_s1 = reg_phase_map_lock;
+      end
+      W_PHASE_EN: begin
+        reg_glb_rdata_s1[N-1:0] = reg_phase_en_q;
+        reg_glb_ro_s1 = 1'b0;
+      end
+      W_TIMESTAMP: reg_glb_rdata_s1 = reg_timestamp_q;
+      W_CVT_STATUS: begin
+        reg_glb_rdata_s1[CVT_NUM-1:0] = reg_cvt_status;
+        reg_glb_ro_s1 = 1'b0;
+      end
+      W_CVT_IRQ_MASK: begin
+        reg_glb_rdata_s1[CVT_NUM-1:0] = reg_cvt_mask;
+        reg_glb_ro_s1 = 1'b0;
+      end
+      W_CVT_DROP0: reg_glb_rdata_s1 = reg_cvt_count[0+:2*LVR_DROP_W];
+      W_CVT_DROP1: reg_glb_rdata_s1 = reg_cvt_count[2*LVR_DROP_W+:2*LVR_DROP_W];
+      default: begin
+        reg_glb_mapped_s1 = 1'b0;
+        reg_glb_ro_s1 = 1'b0;
+      end
+    endcase
+  end
+
+  // Phase blocks fill the top half of the map
+  assign reg_ph_hit_s1 = paddr >= LVR_A_PHASE_BASE;
+  assign reg_ph_rel_s1 = paddr - LVR_A_PHASE_BASE;
+
+  lvr_reg_phase #(
+      .NUM_PHASES(N)
+  ) u_phase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_phase(reg_ph_rel_s1[PH_SHIFT+:PH_INDEX_W]),
+      .rd_reg(reg_ph_rel_s1[2+:PH_REG_W]),
+      .rd_data(reg_ph_rdata_s1),
+      .rd_mapped(reg_ph_mapped_s1),
+      .iadc_ok(iadc_ok),
+      .iadc_data(iadc_data),
+      .iadc_chan(iadc_chan),
+      .tadc_ok(tadc_ok),
+      .tadc_data(tadc_data),
+      .tadc_chan(tadc_chan),
+      .phm_active(phm_active),
+      .phm_ramping(phm_ramping),
+      .phm_offset(phm_offset),
+      .pwm_de(pwm_de),
+      .pwm_ph_ton_valid(pwm_ph_ton_valid),
+      .pwm_ph_ton(pwm_ph_ton),
+      .prot_phase_fault(prot_phase_fault),
+      .phase_map(reg_phase_map)
+  );
+
+  // Rails and their banks
+  genvar r;
+  genvar b;
+  generate
+    for (r = 0; r < R; r = r + 1) begin : g_rail
+      localparam [AW-1:0] RAIL_ADDR = block_addr(LVR_A_RAIL_BASE, LVR_A_RAIL_STRIDE, r);
+      localparam [AW-1:0] BANK_ADDR = block_addr(LVR_A_BANK_BASE, LVR_A_RAIL_STRIDE, r);
+
+      wire rail_wr;
+
+      assign reg_rail_hit_s1[r] = paddr[AW-1:PAGE_LSB] == RAIL_ADDR[AW-1:PAGE_LSB];
+      assign rail_wr = reg_wr_s2 & (reg_waddr_s2[WADDR_W-1:PAGE_LSB-2] == RAIL_ADDR[AW-1:PAGE_LSB]);
+
+      lvr_reg_rail #(
+          .RAIL(r)
+      ) u_rail (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rd_word(paddr[PAGE_LSB-1:2]),
+          .rd_data(reg_rail_rdata_s1[r*DW+:DW]),
+          .rd_mapped(reg_rail_mapped_s1[r]),
+          .rd_ro(reg_rail_ro_s1[r]),
+          .wr_en(rail_wr),
+          .wr_word(reg_waddr_s2[RAIL_WORD_W-1:0]),
+          .wr_data(reg_wdata_s2),
+          .boundary(comp_boundary[r]),
+          .swap_ready(comp_swap_ready[r]),
+          .swap_taken(comp_swap_taken[r]),
+          .efe_valid(efe_valid),
+          .efe_rail(efe_rail),
+          .efe_sat(efe_sat),
+          .efe_outlier(efe_outlier),
+          .comp_valid(comp_valid),
+          .comp_rail(comp_rail),
+          .comp_u(comp_u),
+          .comp_run(comp_run),
+          .clamp_hi(comp_clamp_hi[r]),
+          .clamp_lo(comp_clamp_lo[r]),
+          .overrun(comp_overrun[r]),
+          .dsat(comp_dsat[r]),
+          .ff_valid(ff_valid),
+          .ff_rail(ff_rail),
+          .ff_ton(ff_ton),
+          .ff_run(ff_run),
+          .vin(ff_vin[r*LVR_VIN_W+:LVR_VIN_W]),
+          .stale(pwm_stale[r]),
+          .seq_state(prot_state[r*LVR_RAIL_ST_W+:LVR_RAIL_ST_W]),
+          .seq_run(prot_run[r]),
+          .dac(ref_dac[r*LVR_DAC_W+:LVR_DAC_W]),
+          .ref_state(ref_state[r*LVR_REF_ST_W+:LVR_REF_ST_W]),
+          .prebias(ref_prebias[r]),
+          .diode_req(ref_de[r]),
+          .fault_status(prot_fault_status[r*LVR_NCLASS+:LVR_NCLASS]),
+          .first_fault(prot_first_fault[r*LVR_NCLASS+:LVR_NCLASS]),
+          .lost(prot_lost[r*LOST_W+:LOST_W]),
+          .cap_value(prot_cap_value[r*CAP_W+:CAP_W]),
+          .cap_time(prot_cap_time[r*CAP_W+:CAP_W]),
+          .retry_count(prot_retry_count[r*LVR_RETRY_W+:LVR_RETRY_W]),
+          .cfg_ref(reg_cfg_ref[r*LVR_CREF_W+:LVR_CREF_W]),
+          .cfg_efe(reg_cfg_efe[r*LVR_CEFE_W+:LVR_CEFE_W]),
+          .cfg_ff(reg_cfg_ff[r*LVR_CFF_W+:LVR_CFF_W]),
+          .cfg_pwm(reg_cfg_pwm[r*LVR_CPWM_W+:LVR_CPWM_W]),
+          .cfg_phm(reg_cfg_phm[r*LVR_CPHM_W+:LVR_CPHM_W]),
+          .cfg_prot(reg_cfg_prot[r*LVR_CPROT_W+:LVR_CPROT_W]),
+          .active_bank(reg_active_bank[r]),
+          .swap_pending(reg_swap_pending[r]),
+          .commit_pending(reg_commit_pending[r]),
+          .commit_armed(reg_commit_armed[r]),
+          .rail_en(reg_rail_en[r]),
+          .fault_clr(reg_fault_clr[r*LVR_NCLASS+:LVR_NCLASS]),
+          .events(reg_events[r*EV_NUM+:EV_NUM]),
+          .event_status(reg_event_status[r*EV_NUM+:EV_NUM]),
+          .irq_pending(reg_rail_irq[r])
+      );
+
+      for (b = 0; b < 2; b = b + 1) begin : g_bank
+        localparam integer SLOT = 2 * r + b;
+        localparam [AW-1:0] ADDR = block_addr(BANK_ADDR, LVR_A_BANK_STRIDE, b);
+        localparam BANK_ID = b;
+
+        wire bank_wr;
+
+        assign reg_bank_hit_s1[SLOT] = paddr[AW-1:BANK_PAGE_LSB] == ADDR[AW-1:BANK_PAGE_LSB];
+        assign reg_bank_locked_s1[SLOT] = reg_swap_pending[r] | (reg_active_bank[r] == BANK_ID);
+        assign bank_wr = reg_wr_s2 &
+            (reg_waddr_s2[WADDR_W-1:BANK_PAGE_LSB-2] == ADDR[AW-1:BANK_PAGE_LSB]);
+
+        lvr_reg_bank #(
+            .NUM_PHASES(N)
+        ) u_bank (
+            .clk(clk),
+            .rst_n(rst_n),
+            .rd_word(paddr[BANK_PAGE_LSB-1:2]),
+            .rd_data(reg_bank_rdata_s1[SLOT*DW+:DW]),
+            .rd_mapped(reg_bank_mapped_s1[SLOT]),
+            .wr_en(bank_wr),
+            .wr_word(reg_waddr_s2[BANK_WORD_W-1:0]),
+            .wr_data(reg_wdata_s2[BANK_DATA_W-1:0]),
+            .bank_fixed(reg_bank[SLOT*LVR_BANK_W+:LVR_BANK_W]),
+            .bank_gs(reg_bank_gs[SLOT*N*LVR_GS_W+:N*LVR_GS_W])
+        );
+      end
+    end
+  endgenerate
+
+  // Read mux: every block has already picked its word, one AND-OR remains
+  integer i;
+  always @(*) begin
+    reg_rdata_s1 = reg_glb_hit_s1 ? reg_glb_rdata_s1 : {DW{1'b0}};
+    reg_mapped_s1 = reg_glb_hit_s1 & reg_glb_mapped_s1;
+    reg_ro_s1 = reg_glb_hit_s1 & reg_glb_ro_s1;
+    reg_lock_s1 = reg_glb_hit_s1 & reg_glb_lock_s1;
+    if (reg_ph_hit_s1) begin
+      reg_rdata_s1 = reg_rdata_s1 | reg_ph_rdata_s1;
+      reg_mapped_s1 = reg_mapped_s1 | reg_ph_mapped_s1;
+      reg_ro_s1 = 1'b1;
+    end
+    for (i = 0; i < R; i = i + 1) begin
+      if (reg_rail_hit_s1[i]) begin
+        reg_rdata_s1 = reg_rdata_s1 | reg_rail_rdata_s1[i*DW+:DW];
+        reg_mapped_s1 = reg_mapped_s1 | reg_rail_mapped_s1[i];
+        reg_ro_s1 = reg_ro_s1 | reg_rail_ro_s1[i];
+      end
+    end
+    for (i = 0; i < 2 * R; i = i + 1) begin
+      if (reg_bank_hit_s1[i]) begin
+        reg_rdata_s1  = reg_rdata_s1 | reg_bank_rdata_s1[i*DW+:DW];
+        reg_mapped_s1 = reg_mapped_s1 | reg_bank_mapped_s1[i];
+        reg_lock_s1   = reg_lock_s1 | reg_bank_locked_s1[i];
+      end
+    end
+  end
+
+  assign reg_err_s1 = ~reg_mapped_s1 | (pwrite & (reg_ro_s1 | reg_lock_s1 | ~&pstrb));
+
+  // These flops carry one transfer to its access phase and load in every
+  // cycle, reset included, so they have no reset of their own.
+  always @(posedge clk) begin
+    reg_rdata_s2 <= (reg_decode_s1 & ~pwrite & ~reg_err_s1) ? reg_rdata_s1 : {DW{1'b0}};
+    reg_err_s2 <= reg_decode_s1 & reg_err_s1;
+    reg_wr_s2 <= reg_decode_s1 & pwrite & ~reg_err_s1;
+    reg_waddr_s2 <= paddr[AW-1:2];
+    reg_wdata_s2 <= pwdata;
+  end
+
+  // Global registers
+  assign reg_glb_wr_s2 = reg_wr_s2 &
+      (reg_waddr_s2[WADDR_W-1:PAGE_LSB-2] == GLB_ADDR[AW-1:PAGE_LSB]);
+
+  generate
+    if (R > 1) begin : g_phase_map
+      reg [N-1:0] phase_map;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          phase_map <= {N{1'b0}};
+        end else if (reg_glb_wr_s2 & (reg_waddr_s2[GLB_WORD_W-1:0] == W_PHASE_MAP)) begin
+          phase_map <= reg_wdata_s2[N-1:0];
+        end
+      end
+
+      assign reg_phase_map = phase_map;
+    end else begin : g_phase_map_fixed
+      assign reg_phase_map = {N{1'b0}};
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_phase_en_q <= PHASE_EN_INIT;
+      reg_cvt_mask   <= {CVT_NUM{1'b0}};
+    end else if (reg_glb_wr_s2) begin
+      if (reg_waddr_s2[GLB_WORD_W-1:0] == W_PHASE_EN) reg_phase_en_q <= reg_wdata_s2[N-1:0];
+      if (reg_waddr_s2[GLB_WORD_W-1:0] == W_CVT_IRQ_MASK) begin
+        reg_cvt_mask <= reg_wdata_s2[CVT_NUM-1:0];
+      end
+    end
+  end
+
+  assign reg_phase_en = reg_phase_en_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_timestamp_q <= {LVR_TS_W{1'b0}};
+    end else begin
+      reg_timestamp_q <= reg_timestamp_q + 1'b1;
+    end
+  end
+
+  assign reg_timestamp = reg_timestamp_q;
+
+  // Converter drops: status set wins over clear, counts restart at one
+  assign reg_cvt_clear = (reg_glb_wr_s2 & (reg_waddr_s2[GLB_WORD_W-1:0] == W_CVT_STATUS)) ?
+      reg_wdata_s2[CVT_NUM-1:0] : {CVT_NUM{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_cvt_status <= {CVT_NUM{1'b0}};
+    end else begin
+      reg_cvt_status <= (reg_cvt_status & ~reg_cvt_clear) | cvt_drop;
+    end
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < CVT_NUM; k = k + 1) begin : g_drop
+      reg [LVR_DROP_W-1:0] count;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count <= {LVR_DROP_W{1'b0}};
+        end else if (reg_cvt_clear[k]) begin
+          count <= {{LVR_DROP_W - 1{1'b0}}, cvt_drop[k]};
+        end else if (cvt_drop[k] & ~&count) begin
+          count <= count + 1'b1;
+        end
+      end
+
+      assign reg_cvt_count[k*LVR_DROP_W+:LVR_DROP_W] = count;
+    end
+  endgenerate
+
+  // Interrupt
+  assign reg_cvt_irq = |(reg_cvt_status & reg_cvt_mask);
+  assign reg_irq_summary = {
+    {DW - F_SUM_CVT - 1{1'b0}}, reg_cvt_irq, {F_SUM_CVT - R{1'b0}}, reg_rail_irq
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_irq_q <= 1'b0;
+    end else begin
+      reg_irq_q <= |reg_irq_summary;
+    end
+  end
+
+  // Inputs without a register, and state seen only by the bound checker
+  assign unused_ok = &{
+    1'b0,
+    pprot,
+    eadc_ok,
+    eadc_chan,
+    reg_ph_rel_s1[AW-1],
+    reg_ph_rel_s1[1:0],
+    reg_events,
+    reg_event_status,
+    reg_commit_pending
+  };
 
 endmodule
 

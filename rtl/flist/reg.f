@@ -1,1 +1,4 @@
 rtl/lvr_reg.v
+rtl/lvr_reg_rail.v
+rtl/lvr_reg_bank.v
+rtl/lvr_reg_phase.v

@@ -1,2 +1,5 @@
+rtl/lvr_pwm_rail.v
+rtl/lvr_pwm_channel.v
+rtl/lvr_pwm_guard.v
 rtl/lvr_pwm.v
 rtl/lvr_phm.v

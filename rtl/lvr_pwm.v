@@ -1,0 +1,231 @@
+`default_nettype none
+
+// Interleaved multiphase PWM. Each rail has a period counter and holds its
+// latest on-time record; each phase runs a request pipeline from its own
+// period start and a pulse guard in front of the pins. Everything a phase
+// needs from its rail is selected here by PHASE_MAP.
+module lvr_pwm #(
+    parameter integer NUM_RAILS  = 1,
+    parameter integer NUM_PHASES = 6
+) (
+    clk,
+    rst_n,
+    ff_valid,
+    ff_rail,
+    ff_ton,
+    ff_commit,
+    ff_run,
+    reg_cfg_pwm,
+    reg_phase_map,
+    bal_trim,
+    phm_active,
+    phm_offset,
+    phm_ramping,
+    phm_ramp_scale,
+    ref_de,
+    ref_down,
+    ref_prebias,
+    prot_run,
+    prot_shutdown,
+    prot_hold_low,
+    prot_phase_fault,
+    pwm_period_start,
+    pwm_period,
+    pwm_ph_ton_valid,
+    pwm_ph_ton,
+    pwm_de,
+    pwm_stale,
+    pwm_level,
+    pwm_drive,
+    stage_en,
+    fine_code,
+    istrobe
+);
+
+  // Shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off WIDTHEXPAND */
+  `include "lvr_params.vh"
+  `include "lvr_cfg.vh"
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer R = NUM_RAILS;
+  localparam integer N = NUM_PHASES;
+  localparam integer LEN_W = LVR_PER_W + 1;
+  localparam integer REQ_W = LVR_TON_W - LVR_SD_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // On-time records and configuration
+  input wire ff_valid;
+  input wire [LVR_RAIL_CH_W-1:0] ff_rail;
+  input wire [LVR_TON_W-1:0] ff_ton;
+  input wire ff_commit;
+  input wire ff_run;
+  input wire [R*LVR_CPWM_W-1:0] reg_cfg_pwm;
+  input wire [N-1:0] reg_phase_map;
+  input wire [N*LVR_TRIM_W-1:0] bal_trim;
+
+  // Phase manager
+  input wire [N-1:0] phm_active;
+  input wire [N*LVR_PER_W-1:0] phm_offset;
+  input wire [N-1:0] phm_ramping;
+  input wire [N*LVR_RAMP_W-1:0] phm_ramp_scale;
+
+  // Reference and protection
+  input wire [R-1:0] ref_de;
+  input wire [R-1:0] ref_down;
+  input wire [R-1:0] ref_prebias;
+  input wire [R-1:0] prot_run;
+  input wire [R-1:0] prot_shutdown;
+  input wire [R-1:0] prot_hold_low;
+  input wire [N-1:0] prot_phase_fault;
+
+  // Status
+  output wire [R-1:0] pwm_period_start;
+  output wire [R*LVR_PER_W-1:0] pwm_period;
+  output wire [N-1:0] pwm_ph_ton_valid;
+  output wire [N*LVR_TON_W-1:0] pwm_ph_ton;
+  output reg [N-1:0] pwm_de;
+  output wire [R-1:0] pwm_stale;
+
+  // Power stage pins
+  output wire [N-1:0] pwm_level;
+  output wire [N-1:0] pwm_drive;
+  output wire [N-1:0] stage_en;
+  output wire [N*LVR_FINE_W-1:0] fine_code;
+  output wire [N-1:0] istrobe;
+
+  // Rails
+  wire [R*LVR_PER_W-1:0] pwm_rail_count;
+  wire [R-1:0] pwm_rail_wrap;
+  wire [R*LVR_PER_W-1:0] pwm_rail_taken_last;
+  wire [R*LVR_TON_W-1:0] pwm_rail_ton;
+  wire [R-1:0] pwm_rail_run;
+  wire [R*LVR_GUARD_W-1:0] pwm_rail_min_on;
+  wire [R*LVR_GUARD_W-1:0] pwm_rail_min_off;
+  wire [R*LVR_DUTY_W-1:0] pwm_rail_max_duty;
+  wire [R-1:0] pwm_rail_de_en;
+  wire [R-1:0] pwm_rail_permit;
+
+  genvar r;
+  generate
+    for (r = 0; r < R; r = r + 1) begin : g_rail
+      lvr_pwm_rail u_rail (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .pwm_rec_valid   (ff_valid && (ff_rail == r)),
+          .pwm_rec_ton     (ff_ton),
+          .pwm_rec_commit  (ff_commit),
+          .pwm_rec_run     (ff_run),
+          .pwm_cfg         (reg_cfg_pwm[r*LVR_CPWM_W+:LVR_CPWM_W]),
+          .pwm_count       (pwm_rail_count[r*LVR_PER_W+:LVR_PER_W]),
+          .pwm_wrap        (pwm_rail_wrap[r]),
+          .pwm_period_start(pwm_period_start[r]),
+          .pwm_period      (pwm_period[r*LVR_PER_W+:LVR_PER_W]),
+          .pwm_taken_last  (pwm_rail_taken_last[r*LVR_PER_W+:LVR_PER_W]),
+          .pwm_ton         (pwm_rail_ton[r*LVR_TON_W+:LVR_TON_W]),
+          .pwm_run         (pwm_rail_run[r]),
+          .pwm_min_on      (pwm_rail_min_on[r*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_min_off     (pwm_rail_min_off[r*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_max_duty    (pwm_rail_max_duty[r*LVR_DUTY_W+:LVR_DUTY_W]),
+          .pwm_de_en       (pwm_rail_de_en[r]),
+          .pwm_stale       (pwm_stale[r])
+      );
+
+      assign pwm_rail_permit[r] = prot_run[r] && !ref_prebias[r] && !prot_shutdown[r] &&
+                                  !prot_hold_low[r] && pwm_rail_run[r] && !pwm_stale[r];
+    end
+  endgenerate
+
+  // Phases
+  wire [N-1:0] pwm_ph_rail;
+  wire [N-1:0] pwm_ph_permit;
+  wire [N-1:0] pwm_ph_de;
+  wire [N-1:0] pwm_ph_start_s5;
+  wire [N*REQ_W-1:0] pwm_ph_req_s5;
+  wire [N*LEN_W-1:0] pwm_ph_len_s5;
+  wire [N*LVR_GUARD_W-1:0] pwm_ph_min_on_s5;
+  wire [N*LVR_GUARD_W-1:0] pwm_ph_min_off_s5;
+
+  generate
+    if (R > 1) begin : g_map
+      assign pwm_ph_rail = reg_phase_map;
+    end else begin : g_one_rail
+      assign pwm_ph_rail = {N{1'b0}};
+
+      // One rail: PHASE_MAP reads as zero and is not used
+      wire unused_map = ^reg_phase_map;
+    end
+  endgenerate
+
+  genvar p;
+  generate
+    for (p = 0; p < N; p = p + 1) begin : g_phase
+      wire pwm_sel = pwm_ph_rail[p];
+
+      assign pwm_ph_permit[p] = pwm_rail_permit[pwm_sel] && phm_active[p] && !prot_phase_fault[p];
+      assign pwm_ph_de[p] = ref_de[pwm_sel] || phm_ramping[p] ||
+                            (pwm_rail_de_en[pwm_sel] && !ref_down[pwm_sel]);
+
+      lvr_pwm_channel u_channel (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .pwm_count     (pwm_rail_count[pwm_sel*LVR_PER_W+:LVR_PER_W]),
+          .pwm_wrap      (pwm_rail_wrap[pwm_sel]),
+          .pwm_period    (pwm_period[pwm_sel*LVR_PER_W+:LVR_PER_W]),
+          .pwm_taken_last(pwm_rail_taken_last[pwm_sel*LVR_PER_W+:LVR_PER_W]),
+          .pwm_offset_in (phm_offset[p*LVR_PER_W+:LVR_PER_W]),
+          .pwm_permit    (pwm_ph_permit[p]),
+          .pwm_ton       (pwm_rail_ton[pwm_sel*LVR_TON_W+:LVR_TON_W]),
+          .pwm_trim      (bal_trim[p*LVR_TRIM_W+:LVR_TRIM_W]),
+          .pwm_ramping   (phm_ramping[p]),
+          .pwm_ramp_scale(phm_ramp_scale[p*LVR_RAMP_W+:LVR_RAMP_W]),
+          .pwm_min_on    (pwm_rail_min_on[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_min_off   (pwm_rail_min_off[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_max_duty  (pwm_rail_max_duty[pwm_sel*LVR_DUTY_W+:LVR_DUTY_W]),
+          .pwm_start_s5  (pwm_ph_start_s5[p]),
+          .pwm_req_s5    (pwm_ph_req_s5[p*REQ_W+:REQ_W]),
+          .pwm_len_s5    (pwm_ph_len_s5[p*LEN_W+:LEN_W]),
+          .pwm_min_on_s5 (pwm_ph_min_on_s5[p*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_min_off_s5(pwm_ph_min_off_s5[p*LVR_GUARD_W+:LVR_GUARD_W])
+      );
+
+      lvr_pwm_guard u_guard (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .pwm_start_s5  (pwm_ph_start_s5[p]),
+          .pwm_req_s5    (pwm_ph_req_s5[p*REQ_W+:REQ_W]),
+          .pwm_len_s5    (pwm_ph_len_s5[p*LEN_W+:LEN_W]),
+          .pwm_min_on_s5 (pwm_ph_min_on_s5[p*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_min_off_s5(pwm_ph_min_off_s5[p*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_permit    (pwm_ph_permit[p]),
+          .pwm_active_run(phm_active[p] && prot_run[pwm_sel]),
+          .pwm_hold      (prot_hold_low[pwm_sel]),
+          .pwm_fault     (prot_phase_fault[p]),
+          .pwm_de        (pwm_ph_de[p]),
+          .pwm_level     (pwm_level[p]),
+          .pwm_drive     (pwm_drive[p]),
+          .pwm_stage_en  (stage_en[p]),
+          .pwm_fine_code (fine_code[p*LVR_FINE_W+:LVR_FINE_W]),
+          .pwm_istrobe   (istrobe[p]),
+          .pwm_ton_valid (pwm_ph_ton_valid[p]),
+          .pwm_ton       (pwm_ph_ton[p*LVR_TON_W+:LVR_TON_W])
+      );
+    end
+  endgenerate
+
+  // Diode emulation status
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_de <= {N{1'b0}};
+    end else begin
+      pwm_de <= pwm_ph_de;
+    end
+  end
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,216 @@
+`default_nettype none
+
+// Pulse guard and pin drivers of one phase, the last stage before the pins.
+// We keep every time in 1/32-cycle units as the delay line will place the
+// edges: a rise is always on a clock edge, a fall is a clock edge plus the
+// fine code shown in the cycle before it. A request rises only after the
+// minimum off-time, never runs past the end of its own period, and a lost
+// permission ends the pulse at the first moment the minimum on-time allows.
+module lvr_pwm_guard (
+    clk,
+    rst_n,
+    pwm_start_s5,
+    pwm_req_s5,
+    pwm_len_s5,
+    pwm_min_on_s5,
+    pwm_min_off_s5,
+    pwm_permit,
+    pwm_active_run,
+    pwm_hold,
+    pwm_fault,
+    pwm_de,
+    pwm_level,
+    pwm_drive,
+    pwm_stage_en,
+    pwm_fine_code,
+    pwm_istrobe,
+    pwm_ton_valid,
+    pwm_ton
+);
+
+  // Shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off WIDTHEXPAND */
+  `include "lvr_params.vh"
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LEN_W = LVR_PER_W + 1;
+  localparam integer REQ_W = LVR_TON_W - LVR_SD_W + 1;
+  localparam integer OFF_W = LVR_GUARD_W + 1;
+  localparam [OFF_W-1:0] OFF_MAX = {OFF_W{1'b1}};
+  localparam [OFF_W-1:0] CYCLE = 13'd32;
+  localparam [REQ_W-1:0] TWO_CYCLES = 17'd64;
+  localparam [LVR_TON_W-1:0] TON_MAX = {LVR_TON_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire pwm_start_s5;
+  input wire [REQ_W-1:0] pwm_req_s5;
+  input wire [LEN_W-1:0] pwm_len_s5;
+  input wire [LVR_GUARD_W-1:0] pwm_min_on_s5;
+  input wire [LVR_GUARD_W-1:0] pwm_min_off_s5;
+  input wire pwm_permit;
+  input wire pwm_active_run;
+  input wire pwm_hold;
+  input wire pwm_fault;
+  input wire pwm_de;
+  output reg pwm_level;
+  output reg pwm_drive;
+  output reg pwm_stage_en;
+  output reg [LVR_FINE_W-1:0] pwm_fine_code;
+  output reg pwm_istrobe;
+  output reg pwm_ton_valid;
+  output reg [LVR_TON_W-1:0] pwm_ton;
+
+  // Waiting request, replaced at every period start
+  reg  [      REQ_W-1:0] pwm_pend_on;
+  reg  [LVR_GUARD_W-1:0] pwm_pend_min_on;
+  reg  [LVR_GUARD_W-1:0] pwm_pend_min_off;
+  reg  [      LEN_W-1:0] pwm_left;
+
+  wire [      REQ_W-1:0] pwm_want_on;
+  wire [LVR_GUARD_W-1:0] pwm_want_min_on;
+  wire [LVR_GUARD_W-1:0] pwm_want_min_off;
+  wire [      LEN_W-1:0] pwm_want_left;
+  wire [      REQ_W-1:0] pwm_room;
+  wire [      REQ_W-1:0] pwm_rise_on;
+  wire [      REQ_W-1:0] pwm_want_min_on_ext;
+  wire                   pwm_rise;
+
+  assign pwm_want_on = pwm_start_s5 ? pwm_req_s5 : pwm_pend_on;
+  assign pwm_want_min_on = pwm_start_s5 ? pwm_min_on_s5 : pwm_pend_min_on;
+  assign pwm_want_min_off = pwm_start_s5 ? pwm_min_off_s5 : pwm_pend_min_off;
+  assign pwm_want_left = pwm_start_s5 ? pwm_len_s5 : pwm_left;
+  assign pwm_want_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_want_min_on};
+
+  // Time left to the end of the period caps a late pulse
+  assign pwm_room = {pwm_want_left, {LVR_FINE_W{1'b0}}};
+  assign pwm_rise_on = (pwm_want_on > pwm_room) ? pwm_room : pwm_want_on;
+
+  // Off-time at the coming edge, 1/32 cycle, saturating
+  reg [OFF_W-1:0] pwm_off_time;
+
+  assign pwm_rise = pwm_permit && !pwm_level && (pwm_want_on != {REQ_W{1'b0}}) &&
+                    (pwm_off_time >= {1'b0, pwm_want_min_off}) &&
+                    (pwm_rise_on >= pwm_want_min_on_ext);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_pend_on <= {REQ_W{1'b0}};
+      pwm_pend_min_on <= {LVR_GUARD_W{1'b0}};
+      pwm_pend_min_off <= {LVR_GUARD_W{1'b0}};
+      pwm_left <= {LEN_W{1'b0}};
+    end else begin
+      pwm_pend_min_on  <= pwm_want_min_on;
+      pwm_pend_min_off <= pwm_want_min_off;
+      if (pwm_rise || (pwm_want_left <= 1)) begin
+        pwm_pend_on <= {REQ_W{1'b0}};
+      end else begin
+        pwm_pend_on <= pwm_want_on;
+      end
+      pwm_left <= (pwm_want_left == {LEN_W{1'b0}}) ? {LEN_W{1'b0}} : pwm_want_left - 1'b1;
+    end
+  end
+
+  // Pulse in flight
+  reg  [      REQ_W-1:0] pwm_on_target;
+  reg  [LVR_GUARD_W-1:0] pwm_pulse_min_on;
+  reg  [      LEN_W-1:0] pwm_cycle;
+  reg  [      LEN_W-1:0] pwm_strobe_at;
+
+  wire [      REQ_W-1:0] pwm_soonest;
+  wire [      REQ_W-1:0] pwm_pulse_min_on_ext;
+  wire [      REQ_W-1:0] pwm_cut_to;
+  wire [      REQ_W-1:0] pwm_on_next;
+  wire [      LEN_W-1:0] pwm_last_high;
+  wire                   pwm_fall;
+  wire                   pwm_level_next;
+  wire [      LEN_W-1:0] pwm_cycle_next;
+  wire [      LEN_W-1:0] pwm_strobe_next;
+
+  assign pwm_fall = pwm_level && (pwm_on_target[REQ_W-1:LVR_FINE_W] == pwm_cycle + 1'b1);
+
+  // A cut falls no earlier than two edges ahead, so that the new fine code
+  // is shown for one full cycle before it
+  assign pwm_soonest = {pwm_cycle, {LVR_FINE_W{1'b0}}} + TWO_CYCLES;
+  assign pwm_pulse_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_pulse_min_on};
+  assign pwm_cut_to = (pwm_soonest < pwm_pulse_min_on_ext) ? pwm_pulse_min_on_ext : pwm_soonest;
+  assign pwm_on_next = (!pwm_permit && (pwm_cut_to < pwm_on_target)) ? pwm_cut_to : pwm_on_target;
+
+  assign pwm_last_high = pwm_on_next[REQ_W-1:LVR_FINE_W] - 1'b1;
+  assign pwm_level_next = pwm_level ? !pwm_fall : pwm_rise;
+  assign pwm_cycle_next = pwm_level ? pwm_cycle + 1'b1 : {LEN_W{1'b0}};
+  assign pwm_strobe_next = !pwm_level ? {1'b0, pwm_rise_on[REQ_W-1:LVR_FINE_W+1]} :
+                           (pwm_last_high < pwm_strobe_at) ? pwm_last_high : pwm_strobe_at;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_level <= 1'b0;
+      pwm_cycle <= {LEN_W{1'b0}};
+      pwm_strobe_at <= {LEN_W{1'b0}};
+      pwm_on_target <= {REQ_W{1'b0}};
+      pwm_pulse_min_on <= {LVR_GUARD_W{1'b0}};
+      pwm_fine_code <= {LVR_FINE_W{1'b0}};
+      pwm_istrobe <= 1'b0;
+    end else begin
+      pwm_level <= pwm_level_next;
+      pwm_cycle <= pwm_cycle_next;
+      pwm_strobe_at <= pwm_strobe_next;
+      pwm_istrobe <= pwm_level_next && (pwm_cycle_next == pwm_strobe_next);
+      if (pwm_level) begin
+        pwm_on_target <= pwm_on_next;
+        pwm_fine_code <= pwm_fall ? {LVR_FINE_W{1'b0}} : pwm_on_next[LVR_FINE_W-1:0];
+      end else if (pwm_rise) begin
+        pwm_on_target <= pwm_rise_on;
+        pwm_pulse_min_on <= pwm_want_min_on;
+        pwm_fine_code <= pwm_rise_on[LVR_FINE_W-1:0];
+      end
+    end
+  end
+
+  // Off-time since the last fall, which landed fine_code after its edge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_off_time <= OFF_MAX;
+    end else if (pwm_fall) begin
+      pwm_off_time <= CYCLE - {{(OFF_W - LVR_FINE_W) {1'b0}}, pwm_on_target[LVR_FINE_W-1:0]};
+    end else if (!pwm_level) begin
+      pwm_off_time <= (pwm_off_time > OFF_MAX - CYCLE) ? OFF_MAX : pwm_off_time + CYCLE;
+    end
+  end
+
+  // Applied on-time of each pulse, reported in the cycle after its fall
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_ton_valid <= 1'b0;
+      pwm_ton <= {LVR_TON_W{1'b0}};
+    end else begin
+      pwm_ton_valid <= pwm_fall;
+      if (pwm_fall) begin
+        pwm_ton <= pwm_on_target[REQ_W-1] ? TON_MAX :
+                   {pwm_on_target[LVR_TON_W-LVR_SD_W-1:0], {LVR_SD_W{1'b0}}};
+      end
+    end
+  end
+
+  // Output mode. The drive stays on for the cycle after a fall, because the
+  // fall lands up to 31/32 cycle after its edge and an earlier drive release
+  // would cut the pulse short.
+  wire pwm_keep_low;
+
+  assign pwm_keep_low = pwm_hold && pwm_stage_en && !pwm_fault;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_drive <= 1'b0;
+      pwm_stage_en <= 1'b0;
+    end else begin
+      pwm_drive <= pwm_level_next || pwm_fall || pwm_keep_low || (pwm_permit && !pwm_de);
+      pwm_stage_en <= pwm_active_run || pwm_keep_low;
+    end
+  end
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,273 @@
+// Protection unit checks
+module lvr_prot_chk #(
+    parameter int NUM_RAILS = 1
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     efe_valid,
+    input logic [              1:0] efe_rail,
+    input logic [             17:0] efe_err,
+    input logic [    NUM_RAILS-1:0] ref_prebias,
+    input logic [    NUM_RAILS-1:0] ref_abs_check,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [NUM_RAILS*135-1:0] reg_cfg_prot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [    NUM_RAILS-1:0] reg_rail_en,
+    input logic [  NUM_RAILS*7-1:0] reg_fault_clr,
+    input logic [             31:0] reg_timestamp,
+    input logic [  NUM_RAILS*3-1:0] prot_state,
+    input logic [    NUM_RAILS-1:0] prot_start,
+    input logic [    NUM_RAILS-1:0] prot_run,
+    input logic [    NUM_RAILS-1:0] prot_shutdown,
+    input logic [    NUM_RAILS-1:0] prot_hold_low,
+    input logic [  NUM_RAILS*7-1:0] prot_fire,
+    input logic [  NUM_RAILS*7-1:0] prot_fault_status,
+    input logic [  NUM_RAILS*7-1:0] prot_first_fault,
+    input logic [ NUM_RAILS*28-1:0] prot_lost,
+    input logic [NUM_RAILS*224-1:0] prot_cap_value,
+    input logic [NUM_RAILS*224-1:0] prot_cap_time,
+    input logic [  NUM_RAILS*8-1:0] prot_retry_count
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off WIDTHEXPAND */
+  `include "lvr_params.vh"
+  `include "lvr_cfg.vh"
+  `include "lvr_states.vh"
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int NC = LVR_NCLASS;
+
+  // $past reaches back three edges, so the checks start three edges after reset
+  logic [1:0] settle;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle <= '0;
+    else if (settle != 2'd3) settle <= settle + 2'd1;
+  end
+  wire ready = (settle == 2'd3);
+
+  // Each check reads its history from flops of its own iteration, because
+  // $past and |=> inside generate loops are unreliable in our simulator.
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    wire [2:0] state = prot_state[r*3+:3];
+    wire run_state = (state == LVR_RAIL_SOFTSTART) || (state == LVR_RAIL_ON) ||
+        (state == LVR_RAIL_SOFTSTOP);
+    wire live_state = run_state || (state == LVR_RAIL_WAIT);
+    wire [7:0] uv_th = reg_cfg_prot[r*LVR_CPROT_W+LVR_CPROT_UV_TH+:LVR_VTH_W];
+    wire my_sample = efe_valid && (efe_rail == r);
+    wire uv_sample = my_sample && ($signed(efe_err) > $signed({6'd0, uv_th, 4'd0}));
+    wire abs_sample = my_sample && ref_abs_check[r] && ($signed(efe_err) <= 0);
+    wire switching = prot_run[r] && !ref_prebias[r];
+    wire stopped = prot_shutdown[r] || prot_hold_low[r];
+    wire [NC-1:0] fire = prot_fire[r*NC+:NC];
+    wire [NC-1:0] first = prot_first_fault[r*NC+:NC];
+    wire [7:0] retry = prot_retry_count[r*8+:8];
+
+    // History
+    logic [2:0] state_q;
+    logic en_q;
+    logic [NC-1:0] fire_q;
+    logic [NC-1:0] first_q;
+    logic [7:0] retry_q;
+    logic live_fire_q;
+    logic [2:0] uv_pipe;
+    logic [1:0] switching_pipe;
+    logic [2:0] abs_pipe;
+    logic live_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q <= '0;
+        en_q <= 1'b0;
+        fire_q <= '0;
+        first_q <= '0;
+        retry_q <= '0;
+        live_fire_q <= 1'b0;
+        uv_pipe <= '0;
+        switching_pipe <= '0;
+        abs_pipe <= '0;
+        live_q <= 1'b0;
+      end else begin
+        state_q <= state;
+        en_q <= reg_rail_en[r];
+        fire_q <= fire;
+        first_q <= first;
+        retry_q <= retry;
+        live_fire_q <= (|fire) && live_state;
+        uv_pipe <= {uv_pipe[1:0], uv_sample && switching};
+        switching_pipe <= {switching_pipe[0], switching};
+        abs_pipe <= {abs_pipe[1:0], abs_sample};
+        live_q <= live_state;
+      end
+    end
+
+    // Sequencer outputs
+    a_run_states :
+    assert property (@(posedge clk) disable iff (!ready) prot_run[r] == run_state)
+    else $error("rail %0d prot_run %0b in state %0d", r, prot_run[r], state);
+
+    a_stop_exclusive :
+    assert property (@(posedge clk) disable iff (!ready) !(prot_shutdown[r] && prot_hold_low[r]))
+    else $error("rail %0d shutdown and hold together", r);
+
+    a_hold_in_shutdown :
+    assert property (@(posedge clk) disable iff (!ready)
+        prot_hold_low[r] |-> state == LVR_RAIL_SHUTDOWN)
+    else $error("rail %0d hold outside SHUTDOWN", r);
+
+    a_start_pulse :
+    assert property (@(posedge clk) disable iff (!ready)
+        prot_start[r] |-> state == LVR_RAIL_SOFTSTART &&
+        (state_q == LVR_RAIL_OFF || state_q == LVR_RAIL_WAIT) && en_q)
+    else $error("rail %0d start pulse out of place", r);
+
+    // RETRY_COUNT moves up with a restart and to zero at OFF
+    a_retry_count :
+    assert property (@(posedge clk) disable iff (!ready)
+        retry != retry_q |->
+        (prot_start[r] && state_q == LVR_RAIL_WAIT && retry == retry_q + 8'd1) ||
+        (state == LVR_RAIL_OFF && retry == '0))
+    else $error("rail %0d RETRY_COUNT moved without a restart", r);
+
+    // Shutdown or hold three cycles after an offending sample
+    a_uv_response :
+    assert property (@(posedge clk) disable iff (!ready)
+        uv_pipe[2] && (&switching_pipe) |-> stopped)
+    else $error("rail %0d undervoltage sample not answered in 3 cycles", r);
+
+    a_abs_response :
+    assert property (@(posedge clk) disable iff (!ready) abs_pipe[2] && live_q |-> prot_hold_low[r])
+    else $error("rail %0d absolute overvoltage not held low in 3 cycles", r);
+
+    a_fire_response :
+    assert property (@(posedge clk) disable iff (!ready) live_fire_q |-> stopped)
+    else $error("rail %0d fault without shutdown or hold", r);
+
+    // No undervoltage while switching is not permitted
+    a_uv_gated :
+    assert property (@(posedge clk) disable iff (!ready) fire[LVR_FC_UV] |-> switching)
+    else $error("rail %0d undervoltage while not switching", r);
+
+    // First fault loads only from zero, with the classes that fired
+    a_first_from_zero :
+    assert property (@(posedge clk) disable iff (!ready)
+        first != first_q && first != '0 |-> first_q == '0 && first == fire_q)
+    else $error("rail %0d first fault reloaded while nonzero", r);
+
+    a_first_clears :
+    assert property (@(posedge clk) disable iff (!ready)
+        prot_fault_status[r*NC+:NC] == '0 |-> first == '0)
+    else $error("rail %0d first fault held with status clear", r);
+
+    for (genvar c = 0; c < NC; c++) begin : g_class
+      localparam int I = r * NC + c;
+      wire clr = reg_fault_clr[I];
+      wire status = prot_fault_status[I];
+      wire [31:0] cap_value = prot_cap_value[I*32+:32];
+      wire [31:0] cap_time = prot_cap_time[I*32+:32];
+      wire [3:0] lost = prot_lost[I*4+:4];
+
+      logic fire_c_q;
+      logic clr_q;
+      logic status_q;
+      logic take_q;
+      logic [31:0] cap_value_q;
+      logic [31:0] cap_time_q;
+      logic [31:0] stamp_q;
+      logic [3:0] lost_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fire_c_q <= 1'b0;
+          clr_q <= 1'b0;
+          status_q <= 1'b0;
+          take_q <= 1'b0;
+          cap_value_q <= '0;
+          cap_time_q <= '0;
+          stamp_q <= '0;
+          lost_q <= '0;
+        end else begin
+          fire_c_q <= fire[c];
+          clr_q <= clr;
+          status_q <= status;
+          take_q <= fire[c] && (!status || clr);
+          cap_value_q <= cap_value;
+          cap_time_q <= cap_time;
+          stamp_q <= reg_timestamp;
+          lost_q <= lost;
+        end
+      end
+
+      // Set wins over clear
+      a_set_wins :
+      assert property (@(posedge clk) disable iff (!ready) fire_c_q |-> status)
+      else $error("rail %0d class %0d fired but status clear", r, c);
+
+      a_clear :
+      assert property (@(posedge clk) disable iff (!ready)
+          clr_q && !fire_c_q |-> !status && cap_value == '0 && cap_time == '0 && lost == '0)
+      else $error("rail %0d class %0d clear left state behind", r, c);
+
+      a_valid_is_status :
+      assert property (@(posedge clk) disable iff (!ready) cap_value[31] == status)
+      else $error("rail %0d class %0d capture valid differs from status", r, c);
+
+      // A capture is written only when empty or cleared in that cycle
+      a_capture_gate :
+      assert property (@(posedge clk) disable iff (!ready)
+          status && (cap_value != cap_value_q || cap_time != cap_time_q) |-> take_q)
+      else $error("rail %0d class %0d capture overwritten while full", r, c);
+
+      a_capture_taken :
+      assert property (@(posedge clk) disable iff (!ready)
+          take_q |-> cap_time == stamp_q && lost == '0)
+      else $error("rail %0d class %0d event not captured", r, c);
+
+      // LOST counts events that found the capture full, and saturates
+      a_lost_count :
+      assert property (@(posedge clk) disable iff (!ready)
+          fire_c_q && status_q && !clr_q && lost_q != 4'hF |-> lost == lost_q + 4'd1)
+      else $error("rail %0d class %0d lost event not counted", r, c);
+
+      a_lost_saturates :
+      assert property (@(posedge clk) disable iff (!ready)
+          lost_q == 4'hF && !clr_q |-> lost == 4'hF)
+      else $error("rail %0d class %0d LOST wrapped", r, c);
+
+      a_lost_only_up :
+      assert property (@(posedge clk) disable iff (!ready)
+          lost != lost_q |-> clr_q || (fire_c_q && status_q))
+      else $error("rail %0d class %0d LOST changed without cause", r, c);
+    end
+  end
+
+endmodule
+
+bind lvr_prot lvr_prot_chk #(
+    .NUM_RAILS(NUM_RAILS)
+) u_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .efe_valid        (efe_valid),
+    .efe_rail         (efe_rail),
+    .efe_err          (efe_err),
+    .ref_prebias      (ref_prebias),
+    .ref_abs_check    (ref_abs_check),
+    .reg_cfg_prot     (reg_cfg_prot),
+    .reg_rail_en      (reg_rail_en),
+    .reg_fault_clr    (reg_fault_clr),
+    .reg_timestamp    (reg_timestamp),
+    .prot_state       (prot_state),
+    .prot_start       (prot_start),
+    .prot_run         (prot_run),
+    .prot_shutdown    (prot_shutdown),
+    .prot_hold_low    (prot_hold_low),
+    .prot_fire        (prot_fire),
+    .prot_fault_status(prot_fault_status),
+    .prot_first_fault (prot_first_fault),
+    .prot_lost        (prot_lost),
+    .prot_cap_value   (prot_cap_value),
+    .prot_cap_time    (prot_cap_time),
+    .prot_retry_count (prot_retry_count)
+);

@@ -115,9 +115,10 @@ input UV        SOFTSTART, ON, SOFTSTOP
 loss of fb      SOFTSTART, ON, SOFTSTOP
 ==============  ===========================================================
 
-A sample below means an ``efe_valid`` pulse in cycle T with ``efe_rail ==
-r``. With ``d`` the rail's ``ref_dac`` and ``o`` its ``ov_ref`` register,
-both in cycle T, and the thresholds of PROT_VOUT in error codes:
+In the rules below, a sample of rail r is an ``efe_valid`` pulse in cycle T
+with ``efe_rail == r``. With ``d`` the rail's ``ref_dac`` and ``o`` its
+``ov_ref`` register, both in cycle T, and the thresholds of PROT_VOUT in
+error ADC codes:
 
 * ``m = min(d - o, 0) * 8 - efe_err`` is how far the output is above the
   tracking reference, in 1/16 error code.
@@ -195,7 +196,12 @@ LOST         0 if ``k``; ``min(LOST + 1, 15)`` if ``f`` and the capture is
 
 So the capture is valid exactly when the STATUS bit is set. A clear that
 meets a new event leaves the bit set, the capture holding the new event and
-LOST at zero. A clear of a bit that is not set does nothing.
+LOST at zero. A clear of a bit that is not set does nothing. Keeping a
+capture per class with a per-bit clear avoids the failure described in
+"Updated Description and Recommendations for the ERC32 Chip-set Synchronous
+and Asynchronous Fault Handling and Trap Generation", sections 5 and 6,
+where one first-fault lock let an earlier, lesser fault block the capture of
+a later, serious one and only a whole-register write could clear it.
 
 A capture is the CAP_VALUE word (``[15:0]`` value, ``[20:16]`` phase or
 sensor, ``[31]`` valid) and the CAP_TIME word, which is ``reg_timestamp``

@@ -98,9 +98,6 @@ module lvr_prot_detect #(
   output reg [NUM_RAILS-1:0] prot_hot;
   output reg [NUM_PHASES-1:0] prot_oc_phase_s2;
 
-
-
-
   genvar gp;
 
   // Error sample, cycle T: pick the rail's reference and thresholds

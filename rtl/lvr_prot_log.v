@@ -47,8 +47,6 @@ module lvr_prot_log (
   output reg [NC*WORD_W-1:0] prot_cap_value;
   output reg [NC*LVR_TS_W-1:0] prot_cap_time;
 
-
-
   reg [NC*VAL_W-1:0] prot_cap_val;
   reg [NC*PH_W-1:0] prot_cap_phase;
 

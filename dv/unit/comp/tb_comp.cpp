@@ -1,0 +1,1043 @@
+// lvr_comp unit testbench
+#include <verilated.h>
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <random>
+#include <set>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vlvr_comp.h"
+#include "lvr_model.h"
+
+using namespace lvr;
+
+#ifndef TB_RAILS
+#define TB_RAILS 1
+#endif
+#ifndef TB_PHASES
+#define TB_PHASES 6
+#endif
+#ifndef TB_BUILD
+#define TB_BUILD "small"
+#endif
+
+static constexpr int kRails = TB_RAILS;
+static constexpr int kPhases = TB_PHASES;
+static const std::string kBuild = TB_BUILD;
+
+// Configuration bus layout of a bank
+static constexpr int kBankW = 148;
+static constexpr int kGsW = 12;
+static constexpr int kCountW = 5;
+static constexpr int kUW = 18;
+static constexpr int kErrW = 18;
+static constexpr int kSamplePeriod = 16;
+static constexpr int kMaxWait = 5;
+static constexpr int kWindow = 5;
+// A phase-count change must be in use at every boundary this many cycles later
+static constexpr uint64_t kScalerBound = 32;
+static constexpr uint64_t kSwapReadyBound = 32;
+
+// ---------------------------------------------------------------------------
+// Bit access for narrow and wide Verilator signals
+
+template <typename T>
+typename std::enable_if<std::is_integral<T>::value>::type put_bits(T& sig, int lsb, int width, uint64_t value) {
+  const uint64_t mask = ((width >= 64) ? ~0ull : ((1ull << width) - 1)) << lsb;
+  sig = T((uint64_t(sig) & ~mask) | ((value << lsb) & mask));
+}
+
+template <std::size_t W>
+void put_bits(VlWide<W>& sig, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    uint32_t& word = sig[bit / 32];
+    if ((value >> i) & 1)
+      word |= 1u << (bit % 32);
+    else
+      word &= ~(1u << (bit % 32));
+  }
+}
+
+template <typename T>
+uint64_t get_bits(const T& sig, int lsb, int width) {
+  return (uint64_t(sig) >> lsb) & ((width >= 64) ? ~0ull : ((1ull << width) - 1));
+}
+
+// ---------------------------------------------------------------------------
+
+struct Expected {
+  int rail = 0;
+  uint64_t boundary = 0;
+  CompRunTracker::Taken taken;
+  bool hold = false;
+  bool commit = false;
+  bool swap = false;
+  int bank = 0;
+  std::vector<int> counts;
+  int count_now = 0;
+};
+
+struct TraceRecord {
+  int64_t e;
+  uint32_t u;
+  bool linear;
+};
+
+struct Segment {
+  int id = 0;
+  CoefSet set;
+  std::vector<TraceRecord> records;
+};
+
+class Tb {
+ public:
+  Tb() : top_(new Vlvr_comp(&context_)) {
+    banks_.assign(kRails, std::array<Bank, 2>());
+    for (auto& pair : banks_)
+      for (auto& bank : pair) bank.gs.assign(kPhases, 0x400);
+    clear_inputs();
+  }
+  ~Tb() {
+    top_->final();
+    delete top_;
+  }
+
+  // Test-visible inputs
+  std::vector<std::array<Bank, 2>> banks_;
+  int active_[kRails] = {};
+  bool swap_pending_[kRails] = {};
+  bool commit_armed_[kRails] = {};
+  int count_[kRails] = {};
+  bool hold_[kRails] = {};
+  uint32_t ceiling_[kRails] = {};
+  bool run_[kRails] = {};
+  bool prebias_[kRails] = {};
+  bool efe_valid_ = false;
+  int efe_rail_ = 0;
+  int64_t efe_err_ = 0;
+
+  uint64_t cycle_ = 0;
+  std::vector<std::string> errors_;
+  std::vector<CompRecord> records_[kRails];  // model records that matched or were expected
+  std::vector<uint32_t> rtl_u_[kRails];
+  std::vector<bool> rtl_run_[kRails];
+  std::vector<uint64_t> boundaries_[kRails];
+  std::vector<uint64_t> swap_taken_at_[kRails];
+  unsigned dsat_rtl_[kRails] = {}, dsat_model_[kRails] = {};
+  unsigned overrun_rtl_[kRails] = {};
+  int max_wait_ = -1, min_wait_ = 100;
+  unsigned latency_errors_ = 0;
+  unsigned checked_records_ = 0;
+  uint64_t max_swap_ready_latency_ = 0;
+  Segment* segment_[kRails] = {};
+
+  void clear_inputs() {
+    for (int r = 0; r < kRails; r++) {
+      active_[r] = 0;
+      swap_pending_[r] = false;
+      commit_armed_[r] = false;
+      count_[r] = kPhases;
+      hold_[r] = false;
+      ceiling_[r] = 0x3FFFF;
+      run_[r] = false;
+      prebias_[r] = false;
+    }
+    efe_valid_ = false;
+  }
+
+  void error(const std::string& text) {
+    if (errors_.size() < 2000) errors_.push_back("cycle " + std::to_string(cycle_) + ": " + text);
+  }
+
+  void reset() {
+    top_->rst_n = 0;
+    for (int i = 0; i < 4; i++) tick_raw();
+    top_->rst_n = 1;
+    for (int r = 0; r < kRails; r++) {
+      hyps_[r].assign(1, Hypothesis());
+      hyps_[r].front().used = count_[r];
+      tracker_[r].reset();
+      last_count_[r] = count_[r];
+      count_before_[r] = count_[r];
+      count_seen_[r].clear();
+      ready_prev_[r] = false;
+      swap_request_at_[r] = 0;
+      flag_check_at_[r] = 0;
+      ceiling_hist_[r].clear();
+    }
+    expected_.clear();
+    last_boundary_any_ = 0;
+    have_boundary_any_ = false;
+  }
+
+  void request_swap(int r) {
+    if (!swap_pending_[r]) swap_request_at_[r] = cycle_;
+    swap_pending_[r] = true;
+  }
+
+  void sample(int r, int64_t e) {
+    efe_valid_ = true;
+    efe_rail_ = r;
+    efe_err_ = e;
+  }
+
+  // One clock cycle with checks
+  void tick() {
+    drive();
+    top_->clk = 0;
+    top_->eval();
+    observe();
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+    efe_valid_ = false;
+  }
+
+  void finish() {
+    for (int i = 0; i < 40; i++) tick();
+    for (const auto& x : expected_) error("record of rail " + std::to_string(x.rail) + " for boundary " +
+                                          std::to_string(x.boundary) + " never appeared");
+    expected_.clear();
+    for (int r = 0; r < kRails; r++) {
+      if (dsat_rtl_[r] != dsat_model_[r])
+        error("rail " + std::to_string(r) + " comp_dsat pulses " + std::to_string(dsat_rtl_[r]) + ", model " +
+              std::to_string(dsat_model_[r]));
+      if (overrun_rtl_[r] != tracker_[r].overruns())
+        error("rail " + std::to_string(r) + " comp_overrun pulses " + std::to_string(overrun_rtl_[r]) + ", model " +
+              std::to_string(tracker_[r].overruns()));
+    }
+  }
+
+
+ private:
+  void tick_raw() {
+    drive();
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+  }
+
+  void drive() {
+    top_->efe_valid = efe_valid_;
+    top_->efe_rail = efe_valid_ ? efe_rail_ : 0;
+    top_->efe_err = uint32_t(efe_err_) & ((1u << kErrW) - 1);
+    for (int r = 0; r < kRails; r++) {
+      for (int b = 0; b < 2; b++) {
+        const Bank& bank = banks_[r][b];
+        const int base = (2 * r + b) * kBankW;
+        put_bits(top_->reg_bank, base + 0, 18, uint64_t(bank.kp) & 0x3FFFF);
+        put_bits(top_->reg_bank, base + 18, 18, uint64_t(bank.ki) & 0x3FFFF);
+        put_bits(top_->reg_bank, base + 36, 18, uint64_t(bank.kd) & 0x3FFFF);
+        put_bits(top_->reg_bank, base + 54, 18, bank.pole & 0x3FFFF);
+        put_bits(top_->reg_bank, base + 72, 20, uint64_t(bank.int_max) & 0xFFFFF);
+        put_bits(top_->reg_bank, base + 92, 20, uint64_t(bank.int_min) & 0xFFFFF);
+        put_bits(top_->reg_bank, base + 112, 18, bank.u_max & 0x3FFFF);
+        put_bits(top_->reg_bank, base + 130, 18, bank.u_min & 0x3FFFF);
+        for (int k = 0; k < kPhases; k++)
+          put_bits(top_->reg_bank_gs, ((2 * r + b) * kPhases + k) * kGsW, kGsW, bank.gs[k] & 0xFFF);
+      }
+      put_bits(top_->reg_active_bank, r, 1, active_[r]);
+      put_bits(top_->reg_swap_pending, r, 1, swap_pending_[r]);
+      put_bits(top_->reg_commit_armed, r, 1, commit_armed_[r]);
+      put_bits(top_->phm_count, r * kCountW, kCountW, count_[r]);
+      put_bits(top_->nlt_hold, r, 1, hold_[r]);
+      put_bits(top_->ff_ceiling, r * kUW, kUW, ceiling_[r]);
+      put_bits(top_->prot_run, r, 1, run_[r]);
+      put_bits(top_->ref_prebias, r, 1, prebias_[r]);
+    }
+  }
+
+  void observe() {
+    const uint64_t t = cycle_;
+
+    // Register-file emulation scheduled from earlier boundaries
+    for (int r = 0; r < kRails; r++) {
+      if (count_[r] != last_count_[r]) {
+        count_before_[r] = last_count_[r];
+        count_seen_[r].push_back({t, count_[r]});
+        if (debug_) std::printf("    [%" PRIu64 "] count rail=%d -> %d\n", t, r, count_[r]);
+        last_count_[r] = count_[r];
+      }
+      ceiling_hist_[r].push_back({t, ceiling_[r]});
+      if (ceiling_hist_[r].size() > 64) ceiling_hist_[r].pop_front();
+      tracker_[r].level(t, run_[r] && !prebias_[r]);
+    }
+    if (efe_valid_ && efe_rail_ < kRails) tracker_[efe_rail_].sample(t, efe_err_);
+    if (debug_ && efe_valid_) std::printf("    [%" PRIu64 "] efe rail=%d e=%" PRId64 "\n", t, efe_rail_, efe_err_);
+
+    const uint64_t boundary = get_bits(top_->comp_boundary, 0, kRails);
+    const uint64_t ready = get_bits(top_->comp_swap_ready, 0, kRails);
+    const uint64_t taken = get_bits(top_->comp_swap_taken, 0, kRails);
+    for (int r = 0; r < kRails; r++) {
+      const bool b = (boundary >> r) & 1;
+      const bool rdy = (ready >> r) & 1;
+      const bool tk = (taken >> r) & 1;
+      if (tk && !b) error("comp_swap_taken without comp_boundary on rail " + std::to_string(r));
+      if (tk && !swap_pending_[r]) error("swap taken with no swap pending on rail " + std::to_string(r));
+      if (tk && !(rdy || ready_prev_[r])) error("swap taken before comp_swap_ready on rail " + std::to_string(r));
+      if (b && !tk && swap_pending_[r] && ready_prev_[r])
+        error("boundary after comp_swap_ready did not take the swap on rail " + std::to_string(r));
+      if (rdy && swap_pending_[r] && !ready_prev_[r])
+        max_swap_ready_latency_ = std::max(max_swap_ready_latency_, t - swap_request_at_[r]);
+      if (swap_pending_[r] && !rdy && t - swap_request_at_[r] > kSwapReadyBound)
+        error("comp_swap_ready not raised " + std::to_string(kSwapReadyBound) + " cycles after the request");
+      ready_prev_[r] = rdy;
+
+      if (b) on_boundary(r, t, tk);
+    }
+
+    // Records
+    if (top_->comp_valid) {
+      const int rail = top_->comp_rail;
+      auto it = std::find_if(expected_.begin(), expected_.end(),
+                             [&](const Expected& x) { return x.rail == rail && x.boundary + kCompLatency == t; });
+      if (it == expected_.end()) {
+        error("unexpected record on rail " + std::to_string(rail) + " (no boundary 11 cycles before)");
+        latency_errors_++;
+      } else {
+        check_record(*it, t);
+        expected_.erase(it);
+      }
+    }
+    for (auto it = expected_.begin(); it != expected_.end();) {
+      if (it->boundary + kCompLatency < t) {
+        error("no record 11 cycles after boundary " + std::to_string(it->boundary) + " of rail " +
+              std::to_string(it->rail));
+        latency_errors_++;
+        it = expected_.erase(it);
+      } else {
+        ++it;
+      }
+    }
+
+    // Flag outputs after the record
+    const uint64_t hi = get_bits(top_->comp_clamp_hi, 0, kRails);
+    const uint64_t lo = get_bits(top_->comp_clamp_lo, 0, kRails);
+    const uint64_t dsat = get_bits(top_->comp_dsat, 0, kRails);
+    const uint64_t overrun = get_bits(top_->comp_overrun, 0, kRails);
+    for (int r = 0; r < kRails; r++) {
+      if ((dsat >> r) & 1) dsat_rtl_[r]++;
+      if ((overrun >> r) & 1) overrun_rtl_[r]++;
+      if (flag_check_at_[r] == t) {
+        if (bool((hi >> r) & 1) != flag_hi_[r] || bool((lo >> r) & 1) != flag_lo_[r])
+          error("rail " + std::to_string(r) + " clamp flags hi/lo " + std::to_string((hi >> r) & 1) + "/" +
+                std::to_string((lo >> r) & 1) + ", record had " + std::to_string(flag_hi_[r]) + "/" +
+                std::to_string(flag_lo_[r]));
+      }
+    }
+
+    // lvr_reg's reaction to this cycle's boundaries, visible from the next cycle
+    for (int r = 0; r < kRails; r++) {
+      if ((taken >> r) & 1) {
+        active_[r] ^= 1;
+        swap_pending_[r] = false;
+      }
+      if (((boundary >> r) & 1) && commit_armed_[r]) commit_armed_[r] = false;
+    }
+  }
+
+  void on_boundary(int r, uint64_t t, bool swap_taken) {
+    if (debug_) std::printf("    [%" PRIu64 "] boundary rail=%d swap=%d\n", t, r, swap_taken);
+    if (have_boundary_any_ && t - last_boundary_any_ < uint64_t(kWindow)) {
+      error("boundaries " + std::to_string(t - last_boundary_any_) + " cycles apart, MAC window is 5");
+      latency_errors_++;
+    }
+    have_boundary_any_ = true;
+    last_boundary_any_ = t;
+    boundaries_[r].push_back(t);
+    if (swap_taken) swap_taken_at_[r].push_back(t);
+
+    Expected x;
+    x.rail = r;
+    x.boundary = t;
+    x.taken = tracker_[r].take(t);
+    if (!x.taken.have) {
+      error("boundary on rail " + std::to_string(r) + " with no waiting sample");
+      latency_errors_++;
+    } else {
+      const int64_t wait = int64_t(t - x.taken.arrival);
+      max_wait_ = std::max<int>(max_wait_, int(wait));
+      min_wait_ = std::min<int>(min_wait_, int(wait));
+      if (wait < 0 || wait > kMaxWait) {
+        error("boundary " + std::to_string(wait) + " cycles after the sample");
+        latency_errors_++;
+      }
+    }
+    x.hold = hold_[r];
+    x.commit = commit_armed_[r];
+    x.swap = swap_taken;
+    x.bank = swap_taken ? (active_[r] ^ 1) : active_[r];
+
+    // Phase counts the effective set may have been scaled for: the count now
+    // and, until the scaler bound has passed, every count since the change
+    std::set<int> counts;
+    counts.insert(count_[r]);
+    bool settled = true;
+    for (const auto& change : count_seen_[r])
+      if (change.first + kScalerBound > t) settled = false;
+    if (!settled) {
+      for (const auto& change : count_seen_[r])
+        if (change.first + 2 * kScalerBound > t) counts.insert(change.second);
+      counts.insert(count_before_[r]);
+    }
+    x.counts.assign(counts.begin(), counts.end());
+    x.count_now = count_[r];
+    expected_.push_back(x);
+  }
+
+  // Several hypotheses survive when different sets give the same output
+  // (a clamped u, for example); each keeps its own state.
+  struct Hypothesis {
+    CompState state;
+    int used = 0;
+    CompRecord rec;
+  };
+
+  static bool same_state(const CompState& a, const CompState& b) {
+    return a.integ == b.integ && a.dstate == b.dstate && a.e_prev == b.e_prev && a.clamp_hi == b.clamp_hi &&
+           a.clamp_lo == b.clamp_lo && a.started == b.started;
+  }
+
+  void check_record(const Expected& x, uint64_t t) {
+    const int r = x.rail;
+    checked_records_++;
+    const uint32_t u = top_->comp_u;
+    const bool run = top_->comp_run;
+    const bool commit = top_->comp_commit;
+    const bool swap = top_->comp_swap;
+
+    std::set<uint32_t> ceilings;
+    for (const auto& h : ceiling_hist_[r])
+      if (h.first >= x.boundary && h.first <= t) ceilings.insert(h.second);
+
+    CompContext ctx;
+    ctx.rail = r;
+    ctx.boundary = x.boundary;
+    ctx.e = x.taken.e;
+    ctx.hold = x.hold;
+    ctx.run = x.taken.have && x.taken.run;
+    ctx.commit = x.commit;
+    ctx.swap = x.swap;
+
+    std::vector<Hypothesis> next;
+    Hypothesis fallback;
+    bool have_fallback = false;
+    for (const Hypothesis& hyp : hyps_[r]) {
+      // A hypothesis keeps its count or moves on to the count now in effect
+      std::vector<int> counts;
+      counts.push_back(hyp.used);
+      if (x.count_now != hyp.used) counts.push_back(x.count_now);
+      if (x.swap) counts.assign(x.counts.begin(), x.counts.end());
+      for (int count : counts) {
+        if (std::find(x.counts.begin(), x.counts.end(), count) == x.counts.end()) continue;
+        ctx.set = effective_set(banks_[r][x.bank], count, x.bank);
+        for (uint32_t ceiling : ceilings) {
+          ctx.ceiling = ceiling;
+          Hypothesis h;
+          h.state = hyp.state;
+          h.used = count;
+          h.rec = comp_step(h.state, ctx);
+          if (!have_fallback) {
+            fallback = h;
+            have_fallback = true;
+          }
+          if (h.rec.u == u && h.rec.run == run && h.rec.commit == commit && h.rec.swap == swap) {
+            bool dup = false;
+            for (const auto& o : next) dup = dup || (o.used == h.used && same_state(o.state, h.state));
+            if (!dup && next.size() < 64) next.push_back(h);
+          }
+        }
+      }
+    }
+
+    if (next.empty()) {
+      const CompRecord& e = fallback.rec;
+      char text[400];
+      std::snprintf(text, sizeof text,
+                    "rail %d boundary %" PRIu64 " e=%" PRId64
+                    " bank=%d count=%d: expected u=%u run=%d commit=%d swap=%d, seen u=%u run=%d commit=%d swap=%d",
+                    r, x.boundary, ctx.e, x.bank, fallback.used, e.u, e.run, e.commit, e.swap, u, run, commit, swap);
+      error(text);
+      for (int b = 0; b < 2; b++)
+        for (int count = 1; count <= kPhases; count++)
+          for (uint32_t ceiling : ceilings) {
+            ctx.set = effective_set(banks_[r][b], count, b);
+            ctx.ceiling = ceiling;
+            CompState st = hyps_[r].front().state;
+            const CompRecord rec = comp_step(st, ctx);
+            if (rec.u == u) error("  the seen u matches bank " + std::to_string(b) + " count " + std::to_string(count));
+          }
+      next.push_back(fallback);
+    }
+    hyps_[r] = next;
+    const CompRecord& chosen = hyps_[r].front().rec;
+    if (debug_)
+      std::printf("    [%" PRIu64 "] record rail=%d u=%u hypotheses=%zu count=%d e=%" PRId64 "\n", t, r, u,
+                  hyps_[r].size(), hyps_[r].front().used, ctx.e);
+    if (chosen.dsat) dsat_model_[r]++;
+    records_[r].push_back(chosen);
+    rtl_u_[r].push_back(u);
+    rtl_run_[r].push_back(run);
+    flag_hi_[r] = chosen.clamp_hi;
+    flag_lo_[r] = chosen.clamp_lo;
+    flag_check_at_[r] = t + 1;
+    if (segment_[r] && chosen.run) {
+      segment_[r]->records.push_back({ctx.e, u, !chosen.nonlinear && !ctx.hold});
+    }
+  }
+
+  VerilatedContext context_;
+  Vlvr_comp* top_;
+  bool debug_ = std::getenv("TB_DEBUG") != nullptr;
+  CompRunTracker tracker_[kRails];
+  int last_count_[kRails] = {};
+  int count_before_[kRails] = {};
+  std::vector<Hypothesis> hyps_[kRails];
+  std::vector<std::pair<uint64_t, int>> count_seen_[kRails];
+  std::deque<std::pair<uint64_t, uint32_t>> ceiling_hist_[kRails];
+  bool ready_prev_[kRails] = {};
+  uint64_t swap_request_at_[kRails] = {};
+  uint64_t flag_check_at_[kRails] = {};
+  bool flag_hi_[kRails] = {}, flag_lo_[kRails] = {};
+  std::vector<Expected> expected_;
+  uint64_t last_boundary_any_ = 0;
+  bool have_boundary_any_ = false;
+};
+
+// ---------------------------------------------------------------------------
+// Stimulus helpers
+
+static std::mt19937_64 rng;
+
+static int64_t rand_range(int64_t lo, int64_t hi) { return std::uniform_int_distribution<int64_t>(lo, hi)(rng); }
+
+static Bank random_bank() {
+  Bank bank;
+  const int mag = int(rand_range(4, 17));
+  const int64_t lim = (int64_t(1) << mag) - 1;
+  bank.kp = rand_range(-lim, lim);
+  bank.ki = rand_range(-lim, lim) / 8;
+  bank.kd = rand_range(-lim, lim);
+  const int kind = int(rand_range(0, 3));
+  bank.pole = kind == 0 ? 0x1F800 : (kind == 1 ? uint32_t(rand_range(0x1F800, 0x3FFFF)) : uint32_t(rand_range(0, 0x1F7FF)));
+  if (rand_range(0, 1)) {
+    bank.int_max = rand_range(0, 0x7FFFF);
+    bank.int_min = rand_range(-0x80000, 0);
+  }
+  if (rand_range(0, 1)) {
+    bank.u_max = uint32_t(rand_range(0, 0x3FFFF));
+    bank.u_min = uint32_t(rand_range(0, 0x3FFF));
+  }
+  bank.gs.resize(kPhases);
+  for (auto& g : bank.gs) g = uint32_t(rand_range(0, 3)) == 0 ? uint32_t(rand_range(0, 0xFFF)) : uint32_t(rand_range(0x300, 0x500));
+  return bank;
+}
+
+static Bank linear_bank(uint32_t pole) {
+  Bank bank;
+  bank.kp = rand_range(500, 20000);
+  bank.ki = rand_range(100, 400);
+  bank.kd = rand_range(200, 4000);
+  bank.pole = pole;
+  bank.gs.assign(kPhases, 0x400);
+  for (auto& g : bank.gs) g = uint32_t(rand_range(0x300, 0x500));
+  return bank;
+}
+
+// Loads bank contents into the inactive bank and swaps it in, so that every
+// set the compensator uses arrives through the specified swap path.
+static bool load_bank(Tb& tb, int r, const Bank& bank) {
+  tb.banks_[r][tb.active_[r] ^ 1] = bank;
+  for (int i = 0; i < kSamplePeriod; i++) tb.tick();
+  tb.request_swap(r);
+  for (int i = 0; i < 400 && tb.swap_pending_[r]; i++) {
+    if ((i % kSamplePeriod) == 0) tb.sample(r, 0);
+    tb.tick();
+  }
+  if (tb.swap_pending_[r]) {
+    tb.error("swap on rail " + std::to_string(r) + " not taken within 400 cycles");
+    return false;
+  }
+  // Keep every rail's sample spacing at 16 cycles or more
+  for (int i = 0; i < kSamplePeriod; i++) tb.tick();
+  return true;
+}
+
+// Drives each rail with a sample every 16 cycles at its own offset
+struct Streams {
+  int offset[kRails] = {};
+  std::function<int64_t(int rail, int index)> error;
+  std::function<void(int cycle_in_run)> each_cycle;
+  int index[kRails] = {};
+};
+
+static void run_streams(Tb& tb, Streams& s, int cycles) {
+  for (int c = 0; c < cycles; c++) {
+    if (s.each_cycle) s.each_cycle(c);
+    for (int r = 0; r < kRails; r++) {
+      if ((c % kSamplePeriod) == s.offset[r]) {
+        tb.sample(r, s.error(r, s.index[r]));
+        s.index[r]++;
+      }
+    }
+    tb.tick();
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Results
+
+struct Totals {
+  unsigned latency_errors = 0;
+  unsigned records = 0;
+  int max_wait = -1, min_wait = 100;
+  uint64_t swap_ready = 0;
+} totals;
+
+static const uint64_t kWatchdog = 2000000;
+
+static void report(const std::string& name, Tb& tb, const std::string& figures) {
+  totals.latency_errors += tb.latency_errors_;
+  totals.records += tb.checked_records_;
+  totals.max_wait = std::max(totals.max_wait, tb.max_wait_);
+  totals.min_wait = std::min(totals.min_wait, tb.min_wait_);
+  totals.swap_ready = std::max(totals.swap_ready, tb.max_swap_ready_latency_);
+  const std::string full = "comp_" + kBuild + "_" + name;
+  if (tb.cycle_ > kWatchdog) tb.error("watchdog: " + std::to_string(tb.cycle_) + " cycles");
+  if (tb.checked_records_ == 0) tb.error("no record was checked");
+  for (size_t i = 0; i < std::min<size_t>(tb.errors_.size(), 8); i++)
+    std::printf("  %s: %s\n", full.c_str(), tb.errors_[i].c_str());
+  std::printf("  %s: records=%u cycles=%" PRIu64 " errors=%zu %s\n", full.c_str(), tb.checked_records_, tb.cycle_,
+              tb.errors_.size(), figures.c_str());
+  if (tb.errors_.empty())
+    std::printf("RESULT %s PASS\n", full.c_str());
+  else
+    std::printf("RESULT %s FAIL %s\n", full.c_str(), tb.errors_[0].c_str());
+  std::fflush(stdout);
+}
+
+static void enable_all(Tb& tb) {
+  for (int r = 0; r < kRails; r++) tb.run_[r] = true;
+}
+
+static int default_offset(int r) { return r == 0 ? 0 : 7; }
+
+// ---------------------------------------------------------------------------
+// Tests
+
+static void test_reset_idle() {
+  Tb tb;
+  tb.reset();
+  Streams s;
+  for (int r = 0; r < kRails; r++) s.offset[r] = default_offset(r);
+  s.error = [](int, int) { return rand_range(-3000, 3000); };
+  run_streams(tb, s, 40 * kSamplePeriod);
+  unsigned nonzero = 0;
+  for (int r = 0; r < kRails; r++)
+    for (size_t i = 0; i < tb.rtl_u_[r].size(); i++)
+      if (tb.rtl_u_[r][i] != 0 || tb.rtl_run_[r][i]) nonzero++;
+  if (nonzero) tb.error(std::to_string(nonzero) + " records with run or u set while prot_run is low");
+  tb.finish();
+  report("reset_idle", tb, "");
+}
+
+static void test_random(uint64_t seed) {
+  Tb tb;
+  tb.reset();
+  enable_all(tb);
+  for (int r = 0; r < kRails; r++) tb.count_[r] = int(rand_range(1, kPhases));
+  int segments = 0;
+  for (int seg = 0; seg < 12; seg++) {
+    for (int r = 0; r < kRails; r++) load_bank(tb, r, random_bank());
+    Streams s;
+    for (int r = 0; r < kRails; r++) s.offset[r] = int(rand_range(0, 15));
+    if (kRails > 1 && s.offset[1] == s.offset[0]) s.offset[1] = (s.offset[0] + 1) % kSamplePeriod;
+    std::vector<int64_t> level(kRails, 0);
+    const int mode = seg % 3;
+    s.error = [&](int r, int) {
+      if (mode == 0) level[r] = std::min<int64_t>(std::max<int64_t>(level[r] + rand_range(-400, 400), -16000), 16000);
+      if (mode == 1) level[r] = rand_range(-16384, 16383);
+      if (mode == 2) level[r] = rand_range(0, 7) == 0 ? rand_range(-131072, 131071) : rand_range(-2000, 2000);
+      return level[r];
+    };
+    s.each_cycle = [&](int) {
+      for (int r = 0; r < kRails; r++) {
+        if (rand_range(0, 99) == 0) tb.hold_[r] = !tb.hold_[r];
+        if (rand_range(0, 150) == 0) tb.commit_armed_[r] = true;
+        if (rand_range(0, 300) == 0) tb.ceiling_[r] = rand_range(0, 3) ? 0x3FFFF : uint32_t(rand_range(0, 0x3FFFF));
+      }
+    };
+    run_streams(tb, s, 120 * kSamplePeriod);
+    segments++;
+  }
+  tb.finish();
+  report("random_seed" + std::to_string(seed), tb, "segments=" + std::to_string(segments));
+}
+
+// Both rails at every relative arrival offset
+static void test_arrival() {
+  Tb tb;
+  tb.reset();
+  enable_all(tb);
+  int offsets = 0;
+  for (int offset = 0; offset < kSamplePeriod; offset++) {
+    for (int r = 0; r < kRails; r++) load_bank(tb, r, random_bank());
+    Streams s;
+    s.offset[0] = 0;
+    if (kRails > 1) s.offset[1] = offset;
+    // One converter port carries both rails, so offset 0 lands one cycle apart
+    if (kRails > 1 && offset == 0) s.offset[1] = 1;
+    s.error = [](int, int) { return rand_range(-6000, 6000); };
+    run_streams(tb, s, 30 * kSamplePeriod);
+    offsets++;
+  }
+  tb.finish();
+  char fig[120];
+  std::snprintf(fig, sizeof fig, "offsets=%d wait=%d..%d", offsets, tb.min_wait_, tb.max_wait_);
+  report("arrival_offsets", tb, fig);
+}
+
+static void test_swap_boundary() {
+  Tb tb;
+  tb.reset();
+  enable_all(tb);
+  for (int r = 0; r < kRails; r++) load_bank(tb, r, random_bank());
+  Streams s;
+  for (int r = 0; r < kRails; r++) s.offset[r] = default_offset(r);
+  s.error = [](int, int) { return rand_range(-5000, 5000); };
+  int swaps = 0;
+  for (int phase = 0; phase < kSamplePeriod; phase++) {
+    for (int r = 0; r < kRails; r++) tb.banks_[r][tb.active_[r] ^ 1] = random_bank();
+    const int rail = phase % kRails;
+    s.each_cycle = [&, phase, rail](int c) {
+      if (c == 4 * kSamplePeriod + phase) {
+        tb.request_swap(rail);
+        swaps++;
+      }
+      if (kRails > 1 && c == 4 * kSamplePeriod + ((phase + 5) % kSamplePeriod)) tb.request_swap(rail ^ 1);
+      if (c == 2 * kSamplePeriod + phase) tb.commit_armed_[rail] = true;
+    };
+    run_streams(tb, s, 10 * kSamplePeriod);
+  }
+  tb.finish();
+  unsigned taken = 0;
+  for (int r = 0; r < kRails; r++) taken += unsigned(tb.swap_taken_at_[r].size());
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "swaps_requested=%d swaps_taken=%u ready_latency_max=%" PRIu64, swaps, taken,
+                tb.max_swap_ready_latency_);
+  report("swap_every_boundary", tb, fig);
+}
+
+static void test_count_boundary() {
+  Tb tb;
+  tb.reset();
+  enable_all(tb);
+  for (int r = 0; r < kRails; r++) {
+    Bank bank = random_bank();
+    for (int k = 0; k < kPhases; k++) bank.gs[k] = 0x200 + 0x40 * uint32_t(k);
+    bank.kp = 12000;
+    bank.ki = 900;
+    bank.kd = -7000;
+    bank.u_max = 0x3FFFF;
+    bank.u_min = 0;
+    bank.int_max = 0x7FFFF;
+    bank.int_min = -0x80000;
+    load_bank(tb, r, bank);
+  }
+  Streams s;
+  for (int r = 0; r < kRails; r++) s.offset[r] = default_offset(r);
+  s.error = [](int, int) { return rand_range(-3000, 3000); };
+  int changes = 0;
+  for (int phase = 0; phase < kSamplePeriod; phase++) {
+    s.each_cycle = [&, phase](int c) {
+      if (c == 3 * kSamplePeriod + phase) {
+        for (int r = 0; r < kRails; r++) tb.count_[r] = 1 + (tb.count_[r] + 2 + r) % kPhases;
+        changes++;
+      }
+    };
+    run_streams(tb, s, 8 * kSamplePeriod);
+  }
+  tb.finish();
+  report("count_every_boundary", tb, "changes=" + std::to_string(changes));
+}
+
+// Swap while the derivative state is large; the first sample after the swap
+// must use bank B for both p x D passes.
+static void test_swap_transient() {
+  Tb tb;
+  tb.reset();
+  enable_all(tb);
+  const int r = kRails - 1;
+  Bank a;
+  a.kd = 2048;
+  a.pole = 0x10000;
+  a.gs.assign(kPhases, 0x400);
+  Bank b = a;
+  b.pole = 0x1CCCD;
+  load_bank(tb, r, a);
+  tb.banks_[r][tb.active_[r] ^ 1] = b;
+  Streams s;
+  for (int q = 0; q < kRails; q++) s.offset[q] = default_offset(q);
+  s.error = [](int, int index) { return int64_t(1000) * (index % 24) - 4000; };
+  size_t before = 0;
+  s.each_cycle = [&](int c) {
+    if (c == 20 * kSamplePeriod + 3) {
+      tb.request_swap(r);
+      before = tb.records_[r].size();
+    }
+  };
+  run_streams(tb, s, 40 * kSamplePeriod);
+  tb.finish();
+
+  // The swapped record, and what a mixed set would have produced
+  char fig[240] = "";
+  if (tb.swap_taken_at_[r].size() != 2) {
+    tb.error("expected the load swap and one more, saw " + std::to_string(tb.swap_taken_at_[r].size()));
+  } else {
+    size_t idx = before;
+    while (idx < tb.records_[r].size() && !tb.records_[r][idx].swap) idx++;
+    if (idx >= tb.records_[r].size() || idx == 0) {
+      tb.error("swapped record not found");
+    } else {
+      const uint32_t seen = tb.rtl_u_[r][idx];
+      const uint32_t expected = tb.records_[r][idx].u;
+      // Derivative state before the swap, from the model's own history
+      std::snprintf(fig, sizeof fig, "swap_record_u=%u model_u=%u previous_u=%u", seen, expected,
+                    tb.rtl_u_[r][idx - 1]);
+      if (seen != expected) tb.error("swapped sample does not use bank B for both passes");
+      if (tb.rtl_u_[r][idx - 1] < 900) tb.error("derivative state before the swap was not large");
+    }
+  }
+  report("swap_transient", tb, fig);
+}
+
+static void test_ceiling_windup() {
+  Tb tb;
+  tb.reset();
+  enable_all(tb);
+  const int r = 0;
+  Bank bank;
+  bank.kp = 4000;
+  bank.ki = 2000;
+  bank.kd = 0;
+  bank.pole = 0;
+  bank.gs.assign(kPhases, 0x400);
+  load_bank(tb, r, bank);
+  tb.ceiling_[r] = 5000;
+  Streams s;
+  for (int q = 0; q < kRails; q++) s.offset[q] = default_offset(q);
+  int phase = 0;
+  s.error = [&](int q, int index) -> int64_t {
+    if (q != r) return 0;
+    if (phase == 0) return 3000;
+    if (phase == 1) return 3000;
+    return index % 2 ? -2500 : -2400;
+  };
+  s.each_cycle = [&](int c) {
+    if (c == 60 * kSamplePeriod) phase = 1;
+    if (c == 60 * kSamplePeriod + 5) tb.ceiling_[r] = 8000;
+    if (c == 70 * kSamplePeriod + 9) tb.ceiling_[r] = 6500;
+    if (c == 90 * kSamplePeriod) phase = 2;
+  };
+  run_streams(tb, s, 120 * kSamplePeriod);
+  tb.finish();
+
+  unsigned clamped = 0, released_after = 0;
+  bool seen_release = false;
+  const size_t n = tb.records_[r].size();
+  for (size_t i = 0; i < n; i++) {
+    if (tb.records_[r][i].clamp_hi) clamped++;
+    if (i > 0 && tb.records_[r][i - 1].clamp_hi && !tb.records_[r][i].clamp_hi && !seen_release) {
+      seen_release = true;
+      released_after = unsigned(i);
+    }
+  }
+  if (clamped < 20) tb.error("integrator never held at the ceiling");
+  if (!seen_release) tb.error("clamp never released");
+  report("ceiling_windup", tb,
+         "clamped_records=" + std::to_string(clamped) + " release_record=" + std::to_string(released_after));
+}
+
+static void test_overrun() {
+  Tb tb;
+  tb.reset();
+  enable_all(tb);
+  for (int r = 0; r < kRails; r++) load_bank(tb, r, random_bank());
+  for (int burst = 0; burst < 12; burst++) {
+    for (int i = 0; i < 40; i++) tb.tick();
+    const int r = burst % kRails;
+    const int other = (r + 1) % kRails;
+    if (kRails > 1 && (burst / kRails) % 2) {
+      // The other rail holds the MAC while two samples of this rail arrive
+      tb.sample(other, rand_range(-1000, 1000));
+      tb.tick();
+      tb.sample(r, rand_range(-1000, 1000));
+      tb.tick();
+      tb.sample(r, rand_range(-1000, 1000));
+      tb.tick();
+    } else {
+      tb.sample(r, rand_range(-1000, 1000));
+      tb.tick();
+      tb.tick();
+      tb.sample(r, rand_range(-1000, 1000));
+      tb.tick();
+      tb.sample(r, rand_range(-1000, 1000));
+      tb.tick();
+    }
+  }
+  tb.finish();
+  unsigned overruns = 0;
+  for (int r = 0; r < kRails; r++) overruns += tb.overrun_rtl_[r];
+  if (overruns == 0) tb.error("no overrun was produced");
+  report("overrun", tb, "overruns=" + std::to_string(overruns));
+}
+
+// prot_run and ref_prebias edges at every offset around a sample's arrival
+static void test_start_fresh() {
+  Tb tb;
+  tb.reset();
+  for (int r = 0; r < kRails; r++) load_bank(tb, r, random_bank());
+  Streams s;
+  for (int r = 0; r < kRails; r++) s.offset[r] = default_offset(r);
+  s.error = [](int, int) { return rand_range(-4000, 4000); };
+  int starts = 0;
+  for (int delta = 0; delta < kSamplePeriod; delta++) {
+    const bool use_prebias = delta % 2;
+    s.each_cycle = [&, delta, use_prebias](int c) {
+      if (c == 0) {
+        for (int r = 0; r < kRails; r++) {
+          tb.run_[r] = use_prebias;
+          tb.prebias_[r] = use_prebias;
+        }
+      }
+      if (c == 4 * kSamplePeriod + delta) {
+        for (int r = 0; r < kRails; r++) {
+          tb.run_[r] = true;
+          tb.prebias_[r] = false;
+        }
+        starts++;
+      }
+    };
+    run_streams(tb, s, 12 * kSamplePeriod);
+  }
+  tb.finish();
+  report("start_fresh", tb, "starts=" + std::to_string(starts));
+}
+
+// Unsaturated runs for the double-precision comparison
+static void test_linear(const std::string& trace_path) {
+  Tb tb;
+  tb.reset();
+  enable_all(tb);
+  std::vector<Segment> segments;
+  segments.reserve(64);
+  const uint32_t poles[] = {0x1F800, 0x3FFFF, 0x1F000, 0x18000, 0x10000, 0x0};
+  int id = 0;
+  for (uint32_t pole : poles) {
+    for (int rep = 0; rep < 2; rep++) {
+      std::vector<Bank> banks(kRails);
+      for (int r = 0; r < kRails; r++) {
+        banks[r] = linear_bank(pole);
+        load_bank(tb, r, banks[r]);
+        tb.count_[r] = int(rand_range(1, kPhases));
+      }
+      // Wait for the count to settle, then start from a clean state
+      for (int r = 0; r < kRails; r++) tb.run_[r] = false;
+      Streams idle;
+      for (int r = 0; r < kRails; r++) idle.offset[r] = default_offset(r);
+      idle.error = [](int, int) { return 0; };
+      run_streams(tb, idle, 4 * kSamplePeriod);
+      for (int r = 0; r < kRails; r++) {
+        segments.emplace_back();
+        segments.back().id = id++;
+        segments.back().set = effective_set(banks[r], tb.count_[r], tb.active_[r]);
+        tb.segment_[r] = &segments.back();
+        tb.run_[r] = true;
+      }
+      Streams s;
+      for (int r = 0; r < kRails; r++) s.offset[r] = default_offset(r);
+      std::vector<int64_t> level(kRails, 0);
+      s.error = [&](int r, int index) -> int64_t {
+        if (index < 60) return 4000;
+        if (index < 100) return 4000 - 100 * (index - 60);
+        level[r] = std::min<int64_t>(std::max<int64_t>(level[r] + rand_range(-60, 60), -900), 900);
+        return level[r] + rand_range(-8, 8);
+      };
+      run_streams(tb, s, 700 * kSamplePeriod);
+      for (int r = 0; r < kRails; r++) tb.segment_[r] = nullptr;
+    }
+  }
+  tb.finish();
+
+  FILE* f = std::fopen(trace_path.c_str(), "w");
+  unsigned linear_segments = 0;
+  if (!f) {
+    tb.error("cannot write " + trace_path);
+  } else {
+    for (const auto& seg : segments) {
+      bool linear = !seg.records.empty();
+      for (const auto& rec : seg.records) linear = linear && rec.linear;
+      if (linear) linear_segments++;
+      std::fprintf(f, "S %d %" PRId64 " %" PRId64 " %" PRId64 " %u %d\n", seg.id, seg.set.kp, seg.set.ki, seg.set.kd,
+                   seg.set.pole, linear ? 1 : 0);
+      for (const auto& rec : seg.records) std::fprintf(f, "X %d %" PRId64 " %u\n", seg.id, rec.e, rec.u);
+    }
+    std::fclose(f);
+  }
+  if (linear_segments < 8) tb.error("only " + std::to_string(linear_segments) + " unsaturated segments");
+  report("linear_trace", tb,
+         "segments=" + std::to_string(segments.size()) + " unsaturated=" + std::to_string(linear_segments));
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string trace = "comp_trace.txt";
+  std::string only;
+  uint64_t seed = 20260101;
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    if (arg.rfind("--trace=", 0) == 0) trace = arg.substr(8);
+    if (arg.rfind("--seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 7, nullptr, 0);
+    if (arg.rfind("--only=", 0) == 0) only = arg.substr(7);
+  }
+  auto want = [&](const char* name) { return only.empty() || only == name; };
+  std::printf("lvr_comp unit testbench, build %s (rails %d, phases %d), seed %" PRIu64 "\n", kBuild.c_str(), kRails,
+              kPhases, seed);
+  rng.seed(seed);
+
+  if (want("reset_idle")) test_reset_idle();
+  for (uint64_t k = 0; k < 3; k++) {
+    rng.seed(seed + k);
+    if (want("random")) test_random(k);
+  }
+  rng.seed(seed + 10);
+  if (want("arrival")) test_arrival();
+  if (want("swap")) test_swap_boundary();
+  if (want("count")) test_count_boundary();
+  if (want("transient")) test_swap_transient();
+  if (want("ceiling")) test_ceiling_windup();
+  if (want("overrun")) test_overrun();
+  if (want("start")) test_start_fresh();
+  if (want("linear")) test_linear(trace);
+
+  // Latency summary over every record of every test
+  std::printf("  comp_%s_latency: records=%u boundary_wait=%d..%d record_delay=%d swap_ready_latency_max=%" PRIu64
+              " violations=%u\n",
+              kBuild.c_str(), totals.records, totals.min_wait, totals.max_wait, kCompLatency, totals.swap_ready,
+              totals.latency_errors);
+  if (totals.latency_errors == 0 && totals.records > 0)
+    std::printf("RESULT comp_%s_latency PASS\n", kBuild.c_str());
+  else
+    std::printf("RESULT comp_%s_latency FAIL %u timing violations\n", kBuild.c_str(), totals.latency_errors);
+  return 0;
+}

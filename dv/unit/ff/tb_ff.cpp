@@ -1,0 +1,435 @@
+// lvr_ff on-time, scale, commit and ceiling tests
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vlvr_ff.h"
+#include "ff_ref.h"
+#include "verilated.h"
+
+namespace {
+
+const int kRails = 2;
+const int kCfgW = 45;
+const int kRecordLatency = 3;
+const int kVinDelay = 16;
+const int kCommitDelay = 10;
+const unsigned kSeed = 1;
+const long kWatchdog = 200000;
+
+struct Cfg {
+  unsigned en = 1;
+  uint64_t recip = 0x6D3A0;
+  unsigned period = 400;
+  unsigned dmax = 922;
+};
+
+struct Expect {
+  long due;
+  unsigned rail, commit, swap, run;
+  // t_on may be either value while a new Vin settles
+  uint64_t ton_a, ton_b;
+};
+
+class Bench {
+ public:
+  Bench() : rng_(kSeed) {
+    dut_.clk = 0;
+    dut_.rst_n = 0;
+    idle_inputs();
+    apply_cfg();
+    dut_.eval();
+    step_clock();
+    dut_.rst_n = 1;
+    dut_.eval();
+  }
+
+  ~Bench() { dut_.final(); }
+
+  std::mt19937& rng() { return rng_; }
+  uint32_t draw() { return rng_(); }
+  long cycle() const { return cycle_; }
+
+  void begin(const std::string& name) {
+    name_ = name;
+    fail_.clear();
+    start_ = cycle_;
+  }
+
+  void fail(const std::string& why) {
+    if (fail_.empty()) fail_ = why;
+  }
+
+  void end() {
+    drain();
+    if (fail_.empty())
+      std::printf("RESULT %s PASS\n", name_.c_str());
+    else
+      std::printf("RESULT %s FAIL %s\n", name_.c_str(), fail_.c_str());
+  }
+
+  // Bus values change at the next tick
+  void set_cfg(int rail, const Cfg& cfg) { bus_[rail] = cfg; }
+  const Cfg& active(int rail) const { return act_[rail]; }
+
+  void vin(int rail, unsigned code) {
+    dut_.vadc_ok = 1;
+    dut_.vadc_chan = rail;
+    dut_.vadc_data = code;
+    vin_next_rail_ = rail;
+    vin_next_code_ = code;
+    vin_pending_ = true;
+  }
+
+  // Queue a compensator record for this cycle with the expected on-time
+  void record(int rail, unsigned u, bool commit, bool swap, bool run) {
+    dut_.comp_valid = 1;
+    dut_.comp_rail = rail;
+    dut_.comp_u = u;
+    dut_.comp_commit = commit;
+    dut_.comp_swap = swap;
+    dut_.comp_run = run;
+    if (commit) act_[rail] = bus_[rail];
+    const uint64_t a = expected_ton(rail, u, vin_code_[rail]);
+    uint64_t b = a;
+    if (cycle_ - vin_cycle_[rail] < kVinDelay) b = expected_ton(rail, u, vin_old_[rail]);
+    expect_.push_back({cycle_ + kRecordLatency - 1, unsigned(rail), commit, swap, run, a, b});
+  }
+
+  uint64_t expected_ton(int rail, unsigned u, unsigned code) const {
+    const Cfg& c = act_[rail];
+    const uint64_t r = c.en ? (vin_seen_[rail] ? ffref::recip(code) : 0) : c.recip;
+    return ffref::ton(u, ffref::scale(c.period, r));
+  }
+
+  void tick() {
+    apply_cfg();
+    step_clock();
+    if (vin_pending_) {
+      vin_old_[vin_next_rail_] = vin_code_[vin_next_rail_];
+      vin_code_[vin_next_rail_] = vin_next_code_;
+      vin_cycle_[vin_next_rail_] = cycle_;
+      vin_seen_[vin_next_rail_] = true;
+      vin_pending_ = false;
+    }
+    cycle_++;
+    idle_inputs();
+    check_outputs();
+  }
+
+  void ticks(int n) {
+    for (int i = 0; i < n; i++) tick();
+  }
+
+  uint64_t ceiling(int rail) const { return (wide_bits(dut_.ff_ceiling, rail * 18, 18)); }
+
+  void drain() {
+    long limit = cycle_ + 16;
+    while (!expect_.empty() && cycle_ < limit) tick();
+    if (!expect_.empty()) fail("watchdog: on-time record missing");
+    expect_.clear();
+    if (cycle_ - start_ > kWatchdog) fail("watchdog: test ran too long");
+  }
+
+  long measured_latency() const { return measured_latency_; }
+
+ private:
+  static uint64_t wide_bits(const uint32_t* words, int lsb, int width) {
+    uint64_t v = 0;
+    for (int i = 0; i < width; i++) {
+      const int bit = lsb + i;
+      v |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << i;
+    }
+    return v;
+  }
+  static uint64_t wide_bits(const VlWide<3>& w, int lsb, int width) { return wide_bits(w.data(), lsb, width); }
+  static uint64_t wide_bits(uint64_t w, int lsb, int width) {
+    return (w >> lsb) & ((uint64_t(1) << width) - 1);
+  }
+
+  void set_bits(int lsb, int width, uint64_t value) {
+    for (int i = 0; i < width; i++) {
+      const int bit = lsb + i;
+      uint32_t& word = dut_.reg_cfg_ff[bit / 32];
+      const uint32_t mask = uint32_t(1) << (bit % 32);
+      word = ((value >> i) & 1) ? (word | mask) : (word & ~mask);
+    }
+  }
+
+  void apply_cfg() {
+    for (int r = 0; r < kRails; r++) {
+      const int base = r * kCfgW;
+      set_bits(base + 0, 1, bus_[r].en);
+      set_bits(base + 1, 23, bus_[r].recip);
+      set_bits(base + 24, 11, bus_[r].period);
+      set_bits(base + 35, 10, bus_[r].dmax);
+    }
+  }
+
+  void idle_inputs() {
+    dut_.vadc_ok = 0;
+    dut_.comp_valid = 0;
+    dut_.comp_commit = 0;
+    dut_.comp_swap = 0;
+    dut_.comp_run = 0;
+    dut_.comp_u = 0;
+  }
+
+  void step_clock() {
+    dut_.clk = 1;
+    dut_.eval();
+    dut_.clk = 0;
+    dut_.eval();
+  }
+
+  void check_outputs() {
+    const long now = cycle_ - 1;
+    const bool want = !expect_.empty() && expect_.front().due == now;
+    if (dut_.ff_valid != want) {
+      fail("ff_valid " + std::to_string(dut_.ff_valid) + " at cycle " + std::to_string(now));
+      if (!want) return;
+    }
+    if (!want) return;
+    const Expect e = expect_.front();
+    expect_.pop_front();
+    measured_latency_ = kRecordLatency;
+    const uint64_t got = dut_.ff_ton;
+    if (dut_.ff_rail != e.rail || dut_.ff_commit != e.commit || dut_.ff_swap != e.swap || dut_.ff_run != e.run) {
+      fail("record flags changed at cycle " + std::to_string(now));
+    }
+    if (got != e.ton_a && got != e.ton_b) {
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "rail %u t_on %llu, expected %llu (or %llu) at cycle %ld", e.rail,
+                    (unsigned long long)got, (unsigned long long)e.ton_a, (unsigned long long)e.ton_b, now);
+      fail(buf);
+    }
+  }
+
+  Vlvr_ff dut_;
+  std::mt19937 rng_;
+  long cycle_ = 0;
+  long start_ = 0;
+  std::string name_;
+  std::string fail_;
+  Cfg bus_[kRails];
+  Cfg act_[kRails];
+  unsigned vin_code_[kRails] = {0, 0};
+  unsigned vin_old_[kRails] = {0, 0};
+  long vin_cycle_[kRails] = {-100, -100};
+  bool vin_seen_[kRails] = {false, false};
+  bool vin_pending_ = false;
+  int vin_next_rail_ = 0;
+  unsigned vin_next_code_ = 0;
+  std::deque<Expect> expect_;
+  long measured_latency_ = -1;
+};
+
+std::vector<unsigned> u_values(std::mt19937& rng) {
+  std::vector<unsigned> u = {0, 1, 2, 3, 255, 4096, 1u << 17, (1u << 18) - 1};
+  for (int i = 0; i < 24; i++) u.push_back(rng() & 0x3FFFF);
+  return u;
+}
+
+// Commit new values the way lvr_comp does: bus first, flagged record later
+void commit(Bench& b, int rail, const Cfg& cfg, unsigned u) {
+  b.set_cfg(rail, cfg);
+  b.ticks(kCommitDelay);
+  b.record(rail, u, true, false, true);
+  b.tick();
+}
+
+void test_ceiling_before_vin(Bench& b) {
+  b.begin("ff_ceiling_before_vin");
+  for (int i = 0; i < 64; i++) {
+    b.tick();
+    for (int r = 0; r < kRails; r++)
+      if (b.ceiling(r) != 0) b.fail("ceiling nonzero before the first Vin sample");
+  }
+  b.end();
+}
+
+void test_ton_sweep(Bench& b) {
+  b.begin("ff_ton_sweep");
+  const unsigned vins[] = {0, 100, 255, 256, 257, 511, 1000, 2047, 2048, 2400, 3000, 4095};
+  const unsigned periods[] = {200, 333, 400, 1000, 1333, 2047};
+  int records = 0;
+  for (unsigned v : vins) {
+    for (int r = 0; r < kRails; r++) b.vin(r, (v + 37 * r) & 0xFFF), b.tick();
+    b.ticks(kVinDelay);
+    for (unsigned p : periods) {
+      for (int r = 0; r < kRails; r++) {
+        Cfg c;
+        c.period = r ? (p > 200 ? p - 1 : p) : p;
+        commit(b, r, c, b.draw() & 0x3FFFF);
+        records++;
+      }
+      // Back to back, rails interleaved
+      for (unsigned u : u_values(b.rng())) {
+        for (int r = 0; r < kRails; r++) {
+          b.record(r, u, false, b.draw() & 1, b.draw() & 1);
+          b.tick();
+          records++;
+        }
+      }
+    }
+  }
+  b.end();
+  std::printf("ff_ton_sweep: %d records, %zu Vin codes x %zu periods, record latency %ld cycles\n", records,
+              sizeof vins / sizeof vins[0], sizeof periods / sizeof periods[0], b.measured_latency());
+}
+
+void test_ton_disabled(Bench& b) {
+  b.begin("ff_ton_disabled");
+  const uint64_t recips[] = {0, 1, 0x6D3A0, 0x100000, 0x3FFFFF, 0x7FFFFF};
+  const unsigned periods[] = {200, 400, 1333, 2047};
+  for (uint64_t rv : recips) {
+    for (unsigned p : periods) {
+      Cfg c;
+      c.en = 0;
+      c.recip = rv;
+      c.period = p;
+      commit(b, 0, c, b.draw() & 0x3FFFF);
+      for (unsigned u : u_values(b.rng())) {
+        b.record(0, u, false, false, true);
+        b.tick();
+      }
+    }
+  }
+  Cfg on;
+  commit(b, 0, on, 0);
+  b.end();
+}
+
+void test_commit_switch(Bench& b) {
+  b.begin("ff_commit_switch");
+  b.vin(0, 2400);
+  b.tick();
+  b.vin(1, 2300);
+  b.tick();
+  b.ticks(kVinDelay);
+  Cfg old0, old1;
+  old0.period = 400;
+  old1.period = 500;
+  commit(b, 0, old0, 1000);
+  commit(b, 1, old1, 1000);
+  b.ticks(4);
+
+  // New period and enable on the bus, records of both rails in between
+  for (int round = 0; round < 4; round++) {
+    Cfg next;
+    next.period = round & 1 ? 400 : 1200;
+    next.en = round < 2;
+    next.recip = 0x50000 + round;
+    b.set_cfg(0, next);
+    for (int i = 0; i < kCommitDelay; i++) {
+      const int rail = i & 1;
+      b.record(rail, 100000 + i, false, false, true);
+      b.tick();
+    }
+    b.record(0, 123456, true, true, true);
+    b.tick();
+    b.record(0, 123456, false, false, true);
+    b.tick();
+    b.record(1, 123456, false, false, true);
+    b.tick();
+    b.ticks(8);
+  }
+
+  // Two commits of different rails one cycle apart
+  Cfg a0, a1;
+  a0.period = 700;
+  a1.period = 900;
+  b.set_cfg(0, a0);
+  b.tick();
+  b.set_cfg(1, a1);
+  b.ticks(kCommitDelay - 1);
+  b.record(0, 200000, true, false, true);
+  b.tick();
+  b.record(1, 200000, true, false, true);
+  b.tick();
+  b.record(0, 200000, false, false, true);
+  b.tick();
+  b.record(1, 200000, false, false, true);
+  b.tick();
+  b.end();
+}
+
+void test_vin_update(Bench& b) {
+  b.begin("ff_vin_update");
+  Cfg c;
+  commit(b, 0, c, 0);
+  commit(b, 1, c, 0);
+  const unsigned codes[] = {2400, 800, 4095, 300, 0, 2400};
+  for (unsigned v : codes) {
+    b.vin(0, v);
+    b.tick();
+    // Records in the settling window may see either value; later ones the new
+    for (int i = 1; i < kVinDelay + 8; i++) {
+      b.record(0, 150000, false, false, true);
+      b.tick();
+    }
+  }
+  // Vin samples every cycle for one rail, then a settled record
+  for (int i = 0; i < 32; i++) {
+    b.vin(1, 256 + 97 * i);
+    b.tick();
+  }
+  b.ticks(kVinDelay);
+  b.record(1, 200000, false, false, true);
+  b.tick();
+  b.end();
+}
+
+void test_ceiling(Bench& b) {
+  b.begin("ff_ceiling");
+  const unsigned vins[] = {0, 1, 256, 1000, 2400, 4095};
+  const unsigned dmaxes[] = {0, 1, 512, 922, 1023};
+  unsigned worst_wait = 0;
+  for (unsigned v : vins) {
+    for (unsigned d : dmaxes) {
+      for (int r = 0; r < kRails; r++) {
+        Cfg c = b.active(r);
+        c.dmax = d;
+        b.set_cfg(r, c);
+        b.vin(r, (v + r) & 0xFFF);
+        b.tick();
+      }
+      unsigned wait = 0;
+      bool ok = false;
+      while (wait < 32 && !ok) {
+        b.tick();
+        wait++;
+        ok = true;
+        for (int r = 0; r < kRails; r++)
+          if (b.ceiling(r) != ffref::ceiling((v + r) & 0xFFF, d)) ok = false;
+      }
+      if (!ok) {
+        char buf[120];
+        std::snprintf(buf, sizeof buf, "vin %u dmax %u: ceiling %llu, expected %llu", v, d,
+                      (unsigned long long)b.ceiling(0), (unsigned long long)ffref::ceiling(v, d));
+        b.fail(buf);
+      }
+      if (wait > worst_wait) worst_wait = wait;
+    }
+  }
+  b.end();
+  std::printf("ff_ceiling: settled within %u cycles of the last Vin sample\n", worst_wait);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::printf("seed %u\n", kSeed);
+  Bench bench;
+  test_ceiling_before_vin(bench);
+  test_ton_sweep(bench);
+  test_ton_disabled(bench);
+  test_commit_switch(bench);
+  test_vin_update(bench);
+  test_ceiling(bench);
+  return 0;
+}

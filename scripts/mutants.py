@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants of dv/mutants/table.tsv."""
+import argparse
+import concurrent.futures
+import csv
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+SHARES = ROOT / "dv/mutants/shares.tsv"
+TABLE = ROOT / "dv/mutants/table.tsv"
+WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "target", "test"]
+
+# Fixed operator list, tried in this order after the draw picks a start
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">=", ">"),
+    ("<=", "<"),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (">>>", ">>"),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("~", ""),
+    (" & ", " | "),
+    (" | ", " & "),
+]
+CONTROL = re.compile(r"\b(if|case|else)\b|==|!=|&&|\|\||\bstate\b|_st\b|1'b[01]")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire|reg|integer|genvar|module|endmodule)\b")
+ARROW = re.compile(r"^\s*\w[\w\[\]:+ ]*<= ")
+
+
+def read_tsv(path):
+    with open(path, newline="") as handle:
+        rows = [r for r in csv.reader(handle, delimiter="\t") if r and not r[0].startswith("#")]
+    return rows[1:]
+
+
+def split_arrow(code):
+    """Keep a nonblocking assignment arrow out of the operator match."""
+    arrow = ARROW.match(code)
+    return (code[: arrow.end()], code[arrow.end():]) if arrow else ("", code)
+
+
+def candidates(files):
+    found = []
+    for name in files:
+        lines = (ROOT / name).read_text().splitlines()
+        for number, text in enumerate(lines, 1):
+            code = text.split("//", 1)[0]
+            if SKIP.match(code) or mutate(code, 0) is None:
+                continue
+            kind = "control" if CONTROL.search(code) else "data"
+            found.append((name, number, kind, code))
+    return found
+
+
+def shuf(items, seed):
+    """Order items with shuf, seeded so a draw can be repeated."""
+    source = ROOT / "build/mutants/seed"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((seed * 4096).encode())
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=text,
+                         capture_output=True, text=True, check=True).stdout
+    return [items[int(i)] for i in out.split()]
+
+
+def mutate(code, start):
+    tail = split_arrow(code)[1]
+    for k in range(len(OPERATORS)):
+        old, new = OPERATORS[(start + k) % len(OPERATORS)]
+        if old in tail:
+            return old, new
+    return None
+
+
+def draw(args):
+    shares = {r[0]: (int(r[1]), r[2], r[3], r[4]) for r in read_tsv(SHARES)}
+    if args.unit not in shares:
+        sys.exit(f"unknown unit {args.unit}")
+    rows = read_tsv(TABLE)
+    if any(r[1] == args.unit for r in rows):
+        sys.exit(f"{args.unit} was drawn already; later draws only add rows of new units")
+    count, target, test, pattern = shares[args.unit]
+    files = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob(pattern))
+    if not files:
+        sys.exit(f"no RTL for {args.unit} matches {pattern}")
+    pool = shuf(candidates(files), args.unit)
+    control = [c for c in pool if c[2] == "control"]
+    data = [c for c in pool if c[2] == "data"]
+    picked = control[: (count + 1) // 2] + data[: count // 2]
+    picked += [c for c in pool if c not in picked][: count - len(picked)]
+    next_id = 1 + max([int(r[0][1:]) for r in rows] or [0])
+    with open(TABLE, "a", newline="") as handle:
+        writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
+        for index, (name, number, kind, code) in enumerate(picked):
+            old, new = mutate(code, int(shuf(list(range(len(OPERATORS))), f"{args.unit}{index}")[0]))
+            head, tail = split_arrow(code)
+            changed = head + tail.replace(old, new, 1)
+            writer.writerow([f"M{next_id:02d}", args.unit, name, number, kind,
+                             code.strip(), changed.strip(), target, test])
+            next_id += 1
+
+
+def run_one(row, timeout):
+    ident, unit, name, number, kind, old, new, target, test = row
+    work = ROOT / "build/mutants" / ident
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    for part in ("rtl", "dv", "sw", "scripts", "lint", "syn", "Makefile"):
+        source = ROOT / part
+        if source.is_dir():
+            shutil.copytree(source, work / part)
+        elif source.exists():
+            shutil.copy(source, work / part)
+    path = work / name
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != old:
+        return ident, "line-gone", ""
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new + "\n"
+    path.write_text("".join(lines))
+    results = work / "build/results"
+    results.mkdir(parents=True)
+    try:
+        proc = subprocess.run(["make", "-C", str(work), target, f"RESULTS={results}"],
+                              capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return ident, "timeout", ""
+    verdicts, catchers = [], []
+    for log in results.glob("*.log"):
+        for text in log.read_text(errors="replace").splitlines():
+            fields = text.split()
+            if len(fields) >= 3 and fields[0] == "RESULT" and test in ("any", fields[1]):
+                verdicts.append(fields[2])
+                if fields[2] == "FAIL":
+                    catchers.append(fields[1])
+    if not verdicts:
+        return ident, "no-build" if proc.returncode else "no-result", proc.stdout[-400:]
+    if "FAIL" in verdicts:
+        return ident, "killed", "  caught by " + " ".join(sorted(set(catchers)))
+    return ident, "survived", ""
+
+
+def run(args):
+    rows = [r for r in read_tsv(TABLE) if not args.units or r[1] in args.units]
+    waived = {r[0] for r in read_tsv(WAIVERS)} if WAIVERS.exists() else set()
+    if len(waived) > 2:
+        sys.exit("at most two mutants may be waived")
+    if not rows:
+        sys.exit("no mutant rows for the requested units")
+    bad = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = pool.map(lambda r: run_one(r, args.timeout), rows)
+        for row, (ident, verdict, detail) in zip(rows, outcomes):
+            note = " (waived)" if verdict == "survived" and ident in waived else ""
+            print(f"MUTANT {ident} {row[1]} {row[2]}:{row[3]} {verdict}{note}")
+            if detail:
+                print(detail)
+            if verdict != "killed" and not note:
+                bad += 1
+    total = len(rows)
+    print(f"{total - bad} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    one = sub.add_parser("draw")
+    one.add_argument("unit")
+    two = sub.add_parser("run")
+    two.add_argument("units", nargs="*")
+    two.add_argument("--jobs", type=int, default=4)
+    two.add_argument("--timeout", type=int, default=1200)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

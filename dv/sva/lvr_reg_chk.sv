@@ -1,0 +1,202 @@
+// Register file checks
+module lvr_reg_chk #(
+    parameter int NUM_RAILS  = 1,
+    parameter int NUM_PHASES = 6
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 psel,
+    input logic                                 penable,
+    input logic                                 pwrite,
+    input logic [                         31:0] prdata,
+    input logic                                 pready,
+    input logic                                 pslverr,
+    input logic                                 irq,
+    input logic [                          3:0] cvt_drop,
+    input logic [                NUM_RAILS-1:0] comp_boundary,
+    input logic [                NUM_RAILS-1:0] comp_swap_taken,
+    input logic [             NUM_RAILS*96-1:0] reg_cfg_ref,
+    input logic [             NUM_RAILS*33-1:0] reg_cfg_efe,
+    input logic [             NUM_RAILS*45-1:0] reg_cfg_ff,
+    input logic [             NUM_RAILS*50-1:0] reg_cfg_pwm,
+    input logic [             NUM_RAILS*16-1:0] reg_cfg_phm,
+    input logic [            NUM_RAILS*135-1:0] reg_cfg_prot,
+    input logic [          2*NUM_RAILS*148-1:0] reg_bank,
+    input logic [2*NUM_RAILS*NUM_PHASES*12-1:0] reg_bank_gs,
+    input logic [                NUM_RAILS-1:0] reg_active_bank,
+    input logic [                NUM_RAILS-1:0] reg_swap_pending,
+    input logic [                NUM_RAILS-1:0] reg_commit_armed,
+    input logic [                NUM_RAILS-1:0] reg_commit_pending,
+    input logic [              NUM_RAILS*7-1:0] reg_fault_clr,
+    input logic [              NUM_RAILS*4-1:0] reg_events,
+    input logic [              NUM_RAILS*4-1:0] reg_event_status,
+    input logic [                          3:0] reg_cvt_status,
+    input logic [                         31:0] reg_irq_summary
+);
+
+  localparam int R = NUM_RAILS;
+  localparam int N = NUM_PHASES;
+  localparam int CFG_W = 96 + 33 + 45 + 50 + 16 + 135;
+  localparam int BANK_W = 148 + N * 12;
+
+  // One edge of history is needed before the checks below mean anything
+  logic started;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started <= 1'b0;
+    else started <= 1'b1;
+  end
+
+  // APB
+  a_pready_is_reset :
+  assert property (@(posedge clk) pready == rst_n);
+
+  a_pslverr_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> (psel && penable));
+
+  a_refused_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && penable && !pwrite && pslverr) |-> (prdata == 32'd0));
+
+  a_fault_clear_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reg_fault_clr != '0) |-> (psel && penable && pwrite));
+
+  // Events win over a clear in the same cycle
+  logic [R*4-1:0] events_q;
+  logic [3:0] drop_q;
+  logic irq_expect;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_q <= '0;
+      drop_q <= '0;
+      irq_expect <= 1'b0;
+    end else begin
+      events_q <= reg_events;
+      drop_q <= cvt_drop;
+      irq_expect <= |reg_irq_summary;
+    end
+  end
+
+  a_event_sets_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started |-> ((events_q & ~reg_event_status) == '0));
+
+  a_drop_sets_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started |-> ((drop_q & ~reg_cvt_status) == '0));
+
+  // The interrupt is the registered OR of the summary
+  a_irq_registered_or :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == irq_expect);
+
+  a_irq_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq);
+
+  for (genvar r = 0; r < R; r++) begin : g_rail
+    wire [CFG_W-1:0] cfg = {
+      reg_cfg_ref[r*96+:96],
+      reg_cfg_efe[r*33+:33],
+      reg_cfg_ff[r*45+:45],
+      reg_cfg_pwm[r*50+:50],
+      reg_cfg_phm[r*16+:16],
+      reg_cfg_prot[r*135+:135]
+    };
+    wire [BANK_W-1:0] bank0 = {reg_bank[(2*r)*148+:148], reg_bank_gs[(2*r)*N*12+:N*12]};
+    wire [BANK_W-1:0] bank1 = {reg_bank[(2*r+1)*148+:148], reg_bank_gs[(2*r+1)*N*12+:N*12]};
+
+    logic [CFG_W-1:0] cfg_q;
+    logic [BANK_W-1:0] bank0_q;
+    logic [BANK_W-1:0] bank1_q;
+    logic apply_q;
+    logic taken_q;
+    logic active_q;
+    logic lock0_q;
+    logic lock1_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cfg_q <= '0;
+        bank0_q <= '0;
+        bank1_q <= '0;
+        apply_q <= 1'b0;
+        taken_q <= 1'b0;
+        active_q <= 1'b0;
+        lock0_q <= 1'b1;
+        lock1_q <= 1'b1;
+      end else begin
+        cfg_q <= cfg;
+        bank0_q <= bank0;
+        bank1_q <= bank1;
+        apply_q <= comp_boundary[r] && reg_commit_armed[r];
+        taken_q <= comp_swap_taken[r] && reg_swap_pending[r];
+        active_q <= reg_active_bank[r];
+        lock0_q <= reg_swap_pending[r] || !reg_active_bank[r];
+        lock1_q <= reg_swap_pending[r] || reg_active_bank[r];
+      end
+    end
+
+    // Committed copies change only at a boundary with a commit armed
+    a_commit_at_boundary :
+    assert property (@(posedge clk) disable iff (!rst_n) (started && (cfg != cfg_q)) |-> apply_q);
+
+    a_armed_means_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reg_commit_armed[r] |-> reg_commit_pending[r]);
+
+    a_no_back_to_back_commit :
+    assert property (@(posedge clk) disable iff (!rst_n) apply_q |-> !reg_commit_armed[r]);
+
+    // The active bank, and both banks while a swap is pending, never change
+    a_bank0_locked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (started && lock0_q) |-> (bank0 == bank0_q));
+
+    a_bank1_locked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (started && lock1_q) |-> (bank1 == bank1_q));
+
+    a_swap_flips_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        started |-> ((reg_active_bank[r] != active_q) == taken_q));
+
+    a_taken_while_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        comp_swap_taken[r] |-> reg_swap_pending[r]);
+  end
+
+endmodule
+
+bind lvr_reg lvr_reg_chk #(
+    .NUM_RAILS (NUM_RAILS),
+    .NUM_PHASES(NUM_PHASES)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .irq(irq),
+    .cvt_drop(cvt_drop),
+    .comp_boundary(comp_boundary),
+    .comp_swap_taken(comp_swap_taken),
+    .reg_cfg_ref(reg_cfg_ref),
+    .reg_cfg_efe(reg_cfg_efe),
+    .reg_cfg_ff(reg_cfg_ff),
+    .reg_cfg_pwm(reg_cfg_pwm),
+    .reg_cfg_phm(reg_cfg_phm),
+    .reg_cfg_prot(reg_cfg_prot),
+    .reg_bank(reg_bank),
+    .reg_bank_gs(reg_bank_gs),
+    .reg_active_bank(reg_active_bank),
+    .reg_swap_pending(reg_swap_pending),
+    .reg_commit_armed(reg_commit_armed),
+    .reg_commit_pending(reg_commit_pending),
+    .reg_fault_clr(reg_fault_clr),
+    .reg_events(reg_events),
+    .reg_event_status(reg_event_status),
+    .reg_cvt_status(reg_cvt_status),
+    .reg_irq_summary(reg_irq_summary)
+);

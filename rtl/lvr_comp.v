@@ -1,0 +1,428 @@
+`default_nettype none
+
+// Two-pole, two-zero compensator for every rail, on one shared 18x18 MAC.
+// A calibrated sample waits until the MAC has five free issue cycles, and
+// that cycle is the rail's sample boundary: we capture the error, the
+// effective set of the active or the newly swapped bank and the flags there,
+// and the five passes of the sample run from that context only. The output
+// record leaves 11 cycles after the boundary.
+module lvr_comp #(
+    parameter integer NUM_RAILS  = 1,
+    parameter integer NUM_PHASES = 6
+) (
+    clk,
+    rst_n,
+    efe_valid,
+    efe_rail,
+    efe_err,
+    reg_bank,
+    reg_bank_gs,
+    reg_active_bank,
+    reg_swap_pending,
+    reg_commit_armed,
+    phm_count,
+    nlt_hold,
+    ff_ceiling,
+    prot_run,
+    ref_prebias,
+    comp_boundary,
+    comp_swap_ready,
+    comp_swap_taken,
+    comp_valid,
+    comp_rail,
+    comp_u,
+    comp_commit,
+    comp_swap,
+    comp_run,
+    comp_clamp_hi,
+    comp_clamp_lo,
+    comp_overrun,
+    comp_dsat
+);
+
+  // The shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off WIDTHEXPAND */
+  `include "lvr_params.vh"
+  `include "lvr_cfg.vh"
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer RAIL_W = LVR_RAIL_CH_W;
+  localparam integer NUM_BANKS = 2;
+  localparam integer GAINS = 3;
+  localparam integer SET_W = GAINS * LVR_COEF_W;
+  localparam integer GS_RAIL_W = NUM_BANKS * NUM_PHASES * LVR_GS_W;
+  localparam integer PIPE_LEN = 10;
+  localparam integer DIFF_W = LVR_ERR_W + 1;
+  localparam [LVR_COEF_W-1:0] POLE_MAX = LVR_POLE_MAX[LVR_COEF_W-1:0];
+  localparam signed [DIFF_W-1:0] DLT_MAX = (1 << (LVR_COEF_W - 1)) - 1;
+  localparam signed [DIFF_W-1:0] DLT_MIN = -(1 << (LVR_COEF_W - 1));
+
+  // Scaled gains of one bank, from bit 0 up
+  localparam integer G_KP = 0;
+  localparam integer G_KI = LVR_COEF_W;
+  localparam integer G_KD = 2 * LVR_COEF_W;
+
+  // Window pipeline taps
+  localparam integer P_DLO = 0;
+  localparam integer P_DHI = 1;
+  localparam integer P_KD = 2;
+  localparam integer P_KI = 3;
+  localparam integer P_KP = 4;
+  localparam integer T_INT = 6;
+  localparam integer T_OUT = 9;
+
+  input wire clk;
+  input wire rst_n;
+  input wire efe_valid;
+  input wire [RAIL_W-1:0] efe_rail;
+  input wire [LVR_ERR_W-1:0] efe_err;
+  input wire [NUM_BANKS*NUM_RAILS*LVR_BANK_W-1:0] reg_bank;
+  input wire [NUM_RAILS*GS_RAIL_W-1:0] reg_bank_gs;
+  input wire [NUM_RAILS-1:0] reg_active_bank;
+  input wire [NUM_RAILS-1:0] reg_swap_pending;
+  input wire [NUM_RAILS-1:0] reg_commit_armed;
+  input wire [NUM_RAILS*LVR_CNT_W-1:0] phm_count;
+  input wire [NUM_RAILS-1:0] nlt_hold;
+  input wire [NUM_RAILS*LVR_U_W-1:0] ff_ceiling;
+  input wire [NUM_RAILS-1:0] prot_run;
+  input wire [NUM_RAILS-1:0] ref_prebias;
+  output wire [NUM_RAILS-1:0] comp_boundary;
+  output wire [NUM_RAILS-1:0] comp_swap_ready;
+  output wire [NUM_RAILS-1:0] comp_swap_taken;
+  output wire comp_valid;
+  output wire [RAIL_W-1:0] comp_rail;
+  output wire [LVR_U_W-1:0] comp_u;
+  output wire comp_commit;
+  output wire comp_swap;
+  output wire comp_run;
+  output wire [NUM_RAILS-1:0] comp_clamp_hi;
+  output wire [NUM_RAILS-1:0] comp_clamp_lo;
+  output wire [NUM_RAILS-1:0] comp_overrun;
+  output reg [NUM_RAILS-1:0] comp_dsat;
+
+  wire        [                NUM_RAILS-1:0] comp_running;
+  wire        [                NUM_RAILS-1:0] sched_go;
+  wire        [                   RAIL_W-1:0] sched_rail;
+  wire        [                LVR_ERR_W-1:0] sched_err;
+  wire                                        sched_run;
+  wire        [NUM_RAILS*NUM_BANKS*SET_W-1:0] scl_gain;
+  wire        [                NUM_RAILS-1:0] scl_swap_ready;
+  wire        [      NUM_RAILS*LVR_ERR_W-1:0] acc_eprev;
+  wire        [                NUM_RAILS-1:0] acc_first;
+  wire        [      NUM_RAILS*LVR_DST_W-1:0] acc_dstate;
+
+  // Boundary selection
+  reg         [               LVR_COEF_W-1:0] bnd_pole_raw;
+  reg         [               LVR_ILIM_W-1:0] bnd_int_max;
+  reg         [               LVR_ILIM_W-1:0] bnd_int_min;
+  reg         [                  LVR_U_W-1:0] bnd_u_max;
+  reg         [                  LVR_U_W-1:0] bnd_u_min;
+  reg         [                    SET_W-1:0] bnd_gain;
+  reg                                         bnd_commit;
+  reg                                         bnd_hold;
+  reg         [                  LVR_U_W-1:0] bnd_ceiling;
+  reg         [                LVR_ERR_W-1:0] bnd_eprev;
+  reg                                         bnd_first;
+  reg                                         bnd_swap;
+  wire signed [                   DIFF_W-1:0] bnd_diff;
+  reg signed  [               LVR_COEF_W-1:0] bnd_dlt;
+  wire                                        bnd_dsat;
+  wire        [               LVR_COEF_W-1:0] bnd_pole;
+  wire signed [               LVR_COEF_W-1:0] bnd_ki;
+  wire signed [                LVR_ERR_W-1:0] bnd_err;
+  wire                                        bnd_ki_zero;
+  wire                                        bnd_err_zero;
+
+  // Window context, held from boundary + 1 to boundary + 5
+  reg         [                   RAIL_W-1:0] ctx_rail;
+  reg                                         ctx_run;
+  reg                                         ctx_first;
+  reg                                         ctx_commit;
+  reg                                         ctx_swap;
+  reg                                         ctx_hold;
+  reg                                         ctx_q_pos;
+  reg                                         ctx_q_neg;
+  reg signed  [                LVR_ERR_W-1:0] ctx_err;
+  reg signed  [               LVR_COEF_W-1:0] ctx_dlt;
+  reg signed  [               LVR_COEF_W-1:0] ctx_kp;
+  reg signed  [               LVR_COEF_W-1:0] ctx_ki;
+  reg signed  [               LVR_COEF_W-1:0] ctx_kd;
+  reg         [               LVR_COEF_W-1:0] ctx_pole;
+  reg signed  [               LVR_ILIM_W-1:0] ctx_int_max;
+  reg signed  [               LVR_ILIM_W-1:0] ctx_int_min;
+  reg         [                  LVR_U_W-1:0] ctx_u_max;
+  reg         [                  LVR_U_W-1:0] ctx_u_min;
+  reg         [                  LVR_U_W-1:0] ctx_ceiling;
+  wire        [                  LVR_U_W-1:0] ctx_u_hi;
+  reg         [                 PIPE_LEN-1:0] win_pipe;
+
+  // MAC issue
+  reg         [                LVR_DST_W-1:0] mac_dstate;
+  reg signed  [               LVR_COEF_W-1:0] mac_coef;
+  reg signed  [               LVR_COEF_W-1:0] mac_data;
+  wire signed [               LVR_PROD_W-1:0] mac_prod;
+
+  genvar g;
+
+  assign comp_running = prot_run & ~ref_prebias;
+
+  // Sample slots and windows
+  lvr_comp_sched #(
+      .NUM_RAILS(NUM_RAILS)
+  ) u_sched (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .efe_valid    (efe_valid),
+      .efe_rail     (efe_rail),
+      .efe_err      (efe_err),
+      .sched_running(comp_running),
+      .sched_go     (sched_go),
+      .sched_rail   (sched_rail),
+      .sched_err    (sched_err),
+      .sched_run    (sched_run),
+      .sched_overrun(comp_overrun)
+  );
+
+  // Gain scheduling per rail
+  generate
+    for (g = 0; g < NUM_RAILS; g = g + 1) begin : g_scale
+      wire [NUM_BANKS*SET_W-1:0] scale_raw;
+      localparam integer BANK0 = 2 * g * LVR_BANK_W;
+      localparam integer BANK1 = (2 * g + 1) * LVR_BANK_W;
+
+      assign scale_raw = {
+        reg_bank[BANK1+LVR_BANK_KD+:LVR_COEF_W],
+        reg_bank[BANK1+LVR_BANK_KI+:LVR_COEF_W],
+        reg_bank[BANK1+LVR_BANK_KP+:LVR_COEF_W],
+        reg_bank[BANK0+LVR_BANK_KD+:LVR_COEF_W],
+        reg_bank[BANK0+LVR_BANK_KI+:LVR_COEF_W],
+        reg_bank[BANK0+LVR_BANK_KP+:LVR_COEF_W]
+      };
+
+      lvr_comp_scale #(
+          .NUM_PHASES(NUM_PHASES)
+      ) u_scale (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .scl_gain_raw    (scale_raw),
+          .scl_gs          (reg_bank_gs[g*GS_RAIL_W+:GS_RAIL_W]),
+          .scl_count       (phm_count[g*LVR_CNT_W+:LVR_CNT_W]),
+          .scl_swap_pending(reg_swap_pending[g]),
+          .scl_swap_taken  (comp_swap_taken[g]),
+          .scl_gain        (scl_gain[g*NUM_BANKS*SET_W+:NUM_BANKS*SET_W]),
+          .scl_swap_ready  (scl_swap_ready[g])
+      );
+    end
+  endgenerate
+
+  assign comp_boundary   = sched_go;
+  assign comp_swap_ready = scl_swap_ready;
+  assign comp_swap_taken = sched_go & scl_swap_ready;
+
+  // Bank and rail inputs of the boundary rail. A prepared swap is taken
+  // here, so the sample uses the other bank's set from its first pass.
+  always @(*) begin : p_bound
+    integer r;
+    integer b;
+    bnd_pole_raw = {LVR_COEF_W{1'b0}};
+    bnd_int_max = {LVR_ILIM_W{1'b0}};
+    bnd_int_min = {LVR_ILIM_W{1'b0}};
+    bnd_u_max = {LVR_U_W{1'b0}};
+    bnd_u_min = {LVR_U_W{1'b0}};
+    bnd_gain = {SET_W{1'b0}};
+    bnd_commit = 1'b0;
+    bnd_hold = 1'b0;
+    bnd_ceiling = {LVR_U_W{1'b0}};
+    bnd_eprev = {LVR_ERR_W{1'b0}};
+    bnd_first = 1'b0;
+    bnd_swap = |comp_swap_taken;
+    for (r = 0; r < NUM_RAILS; r = r + 1) begin
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        if (sched_go[r] && ((reg_active_bank[r] ^ scl_swap_ready[r]) == b[0])) begin
+          bnd_pole_raw = bnd_pole_raw | reg_bank[(NUM_BANKS*r+b)*LVR_BANK_W+LVR_BANK_POLE+:LVR_COEF_W];
+          bnd_int_max = bnd_int_max | reg_bank[(NUM_BANKS*r+b)*LVR_BANK_W+LVR_BANK_INT_MAX+:LVR_ILIM_W];
+          bnd_int_min = bnd_int_min | reg_bank[(NUM_BANKS*r+b)*LVR_BANK_W+LVR_BANK_INT_MIN+:LVR_ILIM_W];
+          bnd_u_max = bnd_u_max | reg_bank[(NUM_BANKS*r+b)*LVR_BANK_W+LVR_BANK_U_MAX+:LVR_U_W];
+          bnd_u_min = bnd_u_min | reg_bank[(NUM_BANKS*r+b)*LVR_BANK_W+LVR_BANK_U_MIN+:LVR_U_W];
+          bnd_gain = bnd_gain | scl_gain[(NUM_BANKS*r+b)*SET_W+:SET_W];
+        end
+      end
+      if (sched_go[r]) begin
+        bnd_commit = bnd_commit | reg_commit_armed[r];
+        bnd_hold = bnd_hold | nlt_hold[r];
+        bnd_ceiling = bnd_ceiling | ff_ceiling[r*LVR_U_W+:LVR_U_W];
+        bnd_eprev = bnd_eprev | acc_eprev[r*LVR_ERR_W+:LVR_ERR_W];
+        bnd_first = bnd_first | acc_first[r];
+      end
+    end
+  end
+
+  // Error difference; the first sample after a start has none
+  assign bnd_diff = $signed(
+      {sched_err[LVR_ERR_W-1], sched_err}
+  ) - $signed(
+      {bnd_eprev[LVR_ERR_W-1], bnd_eprev}
+  );
+
+  always @(*) begin
+    if (bnd_first) bnd_dlt = {LVR_COEF_W{1'b0}};
+    else if (bnd_diff > DLT_MAX) bnd_dlt = DLT_MAX[LVR_COEF_W-1:0];
+    else if (bnd_diff < DLT_MIN) bnd_dlt = DLT_MIN[LVR_COEF_W-1:0];
+    else bnd_dlt = bnd_diff[LVR_COEF_W-1:0];
+  end
+
+  assign bnd_dsat = sched_run && !bnd_first && ((bnd_diff > DLT_MAX) || (bnd_diff < DLT_MIN));
+
+  // Pole limit and the sign of Ki * e for conditional integration
+  assign bnd_pole = (bnd_pole_raw > POLE_MAX) ? POLE_MAX : bnd_pole_raw;
+  assign bnd_ki = bnd_gain[G_KI+:LVR_COEF_W];
+  assign bnd_err = sched_err;
+  assign bnd_ki_zero = (bnd_ki == {LVR_COEF_W{1'b0}});
+  assign bnd_err_zero = (bnd_err == {LVR_ERR_W{1'b0}});
+
+  // Context capture
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_rail <= {RAIL_W{1'b0}};
+      ctx_run <= 1'b0;
+      ctx_first <= 1'b0;
+      ctx_commit <= 1'b0;
+      ctx_swap <= 1'b0;
+      ctx_hold <= 1'b0;
+      ctx_q_pos <= 1'b0;
+      ctx_q_neg <= 1'b0;
+      ctx_err <= {LVR_ERR_W{1'b0}};
+      ctx_dlt <= {LVR_COEF_W{1'b0}};
+      ctx_kp <= {LVR_COEF_W{1'b0}};
+      ctx_ki <= {LVR_COEF_W{1'b0}};
+      ctx_kd <= {LVR_COEF_W{1'b0}};
+      ctx_pole <= {LVR_COEF_W{1'b0}};
+      ctx_int_max <= {LVR_ILIM_W{1'b0}};
+      ctx_int_min <= {LVR_ILIM_W{1'b0}};
+      ctx_u_max <= {LVR_U_W{1'b0}};
+      ctx_u_min <= {LVR_U_W{1'b0}};
+      ctx_ceiling <= {LVR_U_W{1'b0}};
+    end else if (|sched_go) begin
+      ctx_rail <= sched_rail;
+      ctx_run <= sched_run;
+      ctx_first <= bnd_first;
+      ctx_commit <= bnd_commit;
+      ctx_swap <= bnd_swap;
+      ctx_hold <= bnd_hold;
+      ctx_q_pos <= !bnd_ki_zero && !bnd_err_zero && (bnd_ki[LVR_COEF_W-1] == bnd_err[LVR_ERR_W-1]);
+      ctx_q_neg <= !bnd_ki_zero && !bnd_err_zero && (bnd_ki[LVR_COEF_W-1] != bnd_err[LVR_ERR_W-1]);
+      ctx_err <= bnd_err;
+      ctx_dlt <= bnd_dlt;
+      ctx_kp <= bnd_gain[G_KP+:LVR_COEF_W];
+      ctx_ki <= bnd_ki;
+      ctx_kd <= bnd_gain[G_KD+:LVR_COEF_W];
+      ctx_pole <= bnd_pole;
+      ctx_int_max <= bnd_int_max;
+      ctx_int_min <= bnd_int_min;
+      ctx_u_max <= bnd_u_max;
+      ctx_u_min <= bnd_u_min;
+      ctx_ceiling <= bnd_ceiling;
+    end
+  end
+
+  assign ctx_u_hi = (ctx_u_max < ctx_ceiling) ? ctx_u_max : ctx_ceiling;
+
+  // Window pipeline: win_pipe[k] is high in boundary + 1 + k
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_pipe  <= {PIPE_LEN{1'b0}};
+      comp_dsat <= {NUM_RAILS{1'b0}};
+    end else begin
+      win_pipe  <= {win_pipe[PIPE_LEN-2:0], |sched_go};
+      comp_dsat <= bnd_dsat ? sched_go : {NUM_RAILS{1'b0}};
+    end
+  end
+
+  // Pass operands. The derivative state is read after the boundary, so
+  // the previous window of the same rail has already written it.
+  always @(*) begin : p_state
+    integer r;
+    mac_dstate = {LVR_DST_W{1'b0}};
+    for (r = 0; r < NUM_RAILS; r = r + 1) begin
+      if (!ctx_first && (ctx_rail == r[RAIL_W-1:0])) begin
+        mac_dstate = mac_dstate | acc_dstate[r*LVR_DST_W+:LVR_DST_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    mac_coef = {LVR_COEF_W{1'b0}};
+    mac_data = {LVR_COEF_W{1'b0}};
+    if (win_pipe[P_DLO]) begin
+      mac_coef = ctx_pole;
+      mac_data = {1'b0, mac_dstate[LVR_DST_LO_W-1:0]};
+    end
+    if (win_pipe[P_DHI]) begin
+      mac_coef = ctx_pole;
+      mac_data = mac_dstate[LVR_DST_W-1:LVR_DST_LO_W];
+    end
+    if (win_pipe[P_KD]) begin
+      mac_coef = ctx_kd;
+      mac_data = ctx_dlt;
+    end
+    if (win_pipe[P_KI]) begin
+      mac_coef = ctx_ki;
+      mac_data = ctx_err;
+    end
+    if (win_pipe[P_KP]) begin
+      mac_coef = ctx_kp;
+      mac_data = ctx_err;
+    end
+  end
+
+  lvr_comp_mac u_mac (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .mac_coef(mac_coef),
+      .mac_data(mac_data),
+      .mac_prod(mac_prod)
+  );
+
+  lvr_comp_acc #(
+      .NUM_RAILS(NUM_RAILS)
+  ) u_acc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .acc_running  (comp_running),
+      .acc_last_pass(win_pipe[P_KP]),
+      .acc_int_stage(win_pipe[T_INT]),
+      .acc_out_stage(win_pipe[T_OUT]),
+      .acc_prod     (mac_prod),
+      .acc_take     (sched_run),
+      .acc_take_rail(sched_rail),
+      .acc_take_err (sched_err),
+      .acc_eprev    (acc_eprev),
+      .acc_first    (acc_first),
+      .acc_dstate   (acc_dstate),
+      .ctx_rail     (ctx_rail),
+      .ctx_run      (ctx_run),
+      .ctx_first    (ctx_first),
+      .ctx_commit   (ctx_commit),
+      .ctx_swap     (ctx_swap),
+      .ctx_hold     (ctx_hold),
+      .ctx_q_pos    (ctx_q_pos),
+      .ctx_q_neg    (ctx_q_neg),
+      .ctx_int_max  (ctx_int_max),
+      .ctx_int_min  (ctx_int_min),
+      .ctx_u_hi     (ctx_u_hi),
+      .ctx_u_min    (ctx_u_min),
+      .comp_valid   (comp_valid),
+      .comp_rail    (comp_rail),
+      .comp_u       (comp_u),
+      .comp_commit  (comp_commit),
+      .comp_swap    (comp_swap),
+      .comp_run     (comp_run),
+      .comp_clamp_hi(comp_clamp_hi),
+      .comp_clamp_lo(comp_clamp_lo)
+  );
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,399 @@
+`default_nettype none
+
+// Compensator accumulator, rail state and output record. The MAC products
+// of a window arrive on five consecutive cycles and are folded into the
+// derivative state, the integrator and the output sum; then the sum is
+// rounded, clamped and sent out. The context of the window is copied into
+// the tail registers with the last pass, so the next window can start.
+module lvr_comp_acc #(
+    parameter integer NUM_RAILS = 1
+) (
+    clk,
+    rst_n,
+    acc_running,
+    acc_last_pass,
+    acc_int_stage,
+    acc_out_stage,
+    acc_prod,
+    acc_take,
+    acc_take_rail,
+    acc_take_err,
+    acc_eprev,
+    acc_first,
+    acc_dstate,
+    ctx_rail,
+    ctx_run,
+    ctx_first,
+    ctx_commit,
+    ctx_swap,
+    ctx_hold,
+    ctx_q_pos,
+    ctx_q_neg,
+    ctx_int_max,
+    ctx_int_min,
+    ctx_u_hi,
+    ctx_u_min,
+    comp_valid,
+    comp_rail,
+    comp_u,
+    comp_commit,
+    comp_swap,
+    comp_run,
+    comp_clamp_hi,
+    comp_clamp_lo
+);
+
+  // The shared include file defines more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off WIDTHEXPAND */
+  `include "lvr_params.vh"
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer RAIL_W = LVR_RAIL_CH_W;
+  localparam integer DP_W = LVR_PROD_W;
+  localparam integer DSUM_W = LVR_PROD_W + 1;
+  localparam integer ISUM_W = LVR_ACC_W + 1;
+  localparam integer URAW_W = LVR_ACC_W - LVR_ACC_FRAC;
+  localparam integer LIM_PAD_W = LVR_ACC_W - LVR_ILIM_W - LVR_ACC_FRAC;
+  localparam integer U_PAD_W = URAW_W - LVR_U_W;
+  localparam [LVR_ACC_W-1:0] ROUND_HALF = 1 << (LVR_ACC_FRAC - 1);
+  localparam signed [DSUM_W-1:0] DST_MAX = {
+    {(DSUM_W - LVR_DST_W + 1) {1'b0}}, {(LVR_DST_W - 1) {1'b1}}
+  };
+  localparam signed [DSUM_W-1:0] DST_MIN = {
+    {(DSUM_W - LVR_DST_W + 1) {1'b1}}, {(LVR_DST_W - 1) {1'b0}}
+  };
+  localparam signed [ISUM_W-1:0] ACC_MAX = {2'b00, {(LVR_ACC_W - 1) {1'b1}}};
+  localparam signed [ISUM_W-1:0] ACC_MIN = {2'b11, {(LVR_ACC_W - 1) {1'b0}}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_RAILS-1:0] acc_running;
+  // Boundary + 5, + 7 and + 10
+  input wire acc_last_pass;
+  input wire acc_int_stage;
+  input wire acc_out_stage;
+  input wire [LVR_PROD_W-1:0] acc_prod;
+  input wire acc_take;
+  input wire [RAIL_W-1:0] acc_take_rail;
+  input wire [LVR_ERR_W-1:0] acc_take_err;
+  output wire [NUM_RAILS*LVR_ERR_W-1:0] acc_eprev;
+  output wire [NUM_RAILS-1:0] acc_first;
+  output wire [NUM_RAILS*LVR_DST_W-1:0] acc_dstate;
+  input wire [RAIL_W-1:0] ctx_rail;
+  input wire ctx_run;
+  input wire ctx_first;
+  input wire ctx_commit;
+  input wire ctx_swap;
+  input wire ctx_hold;
+  input wire ctx_q_pos;
+  input wire ctx_q_neg;
+  input wire [LVR_ILIM_W-1:0] ctx_int_max;
+  input wire [LVR_ILIM_W-1:0] ctx_int_min;
+  input wire [LVR_U_W-1:0] ctx_u_hi;
+  input wire [LVR_U_W-1:0] ctx_u_min;
+  output reg comp_valid;
+  output reg [RAIL_W-1:0] comp_rail;
+  output reg [LVR_U_W-1:0] comp_u;
+  output reg comp_commit;
+  output reg comp_swap;
+  output reg comp_run;
+  output reg [NUM_RAILS-1:0] comp_clamp_hi;
+  output reg [NUM_RAILS-1:0] comp_clamp_lo;
+
+  // Rail state
+  reg         [NUM_RAILS*LVR_ERR_W-1:0] st_eprev;
+  reg         [          NUM_RAILS-1:0] st_first;
+  reg         [NUM_RAILS*LVR_DST_W-1:0] st_dstate;
+  reg         [NUM_RAILS*LVR_ACC_W-1:0] st_integ;
+  reg         [          NUM_RAILS-1:0] st_hi;
+  reg         [          NUM_RAILS-1:0] st_lo;
+
+  // Tail of the window context
+  reg         [             RAIL_W-1:0] tail_rail;
+  reg                                   tail_run;
+  reg                                   tail_first;
+  reg                                   tail_commit;
+  reg                                   tail_swap;
+  reg                                   tail_hold;
+  reg                                   tail_q_pos;
+  reg                                   tail_q_neg;
+  reg signed  [         LVR_ILIM_W-1:0] tail_int_max;
+  reg signed  [         LVR_ILIM_W-1:0] tail_int_min;
+  reg         [            LVR_U_W-1:0] tail_u_hi;
+  reg         [            LVR_U_W-1:0] tail_u_min;
+
+  // Datapath
+  reg signed  [               DP_W-1:0] acc_dlo_s4;
+  reg signed  [               DP_W-1:0] acc_dp_s5;
+  reg signed  [          LVR_DST_W-1:0] acc_dnew_s6;
+  reg signed  [          LVR_DST_W-1:0] acc_dnew_s7;
+  reg signed  [          LVR_ACC_W-1:0] acc_ic_s7;
+  reg signed  [          LVR_ACC_W-1:0] acc_pd_s8;
+  reg signed  [          LVR_ACC_W-1:0] acc_inew_s8;
+  reg signed  [          LVR_ACC_W-1:0] acc_y_s9;
+  reg signed  [             URAW_W-1:0] acc_uraw_s10;
+
+  wire signed [             DSUM_W-1:0] acc_dsum;
+  reg signed  [          LVR_DST_W-1:0] acc_dnew;
+  reg signed  [          LVR_ACC_W-1:0] acc_integ;
+  reg                                   acc_prev_hi;
+  reg                                   acc_prev_lo;
+  wire                                  acc_freeze;
+  wire signed [             ISUM_W-1:0] acc_isum;
+  reg signed  [          LVR_ACC_W-1:0] acc_ic;
+  wire signed [          LVR_ACC_W-1:0] acc_int_hi;
+  wire signed [          LVR_ACC_W-1:0] acc_int_lo;
+  reg signed  [          LVR_ACC_W-1:0] acc_inew;
+  wire signed [             ISUM_W-1:0] acc_pd_sum;
+  reg signed  [          LVR_ACC_W-1:0] acc_pd;
+  wire signed [             ISUM_W-1:0] acc_y_sum;
+  reg signed  [          LVR_ACC_W-1:0] acc_y;
+  wire signed [          LVR_ACC_W-1:0] acc_y_rnd;
+  wire signed [             URAW_W-1:0] acc_u_hi;
+  wire signed [             URAW_W-1:0] acc_u_min;
+  wire                                  acc_clamp_hi;
+  wire                                  acc_clamp_lo;
+  reg         [            LVR_U_W-1:0] acc_u;
+  reg         [          NUM_RAILS-1:0] tail_sel;
+  reg         [          NUM_RAILS-1:0] ctx_sel;
+  reg         [          NUM_RAILS-1:0] take_sel;
+  wire        [       LVR_ACC_FRAC-1:0] unused_rnd_low;
+  genvar g;
+
+  assign acc_eprev  = st_eprev;
+  assign acc_first  = st_first;
+  assign acc_dstate = st_dstate;
+
+  // Rail decode
+  always @(*) begin : p_decode
+    integer r;
+    for (r = 0; r < NUM_RAILS; r = r + 1) begin
+      tail_sel[r] = (tail_rail == r[RAIL_W-1:0]);
+      ctx_sel[r]  = (ctx_rail == r[RAIL_W-1:0]);
+      take_sel[r] = acc_take && (acc_take_rail == r[RAIL_W-1:0]);
+    end
+  end
+
+  // Tail load with the last pass
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_rail <= {RAIL_W{1'b0}};
+      tail_run <= 1'b0;
+      tail_first <= 1'b0;
+      tail_commit <= 1'b0;
+      tail_swap <= 1'b0;
+      tail_hold <= 1'b0;
+      tail_q_pos <= 1'b0;
+      tail_q_neg <= 1'b0;
+      tail_int_max <= {LVR_ILIM_W{1'b0}};
+      tail_int_min <= {LVR_ILIM_W{1'b0}};
+      tail_u_hi <= {LVR_U_W{1'b0}};
+      tail_u_min <= {LVR_U_W{1'b0}};
+    end else if (acc_last_pass) begin
+      tail_rail <= ctx_rail;
+      tail_run <= ctx_run;
+      tail_first <= ctx_first;
+      tail_commit <= ctx_commit;
+      tail_swap <= ctx_swap;
+      tail_hold <= ctx_hold;
+      tail_q_pos <= ctx_q_pos;
+      tail_q_neg <= ctx_q_neg;
+      tail_int_max <= ctx_int_max;
+      tail_int_min <= ctx_int_min;
+      tail_u_hi <= ctx_u_hi;
+      tail_u_min <= ctx_u_min;
+    end
+  end
+
+  // Derivative state: floor(p * D / 2^17) + Kd * dlt
+  assign acc_dsum = $signed(
+      {acc_dp_s5[DP_W-1], acc_dp_s5}
+  ) + $signed(
+      {acc_prod[LVR_PROD_W-1], acc_prod}
+  );
+
+  always @(*) begin
+    if (acc_dsum > DST_MAX) acc_dnew = DST_MAX[LVR_DST_W-1:0];
+    else if (acc_dsum < DST_MIN) acc_dnew = DST_MIN[LVR_DST_W-1:0];
+    else acc_dnew = acc_dsum[LVR_DST_W-1:0];
+  end
+
+  // Integrator with conditional integration
+  always @(*) begin : p_integ
+    integer r;
+    acc_integ   = {LVR_ACC_W{1'b0}};
+    acc_prev_hi = 1'b0;
+    acc_prev_lo = 1'b0;
+    for (r = 0; r < NUM_RAILS; r = r + 1) begin
+      if (tail_sel[r] && !tail_first) begin
+        acc_integ   = acc_integ | st_integ[r*LVR_ACC_W+:LVR_ACC_W];
+        acc_prev_hi = acc_prev_hi | st_hi[r];
+        acc_prev_lo = acc_prev_lo | st_lo[r];
+      end
+    end
+  end
+
+  assign acc_freeze = tail_hold || (acc_prev_hi && tail_q_pos) || (acc_prev_lo && tail_q_neg);
+  assign acc_isum = $signed(
+      {acc_integ[LVR_ACC_W-1], acc_integ}
+  ) + $signed(
+      {{(ISUM_W - LVR_PROD_W) {acc_prod[LVR_PROD_W-1]}}, acc_prod}
+  );
+
+  always @(*) begin
+    if (acc_freeze) acc_ic = acc_integ;
+    else if (acc_isum > ACC_MAX) acc_ic = ACC_MAX[LVR_ACC_W-1:0];
+    else if (acc_isum < ACC_MIN) acc_ic = ACC_MIN[LVR_ACC_W-1:0];
+    else acc_ic = acc_isum[LVR_ACC_W-1:0];
+  end
+
+  // Integrator limits in accumulator units
+  assign acc_int_hi = {{LIM_PAD_W{tail_int_max[LVR_ILIM_W-1]}}, tail_int_max, {LVR_ACC_FRAC{1'b0}}};
+  assign acc_int_lo = {{LIM_PAD_W{tail_int_min[LVR_ILIM_W-1]}}, tail_int_min, {LVR_ACC_FRAC{1'b0}}};
+
+  // Crossed limits give the upper one, as min(max(I, lo), hi) does
+  always @(*) begin
+    if ((acc_ic_s7 > acc_int_hi) || (acc_int_lo > acc_int_hi)) acc_inew = acc_int_hi;
+    else if (acc_ic_s7 < acc_int_lo) acc_inew = acc_int_lo;
+    else acc_inew = acc_ic_s7;
+  end
+
+  // Output sum
+  assign acc_pd_sum = $signed(
+      {{(ISUM_W - LVR_PROD_W) {acc_prod[LVR_PROD_W-1]}}, acc_prod}
+  ) + $signed(
+      {{(ISUM_W - LVR_DST_W) {acc_dnew_s7[LVR_DST_W-1]}}, acc_dnew_s7}
+  );
+  assign acc_y_sum = $signed(
+      {acc_pd_s8[LVR_ACC_W-1], acc_pd_s8}
+  ) + $signed(
+      {acc_inew_s8[LVR_ACC_W-1], acc_inew_s8}
+  );
+
+  always @(*) begin
+    if (acc_pd_sum > ACC_MAX) acc_pd = ACC_MAX[LVR_ACC_W-1:0];
+    else if (acc_pd_sum < ACC_MIN) acc_pd = ACC_MIN[LVR_ACC_W-1:0];
+    else acc_pd = acc_pd_sum[LVR_ACC_W-1:0];
+    if (acc_y_sum > ACC_MAX) acc_y = ACC_MAX[LVR_ACC_W-1:0];
+    else if (acc_y_sum < ACC_MIN) acc_y = ACC_MIN[LVR_ACC_W-1:0];
+    else acc_y = acc_y_sum[LVR_ACC_W-1:0];
+  end
+
+  // Round half up. PD and the clamped integrator keep Y below 2^36, so the
+  // 40-bit add cannot wrap.
+  assign acc_y_rnd = acc_y_s9 + $signed(ROUND_HALF);
+  assign unused_rnd_low = acc_y_rnd[LVR_ACC_FRAC-1:0];
+
+  // Output clamps
+  assign acc_u_hi = $signed({{U_PAD_W{1'b0}}, tail_u_hi});
+  assign acc_u_min = $signed({{U_PAD_W{1'b0}}, tail_u_min});
+  assign acc_clamp_hi = acc_uraw_s10 > acc_u_hi;
+  assign acc_clamp_lo = acc_uraw_s10 < acc_u_min;
+
+  always @(*) begin
+    if (acc_clamp_hi || (acc_u_min > acc_u_hi)) acc_u = tail_u_hi;
+    else if (acc_clamp_lo) acc_u = tail_u_min;
+    else acc_u = acc_uraw_s10[LVR_U_W-1:0];
+  end
+
+  // Pipeline
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_dlo_s4 <= {DP_W{1'b0}};
+      acc_dp_s5 <= {DP_W{1'b0}};
+      acc_dnew_s6 <= {LVR_DST_W{1'b0}};
+      acc_dnew_s7 <= {LVR_DST_W{1'b0}};
+      acc_ic_s7 <= {LVR_ACC_W{1'b0}};
+      acc_pd_s8 <= {LVR_ACC_W{1'b0}};
+      acc_inew_s8 <= {LVR_ACC_W{1'b0}};
+      acc_y_s9 <= {LVR_ACC_W{1'b0}};
+      acc_uraw_s10 <= {URAW_W{1'b0}};
+    end else begin
+      acc_dlo_s4 <= $signed(acc_prod) >>> LVR_DST_LO_W;
+      acc_dp_s5 <= acc_prod + acc_dlo_s4;
+      acc_dnew_s6 <= acc_dnew;
+      acc_dnew_s7 <= acc_dnew_s6;
+      acc_ic_s7 <= acc_ic;
+      acc_pd_s8 <= acc_pd;
+      acc_inew_s8 <= acc_inew;
+      acc_y_s9 <= acc_y;
+      acc_uraw_s10 <= acc_y_rnd[LVR_ACC_W-1:LVR_ACC_FRAC];
+    end
+  end
+
+  // Output record
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_valid <= 1'b0;
+      comp_rail <= {RAIL_W{1'b0}};
+      comp_u <= {LVR_U_W{1'b0}};
+      comp_commit <= 1'b0;
+      comp_swap <= 1'b0;
+      comp_run <= 1'b0;
+    end else begin
+      comp_valid <= acc_out_stage;
+      if (acc_out_stage) begin
+        comp_rail <= tail_rail;
+        comp_u <= tail_run ? acc_u : {LVR_U_W{1'b0}};
+        comp_commit <= tail_commit;
+        comp_swap <= tail_swap;
+        comp_run <= tail_run;
+      end
+    end
+  end
+
+  // Rail state. A stopped rail only sets its first flag, and the first
+  // sample after a start reads zero state. Windows already in flight still
+  // write back, so their own records match the state they started from.
+  generate
+    for (g = 0; g < NUM_RAILS; g = g + 1) begin : g_rail
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          st_eprev[g*LVR_ERR_W+:LVR_ERR_W] <= {LVR_ERR_W{1'b0}};
+          st_first[g] <= 1'b1;
+        end else if (!acc_running[g]) begin
+          st_first[g] <= 1'b1;
+        end else if (take_sel[g]) begin
+          st_eprev[g*LVR_ERR_W+:LVR_ERR_W] <= acc_take_err;
+          st_first[g] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          st_dstate[g*LVR_DST_W+:LVR_DST_W] <= {LVR_DST_W{1'b0}};
+          st_integ[g*LVR_ACC_W+:LVR_ACC_W] <= {LVR_ACC_W{1'b0}};
+          st_hi[g] <= 1'b0;
+          st_lo[g] <= 1'b0;
+        end else begin
+          if (acc_last_pass && ctx_run && ctx_sel[g]) begin
+            st_dstate[g*LVR_DST_W+:LVR_DST_W] <= acc_dnew;
+          end
+          if (acc_int_stage && tail_run && tail_sel[g]) begin
+            st_integ[g*LVR_ACC_W+:LVR_ACC_W] <= acc_inew;
+          end
+          if (acc_out_stage && tail_run && tail_sel[g]) begin
+            st_hi[g] <= acc_clamp_hi;
+            st_lo[g] <= acc_clamp_lo;
+          end
+        end
+      end
+
+      // Clamp flags of the rail's latest record
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          comp_clamp_hi[g] <= 1'b0;
+          comp_clamp_lo[g] <= 1'b0;
+        end else if (acc_out_stage && tail_sel[g]) begin
+          comp_clamp_hi[g] <= tail_run && acc_clamp_hi;
+          comp_clamp_lo[g] <= tail_run && acc_clamp_lo;
+        end
+      end
+    end
+  endgenerate
+
+endmodule
+
+`default_nettype wire

@@ -5,7 +5,7 @@ read as zero and ignore writes. The access types are:
 type    meaning
 ======  =======================================================================
 RO      read-only; a write is refused with PSLVERR
-RW      read-write, takes effect at once (live)
+RW      read-write, takes effect at once
 SH      shadowed read-write; reads return the shadow, the committed copy
         changes only at a commit (see Commit)
 BK      coefficient bank storage; read-write unless the bank is locked
@@ -17,7 +17,16 @@ An address that is not listed is unmapped. Rail blocks exist for rails 0 to
 R-1, bank blocks for rails 0 to R-1, gain-table entries for 0 to N-1, and
 phase blocks for phases 0 to N-1; every other address in those ranges is
 unmapped. The C header ``sw/lvr_regs.h`` carries the same map with every
-register's reset value, access type and writable-bit mask.
+register's reset value, access type and writable-bit mask, and flags that
+mark shadowed registers, bank storage and registers whose value the hardware
+changes (live). The testbench takes every reset value and access type from
+it.
+
+A write takes effect at the rising edge that ends its access phase. The read
+data of a write access is zero. An access whose setup phase falls in reset is
+decoded from the reset state, so one whose access phase completes in the
+first cycle after reset reads reset values and writes normally. Writing 0 to
+a CMD bit has no effect.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -45,76 +54,80 @@ offset  name          type  reset      fields
 
 Clearing a CVT_STATUS bit also clears its drop count. When a drop and the
 clear meet in one cycle, the bit stays set and the count restarts at one.
+BUILD reads 0x00060101 in the small build and 0x00100201 in the large
+build. TIMESTAMP is zero in the first cycle after reset and counts every cycle. The
+``irq`` output is registered, so it follows a change of an unmasked status bit
+or mask one cycle later. IRQ_SUMMARY is not registered.
 
 Rail registers
 ~~~~~~~~~~~~~~
 
 Rail r's block is at 0x100 + 0x100 r. Offsets below are within the block.
 
-======  ============  ====  =========  ========================================
-offset  name          type  reset      fields
-======  ============  ====  =========  ========================================
-0x00    REF_SETPOINT  SH    0          [12:0] setpoint, DAC code
-0x04    REF_SLEW      SH    0x100      [15:0] slew step per sample, 1/256 DAC
-                                       LSB (0x100 is 6.25 mV/us)
-0x08    REF_SS_SLEW   SH    0x40       [15:0] soft-start and soft-stop step,
-                                       same units
-0x0C    REF_MARGIN    SH    0          [9:0] margin high, [25:16] margin low,
-                                       DAC LSB
-0x10    REF_TRIM      SH    0x40000    [11:0] trim, signed, 1/16 DAC LSB;
-                                       [19:16] DAC hysteresis, 1/16 DAC LSB
-0x14    REF_CTRL      SH    0          [1:0] margin select: 0 none, 1 high,
-                                       2 low
-0x18    EFE_CAL       SH    0x4000000  [8:0] offset, signed code; [26:16] gain,
-                                       Q1.10
-0x1C    EFE_OUTLIER   SH    0          [8:0] threshold in codes (0 disables),
-                                       [19:16] maximum replaced samples
-0x20    FF_CTRL       SH    1          [0] feed-forward enable
-0x24    FF_RECIP      SH    0x6D3A0    [22:0] R used when disabled (12 V)
-0x28    PWM_PERIOD    SH    400        [10:0] period in cycles, 200 to 1333
-0x2C    PWM_MIN_ON    SH    128        [11:0] minimum on-time, 1/32 cycle
-0x30    PWM_MIN_OFF   SH    128        [11:0] minimum off-time, 1/32 cycle
-0x34    PWM_MAX_DUTY  SH    922        [9:0] maximum duty x 1024
-0x38    PWM_CTRL      SH    0x40       [0] diode emulation at light load,
-                                       [7:4] stale limit in sample periods
-0x3C    PHM_CTRL      SH    0x1008     [7:0] offset step per period, cycles;
-                                       [15:8] ramp-in length, periods
-0x40    PROT_VOUT     SH    0x641464   [7:0] OV threshold, [15:8] OV release,
-                                       [23:16] UV threshold; codes from the
-                                       reference
-0x44    PROT_OV_ABS   SH    6000       [12:0] absolute OV limit, DAC code
-0x48    PROT_VIN      SH    0x7080640  [11:0] input UV threshold, [27:16]
-                                       input UV release, Vin code
-0x4C    PROT_LOF      SH    64         [15:0] loss-of-feedback time, cycles
-0x50    PROT_RESP     SH    0          [2c+1:2c] response of class c: 0
-                                       latch, 1 hiccup, 2 retry
-0x54    PROT_RETRY    SH    0x30064    [15:0] restart wait, 1024 cycles;
-                                       [23:16] retry count
-0x58    PROT_OT       SH    0x2A402F4  [9:0] OT threshold, [25:16] OT
-                                       release, temperature code
-0x80    RAIL_CTRL     RW    0          [0] EN, rail enable
-0x84    COMMIT        CMD   0          [0] arm a commit of the shadows
-0x88    BANK_CTRL     CMD   0          [0] request a bank swap
-0x8C    RAIL_STATUS   RO    0          see below
-0x90    STATUS        W1C   0          [6:0] fault classes, [8] EFE_SAT, [9]
-                                       EFE_OUTLIER, [10] COMP_OVERRUN, [11]
-                                       STALE
-0x94    IRQ_MASK      RW    0          [11:0] interrupt enables for STATUS
-0x98    FIRST_FAULT   RO    0          [6:0] classes of the first faulting
-                                       cycle
-0x9C    REF_STATUS    RO    0          [12:0] DAC code now
-0xA0    COUNTS        RO    0          [15:0] overruns, [31:16] outliers
-                                       (saturating)
-0xA4    RETRY_COUNT   RO    0          [7:0] restarts used since enable
-0xA8    LOST          RO    0          [4c+3:4c] events of class c not
-                                       captured (saturating)
-0xAC    LAST_U        RO    0          [17:0] last compensator output u
-0xB0    LAST_TON      RO    0          [19:0] last on-time command
-0xB4    VIN           RO    0          [11:0] last Vin code
-0xC0+8c CAP_VALUE     RO    0          class c capture: [15:0] value, [20:16]
-                                       phase or sensor, [31] valid
-0xC4+8c CAP_TIME      RO    0          class c capture: TIMESTAMP of the event
-======  ============  ====  =========  ========================================
+=======  ============  ====  =========  ========================================
+offset   name          type  reset      fields
+=======  ============  ====  =========  ========================================
+0x00     REF_SETPOINT  SH    0          [12:0] setpoint, DAC code
+0x04     REF_SLEW      SH    0x100      [15:0] slew step per sample, 1/256 DAC
+                                        LSB (0x100 is 6.25 mV/us)
+0x08     REF_SS_SLEW   SH    0x40       [15:0] soft-start and soft-stop step,
+                                        same units
+0x0C     REF_MARGIN    SH    0          [9:0] margin high, [25:16] margin low,
+                                        DAC LSB
+0x10     REF_TRIM      SH    0x40000    [11:0] trim, signed, 1/16 DAC LSB;
+                                        [19:16] DAC hysteresis, 1/16 DAC LSB
+0x14     REF_CTRL      SH    0          [1:0] margin select: 0 none, 1 high,
+                                        2 low
+0x18     EFE_CAL       SH    0x4000000  [8:0] offset, signed code; [26:16] gain,
+                                        Q1.10
+0x1C     EFE_OUTLIER   SH    0          [8:0] threshold in codes (0 disables),
+                                        [19:16] maximum replaced samples
+0x20     FF_CTRL       SH    1          [0] feed-forward enable
+0x24     FF_RECIP      SH    0x6D3A0    [22:0] R used when disabled (12 V)
+0x28     PWM_PERIOD    SH    400        [10:0] period in cycles, 200 to 1333
+0x2C     PWM_MIN_ON    SH    128        [11:0] minimum on-time, 1/32 cycle
+0x30     PWM_MIN_OFF   SH    128        [11:0] minimum off-time, 1/32 cycle
+0x34     PWM_MAX_DUTY  SH    922        [9:0] maximum duty x 1024
+0x38     PWM_CTRL      SH    0x40       [0] diode emulation at light load,
+                                        [7:4] stale limit in sample periods
+0x3C     PHM_CTRL      SH    0x1008     [7:0] offset step per period, cycles;
+                                        [15:8] ramp-in length, periods
+0x40     PROT_VOUT     SH    0x641464   [7:0] OV threshold, [15:8] OV release,
+                                        [23:16] UV threshold; codes from the
+                                        reference
+0x44     PROT_OV_ABS   SH    6000       [12:0] absolute OV limit, DAC code
+0x48     PROT_VIN      SH    0x7080640  [11:0] input UV threshold, [27:16]
+                                        input UV release, Vin code
+0x4C     PROT_LOF      SH    64         [15:0] loss-of-feedback time, cycles
+0x50     PROT_RESP     SH    0          [2c+1:2c] response of class c: 0
+                                        latch, 1 hiccup, 2 retry
+0x54     PROT_RETRY    SH    0x30064    [15:0] restart wait, 1024 cycles;
+                                        [23:16] retry count
+0x58     PROT_OT       SH    0x2A402F4  [9:0] OT threshold, [25:16] OT
+                                        release, temperature code
+0x80     RAIL_CTRL     RW    0          [0] EN, rail enable
+0x84     COMMIT        CMD   0          [0] arm a commit of the shadows
+0x88     BANK_CTRL     CMD   0          [0] request a bank swap
+0x8C     RAIL_STATUS   RO    0          see below
+0x90     STATUS        W1C   0          [6:0] fault classes, [8] EFE_SAT, [9]
+                                        EFE_OUTLIER, [10] COMP_OVERRUN, [11]
+                                        STALE
+0x94     IRQ_MASK      RW    0          [11:0] interrupt enables for STATUS
+0x98     FIRST_FAULT   RO    0          [6:0] classes of the first faulting
+                                        cycle
+0x9C     REF_STATUS    RO    0          [12:0] DAC code now
+0xA0     COUNTS        RO    0          [15:0] overruns, [31:16] outliers
+                                        (saturating)
+0xA4     RETRY_COUNT   RO    0          [7:0] restarts used since enable
+0xA8     LOST          RO    0          [4c+3:4c] events of class c not
+                                        captured (saturating)
+0xAC     LAST_U        RO    0          [17:0] last compensator output u
+0xB0     LAST_TON      RO    0          [19:0] last on-time command
+0xB4     VIN           RO    0          [11:0] last Vin code
+0xC0+8c  CAP_VALUE     RO    0          class c capture: [15:0] value, [20:16]
+                                        phase or sensor, [31] valid
+0xC4+8c  CAP_TIME      RO    0          class c capture: TIMESTAMP of the event
+=======  ============  ====  =========  ========================================
 
 Fault classes c are 0 phase overcurrent, 1 total overcurrent, 2 output
 overvoltage, 3 output undervoltage, 4 overtemperature, 5 input undervoltage,
@@ -125,10 +138,31 @@ SOFTSTOP, 4 SHUTDOWN, 5 WAIT, 6 LATCHED), [5:3] reference state (0 IDLE, 1
 PARK, 2 RAMP, 3 REG, 4 STOP, 5 HOLD), [6] pre-bias hold, [7] diode emulation
 requested by the reference, [8] COMMIT_PENDING, [9] SWAP_PENDING, [10]
 ACTIVE_BANK, [11] SWAP_READY, [12] u clamped high, [13] u clamped low, [14]
-switching permitted, [15] on-time command stale.
+switching permitted (sequencer running, pre-bias clear and command not
+stale), [15] on-time command stale.
+
+STATUS[6:0] shows lvr_prot's fault class bits, and writing 1 to one of them
+sends lvr_prot a clear for that class. The event bits [11:8] are kept in
+lvr_reg and set as follows:
+
+============  ================================================================
+bit           set by
+============  ================================================================
+EFE_SAT       a calibrated sample of the rail with its saturation flag, or a
+              saturated error difference in lvr_comp
+EFE_OUTLIER   a replaced (outlier) sample of the rail; the outlier count
+              increments too
+COMP_OVERRUN  a compensator overrun of the rail; the overrun count increments
+              too
+STALE         the rail's on-time command becoming stale (rising edge)
+============  ================================================================
 
 Clearing COMP_OVERRUN or EFE_OUTLIER in STATUS also clears its count in
-COUNTS. Clearing a fault class bit clears that class's capture and LOST
+COUNTS. When an event meets the clear of its bit in one cycle, the bit stays
+set and its count restarts at one. LAST_U holds the u of the rail's latest
+compensator record with the run bit set, and LAST_TON the on-time of its
+latest on-time record with the run bit set. BANK_CTRL.SWAP has no effect if a
+swap is pending in the cycle of its access phase. Clearing a fault class bit clears that class's capture and LOST
 count. FIRST_FAULT is loaded in the first cycle in which any class fires
 while it is zero, and returns to zero when every fault class bit of STATUS
 is clear.
@@ -136,22 +170,23 @@ is clear.
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
 
-Bank b of rail r is at 0x400 + 0x100 r + 0x80 b. All are type BK.
+Bank b of rail r is at 0x400 + 0x100 r + 0x80 b. All are type BK. A
+locked bank can still be read.
 
-======  ============  =========  ==============================================
-offset  name          reset      fields
-======  ============  =========  ==============================================
-0x00    KP            0          [17:0] signed
-0x04    KI            0          [17:0] signed
-0x08    KD            0          [17:0] signed
-0x0C    POLE          0          [17:0] unsigned Q0.17, used as at most
-                                 0x1F800
-0x10    INT_MAX       0x7FFFF    [19:0] signed, u LSB
-0x14    INT_MIN       0x80000    [19:0] signed, u LSB
-0x18    U_MAX         0x3FFFF    [17:0] u LSB
-0x1C    U_MIN         0          [17:0] u LSB
-0x20+4k GS[k]         0x400      [11:0] gain for k+1 active phases, Q2.10
-======  ============  =========  ==============================================
+=======  ============  =========  ==============================================
+offset   name          reset      fields
+=======  ============  =========  ==============================================
+0x00     KP            0          [17:0] signed
+0x04     KI            0          [17:0] signed
+0x08     KD            0          [17:0] signed
+0x0C     POLE          0          [17:0] unsigned Q0.17, used as at most
+                                  0x1F800
+0x10     INT_MAX       0x7FFFF    [19:0] signed, u LSB
+0x14     INT_MIN       0x80000    [19:0] signed, u LSB
+0x18     U_MAX         0x3FFFF    [17:0] u LSB
+0x1C     U_MIN         0          [17:0] u LSB
+0x20+4k  GS[k]         0x400      [11:0] gain for k+1 active phases, Q2.10
+=======  ============  =========  ==============================================
 
 Phase registers
 ~~~~~~~~~~~~~~~

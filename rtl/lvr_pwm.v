@@ -150,6 +150,11 @@ module lvr_pwm #(
   wire [N*LVR_GUARD_W-1:0] pwm_ph_min_on_s5;
   wire [N*LVR_GUARD_W-1:0] pwm_ph_min_off_s5;
 
+  // The duty limit of each period is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [N*REQ_W-1:0] pwm_ph_lim_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   generate
     if (R > 1) begin : g_map
       assign pwm_ph_rail = reg_phase_map;
@@ -190,7 +195,8 @@ module lvr_pwm #(
           .pwm_req_s5    (pwm_ph_req_s5[p*REQ_W+:REQ_W]),
           .pwm_len_s5    (pwm_ph_len_s5[p*LEN_W+:LEN_W]),
           .pwm_min_on_s5 (pwm_ph_min_on_s5[p*LVR_GUARD_W+:LVR_GUARD_W]),
-          .pwm_min_off_s5(pwm_ph_min_off_s5[p*LVR_GUARD_W+:LVR_GUARD_W])
+          .pwm_min_off_s5(pwm_ph_min_off_s5[p*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_lim_s5    (pwm_ph_lim_s5[p*REQ_W+:REQ_W])
       );
 
       lvr_pwm_guard u_guard (

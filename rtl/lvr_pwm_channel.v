@@ -24,7 +24,8 @@ module lvr_pwm_channel (
     pwm_req_s5,
     pwm_len_s5,
     pwm_min_on_s5,
-    pwm_min_off_s5
+    pwm_min_off_s5,
+    pwm_lim_s5
 );
 
   // Shared include files define more names than one unit uses
@@ -64,6 +65,7 @@ module lvr_pwm_channel (
   output reg [LEN_W-1:0] pwm_len_s5;
   output reg [LVR_GUARD_W-1:0] pwm_min_on_s5;
   output reg [LVR_GUARD_W-1:0] pwm_min_off_s5;
+  output reg [REQ_W-1:0] pwm_lim_s5;
 
   // Offsets of this period and the next, moved along at each wrap
   reg  [LVR_PER_W-1:0] pwm_offset_cur;
@@ -258,6 +260,7 @@ module lvr_pwm_channel (
       pwm_len_s5 <= {LEN_W{1'b0}};
       pwm_min_on_s5 <= {LVR_GUARD_W{1'b0}};
       pwm_min_off_s5 <= {LVR_GUARD_W{1'b0}};
+      pwm_lim_s5 <= {REQ_W{1'b0}};
     end else begin
       pwm_start_s5 <= pwm_start_s4;
       if (pwm_start_s4) begin
@@ -265,6 +268,7 @@ module lvr_pwm_channel (
         pwm_len_s5 <= pwm_len_s4;
         pwm_min_on_s5 <= pwm_min_on_s4;
         pwm_min_off_s5 <= pwm_min_off_s4;
+        pwm_lim_s5 <= pwm_lim_s4;
       end
     end
   end

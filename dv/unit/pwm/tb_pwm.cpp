@@ -1,0 +1,885 @@
+// lvr_pwm unit testbench
+#include <verilated.h>
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vlvr_pwm.h"
+
+#ifndef TB_RAILS
+#define TB_RAILS 1
+#endif
+#ifndef TB_PHASES
+#define TB_PHASES 6
+#endif
+#ifndef TB_BUILD
+#define TB_BUILD "small"
+#endif
+
+namespace {
+
+constexpr int kRails = TB_RAILS;
+constexpr int kPhases = TB_PHASES;
+constexpr int kTonW = 20;
+constexpr int kPerW = 11;
+constexpr int kFineW = 5;
+constexpr int kTrimW = 12;
+constexpr int kRampW = 5;
+constexpr int kCfgW = 50;
+constexpr int kPipe = 6;  // period start at the pins, cycles after the match
+constexpr double kFinePs = 78.125;
+
+// Field positions of the PWM configuration bus
+constexpr int kCfgPeriod = 0;
+constexpr int kCfgMinOn = 11;
+constexpr int kCfgMinOff = 23;
+constexpr int kCfgDmax = 35;
+constexpr int kCfgStale = 45;
+constexpr int kCfgDeEn = 49;
+
+// Bit access on Verilator port types
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+void put_bits(T& sig, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    T mask = static_cast<T>(T(1) << (lsb + i));
+    if ((value >> i) & 1) sig |= mask; else sig &= static_cast<T>(~mask);
+  }
+}
+template <std::size_t W>
+void put_bits(VlWide<W>& sig, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    int b = lsb + i;
+    uint32_t mask = 1u << (b % 32);
+    if ((value >> i) & 1) sig[b / 32] |= mask; else sig[b / 32] &= ~mask;
+  }
+}
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+uint64_t get_bits(const T& sig, int lsb, int width) {
+  return (static_cast<uint64_t>(sig) >> lsb) & ((width == 64) ? ~0ull : ((1ull << width) - 1));
+}
+template <std::size_t W>
+uint64_t get_bits(const VlWide<W>& sig, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; ++i) {
+    int b = lsb + i;
+    v |= static_cast<uint64_t>((sig[b / 32] >> (b % 32)) & 1) << i;
+  }
+  return v;
+}
+
+struct Config {
+  int period = 400;
+  int min_on = 128;
+  int min_off = 128;
+  int dmax = 922;
+  int stale = 4;
+  int de_en = 0;
+};
+
+uint64_t pack_cfg(const Config& c) {
+  uint64_t v = 0;
+  v |= static_cast<uint64_t>(c.period & 0x7FF) << kCfgPeriod;
+  v |= static_cast<uint64_t>(c.min_on & 0xFFF) << kCfgMinOn;
+  v |= static_cast<uint64_t>(c.min_off & 0xFFF) << kCfgMinOff;
+  v |= static_cast<uint64_t>(c.dmax & 0x3FF) << kCfgDmax;
+  v |= static_cast<uint64_t>(c.stale & 0xF) << kCfgStale;
+  v |= static_cast<uint64_t>(c.de_en & 1) << kCfgDeEn;
+  return v;
+}
+
+// Inputs of one cycle
+struct Inputs {
+  bool rec_valid = false;
+  int rec_rail = 0;
+  uint32_t rec_ton = 0;
+  bool rec_commit = false;
+  bool rec_run = true;
+  Config cfg[kRails];
+  int map[kPhases] = {};
+  int trim[kPhases] = {};
+  bool active[kPhases] = {};
+  int offset[kPhases] = {};
+  bool ramping[kPhases] = {};
+  int scale[kPhases] = {};
+  bool de[kRails] = {};
+  bool down[kRails] = {};
+  bool prebias[kRails] = {};
+  bool run[kRails] = {};
+  bool shutdown[kRails] = {};
+  bool hold[kRails] = {};
+  bool fault[kPhases] = {};
+};
+
+// Pins of one cycle
+struct Pins {
+  bool level, drive, stage, strobe, tonv;
+  int code;
+  uint32_t ton;
+};
+
+// Specification model of the rail counters and the phase period starts
+struct SpecRail {
+  int count = 0, per_cur = 400, per_next = 400, per_taken = 400;
+  Config taken;
+  uint32_t ton = 0;
+  bool rec_run = false;
+  int stale_count = 0x7FFF;
+  bool stale = true;
+  int last_rec = -1;
+};
+
+int clamp_period(int p) { return std::min(std::max(p, 200), 1333); }
+
+struct Request {
+  int match;       // cycle of the period start at the counter
+  uint32_t t;      // latched on-time, 1/512 cycle, after trim, scale and limits
+  bool permitted;  // latched at the match
+  int min_on, min_off, dmax;
+};
+
+struct PhaseLog {
+  std::vector<Pins> pins;
+  std::vector<Request> reqs;
+  std::vector<uint8_t> permit;  // permission per cycle, from the inputs
+  std::vector<uint8_t> hold;
+};
+
+struct Pulse {
+  int64_t rise, fall;  // guard units
+  int rise_cycle, fall_edge;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {}
+
+  Vlvr_pwm dut;
+  std::mt19937 rng_;
+  SpecRail rail[kRails];
+  int off_cur[kPhases] = {}, off_next[kPhases] = {};
+  PhaseLog log[kPhases];
+  std::vector<uint8_t> period_start_seen[kRails];
+  int cycle = 0;
+  std::vector<std::string> errors;
+  int open_rise_[kPhases] = {};  // rise cycle of a pulse still high at the end
+
+  void fail(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
+    if (errors.size() >= 8) return;
+    char buf[256];
+    va_list ap;
+    va_start(ap, fmt);
+    vsnprintf(buf, sizeof buf, fmt, ap);
+    va_end(ap);
+    errors.push_back(buf);
+  }
+
+  void apply(const Inputs& in) {
+    dut.ff_valid = in.rec_valid;
+    dut.ff_rail = in.rec_rail;
+    dut.ff_ton = in.rec_ton;
+    dut.ff_commit = in.rec_commit;
+    dut.ff_run = in.rec_run;
+    for (int r = 0; r < kRails; ++r) {
+      uint64_t c = pack_cfg(in.cfg[r]);
+      put_bits(dut.reg_cfg_pwm, r * kCfgW, kCfgW, c);
+      put_bits(dut.ref_de, r, 1, in.de[r]);
+      put_bits(dut.ref_down, r, 1, in.down[r]);
+      put_bits(dut.ref_prebias, r, 1, in.prebias[r]);
+      put_bits(dut.prot_run, r, 1, in.run[r]);
+      put_bits(dut.prot_shutdown, r, 1, in.shutdown[r]);
+      put_bits(dut.prot_hold_low, r, 1, in.hold[r]);
+    }
+    for (int p = 0; p < kPhases; ++p) {
+      put_bits(dut.reg_phase_map, p, 1, kRails > 1 ? in.map[p] : 0);
+      put_bits(dut.bal_trim, p * kTrimW, kTrimW, static_cast<uint64_t>(in.trim[p]) & 0xFFF);
+      put_bits(dut.phm_active, p, 1, in.active[p]);
+      put_bits(dut.phm_offset, p * kPerW, kPerW, in.offset[p]);
+      put_bits(dut.phm_ramping, p, 1, in.ramping[p]);
+      put_bits(dut.phm_ramp_scale, p * kRampW, kRampW, in.scale[p]);
+      put_bits(dut.prot_phase_fault, p, 1, in.fault[p]);
+    }
+  }
+
+  void reset() {
+    dut.clk = 0;
+    dut.rst_n = 0;
+    Inputs idle;
+    apply(idle);
+    dut.eval();
+    for (int i = 0; i < 3; ++i) {
+      dut.clk = 1;
+      dut.eval();
+      dut.clk = 0;
+      dut.eval();
+    }
+    for (int p = 0; p < kPhases; ++p) {
+      if (get_bits(dut.pwm_drive, p, 1) || get_bits(dut.stage_en, p, 1) ||
+          get_bits(dut.istrobe, p, 1) || get_bits(dut.fine_code, p * kFineW, kFineW))
+        fail("phase %d outputs not idle in reset", p);
+    }
+    dut.rst_n = 1;
+    dut.eval();
+  }
+
+  int rail_of(const Inputs& in, int p) const { return kRails > 1 ? in.map[p] : 0; }
+
+  bool permitted(const Inputs& in, int p) const {
+    int r = rail_of(in, p);
+    const SpecRail& s = rail[r];
+    return in.run[r] && !in.prebias[r] && in.active[p] && !in.shutdown[r] && !in.hold[r] &&
+           !in.fault[p] && s.rec_run && !s.stale;
+  }
+
+  // One cycle: record the pins of this cycle, apply the inputs, clock
+  void step(const Inputs& in) {
+    for (int p = 0; p < kPhases; ++p) {
+      Pins pin;
+      pin.level = get_bits(dut.pwm_level, p, 1);
+      pin.drive = get_bits(dut.pwm_drive, p, 1);
+      pin.stage = get_bits(dut.stage_en, p, 1);
+      pin.strobe = get_bits(dut.istrobe, p, 1);
+      pin.code = static_cast<int>(get_bits(dut.fine_code, p * kFineW, kFineW));
+      pin.tonv = get_bits(dut.pwm_ph_ton_valid, p, 1);
+      pin.ton = static_cast<uint32_t>(get_bits(dut.pwm_ph_ton, p * kTonW, kTonW));
+      log[p].pins.push_back(pin);
+      log[p].permit.push_back(permitted(in, p));
+      log[p].hold.push_back(in.hold[rail_of(in, p)] && !in.fault[p]);
+    }
+
+    // Model: period starts and latched requests in this cycle
+    for (int r = 0; r < kRails; ++r) {
+      bool start = get_bits(dut.pwm_period_start, r, 1);
+      if (start != (rail[r].count == 0))
+        fail("cycle %d rail %d period start %d, model counter %d", cycle, r, start, rail[r].count);
+      if (static_cast<int>(get_bits(dut.pwm_period, r * kPerW, kPerW)) != rail[r].per_cur)
+        fail("cycle %d rail %d period %d, model %d", cycle, r,
+             static_cast<int>(get_bits(dut.pwm_period, r * kPerW, kPerW)), rail[r].per_cur);
+      if (static_cast<bool>(get_bits(dut.pwm_stale, r, 1)) != rail[r].stale)
+        fail("cycle %d rail %d stale %d, model %d", cycle, r,
+             static_cast<int>(get_bits(dut.pwm_stale, r, 1)), rail[r].stale);
+    }
+    for (int p = 0; p < kPhases; ++p) {
+      int r = rail_of(in, p);
+      const SpecRail& s = rail[r];
+      if (s.count == off_cur[p]) {
+        int64_t t = static_cast<int64_t>(s.ton) + in.trim[p];
+        if (t < 0) t = 0;
+        if (in.ramping[p]) t = (t * in.scale[p]) >> 4;
+        if (t > (1 << kTonW) - 1) t = (1 << kTonW) - 1;
+        Request q{cycle, static_cast<uint32_t>(t), permitted(in, p), s.taken.min_on,
+                  s.taken.min_off, s.taken.dmax};
+        log[p].reqs.push_back(q);
+      }
+    }
+
+    apply(in);
+    dut.eval();
+    dut.clk = 1;
+    dut.eval();
+    dut.clk = 0;
+    dut.eval();
+
+    // Model: advance to the next cycle
+    for (int r = 0; r < kRails; ++r) {
+      SpecRail& s = rail[r];
+      bool wrap = s.count == s.per_cur - 1;
+      int taken_before = s.per_taken;
+      int per_before = s.per_cur;
+      if (wrap) {
+        s.count = 0;
+        s.per_cur = s.per_next;
+        s.per_next = s.per_taken;
+      } else {
+        s.count++;
+      }
+      for (int p = 0; p < kPhases; ++p) {
+        if (rail_of(in, p) != r || !wrap) continue;
+        off_cur[p] = off_next[p];
+        off_next[p] = std::min(in.offset[p], taken_before - 1);
+      }
+      bool rec = in.rec_valid && in.rec_rail == r;
+      int bound = s.taken.stale ? s.taken.stale * 16 : per_before * 16;
+      if (rec) {
+        s.ton = in.rec_ton;
+        s.rec_run = in.rec_run;
+        s.last_rec = cycle;
+        if (in.rec_commit) {
+          s.taken = in.cfg[r];
+          s.taken.period = clamp_period(in.cfg[r].period);
+          s.taken.min_on = std::max(in.cfg[r].min_on, 32);
+          s.per_taken = s.taken.period;
+        }
+      }
+      s.stale_count = rec ? 0 : std::min(s.stale_count + 1, 0x7FFF);
+      s.stale = s.stale_count >= bound;
+    }
+    cycle++;
+  }
+
+  // Delay-line model: high-side conduction intervals of one phase
+  std::vector<Pulse> pulses(int p) {
+    std::vector<Pulse> out;
+    const std::vector<Pins>& v = log[p].pins;
+    bool level = false, drive = false, on = false;
+    Pulse cur{};
+    for (size_t n = 1; n < v.size(); ++n) {
+      int64_t edge = 32 * static_cast<int64_t>(n);
+      // A drive change is not delayed; a level change lands code(n-1) later
+      struct Ev { int64_t t; int kind; bool val; } ev[2];
+      int ne = 0;
+      if (v[n].drive != drive) ev[ne++] = {edge, 0, v[n].drive};
+      if (v[n].level != level) ev[ne++] = {edge + v[n - 1].code, 1, v[n].level};
+      if (ne == 2 && ev[1].t < ev[0].t) std::swap(ev[0], ev[1]);
+      for (int i = 0; i < ne; ++i) {
+        if (ev[i].kind == 0) drive = ev[i].val; else level = ev[i].val;
+        if (i + 1 < ne && ev[i + 1].t == ev[i].t) continue;
+        bool now = level && drive;
+        if (now && !on) {
+          cur.rise = ev[i].t;
+          cur.rise_cycle = static_cast<int>(n);
+          if (ev[i].t != edge) fail("phase %d rise off the clock grid at cycle %zu", p, n);
+          if (v[n - 1].code != 0) fail("phase %d fine code %d before rise at cycle %zu", p, v[n - 1].code, n);
+        } else if (!now && on) {
+          cur.fall = ev[i].t;
+          cur.fall_edge = static_cast<int>(n);
+          out.push_back(cur);
+        }
+        on = now;
+      }
+      level = v[n].level;
+      drive = v[n].drive;
+    }
+    open_rise_[p] = on ? cur.rise_cycle : -1;
+    return out;
+  }
+
+  // Invariants on the pins. Returns the pulses for further checks.
+  std::vector<Pulse> check_phase(int p) {
+    std::vector<Pulse> ps = pulses(p);
+    const PhaseLog& lg = log[p];
+    const std::vector<Request>& rq = lg.reqs;
+
+    // Limits in use: the latest request's, or the previous one's for a late rise
+    auto req_before = [&](int cyc) -> const Request* {
+      const Request* best = nullptr;
+      for (const Request& q : rq)
+        if (q.match + kPipe <= cyc) best = &q; else break;
+      return best;
+    };
+
+    int64_t prev_fall = -1000000;
+    for (size_t i = 0; i < ps.size(); ++i) {
+      const Pulse& u = ps[i];
+      int64_t on = u.fall - u.rise;
+      const Request* q = req_before(u.rise_cycle);
+      if (!q) { fail("phase %d pulse at cycle %d without a period start", p, u.rise_cycle); continue; }
+      int min_on = q->min_on, min_off = q->min_off;
+      if (on < min_on) fail("phase %d pulse at cycle %d on %.1f ps < min %.1f ps", p, u.rise_cycle, on * kFinePs, min_on * kFinePs);
+      if (u.rise - prev_fall < min_off)
+        fail("phase %d rise at cycle %d off %.1f ps < min %.1f ps", p, u.rise_cycle, (u.rise - prev_fall) * kFinePs, min_off * kFinePs);
+      // A late rise takes the first edge that meets the minimum off-time
+      int start = q->match + kPipe;
+      if (u.rise_cycle > start && i > 0) {
+        bool held = true;
+        for (int n = start - 1; n < u.rise_cycle; ++n) if (!lg.permit[n]) held = false;
+        if (held && u.rise - prev_fall - 32 >= min_off)
+          fail("phase %d rise at cycle %d waited past the minimum off-time", p, u.rise_cycle);
+      }
+      prev_fall = u.fall;
+      if (!lg.permit[u.rise_cycle - 1]) fail("phase %d pulse started at cycle %d without permission", p, u.rise_cycle);
+
+      // Strobes inside the pulse
+      int strobes = 0, at = -1;
+      for (int n = u.rise_cycle; n < u.fall_edge + 1 && n < static_cast<int>(lg.pins.size()); ++n)
+        if (lg.pins[n].strobe) { strobes++; at = n; }
+      if (strobes != 1) fail("phase %d pulse at cycle %d has %d strobes", p, u.rise_cycle, strobes);
+      bool cut = false;
+      for (int n = u.rise_cycle - 1; n < u.fall_edge; ++n) if (!lg.permit[n]) cut = true;
+      if (!cut && strobes == 1 && at != u.rise_cycle + static_cast<int>(on / 64))
+        fail("phase %d pulse at cycle %d strobe at %d, expected %d", p, u.rise_cycle, at, u.rise_cycle + static_cast<int>(on / 64));
+      if (strobes == 1 && at >= u.fall_edge) fail("phase %d strobe at %d after the fall edge %d", p, at, u.fall_edge);
+
+      // Applied on-time report in the cycle of the fall edge
+      if (u.fall_edge < static_cast<int>(lg.pins.size())) {
+        const Pins& f = lg.pins[u.fall_edge];
+        uint32_t want = static_cast<uint32_t>(std::min<int64_t>(on * 16, (1 << kTonW) - 1));
+        if (!f.tonv || f.ton != want)
+          fail("phase %d pulse at cycle %d ton report %d/%u, expected %u", p, u.rise_cycle, f.tonv, f.ton, want);
+      }
+
+      // A lost permission ends the pulse at the first moment min-on allows
+      for (int n = u.rise_cycle - 1; n < u.fall_edge; ++n) {
+        if (!lg.permit[n]) {
+          int64_t latest = std::max<int64_t>(32 * static_cast<int64_t>(n + 2), u.rise + min_on);
+          if (u.fall > latest) fail("phase %d permission lost at cycle %d, fall %.1f ps late", p, n, (u.fall - latest) * kFinePs);
+          break;
+        }
+      }
+    }
+
+    // Strobes and reports outside pulses
+    size_t k = 0;
+    for (int n = 0; n < static_cast<int>(lg.pins.size()); ++n) {
+      while (k < ps.size() && ps[k].fall_edge < n) k++;
+      bool inside = (k < ps.size() && n >= ps[k].rise_cycle && n < ps[k].fall_edge) ||
+                    (open_rise_[p] >= 0 && n >= open_rise_[p]);
+      if (lg.pins[n].strobe && !inside) fail("phase %d strobe outside a pulse at cycle %d", p, n);
+      bool at_fall = k < ps.size() && n == ps[k].fall_edge;
+      if (lg.pins[n].tonv && !at_fall) fail("phase %d on-time report without a fall at cycle %d", p, n);
+    }
+
+    // Maximum duty within every period of the phase
+    for (size_t i = 0; i + 1 < rq.size(); ++i) {
+      int64_t a = 32 * static_cast<int64_t>(rq[i].match + kPipe);
+      int64_t b = 32 * static_cast<int64_t>(rq[i + 1].match + kPipe);
+      int len = rq[i + 1].match - rq[i].match;
+      int64_t limit = (static_cast<int64_t>(rq[i].dmax) * len) >> 5;
+      int64_t sum = 0;
+      for (const Pulse& u : ps) sum += std::max<int64_t>(0, std::min(u.fall, b) - std::max(u.rise, a));
+      if (sum > limit)
+        fail("phase %d period at cycle %d (%d cycles) on %.1f ps > limit %.1f ps", p, rq[i].match + kPipe, len, sum * kFinePs, limit * kFinePs);
+    }
+
+    // Drive off while not permitted and not held, once any pulse has ended
+    for (int n = 2; n < static_cast<int>(lg.pins.size()); ++n) {
+      if (lg.permit[n - 1] || lg.hold[n - 1] || lg.permit[n - 2] || lg.hold[n - 2]) continue;
+      if (lg.pins[n].drive && !lg.pins[n].level && !lg.pins[n - 1].level)
+        fail("phase %d driven at cycle %d while not permitted", p, n);
+      if (lg.pins[n].level && !lg.pins[n - 1].level) fail("phase %d rose at cycle %d while not permitted", p, n);
+    }
+    return ps;
+  }
+};
+
+// Test stimulus
+struct Scenario {
+  Config cfg;
+  int cycles = 60000;
+  int ton_lo = 0, ton_hi = 0;   // on-time command range, 1/512 cycle
+  int trim_range = 0;
+  bool respace = false;
+  int step = 8;
+  bool faults = false;
+  bool shutdowns = false;
+  bool holds = false;
+  bool ramp = false;
+  int single_phase = -1;
+  bool de_toggle = false;
+};
+
+struct Result {
+  std::vector<std::string> errors;
+  std::vector<std::vector<Pulse>> pulses;
+  std::vector<std::vector<Request>> reqs;
+  int64_t dither_err_num = 0;
+  double mean_err = 0;
+  int pulses_total = 0;
+  int short_periods = 0;
+  int sva_errors = 0;
+};
+
+Inputs base_inputs(const Scenario& sc) {
+  Inputs in;
+  for (int r = 0; r < kRails; ++r) {
+    in.cfg[r] = sc.cfg;
+    in.run[r] = true;
+  }
+  for (int p = 0; p < kPhases; ++p) {
+    in.map[p] = kRails > 1 ? (p % 3 == 2 ? 1 : 0) : 0;
+    in.active[p] = sc.single_phase < 0 || sc.single_phase == p;
+    in.scale[p] = 16;
+  }
+  return in;
+}
+
+int even_target(const Inputs& in, int p, int period) {
+  int r = kRails > 1 ? in.map[p] : 0;
+  int n = 0, j = 0;
+  for (int q = 0; q < kPhases; ++q) {
+    if (!in.active[q] || (kRails > 1 ? in.map[q] : 0) != r) continue;
+    if (q < p) j++;
+    n++;
+  }
+  if (n == 0) return 0;
+  return static_cast<int>((static_cast<int64_t>(j) * period) / n);
+}
+
+Result run(const Scenario& sc, uint32_t seed,
+           void (*hook)(Bench&, Inputs&, int) = nullptr) {
+  const int sva_before = Verilated::threadContextp()->errorCount();
+  Bench b(seed);
+  std::mt19937& rng = b.rng_;
+  b.reset();
+  Inputs in = base_inputs(sc);
+  int offsets[kPhases];
+  for (int p = 0; p < kPhases; ++p) offsets[p] = even_target(in, p, sc.cfg.period);
+  int rec_phase[kRails];
+  for (int r = 0; r < kRails; ++r) rec_phase[r] = static_cast<int>(rng() % 16);
+  bool committed[kRails] = {};
+  int respace_mode = 0;
+  std::uniform_int_distribution<int> ton_d(sc.ton_lo, sc.ton_hi);
+  std::uniform_int_distribution<int> trim_d(-sc.trim_range, sc.trim_range);
+
+  for (int n = 0; n < sc.cycles; ++n) {
+    in.rec_valid = false;
+    in.rec_commit = false;
+    // One on-time record per rail every 16 cycles
+    for (int r = 0; r < kRails; ++r) {
+      if (n % 16 == rec_phase[r]) {
+        in.rec_valid = true;
+        in.rec_rail = r;
+        in.rec_ton = static_cast<uint32_t>(ton_d(rng));
+        in.rec_commit = !committed[r];
+        in.rec_run = true;
+        committed[r] = true;
+        break;
+      }
+    }
+    if (sc.trim_range && n % 997 == 0)
+      for (int p = 0; p < kPhases; ++p) in.trim[p] = trim_d(rng);
+
+    // Offsets move as the phase manager moves them, one step per period
+    for (int r = 0; r < kRails; ++r) {
+      if (!(n > 0 && b.rail[r].count == 1)) continue;
+      if (sc.respace && rng() % 4 == 0) respace_mode = static_cast<int>(rng() % 3);
+      for (int p = 0; p < kPhases; ++p) {
+        if ((kRails > 1 ? in.map[p] : 0) != r) continue;
+        int per = b.rail[r].per_cur;
+        int tgt = even_target(in, p, per);
+        if (sc.respace) {
+          if (respace_mode == 1) tgt = (tgt + per / 3) % per;
+          if (respace_mode == 2) tgt = per - 1 - tgt;
+        }
+        int d = tgt - offsets[p];
+        if (d > sc.step) d = sc.step;
+        if (d < -sc.step) d = -sc.step;
+        offsets[p] = std::min(offsets[p] + d, per - 1);
+      }
+    }
+    for (int p = 0; p < kPhases; ++p) in.offset[p] = offsets[p];
+
+    // Protection and mode streams
+    if (sc.shutdowns) {
+      for (int r = 0; r < kRails; ++r) {
+        if (!in.shutdown[r] && rng() % 3000 == 0) in.shutdown[r] = true;
+        else if (in.shutdown[r] && rng() % 200 == 0) in.shutdown[r] = false;
+      }
+    }
+    if (sc.holds) {
+      for (int r = 0; r < kRails; ++r) {
+        if (!in.hold[r] && rng() % 5000 == 0) in.hold[r] = true;
+        else if (in.hold[r] && rng() % 300 == 0) in.hold[r] = false;
+      }
+    }
+    if (sc.faults) {
+      for (int p = 0; p < kPhases; ++p) {
+        if (!in.fault[p] && rng() % 8000 == 0) in.fault[p] = true;
+        else if (in.fault[p] && rng() % 2000 == 0) in.fault[p] = false;
+      }
+    }
+    if (sc.ramp && n % 4000 == 0) {
+      for (int p = 0; p < kPhases; ++p) {
+        in.ramping[p] = rng() % 3 == 0;
+        in.scale[p] = in.ramping[p] ? 1 + static_cast<int>(rng() % 16) : 16;
+      }
+    }
+    if (sc.de_toggle && n % 1500 == 0) {
+      for (int r = 0; r < kRails; ++r) {
+        in.de[r] = rng() % 2;
+        in.down[r] = rng() % 2;
+      }
+    }
+    if (hook) hook(b, in, n);
+    b.step(in);
+  }
+
+  Result res;
+  for (int p = 0; p < kPhases; ++p) {
+    res.pulses.push_back(b.check_phase(p));
+    res.reqs.push_back(b.log[p].reqs);
+    res.pulses_total += static_cast<int>(res.pulses.back().size());
+    const std::vector<Request>& rq = b.log[p].reqs;
+    for (size_t i = 0; i + 1 < rq.size(); ++i)
+      if (rq[i + 1].match - rq[i].match < b.rail[0].per_cur) res.short_periods++;
+  }
+  res.errors = b.errors;
+  res.sva_errors = Verilated::threadContextp()->errorCount() - sva_before;
+  if (res.sva_errors) res.errors.insert(res.errors.begin(), "bound checker reported " + std::to_string(res.sva_errors) + " assertion failures");
+  return res;
+}
+
+bool g_all_pass = true;
+
+void report(const std::string& name, const Result& r, const std::string& extra_fail, const std::string& figures) {
+  std::printf("  %s: %d pulses, %s\n", name.c_str(), r.pulses_total, figures.c_str());
+  for (const std::string& e : r.errors) std::printf("  %s: %s\n", name.c_str(), e.c_str());
+  if (!r.errors.empty()) {
+    std::printf("RESULT %s FAIL %s\n", name.c_str(), r.errors[0].c_str());
+    g_all_pass = false;
+  } else if (!extra_fail.empty()) {
+    std::printf("RESULT %s FAIL %s\n", name.c_str(), extra_fail.c_str());
+    g_all_pass = false;
+  } else {
+    std::printf("RESULT %s PASS\n", name.c_str());
+  }
+}
+
+std::string test_name(const char* base) { return std::string("pwm_") + TB_BUILD + "_" + base; }
+
+// Sum of applied on-time against the sum of latched requests, per phase
+std::string dither_check(const Result& r, double& worst) {
+  worst = 0;
+  for (int p = 0; p < kPhases; ++p) {
+    const std::vector<Pulse>& ps = r.pulses[p];
+    const std::vector<Request>& rq = r.reqs[p];
+    int64_t applied = 0, cmd = 0;
+    size_t k = 0;
+    int used = 0;
+    for (const Request& q : rq) {
+      if (!q.permitted) continue;
+      int rise = q.match + kPipe;
+      while (k < ps.size() && ps[k].rise_cycle < rise) k++;
+      if (k >= ps.size()) break;
+      if (ps[k].rise_cycle != rise) return "phase " + std::to_string(p) + " request at " + std::to_string(q.match) + " did not rise on time";
+      applied += (ps[k].fall - ps[k].rise) * 16;
+      cmd += q.t;
+      used++;
+      double err = static_cast<double>(applied - cmd) / 16.0;
+      if (std::abs(err) >= 1.0)
+        return "phase " + std::to_string(p) + " dither error " + std::to_string(err) + " fine steps after " + std::to_string(used) + " pulses";
+    }
+    if (used > 0) worst = std::max(worst, std::abs(static_cast<double>(applied - cmd) / 16.0 / used));
+    if (used < 20) return "phase " + std::to_string(p) + " too few pulses (" + std::to_string(used) + ")";
+  }
+  return "";
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  // Checker failures are counted per test instead of stopping the run
+  Verilated::threadContextp()->errorLimit(1 << 30);
+  uint32_t seed = 20261220;
+  for (int i = 1; i < argc; ++i)
+    if (!std::strncmp(argv[i], "--seed=", 7)) seed = static_cast<uint32_t>(std::strtoul(argv[i] + 7, nullptr, 0));
+  std::printf("lvr_pwm testbench, %s build (%d rails, %d phases), seed %u\n", TB_BUILD, kRails, kPhases, seed);
+
+  // Random on-time and trim with re-spacing: invariants and the dither sum
+  {
+    Scenario sc;
+    sc.cfg.period = 400;
+    sc.ton_lo = 8 * 512;
+    sc.ton_hi = 300 * 512;
+    sc.trim_range = 2047;
+    sc.respace = false;
+    sc.cycles = 80000;
+    Result r = run(sc, seed + 1);
+    double worst = 0;
+    std::string e = dither_check(r, worst);
+    char fig[160];
+    std::snprintf(fig, sizeof fig, "mean dither error %.5f fine steps per pulse", worst);
+    report(test_name("random_dither"), r, e, fig);
+  }
+
+  // Constant fractional command: mean applied on-time against the command
+  {
+    Scenario sc;
+    sc.cfg.period = 200;
+    sc.ton_lo = sc.ton_hi = 60 * 512 + 16 * 7 + 5;  // 60 cycles + 7/32 + 5/512
+    sc.cycles = 60000;
+    Result r = run(sc, seed + 2);
+    std::string e;
+    double worst = 0;
+    double want = sc.ton_lo / 16.0;  // guard units
+    for (int p = 0; p < kPhases; ++p) {
+      const std::vector<Pulse>& ps = r.pulses[p];
+      if (ps.size() < 256) { e = "too few pulses"; break; }
+      int64_t sum = 0;
+      for (const Pulse& u : ps) sum += u.fall - u.rise;
+      double mean = static_cast<double>(sum) / ps.size();
+      double err = std::abs(mean - want);
+      worst = std::max(worst, err);
+      // First-order dither: the running sum stays within one fine step
+      if (err >= 1.0 / ps.size()) e = "phase " + std::to_string(p) + " mean " + std::to_string(mean) + " against " + std::to_string(want);
+    }
+    char fig[160];
+    std::snprintf(fig, sizeof fig, "mean applied on-time error %.3f ps (tolerance 1/N fine step)", worst * kFinePs);
+    report(test_name("dither_mean"), r, e, fig);
+  }
+
+  // Random stream with re-spacing, shutdown, hold, faults, ramp and modes
+  {
+    Scenario sc;
+    sc.cfg.period = 300;
+    sc.cfg.min_on = 100;
+    sc.cfg.min_off = 150;
+    sc.ton_lo = 0;
+    sc.ton_hi = 290 * 512;
+    sc.trim_range = 2047;
+    sc.respace = true;
+    sc.step = 40;
+    sc.faults = sc.shutdowns = sc.holds = sc.ramp = sc.de_toggle = true;
+    sc.cycles = 120000;
+    Result r = run(sc, seed + 3);
+    char fig[160];
+    std::snprintf(fig, sizeof fig, "%d shortened periods", r.short_periods);
+    report(test_name("random_guard"), r, r.short_periods ? "" : "no shortened period was produced", fig);
+  }
+
+  // A command above maximum duty is cut to the period's limit
+  {
+    Scenario sc;
+    sc.cfg.period = 250;
+    sc.cfg.dmax = 900;
+    sc.ton_lo = sc.ton_hi = 249 * 512;
+    sc.cycles = 20000;
+    Result r = run(sc, seed + 4);
+    std::string e;
+    int64_t limit = (900LL * 250) >> 5;
+    int checked = 0;
+    for (int p = 0; p < kPhases && e.empty(); ++p)
+      for (const Pulse& u : r.pulses[p]) {
+        if (u.rise_cycle < 2000) continue;
+        checked++;
+        if (u.fall - u.rise != limit) { e = "pulse of " + std::to_string(u.fall - u.rise) + " against limit " + std::to_string(limit); break; }
+      }
+    if (!checked) e = "no pulse checked";
+    char fig[160];
+    std::snprintf(fig, sizeof fig, "limit %" PRId64 " fine steps (%.1f ps) on %d pulses", limit, limit * kFinePs, checked);
+    report(test_name("max_duty"), r, e, fig);
+  }
+
+  // Re-spacing that shortens periods, with commands near maximum duty
+  {
+    Scenario sc;
+    sc.cfg.period = 200;
+    sc.cfg.dmax = 922;
+    sc.ton_lo = 170 * 512;
+    sc.ton_hi = 199 * 512;
+    sc.respace = true;
+    sc.step = 60;
+    sc.cycles = 60000;
+    Result r = run(sc, seed + 5);
+    // Count pulses cut below the full-period limit in shortened periods
+    int cut = 0;
+    for (int p = 0; p < kPhases; ++p) {
+      const std::vector<Request>& rq = r.reqs[p];
+      for (size_t i = 0; i + 1 < rq.size(); ++i) {
+        int len = rq[i + 1].match - rq[i].match;
+        if (len >= 200) continue;
+        int64_t a = 32LL * (rq[i].match + kPipe), b2 = 32LL * (rq[i + 1].match + kPipe);
+        for (const Pulse& u : r.pulses[p])
+          if (u.rise >= a && u.rise < b2 && u.fall - u.rise <= ((922LL * len) >> 5)) cut++;
+      }
+    }
+    char fig[160];
+    std::snprintf(fig, sizeof fig, "%d shortened periods, %d pulses inside their shortened limit", r.short_periods, cut);
+    report(test_name("respace_short"), r, (r.short_periods && cut) ? "" : "no shortened period with a pulse", fig);
+  }
+
+  // Shutdown two cycles into a pulse shorter than the minimum on-time
+  {
+    Scenario sc;
+    sc.cfg.period = 400;
+    sc.cfg.min_on = 40 * 32;
+    sc.ton_lo = sc.ton_hi = 60 * 512;
+    sc.single_phase = 0;
+    sc.cycles = 6000;
+    static int rise_seen;
+    static int shut_at;
+    rise_seen = -1;
+    shut_at = -1;
+    auto hook = [](Bench& b, Inputs& in, int n) {
+      const std::vector<Pins>& v = b.log[0].pins;
+      if (shut_at < 0 && n > 3000 && !v.empty() && v.back().level && v.size() > 1 && !v[v.size() - 2].level)
+        rise_seen = n;
+      if (shut_at < 0 && rise_seen >= 0 && n == rise_seen + 2) shut_at = n;
+      if (shut_at >= 0) in.shutdown[0] = true;
+    };
+    Result r = run(sc, seed + 6, hook);
+    std::string e;
+    int64_t on_cut = -1;
+    const Pulse* last = nullptr;
+    for (const Pulse& u : r.pulses[0]) if (u.rise_cycle <= rise_seen + 1 && u.rise_cycle >= rise_seen - 1) last = &u;
+    if (!last) e = "no pulse at the shutdown";
+    else {
+      on_cut = last->fall - last->rise;
+      if (on_cut != 40 * 32) e = "pulse of " + std::to_string(on_cut) + " fine steps, expected the minimum 1280";
+      for (const Pulse& u : r.pulses[0]) if (u.rise > last->rise) e = "pulse after shutdown";
+    }
+    char fig[160];
+    std::snprintf(fig, sizeof fig, "shutdown at cycle %d, cut pulse %.1f ps", shut_at, on_cut * kFinePs);
+    report(test_name("shutdown_min_on"), r, e, fig);
+  }
+
+  // Shutdown in a long pulse: the level falls two edges later
+  {
+    Scenario sc;
+    sc.cfg.period = 400;
+    sc.ton_lo = sc.ton_hi = 200 * 512 + 16 * 9;
+    sc.single_phase = 0;
+    sc.cycles = 6000;
+    static int rise_seen;
+    static int shut_at;
+    rise_seen = -1;
+    shut_at = -1;
+    auto hook = [](Bench& b, Inputs& in, int n) {
+      const std::vector<Pins>& v = b.log[0].pins;
+      if (shut_at < 0 && n > 3000 && v.size() > 1 && v.back().level && !v[v.size() - 2].level) rise_seen = n;
+      if (shut_at < 0 && rise_seen >= 0 && n == rise_seen + 50) shut_at = n;
+      if (shut_at >= 0) in.shutdown[0] = true;
+    };
+    Result r = run(sc, seed + 7, hook);
+    std::string e;
+    int64_t fall = -1;
+    for (const Pulse& u : r.pulses[0]) if (u.rise_cycle <= shut_at && u.fall_edge >= shut_at) fall = u.fall;
+    if (fall != 32LL * (shut_at + 2)) e = "fall at " + std::to_string(fall) + ", expected " + std::to_string(32LL * (shut_at + 2));
+    char fig[160];
+    std::snprintf(fig, sizeof fig, "shutdown in cycle %d, high side off %.1f ps after the edge ending it", shut_at,
+                  (fall - 32.0 * (shut_at + 1)) * kFinePs);
+    report(test_name("shutdown_latency"), r, e, fig);
+  }
+
+  // Minimum off-time after a fall with fine code 31
+  {
+    Scenario sc;
+    sc.cfg.period = 200;
+    sc.cfg.dmax = 1023;
+    sc.cfg.min_off = 128;
+    sc.ton_lo = sc.ton_hi = (196 * 32 + 31) * 16;
+    sc.cycles = 30000;
+    // Drop the command for a while every 3000 cycles, so that the wait
+    // after a code-31 fall is seen again and again
+    auto hook = [](Bench&, Inputs& in, int n) {
+      if (in.rec_valid && n % 3000 > 2400) in.rec_ton = 50 * 512;
+    };
+    Result r = run(sc, seed + 8, hook);
+    std::string e;
+    int64_t worst = 1 << 30;
+    int code31 = 0;
+    for (int p = 0; p < kPhases; ++p) {
+      const std::vector<Pulse>& ps = r.pulses[p];
+      for (size_t i = 1; i < ps.size(); ++i) {
+        worst = std::min(worst, ps[i].rise - ps[i - 1].fall);
+        if ((ps[i - 1].fall & 31) == 31 && ps[i].rise - ps[i - 1].fall < 160) code31++;
+      }
+    }
+    if (!code31) e = "no fall with fine code 31 followed by a waiting rise";
+    char fig[160];
+    std::snprintf(fig, sizeof fig, "%d falls at code 31, shortest off-time %.1f ps (minimum %.1f ps)", code31,
+                  worst * kFinePs, 128 * kFinePs);
+    report(test_name("min_off_fine31"), r, e, fig);
+  }
+
+  return 0;
+}

@@ -1,5 +1,11 @@
 `default_nettype none
 
+// APB4 register file: per-rail shadows committed at sample boundaries, two
+// coefficient banks per rail, status with write-one-to-clear, and read views
+// of the other units. A transfer is decoded in its setup phase and answered
+// from flops in its access phase. The read mux has two levels: every block
+// picks its own word from the low address bits in parallel, then a single
+// AND-OR over the block hits feeds the prdata flops.
 module lvr_reg #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -290,6 +296,7 @@ module lvr_reg #(
   wire [CVT_NUM-1:0] reg_cvt_clear;
   wire [CVT_NUM*LVR_DROP_W-1:0] reg_cvt_count;
   wire reg_phase_map_lock;
+  wire [R-1:0] reg_rail_busy;
   wire reg_cvt_irq;
   wire [DW-1:0] reg_irq_summary;
   wire [R-1:0] reg_rail_irq;
@@ -299,7 +306,7 @@ module lvr_reg #(
   reg reg_irq_q;
   wire unused_ok;
 
-  // Stale-free APB response: pready is the internal reset itself
+  // APB response
   assign pready = rst_n;
   assign prdata = reg_rdata_s2;
   assign pslverr = reg_err_s2;
@@ -313,7 +320,7 @@ module lvr_reg #(
   // Global block
   assign reg_glb_hit_s1 = paddr[AW-1:PAGE_LSB] == GLB_ADDR[AW-1:PAGE_LSB];
   assign reg_glb_word_s1 = paddr[PAGE_LSB-1:2];
-  assign reg_phase_map_lock = (|reg_rail_en) | (|prot_state);
+  assign reg_phase_map_lock = |reg_rail_busy;
 
   always @(*) begin
     reg_glb_rdata_s1 = {DW{1'b0}};
@@ -390,6 +397,8 @@ module lvr_reg #(
 
       wire rail_wr;
 
+      assign reg_rail_busy[r] = reg_rail_en[r] |
+          (prot_state[r*LVR_RAIL_ST_W+:LVR_RAIL_ST_W] != LVR_RAIL_OFF);
       assign reg_rail_hit_s1[r] = paddr[AW-1:PAGE_LSB] == RAIL_ADDR[AW-1:PAGE_LSB];
       assign rail_wr = reg_wr_s2 & (reg_waddr_s2[WADDR_W-1:PAGE_LSB-2] == RAIL_ADDR[AW-1:PAGE_LSB]);
 

@@ -62,47 +62,47 @@ module lvr_reg_bank #(
   output wire [LVR_BANK_W-1:0] bank_fixed;
   output wire [GS_ALL_W-1:0] bank_gs;
 
-  reg [LVR_COEF_W-1:0] kp;
-  reg [LVR_COEF_W-1:0] ki;
-  reg [LVR_COEF_W-1:0] kd;
-  reg [LVR_COEF_W-1:0] pole;
-  reg [LVR_ILIM_W-1:0] int_max;
-  reg [LVR_ILIM_W-1:0] int_min;
-  reg [LVR_U_W-1:0] u_max;
-  reg [LVR_U_W-1:0] u_min;
-  reg [GS_ALL_W-1:0] gain_table;
+  reg [LVR_COEF_W-1:0] reg_kp;
+  reg [LVR_COEF_W-1:0] reg_ki;
+  reg [LVR_COEF_W-1:0] reg_kd;
+  reg [LVR_COEF_W-1:0] reg_pole;
+  reg [LVR_ILIM_W-1:0] reg_int_max;
+  reg [LVR_ILIM_W-1:0] reg_int_min;
+  reg [LVR_U_W-1:0] reg_u_max;
+  reg [LVR_U_W-1:0] reg_u_min;
+  reg [GS_ALL_W-1:0] reg_gain_table;
 
-  wire [GS_INDEX_W-1:0] wr_entry;
-  wire [GS_INDEX_W-1:0] rd_entry;
-  wire wr_gain;
-  wire rd_gain;
+  wire [GS_INDEX_W-1:0] reg_wr_entry;
+  wire [GS_INDEX_W-1:0] reg_rd_entry;
+  wire reg_wr_gain;
+  wire reg_rd_gain;
 
-  assign wr_entry = wr_word - W_GS_FIRST;
-  assign rd_entry = rd_word - W_GS_FIRST;
-  assign wr_gain  = (wr_word >= W_GS_FIRST) & (wr_entry < GS_ENTRIES);
-  assign rd_gain  = (rd_word >= W_GS_FIRST) & (rd_entry < GS_ENTRIES);
+  assign reg_wr_entry = wr_word - W_GS_FIRST;
+  assign reg_rd_entry = rd_word - W_GS_FIRST;
+  assign reg_wr_gain  = (wr_word >= W_GS_FIRST) & (reg_wr_entry < GS_ENTRIES);
+  assign reg_rd_gain  = (rd_word >= W_GS_FIRST) & (reg_rd_entry < GS_ENTRIES);
 
   // Fixed part
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kp <= {LVR_COEF_W{1'b0}};
-      ki <= {LVR_COEF_W{1'b0}};
-      kd <= {LVR_COEF_W{1'b0}};
-      pole <= {LVR_COEF_W{1'b0}};
-      int_max <= INT_MAX_INIT;
-      int_min <= INT_MIN_INIT;
-      u_max <= U_MAX_INIT;
-      u_min <= {LVR_U_W{1'b0}};
+      reg_kp <= {LVR_COEF_W{1'b0}};
+      reg_ki <= {LVR_COEF_W{1'b0}};
+      reg_kd <= {LVR_COEF_W{1'b0}};
+      reg_pole <= {LVR_COEF_W{1'b0}};
+      reg_int_max <= INT_MAX_INIT;
+      reg_int_min <= INT_MIN_INIT;
+      reg_u_max <= U_MAX_INIT;
+      reg_u_min <= {LVR_U_W{1'b0}};
     end else if (wr_en) begin
       case (wr_word)
-        W_KP: kp <= wr_data[LVR_COEF_W-1:0];
-        W_KI: ki <= wr_data[LVR_COEF_W-1:0];
-        W_KD: kd <= wr_data[LVR_COEF_W-1:0];
-        W_POLE: pole <= wr_data[LVR_COEF_W-1:0];
-        W_INT_MAX: int_max <= wr_data[LVR_ILIM_W-1:0];
-        W_INT_MIN: int_min <= wr_data[LVR_ILIM_W-1:0];
-        W_U_MAX: u_max <= wr_data[LVR_U_W-1:0];
-        W_U_MIN: u_min <= wr_data[LVR_U_W-1:0];
+        W_KP: reg_kp <= wr_data[LVR_COEF_W-1:0];
+        W_KI: reg_ki <= wr_data[LVR_COEF_W-1:0];
+        W_KD: reg_kd <= wr_data[LVR_COEF_W-1:0];
+        W_POLE: reg_pole <= wr_data[LVR_COEF_W-1:0];
+        W_INT_MAX: reg_int_max <= wr_data[LVR_ILIM_W-1:0];
+        W_INT_MIN: reg_int_min <= wr_data[LVR_ILIM_W-1:0];
+        W_U_MAX: reg_u_max <= wr_data[LVR_U_W-1:0];
+        W_U_MIN: reg_u_min <= wr_data[LVR_U_W-1:0];
         default: ;
       endcase
     end
@@ -111,38 +111,38 @@ module lvr_reg_bank #(
   // Gain schedule
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gain_table <= {N{GS_UNITY}};
-    end else if (wr_en & wr_gain) begin
-      gain_table[wr_entry*LVR_GS_W+:LVR_GS_W] <= wr_data[LVR_GS_W-1:0];
+      reg_gain_table <= {N{GS_UNITY}};
+    end else if (wr_en & reg_wr_gain) begin
+      reg_gain_table[reg_wr_entry*LVR_GS_W+:LVR_GS_W] <= wr_data[LVR_GS_W-1:0];
     end
   end
 
-  assign bank_fixed[LVR_BANK_KP+:LVR_COEF_W] = kp;
-  assign bank_fixed[LVR_BANK_KI+:LVR_COEF_W] = ki;
-  assign bank_fixed[LVR_BANK_KD+:LVR_COEF_W] = kd;
-  assign bank_fixed[LVR_BANK_POLE+:LVR_COEF_W] = pole;
-  assign bank_fixed[LVR_BANK_INT_MAX+:LVR_ILIM_W] = int_max;
-  assign bank_fixed[LVR_BANK_INT_MIN+:LVR_ILIM_W] = int_min;
-  assign bank_fixed[LVR_BANK_U_MAX+:LVR_U_W] = u_max;
-  assign bank_fixed[LVR_BANK_U_MIN+:LVR_U_W] = u_min;
-  assign bank_gs = gain_table;
+  assign bank_fixed[LVR_BANK_KP+:LVR_COEF_W] = reg_kp;
+  assign bank_fixed[LVR_BANK_KI+:LVR_COEF_W] = reg_ki;
+  assign bank_fixed[LVR_BANK_KD+:LVR_COEF_W] = reg_kd;
+  assign bank_fixed[LVR_BANK_POLE+:LVR_COEF_W] = reg_pole;
+  assign bank_fixed[LVR_BANK_INT_MAX+:LVR_ILIM_W] = reg_int_max;
+  assign bank_fixed[LVR_BANK_INT_MIN+:LVR_ILIM_W] = reg_int_min;
+  assign bank_fixed[LVR_BANK_U_MAX+:LVR_U_W] = reg_u_max;
+  assign bank_fixed[LVR_BANK_U_MIN+:LVR_U_W] = reg_u_min;
+  assign bank_gs = reg_gain_table;
 
   // Read mux
   always @(*) begin
     rd_data   = {DW{1'b0}};
     rd_mapped = 1'b1;
-    if (rd_gain) begin
-      rd_data[LVR_GS_W-1:0] = gain_table[rd_entry*LVR_GS_W+:LVR_GS_W];
+    if (reg_rd_gain) begin
+      rd_data[LVR_GS_W-1:0] = reg_gain_table[reg_rd_entry*LVR_GS_W+:LVR_GS_W];
     end else begin
       case (rd_word)
-        W_KP: rd_data[LVR_COEF_W-1:0] = kp;
-        W_KI: rd_data[LVR_COEF_W-1:0] = ki;
-        W_KD: rd_data[LVR_COEF_W-1:0] = kd;
-        W_POLE: rd_data[LVR_COEF_W-1:0] = pole;
-        W_INT_MAX: rd_data[LVR_ILIM_W-1:0] = int_max;
-        W_INT_MIN: rd_data[LVR_ILIM_W-1:0] = int_min;
-        W_U_MAX: rd_data[LVR_U_W-1:0] = u_max;
-        W_U_MIN: rd_data[LVR_U_W-1:0] = u_min;
+        W_KP: rd_data[LVR_COEF_W-1:0] = reg_kp;
+        W_KI: rd_data[LVR_COEF_W-1:0] = reg_ki;
+        W_KD: rd_data[LVR_COEF_W-1:0] = reg_kd;
+        W_POLE: rd_data[LVR_COEF_W-1:0] = reg_pole;
+        W_INT_MAX: rd_data[LVR_ILIM_W-1:0] = reg_int_max;
+        W_INT_MIN: rd_data[LVR_ILIM_W-1:0] = reg_int_min;
+        W_U_MAX: rd_data[LVR_U_W-1:0] = reg_u_max;
+        W_U_MIN: rd_data[LVR_U_W-1:0] = reg_u_min;
         default: rd_mapped = 1'b0;
       endcase
     end

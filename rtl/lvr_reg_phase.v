@@ -76,59 +76,59 @@ module lvr_reg_phase #(
   input wire [N-1:0] prot_phase_fault;
   input wire [N-1:0] phase_map;
 
-  wire [N*REGS*DW-1:0] phase_words;
-  wire [INDEX_W+REG_W-1:0] rd_index;
+  wire [N*REGS*DW-1:0] reg_phase_words;
+  wire [INDEX_W+REG_W-1:0] reg_rd_index;
 
   genvar p;
   generate
     for (p = 0; p < N; p = p + 1) begin : g_phase
       localparam [LVR_PH_CH_W-1:0] PHASE_ID = p;
 
-      reg [LVR_TON_W-1:0] ton;
-      reg [LVR_IADC_W-1:0] current;
-      reg [LVR_TADC_W-1:0] temp;
-      wire [DW-1:0] status_word;
-      wire [DW-1:0] sample_word;
+      reg [LVR_TON_W-1:0] reg_ton;
+      reg [LVR_IADC_W-1:0] reg_current;
+      reg [LVR_TADC_W-1:0] reg_temp;
+      wire [DW-1:0] reg_status_word;
+      wire [DW-1:0] reg_sample_word;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          ton <= {LVR_TON_W{1'b0}};
+          reg_ton <= {LVR_TON_W{1'b0}};
         end else if (pwm_ph_ton_valid[p]) begin
-          ton <= pwm_ph_ton[p*LVR_TON_W+:LVR_TON_W];
+          reg_ton <= pwm_ph_ton[p*LVR_TON_W+:LVR_TON_W];
         end
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          current <= {LVR_IADC_W{1'b0}};
+          reg_current <= {LVR_IADC_W{1'b0}};
         end else if (iadc_ok & (iadc_chan == PHASE_ID)) begin
-          current <= iadc_data;
+          reg_current <= iadc_data;
         end
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          temp <= {LVR_TADC_W{1'b0}};
+          reg_temp <= {LVR_TADC_W{1'b0}};
         end else if (tadc_ok & (tadc_chan == PHASE_ID)) begin
-          temp <= tadc_data;
+          reg_temp <= tadc_data;
         end
       end
 
-      assign status_word[S_ACTIVE] = phm_active[p];
-      assign status_word[S_RAMP] = phm_ramping[p];
-      assign status_word[S_DE] = pwm_de[p];
-      assign status_word[S_FAULT] = prot_phase_fault[p];
-      assign status_word[S_RAIL] = phase_map[p];
-      assign status_word[DW-1:S_RAIL+1] = {DW - S_RAIL - 1{1'b0}};
+      assign reg_status_word[S_ACTIVE] = phm_active[p];
+      assign reg_status_word[S_RAMP] = phm_ramping[p];
+      assign reg_status_word[S_DE] = pwm_de[p];
+      assign reg_status_word[S_FAULT] = prot_phase_fault[p];
+      assign reg_status_word[S_RAIL] = phase_map[p];
+      assign reg_status_word[DW-1:S_RAIL+1] = {DW - S_RAIL - 1{1'b0}};
 
-      assign sample_word = {
-        {DW - F_TEMP - LVR_TADC_W{1'b0}}, temp, {F_TEMP - LVR_IADC_W{1'b0}}, current
+      assign reg_sample_word = {
+        {DW - F_TEMP - LVR_TADC_W{1'b0}}, reg_temp, {F_TEMP - LVR_IADC_W{1'b0}}, reg_current
       };
 
-      assign phase_words[(p*REGS+R_STATUS)*DW+:DW] = status_word;
-      assign phase_words[(p*REGS+R_TON)*DW+:DW] = {{DW - LVR_TON_W{1'b0}}, ton};
-      assign phase_words[(p*REGS+R_SAMPLE)*DW+:DW] = sample_word;
-      assign phase_words[(p*REGS+R_OFFSET)*DW+:DW] = {
+      assign reg_phase_words[(p*REGS+R_STATUS)*DW+:DW] = reg_status_word;
+      assign reg_phase_words[(p*REGS+R_TON)*DW+:DW] = {{DW - LVR_TON_W{1'b0}}, reg_ton};
+      assign reg_phase_words[(p*REGS+R_SAMPLE)*DW+:DW] = reg_sample_word;
+      assign reg_phase_words[(p*REGS+R_OFFSET)*DW+:DW] = {
         {DW - LVR_PER_W{1'b0}}, phm_offset[p*LVR_PER_W+:LVR_PER_W]
       };
     end
@@ -136,8 +136,8 @@ module lvr_reg_phase #(
 
   // Read mux
   assign rd_mapped = rd_phase < PHASES;
-  assign rd_index  = {rd_phase, rd_reg};
-  assign rd_data   = rd_mapped ? phase_words[rd_index*DW+:DW] : {DW{1'b0}};
+  assign reg_rd_index = {rd_phase, rd_reg};
+  assign rd_data = rd_mapped ? reg_phase_words[reg_rd_index*DW+:DW] : {DW{1'b0}};
 
 endmodule
 

@@ -436,56 +436,56 @@ module lvr_reg_rail #(
   output wire irq_pending;
 
   reg [SH_W-1:0] reg_shadow;
-  reg commit_skip;
-  reg [LVR_EV_W-1:0] irq_mask;
-  reg stale_seen;
-  reg [COUNT_W-1:0] overrun_count;
-  reg [COUNT_W-1:0] outlier_count;
-  reg [LVR_U_W-1:0] last_u;
-  reg [LVR_TON_W-1:0] last_ton;
+  reg reg_commit_skip;
+  reg [LVR_EV_W-1:0] reg_irq_mask;
+  reg reg_stale_seen;
+  reg [COUNT_W-1:0] reg_overrun_count;
+  reg [COUNT_W-1:0] reg_outlier_count;
+  reg [LVR_U_W-1:0] reg_last_u;
+  reg [LVR_TON_W-1:0] reg_last_ton;
 
-  wire sh_write;
-  wire commit_apply;
-  wire commit_request;
-  wire commit_pending_next;
-  wire commit_skip_next;
-  wire swap_request;
-  wire swap_apply;
-  wire status_write;
-  wire [EV_NUM-1:0] event_clear;
-  wire efe_mine;
-  wire [DW-1:0] status_word;
-  wire [DW-1:0] rail_status_word;
-  wire [DW-1:0] counts_word;
-  wire [2*LVR_NCLASS*DW-1:0] cap_words;
-  wire [CAP_SEL_W-1:0] cap_sel;
+  wire reg_sh_write;
+  wire reg_commit_apply;
+  wire reg_commit_request;
+  wire reg_commit_pending_next;
+  wire reg_commit_skip_next;
+  wire reg_swap_request;
+  wire reg_swap_apply;
+  wire reg_status_write;
+  wire [EV_NUM-1:0] reg_event_clear;
+  wire reg_efe_mine;
+  wire [DW-1:0] reg_status_word;
+  wire [DW-1:0] reg_rail_status_word;
+  wire [DW-1:0] reg_counts_word;
+  wire [2*LVR_NCLASS*DW-1:0] reg_cap_words;
+  wire [CAP_SEL_W-1:0] reg_cap_sel;
 
   // Shadow registers
-  assign sh_write = wr_en & (wr_word <= SH_LAST);
+  assign reg_sh_write = wr_en & (wr_word <= SH_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_shadow <= SH_INIT;
-    end else if (sh_write) begin
+    end else if (reg_sh_write) begin
       reg_shadow[wr_word*DW+:DW] <= wr_data & SH_MASK[wr_word*DW+:DW];
     end
   end
 
   // Commit: armed at COMMIT, applied at a boundary, then one boundary skipped
-  assign commit_request = wr_en & (wr_word == W_COMMIT) & wr_data[0];
-  assign commit_apply = boundary & commit_armed;
-  assign commit_pending_next = commit_request | (commit_pending & ~commit_apply);
-  assign commit_skip_next = commit_apply | (commit_skip & ~boundary);
+  assign reg_commit_request = wr_en & (wr_word == W_COMMIT) & wr_data[0];
+  assign reg_commit_apply = boundary & commit_armed;
+  assign reg_commit_pending_next = reg_commit_request | (commit_pending & ~reg_commit_apply);
+  assign reg_commit_skip_next = reg_commit_apply | (reg_commit_skip & ~boundary);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_pending <= 1'b0;
-      commit_skip <= 1'b0;
+      reg_commit_skip <= 1'b0;
       commit_armed <= 1'b0;
     end else begin
-      commit_pending <= commit_pending_next;
-      commit_skip <= commit_skip_next;
-      commit_armed <= commit_pending_next & ~commit_skip_next;
+      commit_pending <= reg_commit_pending_next;
+      reg_commit_skip <= reg_commit_skip_next;
+      commit_armed <= reg_commit_pending_next & ~reg_commit_skip_next;
     end
   end
 
@@ -497,7 +497,7 @@ module lvr_reg_rail #(
       cfg_pwm  <= PWM_INIT;
       cfg_phm  <= PHM_INIT;
       cfg_prot <= PROT_INIT;
-    end else if (commit_apply) begin
+    end else if (reg_commit_apply) begin
       cfg_ref  <= ref_fields(reg_shadow);
       cfg_efe  <= efe_fields(reg_shadow);
       cfg_ff   <= ff_fields(reg_shadow);
@@ -508,121 +508,121 @@ module lvr_reg_rail #(
   end
 
   // Bank swap
-  assign swap_request = wr_en & (wr_word == W_BANK_CTRL) & wr_data[0];
-  assign swap_apply   = swap_taken & swap_pending;
+  assign reg_swap_request = wr_en & (wr_word == W_BANK_CTRL) & wr_data[0];
+  assign reg_swap_apply   = swap_taken & swap_pending;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       swap_pending <= 1'b0;
       active_bank  <= 1'b0;
     end else begin
-      swap_pending <= swap_pending ? ~swap_taken : swap_request;
-      active_bank  <= active_bank ^ swap_apply;
+      swap_pending <= swap_pending ? ~swap_taken : reg_swap_request;
+      active_bank  <= active_bank ^ reg_swap_apply;
     end
   end
 
   // Live controls
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rail_en  <= 1'b0;
-      irq_mask <= {LVR_EV_W{1'b0}};
+      rail_en <= 1'b0;
+      reg_irq_mask <= {LVR_EV_W{1'b0}};
     end else if (wr_en) begin
       if (wr_word == W_RAIL_CTRL) rail_en <= wr_data[0];
-      if (wr_word == W_IRQ_MASK) irq_mask <= wr_data[LVR_EV_W-1:0];
+      if (wr_word == W_IRQ_MASK) reg_irq_mask <= wr_data[LVR_EV_W-1:0];
     end
   end
 
   // Status events
-  assign efe_mine = efe_valid & (efe_rail == RAIL_ID);
-  assign events[E_SAT] = (efe_mine & efe_sat) | dsat;
-  assign events[E_OUTLIER] = efe_mine & efe_outlier;
+  assign reg_efe_mine = efe_valid & (efe_rail == RAIL_ID);
+  assign events[E_SAT] = (reg_efe_mine & efe_sat) | dsat;
+  assign events[E_OUTLIER] = reg_efe_mine & efe_outlier;
   assign events[E_OVERRUN] = overrun;
-  assign events[E_STALE] = stale & ~stale_seen;
+  assign events[E_STALE] = stale & ~reg_stale_seen;
 
-  assign status_write = wr_en & (wr_word == W_STATUS);
-  assign event_clear = status_write ? wr_data[LVR_EV_EFE_SAT+:EV_NUM] : {EV_NUM{1'b0}};
-  assign fault_clr = status_write ? wr_data[LVR_NCLASS-1:0] : {LVR_NCLASS{1'b0}};
+  assign reg_status_write = wr_en & (wr_word == W_STATUS);
+  assign reg_event_clear = reg_status_write ? wr_data[LVR_EV_EFE_SAT+:EV_NUM] : {EV_NUM{1'b0}};
+  assign fault_clr = reg_status_write ? wr_data[LVR_NCLASS-1:0] : {LVR_NCLASS{1'b0}};
 
   // A new event wins over a clear in the same cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_status <= {EV_NUM{1'b0}};
-      stale_seen   <= 1'b0;
+      event_status   <= {EV_NUM{1'b0}};
+      reg_stale_seen <= 1'b0;
     end else begin
-      event_status <= (event_status & ~event_clear) | events;
-      stale_seen   <= stale;
+      event_status   <= (event_status & ~reg_event_clear) | events;
+      reg_stale_seen <= stale;
     end
   end
 
   // Event counts restart at one when an event meets their clear
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      overrun_count <= {COUNT_W{1'b0}};
-    end else if (event_clear[E_OVERRUN]) begin
-      overrun_count <= {{COUNT_W - 1{1'b0}}, events[E_OVERRUN]};
-    end else if (events[E_OVERRUN] & ~&overrun_count) begin
-      overrun_count <= overrun_count + 1'b1;
+      reg_overrun_count <= {COUNT_W{1'b0}};
+    end else if (reg_event_clear[E_OVERRUN]) begin
+      reg_overrun_count <= {{COUNT_W - 1{1'b0}}, events[E_OVERRUN]};
+    end else if (events[E_OVERRUN] & ~&reg_overrun_count) begin
+      reg_overrun_count <= reg_overrun_count + 1'b1;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outlier_count <= {COUNT_W{1'b0}};
-    end else if (event_clear[E_OUTLIER]) begin
-      outlier_count <= {{COUNT_W - 1{1'b0}}, events[E_OUTLIER]};
-    end else if (events[E_OUTLIER] & ~&outlier_count) begin
-      outlier_count <= outlier_count + 1'b1;
+      reg_outlier_count <= {COUNT_W{1'b0}};
+    end else if (reg_event_clear[E_OUTLIER]) begin
+      reg_outlier_count <= {{COUNT_W - 1{1'b0}}, events[E_OUTLIER]};
+    end else if (events[E_OUTLIER] & ~&reg_outlier_count) begin
+      reg_outlier_count <= reg_outlier_count + 1'b1;
     end
   end
 
   // Latest records of the rail
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_u <= {LVR_U_W{1'b0}};
+      reg_last_u <= {LVR_U_W{1'b0}};
     end else if (comp_valid & comp_run & (comp_rail == RAIL_ID)) begin
-      last_u <= comp_u;
+      reg_last_u <= comp_u;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_ton <= {LVR_TON_W{1'b0}};
+      reg_last_ton <= {LVR_TON_W{1'b0}};
     end else if (ff_valid & ff_run & (ff_rail == RAIL_ID)) begin
-      last_ton <= ff_ton;
+      reg_last_ton <= ff_ton;
     end
   end
 
   // Read views
-  assign status_word = {
+  assign reg_status_word = {
     {DW - LVR_EV_W{1'b0}}, event_status, {LVR_EV_EFE_SAT - LVR_NCLASS{1'b0}}, fault_status
   };
-  assign irq_pending = |(status_word[LVR_EV_W-1:0] & irq_mask);
+  assign irq_pending = |(reg_status_word[LVR_EV_W-1:0] & reg_irq_mask);
 
-  assign rail_status_word[S_SEQ+:LVR_RAIL_ST_W] = seq_state;
-  assign rail_status_word[S_REF+:LVR_REF_ST_W] = ref_state;
-  assign rail_status_word[S_PREBIAS] = prebias;
-  assign rail_status_word[S_DE] = diode_req;
-  assign rail_status_word[S_COMMIT] = commit_pending;
-  assign rail_status_word[S_SWAP] = swap_pending;
-  assign rail_status_word[S_BANK] = active_bank;
-  assign rail_status_word[S_READY] = swap_ready;
-  assign rail_status_word[S_CLAMP_HI] = clamp_hi;
-  assign rail_status_word[S_CLAMP_LO] = clamp_lo;
-  assign rail_status_word[S_PERMIT] = seq_run & ~prebias & ~stale;
-  assign rail_status_word[S_STALE] = stale;
-  assign rail_status_word[DW-1:S_STALE+1] = {DW - S_STALE - 1{1'b0}};
+  assign reg_rail_status_word[S_SEQ+:LVR_RAIL_ST_W] = seq_state;
+  assign reg_rail_status_word[S_REF+:LVR_REF_ST_W] = ref_state;
+  assign reg_rail_status_word[S_PREBIAS] = prebias;
+  assign reg_rail_status_word[S_DE] = diode_req;
+  assign reg_rail_status_word[S_COMMIT] = commit_pending;
+  assign reg_rail_status_word[S_SWAP] = swap_pending;
+  assign reg_rail_status_word[S_BANK] = active_bank;
+  assign reg_rail_status_word[S_READY] = swap_ready;
+  assign reg_rail_status_word[S_CLAMP_HI] = clamp_hi;
+  assign reg_rail_status_word[S_CLAMP_LO] = clamp_lo;
+  assign reg_rail_status_word[S_PERMIT] = seq_run & ~prebias & ~stale;
+  assign reg_rail_status_word[S_STALE] = stale;
+  assign reg_rail_status_word[DW-1:S_STALE+1] = {DW - S_STALE - 1{1'b0}};
 
-  assign counts_word = {outlier_count, overrun_count};
+  assign reg_counts_word = {reg_outlier_count, reg_overrun_count};
 
   genvar c;
   generate
     for (c = 0; c < LVR_NCLASS; c = c + 1) begin : g_cap
-      assign cap_words[2*c*DW+:DW] = cap_value[c*LVR_TS_W+:LVR_TS_W];
-      assign cap_words[(2*c+1)*DW+:DW] = cap_time[c*LVR_TS_W+:LVR_TS_W];
+      assign reg_cap_words[2*c*DW+:DW] = cap_value[c*LVR_TS_W+:LVR_TS_W];
+      assign reg_cap_words[(2*c+1)*DW+:DW] = cap_time[c*LVR_TS_W+:LVR_TS_W];
     end
   endgenerate
 
-  assign cap_sel = rd_word[CAP_SEL_W-1:0];
+  assign reg_cap_sel = rd_word[CAP_SEL_W-1:0];
 
   always @(*) begin
     rd_data = {DW{1'b0}};
@@ -632,7 +632,7 @@ module lvr_reg_rail #(
       rd_data = reg_shadow[rd_word*DW+:DW];
       rd_ro   = 1'b0;
     end else if ((rd_word >= W_CAP_FIRST) && (rd_word <= W_CAP_LAST)) begin
-      rd_data = cap_words[cap_sel*DW+:DW];
+      rd_data = reg_cap_words[reg_cap_sel*DW+:DW];
     end else begin
       case (rd_word)
         W_RAIL_CTRL: begin
@@ -641,22 +641,22 @@ module lvr_reg_rail #(
         end
         W_COMMIT: rd_ro = 1'b0;
         W_BANK_CTRL: rd_ro = 1'b0;
-        W_RAIL_STATUS: rd_data = rail_status_word;
+        W_RAIL_STATUS: rd_data = reg_rail_status_word;
         W_STATUS: begin
-          rd_data = status_word;
+          rd_data = reg_status_word;
           rd_ro   = 1'b0;
         end
         W_IRQ_MASK: begin
-          rd_data[LVR_EV_W-1:0] = irq_mask;
+          rd_data[LVR_EV_W-1:0] = reg_irq_mask;
           rd_ro = 1'b0;
         end
         W_FIRST_FAULT: rd_data[LVR_NCLASS-1:0] = first_fault;
         W_REF_STATUS: rd_data[LVR_DAC_W-1:0] = dac;
-        W_COUNTS: rd_data = counts_word;
+        W_COUNTS: rd_data = reg_counts_word;
         W_RETRY_COUNT: rd_data[LVR_RETRY_W-1:0] = retry_count;
         W_LOST: rd_data[LOST_W-1:0] = lost;
-        W_LAST_U: rd_data[LVR_U_W-1:0] = last_u;
-        W_LAST_TON: rd_data[LVR_TON_W-1:0] = last_ton;
+        W_LAST_U: rd_data[LVR_U_W-1:0] = reg_last_u;
+        W_LAST_TON: rd_data[LVR_TON_W-1:0] = reg_last_ton;
         W_VIN: rd_data[LVR_VIN_W-1:0] = vin;
         default: begin
           rd_mapped = 1'b0;

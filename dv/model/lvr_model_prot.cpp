@@ -244,7 +244,7 @@ void ProtModel::step(const ProtInputs& in) {
     // Phase faults: a set wins over the clear of a start or OFF
     for (int p = 0; p < phases_n_; p++) {
       if (rail_of(p) != r) continue;
-      if (start || next == RAIL_OFF) fault_clear |= 1u << p;
+      if (start || (next == RAIL_OFF && state != RAIL_OFF)) fault_clear |= 1u << p;
     }
     if ((fired >> FC_PHASE_OC) & 1) fault_set |= dec.oc_phases;
 

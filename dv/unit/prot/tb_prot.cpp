@@ -1,0 +1,917 @@
+// lvr_prot unit testbench
+#include <verilated.h>
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vlvr_prot.h"
+#include "lvr_model.h"
+
+using namespace lvr;
+
+#ifndef TB_RAILS
+#define TB_RAILS 1
+#endif
+#ifndef TB_PHASES
+#define TB_PHASES 6
+#endif
+#ifndef TB_BUILD
+#define TB_BUILD "small"
+#endif
+
+static constexpr int kRails = TB_RAILS;
+static constexpr int kPhases = TB_PHASES;
+static const std::string kBuild = TB_BUILD;
+
+// Configuration bus fields
+static constexpr int kCfgW = 135;
+static constexpr int kCapW = 32;
+static constexpr int kSamplePeriod = 16;
+static constexpr uint64_t kWatchdog = 3000000;
+static const char* kClassName[kClasses] = {"phase_oc", "total_oc", "ov", "uv", "ot", "vin_uv", "lof"};
+
+template <typename T>
+typename std::enable_if<std::is_integral<T>::value>::type put_bits(T& sig, int lsb, int width, uint64_t value) {
+  const uint64_t mask = ((width >= 64) ? ~0ull : ((1ull << width) - 1)) << lsb;
+  sig = T((uint64_t(sig) & ~mask) | ((value << lsb) & mask));
+}
+
+template <std::size_t W>
+void put_bits(VlWide<W>& sig, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    uint32_t& word = sig[bit / 32];
+    if ((value >> i) & 1)
+      word |= 1u << (bit % 32);
+    else
+      word &= ~(1u << (bit % 32));
+  }
+}
+
+template <typename T>
+typename std::enable_if<std::is_integral<T>::value, uint64_t>::type get_bits(const T& sig, int lsb, int width) {
+  return (uint64_t(sig) >> lsb) & ((width >= 64) ? ~0ull : ((1ull << width) - 1));
+}
+
+template <std::size_t W>
+uint64_t get_bits(const VlWide<W>& sig, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    if ((sig[bit / 32] >> (bit % 32)) & 1) value |= 1ull << i;
+  }
+  return value;
+}
+
+static std::mt19937_64 rng;
+static int64_t rand_range(int64_t lo, int64_t hi) { return std::uniform_int_distribution<int64_t>(lo, hi)(rng); }
+
+// ---------------------------------------------------------------------------
+
+class Tb {
+ public:
+  Tb() : top_(new Vlvr_prot(&context_)), model_(kRails, kPhases) {
+    default_inputs();
+    cfg_.assign(kRails, ProtConfig());
+    for (auto& c : cfg_) {
+      c.wait = 1;
+      c.lof = 40;
+      c.resp.fill(RESP_HICCUP);
+    }
+    for (int r = 0; r < kRails; r++) offset_[r] = (r * 7) % kSamplePeriod;
+  }
+
+  void default_inputs() {
+    in_ = ProtInputs();
+    in_.ref_dac.assign(kRails, 3000);
+    in_.ref_prebias.assign(kRails, false);
+    in_.ref_abs_check.assign(kRails, false);
+    in_.ref_ss_done.assign(kRails, false);
+    in_.ref_stop_done.assign(kRails, false);
+    in_.ff_vin.assign(kRails, 2400);
+    in_.ff_vin_valid.assign(kRails, false);
+    in_.rail_en.assign(kRails, false);
+    in_.fault_clr.assign(kRails, 0);
+    in_.total_oc.assign(kRails, false);
+    stream_on_.assign(kRails, true);
+    err_level_.assign(kRails, 0);
+    ref_auto_ = true;
+  }
+  ~Tb() {
+    top_->final();
+    delete top_;
+  }
+
+  ProtInputs in_;  // inputs of the coming cycle; one-cycle pulses clear after it
+  std::vector<ProtConfig> cfg_;
+  std::vector<bool> stream_on_;
+  std::vector<int64_t> err_level_;
+  int offset_[kRails] = {};
+  bool ref_auto_ = true;  // emulate the reference's done flags
+  uint64_t cycle_ = 0;
+  std::vector<std::string> errors_;
+  unsigned compared_ = 0;
+  std::map<std::string, unsigned> mismatch_count_;
+  unsigned fired_[kClasses] = {};
+  unsigned multi_fired_ = 0;  // cycles where one rail fired two or more classes
+  unsigned starts_ = 0;
+  // Events injected by the test in this cycle, replacing stream samples
+  bool sample_taken_ = false;
+
+  const ProtModel& model() const { return model_; }
+
+  void error(const std::string& text) {
+    if (errors_.size() < 500) errors_.push_back("cycle " + std::to_string(cycle_) + ": " + text);
+  }
+
+  void reset() {
+    default_inputs();
+    top_->rst_n = 0;
+    for (int i = 0; i < 3; i++) {
+      drive();
+      top_->clk = 0;
+      top_->eval();
+      top_->clk = 1;
+      top_->eval();
+      cycle_++;
+    }
+    top_->rst_n = 1;
+    model_.reset();
+    in_since_start_.assign(kRails, 0);
+  }
+
+  // Injection helpers: each fills this cycle's inputs
+  void sample(int r, int64_t err, bool sat = false) {
+    in_.efe_valid = true;
+    in_.efe_rail = r;
+    in_.efe_err = err;
+    in_.efe_sat = sat;
+    sample_taken_ = true;
+  }
+  void vin(int r, uint32_t code) {
+    in_.ff_vin_valid[r] = true;
+    in_.ff_vin[r] = code;
+  }
+  void temp(int phase, uint32_t code) {
+    in_.tadc_ok = true;
+    in_.tadc_chan = phase;
+    in_.tadc_data = code;
+  }
+  int first_phase(int r) const {
+    for (int p = 0; p < kPhases; p++)
+      if ((kRails > 1 ? int((in_.phase_map >> p) & 1) : 0) == r) return p;
+    return 0;
+  }
+
+  // Fills this cycle's input so that class cls of rail r is a candidate
+  void inject(int cls, int r) {
+    const ProtConfig& c = cfg_[r];
+    switch (cls) {
+      case FC_PHASE_OC:
+        in_.phase_oc |= 1u << first_phase(r);
+        break;
+      case FC_TOTAL_OC:
+        in_.total_oc[r] = true;
+        break;
+      case FC_OV:
+        sample(r, -16 * int64_t(c.ov_th) - 40);
+        break;
+      case FC_UV:
+        sample(r, 16 * int64_t(c.uv_th) + 40);
+        break;
+      case FC_OT:
+        temp(first_phase(r), c.ot_th + 3);
+        break;
+      case FC_VIN_UV:
+        vin(r, c.vin_uv - 5);
+        break;
+      default:
+        break;
+    }
+  }
+
+  void tick() {
+    // Regular traffic: error samples, temperature, timestamp
+    const uint64_t t = cycle_;
+    for (int r = 0; r < kRails; r++) {
+      if (!sample_taken_ && stream_on_[r] && int(t % kSamplePeriod) == offset_[r]) {
+        in_.efe_valid = true;
+        in_.efe_rail = r;
+        in_.efe_err = err_level_[r] + rand_range(-20, 20);
+        in_.efe_sat = false;
+        sample_taken_ = true;
+      }
+    }
+    if (!in_.tadc_ok && (t % 37) == 5) temp(int((t / 37) % kPhases), 356 + uint32_t(rand_range(0, 40)));
+    in_.timestamp = uint32_t(t * 3 + 11);
+
+    // Reference done flags follow the sequencer
+    if (ref_auto_) {
+      for (int r = 0; r < kRails; r++) {
+        const int state = model_.rail(r).state;
+        in_since_start_[r] = (state == last_state_[r]) ? in_since_start_[r] + 1 : 0;
+        last_state_[r] = state;
+        in_.ref_ss_done[r] = (state == RAIL_SOFTSTART && in_since_start_[r] > 12) || state == RAIL_ON ||
+                             (state == RAIL_SOFTSTOP && in_since_start_[r] > 0);
+        in_.ref_stop_done[r] = state == RAIL_SOFTSTOP && in_since_start_[r] > 20;
+      }
+    }
+
+    if (debug_) {
+      std::string text;
+      for (int r = 0; r < kRails; r++)
+        text += " s" + std::to_string(r) + "=" + std::to_string(model_.rail(r).state) + " en=" +
+                std::to_string(in_.rail_en[r]);
+      if (in_.phase_oc || in_.phase_map != debug_map_ || model_.phase_fault() != debug_fault_)
+        std::printf("    [%" PRIu64 "] map=%x oc=%x fault=%x%s\n", t, in_.phase_map, in_.phase_oc, model_.phase_fault(),
+                    text.c_str());
+      debug_map_ = in_.phase_map;
+      debug_fault_ = model_.phase_fault();
+    }
+    drive();
+    top_->clk = 0;
+    top_->eval();
+    compare();
+    for (int r = 0; r < kRails; r++) model_.configure(r, cfg_[r]);
+    model_.step(in_);
+    for (int r = 0; r < kRails; r++) {
+      const uint32_t fired = model_.rail(r).fired;
+      for (int c = 0; c < kClasses; c++)
+        if ((fired >> c) & 1) fired_[c]++;
+      if (fired & (fired - 1)) multi_fired_++;
+      if (model_.rail(r).start) starts_++;
+    }
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+
+    // Pulses last one cycle
+    in_.efe_valid = false;
+    in_.efe_sat = false;
+    in_.tadc_ok = false;
+    in_.phase_oc = 0;
+    for (int r = 0; r < kRails; r++) {
+      in_.ff_vin_valid[r] = false;
+      in_.fault_clr[r] = 0;
+      in_.total_oc[r] = false;
+    }
+    sample_taken_ = false;
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) tick();
+  }
+
+  // Runs until the model's rail reaches a state, with a bound
+  bool run_until(int r, int state, int limit) {
+    for (int i = 0; i < limit; i++) {
+      if (model_.rail(r).state == state) return true;
+      tick();
+    }
+    error("rail " + std::to_string(r) + " did not reach state " + std::to_string(state));
+    return false;
+  }
+
+  // Outputs of the RTL in this cycle
+  int state(int r) { return int(get_bits(top_->prot_state, 3 * r, 3)); }
+  bool shutdown(int r) { return get_bits(top_->prot_shutdown, r, 1); }
+  bool hold_low(int r) { return get_bits(top_->prot_hold_low, r, 1); }
+  uint32_t status(int r) { return uint32_t(get_bits(top_->prot_fault_status, 7 * r, 7)); }
+  uint32_t first_fault(int r) { return uint32_t(get_bits(top_->prot_first_fault, 7 * r, 7)); }
+  uint32_t cap_value(int r, int c) { return uint32_t(get_bits(top_->prot_cap_value, (r * kClasses + c) * kCapW, kCapW)); }
+  uint32_t cap_time(int r, int c) { return uint32_t(get_bits(top_->prot_cap_time, (r * kClasses + c) * kCapW, kCapW)); }
+  uint32_t lost(int r, int c) { return uint32_t(get_bits(top_->prot_lost, 28 * r + 4 * c, 4)); }
+  uint32_t retry_count(int r) { return uint32_t(get_bits(top_->prot_retry_count, 8 * r, 8)); }
+
+  // Prints the sequence of the model's state changes since reset
+  std::vector<std::pair<uint64_t, int>> transitions_[kRails];
+
+ private:
+  void drive() {
+    top_->efe_valid = in_.efe_valid;
+    top_->efe_rail = in_.efe_valid ? in_.efe_rail : 0;
+    top_->efe_err = uint32_t(in_.efe_err) & 0x3FFFF;
+    top_->efe_sat = in_.efe_sat;
+    top_->tadc_ok = in_.tadc_ok;
+    top_->tadc_data = in_.tadc_data & 0x3FF;
+    top_->tadc_chan = in_.tadc_chan & 0x1F;
+    top_->reg_phase_map = kRails > 1 ? in_.phase_map : 0;
+    top_->reg_timestamp = in_.timestamp;
+    put_bits(top_->isn_phase_oc, 0, kPhases, in_.phase_oc);
+    for (int r = 0; r < kRails; r++) {
+      put_bits(top_->ref_dac, 13 * r, 13, in_.ref_dac[r]);
+      put_bits(top_->ref_prebias, r, 1, in_.ref_prebias[r]);
+      put_bits(top_->ref_abs_check, r, 1, in_.ref_abs_check[r]);
+      put_bits(top_->ref_ss_done, r, 1, in_.ref_ss_done[r]);
+      put_bits(top_->ref_stop_done, r, 1, in_.ref_stop_done[r]);
+      put_bits(top_->ff_vin, 12 * r, 12, in_.ff_vin[r]);
+      put_bits(top_->ff_vin_valid, r, 1, in_.ff_vin_valid[r]);
+      put_bits(top_->reg_rail_en, r, 1, in_.rail_en[r]);
+      put_bits(top_->reg_fault_clr, 7 * r, 7, in_.fault_clr[r]);
+      put_bits(top_->isn_total_oc, r, 1, in_.total_oc[r]);
+      const ProtConfig& c = cfg_[r];
+      const int base = kCfgW * r;
+      put_bits(top_->reg_cfg_prot, base + 0, 8, c.ov_th);
+      put_bits(top_->reg_cfg_prot, base + 8, 8, c.ov_rel);
+      put_bits(top_->reg_cfg_prot, base + 16, 8, c.uv_th);
+      put_bits(top_->reg_cfg_prot, base + 24, 13, c.ov_abs);
+      put_bits(top_->reg_cfg_prot, base + 37, 12, c.vin_uv);
+      put_bits(top_->reg_cfg_prot, base + 49, 12, c.vin_rel);
+      put_bits(top_->reg_cfg_prot, base + 61, 16, c.lof);
+      for (int k = 0; k < kClasses; k++) put_bits(top_->reg_cfg_prot, base + 77 + 2 * k, 2, uint64_t(c.resp[k]));
+      put_bits(top_->reg_cfg_prot, base + 91, 16, c.wait);
+      put_bits(top_->reg_cfg_prot, base + 107, 8, c.retries);
+      put_bits(top_->reg_cfg_prot, base + 115, 10, c.ot_th);
+      put_bits(top_->reg_cfg_prot, base + 125, 10, c.ot_rel);
+    }
+  }
+
+  void check(const std::string& what, uint64_t seen, uint64_t expected) {
+    if (seen == expected) return;
+    unsigned& n = mismatch_count_[what];
+    n++;
+    if (n <= 3) {
+      char text[200];
+      std::snprintf(text, sizeof text, "%s is 0x%" PRIx64 ", model 0x%" PRIx64, what.c_str(), seen, expected);
+      error(text);
+    }
+  }
+
+  void compare() {
+    compared_++;
+    for (int r = 0; r < kRails; r++) {
+      const ProtRail& m = model_.rail(r);
+      const std::string pre = "rail " + std::to_string(r) + " ";
+      if (transitions_[r].empty() || transitions_[r].back().second != m.state) transitions_[r].push_back({cycle_, m.state});
+      check(pre + "prot_state", uint64_t(state(r)), uint64_t(m.state));
+      check(pre + "prot_start", get_bits(top_->prot_start, r, 1), m.start);
+      check(pre + "prot_run", get_bits(top_->prot_run, r, 1), m.run);
+      check(pre + "prot_shutdown", shutdown(r), m.shutdown);
+      check(pre + "prot_hold_low", hold_low(r), m.hold_low);
+      check(pre + "prot_fault_status", status(r), m.status);
+      check(pre + "prot_first_fault", first_fault(r), m.first_fault);
+      check(pre + "prot_retry_count", retry_count(r), m.retry_count);
+      for (int c = 0; c < kClasses; c++) {
+        const std::string cls = pre + kClassName[c] + " ";
+        check(cls + "CAP_VALUE", cap_value(r, c), m.cap_value[c]);
+        check(cls + "CAP_TIME", cap_time(r, c), m.cap_time[c]);
+        check(cls + "LOST", lost(r, c), m.lost[c]);
+      }
+      if (shutdown(r) && hold_low(r)) error(pre + "prot_shutdown and prot_hold_low both high");
+    }
+    check("prot_phase_fault", get_bits(top_->prot_phase_fault, 0, kPhases), model_.phase_fault());
+  }
+
+  VerilatedContext context_;
+  Vlvr_prot* top_;
+  ProtModel model_;
+  std::vector<uint64_t> in_since_start_ = std::vector<uint64_t>(kRails, 0);
+  int last_state_[kRails] = {};
+  bool debug_ = std::getenv("TB_DEBUG") != nullptr;
+  uint32_t debug_map_ = 0, debug_fault_ = 0;
+};
+
+// ---------------------------------------------------------------------------
+
+static void report(const std::string& name, Tb& tb, std::string figures) {
+  const std::string full = "prot_" + kBuild + "_" + name;
+  figures += " fired";
+  for (int c = 0; c < kClasses; c++) figures += std::string(c ? "," : "=") + kClassName[c] + ":" + std::to_string(tb.fired_[c]);
+  figures += " multi=" + std::to_string(tb.multi_fired_) + " starts=" + std::to_string(tb.starts_);
+  if (tb.cycle_ > kWatchdog) tb.error("watchdog: " + std::to_string(tb.cycle_) + " cycles");
+  if (tb.compared_ == 0) tb.error("nothing compared");
+  for (size_t i = 0; i < std::min<size_t>(tb.errors_.size(), 10); i++)
+    std::printf("  %s: %s\n", full.c_str(), tb.errors_[i].c_str());
+  std::printf("  %s: cycles=%" PRIu64 " errors=%zu %s\n", full.c_str(), tb.cycle_, tb.errors_.size(), figures.c_str());
+  if (tb.errors_.empty())
+    std::printf("RESULT %s PASS\n", full.c_str());
+  else
+    std::printf("RESULT %s FAIL %s\n", full.c_str(), tb.errors_[0].c_str());
+  std::fflush(stdout);
+}
+
+// Enables every rail and waits until it is ON
+static void bring_up(Tb& tb) {
+  for (int r = 0; r < kRails; r++) tb.in_.rail_en[r] = true;
+  for (int r = 0; r < kRails; r++) tb.run_until(r, RAIL_ON, 400);
+  tb.run(20);
+}
+
+// Phase map with phases alternating between the rails
+static uint32_t split_map() {
+  uint32_t map = 0;
+  for (int p = 0; p < kPhases; p++)
+    if (kRails > 1 && (p % 2)) map |= 1u << p;
+  return map;
+}
+
+// Schedules class events: each (class, rail, decision offset). LOF is placed
+// by stopping the rail's samples so that it fires at its decision cycle.
+struct Event {
+  int cls;
+  int rail;
+  int at;  // decision cycle relative to the scenario start
+};
+
+static void play(Tb& tb, const std::vector<Event>& events, int tail) {
+  int last = 0;
+  for (const auto& e : events) last = std::max(last, e.at);
+  const uint64_t base = tb.cycle_ + 60;
+  std::vector<uint64_t> lof_at(kRails, 0);
+  for (const auto& e : events)
+    if (e.cls == FC_LOF) lof_at[e.rail] = base + uint64_t(e.at);
+  for (uint64_t t = tb.cycle_; t < base + uint64_t(last) + uint64_t(tail); t = tb.cycle_) {
+    for (int r = 0; r < kRails; r++) {
+      // With the last sample in cycle s, loss of feedback fires in s + 1 + LOF
+      if (lof_at[r]) {
+        const uint64_t last_sample = lof_at[r] - 1 - tb.cfg_[r].lof;
+        tb.stream_on_[r] = !(t > last_sample && t <= lof_at[r] + 40);
+        if (t == last_sample) tb.sample(r, tb.err_level_[r]);
+      }
+    }
+    for (const auto& e : events) {
+      if (e.cls != FC_LOF && t + 2 == base + uint64_t(e.at)) tb.inject(e.cls, e.rail);
+    }
+    // Bring Vin back some cycles after an input undervoltage
+    for (const auto& e : events)
+      if (e.cls == FC_VIN_UV && t == base + uint64_t(e.at) + 30) tb.vin(e.rail, 2400);
+    tb.tick();
+  }
+  for (int r = 0; r < kRails; r++) tb.stream_on_[r] = true;
+}
+
+// ---------------------------------------------------------------------------
+// Tests
+
+static void test_start_stop() {
+  Tb tb;
+  tb.reset();
+  tb.in_.phase_map = split_map();
+  // Vin below release blocks the start
+  for (int r = 0; r < kRails; r++) tb.vin(r, 1700);
+  tb.run(2);
+  for (int r = 0; r < kRails; r++) tb.in_.rail_en[r] = true;
+  tb.run(50);
+  for (int r = 0; r < kRails; r++)
+    if (tb.state(r) != RAIL_OFF) tb.error("rail started with Vin below its release");
+  for (int r = 0; r < kRails; r++) tb.vin(r, 2400);
+  tb.run(3);
+  // A hot phase blocks the start as well
+  tb.in_.rail_en.assign(kRails, false);
+  tb.run(200);
+  tb.temp(0, tb.cfg_[0].ot_rel + 1);
+  tb.run(2);
+  tb.in_.rail_en.assign(kRails, true);
+  tb.run(60);
+  if (tb.state(0) != RAIL_OFF) tb.error("rail 0 started with a hot phase");
+  tb.temp(0, 300);
+  tb.run(2);
+  for (int r = 0; r < kRails; r++) tb.run_until(r, RAIL_ON, 400);
+  tb.run(100);
+  tb.in_.rail_en.assign(kRails, false);
+  for (int r = 0; r < kRails; r++) tb.run_until(r, RAIL_OFF, 400);
+  tb.run(20);
+  report("start_stop", tb, "");
+}
+
+// The first example of the specification, checked by its own numbers
+static void test_uv_hiccup() {
+  Tb tb;
+  tb.reset();
+  tb.cfg_[0].wait = 3;
+  bring_up(tb);
+  while ((tb.cycle_ % kSamplePeriod) == uint64_t(tb.offset_[0])) tb.tick();
+  const uint64_t t = tb.cycle_;
+  tb.inject(FC_UV, 0);
+  tb.tick();
+  tb.run(1);
+  const bool early = tb.status(0) != 0;
+  tb.run(1);
+  // Cycle T + 3
+  if (early) tb.error("UV visible before T + 3");
+  if (tb.status(0) != (1u << FC_UV)) tb.error("STATUS not UV at T + 3");
+  if (tb.first_fault(0) != 0x08) tb.error("FIRST_FAULT not 0x08 at T + 3");
+  if (!tb.shutdown(0) || tb.state(0) != RAIL_SHUTDOWN) tb.error("not SHUTDOWN with prot_shutdown at T + 3");
+  if (!(tb.cap_value(0, FC_UV) >> 31)) tb.error("UV capture not valid at T + 3");
+  tb.tick();
+  if (tb.state(0) != RAIL_WAIT) tb.error("not WAIT at T + 4");
+  const uint64_t wait_start = tb.cycle_;
+  uint64_t start_at = 0;
+  for (int i = 0; i < 4000 && !start_at; i++) {
+    tb.tick();
+    if (tb.state(0) == RAIL_SOFTSTART) start_at = tb.cycle_;
+  }
+  if (start_at != wait_start + 3072)
+    tb.error("restart " + std::to_string(start_at - wait_start) + " cycles after WAIT, expected 3072");
+  if (tb.retry_count(0) != 1) tb.error("RETRY_COUNT not 1 at the restart");
+  tb.run(50);
+  report("uv_hiccup", tb, "T=" + std::to_string(t) + " restart_after_wait=" + std::to_string(start_at - wait_start));
+}
+
+static void test_retry_latch() {
+  Tb tb;
+  tb.reset();
+  tb.cfg_[0].resp.fill(RESP_RETRY);
+  tb.cfg_[0].retries = 3;
+  tb.cfg_[0].wait = 0;
+  bring_up(tb);
+  int restarts = 0;
+  for (int round = 0; round < 5; round++) {
+    tb.run_until(0, RAIL_ON, 2000);
+    while ((tb.cycle_ % kSamplePeriod) == uint64_t(tb.offset_[0])) tb.tick();
+    tb.inject(FC_UV, 0);
+    tb.run(10);
+    if (tb.state(0) == RAIL_LATCHED) break;
+    restarts++;
+  }
+  tb.run(30);
+  if (tb.state(0) != RAIL_LATCHED) tb.error("rail not latched after its retries");
+  if (tb.retry_count(0) != 3) tb.error("RETRY_COUNT " + std::to_string(tb.retry_count(0)) + ", expected 3");
+  tb.in_.rail_en[0] = false;
+  tb.run(5);
+  if (tb.retry_count(0) != 0) tb.error("RETRY_COUNT not cleared in OFF");
+  // Wait timer with a hiccup response
+  tb.cfg_[0].resp.fill(RESP_HICCUP);
+  tb.cfg_[0].wait = 2;
+  tb.in_.rail_en[0] = true;
+  tb.run_until(0, RAIL_ON, 400);
+  for (int k = 0; k < 4; k++) {
+    tb.run_until(0, RAIL_ON, 4000);
+    while ((tb.cycle_ % kSamplePeriod) == uint64_t(tb.offset_[0])) tb.tick();
+    tb.inject(FC_UV, 0);
+    tb.run(20);
+  }
+  tb.run_until(0, RAIL_ON, 4000);
+  if (tb.retry_count(0) != 4) tb.error("hiccup RETRY_COUNT " + std::to_string(tb.retry_count(0)) + ", expected 4");
+  report("retry_hiccup", tb, "retries_before_latch=" + std::to_string(restarts));
+}
+
+static const int kAllClasses[] = {FC_PHASE_OC, FC_TOTAL_OC, FC_OV, FC_UV, FC_OT, FC_VIN_UV, FC_LOF};
+
+// One input port each for OV and UV (efe) and for OT (tadc)
+static bool share_port(int a, int b) {
+  // A loss of feedback needs a quiet error stream, so it never meets OV or UV
+  auto port = [](int c) { return c == FC_OV || c == FC_UV || c == FC_LOF ? 0 : c == FC_OT ? 1 : 2 + c; };
+  return port(a) == port(b);
+}
+
+static void random_responses(Tb& tb) {
+  for (int r = 0; r < kRails; r++)
+    for (int c = 0; c < kClasses; c++) tb.cfg_[r].resp[c] = int(rand_range(0, 3));
+}
+
+static void scenario(Tb& tb, const std::vector<Event>& events) {
+  tb.reset();
+  tb.in_.phase_map = split_map();
+  for (int r = 0; r < kRails; r++) {
+    tb.cfg_[r].wait = 0;
+    tb.cfg_[r].retries = 1;
+  }
+  random_responses(tb);
+  bring_up(tb);
+  play(tb, events, 120);
+  // Clear everything, then switch off
+  for (int r = 0; r < kRails; r++) tb.in_.fault_clr[r] = 0x7F;
+  tb.tick();
+  tb.in_.rail_en.assign(kRails, false);
+  tb.run(80);
+}
+
+static void test_two_in_one_cycle() {
+  Tb tb;
+  int pairs = 0;
+  for (int a = 0; a < kClasses; a++) {
+    for (int b = a + 1; b < kClasses; b++) {
+      if (share_port(a, b)) continue;
+      scenario(tb, {{a, 0, 0}, {b, 0, 0}});
+      pairs++;
+    }
+  }
+  if (tb.multi_fired_ < unsigned(pairs)) tb.error("only " + std::to_string(tb.multi_fired_) + " cycles fired two classes");
+  report("two_in_one_cycle", tb, "pairs=" + std::to_string(pairs));
+}
+
+static void test_orders(bool across) {
+  Tb tb;
+  int runs = 0;
+  const int gaps[] = {1, 2, 3, 6};
+  for (int a : kAllClasses) {
+    for (int b : kAllClasses) {
+      if (a == b && !across) continue;
+      for (int gap : gaps) {
+        std::vector<Event> ev = {{a, 0, 0}, {b, across ? kRails - 1 : 0, gap}};
+        scenario(tb, ev);
+        runs++;
+      }
+      if (across && !share_port(a, b)) {
+        scenario(tb, {{a, 0, 0}, {b, kRails - 1, 0}});
+        runs++;
+      }
+    }
+  }
+  for (int c = 0; c < kClasses; c++)
+    if (tb.fired_[c] < 10) tb.error(std::string(kClassName[c]) + " fired only " + std::to_string(tb.fired_[c]) + " times");
+  report(across ? "orders_across_rails" : "orders_of_two", tb, "scenarios=" + std::to_string(runs));
+}
+
+static void test_orders_of_three() {
+  Tb tb;
+  int runs = 0;
+  for (int a : kAllClasses)
+    for (int b : kAllClasses)
+      for (int c : kAllClasses) {
+        if (a == b || b == c || a == c) continue;
+        const int g1 = int(rand_range(0, 4));
+        const int g2 = int(rand_range(0, 4));
+        std::vector<Event> ev = {{a, 0, 0}, {b, 0, g1}, {c, 0, g1 + g2}};
+        // Events on one port need separate cycles
+        if (g1 == 0 && share_port(a, b)) ev[1].at = 1;
+        if (ev[2].at == ev[1].at && share_port(b, c)) ev[2].at++;
+        if (ev[2].at == ev[0].at && share_port(a, c)) ev[2].at++;
+        if (ev[2].at == ev[1].at && share_port(b, c)) ev[2].at++;
+        scenario(tb, ev);
+        runs++;
+      }
+  for (int c = 0; c < kClasses; c++)
+    if (tb.fired_[c] < 10) tb.error(std::string(kClassName[c]) + " fired only " + std::to_string(tb.fired_[c]) + " times");
+  report("orders_of_three", tb, "scenarios=" + std::to_string(runs));
+}
+
+// A W1C clear at every offset around a new event of a class whose capture is full
+static void test_w1c_race() {
+  Tb tb;
+  int runs = 0;
+  unsigned set_wins = 0;
+  for (int cls : {FC_OT, FC_OV}) {
+    for (int offset = -2; offset <= 4; offset++) {
+      tb.reset();
+      tb.cfg_[0].resp.fill(RESP_LATCH);
+      bring_up(tb);
+      // First event fills the capture; the rail latches
+      tb.inject(FC_UV, 0);
+      tb.run(30);
+      // Overtemperature still records in LATCHED; OV does not, so use WAIT
+      if (cls == FC_OV) {
+        tb.in_.fault_clr[0] = 0x7F;
+        tb.in_.rail_en[0] = false;
+        tb.run(5);
+        tb.cfg_[0].resp.fill(RESP_HICCUP);
+        tb.cfg_[0].wait = 8;
+        tb.in_.rail_en[0] = true;
+        tb.run_until(0, RAIL_ON, 400);
+        tb.run(20);
+        tb.inject(FC_UV, 0);
+        tb.run(6);
+      }
+      tb.inject(cls, 0);
+      tb.run(40);
+      tb.inject(cls, 0);  // second event: capture full, so LOST counts
+      tb.run(40);
+      // Race: clear in decision cycle D = T + 2 + offset - 2
+      const uint64_t t = tb.cycle_;
+      for (int i = -3; i <= 6; i++) {
+        const uint64_t now = tb.cycle_;
+        if (now == t + 3) tb.inject(cls, 0);
+        if (int64_t(now) == int64_t(t) + 3 + 2 + offset) tb.in_.fault_clr[0] = 1u << cls;
+        tb.tick();
+      }
+      tb.run(6);
+      const bool bit = (tb.status(0) >> cls) & 1;
+      if (offset <= 0 && !bit) tb.error(std::string(kClassName[cls]) + " bit clear after a clear before or with the event");
+      if (offset == 0 && bit && tb.lost(0, cls) == 0 && (tb.cap_value(0, cls) >> 31)) set_wins++;
+      if (offset > 0 && bit) tb.error(std::string(kClassName[cls]) + " bit set after a clear following the event");
+      runs++;
+    }
+  }
+  if (set_wins != 2) tb.error("set-wins case seen " + std::to_string(set_wins) + " times of 2");
+  report("w1c_race", tb, "runs=" + std::to_string(runs));
+}
+
+static void test_lost_and_captures() {
+  Tb tb;
+  tb.reset();
+  tb.in_.phase_map = split_map();
+  tb.cfg_[0].resp.fill(RESP_LATCH);
+  bring_up(tb);
+  tb.inject(FC_OT, 0);
+  tb.run(20);
+  // Overtemperature keeps recording while latched
+  for (int i = 0; i < 20; i++) {
+    tb.temp(tb.first_phase(0), tb.cfg_[0].ot_th + uint32_t(i));
+    tb.run(3);
+  }
+  tb.run(5);
+  const uint32_t lost = tb.lost(0, FC_OT);
+  if (lost != 15) tb.error("OT LOST " + std::to_string(lost) + ", expected 15");
+  const uint32_t cap = tb.cap_value(0, FC_OT);
+  if ((cap & 0xFFFF) != tb.cfg_[0].ot_th + 3 || ((cap >> 16) & 0x1F) != uint32_t(tb.first_phase(0)))
+    tb.error("OT capture does not hold the first event");
+  tb.in_.fault_clr[0] = 1u << FC_OT;
+  tb.run(4);
+  if (tb.lost(0, FC_OT) || tb.cap_value(0, FC_OT) || tb.status(0)) tb.error("clear left OT state behind");
+  if (tb.first_fault(0)) tb.error("FIRST_FAULT not zero with every bit clear");
+  char fig[80];
+  std::snprintf(fig, sizeof fig, "lost=%u cap=0x%08x", lost, cap);
+  report("lost_and_captures", tb, fig);
+}
+
+static void test_ov_hold() {
+  Tb tb;
+  tb.reset();
+  tb.cfg_[0].resp.fill(RESP_HICCUP);
+  tb.cfg_[0].wait = 0;
+  bring_up(tb);
+  tb.err_level_[0] = -16 * int64_t(tb.cfg_[0].ov_th) - 200;  // output stays high
+  unsigned hold_cycles = 0;
+  for (int i = 0; i < 300; i++) {
+    tb.tick();
+    if (tb.hold_low(0)) hold_cycles++;
+  }
+  if (hold_cycles < 250) tb.error("overvoltage hold did not stay on");
+  if (tb.lost(0, FC_OV) != 0) tb.error("overvoltage refired during the hold");
+  // Output falls below the release level
+  tb.err_level_[0] = -16 * int64_t(tb.cfg_[0].ov_rel) + 60;
+  tb.run(60);
+  if (tb.hold_low(0)) tb.error("hold did not release");
+  tb.err_level_[0] = 0;
+  tb.run_until(0, RAIL_ON, 400);
+  // Down-slew: the DAC steps down and the output follows one sample later
+  for (int i = 0; i < 40; i++) {
+    tb.in_.ref_dac[0] -= 20;
+    tb.err_level_[0] = -8 * 20 + 20;
+    tb.run(kSamplePeriod);
+  }
+  tb.err_level_[0] = 0;
+  tb.run(100);
+  report("ov_hold_release", tb, "hold_cycles=" + std::to_string(hold_cycles));
+}
+
+// Undervoltage must not fire while switching is not permitted
+static void test_no_uv() {
+  Tb tb;
+  tb.reset();
+  tb.cfg_[0].resp.fill(RESP_HICCUP);
+  tb.cfg_[0].wait = 1;
+  // OFF
+  tb.err_level_[0] = 16 * int64_t(tb.cfg_[0].uv_th) + 100;
+  tb.run(100);
+  tb.err_level_[0] = 0;
+  // Pre-bias
+  tb.in_.ref_prebias[0] = true;
+  tb.in_.rail_en[0] = true;
+  tb.ref_auto_ = false;
+  tb.run(10);
+  tb.err_level_[0] = 16 * int64_t(tb.cfg_[0].uv_th) + 100;
+  tb.run(100);
+  tb.err_level_[0] = 0;
+  tb.in_.ref_prebias[0] = false;
+  tb.ref_auto_ = true;
+  tb.run_until(0, RAIL_ON, 400);
+  tb.run(20);
+  // After another class shut the rail down
+  tb.inject(FC_OT, 0);
+  tb.run(3);
+  tb.err_level_[0] = 16 * int64_t(tb.cfg_[0].uv_th) + 100;
+  tb.run(600);
+  tb.err_level_[0] = 0;
+  tb.run(800);
+  if ((tb.status(0) >> FC_UV) & 1) tb.error("undervoltage recorded while switching was not permitted");
+  report("no_uv_when_off", tb, "");
+}
+
+static void test_single_classes() {
+  Tb tb;
+  int runs = 0;
+  for (int cls : kAllClasses) {
+    scenario(tb, {{cls, 0, 0}});
+    runs++;
+    if (kRails > 1) {
+      scenario(tb, {{cls, 1, 0}});
+      runs++;
+    }
+  }
+  report("each_class", tb, "scenarios=" + std::to_string(runs));
+}
+
+// Absolute overvoltage in PARK with pre-bias set
+static void test_park_abs() {
+  Tb tb;
+  tb.reset();
+  tb.cfg_[0].resp.fill(RESP_LATCH);
+  tb.ref_auto_ = false;
+  tb.in_.rail_en[0] = true;
+  tb.in_.ref_prebias[0] = true;
+  tb.run(10);
+  tb.in_.ref_dac[0] = tb.cfg_[0].ov_abs;
+  tb.run(kSamplePeriod);
+  tb.in_.ref_abs_check[0] = true;
+  tb.err_level_[0] = 0;
+  tb.stream_on_[0] = false;
+  tb.run(3);
+  tb.sample(0, 200);  // below the limit: no fault
+  tb.run(kSamplePeriod);
+  if (tb.status(0)) tb.error("absolute check fired below the limit");
+  tb.sample(0, -5);  // at or above the limit
+  tb.tick();
+  tb.run(2);
+  const bool held = tb.hold_low(0);
+  tb.in_.ref_abs_check[0] = false;
+  tb.stream_on_[0] = true;
+  tb.run(40);
+  if (!((tb.status(0) >> FC_OV) & 1)) tb.error("absolute check did not raise overvoltage");
+  if (!held) tb.error("no overvoltage hold 3 cycles after the sample");
+  report("park_absolute_ov", tb, "");
+}
+
+// prot_shutdown or prot_hold_low exactly 3 cycles after the faulting input
+static void test_response_time() {
+  Tb tb;
+  int runs = 0;
+  for (int cls : kAllClasses) {
+    if (cls == FC_LOF) continue;
+    tb.reset();
+    tb.in_.phase_map = split_map();
+    tb.cfg_[0].resp.fill(RESP_HICCUP);
+    bring_up(tb);
+    while ((tb.cycle_ % kSamplePeriod) == uint64_t(tb.offset_[0])) tb.tick();
+    tb.inject(cls, 0);
+    bool seen[4] = {};
+    for (int k = 0; k < 4; k++) {
+      seen[k] = tb.shutdown(0) || tb.hold_low(0);
+      tb.tick();
+    }
+    if (seen[0] || seen[1] || seen[2] || !seen[3])
+      tb.error(std::string(kClassName[cls]) + ": response not exactly 3 cycles after the input");
+    tb.run(50);
+    runs++;
+  }
+  report("response_3_cycles", tb, "classes=" + std::to_string(runs));
+}
+
+static void test_random(uint64_t seed) {
+  Tb tb;
+  tb.reset();
+  tb.in_.phase_map = split_map();
+  random_responses(tb);
+  for (int r = 0; r < kRails; r++) {
+    tb.cfg_[r].wait = uint32_t(rand_range(0, 2));
+    tb.cfg_[r].retries = uint32_t(rand_range(0, 4));
+    tb.cfg_[r].lof = uint32_t(rand_range(17, 60));
+  }
+  for (int step = 0; step < 60000; step++) {
+    const int r = int(rand_range(0, kRails - 1));
+    if (rand_range(0, 400) == 0) tb.in_.rail_en[r] = !tb.in_.rail_en[r];
+    if (rand_range(0, 150) == 0) tb.inject(int(rand_range(0, 5)), r);
+    if (rand_range(0, 200) == 0) tb.in_.fault_clr[r] = uint32_t(rand_range(1, 127));
+    if (rand_range(0, 300) == 0) tb.stream_on_[r] = !tb.stream_on_[r];
+    if (rand_range(0, 500) == 0) tb.vin(r, uint32_t(rand_range(1500, 2500)));
+    if (rand_range(0, 300) == 0) tb.in_.ref_dac[r] = uint32_t(rand_range(2000, 4000));
+    if (rand_range(0, 600) == 0) tb.in_.ref_prebias[r] = !tb.in_.ref_prebias[r];
+    if (rand_range(0, 500) == 0) tb.err_level_[r] = rand_range(0, 3) ? 0 : rand_range(-3000, 3000);
+    if (rand_range(0, 2000) == 0 && kRails > 1) tb.in_.phase_map = uint32_t(rand_range(0, (1 << kPhases) - 1));
+    tb.tick();
+  }
+  report("random_seed" + std::to_string(seed), tb, "");
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 20260202;
+  std::string only;
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    if (arg.rfind("--seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 7, nullptr, 0);
+    if (arg.rfind("--only=", 0) == 0) only = arg.substr(7);
+  }
+  auto want = [&](const char* name) { return only.empty() || only == name; };
+  std::printf("lvr_prot unit testbench, build %s (rails %d, phases %d), seed %" PRIu64 "\n", kBuild.c_str(), kRails,
+              kPhases, seed);
+  rng.seed(seed);
+  if (want("start")) test_start_stop();
+  if (want("uv")) test_uv_hiccup();
+  if (want("retry")) test_retry_latch();
+  if (want("single")) test_single_classes();
+  if (want("two")) test_two_in_one_cycle();
+  if (want("orders")) test_orders(false);
+  if (want("three")) test_orders_of_three();
+  if (want("across") && kRails > 1) test_orders(true);
+  if (want("w1c")) test_w1c_race();
+  if (want("lost")) test_lost_and_captures();
+  if (want("ov")) test_ov_hold();
+  if (want("nouv")) test_no_uv();
+  if (want("park")) test_park_abs();
+  if (want("response")) test_response_time();
+  for (uint64_t k = 0; k < 2; k++) {
+    rng.seed(seed + 100 + k);
+    if (want("random")) test_random(k);
+  }
+  return 0;
+}

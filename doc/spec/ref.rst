@@ -3,7 +3,9 @@ LSB) per rail and steps it once per sample of its rail (each ``efe_valid``
 with ``efe_rail == r``). So a stalled error stream also stalls the ramp.
 
 **Target.** ``target = (SETPOINT + m) << 8``, limited to 0 and 8191 << 8,
-where m is +MARGIN_HI, -MARGIN_LO or 0 as REF_CTRL selects.
+where m is +MARGIN_HI, -MARGIN_LO or 0 as REF_CTRL selects (a select of 3
+means no margin). The target is held in a register that follows the
+committed registers one cycle later.
 
 **States.** The state follows the sequencer (``prot_state``):
 
@@ -11,8 +13,8 @@ where m is +MARGIN_HI, -MARGIN_LO or 0 as REF_CTRL selects.
 state  behaviour per sample
 =====  ======================================================================
 IDLE   sequencer OFF or LATCHED; ramp = 0, DAC code 0
-PARK   absolute overvoltage check: DAC = PROT_OV_ABS for three samples, the
-       ramp holds
+PARK   absolute overvoltage check over three samples (see below); the ramp
+       holds
 RAMP   soft-start: ramp = min(ramp + SS_SLEW, target); at target, go to REG
 REG    ramp moves towards target by at most SLEW per sample and stops
        exactly on it; ``ref_down`` is high while ramp > target
@@ -22,34 +24,97 @@ HOLD   sequencer SHUTDOWN or WAIT; the ramp and the DAC code stay where they
        were
 =====  ======================================================================
 
-A start pulse (``prot_start``) sets ramp = 0, ``ref_prebias`` = 1 and
-``ref_de`` = 1, and enters PARK. The sequencer's SOFTSTOP enters STOP from
-RAMP or REG. ``ref_ss_done`` is high in REG and STOP.
+A RAMP sample that finds the target at or below ``ramp + SS_SLEW`` goes to
+REG. If the target was lowered below the ramp during soft-start, the ramp
+does not jump down to it but stays, and REG slews it down at SLEW per
+sample. A step of zero holds the ramp where it is.
+
+**Sequencer events.** In every cycle the sequencer's events are applied
+first, in this order, and the first that applies wins:
+
+1. ``prot_start``: ramp = 0, ``ref_prebias`` = 1, ``ref_de`` = 1, enter
+   PARK.
+2. ``prot_state`` is OFF or LATCHED and the state is not IDLE: enter IDLE,
+   with ramp = 0 and ``ref_prebias``, ``ref_de`` and ``ref_abs_check`` low.
+3. ``prot_state`` is SHUTDOWN or WAIT and the state is not HOLD: enter HOLD
+   (also from IDLE). ``ref_abs_check`` goes low, and ``ref_prebias`` and
+   ``ref_de`` keep their values.
+4. ``prot_state`` is SOFTSTOP and the state is PARK, RAMP or REG: enter
+   STOP. ``ref_de`` and ``ref_abs_check`` go low, and ``ref_prebias`` keeps
+   its value, so a rail stopped before the ramp crossed its output never
+   switches.
+
+A sample in a cycle where one of these events applies is ignored. In any
+other cycle a sample steps the state as in the table. ``ref_ss_done`` is
+high in REG and STOP.
+
+**Output timing.** ``ref_state``, ``ref_prebias``, ``ref_de`` and
+``ref_abs_check`` are registers and change in the cycle after the sample or
+event. ``ref_ss_done`` and ``ref_stop_done`` are decoded from the state and
+ramp registers, so they change at the same time. ``ref_down`` is a register
+loaded in every cycle with "state is STOP, or state is REG and ramp >
+target", so it follows one cycle later. For a sample with ``efe_valid`` in
+cycle T:
+
+==============================================  ===========
+what                                            cycle
+==============================================  ===========
+state, ramp, pre-bias, abs-check flags change   T + 1
+x computed from the new ramp, TRIM and droop    T + 1
+``dac_code`` shows the sample's update          T + 3
+==============================================  ===========
 
 **Output.** The value sent to the DAC, in 1/16 DAC LSB, is
-``x = (ramp >> 4) + TRIM - droop``, limited to 0 and 8191 x 16 (droop is zero
-in this release). The DAC code changes, once per sample, only when
-``|x - 16 code| > 8 + H`` and then becomes ``(x + 8) >> 4``, where H is the
-REF_TRIM hysteresis limited to 7. So a value that settles keeps its code, and
-a ramp that stops on a code lands on it exactly.
+``x = (ramp >> 4) + TRIM - droop``, limited to 0 and 8191 x 16. TRIM is the
+signed 12-bit REF_TRIM field and droop is ``ff_droop``, a signed 18-bit value
+in 1/16 DAC LSB. The load line comes with current sensing, so droop is zero
+in this release, but it is subtracted as written. After a sample in RAMP,
+REG or STOP, the DAC code changes only when ``|x - 16 code| > 8 + H`` and
+then becomes ``(x + 8) >> 4``, where H is the REF_TRIM hysteresis limited
+to 7. So a value that settles keeps its code, and a ramp that stops on a
+code lands on it exactly. For example, with H = 2 and code 3000, x may
+wander from 47990 to 48010 without a change, and x = 48011 gives code 3001.
+Samples in IDLE and HOLD leave the code alone.
+
+Two events move the DAC without a sample. ``prot_start`` sets it to
+PROT_OV_ABS in the next cycle, and entering IDLE sets it to 0 in the next
+cycle. Both cancel the DAC updates of samples still in flight.
 
 **Pre-bias start.** While ``ref_prebias`` is high the phases stay off and the
 tracking overvoltage check is blanked. It clears on the first sample in RAMP
 with ``efe_err >= 0`` (the ramp has crossed the output, so the output is not
 above the reference), or when RAMP reaches its target, whichever comes
-first. From then until soft-start ends the rail switches in diode emulation
-(``ref_de``). A start into a discharged output clears pre-bias on the first
-RAMP sample.
+first. A sample saturated positive counts as ``efe_err >= 0``. From then
+until soft-start ends the rail switches in diode emulation (``ref_de``),
+which is cleared on entering REG, STOP or IDLE. A start into a discharged
+output clears pre-bias on the first RAMP sample.
 
 **Absolute overvoltage check.** A shorted high-side switch pulls the output
-above any ramp, which looks like pre-bias. So every start begins in PARK,
-and while pre-bias is still set the ramp re-enters PARK every 64 samples.
-In PARK the DAC code is PROT_OV_ABS. The first sample after the DAC changes
-is discarded for settling. ``ref_abs_check`` is high from the first sample
-to the second, and lvr_prot raises overvoltage if that second sample reports
-the output at or above the limit (``efe_err <= 0``, or saturated negative).
-After the third sample the DAC returns to the ramp. Samples taken in PARK
-never clear pre-bias.
+above any ramp, which looks like pre-bias. So every start begins in PARK, and
+while pre-bias is still set the ramp re-enters PARK on every 64th RAMP sample
+counted from the last PARK. The re-entering sample (efe_err < 0) still steps
+the ramp, and its DAC update sets the code to PROT_OV_ABS.
+
+The first sample after a DAC change may have been converted against the
+old code, so it is discarded. The samples in PARK are numbered from its
+entry:
+
+======  ======================================================================
+sample  action
+======  ======================================================================
+1       discarded; ``ref_abs_check`` rises
+2       checked by lvr_prot, which raises overvoltage if it reports the
+        output at or above the limit (``efe_err <= 0``, or saturated
+        negative); ``ref_abs_check`` falls, and the DAC returns to the ramp
+        with the code ``(x + 8) >> 4``, without hysteresis
+3       discarded, because it may still have been converted against
+        PROT_OV_ABS; the state goes to RAMP
+======  ======================================================================
+
+So ``ref_abs_check`` is high from the cycle after sample 1 up to and
+including the ``efe_valid`` cycle of sample 2. Samples taken in PARK never
+clear pre-bias and never step the ramp, and the sample after sample 3 is the
+first RAMP sample.
 
 For this check the error ADC must deliver, as its second sample after a DAC
 change, a conversion made against the new code. The testbench's converter

@@ -1,21 +1,74 @@
-A phase belongs to the rail that PHASE_MAP gives (rail 0 in a one-rail
-build). When a rail starts (``prot_run`` rises), every phase of the rail with
-its PHASE_EN bit set becomes active at once, with no ramp. While the rail
-runs, a phase whose PHASE_EN bit is set ramps in, and a phase whose bit is
-cleared becomes inactive at once. When the rail stops, all its phases become
-inactive. ``phm_count`` is the number of active phases of the rail, ramping
-phases included.
+lvr_phm decides which phases of each rail switch, counts them and spaces
+them evenly over the rail's period. In this release the active set follows
+PHASE_EN and the rail's run state. Automatic add and shed from the rail's
+current belong to a later release. Every output is a register, and the
+timing conventions are those of lvr_pwm above.
 
-**Interleave.** The j-th active phase of a rail, counting from the lowest
-index and from zero, has the target offset
-``(j * P * RECIP[n]) >> 16``, where n is the rail's active count, P the
-rail's period in use and ``RECIP[n] = round(2^16 / n)``. At each of the
-rail's period starts, every active phase's offset moves towards its target
-by at most PHM_CTRL's step. A phase that becomes active takes its target
-offset at once. Offsets stay below P.
+Active set
+^^^^^^^^^^
 
-**Ramp-in.** A ramping phase's scale starts at 1 and steps by 1 every
-``max(1, floor(L / 16))`` periods, L being PHM_CTRL's ramp-in length. At 16
-the ramp ends. A ramping phase runs in diode emulation.
+A phase belongs to the rail that its PHASE_MAP bit gives, or to rail 0 in a
+one-rail build. ``phm_active`` of a phase in cycle n + 1 is high when, in
+cycle n, its rail's ``prot_run`` and its PHASE_EN bit are high. So all
+enabled phases become active together when the rail starts, a phase whose
+bit is cleared becomes inactive in the next cycle, and all phases of a rail
+become inactive when it stops.
 
-Automatic add and shed from the rail's current belong to a later release.
+``phm_count`` of a rail is the number of its active phases in the same
+cycle, ramping phases included.
+
+Ramp-in
+^^^^^^^
+
+A phase that becomes active while its rail was already running in the
+previous cycle **joins**: ``phm_ramping`` goes high and ``phm_ramp_scale`` is
+1. Phases that become active in the cycle after the rail starts do not ramp.
+Every cycle with ``pwm_period_start`` of the rail advances a ramping phase's
+period count. When the count reaches ``max(1, floor(L / 16))``, L being the
+ramp-in length of PHM_CTRL, the scale grows by one and the count restarts.
+When the scale reaches 16 the ramp ends and ``phm_ramping`` goes low. A join
+in the same cycle as a period start restarts the ramp. ``phm_ramp_scale`` is
+16 whenever the phase does not ramp. A ramping phase runs in diode emulation
+in lvr_pwm.
+
+With the reset value of PHM_CTRL (L = 16) a phase joins at 1/16 of the
+rail's on-time and reaches the full on-time after 15 rail periods.
+
+Interleave
+^^^^^^^^^^
+
+The j-th active phase of a rail, counting from the lowest index and from
+zero, has the target offset ``(j x (P x RECIP[n])) >> 16``, where n is the
+rail's active count, P is ``pwm_period`` of the rail and
+``RECIP[n] = round(2^16 / n)``. The target in cycle n is computed from the
+active set, the count and the period of cycle n - 4. The target is always
+below P, because ``(n - 1) x RECIP[n] < 2^16`` for n up to 16.
+
+==  ======  ==  ======  ==  =====  ==  =====
+n   RECIP   n   RECIP   n   RECIP  n   RECIP
+==  ======  ==  ======  ==  =====  ==  =====
+1   65536   5   13107   9   7282   13  5041
+2   32768   6   10923   10  6554   14  4681
+3   21845   7   9362    11  5958   15  4369
+4   16384   8   8192    12  5461   16  4096
+==  ======  ==  ======  ==  =====  ==  =====
+
+``phm_offset`` of a phase in cycle n + 1 is, from the values of cycle n:
+
+* 0 if the phase is not active,
+* its target, if the phase became active in cycle n - 4 (so that the target
+  already counts it),
+* at a period start of its rail, the offset moved towards the target by at
+  most the step of PHM_CTRL, or the target if it is closer,
+* otherwise unchanged,
+
+and in every case no more than the rail's ``pwm_period`` minus 1. A step of
+0 keeps the offsets where they are, except for a joining phase. PHM_CTRL is
+read from the committed copy of the phase's rail in the same cycle.
+
+Example: a rail of 400 cycles runs phases 0 and 1 at offsets 0 and 200 with
+a step of 8. When phase 2 joins, the targets become 0, 133 and 266. Phase 2
+jumps to 266 five cycles after it becomes active, and phase 1 moves from 200
+to 192, 184 and so on at each period start until it reaches 133. Each move
+of 8 shortens phase 1's period at the pins to 392 cycles, and lvr_pwm keeps
+the pulse within the maximum duty of that shorter period.

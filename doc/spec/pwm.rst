@@ -1,69 +1,229 @@
-Each rail has a period counter that counts 0 to P-1 and pulses
-``pwm_period_start`` at 0. It runs from reset with the committed period in
-use. A new period, taken with a flagged on-time record, takes effect at the
-counter's next wrap.
+lvr_pwm has a period counter per rail and, per phase, a request pipeline
+and a pulse guard. A phase starts its own period when its rail's counter
+meets the phase's offset. There it latches the rail's on-time command, the
+request goes through the dither and the limits, and the guard places the
+pulse at the pins six cycles later. The guard is the only path to the pins,
+so every invariant of the pulse train is enforced there.
 
-**Period start.** Phase p of rail r starts its own period when the rail's
-counter equals the phase's offset (``phm_offset``). At that moment, if the
-phase may start a pulse (see Switching permission), it latches
-``T = ton + trim``, where ``ton`` is the rail's latest on-time record and
-``trim`` the phase's trim (zero in this release), scales it by
-``phm_ramp_scale / 16`` (``(T * scale) >> 4``) while the phase ramps in, and
-limits it to 0 and 2^20 - 1.
+All times below are in cycles of ``clk``. "Cycle n" is the cycle that ends
+with the rising edge n + 1, and "edge n" is the rising edge that starts
+cycle n. Every output is a register, so a value decided in cycle n is seen
+from cycle n + 1. Guard times are in units of 1/32 cycle (78.125 ps), and
+on-times reported at the ports are in 1/512 cycle.
 
-**Dither.** A 4-bit first-order sigma-delta per phase carries the fraction:
-``s = T[3:0] + acc``, ``acc = s mod 16``, and the requested on-time in guard
-units (1/32 cycle) is ``T[19:4] + (s >= 16)``. The accumulator only advances
-when a pulse is issued.
+Rail counter and period
+^^^^^^^^^^^^^^^^^^^^^^^
 
-**Pulse guard.** The guard works in 1/32-cycle units on the edges as the
-delay line places them, carry included. For each phase:
+Each rail holds three periods: the **taken** period, the **next** period
+and the period **in use** (``pwm_period``). All three are 400 after reset.
+The counter ``c`` is 0 in the first cycle after reset, counts up and
+returns to 0 after the cycle in which ``c = P - 1``, P being the period in
+use. That cycle is the rail's **wrap**. ``pwm_period_start`` is high in
+every cycle with ``c = 0``.
 
-* A request of zero issues no pulse. Any other request is raised to at least
-  PWM_MIN_ON.
-* The on-time within each of the phase's own periods, from one of its period
-  starts to the next and including periods shortened by re-spacing, never
-  exceeds ``floor(PWM_MAX_DUTY x L x 32 / 1024)``, where L is that period's
-  length in cycles. A pulse that would exceed it is cut at the limit.
-* A pulse never rises before PWM_MIN_OFF has passed since the phase's
-  previous falling edge. A rise that is not allowed at the period start
-  waits for the first clock edge that meets it, and the pulse keeps to the
-  maximum-duty limit of its period.
-* A pulse never falls before PWM_MIN_ON has passed since its rise.
-* Shutdown (``prot_shutdown``) or the overvoltage hold (``prot_hold_low``)
-  ends a pulse in flight at the first moment the minimum on-time allows, and
-  no new pulse starts. A phase with ``prot_phase_fault`` never starts a
-  pulse.
+In a wrap cycle the next period becomes the period in use and the taken
+period becomes the next period, both from the following cycle. A period
+taken with a flagged record (see Committed values) is therefore in use from
+the second wrap after the record. We hold the period one wrap ahead so that
+every phase knows the length of its own period when the period begins.
 
-The rising edge is on a clock edge with fine code zero. The falling edge at
-guard time ``t`` is the level change at clock edge ``floor(t / 32)`` with
-``fine_code = t mod 32`` presented from the rise until that edge.
+Each phase holds two offsets, one for the rail period now running and one
+for the next, both 0 after reset. In its rail's wrap cycle the phase moves
+the next offset into the current one and loads the next offset with
+``min(phm_offset, T - 1)``, where ``phm_offset`` is sampled in the wrap cycle
+and T is the taken period in that cycle. So an offset presented by lvr_phm
+is used from the second rail period after it appears, and it is always
+below the period it is used with.
 
-**Strobe.** ``istrobe`` pulses once per pulse, in the cycle
-``floor(on / 64)`` after the rise, where ``on`` is the guarded on-time.
+Phase periods
+^^^^^^^^^^^^^
 
-**Applied on-time.** At each falling edge ``pwm_ph_ton`` reports the guarded
-on-time of that pulse, in 1/512 cycle (``on << 4``), and PH_TON holds it.
+Phase p of rail r has a **period start** in every cycle M in which the
+rail's counter equals the phase's current offset. It has one per rail period.
+The phase's own period at the pins runs from edge M + 6 to edge M' + 6,
+where M' is its next period start, and its length is
+``L = P - o + o'`` cycles, with P the period in use in cycle M and o, o' the
+current and next offsets in cycle M. L is shorter than P when the offsets
+move towards the start of the period (re-spacing), and it can be as short
+as one cycle.
 
-**Output modes.** Between pulses a phase is low (``pwm_drive`` high) in
-forced continuous conduction, or off (``pwm_drive`` low) in diode emulation.
-A phase runs in diode emulation when ``ref_de`` is high for its rail, when
-it ramps in, or when PWM_CTRL enables light-load diode emulation and
-``ref_down`` is low. ``stage_en`` is high while the phase is active and its
-rail is running. A phase that may not switch is off, except under the
-overvoltage hold, where it is low.
+The maximum-duty limit of the period is ``D = floor(PWM_MAX_DUTY x L / 32)``
+in guard units, which is ``floor(PWM_MAX_DUTY x L x 32 / 1024)``.
 
-**Switching permission.** A phase may start a pulse when its rail's
-sequencer is running (``prot_run``), pre-bias is clear, the phase is active,
-there is no shutdown, hold or phase fault, the rail's latest record has its
-run bit set, and the command is not stale.
+Request
+^^^^^^^
 
-**Stale command.** A rail's command is stale when no on-time record has
-arrived for PWM_CTRL's stale limit x 16 cycles (a limit of 0 means 16
-periods). While stale the rail's phases are off, ``pwm_stale`` is high and
-the STALE status event is raised on entry.
+In cycle M the phase latches a request if it may switch in cycle M (see
+Switching permission). Otherwise the period has no request. The request is
 
-**Committed values.** PWM_PERIOD, PWM_MIN_ON, PWM_MIN_OFF, PWM_MAX_DUTY and
-PWM_CTRL are taken from the committed copy when a record with the commit
-flag arrives. The period changes at the counter's next wrap and the limits
-at each phase's next period start.
+* ``T = ton + trim``, where ``ton`` is the rail's latest on-time record
+  received in cycle M - 1 or earlier (0 after reset) and ``trim`` is the
+  phase's ``bal_trim`` in cycle M, signed,
+* set to 0 if negative,
+* scaled to ``(T x s) >> 4`` if ``phm_ramping`` is high in cycle M, with
+  ``s = phm_ramp_scale`` in cycle M,
+* limited to 2^20 - 1.
+
+**Dither.** Each phase has a 4-bit accumulator ``a``, 0 after reset. Every
+latched request, in the order of the period starts, computes
+``x = T[3:0] + a`` and sets ``a = x mod 16``. The requested on-time in guard
+units is ``q = T[19:4] + (x >= 16 ? 1 : 0)``. The accumulator advances with
+every latched request, including one that the guard later drops. Over any
+run of requests that the guard issues unchanged, the sum of the applied
+on-times differs from the sum of ``T / 16`` by less than one guard unit.
+
+**Limits.** A request with ``q = 0`` issues no pulse. Otherwise the
+**planned** on-time is ``min(max(q, MIN_ON), D)``, with MIN_ON and D of this
+period. A planned on-time below MIN_ON (possible only when D < MIN_ON)
+issues no pulse.
+
+Pulse guard
+^^^^^^^^^^^
+
+The request of the period started in cycle M is **pending** from cycle
+M + 5 until it rises or until cycle M' + 4, the last cycle before the next
+request takes its place. The pulse rises at edge n + 1 (``pwm_level`` high
+from cycle n + 1) when, in cycle n,
+
+* the request is pending and has a pulse,
+* the phase may switch,
+* ``pwm_level`` is low,
+* the off-time at edge n + 1 is at least MIN_OFF, and
+* the on-time ``on = min(planned, 32 x (M + 6 + L - (n + 1)))`` is at least
+  MIN_ON.
+
+The off-time at edge n + 1 is ``32 (n + 1) - t_f`` guard units, where t_f is
+the time of the phase's previous fall (below). Before the first fall after
+reset it counts as unlimited. The second term in ``on`` is the time left to
+the end of the period, so a pulse that rises late is shortened and never
+reaches into the next period. A pulse therefore rises at its period start
+unless the minimum off-time or the permission holds it back, and then at
+the first clock edge that allows it. The MIN_ON, MIN_OFF and D used are
+those of the pending request.
+
+A pulse that rises at edge R with on-time ``on`` falls at guard time
+``32 R + on``. ``pwm_level`` goes low at edge ``E = R + floor(on / 32)``, and
+``fine_code`` is ``on mod 32`` in cycles R to E - 1 and zero in every other
+cycle. The fall lands at ``t_f = 32 E + (on mod 32)``. Because MIN_ON is at
+least 32, E is later than R, and because the code is zero outside pulses,
+every rise has fine code zero in the cycle before it.
+
+**Cut.** When the phase may not switch in a cycle n in which ``pwm_level``
+is high, the on-time becomes ``min(on, max(MIN_ON, 32 (n + 2 - R)))``, where
+MIN_ON is the pulse's own. The new fine code is shown from cycle n + 1. So
+the pulse ends at edge n + 2, or at R plus the minimum on-time if that is
+later, and never later than planned. With ``prot_shutdown`` high in cycle B
+the high side is off at edge B + 2 at the latest, plus whatever the minimum
+on-time forces. Maximum duty and the minimum off-time are not cuts. They
+are applied at the rise.
+
+Example: with MIN_OFF = 128 and a fall at guard time 32 E + 31 (fine code
+31), the off-time at edge E + 4 is 97, so the next pulse rises at edge
+E + 5 with an off-time of 129.
+
+Strobe and applied on-time
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``istrobe`` is high in one cycle per pulse: cycle ``R + floor(on / 64)``, on
+being the on-time at the rise, or cycle E - 1 if a cut makes E - 1 earlier.
+The strobe is always inside the pulse.
+
+In cycle E (the first cycle with ``pwm_level`` low) ``pwm_ph_ton_valid`` is
+high and ``pwm_ph_ton`` shows the pulse's final on-time in 1/512 cycle,
+``min(16 on, 2^20 - 1)``. ``pwm_ph_ton`` holds the value until the next
+pulse falls. PH_TON shows it.
+
+Switching permission
+^^^^^^^^^^^^^^^^^^^^
+
+A phase **may switch** in cycle n when, in cycle n, its rail's ``prot_run``
+is high, ``ref_prebias``, ``prot_shutdown`` and ``prot_hold_low`` of its rail
+are low, ``phm_active`` is high, ``prot_phase_fault`` is low, the run bit of
+its rail's latest record is set (0 after reset), and ``pwm_stale`` of its
+rail is low. A phase's rail is its PHASE_MAP bit, or rail 0 in a one-rail
+build.
+
+The permission is checked at the period start, at the rise and in every
+cycle of a pulse. A phase with a latched fault therefore never starts a
+pulse, and a pulse in flight when the fault latches is cut as above.
+
+Output modes
+^^^^^^^^^^^^
+
+A phase runs in **diode emulation** in cycle n when its rail's ``ref_de`` is
+high, when ``phm_ramping`` is high, or when the taken DE_EN bit of PWM_CTRL
+is set and ``ref_down`` is low. ``pwm_de`` shows this one cycle later.
+
+The **hold** applies in cycle n when the rail's ``prot_hold_low`` is high,
+the phase's ``stage_en`` is high and ``prot_phase_fault`` is low. From the
+decisions of cycle n:
+
+* ``pwm_drive`` in cycle n + 1 is high when ``pwm_level`` is high in cycle
+  n + 1, when the level falls at edge n + 1, when the hold applies, or when
+  the phase may switch and is not in diode emulation. Otherwise the phase is
+  off.
+* ``stage_en`` in cycle n + 1 is high when ``phm_active`` and the rail's
+  ``prot_run`` are high, or when the hold applies.
+
+The drive stays on in the cycle after every fall, because the fall lands up
+to 31/32 cycle after its edge and an earlier release would cut the pulse.
+In diode emulation the phase is therefore low for that one cycle and then
+off. Under the hold a phase that was enabled stays enabled and low until the
+hold ends, and then follows the rules above.
+
+Stale command
+^^^^^^^^^^^^^
+
+Each rail counts the cycles since its last on-time record. The count is 0 in
+the cycle after a record and grows by one per cycle, saturating. It is
+saturated after reset. ``pwm_stale`` in cycle n + 1 is high when the count in
+cycle n + 1 is at least K, where K in cycle n is 16 times the taken stale
+limit, or 16 times the period in use if the limit is 0. With the reset limit
+of 4 a rail is stale from the 65th cycle after its last record. lvr_reg
+raises the STALE event when ``pwm_stale`` rises. A rail is stale from reset
+until its first record.
+
+Committed values
+^^^^^^^^^^^^^^^^
+
+When an on-time record with ``ff_commit`` set arrives for a rail in cycle n,
+the rail takes from ``reg_cfg_pwm`` in cycle n, for use from cycle n + 1:
+
+===============  ==============================================================
+field            taken as
+===============  ==============================================================
+PWM_PERIOD       the taken period, limited to 200 to 1333
+PWM_MIN_ON       MIN_ON, raised to 32 if smaller
+PWM_MIN_OFF      MIN_OFF
+PWM_MAX_DUTY     PWM_MAX_DUTY
+PWM_CTRL         the stale limit and DE_EN
+===============  ==============================================================
+
+Until the first flagged record the values are the registers' reset values
+(400, 128, 128, 922, stale limit 4, DE_EN clear). MIN_ON, MIN_OFF and D
+enter a request at its period start, so the limits change at each phase's
+next period start. The period changes as described under Rail counter and
+period. A minimum on-time of one cycle is needed because a rise and a fall
+cannot use the same clock edge.
+
+Timing summary
+^^^^^^^^^^^^^^
+
+=====================================================  ========================
+event                                                  effect at the pins
+=====================================================  ========================
+period start (counter meets the offset) in cycle M     rise at edge M + 6 at
+                                                       the earliest
+on-time record in cycle n                              used by period starts
+                                                       from cycle n + 1
+flagged record in cycle n                              limits for period starts
+                                                       from cycle n + 1
+shutdown, hold or phase fault high in cycle B          no rise from edge B + 1;
+                                                       a pulse falls by edge
+                                                       B + 2 or at MIN_ON
+shutdown or fault in cycle B, no pulse in flight       ``pwm_drive`` low from
+                                                       cycle B + 1
+=====================================================  ========================
+
+During reset ``pwm_level``, ``pwm_drive``, ``stage_en``, ``istrobe`` and
+``pwm_ph_ton_valid`` are low and ``fine_code`` is zero.

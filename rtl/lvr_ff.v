@@ -244,12 +244,15 @@ module lvr_ff #(
     end
   end
 
-  // A commit record makes every scale in flight for the rail's committed set
-  // stale, so those are dropped and the bus scale is copied instead.
+  // Period times 25 and the reciprocal in use
   wire [P25_W-1:0] slot_period_wide_s0 = {{(P25_W - LVR_PER_W) {1'b0}}, slot_period_s0};
   wire [P25_W-1:0] p25_s0 = (slot_period_wide_s0 << 4) + (slot_period_wide_s0 << 3) +
       slot_period_wide_s0;
   wire [LVR_RECIP_W-1:0] recip_s0 = slot_en_s0 ? slot_meas_recip_s0 : slot_cfg_recip_s0;
+
+  // A commit record makes the rail's committed-set scales in flight stale. We
+  // drop them in the first two stages, and the copy of the bus scale wins
+  // over the last one.
   wire kill_s0 = commit_hit && (comp_rail == slot_rail_q) && !slot_bus_q;
 
   reg scale_valid_s1;
@@ -281,7 +284,6 @@ module lvr_ff #(
   reg scale_bus_s2;
   reg [SPP_LO_W-1:0] spp_lo_s2;
   reg [SPP_HI_W-1:0] spp_hi_s2;
-  wire kill_s2 = commit_hit && (comp_rail == scale_rail_s2) && !scale_bus_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,7 +307,7 @@ module lvr_ff #(
   wire [SVAL_W-1:0] sval_s2 = ssum_s2[SSUM_W-1:SSUM_SHIFT];
   wire [LVR_SCALE_W-1:0] scale_s2 = (|sval_s2[SVAL_W-1:LVR_SCALE_W]) ?
       {LVR_SCALE_W{1'b1}} : sval_s2[LVR_SCALE_W-1:0];
-  wire scale_write_s2 = scale_valid_s2 && !kill_s2;
+  wire scale_write_s2 = scale_valid_s2;
   wire [RECIP_LO_W-1:0] unused_spp_lo_s2 = spp_lo_s2[RECIP_LO_W-1:0];
   wire [SSUM_SHIFT-1:0] unused_ssum_s2 = ssum_s2[SSUM_SHIFT-1:0];
 

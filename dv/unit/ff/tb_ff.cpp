@@ -28,6 +28,7 @@ struct Cfg {
 };
 
 struct Expect {
+  long issued;
   long due;
   unsigned rail, commit, swap, run;
   // t_on may be either value while a new Vin settles
@@ -96,7 +97,7 @@ class Bench {
     const uint64_t a = expected_ton(rail, u, vin_code_[rail]);
     uint64_t b = a;
     if (cycle_ - vin_cycle_[rail] < kVinDelay) b = expected_ton(rail, u, vin_old_[rail]);
-    expect_.push_back({cycle_ + kRecordLatency - 1, unsigned(rail), commit, swap, run, a, b});
+    expect_.push_back({cycle_, cycle_ + kRecordLatency - 1, unsigned(rail), commit, swap, run, a, b});
   }
 
   uint64_t expected_ton(int rail, unsigned u, unsigned code) const {
@@ -195,7 +196,7 @@ class Bench {
     if (!want) return;
     const Expect e = expect_.front();
     expect_.pop_front();
-    measured_latency_ = kRecordLatency;
+    measured_latency_ = now + 1 - e.issued;
     const uint64_t got = dut_.ff_ton;
     if (dut_.ff_rail != e.rail || dut_.ff_commit != e.commit || dut_.ff_swap != e.swap || dut_.ff_run != e.run) {
       fail("record flags changed at cycle " + std::to_string(now));
@@ -331,8 +332,11 @@ void test_commit_switch(Bench& b) {
     }
     b.record(0, 123456, true, true, true);
     b.tick();
-    b.record(0, 123456, false, false, true);
-    b.tick();
+    // Scales still in flight for the old values must not land after the switch
+    for (int i = 0; i < 4; i++) {
+      b.record(0, 123456, false, false, true);
+      b.tick();
+    }
     b.record(1, 123456, false, false, true);
     b.tick();
     b.ticks(8);

@@ -3,114 +3,67 @@
 
 #include "lvr_model.h"
 
+#undef LVR_NUM_RAILS
+#undef LVR_NUM_PHASES
+#define LVR_NUM_RAILS 2
+#define LVR_NUM_PHASES 16
+#include "../../sw/lvr_regs.h"
+
 namespace lvr {
 
-static constexpr uint32_t kRailBase = 0x100;
-static constexpr uint32_t kRailStride = 0x100;
-static constexpr uint32_t kBankBase = 0x400;
-static constexpr uint32_t kBankStride = 0x80;
-static constexpr uint32_t kPhaseBase = 0x800;
-static constexpr uint32_t kPhaseStride = 0x10;
-static constexpr uint32_t kRailStatus = 0x8C;
-static constexpr uint32_t kCommit = 0x84;
-static constexpr uint32_t kBankCtrl = 0x88;
-static constexpr uint32_t kRailCtrl = 0x80;
-static constexpr uint32_t kPhaseMap = 0x010;
+static constexpr uint32_t kRailBase = LVR_A_RAIL_BASE;
+static constexpr uint32_t kRailStride = LVR_A_RAIL_STRIDE;
+static constexpr uint32_t kBankBase = LVR_A_BANK_BASE;
+static constexpr uint32_t kBankStride = LVR_A_BANK_STRIDE;
+static constexpr uint32_t kPhaseBase = LVR_A_PHASE_BASE;
+static constexpr uint32_t kRailStatus = LVR_R_RAIL_STATUS;
+static constexpr uint32_t kCommit = LVR_R_COMMIT;
+static constexpr uint32_t kBankCtrl = LVR_R_BANK_CTRL;
+static constexpr uint32_t kRailCtrl = LVR_R_RAIL_CTRL;
+static constexpr uint32_t kPhaseMap = LVR_A_PHASE_MAP;
+static constexpr uint32_t kStatus = LVR_R_STATUS;
 
 RegModel::RegModel(int rails, int phases) : rails_n_(rails), phases_n_(phases) {
-  auto add = [this](uint32_t addr, const std::string& name, Access access, uint32_t reset, uint32_t mask) {
+  auto add = [this](uint32_t addr, const std::string& name, const lvr_reg_desc_t& desc) {
     RegInfo info;
     info.addr = addr;
     info.name = name;
-    info.access = access;
-    info.reset = reset;
-    info.mask = mask;
+    info.access = Access(desc.access);
+    info.reset = desc.reset;
+    info.mask = desc.wmask;
     map_.push_back(info);
   };
-  const uint32_t phase_mask = phases >= 32 ? ~0u : ((1u << phases) - 1);
+  const uint32_t phase_bits = phases >= 32 ? ~0u : ((1u << phases) - 1);
 
-  // Global block
-  add(0x000, "ID", ACC_RO, 0x4C565243, ~0u);
-  add(0x004, "BUILD", ACC_RO, 1u | uint32_t(rails) << 8 | uint32_t(phases) << 16, 0x001F030F);
-  add(0x008, "IRQ_SUMMARY", ACC_RO, 0, 0x103);
-  add(kPhaseMap, "PHASE_MAP", rails > 1 ? ACC_RW : ACC_RO, 0, rails > 1 ? phase_mask : 0);
-  add(0x014, "PHASE_EN", ACC_RW, phase_mask, phase_mask);
-  add(0x018, "TIMESTAMP", ACC_RO, 0, ~0u);
-  add(0x020, "CVT_STATUS", ACC_W1C, 0, 0xF);
-  add(0x024, "CVT_IRQ_MASK", ACC_RW, 0, 0xF);
-  add(0x028, "CVT_DROP0", ACC_RO, 0, ~0u);
-  add(0x02C, "CVT_DROP1", ACC_RO, 0, ~0u);
-
-  for (int r = 0; r < rails; r++) {
-    const uint32_t base = kRailBase + kRailStride * r;
-    const std::string pre = "RAIL" + std::to_string(r) + ".";
-    add(base + 0x00, pre + "REF_SETPOINT", ACC_SH, 0, 0x1FFF);
-    add(base + 0x04, pre + "REF_SLEW", ACC_SH, 0x100, 0xFFFF);
-    add(base + 0x08, pre + "REF_SS_SLEW", ACC_SH, 0x40, 0xFFFF);
-    add(base + 0x0C, pre + "REF_MARGIN", ACC_SH, 0, 0x03FF03FF);
-    add(base + 0x10, pre + "REF_TRIM", ACC_SH, 0x40000, 0x000F0FFF);
-    add(base + 0x14, pre + "REF_CTRL", ACC_SH, 0, 0x3);
-    add(base + 0x18, pre + "EFE_CAL", ACC_SH, 0x4000000, 0x07FF01FF);
-    add(base + 0x1C, pre + "EFE_OUTLIER", ACC_SH, 0, 0x000F01FF);
-    add(base + 0x20, pre + "FF_CTRL", ACC_SH, 1, 0x1);
-    add(base + 0x24, pre + "FF_RECIP", ACC_SH, 0x6D3A0, 0x7FFFFF);
-    add(base + 0x28, pre + "PWM_PERIOD", ACC_SH, 400, 0x7FF);
-    add(base + 0x2C, pre + "PWM_MIN_ON", ACC_SH, 128, 0xFFF);
-    add(base + 0x30, pre + "PWM_MIN_OFF", ACC_SH, 128, 0xFFF);
-    add(base + 0x34, pre + "PWM_MAX_DUTY", ACC_SH, 922, 0x3FF);
-    add(base + 0x38, pre + "PWM_CTRL", ACC_SH, 0x40, 0xF1);
-    add(base + 0x3C, pre + "PHM_CTRL", ACC_SH, 0x1008, 0xFFFF);
-    add(base + 0x40, pre + "PROT_VOUT", ACC_SH, 0x641464, 0xFFFFFF);
-    add(base + 0x44, pre + "PROT_OV_ABS", ACC_SH, 6000, 0x1FFF);
-    add(base + 0x48, pre + "PROT_VIN", ACC_SH, 0x7080640, 0x0FFF0FFF);
-    add(base + 0x4C, pre + "PROT_LOF", ACC_SH, 64, 0xFFFF);
-    add(base + 0x50, pre + "PROT_RESP", ACC_SH, 0, 0x3FFF);
-    add(base + 0x54, pre + "PROT_RETRY", ACC_SH, 0x30064, 0xFFFFFF);
-    add(base + 0x58, pre + "PROT_OT", ACC_SH, 0x2A402F4, 0x03FF03FF);
-    add(base + kRailCtrl, pre + "RAIL_CTRL", ACC_RW, 0, 0x1);
-    add(base + kCommit, pre + "COMMIT", ACC_CMD, 0, 0x1);
-    add(base + kBankCtrl, pre + "BANK_CTRL", ACC_CMD, 0, 0x1);
-    add(base + kRailStatus, pre + "RAIL_STATUS", ACC_RO, 0, 0xFFFF);
-    add(base + 0x90, pre + "STATUS", ACC_W1C, 0, 0xF7F);
-    add(base + 0x94, pre + "IRQ_MASK", ACC_RW, 0, 0xFFF);
-    add(base + 0x98, pre + "FIRST_FAULT", ACC_RO, 0, 0x7F);
-    add(base + 0x9C, pre + "REF_STATUS", ACC_RO, 0, 0x1FFF);
-    add(base + 0xA0, pre + "COUNTS", ACC_RO, 0, ~0u);
-    add(base + 0xA4, pre + "RETRY_COUNT", ACC_RO, 0, 0xFF);
-    add(base + 0xA8, pre + "LOST", ACC_RO, 0, 0x0FFFFFFF);
-    add(base + 0xAC, pre + "LAST_U", ACC_RO, 0, 0x3FFFF);
-    add(base + 0xB0, pre + "LAST_TON", ACC_RO, 0, 0xFFFFF);
-    add(base + 0xB4, pre + "VIN", ACC_RO, 0, 0xFFF);
-    for (int c = 0; c < kClasses; c++) {
-      add(base + 0xC0 + 8 * c, pre + "CAP_VALUE" + std::to_string(c), ACC_RO, 0, 0x801FFFFF);
-      add(base + 0xC4 + 8 * c, pre + "CAP_TIME" + std::to_string(c), ACC_RO, 0, ~0u);
+  // The header is read for the large build; the entries that depend on the
+  // build are set again below for this model's size.
+  for (const auto& desc : lvr_global_regs) {
+    add(desc.offset, desc.name, desc);
+    RegInfo& info = map_.back();
+    if (desc.offset == LVR_A_BUILD) info.reset = uint32_t(phases) << 16 | uint32_t(rails) << 8 | LVR_VERSION;
+    if (desc.offset == LVR_A_PHASE_EN) {
+      info.reset = phase_bits;
+      info.mask = phase_bits;
+    }
+    if (desc.offset == LVR_A_PHASE_MAP) {
+      info.access = rails > 1 ? ACC_RW : ACC_RO;
+      info.mask = rails > 1 ? phase_bits : 0;
     }
   }
-
-  for (int r = 0; r < rails; r++) {
+  for (int r = 0; r < rails; r++)
+    for (const auto& desc : lvr_rail_regs)
+      add(LVR_RAIL_REG(r, desc.offset), "RAIL" + std::to_string(r) + "." + desc.name, desc);
+  for (int r = 0; r < rails; r++)
     for (int b = 0; b < 2; b++) {
-      const uint32_t base = kBankBase + kRailStride * r + kBankStride * b;
       const std::string pre = "BANK" + std::to_string(r) + std::to_string(b) + ".";
-      add(base + 0x00, pre + "KP", ACC_BK, 0, 0x3FFFF);
-      add(base + 0x04, pre + "KI", ACC_BK, 0, 0x3FFFF);
-      add(base + 0x08, pre + "KD", ACC_BK, 0, 0x3FFFF);
-      add(base + 0x0C, pre + "POLE", ACC_BK, 0, 0x3FFFF);
-      add(base + 0x10, pre + "INT_MAX", ACC_BK, 0x7FFFF, 0xFFFFF);
-      add(base + 0x14, pre + "INT_MIN", ACC_BK, 0x80000, 0xFFFFF);
-      add(base + 0x18, pre + "U_MAX", ACC_BK, 0x3FFFF, 0x3FFFF);
-      add(base + 0x1C, pre + "U_MIN", ACC_BK, 0, 0x3FFFF);
-      for (int k = 0; k < phases; k++) add(base + 0x20 + 4 * k, pre + "GS" + std::to_string(k), ACC_BK, 0x400, 0xFFF);
+      for (const auto& desc : lvr_bank_regs) add(LVR_BANK_REG(r, b, desc.offset), pre + desc.name, desc);
+      for (int k = 0; k < phases; k++)
+        for (const auto& desc : lvr_bank_gs_regs)
+          add(LVR_BANK_REG(r, b, LVR_B_GS(k)), pre + desc.name + std::to_string(k), desc);
     }
-  }
-
-  for (int p = 0; p < phases; p++) {
-    const uint32_t base = kPhaseBase + kPhaseStride * p;
-    const std::string pre = "PHASE" + std::to_string(p) + ".";
-    add(base + 0x0, pre + "PH_STATUS", ACC_RO, 0, 0x1F);
-    add(base + 0x4, pre + "PH_TON", ACC_RO, 0, 0xFFFFF);
-    add(base + 0x8, pre + "PH_SAMPLE", ACC_RO, 0, 0x03FF03FF);
-    add(base + 0xC, pre + "PH_OFFSET", ACC_RO, 0, 0x7FF);
-  }
+  for (int p = 0; p < phases; p++)
+    for (const auto& desc : lvr_phase_regs)
+      add(LVR_PHASE_REG(p, desc.offset), "PHASE" + std::to_string(p) + "." + desc.name, desc);
   reset();
 }
 
@@ -244,7 +197,7 @@ void RegModel::set_ro(uint32_t addr, uint32_t value) {
 }
 
 void RegModel::raise_status(int rail, uint32_t bits) {
-  const RegInfo* info = find(kRailBase + kRailStride * rail + 0x90);
+  const RegInfo* info = find(kRailBase + kRailStride * rail + kStatus);
   value_[size_t(info - map_.data())] |= bits & info->mask;
 }
 

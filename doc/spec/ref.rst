@@ -64,6 +64,10 @@ x computed from the new ramp, TRIM and droop    T + 1
 ``dac_code`` shows the sample's update          T + 3
 ==============================================  ===========
 
+The unit reads SLEW, SS_SLEW and the target register in cycle T, TRIM and
+the droop in cycle T + 1, and the hysteresis and PROT_OV_ABS in cycle T + 2.
+On a ``prot_start`` it reads PROT_OV_ABS in the cycle of the pulse.
+
 **Output.** The value sent to the DAC, in 1/16 DAC LSB, is
 ``x = (ramp >> 4) + TRIM - droop``, limited to 0 and 8191 x 16. TRIM is the
 signed 12-bit REF_TRIM field and droop is ``ff_droop``, a signed 18-bit value

@@ -71,6 +71,13 @@ module lvr_ref_chk #(
   a_abs_check_in_park :
   assert property (@(posedge clk) disable iff (!rst_n) ref_abs_check |-> ref_state == PARK);
 
+  a_dac_steady_in_check :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_abs_check && $past(
+      ref_abs_check
+  ) |-> ref_dac == $past(
+      ref_dac
+  ));
+
   a_start_parks :
   assert property (@(posedge clk) disable iff (!rst_n)
     prot_start |=> ref_state == PARK && ref_prebias && ref_de && ref_dac == $past(

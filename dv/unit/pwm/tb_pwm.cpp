@@ -230,6 +230,34 @@ class Bench {
     dut.eval();
   }
 
+  // Reset in mid-traffic: the pins go idle at once, and the model and logs
+  // start again from the first cycle after the release
+  void reset_mid(const Inputs& in) {
+    dut.rst_n = 0;
+    dut.eval();
+    for (int i = 0; i < 3; ++i) {
+      for (int p = 0; p < kPhases; ++p) {
+        if (get_bits(dut.pwm_level, p, 1) || get_bits(dut.pwm_drive, p, 1) ||
+            get_bits(dut.stage_en, p, 1) || get_bits(dut.istrobe, p, 1) ||
+            get_bits(dut.pwm_ph_ton_valid, p, 1) || get_bits(dut.fine_code, p * kFineW, kFineW))
+          fail("phase %d outputs not idle in reset", p);
+      }
+      apply(in);
+      dut.clk = 1;
+      dut.eval();
+      dut.clk = 0;
+      dut.eval();
+    }
+    dut.rst_n = 1;
+    dut.eval();
+    for (int r = 0; r < kRails; ++r) rail[r] = SpecRail();
+    for (int p = 0; p < kPhases; ++p) {
+      off_cur[p] = off_next[p] = 0;
+      log[p] = PhaseLog();
+    }
+    cycle = 0;
+  }
+
   int rail_of(const Inputs& in, int p) const { return kRails > 1 ? in.map[p] : 0; }
 
   bool permitted(const Inputs& in, int p) const {
@@ -848,6 +876,68 @@ int main(int argc, char** argv) {
     std::snprintf(fig, sizeof fig, "shutdown in cycle %d, high side off %.1f ps after the edge ending it", shut_at,
                   (fall - 32.0 * (shut_at + 1)) * kFinePs);
     report(test_name("shutdown_latency"), r, e, fig);
+  }
+
+  // New period and limits by commit, then a stall of the on-time records
+  {
+    Scenario sc;
+    sc.cfg.period = 400;
+    sc.ton_lo = 20 * 512;
+    sc.ton_hi = 300 * 512;
+    sc.trim_range = 500;
+    sc.cycles = 60000;
+    static int stale_cycles;
+    stale_cycles = 0;
+    auto hook = [](Bench& b, Inputs& in, int n) {
+      if (n >= 20000 && n < 20016) {
+        for (int r = 0; r < kRails; ++r) {
+          in.cfg[r].period = 250;
+          in.cfg[r].min_on = 200;
+          in.cfg[r].min_off = 64;
+          in.cfg[r].dmax = 800;
+          in.cfg[r].stale = 2;
+        }
+        in.rec_commit = in.rec_valid;
+      }
+      if (n >= 40000 && n < 40600) in.rec_valid = false;
+      if (get_bits(b.dut.pwm_stale, 0, 1)) stale_cycles++;
+    };
+    Result r = run(sc, seed + 9, hook);
+    std::string e;
+    int late = 0;
+    for (int p = 0; p < kPhases; ++p)
+      for (const Pulse& u : r.pulses[p])
+        if (u.rise_cycle > 40000 + 34 && u.rise_cycle < 40600) late++;
+    if (stale_cycles < 500) e = "rail 0 stale for only " + std::to_string(stale_cycles) + " cycles";
+    if (late) e = std::to_string(late) + " pulses started on a stale command";
+    char fig[160];
+    std::snprintf(fig, sizeof fig, "rail 0 stale for %d cycles", stale_cycles);
+    report(test_name("commit_stall"), r, e, fig);
+  }
+
+  // Reset in mid-traffic, with a flagged record in the first cycle after it
+  {
+    Scenario sc;
+    sc.cfg.period = 300;
+    sc.ton_lo = 20 * 512;
+    sc.ton_hi = 250 * 512;
+    sc.cycles = 40000;
+    static int resets;
+    resets = 0;
+    auto hook = [](Bench& b, Inputs& in, int n) {
+      if (n == 15007 || n == 27301) {
+        b.reset_mid(in);
+        resets++;
+        in.rec_valid = true;
+        in.rec_rail = 0;
+        in.rec_commit = true;
+        in.rec_ton = 100 * 512;
+      }
+    };
+    Result r = run(sc, seed + 10, hook);
+    char fig[160];
+    std::snprintf(fig, sizeof fig, "%d resets, %d pulses after the last", resets, r.pulses_total);
+    report(test_name("reset_mid"), r, resets == 2 && r.pulses_total > 0 ? "" : "resets not applied", fig);
   }
 
   // Minimum off-time after a fall with fine code 31

@@ -934,6 +934,75 @@ static void test_start_fresh() {
   report("start_fresh", tb, "starts=" + std::to_string(starts));
 }
 
+// Directed corner sets: saturating gains and states, inverted limits, zero gains
+static void test_directed() {
+  Tb tb;
+  tb.reset();
+  enable_all(tb);
+  std::vector<Bank> sets;
+  Bank big;
+  big.kp = -131072;
+  big.ki = 131071;
+  big.kd = 131071;
+  big.pole = 0x3FFFF;
+  big.gs.assign(kPhases, 0xFFF);
+  sets.push_back(big);
+  Bank neg = big;
+  neg.kp = 131071;
+  neg.ki = -131072;
+  neg.kd = -131072;
+  neg.pole = 0x1F7FF;
+  sets.push_back(neg);
+  Bank zero = big;
+  zero.gs.assign(kPhases, 0);
+  sets.push_back(zero);
+  Bank inverted;
+  inverted.kp = 3000;
+  inverted.ki = 5000;
+  inverted.kd = 9000;
+  inverted.pole = 0;
+  inverted.int_max = -1000;
+  inverted.int_min = 2000;
+  inverted.u_max = 1000;
+  inverted.u_min = 3000;
+  inverted.gs.assign(kPhases, 0x400);
+  sets.push_back(inverted);
+  Bank narrow = inverted;
+  narrow.int_max = 100;
+  narrow.int_min = -100;
+  narrow.u_max = 20000;
+  narrow.u_min = 10000;
+  narrow.pole = 0x1F800;
+  sets.push_back(narrow);
+
+  for (size_t i = 0; i < sets.size(); i++) {
+    for (int r = 0; r < kRails; r++) load_bank(tb, r, sets[i]);
+    for (int pattern = 0; pattern < 4; pattern++) {
+      Streams s;
+      for (int r = 0; r < kRails; r++) s.offset[r] = default_offset(r);
+      s.error = [pattern](int, int index) -> int64_t {
+        switch (pattern) {
+          case 0:
+            return index % 2 ? 131071 : -131072;
+          case 1:
+            return 131071;
+          case 2:
+            return -131072 + int64_t(index) * 9000 % 262144;
+          default:
+            return index % 7 < 3 ? -131072 : 5;
+        }
+      };
+      tb.ceiling_[0] = pattern == 3 ? 700 : 0x3FFFF;
+      run_streams(tb, s, 40 * kSamplePeriod);
+    }
+  }
+  tb.finish();
+  unsigned dsat = 0;
+  for (int r = 0; r < kRails; r++) dsat += tb.dsat_rtl_[r];
+  if (dsat == 0) tb.error("no saturated difference was produced");
+  report("directed_corners", tb, "sets=" + std::to_string(sets.size()) + " dsat_events=" + std::to_string(dsat));
+}
+
 // Unsaturated runs for the double-precision comparison
 static void test_linear(const std::string& trace_path) {
   Tb tb;
@@ -1022,6 +1091,7 @@ int main(int argc, char** argv) {
   }
   rng.seed(seed + 10);
   if (want("arrival")) test_arrival();
+  if (want("directed")) test_directed();
   if (want("swap")) test_swap_boundary();
   if (want("count")) test_count_boundary();
   if (want("transient")) test_swap_transient();

@@ -257,6 +257,11 @@ void RefModel::start() {
   return_state_ = REF_RAMP;
 }
 
+void RefModel::start(const RefConfig& cfg) {
+  start();
+  out_.dac = cfg.ov_abs & kDacMax;
+}
+
 RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const RefConfig& cfg) {
   (void)efe_sat;
   int64_t margin = 0;

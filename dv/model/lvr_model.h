@@ -200,7 +200,8 @@ struct RefOut {
 class RefModel {
  public:
   void reset();
-  void start();  // prot_start
+  void start();                        // prot_start
+  void start(const RefConfig& cfg);    // prot_start, with the PARK code on the DAC at once
   // One error sample of the rail, with the sequencer state in effect
   RefOut sample(int64_t efe_err, bool efe_sat, int rail_state, const RefConfig& cfg);
   const RefOut& out() const { return out_; }

@@ -72,6 +72,28 @@ class Bench {
       std::printf("RESULT %s FAIL %s\n", name_.c_str(), fail_.c_str());
   }
 
+  // Reset in mid-traffic: whatever is in flight is dropped
+  void reset() {
+    dut_.rst_n = 0;
+    dut_.eval();
+    apply_cfg();
+    step_clock();
+    cycle_++;
+    dut_.rst_n = 1;
+    dut_.eval();
+    expect_.clear();
+    for (int r = 0; r < kRails; r++) {
+      act_[r] = bus_[r];
+      vin_code_[r] = 0;
+      vin_old_[r] = 0;
+      vin_cycle_[r] = -100;
+      vin_seen_[r] = false;
+    }
+  }
+
+  bool valid_out() const { return dut_.ff_valid; }
+  uint64_t vin_out(int rail) const { return wide_bits(dut_.ff_vin, rail * 12, 12); }
+
   // Bus values change at the next tick
   void set_cfg(int rail, const Cfg& cfg) { bus_[rail] = cfg; }
   const Cfg& active(int rail) const { return act_[rail]; }
@@ -387,6 +409,39 @@ void test_vin_update(Bench& b) {
   b.end();
 }
 
+void test_reset_mid_traffic(Bench& b) {
+  b.begin("ff_reset_mid_traffic");
+  b.vin(0, 2400);
+  b.tick();
+  b.vin(1, 1800);
+  b.tick();
+  b.ticks(kVinDelay);
+  for (int i = 0; i < 2; i++) {
+    b.record(i, 100000, false, false, true);
+    b.tick();
+  }
+  b.reset();
+  if (b.valid_out()) b.fail("record in flight came out after reset");
+  for (int r = 0; r < kRails; r++)
+    if (b.ceiling(r) != 0 || b.vin_out(r) != 0) b.fail("ceiling or Vin not cleared by reset");
+  for (int i = 0; i < 4; i++) {
+    b.tick();
+    if (b.valid_out()) b.fail("record in flight came out after reset");
+  }
+
+  // A Vin sample in the first cycle after reset is taken
+  b.reset();
+  b.vin(1, 3000);
+  b.tick();
+  if (b.vin_out(1) != 3000) b.fail("Vin sample in the first cycle after reset was lost");
+  b.ticks(kVinDelay);
+  for (unsigned u : {1000u, 100000u, 262143u}) {
+    b.record(1, u, false, false, true);
+    b.tick();
+  }
+  b.end();
+}
+
 void test_ceiling(Bench& b) {
   b.begin("ff_ceiling");
   const unsigned vins[] = {0, 1, 256, 1000, 2400, 4095};
@@ -427,13 +482,15 @@ void test_ceiling(Bench& b) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  std::printf("seed %u\n", kSeed);
+  const char* seed_arg = Verilated::commandArgsPlusMatch("verilator+seed+");
+  std::printf("seed %u, initial state %s\n", kSeed, seed_arg[0] ? seed_arg : "zero");
   Bench bench;
   test_ceiling_before_vin(bench);
   test_ton_sweep(bench);
   test_ton_disabled(bench);
   test_commit_switch(bench);
   test_vin_update(bench);
+  test_reset_mid_traffic(bench);
   test_ceiling(bench);
   return 0;
 }

@@ -25,7 +25,8 @@ struct Out {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Vlvr_ff_recip dut;
-  std::printf("seed none (every code in order)\n");
+  const char* seed_arg = Verilated::commandArgsPlusMatch("verilator+seed+");
+  std::printf("codes 0 to 4095 in order, initial state %s\n", seed_arg[0] ? seed_arg : "zero");
 
   dut.clk = 0;
   dut.rst_n = 0;

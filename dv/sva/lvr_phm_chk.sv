@@ -30,7 +30,7 @@ module lvr_phm_chk #(
     always_comb begin
       active_sum = '0;
       for (int q = 0; q < NUM_PHASES; q++)
-        if (phm_active[q] && ((NUM_RAILS > 1 ? int'(reg_phase_map[q]) : 0) == r)) active_sum++;
+      if (phm_active[q] && ((NUM_RAILS > 1 ? int'(reg_phase_map[q]) : 0) == r)) active_sum++;
     end
 
     assert property (@(posedge clk) disable iff (!rst_n) phm_count[r*CNT_W+:CNT_W] == active_sum)
@@ -47,16 +47,16 @@ module lvr_phm_chk #(
     logic start_q;
     logic [PER_W-1:0] offset_q, period_q, period_qq;
     logic [STEP_W-1:0] step_q;
-    logic [PER_W-1:0] moved;
+    logic [ PER_W-1:0] moved;
 
     if (NUM_RAILS > 1) begin : g_map
       assign period = pwm_period[reg_phase_map[p]*PER_W+:PER_W];
-      assign step = reg_cfg_phm[reg_phase_map[p]*CFG_W+:STEP_W];
-      assign start = pwm_period_start[reg_phase_map[p]];
+      assign step   = reg_cfg_phm[reg_phase_map[p]*CFG_W+:STEP_W];
+      assign start  = pwm_period_start[reg_phase_map[p]];
     end else begin : g_one
       assign period = pwm_period[PER_W-1:0];
-      assign step = reg_cfg_phm[STEP_W-1:0];
-      assign start = pwm_period_start[0];
+      assign step   = reg_cfg_phm[STEP_W-1:0];
+      assign start  = pwm_period_start[0];
     end
 
     // History of the cycles in which the phase became active

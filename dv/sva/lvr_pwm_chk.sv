@@ -3,17 +3,17 @@ module lvr_pwm_chk #(
     parameter int NUM_RAILS  = 1,
     parameter int NUM_PHASES = 6
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic [NUM_PHASES-1:0]   reg_phase_map,
-    input logic [NUM_RAILS-1:0]    prot_shutdown,
-    input logic [NUM_RAILS-1:0]    prot_hold_low,
-    input logic [NUM_PHASES-1:0]   prot_phase_fault,
-    input logic [NUM_PHASES-1:0]   pwm_level,
-    input logic [NUM_PHASES-1:0]   pwm_drive,
-    input logic [NUM_PHASES*5-1:0] fine_code,
-    input logic [NUM_PHASES-1:0]   istrobe,
-    input logic [NUM_PHASES-1:0]   start_s5,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [   NUM_PHASES-1:0] reg_phase_map,
+    input logic [    NUM_RAILS-1:0] prot_shutdown,
+    input logic [    NUM_RAILS-1:0] prot_hold_low,
+    input logic [   NUM_PHASES-1:0] prot_phase_fault,
+    input logic [   NUM_PHASES-1:0] pwm_level,
+    input logic [   NUM_PHASES-1:0] pwm_drive,
+    input logic [ NUM_PHASES*5-1:0] fine_code,
+    input logic [   NUM_PHASES-1:0] istrobe,
+    input logic [   NUM_PHASES-1:0] start_s5,
     input logic [NUM_PHASES*12-1:0] min_on_s5,
     input logic [NUM_PHASES*12-1:0] min_off_s5,
     input logic [NUM_PHASES*17-1:0] lim_s5
@@ -58,7 +58,7 @@ module lvr_pwm_chk #(
     longint edge_t;
     longint fall_at;
 
-    assign edge_t = longint'(now) * 32;
+    assign edge_t  = longint'(now) * 32;
     assign fall_at = edge_t + 64'(code_q);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -76,7 +76,7 @@ module lvr_pwm_chk #(
         strobes <= 0;
       end else begin
         level_q <= pwm_level[p];
-        code_q <= code;
+        code_q  <= code;
         start_q <= start_s5[p];
 
         // A period starts at the pins in the cycle after start_s5
@@ -88,7 +88,7 @@ module lvr_pwm_chk #(
         end
 
         if (rise_now) begin
-          rise_t <= edge_t;
+          rise_t  <= edge_t;
           strobes <= istrobe[p] ? 1 : 0;
           if (fell_once)
             assert (edge_t - fall_t >= 64'(start_q ? min_off_s5[p*GUARD_W+:GUARD_W] : period_min_off))
@@ -103,8 +103,13 @@ module lvr_pwm_chk #(
           assert (fall_at - rise_t >= 64'(period_min_on))
           else $error("phase %0d: on-time %0d below minimum", p, fall_at - rise_t);
           assert (period_on + fall_at - rise_t <= 64'(period_lim))
-          else $error("phase %0d: on-time %0d in the period above the limit %0d", p,
-                      period_on + fall_at - rise_t, period_lim);
+          else
+            $error(
+                "phase %0d: on-time %0d in the period above the limit %0d",
+                p,
+                period_on + fall_at - rise_t,
+                period_lim
+            );
           assert (strobes == 1)
           else $error("phase %0d: %0d strobes in the pulse", p, strobes);
           if (!start_q) period_on <= period_on + fall_at - rise_t;
@@ -131,8 +136,9 @@ module lvr_pwm_chk #(
     else $error("phase %0d: drive released during a pulse", p);
 
     // No pulse starts on a faulted phase or a shut-down or held rail
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rise_now |-> $past(!prot_phase_fault[p] && !shut && !hold))
+    assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> $past(
+        !prot_phase_fault[p] && !shut && !hold
+    ))
     else $error("phase %0d: pulse started while not permitted", p);
   end
 

@@ -56,88 +56,88 @@ module lvr_efe #(
   localparam signed [CODE_W-1:0] CODE_MAX = {1'b0, {(CODE_W - 1) {1'b1}}};
 
   // Input register
-  reg                     valid_s1;
-  reg [LVR_RAIL_CH_W-1:0] rail_s1;
-  reg [       CODE_W-1:0] code_s1;
-  reg                     sat_s1;
+  reg                     efe_valid_s1;
+  reg [LVR_RAIL_CH_W-1:0] efe_rail_s1;
+  reg [       CODE_W-1:0] efe_code_s1;
+  reg                     efe_sat_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      rail_s1  <= {LVR_RAIL_CH_W{1'b0}};
-      code_s1  <= {CODE_W{1'b0}};
-      sat_s1   <= 1'b0;
+      efe_valid_s1 <= 1'b0;
+      efe_rail_s1  <= {LVR_RAIL_CH_W{1'b0}};
+      efe_code_s1  <= {CODE_W{1'b0}};
+      efe_sat_s1   <= 1'b0;
     end else begin
-      valid_s1 <= eadc_ok;
+      efe_valid_s1 <= eadc_ok;
       if (eadc_ok) begin
-        rail_s1 <= eadc_chan;
-        code_s1 <= eadc_data;
-        sat_s1  <= (eadc_data == CODE_MIN) || (eadc_data == CODE_MAX);
+        efe_rail_s1 <= eadc_chan;
+        efe_code_s1 <= eadc_data;
+        efe_sat_s1  <= (eadc_data == CODE_MIN) || (eadc_data == CODE_MAX);
       end
     end
   end
 
   // Per-rail configuration and state for the sample in stage 1
-  reg signed [CODE_W-1:0] cfg_offset_s1;
-  reg [LVR_EFE_GAIN_W-1:0] cfg_gain_s1;
-  reg [CODE_W-1:0] cfg_threshold_s1;
-  reg [CNT_W-1:0] cfg_max_count_s1;
+  reg signed [CODE_W-1:0] efe_cfg_offset_s1;
+  reg [LVR_EFE_GAIN_W-1:0] efe_cfg_gain_s1;
+  reg [CODE_W-1:0] efe_cfg_threshold_s1;
+  reg [CNT_W-1:0] efe_cfg_max_count_s1;
 
-  reg [NUM_RAILS-1:0] seen_q;
-  reg [NUM_RAILS*CODE_W-1:0] last_code_q;
-  reg [NUM_RAILS*CNT_W-1:0] count_q;
-  reg [NUM_RAILS*LVR_ERR_W-1:0] last_err_q;
-  reg [NUM_RAILS-1:0] last_sat_q;
+  reg [NUM_RAILS-1:0] efe_seen_q;
+  reg [NUM_RAILS*CODE_W-1:0] efe_last_code_q;
+  reg [NUM_RAILS*CNT_W-1:0] efe_count_q;
+  reg [NUM_RAILS*LVR_ERR_W-1:0] efe_last_err_q;
+  reg [NUM_RAILS-1:0] efe_last_sat_q;
 
-  reg seen_s1;
-  reg signed [CODE_W-1:0] last_code_s1;
-  reg [CNT_W-1:0] count_s1;
+  reg efe_seen_s1;
+  reg signed [CODE_W-1:0] efe_last_code_s1;
+  reg [CNT_W-1:0] efe_count_s1;
 
   always @(*) begin : read_state_s1
     integer r;
-    cfg_offset_s1    = {CODE_W{1'b0}};
-    cfg_gain_s1      = {LVR_EFE_GAIN_W{1'b0}};
-    cfg_threshold_s1 = {CODE_W{1'b0}};
-    cfg_max_count_s1 = {CNT_W{1'b0}};
-    seen_s1          = 1'b0;
-    last_code_s1     = {CODE_W{1'b0}};
-    count_s1         = {CNT_W{1'b0}};
+    efe_cfg_offset_s1    = {CODE_W{1'b0}};
+    efe_cfg_gain_s1      = {LVR_EFE_GAIN_W{1'b0}};
+    efe_cfg_threshold_s1 = {CODE_W{1'b0}};
+    efe_cfg_max_count_s1 = {CNT_W{1'b0}};
+    efe_seen_s1          = 1'b0;
+    efe_last_code_s1     = {CODE_W{1'b0}};
+    efe_count_s1         = {CNT_W{1'b0}};
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      if (rail_s1 == r[LVR_RAIL_CH_W-1:0]) begin
-        cfg_offset_s1    = reg_cfg_efe[r*LVR_CEFE_W+LVR_CEFE_OFFSET+:CODE_W];
-        cfg_gain_s1      = reg_cfg_efe[r*LVR_CEFE_W+LVR_CEFE_GAIN+:LVR_EFE_GAIN_W];
-        cfg_threshold_s1 = reg_cfg_efe[r*LVR_CEFE_W+LVR_CEFE_OUT_TH+:CODE_W];
-        cfg_max_count_s1 = reg_cfg_efe[r*LVR_CEFE_W+LVR_CEFE_OUT_MAX+:CNT_W];
-        seen_s1          = seen_q[r];
-        last_code_s1     = last_code_q[r*CODE_W+:CODE_W];
-        count_s1         = count_q[r*CNT_W+:CNT_W];
+      if (efe_rail_s1 == r[LVR_RAIL_CH_W-1:0]) begin
+        efe_cfg_offset_s1    = reg_cfg_efe[r*LVR_CEFE_W+LVR_CEFE_OFFSET+:CODE_W];
+        efe_cfg_gain_s1      = reg_cfg_efe[r*LVR_CEFE_W+LVR_CEFE_GAIN+:LVR_EFE_GAIN_W];
+        efe_cfg_threshold_s1 = reg_cfg_efe[r*LVR_CEFE_W+LVR_CEFE_OUT_TH+:CODE_W];
+        efe_cfg_max_count_s1 = reg_cfg_efe[r*LVR_CEFE_W+LVR_CEFE_OUT_MAX+:CNT_W];
+        efe_seen_s1          = efe_seen_q[r];
+        efe_last_code_s1     = efe_last_code_q[r*CODE_W+:CODE_W];
+        efe_count_s1         = efe_count_q[r*CNT_W+:CNT_W];
       end
     end
   end
 
   // Outlier decision
-  wire signed [DIFF_W-1:0] jump_s1 = $signed(code_s1) - last_code_s1;
-  wire [DIFF_W-1:0] jump_mag_s1 = jump_s1[DIFF_W-1] ? -jump_s1 : jump_s1;
-  wire replace_s1 = (cfg_threshold_s1 != {CODE_W{1'b0}}) && seen_s1 &&
-      (jump_mag_s1 > {1'b0, cfg_threshold_s1}) && (count_s1 < cfg_max_count_s1);
+  wire signed [DIFF_W-1:0] efe_jump_s1 = $signed(efe_code_s1) - efe_last_code_s1;
+  wire [DIFF_W-1:0] efe_jump_mag_s1 = efe_jump_s1[DIFF_W-1] ? -efe_jump_s1 : efe_jump_s1;
+  wire efe_replace_s1 = (efe_cfg_threshold_s1 != {CODE_W{1'b0}}) && efe_seen_s1 &&
+      (efe_jump_mag_s1 > {1'b0, efe_cfg_threshold_s1}) && (efe_count_s1 < efe_cfg_max_count_s1);
 
   genvar rail;
   generate
     for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_outlier
-      wire hit_s1 = valid_s1 && (rail_s1 == rail);
+      wire efe_hit_s1 = efe_valid_s1 && (efe_rail_s1 == rail);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          seen_q[rail] <= 1'b0;
-          last_code_q[rail*CODE_W+:CODE_W] <= {CODE_W{1'b0}};
-          count_q[rail*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
-        end else if (hit_s1) begin
-          if (replace_s1) begin
-            count_q[rail*CNT_W+:CNT_W] <= count_s1 + 1'b1;
+          efe_seen_q[rail] <= 1'b0;
+          efe_last_code_q[rail*CODE_W+:CODE_W] <= {CODE_W{1'b0}};
+          efe_count_q[rail*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+        end else if (efe_hit_s1) begin
+          if (efe_replace_s1) begin
+            efe_count_q[rail*CNT_W+:CNT_W] <= efe_count_s1 + 1'b1;
           end else begin
-            seen_q[rail] <= 1'b1;
-            last_code_q[rail*CODE_W+:CODE_W] <= code_s1;
-            count_q[rail*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+            efe_seen_q[rail] <= 1'b1;
+            efe_last_code_q[rail*CODE_W+:CODE_W] <= efe_code_s1;
+            efe_count_q[rail*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
           end
         end
       end
@@ -145,70 +145,76 @@ module lvr_efe #(
   endgenerate
 
   // Calibration products, (c - o) * g split as c * g - o * g
-  wire signed [       PROD_W-1:0] code_prod_s1 = $signed(code_s1) * $signed({1'b0, cfg_gain_s1});
-  wire signed [       PROD_W-1:0] offset_prod_s1 = cfg_offset_s1 * $signed({1'b0, cfg_gain_s1});
+  wire signed [PROD_W-1:0] efe_code_prod_s1 = $signed(
+      efe_code_s1
+  ) * $signed(
+      {1'b0, efe_cfg_gain_s1}
+  );
+  wire signed [PROD_W-1:0] efe_offset_prod_s1 = efe_cfg_offset_s1 * $signed(
+      {1'b0, efe_cfg_gain_s1}
+  );
 
-  reg                             valid_s2;
-  reg         [LVR_RAIL_CH_W-1:0] rail_s2;
-  reg                             sat_s2;
-  reg                             replace_s2;
-  reg signed  [       PROD_W-1:0] code_prod_s2;
-  reg signed  [       PROD_W-1:0] offset_prod_s2;
+  reg efe_valid_s2;
+  reg [LVR_RAIL_CH_W-1:0] efe_rail_s2;
+  reg efe_sat_s2;
+  reg efe_replace_s2;
+  reg signed [PROD_W-1:0] efe_code_prod_s2;
+  reg signed [PROD_W-1:0] efe_offset_prod_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2       <= 1'b0;
-      rail_s2        <= {LVR_RAIL_CH_W{1'b0}};
-      sat_s2         <= 1'b0;
-      replace_s2     <= 1'b0;
-      code_prod_s2   <= {PROD_W{1'b0}};
-      offset_prod_s2 <= {PROD_W{1'b0}};
+      efe_valid_s2       <= 1'b0;
+      efe_rail_s2        <= {LVR_RAIL_CH_W{1'b0}};
+      efe_sat_s2         <= 1'b0;
+      efe_replace_s2     <= 1'b0;
+      efe_code_prod_s2   <= {PROD_W{1'b0}};
+      efe_offset_prod_s2 <= {PROD_W{1'b0}};
     end else begin
-      valid_s2 <= valid_s1;
-      if (valid_s1) begin
-        rail_s2        <= rail_s1;
-        sat_s2         <= sat_s1;
-        replace_s2     <= replace_s1;
-        code_prod_s2   <= code_prod_s1;
-        offset_prod_s2 <= offset_prod_s1;
+      efe_valid_s2 <= efe_valid_s1;
+      if (efe_valid_s1) begin
+        efe_rail_s2        <= efe_rail_s1;
+        efe_sat_s2         <= efe_sat_s1;
+        efe_replace_s2     <= efe_replace_s1;
+        efe_code_prod_s2   <= efe_code_prod_s1;
+        efe_offset_prod_s2 <= efe_offset_prod_s1;
       end
     end
   end
 
   // Rounding and replacement
-  wire signed [PROD_W-1:0] cal_sum_s2 = code_prod_s2 - offset_prod_s2 + ROUND_BIAS;
-  wire signed [PROD_W-CAL_SHIFT-1:0] cal_err_s2 = cal_sum_s2[PROD_W-1:CAL_SHIFT];
-  wire [CAL_SHIFT-1:0] unused_cal_frac_s2 = cal_sum_s2[CAL_SHIFT-1:0];
-  wire [LVR_ERR_W-1:0] new_err_s2 = {
-    {(LVR_ERR_W - PROD_W + CAL_SHIFT) {cal_err_s2[PROD_W-CAL_SHIFT-1]}}, cal_err_s2
+  wire signed [PROD_W-1:0] efe_cal_sum_s2 = efe_code_prod_s2 - efe_offset_prod_s2 + ROUND_BIAS;
+  wire signed [PROD_W-CAL_SHIFT-1:0] efe_cal_err_s2 = efe_cal_sum_s2[PROD_W-1:CAL_SHIFT];
+  wire [CAL_SHIFT-1:0] efe_unused_cal_frac_s2 = efe_cal_sum_s2[CAL_SHIFT-1:0];
+  wire [LVR_ERR_W-1:0] efe_new_err_s2 = {
+    {(LVR_ERR_W - PROD_W + CAL_SHIFT) {efe_cal_err_s2[PROD_W-CAL_SHIFT-1]}}, efe_cal_err_s2
   };
 
-  reg [LVR_ERR_W-1:0] held_err_s2;
-  reg held_sat_s2;
+  reg [LVR_ERR_W-1:0] efe_held_err_s2;
+  reg efe_held_sat_s2;
 
   always @(*) begin : read_held_s2
     integer r;
-    held_err_s2 = {LVR_ERR_W{1'b0}};
-    held_sat_s2 = 1'b0;
+    efe_held_err_s2 = {LVR_ERR_W{1'b0}};
+    efe_held_sat_s2 = 1'b0;
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      if (rail_s2 == r[LVR_RAIL_CH_W-1:0]) begin
-        held_err_s2 = last_err_q[r*LVR_ERR_W+:LVR_ERR_W];
-        held_sat_s2 = last_sat_q[r];
+      if (efe_rail_s2 == r[LVR_RAIL_CH_W-1:0]) begin
+        efe_held_err_s2 = efe_last_err_q[r*LVR_ERR_W+:LVR_ERR_W];
+        efe_held_sat_s2 = efe_last_sat_q[r];
       end
     end
   end
 
   generate
     for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_held
-      wire accept_s2 = valid_s2 && !replace_s2 && (rail_s2 == rail);
+      wire efe_accept_s2 = efe_valid_s2 && !efe_replace_s2 && (efe_rail_s2 == rail);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          last_err_q[rail*LVR_ERR_W+:LVR_ERR_W] <= {LVR_ERR_W{1'b0}};
-          last_sat_q[rail] <= 1'b0;
-        end else if (accept_s2) begin
-          last_err_q[rail*LVR_ERR_W+:LVR_ERR_W] <= new_err_s2;
-          last_sat_q[rail] <= sat_s2;
+          efe_last_err_q[rail*LVR_ERR_W+:LVR_ERR_W] <= {LVR_ERR_W{1'b0}};
+          efe_last_sat_q[rail] <= 1'b0;
+        end else if (efe_accept_s2) begin
+          efe_last_err_q[rail*LVR_ERR_W+:LVR_ERR_W] <= efe_new_err_s2;
+          efe_last_sat_q[rail] <= efe_sat_s2;
         end
       end
     end
@@ -223,12 +229,12 @@ module lvr_efe #(
       efe_sat     <= 1'b0;
       efe_outlier <= 1'b0;
     end else begin
-      efe_valid <= valid_s2;
-      if (valid_s2) begin
-        efe_rail    <= rail_s2;
-        efe_err     <= replace_s2 ? held_err_s2 : new_err_s2;
-        efe_sat     <= replace_s2 ? held_sat_s2 : sat_s2;
-        efe_outlier <= replace_s2;
+      efe_valid <= efe_valid_s2;
+      if (efe_valid_s2) begin
+        efe_rail    <= efe_rail_s2;
+        efe_err     <= efe_replace_s2 ? efe_held_err_s2 : efe_new_err_s2;
+        efe_sat     <= efe_replace_s2 ? efe_held_sat_s2 : efe_sat_s2;
+        efe_outlier <= efe_replace_s2;
       end
     end
   end

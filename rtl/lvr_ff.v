@@ -100,20 +100,20 @@ module lvr_ff #(
   genvar rail;
 
   // Vin samples
-  reg vin_valid_s1;
-  reg [LVR_RAIL_CH_W-1:0] vin_rail_s1;
-  reg [LVR_VIN_W-1:0] vin_code_s1;
+  reg ff_vin_valid_s1;
+  reg [LVR_RAIL_CH_W-1:0] ff_vin_rail_s1;
+  reg [LVR_VIN_W-1:0] ff_vin_code_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vin_valid_s1 <= 1'b0;
-      vin_rail_s1  <= {LVR_RAIL_CH_W{1'b0}};
-      vin_code_s1  <= {LVR_VIN_W{1'b0}};
+      ff_vin_valid_s1 <= 1'b0;
+      ff_vin_rail_s1  <= {LVR_RAIL_CH_W{1'b0}};
+      ff_vin_code_s1  <= {LVR_VIN_W{1'b0}};
     end else begin
-      vin_valid_s1 <= vadc_ok;
+      ff_vin_valid_s1 <= vadc_ok;
       if (vadc_ok) begin
-        vin_rail_s1 <= vadc_chan;
-        vin_code_s1 <= vadc_data;
+        ff_vin_rail_s1 <= vadc_chan;
+        ff_vin_code_s1 <= vadc_data;
       end
     end
   end
@@ -135,31 +135,31 @@ module lvr_ff #(
   endgenerate
 
   // Reciprocal of each Vin sample
-  wire recip_valid;
-  wire [LVR_RAIL_CH_W-1:0] recip_rail;
-  wire [LVR_RECIP_W-1:0] recip_value;
+  wire ff_recip_valid;
+  wire [LVR_RAIL_CH_W-1:0] ff_recip_rail;
+  wire [LVR_RECIP_W-1:0] ff_recip_value;
 
   lvr_ff_recip u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (vin_valid_s1),
-      .in_rail  (vin_rail_s1),
-      .in_vin   (vin_code_s1),
-      .out_valid(recip_valid),
-      .out_rail (recip_rail),
-      .out_recip(recip_value)
+      .in_valid (ff_vin_valid_s1),
+      .in_rail  (ff_vin_rail_s1),
+      .in_vin   (ff_vin_code_s1),
+      .out_valid(ff_recip_valid),
+      .out_rail (ff_recip_rail),
+      .out_recip(ff_recip_value)
   );
 
   // Zero until the rail's first Vin sample has gone through
-  reg [NUM_RAILS*LVR_RECIP_W-1:0] meas_recip_q;
+  reg [NUM_RAILS*LVR_RECIP_W-1:0] ff_meas_recip_q;
 
   generate
     for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_meas
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          meas_recip_q[rail*LVR_RECIP_W+:LVR_RECIP_W] <= {LVR_RECIP_W{1'b0}};
-        end else if (recip_valid && (recip_rail == rail)) begin
-          meas_recip_q[rail*LVR_RECIP_W+:LVR_RECIP_W] <= recip_value;
+          ff_meas_recip_q[rail*LVR_RECIP_W+:LVR_RECIP_W] <= {LVR_RECIP_W{1'b0}};
+        end else if (ff_recip_valid && (ff_recip_rail == rail)) begin
+          ff_meas_recip_q[rail*LVR_RECIP_W+:LVR_RECIP_W] <= ff_recip_value;
         end
       end
     end
@@ -167,34 +167,34 @@ module lvr_ff #(
 
   // Committed values in use, taken from the bus with each commit record. The
   // first cycle after reset copies the bus, which holds the reset values.
-  wire commit_hit = comp_valid && comp_commit;
-  reg act_loaded_q;
-  reg [NUM_RAILS-1:0] act_en_q;
-  reg [NUM_RAILS*LVR_RECIP_W-1:0] act_recip_q;
-  reg [NUM_RAILS*LVR_PER_W-1:0] act_period_q;
+  wire ff_commit_hit = comp_valid && comp_commit;
+  reg ff_act_loaded_q;
+  reg [NUM_RAILS-1:0] ff_act_en_q;
+  reg [NUM_RAILS*LVR_RECIP_W-1:0] ff_act_recip_q;
+  reg [NUM_RAILS*LVR_PER_W-1:0] ff_act_period_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_loaded_q <= 1'b0;
+      ff_act_loaded_q <= 1'b0;
     end else begin
-      act_loaded_q <= 1'b1;
+      ff_act_loaded_q <= 1'b1;
     end
   end
 
   generate
     for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_act
-      wire load = !act_loaded_q || (commit_hit && (comp_rail == rail));
+      wire ff_load = !ff_act_loaded_q || (ff_commit_hit && (comp_rail == rail));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          act_en_q[rail] <= 1'b0;
-          act_recip_q[rail*LVR_RECIP_W+:LVR_RECIP_W] <= {LVR_RECIP_W{1'b0}};
-          act_period_q[rail*LVR_PER_W+:LVR_PER_W] <= {LVR_PER_W{1'b0}};
-        end else if (load) begin
-          act_en_q[rail] <= reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_EN];
-          act_recip_q[rail*LVR_RECIP_W+:LVR_RECIP_W] <=
+          ff_act_en_q[rail] <= 1'b0;
+          ff_act_recip_q[rail*LVR_RECIP_W+:LVR_RECIP_W] <= {LVR_RECIP_W{1'b0}};
+          ff_act_period_q[rail*LVR_PER_W+:LVR_PER_W] <= {LVR_PER_W{1'b0}};
+        end else if (ff_load) begin
+          ff_act_en_q[rail] <= reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_EN];
+          ff_act_recip_q[rail*LVR_RECIP_W+:LVR_RECIP_W] <=
               reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_RECIP+:LVR_RECIP_W];
-          act_period_q[rail*LVR_PER_W+:LVR_PER_W] <=
+          ff_act_period_q[rail*LVR_PER_W+:LVR_PER_W] <=
               reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
         end
       end
@@ -202,136 +202,136 @@ module lvr_ff #(
   endgenerate
 
   // Scale engine slot: rail, then committed set (0) or bus set (1)
-  reg [LVR_RAIL_CH_W-1:0] slot_rail_q;
-  reg slot_bus_q;
+  reg [LVR_RAIL_CH_W-1:0] ff_slot_rail_q;
+  reg ff_slot_bus_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_rail_q <= {LVR_RAIL_CH_W{1'b0}};
-      slot_bus_q  <= 1'b0;
+      ff_slot_rail_q <= {LVR_RAIL_CH_W{1'b0}};
+      ff_slot_bus_q  <= 1'b0;
     end else begin
-      slot_bus_q <= !slot_bus_q;
-      if (slot_bus_q) begin
-        slot_rail_q <= (slot_rail_q == LAST_RAIL) ? {LVR_RAIL_CH_W{1'b0}} : slot_rail_q + 1'b1;
+      ff_slot_bus_q <= !ff_slot_bus_q;
+      if (ff_slot_bus_q) begin
+        ff_slot_rail_q <= (ff_slot_rail_q == LAST_RAIL) ? {LVR_RAIL_CH_W{1'b0}} : ff_slot_rail_q + 1'b1;
       end
     end
   end
 
-  reg slot_en_s0;
-  reg [LVR_RECIP_W-1:0] slot_cfg_recip_s0;
-  reg [LVR_PER_W-1:0] slot_period_s0;
-  reg [LVR_RECIP_W-1:0] slot_meas_recip_s0;
+  reg ff_slot_en_s0;
+  reg [LVR_RECIP_W-1:0] ff_slot_cfg_recip_s0;
+  reg [LVR_PER_W-1:0] ff_slot_period_s0;
+  reg [LVR_RECIP_W-1:0] ff_slot_meas_recip_s0;
 
   always @(*) begin : read_slot_s0
     integer r;
-    slot_en_s0 = 1'b0;
-    slot_cfg_recip_s0 = {LVR_RECIP_W{1'b0}};
-    slot_period_s0 = {LVR_PER_W{1'b0}};
-    slot_meas_recip_s0 = {LVR_RECIP_W{1'b0}};
+    ff_slot_en_s0 = 1'b0;
+    ff_slot_cfg_recip_s0 = {LVR_RECIP_W{1'b0}};
+    ff_slot_period_s0 = {LVR_PER_W{1'b0}};
+    ff_slot_meas_recip_s0 = {LVR_RECIP_W{1'b0}};
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      if (slot_rail_q == r[LVR_RAIL_CH_W-1:0]) begin
-        slot_meas_recip_s0 = meas_recip_q[r*LVR_RECIP_W+:LVR_RECIP_W];
-        if (slot_bus_q) begin
-          slot_en_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_EN];
-          slot_cfg_recip_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_RECIP+:LVR_RECIP_W];
-          slot_period_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
+      if (ff_slot_rail_q == r[LVR_RAIL_CH_W-1:0]) begin
+        ff_slot_meas_recip_s0 = ff_meas_recip_q[r*LVR_RECIP_W+:LVR_RECIP_W];
+        if (ff_slot_bus_q) begin
+          ff_slot_en_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_EN];
+          ff_slot_cfg_recip_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_RECIP+:LVR_RECIP_W];
+          ff_slot_period_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
         end else begin
-          slot_en_s0 = act_en_q[r];
-          slot_cfg_recip_s0 = act_recip_q[r*LVR_RECIP_W+:LVR_RECIP_W];
-          slot_period_s0 = act_period_q[r*LVR_PER_W+:LVR_PER_W];
+          ff_slot_en_s0 = ff_act_en_q[r];
+          ff_slot_cfg_recip_s0 = ff_act_recip_q[r*LVR_RECIP_W+:LVR_RECIP_W];
+          ff_slot_period_s0 = ff_act_period_q[r*LVR_PER_W+:LVR_PER_W];
         end
       end
     end
   end
 
   // Period times 25 and the reciprocal in use
-  wire [P25_W-1:0] slot_period_wide_s0 = {{(P25_W - LVR_PER_W) {1'b0}}, slot_period_s0};
-  wire [P25_W-1:0] p25_s0 = (slot_period_wide_s0 << 4) + (slot_period_wide_s0 << 3) +
-      slot_period_wide_s0;
-  wire [LVR_RECIP_W-1:0] recip_s0 = slot_en_s0 ? slot_meas_recip_s0 : slot_cfg_recip_s0;
+  wire [P25_W-1:0] ff_slot_period_wide_s0 = {{(P25_W - LVR_PER_W) {1'b0}}, ff_slot_period_s0};
+  wire [P25_W-1:0] ff_p25_s0 = (ff_slot_period_wide_s0 << 4) + (ff_slot_period_wide_s0 << 3) +
+      ff_slot_period_wide_s0;
+  wire [LVR_RECIP_W-1:0] ff_recip_s0 = ff_slot_en_s0 ? ff_slot_meas_recip_s0 : ff_slot_cfg_recip_s0;
 
   // A commit record makes the rail's committed-set scales in flight stale. We
   // drop them in the first two stages, and the copy of the bus scale wins
   // over the last one.
-  wire kill_s0 = commit_hit && (comp_rail == slot_rail_q) && !slot_bus_q;
+  wire ff_kill_s0 = ff_commit_hit && (comp_rail == ff_slot_rail_q) && !ff_slot_bus_q;
 
-  reg scale_valid_s1;
-  reg [LVR_RAIL_CH_W-1:0] scale_rail_s1;
-  reg scale_bus_s1;
-  reg [P25_W-1:0] p25_s1;
-  reg [LVR_RECIP_W-1:0] recip_s1;
-  wire kill_s1 = commit_hit && (comp_rail == scale_rail_s1) && !scale_bus_s1;
+  reg ff_scale_valid_s1;
+  reg [LVR_RAIL_CH_W-1:0] ff_scale_rail_s1;
+  reg ff_scale_bus_s1;
+  reg [P25_W-1:0] ff_p25_s1;
+  reg [LVR_RECIP_W-1:0] ff_recip_s1;
+  wire ff_kill_s1 = ff_commit_hit && (comp_rail == ff_scale_rail_s1) && !ff_scale_bus_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_valid_s1 <= 1'b0;
-      scale_rail_s1  <= {LVR_RAIL_CH_W{1'b0}};
-      scale_bus_s1   <= 1'b0;
-      p25_s1         <= {P25_W{1'b0}};
-      recip_s1       <= {LVR_RECIP_W{1'b0}};
+      ff_scale_valid_s1 <= 1'b0;
+      ff_scale_rail_s1  <= {LVR_RAIL_CH_W{1'b0}};
+      ff_scale_bus_s1   <= 1'b0;
+      ff_p25_s1         <= {P25_W{1'b0}};
+      ff_recip_s1       <= {LVR_RECIP_W{1'b0}};
     end else begin
-      scale_valid_s1 <= !kill_s0;
-      scale_rail_s1  <= slot_rail_q;
-      scale_bus_s1   <= slot_bus_q;
-      p25_s1         <= p25_s0;
-      recip_s1       <= recip_s0;
+      ff_scale_valid_s1 <= !ff_kill_s0;
+      ff_scale_rail_s1  <= ff_slot_rail_q;
+      ff_scale_bus_s1   <= ff_slot_bus_q;
+      ff_p25_s1         <= ff_p25_s0;
+      ff_recip_s1       <= ff_recip_s0;
     end
   end
 
   // P * 25 * R, partial products
-  reg scale_valid_s2;
-  reg [LVR_RAIL_CH_W-1:0] scale_rail_s2;
-  reg scale_bus_s2;
-  reg [SPP_LO_W-1:0] spp_lo_s2;
-  reg [SPP_HI_W-1:0] spp_hi_s2;
+  reg ff_scale_valid_s2;
+  reg [LVR_RAIL_CH_W-1:0] ff_scale_rail_s2;
+  reg ff_scale_bus_s2;
+  reg [SPP_LO_W-1:0] ff_spp_lo_s2;
+  reg [SPP_HI_W-1:0] ff_spp_hi_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_valid_s2 <= 1'b0;
-      scale_rail_s2  <= {LVR_RAIL_CH_W{1'b0}};
-      scale_bus_s2   <= 1'b0;
-      spp_lo_s2      <= {SPP_LO_W{1'b0}};
-      spp_hi_s2      <= {SPP_HI_W{1'b0}};
+      ff_scale_valid_s2 <= 1'b0;
+      ff_scale_rail_s2  <= {LVR_RAIL_CH_W{1'b0}};
+      ff_scale_bus_s2   <= 1'b0;
+      ff_spp_lo_s2      <= {SPP_LO_W{1'b0}};
+      ff_spp_hi_s2      <= {SPP_HI_W{1'b0}};
     end else begin
-      scale_valid_s2 <= scale_valid_s1 && !kill_s1;
-      scale_rail_s2  <= scale_rail_s1;
-      scale_bus_s2   <= scale_bus_s1;
-      spp_lo_s2      <= p25_s1 * recip_s1[RECIP_LO_W-1:0];
-      spp_hi_s2      <= p25_s1 * recip_s1[LVR_RECIP_W-1:RECIP_LO_W];
+      ff_scale_valid_s2 <= ff_scale_valid_s1 && !ff_kill_s1;
+      ff_scale_rail_s2  <= ff_scale_rail_s1;
+      ff_scale_bus_s2   <= ff_scale_bus_s1;
+      ff_spp_lo_s2      <= ff_p25_s1 * ff_recip_s1[RECIP_LO_W-1:0];
+      ff_spp_hi_s2      <= ff_p25_s1 * ff_recip_s1[LVR_RECIP_W-1:RECIP_LO_W];
     end
   end
 
   // Sum, shift by 14 and saturate to 24 bits
-  wire [SSUM_W-1:0] ssum_s2 = {1'b0, spp_hi_s2} +
-      {{(SSUM_W - SPP_LO_W + RECIP_LO_W) {1'b0}}, spp_lo_s2[SPP_LO_W-1:RECIP_LO_W]};
-  wire [SVAL_W-1:0] sval_s2 = ssum_s2[SSUM_W-1:SSUM_SHIFT];
-  wire [LVR_SCALE_W-1:0] scale_s2 = (|sval_s2[SVAL_W-1:LVR_SCALE_W]) ?
-      {LVR_SCALE_W{1'b1}} : sval_s2[LVR_SCALE_W-1:0];
-  wire scale_write_s2 = scale_valid_s2;
-  wire [RECIP_LO_W-1:0] unused_spp_lo_s2 = spp_lo_s2[RECIP_LO_W-1:0];
-  wire [SSUM_SHIFT-1:0] unused_ssum_s2 = ssum_s2[SSUM_SHIFT-1:0];
+  wire [SSUM_W-1:0] ff_ssum_s2 = {1'b0, ff_spp_hi_s2} +
+      {{(SSUM_W - SPP_LO_W + RECIP_LO_W) {1'b0}}, ff_spp_lo_s2[SPP_LO_W-1:RECIP_LO_W]};
+  wire [SVAL_W-1:0] ff_sval_s2 = ff_ssum_s2[SSUM_W-1:SSUM_SHIFT];
+  wire [LVR_SCALE_W-1:0] ff_scale_s2 = (|ff_sval_s2[SVAL_W-1:LVR_SCALE_W]) ?
+      {LVR_SCALE_W{1'b1}} : ff_sval_s2[LVR_SCALE_W-1:0];
+  wire ff_scale_write_s2 = ff_scale_valid_s2;
+  wire [RECIP_LO_W-1:0] ff_unused_spp_lo_s2 = ff_spp_lo_s2[RECIP_LO_W-1:0];
+  wire [SSUM_SHIFT-1:0] ff_unused_ssum_s2 = ff_ssum_s2[SSUM_SHIFT-1:0];
 
-  reg [NUM_RAILS*LVR_SCALE_W-1:0] scale_act_q;
-  reg [NUM_RAILS*LVR_SCALE_W-1:0] scale_bus_q;
+  reg [NUM_RAILS*LVR_SCALE_W-1:0] ff_scale_act_q;
+  reg [NUM_RAILS*LVR_SCALE_W-1:0] ff_scale_bus_q;
 
   generate
     for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_scale
-      wire commit_here = commit_hit && (comp_rail == rail);
-      wire write_here = scale_write_s2 && (scale_rail_s2 == rail);
+      wire ff_commit_here = ff_commit_hit && (comp_rail == rail);
+      wire ff_write_here = ff_scale_write_s2 && (ff_scale_rail_s2 == rail);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          scale_act_q[rail*LVR_SCALE_W+:LVR_SCALE_W] <= {LVR_SCALE_W{1'b0}};
-          scale_bus_q[rail*LVR_SCALE_W+:LVR_SCALE_W] <= {LVR_SCALE_W{1'b0}};
+          ff_scale_act_q[rail*LVR_SCALE_W+:LVR_SCALE_W] <= {LVR_SCALE_W{1'b0}};
+          ff_scale_bus_q[rail*LVR_SCALE_W+:LVR_SCALE_W] <= {LVR_SCALE_W{1'b0}};
         end else begin
-          if (commit_here) begin
-            scale_act_q[rail*LVR_SCALE_W+:LVR_SCALE_W] <=
-                scale_bus_q[rail*LVR_SCALE_W+:LVR_SCALE_W];
-          end else if (write_here && !scale_bus_s2) begin
-            scale_act_q[rail*LVR_SCALE_W+:LVR_SCALE_W] <= scale_s2;
+          if (ff_commit_here) begin
+            ff_scale_act_q[rail*LVR_SCALE_W+:LVR_SCALE_W] <=
+                ff_scale_bus_q[rail*LVR_SCALE_W+:LVR_SCALE_W];
+          end else if (ff_write_here && !ff_scale_bus_s2) begin
+            ff_scale_act_q[rail*LVR_SCALE_W+:LVR_SCALE_W] <= ff_scale_s2;
           end
-          if (write_here && scale_bus_s2) begin
-            scale_bus_q[rail*LVR_SCALE_W+:LVR_SCALE_W] <= scale_s2;
+          if (ff_write_here && ff_scale_bus_s2) begin
+            ff_scale_bus_q[rail*LVR_SCALE_W+:LVR_SCALE_W] <= ff_scale_s2;
           end
         end
       end
@@ -339,88 +339,88 @@ module lvr_ff #(
   endgenerate
 
   // On-time: pick the scale for the record
-  reg [LVR_SCALE_W-1:0] rec_scale_s0;
+  reg [LVR_SCALE_W-1:0] ff_rec_scale_s0;
 
   always @(*) begin : read_scale_s0
     integer r;
-    rec_scale_s0 = {LVR_SCALE_W{1'b0}};
+    ff_rec_scale_s0 = {LVR_SCALE_W{1'b0}};
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       if (comp_rail == r[LVR_RAIL_CH_W-1:0]) begin
-        rec_scale_s0 = comp_commit ? scale_bus_q[r*LVR_SCALE_W+:LVR_SCALE_W] :
-            scale_act_q[r*LVR_SCALE_W+:LVR_SCALE_W];
+        ff_rec_scale_s0 = comp_commit ? ff_scale_bus_q[r*LVR_SCALE_W+:LVR_SCALE_W] :
+            ff_scale_act_q[r*LVR_SCALE_W+:LVR_SCALE_W];
       end
     end
   end
 
-  reg rec_valid_s1;
-  reg [LVR_RAIL_CH_W-1:0] rec_rail_s1;
-  reg rec_commit_s1;
-  reg rec_swap_s1;
-  reg rec_run_s1;
-  reg [LVR_U_W-1:0] rec_u_s1;
-  reg [LVR_SCALE_W-1:0] rec_scale_s1;
+  reg ff_rec_valid_s1;
+  reg [LVR_RAIL_CH_W-1:0] ff_rec_rail_s1;
+  reg ff_rec_commit_s1;
+  reg ff_rec_swap_s1;
+  reg ff_rec_run_s1;
+  reg [LVR_U_W-1:0] ff_rec_u_s1;
+  reg [LVR_SCALE_W-1:0] ff_rec_scale_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_valid_s1  <= 1'b0;
-      rec_rail_s1   <= {LVR_RAIL_CH_W{1'b0}};
-      rec_commit_s1 <= 1'b0;
-      rec_swap_s1   <= 1'b0;
-      rec_run_s1    <= 1'b0;
-      rec_u_s1      <= {LVR_U_W{1'b0}};
-      rec_scale_s1  <= {LVR_SCALE_W{1'b0}};
+      ff_rec_valid_s1  <= 1'b0;
+      ff_rec_rail_s1   <= {LVR_RAIL_CH_W{1'b0}};
+      ff_rec_commit_s1 <= 1'b0;
+      ff_rec_swap_s1   <= 1'b0;
+      ff_rec_run_s1    <= 1'b0;
+      ff_rec_u_s1      <= {LVR_U_W{1'b0}};
+      ff_rec_scale_s1  <= {LVR_SCALE_W{1'b0}};
     end else begin
-      rec_valid_s1 <= comp_valid;
+      ff_rec_valid_s1 <= comp_valid;
       if (comp_valid) begin
-        rec_rail_s1   <= comp_rail;
-        rec_commit_s1 <= comp_commit;
-        rec_swap_s1   <= comp_swap;
-        rec_run_s1    <= comp_run;
-        rec_u_s1      <= comp_u;
-        rec_scale_s1  <= rec_scale_s0;
+        ff_rec_rail_s1   <= comp_rail;
+        ff_rec_commit_s1 <= comp_commit;
+        ff_rec_swap_s1   <= comp_swap;
+        ff_rec_run_s1    <= comp_run;
+        ff_rec_u_s1      <= comp_u;
+        ff_rec_scale_s1  <= ff_rec_scale_s0;
       end
     end
   end
 
   // u * S, partial products
-  reg rec_valid_s2;
-  reg [LVR_RAIL_CH_W-1:0] rec_rail_s2;
-  reg rec_commit_s2;
-  reg rec_swap_s2;
-  reg rec_run_s2;
-  reg [TPP_LO_W-1:0] tpp_lo_s2;
-  reg [TPP_HI_W-1:0] tpp_hi_s2;
+  reg ff_rec_valid_s2;
+  reg [LVR_RAIL_CH_W-1:0] ff_rec_rail_s2;
+  reg ff_rec_commit_s2;
+  reg ff_rec_swap_s2;
+  reg ff_rec_run_s2;
+  reg [TPP_LO_W-1:0] ff_tpp_lo_s2;
+  reg [TPP_HI_W-1:0] ff_tpp_hi_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_valid_s2  <= 1'b0;
-      rec_rail_s2   <= {LVR_RAIL_CH_W{1'b0}};
-      rec_commit_s2 <= 1'b0;
-      rec_swap_s2   <= 1'b0;
-      rec_run_s2    <= 1'b0;
-      tpp_lo_s2     <= {TPP_LO_W{1'b0}};
-      tpp_hi_s2     <= {TPP_HI_W{1'b0}};
+      ff_rec_valid_s2  <= 1'b0;
+      ff_rec_rail_s2   <= {LVR_RAIL_CH_W{1'b0}};
+      ff_rec_commit_s2 <= 1'b0;
+      ff_rec_swap_s2   <= 1'b0;
+      ff_rec_run_s2    <= 1'b0;
+      ff_tpp_lo_s2     <= {TPP_LO_W{1'b0}};
+      ff_tpp_hi_s2     <= {TPP_HI_W{1'b0}};
     end else begin
-      rec_valid_s2 <= rec_valid_s1;
-      if (rec_valid_s1) begin
-        rec_rail_s2   <= rec_rail_s1;
-        rec_commit_s2 <= rec_commit_s1;
-        rec_swap_s2   <= rec_swap_s1;
-        rec_run_s2    <= rec_run_s1;
-        tpp_lo_s2     <= rec_u_s1 * rec_scale_s1[S_LO_W-1:0];
-        tpp_hi_s2     <= rec_u_s1 * rec_scale_s1[LVR_SCALE_W-1:S_LO_W];
+      ff_rec_valid_s2 <= ff_rec_valid_s1;
+      if (ff_rec_valid_s1) begin
+        ff_rec_rail_s2   <= ff_rec_rail_s1;
+        ff_rec_commit_s2 <= ff_rec_commit_s1;
+        ff_rec_swap_s2   <= ff_rec_swap_s1;
+        ff_rec_run_s2    <= ff_rec_run_s1;
+        ff_tpp_lo_s2     <= ff_rec_u_s1 * ff_rec_scale_s1[S_LO_W-1:0];
+        ff_tpp_hi_s2     <= ff_rec_u_s1 * ff_rec_scale_s1[LVR_SCALE_W-1:S_LO_W];
       end
     end
   end
 
   // Sum, shift by 18 and saturate to 20 bits
-  wire [TSUM_W-1:0] tsum_s2 = {1'b0, tpp_hi_s2} +
-      {{(TSUM_W - TPP_LO_W + S_LO_W) {1'b0}}, tpp_lo_s2[TPP_LO_W-1:S_LO_W]};
-  wire [TVAL_W-1:0] tval_s2 = tsum_s2[TSUM_W-1:TSUM_SHIFT];
-  wire [LVR_TON_W-1:0] ton_s2 = (|tval_s2[TVAL_W-1:LVR_TON_W]) ?
-      {LVR_TON_W{1'b1}} : tval_s2[LVR_TON_W-1:0];
-  wire [S_LO_W-1:0] unused_tpp_lo_s2 = tpp_lo_s2[S_LO_W-1:0];
-  wire [TSUM_SHIFT-1:0] unused_tsum_s2 = tsum_s2[TSUM_SHIFT-1:0];
+  wire [TSUM_W-1:0] ff_tsum_s2 = {1'b0, ff_tpp_hi_s2} +
+      {{(TSUM_W - TPP_LO_W + S_LO_W) {1'b0}}, ff_tpp_lo_s2[TPP_LO_W-1:S_LO_W]};
+  wire [TVAL_W-1:0] ff_tval_s2 = ff_tsum_s2[TSUM_W-1:TSUM_SHIFT];
+  wire [LVR_TON_W-1:0] ff_ton_s2 = (|ff_tval_s2[TVAL_W-1:LVR_TON_W]) ?
+      {LVR_TON_W{1'b1}} : ff_tval_s2[LVR_TON_W-1:0];
+  wire [S_LO_W-1:0] ff_unused_tpp_lo_s2 = ff_tpp_lo_s2[S_LO_W-1:0];
+  wire [TSUM_SHIFT-1:0] ff_unused_tsum_s2 = ff_tsum_s2[TSUM_SHIFT-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,86 +431,86 @@ module lvr_ff #(
       ff_swap   <= 1'b0;
       ff_run    <= 1'b0;
     end else begin
-      ff_valid <= rec_valid_s2;
-      if (rec_valid_s2) begin
-        ff_rail   <= rec_rail_s2;
-        ff_ton    <= ton_s2;
-        ff_commit <= rec_commit_s2;
-        ff_swap   <= rec_swap_s2;
-        ff_run    <= rec_run_s2;
+      ff_valid <= ff_rec_valid_s2;
+      if (ff_rec_valid_s2) begin
+        ff_rail   <= ff_rec_rail_s2;
+        ff_ton    <= ff_ton_s2;
+        ff_commit <= ff_rec_commit_s2;
+        ff_swap   <= ff_rec_swap_s2;
+        ff_run    <= ff_rec_run_s2;
       end
     end
   end
 
   // Duty ceiling, one rail per cycle in turn
-  reg [LVR_RAIL_CH_W-1:0] ceil_rail_q;
-  reg [LVR_VIN_W-1:0] ceil_vin_s0;
-  reg [LVR_DUTY_W-1:0] ceil_dmax_s0;
+  reg [LVR_RAIL_CH_W-1:0] ff_ceil_rail_q;
+  reg [LVR_VIN_W-1:0] ff_ceil_vin_s0;
+  reg [LVR_DUTY_W-1:0] ff_ceil_dmax_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ceil_rail_q <= {LVR_RAIL_CH_W{1'b0}};
+      ff_ceil_rail_q <= {LVR_RAIL_CH_W{1'b0}};
     end else begin
-      ceil_rail_q <= (ceil_rail_q == LAST_RAIL) ? {LVR_RAIL_CH_W{1'b0}} : ceil_rail_q + 1'b1;
+      ff_ceil_rail_q <= (ff_ceil_rail_q == LAST_RAIL) ? {LVR_RAIL_CH_W{1'b0}} : ff_ceil_rail_q + 1'b1;
     end
   end
 
   always @(*) begin : read_ceil_s0
     integer r;
-    ceil_vin_s0  = {LVR_VIN_W{1'b0}};
-    ceil_dmax_s0 = {LVR_DUTY_W{1'b0}};
+    ff_ceil_vin_s0  = {LVR_VIN_W{1'b0}};
+    ff_ceil_dmax_s0 = {LVR_DUTY_W{1'b0}};
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      if (ceil_rail_q == r[LVR_RAIL_CH_W-1:0]) begin
-        ceil_vin_s0  = ff_vin[r*LVR_VIN_W+:LVR_VIN_W];
-        ceil_dmax_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_DMAX+:LVR_DUTY_W];
+      if (ff_ceil_rail_q == r[LVR_RAIL_CH_W-1:0]) begin
+        ff_ceil_vin_s0  = ff_vin[r*LVR_VIN_W+:LVR_VIN_W];
+        ff_ceil_dmax_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_DMAX+:LVR_DUTY_W];
       end
     end
   end
 
-  reg [LVR_RAIL_CH_W-1:0] ceil_rail_s1;
-  reg [VD_W-1:0] ceil_vd_s1;
+  reg [LVR_RAIL_CH_W-1:0] ff_ceil_rail_s1;
+  reg [VD_W-1:0] ff_ceil_vd_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ceil_rail_s1 <= {LVR_RAIL_CH_W{1'b0}};
-      ceil_vd_s1   <= {VD_W{1'b0}};
+      ff_ceil_rail_s1 <= {LVR_RAIL_CH_W{1'b0}};
+      ff_ceil_vd_s1   <= {VD_W{1'b0}};
     end else begin
-      ceil_rail_s1 <= ceil_rail_q;
-      ceil_vd_s1   <= ceil_vin_s0 * ceil_dmax_s0;
+      ff_ceil_rail_s1 <= ff_ceil_rail_q;
+      ff_ceil_vd_s1   <= ff_ceil_vin_s0 * ff_ceil_dmax_s0;
     end
   end
 
   // 5243 = 5216 + 27, one partial product each
-  reg [LVR_RAIL_CH_W-1:0] ceil_rail_s2;
-  reg [CEIL_A_W-1:0] ceil_a_s2;
-  reg [CEIL_B_W-1:0] ceil_b_s2;
+  reg [LVR_RAIL_CH_W-1:0] ff_ceil_rail_s2;
+  reg [CEIL_A_W-1:0] ff_ceil_a_s2;
+  reg [CEIL_B_W-1:0] ff_ceil_b_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ceil_rail_s2 <= {LVR_RAIL_CH_W{1'b0}};
-      ceil_a_s2    <= {CEIL_A_W{1'b0}};
-      ceil_b_s2    <= {CEIL_B_W{1'b0}};
+      ff_ceil_rail_s2 <= {LVR_RAIL_CH_W{1'b0}};
+      ff_ceil_a_s2    <= {CEIL_A_W{1'b0}};
+      ff_ceil_b_s2    <= {CEIL_B_W{1'b0}};
     end else begin
-      ceil_rail_s2 <= ceil_rail_s1;
-      ceil_a_s2    <= {{(CEIL_A_W - VD_W) {1'b0}}, ceil_vd_s1} * CEIL_MUL_A;
-      ceil_b_s2    <= {{(CEIL_B_W - VD_W) {1'b0}}, ceil_vd_s1} * CEIL_MUL_B;
+      ff_ceil_rail_s2 <= ff_ceil_rail_s1;
+      ff_ceil_a_s2    <= {{(CEIL_A_W - VD_W) {1'b0}}, ff_ceil_vd_s1} * CEIL_MUL_A;
+      ff_ceil_b_s2    <= {{(CEIL_B_W - VD_W) {1'b0}}, ff_ceil_vd_s1} * CEIL_MUL_B;
     end
   end
 
-  wire [CEIL_SUM_W-1:0] ceil_sum_s2 = {1'b0, ceil_a_s2} +
-      {{(CEIL_SUM_W - CEIL_B_W) {1'b0}}, ceil_b_s2};
-  wire [CEIL_VAL_W-1:0] ceil_val_s2 = ceil_sum_s2[CEIL_SUM_W-1:CEIL_SHIFT];
-  wire [LVR_U_W-1:0] ceiling_s2 = (|ceil_val_s2[CEIL_VAL_W-1:LVR_U_W]) ?
-      {LVR_U_W{1'b1}} : ceil_val_s2[LVR_U_W-1:0];
-  wire [CEIL_SHIFT-1:0] unused_ceil_sum_s2 = ceil_sum_s2[CEIL_SHIFT-1:0];
+  wire [CEIL_SUM_W-1:0] ff_ceil_sum_s2 = {1'b0, ff_ceil_a_s2} +
+      {{(CEIL_SUM_W - CEIL_B_W) {1'b0}}, ff_ceil_b_s2};
+  wire [CEIL_VAL_W-1:0] ff_ceil_val_s2 = ff_ceil_sum_s2[CEIL_SUM_W-1:CEIL_SHIFT];
+  wire [LVR_U_W-1:0] ff_ceiling_s2 = (|ff_ceil_val_s2[CEIL_VAL_W-1:LVR_U_W]) ?
+      {LVR_U_W{1'b1}} : ff_ceil_val_s2[LVR_U_W-1:0];
+  wire [CEIL_SHIFT-1:0] ff_unused_ceil_sum_s2 = ff_ceil_sum_s2[CEIL_SHIFT-1:0];
 
   generate
     for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_ceiling
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ff_ceiling[rail*LVR_U_W+:LVR_U_W] <= {LVR_U_W{1'b0}};
-        end else if (ceil_rail_s2 == rail) begin
-          ff_ceiling[rail*LVR_U_W+:LVR_U_W] <= ceiling_s2;
+        end else if (ff_ceil_rail_s2 == rail) begin
+          ff_ceiling[rail*LVR_U_W+:LVR_U_W] <= ff_ceiling_s2;
         end
       end
     end

@@ -238,9 +238,16 @@ uint32_t FfRail::ceiling() const { return have_vin_ ? ff_ceiling(vin_now_, cfg_.
 // ---------------------------------------------------------------------------
 // Reference generator
 
-static constexpr int kParkSamples = 3;
 static constexpr int kParkInterval = 64;
 static constexpr uint32_t kDacMax = 8191;
+static constexpr int kTrimW = 12;
+
+static int64_t ref_target(const RefConfig& cfg) {
+  int64_t margin = 0;
+  if (cfg.margin_sel == 1) margin = cfg.margin_hi;
+  if (cfg.margin_sel == 2) margin = -int64_t(cfg.margin_lo);
+  return std::min<int64_t>(std::max<int64_t>((int64_t(cfg.setpoint) + margin) * 256, 0), int64_t(kDacMax) << 8);
+}
 
 void RefModel::reset() { *this = RefModel(); }
 
@@ -248,13 +255,13 @@ void RefModel::start() {
   ramp_ = 0;
   out_.prebias = true;
   out_.de = true;
+  out_.abs_check = false;
   out_.state = REF_PARK;
+  park_count_ = 0;
+  ramp_samples_ = 0;
   out_.ss_done = false;
   out_.stop_done = false;
   out_.down = false;
-  park_count_ = 0;
-  prebias_samples_ = 0;
-  return_state_ = REF_RAMP;
 }
 
 void RefModel::start(const RefConfig& cfg) {
@@ -262,59 +269,84 @@ void RefModel::start(const RefConfig& cfg) {
   out_.dac = cfg.ov_abs & kDacMax;
 }
 
-RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const RefConfig& cfg) {
-  (void)efe_sat;
-  int64_t margin = 0;
-  if (cfg.margin_sel == 1) margin = cfg.margin_hi;
-  if (cfg.margin_sel == 2) margin = -int64_t(cfg.margin_lo);
-  const int64_t target =
-      std::min<int64_t>(std::max<int64_t>((int64_t(cfg.setpoint) + margin) * 256, 0), int64_t(kDacMax) << 8);
+void RefModel::update_flags(const RefConfig& cfg) {
+  out_.ss_done = out_.state == REF_REG || out_.state == REF_STOP;
+  out_.stop_done = out_.state == REF_STOP && ramp_ == 0;
+  out_.down = out_.state == REF_STOP || (out_.state == REF_REG && int64_t(ramp_) > ref_target(cfg));
+}
 
-  out_.abs_check = false;
-  bool park_dac = false;
+void RefModel::update_dac(const RefConfig& cfg, bool hysteresis) {
+  const int64_t trim = sext(uint64_t(cfg.trim), kTrimW);
+  const int64_t x = std::min<int64_t>(std::max<int64_t>((ramp_ >> 4) + trim, 0), int64_t(kDacMax) * 16);
+  const int64_t h = std::min<uint32_t>(cfg.hyst, 7);
+  const int64_t diff = x - 16 * int64_t(out_.dac);
+  if (!hysteresis || (diff < 0 ? -diff : diff) > 8 + h)
+    out_.dac = uint32_t(std::min<int64_t>((x + 8) >> 4, kDacMax));
+}
 
-  if (rail_state == RAIL_OFF || rail_state == RAIL_LATCHED) {
+bool RefModel::sequencer(int rail_state, bool start_pulse, const RefConfig& cfg) {
+  bool applied = false;
+  if (start_pulse) {
+    start(cfg);
+    applied = true;
+  } else if ((rail_state == RAIL_OFF || rail_state == RAIL_LATCHED) && out_.state != REF_IDLE) {
     out_ = RefOut();
     ramp_ = 0;
-    return out_;
-  }
-  if (rail_state == RAIL_SHUTDOWN || rail_state == RAIL_WAIT) {
+    applied = true;
+  } else if ((rail_state == RAIL_SHUTDOWN || rail_state == RAIL_WAIT) && out_.state != REF_HOLD) {
     out_.state = REF_HOLD;
-    return out_;
-  }
-
-  if (rail_state == RAIL_SOFTSTOP && (out_.state == REF_RAMP || out_.state == REF_REG)) {
+    out_.abs_check = false;
+    applied = true;
+  } else if (rail_state == RAIL_SOFTSTOP &&
+             (out_.state == REF_PARK || out_.state == REF_RAMP || out_.state == REF_REG)) {
     out_.state = REF_STOP;
+    out_.de = false;
+    out_.abs_check = false;
+    applied = true;
   }
+  if (applied) update_flags(cfg);
+  return applied;
+}
+
+RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const RefConfig& cfg) {
+  (void)efe_sat;  // a saturated positive sample has efe_err >= 0 already
+  if (sequencer(rail_state, false, cfg)) return out_;
+  const int64_t target = ref_target(cfg);
 
   switch (out_.state) {
     case REF_PARK:
       park_count_++;
-      out_.abs_check = (park_count_ == 1);
-      if (park_count_ >= kParkSamples) {
-        out_.state = return_state_;
-        park_count_ = 0;
+      if (park_count_ == 1) {
+        out_.abs_check = true;
+      } else if (park_count_ == 2) {
+        out_.abs_check = false;
+        update_dac(cfg, false);
       } else {
-        park_dac = true;
+        out_.state = REF_RAMP;
+        park_count_ = 0;
+        ramp_samples_ = 0;
       }
       break;
     case REF_RAMP: {
       if (out_.prebias && efe_err >= 0) out_.prebias = false;
-      const int64_t next = std::min<int64_t>(int64_t(ramp_) + cfg.ss_slew, target);
-      ramp_ = uint32_t(std::max<int64_t>(next, 0));
-      if (int64_t(ramp_) >= target) {
-        ramp_ = uint32_t(target);
-        out_.prebias = false;
+      bool park = false;
+      if (target <= int64_t(ramp_) + cfg.ss_slew) {
+        ramp_ = uint32_t(std::max<int64_t>(target, ramp_));
         out_.state = REF_REG;
+        out_.prebias = false;
         out_.de = false;
-      } else if (out_.prebias) {
-        prebias_samples_++;
-        if (prebias_samples_ >= kParkInterval) {
-          prebias_samples_ = 0;
-          out_.state = REF_PARK;
-          park_count_ = 0;
-          park_dac = true;
-        }
+      } else {
+        ramp_ += cfg.ss_slew;
+        ramp_samples_++;
+        if (out_.prebias && ramp_samples_ >= kParkInterval) park = true;
+      }
+      if (park) {
+        out_.state = REF_PARK;
+        park_count_ = 0;
+        ramp_samples_ = 0;
+        out_.dac = cfg.ov_abs & kDacMax;
+      } else {
+        update_dac(cfg, true);
       }
       break;
     }
@@ -324,27 +356,17 @@ RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const Ref
         ramp_ = uint32_t(std::min<int64_t>(r + cfg.slew, target));
       else if (r > target)
         ramp_ = uint32_t(std::max<int64_t>(r - cfg.slew, target));
+      update_dac(cfg, true);
       break;
     }
     case REF_STOP:
       ramp_ = uint32_t(std::max<int64_t>(int64_t(ramp_) - cfg.ss_slew, 0));
+      update_dac(cfg, true);
       break;
     default:
       break;
   }
-
-  out_.ss_done = (out_.state == REF_REG || out_.state == REF_STOP);
-  out_.stop_done = (out_.state == REF_STOP && ramp_ == 0);
-  out_.down = (out_.state == REF_STOP) || (out_.state == REF_REG && int64_t(ramp_) > target);
-
-  if (park_dac || out_.state == REF_PARK) {
-    out_.dac = cfg.ov_abs & kDacMax;
-  } else {
-    const int64_t x = std::min<int64_t>(std::max<int64_t>((ramp_ >> 4) + cfg.trim, 0), int64_t(kDacMax) * 16);
-    const int64_t h = std::min<uint32_t>(cfg.hyst, 7);
-    const int64_t diff = x - 16 * int64_t(out_.dac);
-    if ((diff < 0 ? -diff : diff) > 8 + h) out_.dac = uint32_t(std::min<int64_t>((x + 8) >> 4, kDacMax));
-  }
+  update_flags(cfg);
   return out_;
 }
 

@@ -197,23 +197,27 @@ struct RefOut {
   bool abs_fault = false;  // the PARK check saw the output at or above the limit
 };
 
+// Call sequencer() every cycle with prot_state and prot_start; it returns
+// true when an event applied, and a sample in that cycle is then ignored.
+// sample() applies the same events itself when they are still due.
 class RefModel {
  public:
   void reset();
-  void start();                        // prot_start
-  void start(const RefConfig& cfg);    // prot_start, with the PARK code on the DAC at once
+  void start();                      // prot_start
+  void start(const RefConfig& cfg);  // prot_start, with the PARK code on the DAC at once
+  bool sequencer(int rail_state, bool start_pulse, const RefConfig& cfg);
   // One error sample of the rail, with the sequencer state in effect
   RefOut sample(int64_t efe_err, bool efe_sat, int rail_state, const RefConfig& cfg);
   const RefOut& out() const { return out_; }
   uint32_t ramp() const { return ramp_; }
 
  private:
-  void set_state_from(int rail_state);
+  void update_flags(const RefConfig& cfg);
+  void update_dac(const RefConfig& cfg, bool hysteresis);
   uint32_t ramp_ = 0;
   RefOut out_;
   int park_count_ = 0;
-  int prebias_samples_ = 0;
-  int return_state_ = REF_RAMP;
+  int ramp_samples_ = 0;
 };
 
 // ---------------------------------------------------------------------------

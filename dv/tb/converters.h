@@ -1,0 +1,100 @@
+// Converter models: error ADC with its reference DAC, current, Vin and
+// temperature ADCs
+#pragma once
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <vector>
+
+struct PortSample {
+    bool valid = false;
+    uint32_t data = 0;
+    uint32_t chan = 0;
+};
+
+struct ErrorAdcRail {
+    int arrival = 0;       // cycle within the 16-cycle frame
+    int latency = 8;       // conversion start to delivery, cycles
+    int offset = 0;        // codes added to every conversion
+    double noise = 0.0;    // rms, codes
+    bool stall = false;
+};
+
+class ErrorAdc {
+public:
+    static constexpr double kLsb = 0.5e-3;
+    static constexpr double kDacLsb = 0.25e-3;
+    static constexpr int kFrame = 16;
+    std::vector<ErrorAdcRail> rails;
+    int pending_bad = 0;     // out-of-range channel samples to inject
+    int bad_chan = 3;
+    uint64_t delivered = 0;
+
+    void configure(int num_rails, uint32_t seed);
+    void reset();
+    // Starts conversions and returns what the port carries in `cycle`
+    PortSample tick(uint64_t cycle, const std::vector<double>& output,
+                    const std::vector<uint32_t>& dac);
+    static int convert(double reference, double output, int offset);
+    // one extra sample on the port in `cycle`
+    void force(uint64_t cycle, int rail, int code) { queue_.push_front({cycle, rail, code}); }
+
+private:
+    struct Pending {
+        uint64_t due;
+        int rail;
+        int code;
+    };
+    std::deque<Pending> queue_;
+    std::mt19937 rng_;
+};
+
+class CurrentAdc {
+public:
+    static constexpr double kLsb = 62.5e-3;
+    static constexpr int kZero = 64;
+    int latency = 4;
+    int pending_bad = 0;
+    int bad_chan = 31;
+    uint64_t delivered = 0;
+    void reset() { queue_.clear(); }
+    void strobe(uint64_t cycle, int phase, double current);
+    PortSample tick(uint64_t cycle);
+    static uint32_t convert(double current);
+
+private:
+    struct Pending {
+        uint64_t due;
+        int phase;
+        uint32_t code;
+    };
+    std::deque<Pending> queue_;
+};
+
+class VinAdc {
+public:
+    static constexpr double kLsb = 5e-3;
+    int interval = 32;
+    int pending_bad = 0;
+    int bad_chan = 3;
+    bool stall = false;
+    std::vector<uint32_t> last_code;
+    void configure(int num_rails) { num_rails_ = num_rails; last_code.assign(num_rails, 0); }
+    PortSample tick(uint64_t cycle, double vin);
+    static uint32_t convert(double vin);
+
+private:
+    int num_rails_ = 1;
+};
+
+class TempAdc {
+public:
+    int interval = 4;
+    int pending_bad = 0;
+    int bad_chan = 31;
+    bool stall = false;
+    std::vector<double> celsius;
+    void configure(int num_phases) { celsius.assign(num_phases, 50.0); }
+    PortSample tick(uint64_t cycle);
+    static uint32_t convert(double celsius);
+};

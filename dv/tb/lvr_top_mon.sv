@@ -1,0 +1,237 @@
+// Stream monitor bound into lvr_top; hands every record to the C++ scoreboard
+
+module lvr_top_mon #(
+    parameter integer NUM_RAILS  = 1,
+    parameter integer NUM_PHASES = 6
+) (
+    input wire                      clk,
+    input wire                      eadc_ok,
+    input wire                      iadc_ok,
+    input wire                      vadc_ok,
+    input wire                      tadc_ok,
+    input wire [               3:0] cvt_drop,
+    input wire                      efe_valid,
+    input wire [               1:0] efe_rail,
+    input wire [              17:0] efe_err,
+    input wire                      efe_sat,
+    input wire                      efe_outlier,
+    input wire [  NUM_RAILS*13-1:0] ref_dac,
+    input wire [   NUM_RAILS*3-1:0] ref_state,
+    input wire [     NUM_RAILS-1:0] ref_prebias,
+    input wire [     NUM_RAILS-1:0] ref_de,
+    input wire [     NUM_RAILS-1:0] ref_down,
+    input wire [     NUM_RAILS-1:0] ref_ss_done,
+    input wire [     NUM_RAILS-1:0] ref_stop_done,
+    input wire [     NUM_RAILS-1:0] ref_abs_check,
+    input wire [     NUM_RAILS-1:0] comp_boundary,
+    input wire [     NUM_RAILS-1:0] comp_swap_ready,
+    input wire [     NUM_RAILS-1:0] comp_swap_taken,
+    input wire                      comp_valid,
+    input wire [               1:0] comp_rail,
+    input wire [              17:0] comp_u,
+    input wire                      comp_commit,
+    input wire                      comp_swap,
+    input wire                      comp_run,
+    input wire [     NUM_RAILS-1:0] comp_clamp_hi,
+    input wire [     NUM_RAILS-1:0] comp_clamp_lo,
+    input wire [     NUM_RAILS-1:0] comp_overrun,
+    input wire [     NUM_RAILS-1:0] comp_dsat,
+    input wire                      ff_valid,
+    input wire [               1:0] ff_rail,
+    input wire [              19:0] ff_ton,
+    input wire                      ff_commit,
+    input wire                      ff_swap,
+    input wire                      ff_run,
+    input wire [  NUM_RAILS*18-1:0] ff_ceiling,
+    input wire [  NUM_RAILS*12-1:0] ff_vin,
+    input wire [     NUM_RAILS-1:0] ff_vin_valid,
+    input wire [    NUM_PHASES-1:0] phm_active,
+    input wire [   NUM_RAILS*5-1:0] phm_count,
+    input wire [ NUM_PHASES*11-1:0] phm_offset,
+    input wire [    NUM_PHASES-1:0] phm_ramping,
+    input wire [  NUM_PHASES*5-1:0] phm_ramp_scale,
+    input wire [     NUM_RAILS-1:0] pwm_period_start,
+    input wire [  NUM_RAILS*11-1:0] pwm_period,
+    input wire [    NUM_PHASES-1:0] pwm_ph_ton_valid,
+    input wire [ NUM_PHASES*20-1:0] pwm_ph_ton,
+    input wire [    NUM_PHASES-1:0] pwm_de,
+    input wire [     NUM_RAILS-1:0] pwm_stale,
+    input wire [   NUM_RAILS*3-1:0] prot_state,
+    input wire [     NUM_RAILS-1:0] prot_start,
+    input wire [     NUM_RAILS-1:0] prot_run,
+    input wire [     NUM_RAILS-1:0] prot_shutdown,
+    input wire [     NUM_RAILS-1:0] prot_hold_low,
+    input wire [    NUM_PHASES-1:0] prot_phase_fault,
+    input wire [   NUM_RAILS*7-1:0] prot_fault_status,
+    input wire [   NUM_RAILS*7-1:0] prot_first_fault,
+    input wire [     NUM_RAILS-1:0] reg_active_bank,
+    input wire [     NUM_RAILS-1:0] reg_swap_pending,
+    input wire [     NUM_RAILS-1:0] reg_commit_armed,
+    input wire [     NUM_RAILS-1:0] reg_rail_en
+);
+
+  import "DPI-C" function void lvr_mon_cvt(
+    input int eadc,
+    input int iadc,
+    input int vadc,
+    input int tadc,
+    input int drop
+  );
+  import "DPI-C" function void lvr_mon_efe(
+    input int rail,
+    input int err,
+    input int sat,
+    input int outlier
+  );
+  import "DPI-C" function void lvr_mon_comp(
+    input int rail,
+    input int u,
+    input int commit,
+    input int swap,
+    input int run
+  );
+  import "DPI-C" function void lvr_mon_ff(
+    input int rail,
+    input int ton,
+    input int commit,
+    input int swap,
+    input int run
+  );
+  import "DPI-C" function void lvr_mon_rail(
+    input int rail,
+    input int seq_state,
+    input int dac,
+    input int ref_st,
+    input int ref_flags,
+    input int comp_flags,
+    input int prot_flags,
+    input int period,
+    input int ceiling,
+    input int vin,
+    input int count,
+    input int faults
+  );
+  import "DPI-C" function void lvr_mon_phase(
+    input int phase,
+    input int flags,
+    input int offset,
+    input int ramp_scale,
+    input int ton
+  );
+
+  integer r;
+  integer p;
+
+  always @(posedge clk) begin
+    lvr_mon_cvt({31'd0, eadc_ok}, {31'd0, iadc_ok}, {31'd0, vadc_ok}, {31'd0, tadc_ok},
+                {28'd0, cvt_drop});
+
+    if (efe_valid) begin
+      lvr_mon_efe({30'd0, efe_rail}, {{14{efe_err[17]}}, efe_err}, {31'd0, efe_sat},
+                  {31'd0, efe_outlier});
+    end
+
+    if (comp_valid) begin
+      lvr_mon_comp({30'd0, comp_rail}, {14'd0, comp_u}, {31'd0, comp_commit}, {31'd0, comp_swap},
+                   {31'd0, comp_run});
+    end
+
+    if (ff_valid) begin
+      lvr_mon_ff({30'd0, ff_rail}, {12'd0, ff_ton}, {31'd0, ff_commit}, {31'd0, ff_swap},
+                 {31'd0, ff_run});
+    end
+
+    for (r = 0; r < NUM_RAILS; r = r + 1) begin
+      lvr_mon_rail(r, {29'd0, prot_state[r*3+:3]}, {19'd0, ref_dac[r*13+:13]},
+                   {29'd0, ref_state[r*3+:3]},
+                   {26'd0, ref_abs_check[r], ref_stop_done[r], ref_ss_done[r], ref_down[r],
+                    ref_de[r], ref_prebias[r]},
+                   {25'd0, comp_dsat[r], comp_overrun[r], comp_clamp_lo[r], comp_clamp_hi[r],
+                    comp_swap_taken[r], comp_swap_ready[r], comp_boundary[r]},
+                   {22'd0, reg_rail_en[r], reg_commit_armed[r], reg_swap_pending[r],
+                    reg_active_bank[r], pwm_stale[r], pwm_period_start[r], prot_hold_low[r],
+                    prot_shutdown[r], prot_run[r], prot_start[r]},
+                   {21'd0, pwm_period[r*11+:11]}, {14'd0, ff_ceiling[r*18+:18]},
+                   {19'd0, ff_vin_valid[r], ff_vin[r*12+:12]}, {27'd0, phm_count[r*5+:5]},
+                   {18'd0, prot_first_fault[r*7+:7], prot_fault_status[r*7+:7]});
+    end
+
+    for (p = 0; p < NUM_PHASES; p = p + 1) begin
+      lvr_mon_phase(p,
+                    {26'd0, pwm_ph_ton_valid[p], pwm_de[p], prot_phase_fault[p], phm_ramping[p],
+                     1'b0, phm_active[p]}, {21'd0, phm_offset[p*11+:11]},
+                    {27'd0, phm_ramp_scale[p*5+:5]}, {12'd0, pwm_ph_ton[p*20+:20]});
+    end
+  end
+
+endmodule
+
+bind lvr_top lvr_top_mon #(
+    .NUM_RAILS (NUM_RAILS),
+    .NUM_PHASES(NUM_PHASES)
+) u_harness_mon (
+    .clk             (clk),
+    .eadc_ok         (eadc_ok),
+    .iadc_ok         (iadc_ok),
+    .vadc_ok         (vadc_ok),
+    .tadc_ok         (tadc_ok),
+    .cvt_drop        (cvt_drop),
+    .efe_valid       (efe_valid),
+    .efe_rail        (efe_rail),
+    .efe_err         (efe_err),
+    .efe_sat         (efe_sat),
+    .efe_outlier     (efe_outlier),
+    .ref_dac         (ref_dac),
+    .ref_state       (ref_state),
+    .ref_prebias     (ref_prebias),
+    .ref_de          (ref_de),
+    .ref_down        (ref_down),
+    .ref_ss_done     (ref_ss_done),
+    .ref_stop_done   (ref_stop_done),
+    .ref_abs_check   (ref_abs_check),
+    .comp_boundary   (comp_boundary),
+    .comp_swap_ready (comp_swap_ready),
+    .comp_swap_taken (comp_swap_taken),
+    .comp_valid      (comp_valid),
+    .comp_rail       (comp_rail),
+    .comp_u          (comp_u),
+    .comp_commit     (comp_commit),
+    .comp_swap       (comp_swap),
+    .comp_run        (comp_run),
+    .comp_clamp_hi   (comp_clamp_hi),
+    .comp_clamp_lo   (comp_clamp_lo),
+    .comp_overrun    (comp_overrun),
+    .comp_dsat       (comp_dsat),
+    .ff_valid        (ff_valid),
+    .ff_rail         (ff_rail),
+    .ff_ton          (ff_ton),
+    .ff_commit       (ff_commit),
+    .ff_swap         (ff_swap),
+    .ff_run          (ff_run),
+    .ff_ceiling      (ff_ceiling),
+    .ff_vin          (ff_vin),
+    .ff_vin_valid    (ff_vin_valid),
+    .phm_active      (phm_active),
+    .phm_count       (phm_count),
+    .phm_offset      (phm_offset),
+    .phm_ramping     (phm_ramping),
+    .phm_ramp_scale  (phm_ramp_scale),
+    .pwm_period_start(pwm_period_start),
+    .pwm_period      (pwm_period),
+    .pwm_ph_ton_valid(pwm_ph_ton_valid),
+    .pwm_ph_ton      (pwm_ph_ton),
+    .pwm_de          (pwm_de),
+    .pwm_stale       (pwm_stale),
+    .prot_state      (prot_state),
+    .prot_start      (prot_start),
+    .prot_run        (prot_run),
+    .prot_shutdown   (prot_shutdown),
+    .prot_hold_low   (prot_hold_low),
+    .prot_phase_fault(prot_phase_fault),
+    .prot_fault_status(prot_fault_status),
+    .prot_first_fault(prot_first_fault),
+    .reg_active_bank (reg_active_bank),
+    .reg_swap_pending(reg_swap_pending),
+    .reg_commit_armed(reg_commit_armed),
+    .reg_rail_en     (reg_rail_en)
+);

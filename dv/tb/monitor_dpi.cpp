@@ -1,0 +1,89 @@
+#include "monitor.h"
+
+#include "svdpi.h"
+
+MonitorSink* g_monitor_sink = nullptr;
+uint64_t g_monitor_cycle = 0;
+
+extern "C" void lvr_mon_cvt(int eadc, int iadc, int vadc, int tadc, int drop) {
+    if (!g_monitor_sink) return;
+    CvtLevels c;
+    c.eadc_ok = eadc;
+    c.iadc_ok = iadc;
+    c.vadc_ok = vadc;
+    c.tadc_ok = tadc;
+    c.drop = static_cast<uint32_t>(drop);
+    g_monitor_sink->on_cvt(c);
+}
+
+extern "C" void lvr_mon_efe(int rail, int err, int sat, int outlier) {
+    if (!g_monitor_sink) return;
+    g_monitor_sink->on_efe({g_monitor_cycle, rail, err, sat != 0, outlier != 0});
+}
+
+extern "C" void lvr_mon_comp(int rail, int u, int commit, int swap, int run) {
+    if (!g_monitor_sink) return;
+    g_monitor_sink->on_comp(
+        {g_monitor_cycle, rail, static_cast<uint32_t>(u), commit != 0, swap != 0, run != 0});
+}
+
+extern "C" void lvr_mon_ff(int rail, int ton, int commit, int swap, int run) {
+    if (!g_monitor_sink) return;
+    g_monitor_sink->on_ff(
+        {g_monitor_cycle, rail, static_cast<uint32_t>(ton), commit != 0, swap != 0, run != 0});
+}
+
+extern "C" void lvr_mon_rail(int rail, int seq_state, int dac, int ref_st, int ref_flags,
+                             int comp_flags, int prot_flags, int period, int ceiling, int vin,
+                             int count, int faults) {
+    if (!g_monitor_sink) return;
+    RailLevels l;
+    l.seq_state = seq_state;
+    l.dac = static_cast<uint32_t>(dac);
+    l.ref_state = ref_st;
+    l.prebias = ref_flags & 1;
+    l.de = (ref_flags >> 1) & 1;
+    l.down = (ref_flags >> 2) & 1;
+    l.ss_done = (ref_flags >> 3) & 1;
+    l.stop_done = (ref_flags >> 4) & 1;
+    l.abs_check = (ref_flags >> 5) & 1;
+    l.boundary = comp_flags & 1;
+    l.swap_ready = (comp_flags >> 1) & 1;
+    l.swap_taken = (comp_flags >> 2) & 1;
+    l.clamp_hi = (comp_flags >> 3) & 1;
+    l.clamp_lo = (comp_flags >> 4) & 1;
+    l.overrun = (comp_flags >> 5) & 1;
+    l.dsat = (comp_flags >> 6) & 1;
+    l.start = prot_flags & 1;
+    l.run = (prot_flags >> 1) & 1;
+    l.shutdown = (prot_flags >> 2) & 1;
+    l.hold_low = (prot_flags >> 3) & 1;
+    l.period_start = (prot_flags >> 4) & 1;
+    l.stale = (prot_flags >> 5) & 1;
+    l.active_bank = (prot_flags >> 6) & 1;
+    l.swap_pending = (prot_flags >> 7) & 1;
+    l.commit_armed = (prot_flags >> 8) & 1;
+    l.rail_en = (prot_flags >> 9) & 1;
+    l.period = static_cast<uint32_t>(period);
+    l.ceiling = static_cast<uint32_t>(ceiling);
+    l.vin = static_cast<uint32_t>(vin) & 0xFFF;
+    l.vin_valid = (vin >> 12) & 1;
+    l.count = static_cast<uint32_t>(count);
+    l.fault_status = static_cast<uint32_t>(faults) & 0x7F;
+    l.first_fault = (static_cast<uint32_t>(faults) >> 7) & 0x7F;
+    g_monitor_sink->on_rail(rail, l);
+}
+
+extern "C" void lvr_mon_phase(int phase, int flags, int offset, int ramp_scale, int ton) {
+    if (!g_monitor_sink) return;
+    PhaseLevels l;
+    l.active = flags & 1;
+    l.ramping = (flags >> 2) & 1;
+    l.fault = (flags >> 3) & 1;
+    l.de = (flags >> 4) & 1;
+    l.ton_valid = (flags >> 5) & 1;
+    l.offset = static_cast<uint32_t>(offset);
+    l.ramp_scale = static_cast<uint32_t>(ramp_scale);
+    l.ton = static_cast<uint32_t>(ton);
+    g_monitor_sink->on_phase(phase, l);
+}

@@ -1,0 +1,65 @@
+// Power stage, inductor and output filter of each rail
+#pragma once
+#include <cstdint>
+#include <vector>
+
+enum class StageMode { Off, High, Low };
+
+struct PlantPhase {
+    int rail = 0;
+    double inductance = 150e-9;
+    double dcr = 0.5e-3;
+    double current = 0.0;
+    double min_current = 0.0;
+    double max_current = 0.0;
+    bool high_side_short = false;
+    StageMode mode = StageMode::Off;
+};
+
+struct PlantRail {
+    double capacitance = 1.5e-3;
+    double esr = 0.1e-3;
+    double cap_voltage = 0.0;
+    double load_current = 0.0;
+    double load_target = 0.0;
+    double load_slew = 0.0;  // A/s towards the target; 0 steps at once
+    double injected = 0.0;   // current forced into the output from outside, A
+    double load_knee = 0.3;
+    double output = 0.0;
+    double min_output = 0.0;
+    double max_output = 0.0;
+    // running average of the output for the measurement windows
+    double sum_output = 0.0;
+    double sum_time = 0.0;
+};
+
+struct PlantEvent {
+    double time;
+    int phase;
+    StageMode mode;
+};
+
+class Plant {
+public:
+    double vin = 12.0;
+    double switch_resistance = 1.0e-3;
+    double short_resistance = 5.0e-3;
+    double diode_drop = 0.6;
+    double time = 0.0;
+    std::vector<PlantPhase> phases;
+    std::vector<PlantRail> rails;
+
+    void configure(int num_rails, int num_phases);
+    void reset_state(double initial_output);
+    void set_phase_rail(int phase, int rail) { phases[phase].rail = rail; }
+    // advance to end_time, applying the mode changes at their own times
+    void advance(double end_time, std::vector<PlantEvent>& events);
+    double rail_current(int rail) const;
+    double load_current(int rail) const;
+    void clear_averages();
+    double average_output(int rail) const;
+    void clear_extremes();
+
+private:
+    void integrate(double dt);
+};

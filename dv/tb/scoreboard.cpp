@@ -1,0 +1,309 @@
+#include "scoreboard.h"
+
+#include <cstdio>
+
+#include "lvr_regs.h"
+
+namespace {
+constexpr int kEfeLatency = 3;
+constexpr int kFfLatency = 3;
+}  // namespace
+
+Scoreboard::Scoreboard(Harness& harness) : regs(kRails, kPhases), h_(harness) { reset(); }
+
+void Scoreboard::reset() {
+    regs.reset();
+    efe_.assign(kRails, lvr::EfeModel());
+    for (auto& e : efe_) e.reset();
+    comp_.assign(kRails, lvr::CompState());
+    tracker_.assign(kRails, lvr::CompRunTracker());
+    for (auto& t : tracker_) t.reset();
+    ff_.assign(kRails, lvr::FfRail());
+    for (auto& f : ff_) f.reset();
+    ref_.assign(kRails, lvr::RefModel());
+    for (auto& r : ref_) r.reset();
+    efe_due_.clear();
+    comp_due_.clear();
+    ff_due_.clear();
+    rail_prev_.assign(kRails, RailLevels());
+    ref_armed_.assign(kRails, false);
+    dac_expected_.assign(kRails, 0);
+    dac_check_due_.assign(kRails, false);
+    phase_.assign(kPhases, PhaseTrack());
+    latest_ton_.assign(kRails, 0);
+    min_on_.assign(kRails, 128);
+    dmax_.assign(kRails, 922);
+}
+
+void Scoreboard::fail(const std::string& what) {
+    ++counts.mismatches;
+    if (errors.size() < 40) errors.push_back("cycle " + std::to_string(h_.cycle) + ": " + what);
+}
+
+uint32_t Scoreboard::rail_reg(int rail, uint32_t offset) const {
+    return regs.committed(LVR_A_RAIL_BASE + LVR_A_RAIL_STRIDE * rail + offset);
+}
+
+lvr::EfeConfig Scoreboard::efe_config(int rail) const {
+    lvr::EfeConfig c;
+    uint32_t cal = rail_reg(rail, LVR_R_EFE_CAL);
+    c.offset = static_cast<int>(lvr::sext(LVR_FIELD_GET(cal, LVR_EFE_CAL_OFFSET), 9));
+    c.gain = LVR_FIELD_GET(cal, LVR_EFE_CAL_GAIN);
+    uint32_t out = rail_reg(rail, LVR_R_EFE_OUTLIER);
+    c.threshold = LVR_FIELD_GET(out, LVR_EFE_OUTLIER_TH);
+    c.max_replaced = LVR_FIELD_GET(out, LVR_EFE_OUTLIER_MAX);
+    return c;
+}
+
+lvr::Bank Scoreboard::bank(int rail, int index) const {
+    uint32_t base = LVR_A_BANK_BASE + LVR_A_RAIL_STRIDE * rail + LVR_A_BANK_STRIDE * index;
+    lvr::Bank b;
+    b.kp = lvr::sext(regs.shadow(base + LVR_B_KP), 18);
+    b.ki = lvr::sext(regs.shadow(base + LVR_B_KI), 18);
+    b.kd = lvr::sext(regs.shadow(base + LVR_B_KD), 18);
+    b.pole = regs.shadow(base + LVR_B_POLE);
+    b.int_max = lvr::sext(regs.shadow(base + LVR_B_INT_MAX), 20);
+    b.int_min = lvr::sext(regs.shadow(base + LVR_B_INT_MIN), 20);
+    b.u_max = regs.shadow(base + LVR_B_U_MAX);
+    b.u_min = regs.shadow(base + LVR_B_U_MIN);
+    for (int k = 0; k < kPhases; ++k) b.gs.push_back(regs.shadow(base + LVR_B_GS(k)));
+    return b;
+}
+
+lvr::FfConfig Scoreboard::ff_config(int rail) const {
+    lvr::FfConfig c;
+    c.enable = LVR_FIELD_GET(rail_reg(rail, LVR_R_FF_CTRL), LVR_FF_CTRL_EN);
+    c.recip = LVR_FIELD_GET(rail_reg(rail, LVR_R_FF_RECIP), LVR_FF_RECIP_VALUE);
+    c.period = LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_PERIOD), LVR_PWM_PERIOD_CYCLES);
+    c.dmax = LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_MAX_DUTY), LVR_PWM_MAX_DUTY_DUTY);
+    return c;
+}
+
+lvr::RefConfig Scoreboard::ref_config(int rail) const {
+    lvr::RefConfig c;
+    c.setpoint = LVR_FIELD_GET(rail_reg(rail, LVR_R_REF_SETPOINT), LVR_REF_SETPOINT_CODE);
+    c.slew = LVR_FIELD_GET(rail_reg(rail, LVR_R_REF_SLEW), LVR_REF_SLEW_STEP);
+    c.ss_slew = LVR_FIELD_GET(rail_reg(rail, LVR_R_REF_SS_SLEW), LVR_REF_SS_SLEW_STEP);
+    uint32_t m = rail_reg(rail, LVR_R_REF_MARGIN);
+    c.margin_hi = LVR_FIELD_GET(m, LVR_REF_MARGIN_HI);
+    c.margin_lo = LVR_FIELD_GET(m, LVR_REF_MARGIN_LO);
+    uint32_t t = rail_reg(rail, LVR_R_REF_TRIM);
+    c.trim = static_cast<int>(lvr::sext(LVR_FIELD_GET(t, LVR_REF_TRIM_TRIM), 12));
+    c.hyst = LVR_FIELD_GET(t, LVR_REF_TRIM_HYST);
+    c.margin_sel = LVR_FIELD_GET(rail_reg(rail, LVR_R_REF_CTRL), LVR_REF_CTRL_MARGIN);
+    c.ov_abs = LVR_FIELD_GET(rail_reg(rail, LVR_R_PROT_OV_ABS), LVR_PROT_OV_ABS_CODE);
+    return c;
+}
+
+void Scoreboard::eadc_sent(uint64_t cycle, int rail, int code) {
+    lvr::EfeSample s = efe_[rail].sample(code, efe_config(rail));
+    efe_due_.push_back({cycle + kEfeLatency, rail, s});
+}
+
+void Scoreboard::vin_sent(uint64_t cycle, int rail, uint32_t code) { ff_[rail].vin(cycle, code); }
+
+void Scoreboard::apb_done(uint64_t cycle, bool write, uint32_t addr, uint32_t data, unsigned strb,
+                          const ApbResult& result) {
+    (void)cycle;
+    ++counts.apb;
+    const lvr::RegInfo* info = regs.find(addr);
+    lvr::ApbResult expect = write ? regs.write(addr, data, strb) : regs.read(addr);
+    if (expect.slverr != result.slverr) {
+        char text[128];
+        std::snprintf(text, sizeof text, "%s 0x%03X: pslverr %d, model %d",
+                      write ? "write" : "read", addr, result.slverr, expect.slverr);
+        fail(text);
+    }
+    // only values the register model owns are compared
+    if (!write && !result.slverr && info &&
+        (info->access == lvr::ACC_RW || info->access == lvr::ACC_SH ||
+         info->access == lvr::ACC_BK || info->access == lvr::ACC_CMD) &&
+        expect.rdata != result.rdata) {
+        char text[128];
+        std::snprintf(text, sizeof text, "read 0x%03X (%s): 0x%08X, model 0x%08X", addr,
+                      info->name.c_str(), result.rdata, expect.rdata);
+        fail(text);
+    }
+}
+
+void Scoreboard::efe_seen(const EfeRecord& r) {
+    ++counts.efe;
+    if (efe_due_.empty()) {
+        fail("efe record with no error ADC sample");
+    } else {
+        ExpectedEfe e = efe_due_.front();
+        efe_due_.pop_front();
+        if (e.due != r.cycle || e.rail != r.rail || e.sample.e != r.err ||
+            e.sample.sat != r.sat || e.sample.outlier != r.outlier) {
+            char text[200];
+            std::snprintf(text, sizeof text,
+                          "efe cycle %llu rail %d e %d sat %d out %d; model cycle %llu rail %d e "
+                          "%lld sat %d out %d",
+                          static_cast<unsigned long long>(r.cycle), r.rail, r.err, r.sat,
+                          r.outlier, static_cast<unsigned long long>(e.due), e.rail,
+                          static_cast<long long>(e.sample.e), e.sample.sat, e.sample.outlier);
+            fail(text);
+        }
+    }
+    tracker_[r.rail].sample(r.cycle, r.err);
+
+    // the DAC code that the reference chose on the previous sample
+    if (check_dac && dac_check_due_[r.rail]) {
+        ++counts.dac;
+        if (h_.rail_now[r.rail].dac != dac_expected_[r.rail]) {
+            fail("rail " + std::to_string(r.rail) + " DAC " +
+                 std::to_string(h_.rail_now[r.rail].dac) + ", model " +
+                 std::to_string(dac_expected_[r.rail]));
+        }
+    }
+    if (ref_armed_[r.rail]) {
+        lvr::RefOut out =
+            ref_[r.rail].sample(r.err, r.sat, h_.rail_now[r.rail].seq_state, ref_config(r.rail));
+        dac_expected_[r.rail] = out.dac;
+        dac_check_due_[r.rail] = true;
+    }
+}
+
+void Scoreboard::comp_seen(const CompRecordSeen& r) {
+    ++counts.comp;
+    if (comp_due_.empty()) {
+        fail("comp record with no boundary");
+    } else {
+        ExpectedComp e = comp_due_.front();
+        comp_due_.pop_front();
+        auto same = [&](const lvr::CompRecord& m) {
+            return m.u == r.u && m.run == r.run && m.commit == r.commit && m.swap == r.swap;
+        };
+        if (e.due != r.cycle || e.rail != r.rail ||
+            !(same(e.record) || (e.have_alternate && same(e.alternate)))) {
+            char text[200];
+            std::snprintf(text, sizeof text,
+                          "comp cycle %llu rail %d u %u run %d commit %d swap %d; model cycle "
+                          "%llu rail %d u %u run %d commit %d swap %d",
+                          static_cast<unsigned long long>(r.cycle), r.rail, r.u, r.run, r.commit,
+                          r.swap, static_cast<unsigned long long>(e.due), e.rail, e.record.u,
+                          e.record.run, e.record.commit, e.record.swap);
+            fail(text);
+        }
+    }
+
+    // the record reaches lvr_ff in this cycle
+    if (r.commit) ff_[r.rail].commit(ff_config(r.rail));
+    ExpectedFf f;
+    f.due = r.cycle + kFfLatency;
+    f.rail = r.rail;
+    f.ton = ff_[r.rail].ton(r.cycle, r.u);
+    f.commit = r.commit;
+    f.swap = r.swap;
+    f.run = r.run;
+    ff_due_.push_back(f);
+}
+
+void Scoreboard::ff_seen(const FfRecordSeen& r) {
+    ++counts.ff;
+    if (ff_due_.empty()) {
+        fail("on-time record with no compensator record");
+        return;
+    }
+    ExpectedFf e = ff_due_.front();
+    ff_due_.pop_front();
+    bool ton_ok = false;
+    for (uint32_t t : e.ton) ton_ok = ton_ok || t == r.ton;
+    if (e.due != r.cycle || e.rail != r.rail || !ton_ok || e.commit != r.commit ||
+        e.swap != r.swap || e.run != r.run) {
+        char text[200];
+        std::snprintf(text, sizeof text,
+                      "ff cycle %llu rail %d ton %u; model cycle %llu rail %d ton %u",
+                      static_cast<unsigned long long>(r.cycle), r.rail, r.ton,
+                      static_cast<unsigned long long>(e.due), e.rail, e.ton.empty() ? 0 : e.ton[0]);
+        fail(text);
+    }
+    if (r.commit) {
+        min_on_[r.rail] = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MIN_ON), LVR_PWM_MIN_ON_TIME);
+        dmax_[r.rail] = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MAX_DUTY), LVR_PWM_MAX_DUTY_DUTY);
+    }
+    latest_ton_[r.rail] = r.ton;
+}
+
+void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
+    regs.set_rail_off(rail, l.seq_state == lvr::RAIL_OFF);
+    tracker_[rail].level(cycle, l.run && !l.prebias);
+    if (l.start) {
+        ref_[rail].start();
+        ref_armed_[rail] = true;
+        comp_[rail] = lvr::CompState();
+    }
+    if (!(l.run && !l.prebias)) comp_[rail] = lvr::CompState();
+    regs.swap_ready(rail, l.swap_ready);
+
+    if (l.boundary) {
+        lvr::CompRunTracker::Taken taken = tracker_[rail].take(cycle);
+        int active = regs.active_bank(rail);
+        bool swap = l.swap_taken;
+        int index = swap ? active ^ 1 : active;
+        lvr::CompContext ctx;
+        ctx.rail = rail;
+        ctx.boundary = cycle;
+        ctx.e = taken.e;
+        ctx.set = lvr::effective_set(bank(rail, index), static_cast<int>(l.count), index);
+        ctx.hold = false;
+        ctx.run = taken.run;
+        ctx.ceiling = l.ceiling;
+        ctx.swap = swap;
+        bool commit = regs.boundary(rail);
+        ctx.commit = commit;
+        if (swap) regs.swap_taken(rail);
+
+        lvr::CompState before = comp_[rail];
+        ExpectedComp e;
+        e.due = cycle + lvr::kCompLatency;
+        e.rail = rail;
+        e.record = lvr::comp_step(comp_[rail], ctx);
+        // a ceiling that moves inside the pipeline may be taken late
+        e.have_alternate = false;
+        if (rail_prev_[rail].ceiling != l.ceiling) {
+            lvr::CompState alt = before;
+            lvr::CompContext c2 = ctx;
+            c2.ceiling = rail_prev_[rail].ceiling;
+            e.alternate = lvr::comp_step(alt, c2);
+            e.have_alternate = true;
+        }
+        comp_due_.push_back(e);
+    }
+    rail_prev_[rail] = l;
+}
+
+void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
+    (void)cycle;
+    if (!check_pulses || !l.ton_valid) return;
+    ++counts.pulses;
+    PhaseTrack& t = phase_[phase];
+    (void)t;
+    // applied on-time within the guard's limits
+    int rail = h_.phase_rail[phase];
+    uint32_t on = l.ton >> 4;
+    if ((l.ton & 0xF) != 0) fail("phase " + std::to_string(phase) + " applied on-time has a fraction");
+    if (on != 0 && on < min_on_[rail])
+        fail("phase " + std::to_string(phase) + " applied on-time " + std::to_string(on) +
+             " below the minimum");
+}
+
+void Scoreboard::finish() {
+    uint64_t now = h_.cycle;
+    auto late = [&](uint64_t due) { return due + 2 < now; };
+    for (const auto& e : efe_due_)
+        if (late(e.due)) {
+            fail("efe record due at cycle " + std::to_string(e.due) + " never seen");
+            break;
+        }
+    for (const auto& e : comp_due_)
+        if (late(e.due)) {
+            fail("comp record due at cycle " + std::to_string(e.due) + " never seen");
+            break;
+        }
+    for (const auto& e : ff_due_)
+        if (late(e.due)) {
+            fail("on-time record due at cycle " + std::to_string(e.due) + " never seen");
+            break;
+        }
+}

@@ -1,0 +1,53 @@
+// Top-level testbench entry: runs one named test on a fresh harness
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "testenv.h"
+#include "verilated.h"
+
+int main(int argc, char** argv) {
+    Verilated::commandArgs(argc, argv);
+    std::string test, coef = "dv/tests/cases/comp_coefficients.txt";
+    std::string build = kRails == 1 ? "small" : "large";
+    uint32_t seed = 1;
+    bool list = false;
+    std::string trace;
+    for (int k = 1; k < argc; ++k) {
+        if (!std::strcmp(argv[k], "--test") && k + 1 < argc) test = argv[++k];
+        else if (!std::strcmp(argv[k], "--seed") && k + 1 < argc) seed = static_cast<uint32_t>(std::strtoul(argv[++k], nullptr, 0));
+        else if (!std::strcmp(argv[k], "--coef") && k + 1 < argc) coef = argv[++k];
+        else if (!std::strcmp(argv[k], "--list")) list = true;
+        else if (!std::strcmp(argv[k], "--trace") && k + 1 < argc) trace = argv[++k];
+    }
+    if (list) {
+        for (const auto& entry : test_registry()) std::printf("top_%s.%s\n", build.c_str(), entry.first.c_str());
+        return 0;
+    }
+    auto it = test_registry().find(test);
+    std::string name = "top_" + build + "." + test;
+    if (it == test_registry().end()) {
+        std::printf("RESULT %s FAIL no such test\n", name.c_str());
+        return 1;
+    }
+    std::printf("TEST %s seed %u\n", name.c_str(), seed);
+    TestEnv env(build, seed, coef);
+    env.prefix = "top_" + build + ".";
+    if (!trace.empty()) env.h.trace = std::fopen(trace.c_str(), "w");
+    bool have_coef = false;
+    for (int r = 0; r < kRails; ++r) have_coef = have_coef || env.coef[r].kd != 0;
+    if (!have_coef) {
+        std::printf("RESULT %s FAIL coefficient file %s not read\n", name.c_str(), coef.c_str());
+        return 1;
+    }
+    try {
+        it->second(env);
+    } catch (const WatchdogExpired& e) {
+        std::printf("RESULT %s FAIL %s at cycle %llu\n", name.c_str(), e.what(),
+                    static_cast<unsigned long long>(env.h.cycle));
+        return 1;
+    }
+    if (env.h.trace) std::fclose(env.h.trace);
+    return 0;
+}

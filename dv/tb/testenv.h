@@ -1,0 +1,101 @@
+// Shared test setup: board parameters, bring-up and measurement helpers
+#pragma once
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "scoreboard.h"
+
+struct RailBoard {
+    int phases = 6;
+    double inductance = 150e-9;
+    double dcr = 0.5e-3;
+    double capacitance = 1.5e-3;
+    double esr = 0.1e-3;
+    double full_load = 150.0;
+    std::string coef_name;
+};
+
+struct Coefficients {
+    int32_t kp = 0, ki = 0, kd = 0;
+    uint32_t pole = 0;
+};
+
+struct TestResult {
+    std::string name;
+    bool pass = true;
+    std::string reason;
+};
+
+class TestEnv {
+public:
+    TestEnv(const std::string& build, uint32_t seed, const std::string& coef_file);
+
+    Harness h;
+    Scoreboard sb;
+    std::string build;
+    uint32_t seed;
+    RailBoard board[kRails];
+    Coefficients coef[kRails];
+    std::vector<TestResult> results;
+    std::string prefix;
+
+    // register access through the header
+    uint32_t read(uint32_t addr);
+    bool write(uint32_t addr, uint32_t data);
+    ApbResult write_raw(uint32_t addr, uint32_t data, unsigned strb = 0xF);
+    uint32_t rail_read(int rail, uint32_t offset) { return read(rail_addr(rail, offset)); }
+    bool rail_write(int rail, uint32_t offset, uint32_t data) {
+        return write(rail_addr(rail, offset), data);
+    }
+    static uint32_t rail_addr(int rail, uint32_t offset);
+    static uint32_t bank_addr(int rail, int bank, uint32_t offset);
+    static uint32_t phase_addr(int phase, uint32_t offset);
+
+    // bring-up
+    void reset_all(double initial_output = 0.0);
+    void map_phases();          // board split of the phases between rails
+    bool set_phase_map(uint32_t map);  // PHASE_MAP and the plant's wiring together
+    bool load_coefficients(int rail);
+    bool commit(int rail, uint64_t limit = 2000);
+    bool configure_rail(int rail, double setpoint, uint32_t ss_slew = 0x800);
+    bool enable_rail(int rail, bool on);
+    bool wait_state(int rail, int state, uint64_t limit);
+    bool start_rails(double setpoint, double load_fraction, uint32_t ss_slew = 0x800);
+    void set_load(int rail, double fraction, double amps_per_us = 0.0);
+    bool wait_load();
+    uint32_t setpoint_code(double volts) const;
+
+    // measurement
+    struct Window {
+        double mean = 0.0;
+        double min = 0.0, max = 0.0;
+        int code_min = 0, code_max = 0;
+        uint32_t dac_min = 0, dac_max = 0;
+        double spectrum_peak = 0.0;   // largest single-bin amplitude of the code, LSB
+        double u_span = 0.0;
+        uint64_t samples = 0;
+    };
+    Window measure(int rail, uint64_t cycles);
+
+    // verdicts
+    void report(const std::string& test, bool pass, const std::string& reason);
+    bool invariants_ok(std::string& reason);
+    void print_figure(const std::string& test, const std::string& text);
+};
+
+using TestFunction = std::function<void(TestEnv&)>;
+std::map<std::string, TestFunction>& test_registry();
+
+struct TestRegistrar {
+    TestRegistrar(const std::string& name, TestFunction f) { test_registry()[name] = f; }
+};
+
+#define LVR_TEST(name)                                         \
+    static void test_##name(TestEnv& env);                     \
+    static TestRegistrar registrar_##name(#name, test_##name); \
+    static void test_##name(TestEnv& env)

@@ -1,4 +1,10 @@
-dv/sva/lvr_rst_sync_chk.sv
 dv/sva/lvr_cvt_gate_chk.sv
-dv/sva/lvr_top_chk.sv
 dv/sva/lvr_efe_chk.sv
+dv/sva/lvr_ff_chk.sv
+dv/sva/lvr_phm_chk.sv
+dv/sva/lvr_prot_chk.sv
+dv/sva/lvr_pwm_chk.sv
+dv/sva/lvr_ref_chk.sv
+dv/sva/lvr_reg_chk.sv
+dv/sva/lvr_rst_sync_chk.sv
+dv/sva/lvr_top_chk.sv

@@ -177,3 +177,13 @@ Second review
        current before diode-emulation scaling. The rule is in the
        specification; telemetry belongs to a later release.
      - not yet covered (unit not built)
+   * - 18
+     - Found during design: if the DAC returned to the ramp after the third
+       PARK sample, the first RAMP sample could still have been converted
+       against PROT_OV_ABS. On a pre-biased output it would clear pre-bias
+       falsely and un-blank the tracking OV check, whose low hold sinks
+       current.
+     - medium
+     - The DAC returns to the ramp after the second PARK sample, and the
+       third is discarded for settling.
+     - not yet covered

@@ -210,8 +210,9 @@ replaced: the last delivered ``e`` and ``sat`` are delivered again with
 delivered, becomes ``c_last``, and the count returns to zero. So a real step
 larger than ``T`` is accepted after ``M`` replaced samples.
 
-The output is a stream of (rail, e, sat, outlier) with a fixed latency of 3
-cycles from ``eadc_valid``. A sample with ``sat`` or ``outlier`` set raises
+A sample uses the committed EFE values of the cycle after its
+``eadc_valid``. The output is a stream of (rail, e, sat, outlier) with a
+fixed latency of 3 cycles from ``eadc_valid``. A sample with ``sat`` or ``outlier`` set raises
 the rail's EFE_SAT or EFE_OUTLIER status event, and an outlier also
 increments the rail's outlier count.
 
@@ -376,7 +377,9 @@ The **duty ceiling** sent to lvr_comp is
 ``ceiling = usat_18((v * DMAX * 5243) >>> 16)``, the largest u that the PWM's
 maximum duty lets through at the measured Vin (DMAX is PWM_MAX_DUTY). It is
 zero until the first Vin sample, so a rail cannot switch before Vin is
-known.
+known. The ceiling uses the committed PWM_MAX_DUTY as soon as it is
+committed, and follows a Vin sample or a change of DMAX within 5 cycles.
+Before the first Vin sample of a rail, R is zero.
 
 The load line is not built in this release. lvr_ref's droop input is zero.
 

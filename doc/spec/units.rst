@@ -5,70 +5,70 @@ buses come from lvr_reg with the field layout of ``rtl/include/lvr_cfg.vh``.
 The testbench monitors these streams at the ``lvr_top`` level, so their
 names and timing are part of this specification.
 
-================================  =====  ===========  ====================================================
-signal                            width  from         meaning
-================================  =====  ===========  ====================================================
-eadc_ok, iadc_ok, vadc_ok,        1      lvr_cvt_gate converter valid with an in-range channel (one gate
-tadc_ok                                               per converter port)
-cvt_drop                          4      lvr_cvt_gate one-cycle pulse per dropped sample: error, current,
-                                                      Vin, temperature ADC
-efe_valid, efe_rail               1, 2   lvr_efe      calibrated sample stream, 3 cycles after eadc_valid
-efe_err, efe_sat, efe_outlier     18,1,1 lvr_efe      calibrated error and its flags
-ref_dac                           R*13   lvr_ref      DAC code, also the ``dac_code`` port
-ref_state                         R*3    lvr_ref      reference state
-ref_prebias                       R      lvr_ref      pre-bias hold: phases stay off, tracking OV blanked
-ref_de                            R      lvr_ref      diode emulation required (soft-start)
-ref_down                          R      lvr_ref      down-slew or soft-stop: forced continuous conduction
-ref_ss_done, ref_stop_done        R, R   lvr_ref      soft-start reached the target; soft-stop reached
-                                                      zero (levels)
-ref_abs_check                     R      lvr_ref      the DAC sits at PROT_OV_ABS and samples now measure
-                                                      against it
-comp_boundary                     R      lvr_comp     the rail's sample boundary (pulse)
-comp_swap_ready                   R      lvr_comp     the other bank's effective set is prepared
-comp_swap_taken                   R      lvr_comp     pulse in the boundary that took a swap
-comp_valid, comp_rail             1, 2   lvr_comp     compensator record, 11 cycles after the boundary
-comp_u, comp_commit, comp_swap,   18,1,  lvr_comp     u and the record's commit flag, swap flag and run
-comp_run                          1,1                 bit
-comp_clamp_hi, comp_clamp_lo      R, R   lvr_comp     clamp flags of the rail's latest record
-comp_overrun, comp_dsat           R, R   lvr_comp     event pulses: overrun, saturated difference
-ff_valid, ff_rail, ff_ton,        1,2,   lvr_ff       on-time record, 3 cycles after the comp record,
-ff_commit, ff_swap, ff_run        20,1,               flags and run bit passed through
+================================  ======  =============  ====================================================
+signal                            width   from           meaning
+================================  ======  =============  ====================================================
+eadc_ok, iadc_ok, vadc_ok,        1       lvr_cvt_gate   converter valid with an in-range channel (one gate
+tadc_ok                                                  per converter port)
+cvt_drop                          4       lvr_cvt_gate   one-cycle pulse per dropped sample: error, current,
+                                                         Vin, temperature ADC
+efe_valid, efe_rail               1, 2    lvr_efe        calibrated sample stream, 3 cycles after eadc_valid
+efe_err, efe_sat, efe_outlier     18,1,1  lvr_efe        calibrated error and its flags
+ref_dac                           R*13    lvr_ref        DAC code, also the ``dac_code`` port
+ref_state                         R*3     lvr_ref        reference state
+ref_prebias                       R       lvr_ref        pre-bias hold: phases stay off, tracking OV blanked
+ref_de                            R       lvr_ref        diode emulation required (soft-start)
+ref_down                          R       lvr_ref        down-slew or soft-stop: forced continuous conduction
+ref_ss_done, ref_stop_done        R, R    lvr_ref        soft-start reached the target; soft-stop reached
+                                                         zero (levels)
+ref_abs_check                     R       lvr_ref        the DAC sits at PROT_OV_ABS and samples now measure
+                                                         against it
+comp_boundary                     R       lvr_comp       the rail's sample boundary (pulse)
+comp_swap_ready                   R       lvr_comp       the other bank's effective set is prepared
+comp_swap_taken                   R       lvr_comp       pulse in the boundary that took a swap
+comp_valid, comp_rail             1, 2    lvr_comp       compensator record, 11 cycles after the boundary
+comp_u, comp_commit, comp_swap,   18,1,   lvr_comp       u and the record's commit flag, swap flag and run
+comp_run                          1,1                    bit
+comp_clamp_hi, comp_clamp_lo      R, R    lvr_comp       clamp flags of the rail's latest record
+comp_overrun, comp_dsat           R, R    lvr_comp       event pulses: overrun, saturated difference
+ff_valid, ff_rail, ff_ton,        1,2,    lvr_ff         on-time record, 3 cycles after the comp record,
+ff_commit, ff_swap, ff_run        20,1,                  flags and run bit passed through
                                   1,1
-ff_ceiling                        R*18   lvr_ff       duty ceiling in u LSB
-ff_vin, ff_vin_valid              R*12,R lvr_ff       latest Vin code per rail and its update pulse
-phm_active                        N      lvr_phm      phase is switching (ramping phases included)
-phm_count                         R*5    lvr_phm      active phase count per rail
-phm_offset                        N*11   lvr_phm      interleave offset from the rail's period start
-phm_ramping, phm_ramp_scale       N, N*5 lvr_phm      ramp-in state and on-time scale (0 to 16, /16)
-pwm_period_start                  R      lvr_pwm      pulse when the rail's period counter wraps
-pwm_period                        R*11   lvr_pwm      period in use
-pwm_ph_ton_valid, pwm_ph_ton      N,N*20 lvr_pwm      applied on-time of each pulse, at its falling edge
-pwm_de                            N      lvr_pwm      phase runs in diode emulation
-pwm_stale                         R      lvr_pwm      the rail's on-time command is stale
-prot_state                        R*3    lvr_prot     rail sequencer state
-prot_start                        R      lvr_prot     start pulse (enable, hiccup or retry)
-prot_run                          R      lvr_prot     sequencer in SOFTSTART, ON or SOFTSTOP
-prot_shutdown                     R      lvr_prot     phases off at the first moment the guard allows
-prot_hold_low                     R      lvr_prot     overvoltage: phases held low
-prot_phase_fault                  N      lvr_prot     latched per-phase fault
-prot_fault_status                 R*7    lvr_prot     sticky fault class bits (STATUS[6:0])
-prot_first_fault                  R*7    lvr_prot     FIRST_FAULT
-prot_lost                         R*28   lvr_prot     LOST
-prot_cap_value, prot_cap_time     R*224  lvr_prot     CAP_VALUE and CAP_TIME of every class
-prot_retry_count                  R*8    lvr_prot     RETRY_COUNT
-reg_cfg_ref, reg_cfg_efe,         R*W    lvr_reg      committed configuration per unit
+ff_ceiling                        R*18    lvr_ff         duty ceiling in u LSB
+ff_vin, ff_vin_valid              R*12,R  lvr_ff         latest Vin code per rail and its update pulse
+phm_active                        N       lvr_phm        phase is switching (ramping phases included)
+phm_count                         R*5     lvr_phm        active phase count per rail
+phm_offset                        N*11    lvr_phm        interleave offset from the rail's period start
+phm_ramping, phm_ramp_scale       N, N*5  lvr_phm        ramp-in state and on-time scale (0 to 16, /16)
+pwm_period_start                  R       lvr_pwm        pulse when the rail's period counter wraps
+pwm_period                        R*11    lvr_pwm        period in use
+pwm_ph_ton_valid, pwm_ph_ton      N,N*20  lvr_pwm        applied on-time of each pulse, at its falling edge
+pwm_de                            N       lvr_pwm        phase runs in diode emulation
+pwm_stale                         R       lvr_pwm        the rail's on-time command is stale
+prot_state                        R*3     lvr_prot       rail sequencer state
+prot_start                        R       lvr_prot       start pulse (enable, hiccup or retry)
+prot_run                          R       lvr_prot       sequencer in SOFTSTART, ON or SOFTSTOP
+prot_shutdown                     R       lvr_prot       phases off at the first moment the guard allows
+prot_hold_low                     R       lvr_prot       overvoltage: phases held low
+prot_phase_fault                  N       lvr_prot       latched per-phase fault
+prot_fault_status                 R*7     lvr_prot       sticky fault class bits (STATUS[6:0])
+prot_first_fault                  R*7     lvr_prot       FIRST_FAULT
+prot_lost                         R*28    lvr_prot       LOST
+prot_cap_value, prot_cap_time     R*224   lvr_prot       CAP_VALUE and CAP_TIME of every class
+prot_retry_count                  R*8     lvr_prot       RETRY_COUNT
+reg_cfg_ref, reg_cfg_efe,         R*W     lvr_reg        committed configuration per unit
 reg_cfg_ff, reg_cfg_pwm,
 reg_cfg_phm, reg_cfg_prot
-reg_bank                          2R*148 lvr_reg      bank storage, fixed part
-reg_bank_gs                       2RN*12 lvr_reg      bank storage, gain tables
-reg_active_bank,                  R,R,R  lvr_reg      ACTIVE_BANK, SWAP_PENDING, COMMIT_PENDING and
-reg_swap_pending,                                     eligible at the next boundary
+reg_bank                          2R*148  lvr_reg        bank storage, fixed part
+reg_bank_gs                       2RN*12  lvr_reg        bank storage, gain tables
+reg_active_bank,                  R,R,R   lvr_reg        ACTIVE_BANK, SWAP_PENDING, COMMIT_PENDING and
+reg_swap_pending,                                        eligible at the next boundary
 reg_commit_armed
-reg_rail_en                       R      lvr_reg      RAIL_CTRL.EN
-reg_phase_map, reg_phase_en       N, N   lvr_reg      PHASE_MAP, PHASE_EN
-reg_fault_clr                     R*7    lvr_reg      one-cycle W1C strobes for the fault class bits
-reg_timestamp                     32     lvr_reg      TIMESTAMP
-================================  =====  ===========  ====================================================
+reg_rail_en                       R       lvr_reg        RAIL_CTRL.EN
+reg_phase_map, reg_phase_en       N, N    lvr_reg        PHASE_MAP, PHASE_EN
+reg_fault_clr                     R*7     lvr_reg        one-cycle W1C strobes for the fault class bits
+reg_timestamp                     32      lvr_reg        TIMESTAMP
+================================  ======  =============  ====================================================
 
 Signals of units that belong to a later release are driven with zero in
 ``lvr_top``:

@@ -1,11 +1,11 @@
 `default_nettype none
 
-// Two-pole, two-zero compensator for every rail, on one shared 18x18 MAC.
+// Two-pole, two-zero compensator for every rail on one shared 18x18 MAC.
 // A calibrated sample waits until the MAC has five free issue cycles, and
-// that cycle is the rail's sample boundary: we capture the error, the
-// effective set of the active or the newly swapped bank and the flags there,
-// and the five passes of the sample run from that context only. The output
-// record leaves 11 cycles after the boundary.
+// that cycle is the rail's sample boundary. There we capture the error, the
+// flags and the effective set of the bank in use (the other bank when a
+// prepared swap is taken), and the five passes of the sample read nothing
+// else. The output record leaves 11 cycles after the boundary.
 module lvr_comp #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -56,8 +56,8 @@ module lvr_comp #(
   localparam integer PIPE_LEN = 10;
   localparam integer DIFF_W = LVR_ERR_W + 1;
   localparam [LVR_COEF_W-1:0] POLE_MAX = LVR_POLE_MAX[LVR_COEF_W-1:0];
-  localparam signed [DIFF_W-1:0] DLT_MAX = (1 << (LVR_COEF_W - 1)) - 1;
-  localparam signed [DIFF_W-1:0] DLT_MIN = -(1 << (LVR_COEF_W - 1));
+  localparam [LVR_COEF_W-1:0] DLT_MAX = {1'b0, {(LVR_COEF_W - 1) {1'b1}}};
+  localparam [LVR_COEF_W-1:0] DLT_MIN = {1'b1, {(LVR_COEF_W - 1) {1'b0}}};
 
   // Scaled gains of one bank, from bit 0 up
   localparam integer G_KP = 0;
@@ -127,6 +127,7 @@ module lvr_comp #(
   reg                                         bnd_first;
   reg                                         bnd_swap;
   wire signed [                   DIFF_W-1:0] bnd_diff;
+  wire                                        bnd_diff_ovf;
   reg signed  [               LVR_COEF_W-1:0] bnd_dlt;
   wire                                        bnd_dsat;
   wire        [               LVR_COEF_W-1:0] bnd_pole;
@@ -259,21 +260,23 @@ module lvr_comp #(
     end
   end
 
-  // Error difference; the first sample after a start has none
+  // Error difference, zero for the first sample after a start
   assign bnd_diff = $signed(
       {sched_err[LVR_ERR_W-1], sched_err}
   ) - $signed(
       {bnd_eprev[LVR_ERR_W-1], bnd_eprev}
   );
 
+  // Overflow shows in the top two bits, so no compare after the subtract
+  assign bnd_diff_ovf = bnd_diff[DIFF_W-1] != bnd_diff[DIFF_W-2];
+
   always @(*) begin
     if (bnd_first) bnd_dlt = {LVR_COEF_W{1'b0}};
-    else if (bnd_diff > DLT_MAX) bnd_dlt = DLT_MAX[LVR_COEF_W-1:0];
-    else if (bnd_diff < DLT_MIN) bnd_dlt = DLT_MIN[LVR_COEF_W-1:0];
+    else if (bnd_diff_ovf) bnd_dlt = bnd_diff[DIFF_W-1] ? DLT_MIN : DLT_MAX;
     else bnd_dlt = bnd_diff[LVR_COEF_W-1:0];
   end
 
-  assign bnd_dsat = sched_run && !bnd_first && ((bnd_diff > DLT_MAX) || (bnd_diff < DLT_MIN));
+  assign bnd_dsat = sched_run && !bnd_first && bnd_diff_ovf;
 
   // Pole limit and the sign of Ki * e for conditional integration
   assign bnd_pole = (bnd_pole_raw > POLE_MAX) ? POLE_MAX : bnd_pole_raw;

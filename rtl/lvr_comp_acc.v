@@ -1,10 +1,10 @@
 `default_nettype none
 
-// Compensator accumulator, rail state and output record. The MAC products
-// of a window arrive on five consecutive cycles and are folded into the
-// derivative state, the integrator and the output sum; then the sum is
-// rounded, clamped and sent out. The context of the window is copied into
-// the tail registers with the last pass, so the next window can start.
+// Compensator accumulator, rail state and output record. The five MAC
+// products of a window arrive on consecutive cycles and are folded into the
+// derivative state, the integrator and the output sum, which is then rounded
+// and clamped. The window's context moves to the tail registers with the
+// last pass, so the next window can start while this one finishes.
 module lvr_comp_acc #(
     parameter integer NUM_RAILS = 1
 ) (
@@ -58,14 +58,11 @@ module lvr_comp_acc #(
   localparam integer LIM_PAD_W = LVR_ACC_W - LVR_ILIM_W - LVR_ACC_FRAC;
   localparam integer U_PAD_W = URAW_W - LVR_U_W;
   localparam [LVR_ACC_W-1:0] ROUND_HALF = 1 << (LVR_ACC_FRAC - 1);
-  localparam signed [DSUM_W-1:0] DST_MAX = {
-    {(DSUM_W - LVR_DST_W + 1) {1'b0}}, {(LVR_DST_W - 1) {1'b1}}
-  };
-  localparam signed [DSUM_W-1:0] DST_MIN = {
-    {(DSUM_W - LVR_DST_W + 1) {1'b1}}, {(LVR_DST_W - 1) {1'b0}}
-  };
-  localparam signed [ISUM_W-1:0] ACC_MAX = {2'b00, {(LVR_ACC_W - 1) {1'b1}}};
-  localparam signed [ISUM_W-1:0] ACC_MIN = {2'b11, {(LVR_ACC_W - 1) {1'b0}}};
+  localparam [LVR_DST_W-1:0] DST_MAX = {1'b0, {(LVR_DST_W - 1) {1'b1}}};
+  localparam [LVR_DST_W-1:0] DST_MIN = {1'b1, {(LVR_DST_W - 1) {1'b0}}};
+  localparam [LVR_ACC_W-1:0] ACC_MAX = {1'b0, {(LVR_ACC_W - 1) {1'b1}}};
+  localparam [LVR_ACC_W-1:0] ACC_MIN = {1'b1, {(LVR_ACC_W - 1) {1'b0}}};
+  localparam integer DSUM_TOP = LVR_DST_W - 1;
 
   input wire clk;
   input wire rst_n;
@@ -136,6 +133,7 @@ module lvr_comp_acc #(
   reg signed  [             URAW_W-1:0] acc_uraw_s10;
 
   wire signed [             DSUM_W-1:0] acc_dsum;
+  wire                                  acc_dsum_ovf;
   reg signed  [          LVR_DST_W-1:0] acc_dnew;
   reg signed  [          LVR_ACC_W-1:0] acc_integ;
   reg                                   acc_prev_hi;
@@ -214,9 +212,11 @@ module lvr_comp_acc #(
       {acc_prod[LVR_PROD_W-1], acc_prod}
   );
 
+  // Saturation looks at the bits above the result, not at a compare
+  assign acc_dsum_ovf = (|acc_dsum[DSUM_W-1:DSUM_TOP]) && !(&acc_dsum[DSUM_W-1:DSUM_TOP]);
+
   always @(*) begin
-    if (acc_dsum > DST_MAX) acc_dnew = DST_MAX[LVR_DST_W-1:0];
-    else if (acc_dsum < DST_MIN) acc_dnew = DST_MIN[LVR_DST_W-1:0];
+    if (acc_dsum_ovf) acc_dnew = acc_dsum[DSUM_W-1] ? DST_MIN : DST_MAX;
     else acc_dnew = acc_dsum[LVR_DST_W-1:0];
   end
 
@@ -244,8 +244,8 @@ module lvr_comp_acc #(
 
   always @(*) begin
     if (acc_freeze) acc_ic = acc_integ;
-    else if (acc_isum > ACC_MAX) acc_ic = ACC_MAX[LVR_ACC_W-1:0];
-    else if (acc_isum < ACC_MIN) acc_ic = ACC_MIN[LVR_ACC_W-1:0];
+    else if (acc_isum[ISUM_W-1] != acc_isum[ISUM_W-2])
+      acc_ic = acc_isum[ISUM_W-1] ? ACC_MIN : ACC_MAX;
     else acc_ic = acc_isum[LVR_ACC_W-1:0];
   end
 
@@ -273,11 +273,10 @@ module lvr_comp_acc #(
   );
 
   always @(*) begin
-    if (acc_pd_sum > ACC_MAX) acc_pd = ACC_MAX[LVR_ACC_W-1:0];
-    else if (acc_pd_sum < ACC_MIN) acc_pd = ACC_MIN[LVR_ACC_W-1:0];
+    if (acc_pd_sum[ISUM_W-1] != acc_pd_sum[ISUM_W-2])
+      acc_pd = acc_pd_sum[ISUM_W-1] ? ACC_MIN : ACC_MAX;
     else acc_pd = acc_pd_sum[LVR_ACC_W-1:0];
-    if (acc_y_sum > ACC_MAX) acc_y = ACC_MAX[LVR_ACC_W-1:0];
-    else if (acc_y_sum < ACC_MIN) acc_y = ACC_MIN[LVR_ACC_W-1:0];
+    if (acc_y_sum[ISUM_W-1] != acc_y_sum[ISUM_W-2]) acc_y = acc_y_sum[ISUM_W-1] ? ACC_MIN : ACC_MAX;
     else acc_y = acc_y_sum[LVR_ACC_W-1:0];
   end
 

@@ -41,8 +41,9 @@ module lvr_comp_scale #(
   localparam integer GS_TABLE_W = NUM_PHASES * LVR_GS_W;
   localparam integer COUNT_TOP_INT = NUM_PHASES - 1;
   localparam [LVR_CNT_W-1:0] COUNT_TOP = COUNT_TOP_INT[LVR_CNT_W-1:0];
-  localparam signed [RND_W-1:0] GAIN_MAX = (1 << (LVR_COEF_W - 1)) - 1;
-  localparam signed [RND_W-1:0] GAIN_MIN = -(1 << (LVR_COEF_W - 1));
+  localparam [LVR_COEF_W-1:0] GAIN_MAX = {1'b0, {(LVR_COEF_W - 1) {1'b1}}};
+  localparam [LVR_COEF_W-1:0] GAIN_MIN = {1'b1, {(LVR_COEF_W - 1) {1'b0}}};
+  localparam integer RND_TOP = LVR_COEF_W - 1;
 
   input wire clk;
   input wire rst_n;
@@ -160,9 +161,9 @@ module lvr_comp_scale #(
   assign unused_rnd_low = scl_rnd_full[LVR_GS_FRAC-1:0];
 
   always @(*) begin
-    if (scl_rnd > GAIN_MAX) scl_result = GAIN_MAX[LVR_COEF_W-1:0];
-    else if (scl_rnd < GAIN_MIN) scl_result = GAIN_MIN[LVR_COEF_W-1:0];
-    else scl_result = scl_rnd[LVR_COEF_W-1:0];
+    if ((|scl_rnd[RND_W-1:RND_TOP]) && !(&scl_rnd[RND_W-1:RND_TOP])) begin
+      scl_result = scl_rnd[RND_W-1] ? GAIN_MIN : GAIN_MAX;
+    end else scl_result = scl_rnd[LVR_COEF_W-1:0];
   end
 
   // A change in the last cycle of a run abandons it too

@@ -1,0 +1,274 @@
+// Compensator checks: windows, record timing and one coefficient set per sample
+module lvr_comp_chk #(
+    parameter int NUM_RAILS = 1
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        efe_valid,
+    input logic [                 1:0] efe_rail,
+    input logic [       NUM_RAILS-1:0] reg_active_bank,
+    input logic [       NUM_RAILS-1:0] reg_swap_pending,
+    input logic [ 2*NUM_RAILS*148-1:0] reg_bank,
+    input logic [       NUM_RAILS-1:0] comp_boundary,
+    input logic [       NUM_RAILS-1:0] comp_swap_ready,
+    input logic [       NUM_RAILS-1:0] comp_swap_taken,
+    input logic                        comp_valid,
+    input logic [                 1:0] comp_rail,
+    input logic                        comp_swap,
+    input logic [       NUM_RAILS-1:0] comp_overrun,
+    input logic [       NUM_RAILS-1:0] comp_dsat,
+    input logic [                 4:0] win_pass,
+    input logic [                 1:0] ctx_rail,
+    input logic [                17:0] ctx_kp,
+    input logic [                17:0] ctx_ki,
+    input logic [                17:0] ctx_kd,
+    input logic [                17:0] ctx_pole,
+    input logic [                17:0] mac_coef,
+    input logic [NUM_RAILS*2*3*18-1:0] scl_gain
+);
+
+  localparam int LATENCY = 11;
+  localparam int PASSES = 5;
+  localparam int RECORD_MAX = 16;
+  localparam int SAMPLE_PERIOD = 16;
+  localparam int COEF_W = 18;
+  localparam int SET_W = 3 * COEF_W;
+  localparam int BANK_W = 148;
+  localparam int BANK_POLE = 54;
+  localparam logic [COEF_W-1:0] POLE_MAX = 18'h1F800;
+
+  // Boundary history, newest first
+  logic [NUM_RAILS-1:0] boundary_hist[LATENCY];
+  logic [NUM_RAILS-1:0] swap_hist[LATENCY];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < LATENCY; stage++) begin
+        boundary_hist[stage] <= '0;
+        swap_hist[stage] <= '0;
+      end
+    end else begin
+      boundary_hist[0] <= comp_boundary;
+      swap_hist[0] <= comp_swap_taken;
+      for (int stage = 1; stage < LATENCY; stage++) begin
+        boundary_hist[stage] <= boundary_hist[stage-1];
+        swap_hist[stage] <= swap_hist[stage-1];
+      end
+    end
+  end
+
+  // Record timing: a record exactly LATENCY cycles after every boundary
+  a_record_after_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_valid == (|boundary_hist[LATENCY-1]))
+  else
+    $error(
+        "record valid %0b, boundary %0d cycles ago %b",
+        comp_valid,
+        LATENCY,
+        boundary_hist[LATENCY-1]
+    );
+
+  a_record_rail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_valid |-> boundary_hist[LATENCY-1] == (NUM_RAILS'(1) << comp_rail))
+  else $error("record for rail %0d, boundary %b", comp_rail, boundary_hist[LATENCY-1]);
+
+  a_record_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_valid |-> comp_swap == (|swap_hist[LATENCY-1]))
+  else $error("record swap flag %0b against the boundary", comp_swap);
+
+  // Windows: one boundary at a time, none within a window, one pass a cycle
+  a_boundary_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(comp_boundary))
+  else $error("boundaries %b in one cycle", comp_boundary);
+
+  a_window_free :
+  assert property (@(posedge clk) disable iff (!rst_n) |comp_boundary |-> !(|win_pass[PASSES-2:0]))
+  else $error("boundary inside a window, passes %b", win_pass[PASSES-1:0]);
+
+  a_one_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win_pass[PASSES-1:0]))
+  else $error("passes %b issued together", win_pass[PASSES-1:0]);
+
+  a_window_follows_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) win_pass[0] == (|$past(comp_boundary)))
+  else $error("first pass without its boundary");
+
+  // One set per sample. The context loaded after a boundary is the set of
+  // the bank in use there (the other bank when a swap was taken), and it
+  // does not change until the window's last pass.
+  logic [ SET_W-1:0] expect_gain;
+  logic [COEF_W-1:0] expect_pole;
+  always_comb begin
+    expect_gain = '0;
+    expect_pole = '0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      int bank;
+      logic [COEF_W-1:0] pole;
+      bank = (reg_active_bank[rail] ^ comp_swap_taken[rail]) ? 1 : 0;
+      pole = reg_bank[(2*rail+bank)*BANK_W+BANK_POLE+:COEF_W];
+      if (comp_boundary[rail]) begin
+        expect_gain = scl_gain[(2*rail+bank)*SET_W+:SET_W];
+        expect_pole = pole > POLE_MAX ? POLE_MAX : pole;
+      end
+    end
+  end
+
+  a_context_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_pass[0] |-> {ctx_kd, ctx_ki, ctx_kp} == $past(
+      expect_gain
+  ) && ctx_pole == $past(
+      expect_pole
+  ))
+  else $error("context gains differ from the bank in use at the boundary");
+
+  a_context_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) |win_pass[PASSES-1:1] |-> $stable(
+      {ctx_rail, ctx_kp, ctx_ki, ctx_kd, ctx_pole}
+  ))
+  else $error("context changed inside a window");
+
+  a_pass_pole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_pass[0] || win_pass[1] |-> mac_coef == ctx_pole)
+  else $error("derivative pass coefficient is not the context pole");
+
+  a_pass_kd :
+  assert property (@(posedge clk) disable iff (!rst_n) win_pass[2] |-> mac_coef == ctx_kd)
+  else $error("Kd pass coefficient is not from the context");
+
+  a_pass_ki :
+  assert property (@(posedge clk) disable iff (!rst_n) win_pass[3] |-> mac_coef == ctx_ki)
+  else $error("Ki pass coefficient is not from the context");
+
+  a_pass_kp :
+  assert property (@(posedge clk) disable iff (!rst_n) win_pass[4] |-> mac_coef == ctx_kp)
+  else $error("Kp pass coefficient is not from the context");
+
+  // Sample to record. Each rail's latest arrival is stamped; the boundary
+  // takes it and the stamp travels with the window to the record. The bound
+  // holds while both rails keep to the converter rate, so a rail whose
+  // samples come closer than the sample period is exempt for a while.
+  int unsigned cycle;
+  int unsigned arrival[NUM_RAILS];
+  int unsigned stamp_pipe[LATENCY];
+  logic [LATENCY-1:0] stamp_valid;
+  logic [NUM_RAILS-1:0] seen;
+  int unsigned dense_until;
+  int unsigned latency_worst;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      stamp_valid <= '0;
+      dense_until <= 0;
+      latency_worst <= 0;
+      seen <= '0;
+      for (int rail = 0; rail < NUM_RAILS; rail++) arrival[rail] <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (comp_valid && stamp_valid[LATENCY-1] && cycle >= dense_until
+          && cycle - stamp_pipe[LATENCY-1] > latency_worst)
+        latency_worst <= cycle - stamp_pipe[LATENCY-1];
+      for (int stage = LATENCY - 1; stage > 0; stage--) begin
+        stamp_pipe[stage]  <= stamp_pipe[stage-1];
+        stamp_valid[stage] <= stamp_valid[stage-1];
+      end
+      stamp_valid[0] <= 1'b0;
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (comp_boundary[rail]) begin
+          stamp_pipe[0]  <= arrival[rail];
+          stamp_valid[0] <= 1'b1;
+        end
+        if (efe_valid && int'(efe_rail) == rail) begin
+          if (seen[rail] && cycle - arrival[rail] < SAMPLE_PERIOD)
+            dense_until <= cycle + 2 * SAMPLE_PERIOD;
+          arrival[rail] <= cycle;
+          seen[rail] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_record_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_valid && cycle >= dense_until |-> cycle - stamp_pipe[LATENCY-1] <= RECORD_MAX)
+  else $error("record %0d cycles after its sample", cycle - stamp_pipe[LATENCY-1]);
+
+  // Swaps and events
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail
+    a_swap_taken_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        comp_swap_taken[rail] |-> comp_swap_ready[rail] && comp_boundary[rail]
+        && reg_swap_pending[rail])
+    else $error("rail %0d: swap taken without a prepared set", rail);
+
+    a_swap_ready_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        comp_swap_ready[rail] |-> reg_swap_pending[rail])
+    else $error("rail %0d: swap ready with no swap pending", rail);
+
+    a_boundary_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) comp_boundary[rail] |-> !$past(
+        comp_boundary[rail], 1
+    ) && !$past(
+        comp_boundary[rail], 2
+    ) && !$past(
+        comp_boundary[rail], 3
+    ) && !$past(
+        comp_boundary[rail], 4
+    ))
+    else $error("rail %0d: two boundaries in one window", rail);
+
+    a_overrun_after_sample :
+    assert property (@(posedge clk) disable iff (!rst_n) comp_overrun[rail] |-> $past(
+        efe_valid && int'(efe_rail) == rail
+    ))
+    else $error("rail %0d: overrun without a new sample", rail);
+
+    a_dsat_after_boundary :
+    assert property (@(posedge clk) disable iff (!rst_n) comp_dsat[rail] |-> $past(
+        comp_boundary[rail]
+    ))
+    else $error("rail %0d: difference saturation outside a boundary", rail);
+
+    c_swap_taken :
+    cover property (@(posedge clk) disable iff (!rst_n) comp_swap_taken[rail]);
+
+    c_overrun :
+    cover property (@(posedge clk) disable iff (!rst_n) comp_overrun[rail]);
+  end
+
+  final $display("lvr_comp_chk: worst sample-to-record latency %0d cycles", latency_worst);
+
+endmodule
+
+bind lvr_comp lvr_comp_chk #(
+    .NUM_RAILS(NUM_RAILS)
+) u_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .efe_valid       (efe_valid),
+    .efe_rail        (efe_rail),
+    .reg_active_bank (reg_active_bank),
+    .reg_swap_pending(reg_swap_pending),
+    .reg_bank        (reg_bank),
+    .comp_boundary   (comp_boundary),
+    .comp_swap_ready (comp_swap_ready),
+    .comp_swap_taken (comp_swap_taken),
+    .comp_valid      (comp_valid),
+    .comp_rail       (comp_rail),
+    .comp_swap       (comp_swap),
+    .comp_overrun    (comp_overrun),
+    .comp_dsat       (comp_dsat),
+    .win_pass        (win_pipe[4:0]),
+    .ctx_rail        (ctx_rail),
+    .ctx_kp          (ctx_kp),
+    .ctx_ki          (ctx_ki),
+    .ctx_kd          (ctx_kd),
+    .ctx_pole        (ctx_pole),
+    .mac_coef        (mac_coef),
+    .scl_gain        (scl_gain)
+);

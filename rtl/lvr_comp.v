@@ -42,10 +42,8 @@ module lvr_comp #(
 
   // The shared include files define more names than one unit uses
   /* verilator lint_off UNUSEDPARAM */
-  /* verilator lint_off WIDTHEXPAND */
   `include "lvr_params.vh"
   `include "lvr_cfg.vh"
-  /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer RAIL_W = LVR_RAIL_CH_W;
@@ -55,7 +53,6 @@ module lvr_comp #(
   localparam integer GS_RAIL_W = NUM_BANKS * NUM_PHASES * LVR_GS_W;
   localparam integer PIPE_LEN = 10;
   localparam integer DIFF_W = LVR_ERR_W + 1;
-  localparam [LVR_COEF_W-1:0] POLE_MAX = LVR_POLE_MAX[LVR_COEF_W-1:0];
   localparam [LVR_COEF_W-1:0] DLT_MAX = {1'b0, {(LVR_COEF_W - 1) {1'b1}}};
   localparam [LVR_COEF_W-1:0] DLT_MIN = {1'b1, {(LVR_COEF_W - 1) {1'b0}}};
 
@@ -279,7 +276,7 @@ module lvr_comp #(
   assign bnd_dsat = sched_run && !bnd_first && bnd_diff_ovf;
 
   // Pole limit and the sign of Ki * e for conditional integration
-  assign bnd_pole = (bnd_pole_raw > POLE_MAX) ? POLE_MAX : bnd_pole_raw;
+  assign bnd_pole = (bnd_pole_raw > LVR_POLE_MAX) ? LVR_POLE_MAX : bnd_pole_raw;
   assign bnd_ki = bnd_gain[G_KI+:LVR_COEF_W];
   assign bnd_err = sched_err;
   assign bnd_ki_zero = (bnd_ki == {LVR_COEF_W{1'b0}});

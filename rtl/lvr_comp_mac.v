@@ -11,9 +11,7 @@ module lvr_comp_mac (
 
   // The shared include file defines more names than one unit uses
   /* verilator lint_off UNUSEDPARAM */
-  /* verilator lint_off WIDTHEXPAND */
   `include "lvr_params.vh"
-  /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer HALF_W = LVR_COEF_W / 2;

@@ -20,9 +20,7 @@ module lvr_comp_scale #(
 
   // The shared include file defines more names than one unit uses
   /* verilator lint_off UNUSEDPARAM */
-  /* verilator lint_off WIDTHEXPAND */
   `include "lvr_params.vh"
-  /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NUM_BANKS = 2;

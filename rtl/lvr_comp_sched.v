@@ -22,9 +22,7 @@ module lvr_comp_sched #(
 
   // The shared include file defines more names than one unit uses
   /* verilator lint_off UNUSEDPARAM */
-  /* verilator lint_off WIDTHEXPAND */
   `include "lvr_params.vh"
-  /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer RAIL_W = LVR_RAIL_CH_W;

@@ -35,8 +35,10 @@ OPERATORS = [
     (" | ", " & "),
 ]
 CONTROL = re.compile(r"\b(if|case|else)\b|==|!=|&&|\|\||\bstate\b|_st\b|1'b[01]")
-SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire|reg|integer|genvar|module|endmodule)\b")
-ARROW = re.compile(r"^\s*\w[\w\[\]:+ ]*<= ")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire|reg|integer|genvar|module|endmodule|for)\b")
+LVALUE = re.compile(r"^\s*([\w.]+(\[[^\]]*\])*|\{[^}]*\})\s*$")
+CONSTANT = re.compile(r"^\s*\d*'[bdh][0-9a-fA-F_]+\s*;\s*$")
+REPLICATION = re.compile(r"\{\s*\(?[\w\s*+\-]+\)?\s*\{")
 
 
 def read_tsv(path):
@@ -47,8 +49,10 @@ def read_tsv(path):
 
 def split_arrow(code):
     """Keep a nonblocking assignment arrow out of the operator match."""
-    arrow = ARROW.match(code)
-    return (code[: arrow.end()], code[arrow.end():]) if arrow else ("", code)
+    at = code.find("<=")
+    if at >= 0 and LVALUE.match(code[:at]):
+        return code[: at + 2], code[at + 2:]
+    return "", code
 
 
 def candidates(files):
@@ -57,7 +61,8 @@ def candidates(files):
         lines = (ROOT / name).read_text().splitlines()
         for number, text in enumerate(lines, 1):
             code = text.split("//", 1)[0]
-            if SKIP.match(code) or mutate(code, 0) is None:
+            tail = split_arrow(code)[1]
+            if SKIP.match(code) or CONSTANT.match(tail) or REPLICATION.search(code) or mutate(code, 0) is None:
                 continue
             kind = "control" if CONTROL.search(code) else "data"
             found.append((name, number, kind, code))

@@ -222,8 +222,9 @@ Sample boundary and per-sample context
 A rail's **sample boundary** is the cycle in which lvr_comp takes that rail's
 waiting calibrated sample and starts the rail's five MAC passes. It is the
 first cycle after the sample reaches lvr_comp in which the MAC issue slot is
-free for five cycles; the other rail's window delays it by at most five
-cycles. At the boundary lvr_comp captures the sample's context:
+free for five cycles. The boundary comes 1 cycle after the sample at the
+earliest, and the other rail's window delays it by at most five cycles more,
+as long as each rail's samples are at least 16 cycles apart. At the boundary lvr_comp captures the sample's context:
 
 * the error ``e`` and the rail's previous error,
 * the effective coefficient set and its bank index,
@@ -410,7 +411,7 @@ Latency budget
 path                                                    cycles
 ======================================================  =====================
 ``eadc_valid`` to calibrated sample at lvr_comp         3
-wait for the MAC window                                 0 to 5
+wait for the MAC window                                 1 to 5
 boundary to compensator output record                   11
 compensator record to on-time record                    3
 total, ``eadc_valid`` to on-time command                at most 24 (22 used)

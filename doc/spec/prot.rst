@@ -239,11 +239,14 @@ state is SHUTDOWN. The state is WAIT from cycle 104. With a wait of 3,
 ``prot_start`` and SOFTSTART appear in cycle 104 + 3072 = 3176, with
 RETRY_COUNT = 1.
 
-Overtemperature (latch) fires in cycle 102 and input undervoltage (hiccup)
-in cycle 103 on an ON rail. The rail is SHUTDOWN in 103, where the input UV
-still fires and joins the set, and it is LATCHED from 104. Both STATUS bits
-are set and FIRST_FAULT is 0x10. With the order reversed the rail is also
-LATCHED from 104 and FIRST_FAULT is 0x20. Had the overtemperature come in
+Overtemperature (latch) fires in cycle 102 on an ON rail, and an input
+undervoltage (hiccup) sample is decided in cycle 103. The rail is SHUTDOWN
+in 103 and input undervoltage fires only while the rail runs, so it is not
+recorded. The rail is LATCHED from 104 with STATUS[4] alone and FIRST_FAULT
+0x10. With the order reversed, the overtemperature decided in 103 is
+recorded, because that class fires in every state but OFF. It joins the
+set, so the rail is also LATCHED from 104, both STATUS bits are set and
+FIRST_FAULT is 0x20. Had the overtemperature come in
 cycle 104 after the input undervoltage, it would have found the rail in
 WAIT, sent it back to SHUTDOWN and latched it. An input undervoltage in
 cycle 104 after the overtemperature is not recorded at all, because the rail

@@ -62,17 +62,20 @@ packages and then runs the three targets.
 
 | path | contents |
 |---|---|
-| rtl/ | RTL, one module per file; `rtl/include/` holds the shared widths, fields, states and register offsets |
+| rtl/ | RTL, one module per file, with the build file lists `lvr_small.f` and `lvr_large.f` |
+| rtl/include/ | shared widths, configuration fields, states and register offsets |
 | rtl/flist/ | file lists per group of units, collected by `rtl/lvr_core.f` |
 | dv/sva/ | SystemVerilog checkers bound to each unit, listed in `dv/sva/sva.f` |
 | dv/model/ | transaction-level C++ reference model |
-| dv/tb/ | closed-loop top-level testbench |
+| dv/tb/ | closed-loop top-level testbench and its test list |
 | dv/unit/ | unit testbenches of lvr_comp, lvr_ff, lvr_pwm and lvr_prot |
-| dv/tests/ | test inputs written for the project (`cases/`) and taken from elsewhere (`fixtures/`) |
-| doc/ | specification (`interface.rst`), design overview and known issues |
+| dv/py/ | SciPy check of the compensator |
+| dv/mutants/ | mutant table and waivers |
+| dv/tests/ | test inputs written for the project (`cases/`) and taken from elsewhere (`fixtures/`), and the list of known failures |
+| doc/ | specification (`interface.rst` with `spec/`), design review, design overview and known issues |
 | syn/ | Yosys elaboration checks |
-| sw/ | C register header |
-| scripts/ | test summary and other small helpers |
+| sw/ | C register header `lvr_regs.h` |
+| scripts/ | test summary, mutant drawing and the reciprocal seed generator |
 
 ## Known issues
 

@@ -222,9 +222,9 @@ Sample boundary and per-sample context
 A rail's **sample boundary** is the cycle in which lvr_comp takes that rail's
 waiting calibrated sample and starts the rail's five MAC passes. It is the
 first cycle after the sample reaches lvr_comp in which the MAC issue slot is
-free for five cycles. The boundary comes 1 cycle after the sample at the
-earliest, and the other rail's window delays it by at most five cycles more,
-as long as each rail's samples are at least 16 cycles apart. At the boundary lvr_comp captures the sample's context:
+free for five cycles. The boundary comes 1 to 5 cycles after the sample
+reaches lvr_comp, the longer waits when the other rail's window is in
+progress, as long as each rail's samples are at least 16 cycles apart. At the boundary lvr_comp captures the sample's context:
 
 * the error ``e`` and the rail's previous error,
 * the effective coefficient set and its bank index,

@@ -37,17 +37,22 @@ module lvr_comp_chk #(
   localparam int BANK_POLE = 54;
   localparam logic [COEF_W-1:0] POLE_MAX = 18'h1F800;
 
-  // Boundary history, newest first
+  // Boundary history, newest first, and last cycle's arrivals. These are
+  // reset, so no check looks back across a reset.
   logic [NUM_RAILS-1:0] boundary_hist[LATENCY];
   logic [NUM_RAILS-1:0] swap_hist[LATENCY];
+  logic [NUM_RAILS-1:0] arrive_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      arrive_q <= '0;
       for (int stage = 0; stage < LATENCY; stage++) begin
         boundary_hist[stage] <= '0;
         swap_hist[stage] <= '0;
       end
     end else begin
+      for (int rail = 0; rail < NUM_RAILS; rail++)
+      arrive_q[rail] <= efe_valid && int'(efe_rail) == rail;
       boundary_hist[0] <= comp_boundary;
       swap_hist[0] <= comp_swap_taken;
       for (int stage = 1; stage < LATENCY; stage++) begin
@@ -92,7 +97,7 @@ module lvr_comp_chk #(
   else $error("passes %b issued together", win_pass[PASSES-1:0]);
 
   a_window_follows_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) win_pass[0] == (|$past(comp_boundary)))
+  assert property (@(posedge clk) disable iff (!rst_n) win_pass[0] == (|boundary_hist[0]))
   else $error("first pass without its boundary");
 
   // One set per sample. The context loaded after a boundary is the set of
@@ -211,27 +216,17 @@ module lvr_comp_chk #(
     else $error("rail %0d: swap ready with no swap pending", rail);
 
     a_boundary_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) comp_boundary[rail] |-> !$past(
-        comp_boundary[rail], 1
-    ) && !$past(
-        comp_boundary[rail], 2
-    ) && !$past(
-        comp_boundary[rail], 3
-    ) && !$past(
-        comp_boundary[rail], 4
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        comp_boundary[rail] |-> !boundary_hist[0][rail] && !boundary_hist[1][rail]
+        && !boundary_hist[2][rail] && !boundary_hist[3][rail])
     else $error("rail %0d: two boundaries in one window", rail);
 
     a_overrun_after_sample :
-    assert property (@(posedge clk) disable iff (!rst_n) comp_overrun[rail] |-> $past(
-        efe_valid && int'(efe_rail) == rail
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) comp_overrun[rail] |-> arrive_q[rail])
     else $error("rail %0d: overrun without a new sample", rail);
 
     a_dsat_after_boundary :
-    assert property (@(posedge clk) disable iff (!rst_n) comp_dsat[rail] |-> $past(
-        comp_boundary[rail]
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) comp_dsat[rail] |-> boundary_hist[0][rail])
     else $error("rail %0d: difference saturation outside a boundary", rail);
 
     c_swap_taken :

@@ -13,6 +13,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 SHARES = ROOT / "dv/mutants/shares.tsv"
 TABLE = ROOT / "dv/mutants/table.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+EQUIVALENT = ROOT / "dv/mutants/equivalent.tsv"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "target", "test"]
 
 # Fixed operator list, tried in this order after the draw picks a start
@@ -117,7 +118,19 @@ def draw(args):
             next_id += 1
 
 
-def run_one(row, timeout):
+def prove_equivalent(work, name, module):
+    """Prove with eqy that the mutated module equals the original one."""
+    config = work / "equiv.eqy"
+    config.write_text(
+        f"[gold]\nread_slang -I{ROOT}/rtl/include {ROOT / name} --top {module}\nprep -top {module}\n\n"
+        f"[gate]\nread_slang -I{ROOT}/rtl/include {work / name} --top {module}\nprep -top {module}\n\n"
+        "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n")
+    proc = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "equiv")],
+                          capture_output=True, text=True, timeout=1800)
+    return proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
+
+
+def run_one(row, timeout, equivalent):
     ident, unit, name, number, kind, old, new, target, test = row
     work = ROOT / "build/mutants" / ident
     shutil.rmtree(work, ignore_errors=True)
@@ -155,25 +168,30 @@ def run_one(row, timeout):
         return ident, "no-build" if proc.returncode else "no-result", proc.stdout[-400:]
     if "FAIL" in verdicts:
         return ident, "killed", "  caught by " + " ".join(sorted(set(catchers)))
+    if ident in equivalent:
+        if prove_equivalent(work, name, equivalent[ident]):
+            return ident, "equivalent", f"  proved equal to the original {equivalent[ident]} by eqy"
+        return ident, "survived", "  the equivalence proof failed"
     return ident, "survived", ""
 
 
 def run(args):
     rows = [r for r in read_tsv(TABLE) if not args.units or r[1] in args.units]
     waived = {r[0] for r in read_tsv(WAIVERS)} if WAIVERS.exists() else set()
+    equivalent = {r[0]: r[1] for r in read_tsv(EQUIVALENT)} if EQUIVALENT.exists() else {}
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
     if not rows:
         sys.exit("no mutant rows for the requested units")
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = pool.map(lambda r: run_one(r, args.timeout), rows)
+        outcomes = pool.map(lambda r: run_one(r, args.timeout, equivalent), rows)
         for row, (ident, verdict, detail) in zip(rows, outcomes):
             note = " (waived)" if verdict == "survived" and ident in waived else ""
             print(f"MUTANT {ident} {row[1]} {row[2]}:{row[3]} {verdict}{note}")
             if detail:
                 print(detail)
-            if verdict != "killed" and not note:
+            if verdict not in ("killed", "equivalent") and not note:
                 bad += 1
     total = len(rows)
     print(f"{total - bad} passed, {bad} failed")

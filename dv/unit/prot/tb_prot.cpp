@@ -482,6 +482,29 @@ static void test_start_stop() {
   report("start_stop", tb, "");
 }
 
+// A temperature exactly at the release still counts as hot, so the start waits
+static void test_ot_release_edge() {
+  Tb tb;
+  tb.reset();
+  tb.in_.phase_map = split_map();
+  for (int r = 0; r < kRails; r++) tb.vin(r, 2400);
+  tb.run(200);
+  // Phase 0 reports every cycle, so the background temperature stream stays out
+  for (int i = 0; i < 62; i++) {
+    if (i == 2) tb.in_.rail_en[0] = true;
+    tb.temp(0, tb.cfg_[0].ot_rel);
+    tb.tick();
+  }
+  if (tb.state(0) != RAIL_OFF) tb.error("rail 0 started with a phase at its release temperature");
+  tb.temp(0, tb.cfg_[0].ot_rel - 1);
+  tb.tick();
+  tb.run(2);
+  tb.run_until(0, RAIL_ON, 400);
+  if (tb.state(0) != RAIL_ON) tb.error("rail 0 did not start one code below the release");
+  tb.run(20);
+  report("ot_release_edge", tb, "");
+}
+
 // The first example of the specification, checked by its own numbers
 static void test_uv_hiccup() {
   Tb tb;
@@ -896,6 +919,7 @@ int main(int argc, char** argv) {
               kPhases, seed);
   rng.seed(seed);
   if (want("start")) test_start_stop();
+  if (want("otedge")) test_ot_release_edge();
   if (want("uv")) test_uv_hiccup();
   if (want("retry")) test_retry_latch();
   if (want("single")) test_single_classes();

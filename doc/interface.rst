@@ -224,11 +224,14 @@ waiting calibrated sample and starts the rail's five MAC passes. It is the
 first cycle after the sample reaches lvr_comp in which the MAC issue slot is
 free for five cycles. The boundary comes 1 to 5 cycles after the sample
 reaches lvr_comp, the longer waits when the other rail's window is in
-progress, as long as each rail's samples are at least 16 cycles apart. At the boundary lvr_comp captures the sample's context:
+progress, as long as each rail's samples are at least 16 cycles apart. When
+both rails have a sample waiting, the older arrival goes first. At the boundary lvr_comp captures the sample's context:
 
 * the error ``e`` and the rail's previous error,
 * the effective coefficient set and its bank index,
-* the active phase count, the integrator hold and the run state,
+* the active phase count, the integrator hold (``nlt_hold``), the duty
+  ceiling (``ff_ceiling``) and the run state, all as they are in the
+  boundary cycle,
 * the commit flag (the rail's COMMIT armed) and the swap flag (the rail's
   swap ready).
 
@@ -287,7 +290,7 @@ For a bank with gains Kp, Ki, Kd (signed 18 bits), pole p (unsigned 18 bits,
 Q0.17), limits and gain table GS[0..N-1] (unsigned Q2.10), and an active
 phase count n, the effective set is:
 
-* ``k = max(n, 1) - 1``
+* ``k = min(max(n, 1), N) - 1``
 * ``K' = sat_18((K * GS[k] + 512) >>> 10)`` for each of Kp, Ki, Kd
 * ``p' = min(p, 0x1F800)``, so p' never exceeds 1 - 2^-6
 * the clamps INT_MAX, INT_MIN (signed 20 bits, u LSB) and U_MAX, U_MIN
@@ -295,7 +298,10 @@ phase count n, the effective set is:
 
 The scaler recomputes the active set whenever the active phase count
 changes, and the effective set in use changes at the next boundary after the
-result is ready. A phase-count change never changes the compensator's state.
+result is ready: a phase count or a swap request first seen in cycle C is
+used by boundaries from cycle C+9, and ``comp_swap_ready`` rises in C+9. A
+further change in cycles C+1 to C+8 restarts the computation. A phase-count
+change never changes the compensator's state.
 
 Compensator arithmetic (lvr_comp)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -308,7 +314,8 @@ the previous output. I, D and the sums are in accumulator units of 2^-12 u
 LSB. For sample n with context e and effective set (Kp', Ki', Kd', p',
 limits):
 
-1. ``dlt = sat_18(e - e_prev)``. A saturated difference raises EFE_SAT.
+1. ``dlt = sat_18(e - e_prev)``. A saturated difference raises EFE_SAT
+   (``comp_dsat`` pulses in the cycle after the boundary).
 2. ``A = p' * D[16:0]`` (unsigned product)
 3. ``Dp = (A >>> 17) + p' * D[34:17]`` (D[34:17] signed), which equals
    floor(p' * D / 2^17)
@@ -334,7 +341,10 @@ order p x D low, p x D high, Kd x dlt, Ki x e, Kp x e.
 flags stay cleared. When it starts (on enable, hiccup, retry or the end of
 pre-bias) it waits for a fresh sample: a sample whose ``efe_valid`` came
 before the start is not run, and the first sample after the start uses
-``e_prev = e`` (so ``dlt = 0``).
+``e_prev = e`` (so ``dlt = 0``). A sample runs only when the rail runs from
+its ``efe_valid`` through its boundary. A window already in flight when the
+rail stops finishes with the state it started from, and the next run starts
+from cleared state.
 
 **Output.** Every boundary produces exactly one output record (rail, u,
 flags, run) 11 cycles after the boundary. For a sample that the compensator
@@ -343,7 +353,8 @@ carries the commit and swap flags.
 
 **Overrun.** A second calibrated sample for a rail that arrives while the
 first still waits for its window replaces the first and raises the rail's
-COMP_OVERRUN event and count.
+COMP_OVERRUN event and count (``comp_overrun`` pulses in the cycle after
+the replacing sample arrives).
 
 Feed-forward (lvr_ff)
 ~~~~~~~~~~~~~~~~~~~~~

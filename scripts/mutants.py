@@ -51,7 +51,17 @@ def read_tsv(path):
 def split_arrow(code):
     """Keep a nonblocking assignment arrow out of the operator match."""
     at = code.find("<=")
-    if at >= 0 and LVALUE.match(code[:at]):
+    if at < 0:
+        return "", code
+    prefix = re.sub(r"^\s*(end\s+)?(else\s+)?", "", code[:at])
+    if prefix.startswith("if"):
+        depth, start = 0, prefix.find("(")
+        for index in range(start, len(prefix)):
+            depth += {"(": 1, ")": -1}.get(prefix[index], 0)
+            if depth == 0:
+                prefix = prefix[index + 1:]
+                break
+    if LVALUE.match(prefix):
         return code[: at + 2], code[at + 2:]
     return "", code
 

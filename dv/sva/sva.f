@@ -1,3 +1,4 @@
+dv/sva/lvr_comp_chk.sv
 dv/sva/lvr_cvt_gate_chk.sv
 dv/sva/lvr_efe_chk.sv
 dv/sva/lvr_ff_chk.sv

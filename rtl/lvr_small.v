@@ -37,9 +37,7 @@ module lvr_small (
 
   // The wrapper needs only the port widths of the include file
   /* verilator lint_off UNUSEDPARAM */
-  /* verilator lint_off WIDTHEXPAND */
   `include "lvr_params.vh"
-  /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NUM_RAILS = 1;

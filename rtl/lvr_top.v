@@ -43,14 +43,11 @@ module lvr_top #(
     fine_code
 );
 
-  // Every unit takes the whole include files and uses part of them. The
-  // sized constant of LVR_POLE_MAX widens into its integer localparam.
+  // Every unit takes the whole include files and uses part of them
   /* verilator lint_off UNUSEDPARAM */
-  /* verilator lint_off WIDTHEXPAND */
   `include "lvr_params.vh"
   `include "lvr_cfg.vh"
   `include "lvr_states.vh"
-  /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer APB_STRB_W = LVR_APB_DW / 8;

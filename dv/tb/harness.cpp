@@ -278,13 +278,14 @@ void Harness::on_rail(int rail, const RailLevels& l) {
     if (trace && (l.seq_state != rail_now[rail].seq_state || l.ref_state != rail_now[rail].ref_state ||
                   l.dac != rail_now[rail].dac || l.prebias != rail_now[rail].prebias ||
                   l.stale != rail_now[rail].stale || l.shutdown != rail_now[rail].shutdown ||
-                  l.hold_low != rail_now[rail].hold_low || l.fault_status != rail_now[rail].fault_status))
+                  l.hold_low != rail_now[rail].hold_low || l.fault_status != rail_now[rail].fault_status ||
+                  l.vin != rail_now[rail].vin || l.clamp_hi != rail_now[rail].clamp_hi))
         std::fprintf(trace,
                      "%llu rail %d seq %d ref %d dac %u prebias %d de %d down %d ceiling %u vin %u "
-                     "stale %d shutdown %d hold_low %d faults %x\n",
+                     "stale %d shutdown %d hold_low %d faults %x clamp_hi %d\n",
                      static_cast<unsigned long long>(g_monitor_cycle), rail, l.seq_state, l.ref_state,
                      l.dac, l.prebias, l.de, l.down, l.ceiling, l.vin, l.stale, l.shutdown, l.hold_low,
-                     l.fault_status);
+                     l.fault_status, l.clamp_hi);
     rail_now[rail] = l;
     if (l.boundary) boundary_log[rail].push_back(g_monitor_cycle);
     if (l.swap_taken) swap_taken_log[rail].push_back(g_monitor_cycle);

@@ -26,9 +26,9 @@ void Scoreboard::reset() {
     comp_due_.clear();
     ff_due_.clear();
     rail_prev_.assign(kRails, RailLevels());
-    ref_armed_.assign(kRails, false);
-    dac_expected_.assign(kRails, 0);
-    dac_check_due_.assign(kRails, false);
+    dac_model_.assign(kRails, 0);
+    dac_model_before_.assign(kRails, 0);
+    dac_model_changed_.assign(kRails, 0);
     phase_.assign(kPhases, PhaseTrack());
     latest_ton_.assign(kRails, 0);
     min_on_.assign(kRails, 128);
@@ -126,6 +126,15 @@ void Scoreboard::apb_done(uint64_t cycle, bool write, uint32_t addr, uint32_t da
     }
 }
 
+void Scoreboard::note_dac(int rail, uint64_t cycle) {
+    uint32_t now = ref_[rail].out().dac;
+    if (now != dac_model_[rail]) {
+        dac_model_before_[rail] = dac_model_[rail];
+        dac_model_[rail] = now;
+        dac_model_changed_[rail] = cycle;
+    }
+}
+
 void Scoreboard::efe_seen(const EfeRecord& r) {
     ++counts.efe;
     if (efe_due_.empty()) {
@@ -147,21 +156,19 @@ void Scoreboard::efe_seen(const EfeRecord& r) {
     }
     tracker_[r.rail].sample(r.cycle, r.err);
 
-    // the DAC code that the reference chose on the previous sample
-    if (check_dac && dac_check_due_[r.rail]) {
+    // The DAC must hold the code that the reference chose before this sample.
+    // A model change within the last two cycles may not have reached the pin.
+    if (check_dac) {
         ++counts.dac;
-        if (h_.rail_now[r.rail].dac != dac_expected_[r.rail]) {
-            fail("rail " + std::to_string(r.rail) + " DAC " +
-                 std::to_string(h_.rail_now[r.rail].dac) + ", model " +
-                 std::to_string(dac_expected_[r.rail]));
+        uint32_t seen = h_.rail_now[r.rail].dac;
+        bool recent = r.cycle <= dac_model_changed_[r.rail] + 2;
+        if (seen != dac_model_[r.rail] && !(recent && seen == dac_model_before_[r.rail])) {
+            fail("rail " + std::to_string(r.rail) + " DAC " + std::to_string(seen) + ", model " +
+                 std::to_string(dac_model_[r.rail]));
         }
     }
-    if (ref_armed_[r.rail]) {
-        lvr::RefOut out =
-            ref_[r.rail].sample(r.err, r.sat, h_.rail_now[r.rail].seq_state, ref_config(r.rail));
-        dac_expected_[r.rail] = out.dac;
-        dac_check_due_[r.rail] = true;
-    }
+    ref_[r.rail].sample(r.err, r.sat, h_.rail_now[r.rail].seq_state, ref_config(r.rail));
+    note_dac(r.rail, r.cycle);
 }
 
 void Scoreboard::comp_seen(const CompRecordSeen& r) {
@@ -228,11 +235,8 @@ void Scoreboard::ff_seen(const FfRecordSeen& r) {
 void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
     regs.set_rail_off(rail, l.seq_state == lvr::RAIL_OFF);
     tracker_[rail].level(cycle, l.run && !l.prebias);
-    if (l.start) {
-        ref_[rail].start();
-        ref_armed_[rail] = true;
-        comp_[rail] = lvr::CompState();
-    }
+    if (l.start) comp_[rail] = lvr::CompState();
+    if (ref_[rail].sequencer(l.seq_state, l.start, ref_config(rail))) note_dac(rail, cycle);
     if (!(l.run && !l.prebias)) comp_[rail] = lvr::CompState();
     regs.swap_ready(rail, l.swap_ready);
 

@@ -73,6 +73,7 @@ private:
     };
 
     void fail(const std::string& what);
+    void note_dac(int rail, uint64_t cycle);
     lvr::EfeConfig efe_config(int rail) const;
     lvr::Bank bank(int rail, int index) const;
     lvr::FfConfig ff_config(int rail) const;
@@ -89,9 +90,8 @@ private:
     std::deque<ExpectedComp> comp_due_;
     std::deque<ExpectedFf> ff_due_;
     std::vector<RailLevels> rail_prev_;
-    std::vector<bool> ref_armed_;
-    std::vector<uint32_t> dac_expected_;
-    std::vector<bool> dac_check_due_;
+    std::vector<uint32_t> dac_model_, dac_model_before_;
+    std::vector<uint64_t> dac_model_changed_;
     std::vector<PhaseTrack> phase_;
     std::vector<uint32_t> latest_ton_;
     std::vector<uint32_t> min_on_, dmax_;

@@ -14,11 +14,13 @@ int main(int argc, char** argv) {
     uint32_t seed = 1;
     bool list = false;
     std::string trace;
+    double start_load = -1.0;
     for (int k = 1; k < argc; ++k) {
         if (!std::strcmp(argv[k], "--test") && k + 1 < argc) test = argv[++k];
         else if (!std::strcmp(argv[k], "--seed") && k + 1 < argc) seed = static_cast<uint32_t>(std::strtoul(argv[++k], nullptr, 0));
         else if (!std::strcmp(argv[k], "--coef") && k + 1 < argc) coef = argv[++k];
         else if (!std::strcmp(argv[k], "--list")) list = true;
+        else if (!std::strcmp(argv[k], "--start-load") && k + 1 < argc) start_load = std::atof(argv[++k]);
         else if (!std::strcmp(argv[k], "--trace") && k + 1 < argc) trace = argv[++k];
     }
     if (list) {
@@ -35,6 +37,7 @@ int main(int argc, char** argv) {
     TestEnv env(build, seed, coef);
     env.prefix = "top_" + build + ".";
     if (!trace.empty()) env.h.trace = std::fopen(trace.c_str(), "w");
+    if (start_load >= 0.0) env.start_load = start_load;
     bool have_coef = false;
     for (int r = 0; r < kRails; ++r) have_coef = have_coef || env.coef[r].kd != 0;
     if (!have_coef) {

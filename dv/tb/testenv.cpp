@@ -8,6 +8,9 @@
 
 #include "lvr_regs.h"
 
+// PWM_PERIOD of 400 cycles over the 16-cycle sample period
+constexpr size_t kSamplesPerPeriod = 25;
+
 std::map<std::string, TestFunction>& test_registry() {
     static std::map<std::string, TestFunction> registry;
     return registry;
@@ -19,10 +22,10 @@ TestEnv::TestEnv(const std::string& build_name, uint32_t seed_value, const std::
 
     // boards: a memory rail on the small build, core and auxiliary rails on the large one
     if (kRails == 1) {
-        board[0] = {6, 150e-9, 0.5e-3, 1.5e-3, 0.1e-3, 150.0, "small0"};
+        board[0] = {6, 150e-9, 0.5e-3, 1.5e-3, 0.05e-3, 150.0, "small0"};
     } else {
-        board[0] = {12, 120e-9, 0.3e-3, 6.0e-3, 0.05e-3, 600.0, "large0"};
-        board[1] = {4, 150e-9, 0.5e-3, 2.0e-3, 0.1e-3, 160.0, "large1"};
+        board[0] = {12, 120e-9, 0.3e-3, 6.0e-3, 0.03e-3, 600.0, "large0"};
+        board[1] = {4, 150e-9, 0.5e-3, 3.0e-3, 0.03e-3, 160.0, "large1"};
     }
 
     std::ifstream in(coef_file);
@@ -154,13 +157,19 @@ bool TestEnv::configure_rail(int rail, double setpoint, uint32_t ss_slew) {
     bool ok = true;
     ok &= rail_write(rail, LVR_R_REF_SETPOINT, setpoint_code(setpoint));
     ok &= rail_write(rail, LVR_R_REF_SS_SLEW, ss_slew);
+    ok &= rail_write(rail, LVR_R_PROT_VOUT, prot_vout);
     return ok && commit(rail);
 }
 
 bool TestEnv::enable_rail(int rail, bool on) { return rail_write(rail, LVR_R_RAIL_CTRL, on ? LVR_RAIL_CTRL_EN_MASK : 0u); }
 
 bool TestEnv::wait_state(int rail, int state, uint64_t limit) {
-    return h.run_until([&] { return h.rail_now[rail].seq_state == state; }, limit);
+    // a latched rail never gets there by itself
+    h.run_until([&] {
+        return h.rail_now[rail].seq_state == state ||
+               (state != LVR_SEQ_LATCHED && h.rail_now[rail].seq_state == LVR_SEQ_LATCHED);
+    }, limit);
+    return h.rail_now[rail].seq_state == state;
 }
 
 void TestEnv::set_load(int rail, double fraction, double amps_per_us) {
@@ -176,7 +185,8 @@ bool TestEnv::wait_load() {
     }, 2000000);
 }
 
-bool TestEnv::start_rails(double setpoint, double load_fraction, uint32_t ss_slew) {
+bool TestEnv::start_rails(double setpoint, double load_fraction, uint32_t ss_slew,
+                          double amps_per_us) {
     bool ok = true;
     if (kRails > 1) {
         uint32_t map = 0;
@@ -186,10 +196,14 @@ bool TestEnv::start_rails(double setpoint, double load_fraction, uint32_t ss_sle
     for (int r = 0; r < kRails; ++r) {
         ok &= load_coefficients(r);
         ok &= configure_rail(r, setpoint, ss_slew);
-        set_load(r, load_fraction);
+        // The diode-emulation hand-over is gentlest at a light load that grows with the setpoint.
+        set_load(r, start_load >= 0.0 ? start_load : (setpoint > 0.8 ? 0.10 : 0.03));
     }
     for (int r = 0; r < kRails; ++r) ok &= enable_rail(r, true);
     for (int r = 0; r < kRails; ++r) ok &= wait_state(r, 2, 1000000);
+    for (int r = 0; r < kRails; ++r) set_load(r, load_fraction, amps_per_us);
+    ok &= wait_load();
+    for (int r = 0; r < kRails; ++r) ok &= h.rail_now[r].seq_state == 2;
     return ok;
 }
 
@@ -219,16 +233,25 @@ TestEnv::Window TestEnv::measure(int rail, uint64_t cycles) {
     if (!codes.empty()) {
         w.code_min = static_cast<int>(*std::min_element(codes.begin(), codes.end()));
         w.code_max = static_cast<int>(*std::max_element(codes.begin(), codes.end()));
+        // Whole switching periods only, so the ripple's harmonics fall on
+        // exact bins and can be told apart from a loop oscillation.
+        const size_t per_period = kSamplesPerPeriod;
+        size_t n = codes.size() / per_period * per_period;
+        codes.erase(codes.begin(), codes.end() - static_cast<long>(n));
+        size_t periods = n / per_period;
         double mean = 0.0;
         for (double c : codes) mean += c;
-        mean /= static_cast<double>(codes.size());
-        size_t n = codes.size();
+        mean /= static_cast<double>(n);
         for (size_t f = 1; f <= n / 2; ++f) {
             std::complex<double> sum = 0.0;
             for (size_t k = 0; k < n; ++k)
                 sum += (codes[k] - mean) *
                        std::polar(1.0, -2.0 * M_PI * static_cast<double>(f * k) / static_cast<double>(n));
-            w.spectrum_peak = std::max(w.spectrum_peak, 2.0 * std::abs(sum) / static_cast<double>(n));
+            double amplitude = 2.0 * std::abs(sum) / static_cast<double>(n);
+            if (f % periods == 0)
+                w.ripple_peak = std::max(w.ripple_peak, amplitude);
+            else
+                w.spectrum_peak = std::max(w.spectrum_peak, amplitude);
         }
     }
     uint32_t umin = 0xFFFFFFFF, umax = 0;

@@ -9,6 +9,7 @@
 
 #include "harness.h"
 #include "scoreboard.h"
+#include "lvr_regs.h"
 
 struct RailBoard {
     int phases = 6;
@@ -43,6 +44,8 @@ public:
     Coefficients coef[kRails];
     std::vector<TestResult> results;
     std::string prefix;
+    uint32_t prot_vout = LVR_RST_PROT_VOUT;  // committed by configure_rail
+    double start_load = -1.0;                // load fraction during soft-start; negative picks by setpoint
 
     // register access through the header
     uint32_t read(uint32_t addr);
@@ -65,7 +68,9 @@ public:
     bool configure_rail(int rail, double setpoint, uint32_t ss_slew = 0x800);
     bool enable_rail(int rail, bool on);
     bool wait_state(int rail, int state, uint64_t limit);
-    bool start_rails(double setpoint, double load_fraction, uint32_t ss_slew = 0x800);
+    // start at no load, then ramp each rail's load at `amps_per_us`
+    bool start_rails(double setpoint, double load_fraction, uint32_t ss_slew = 0x40,
+                     double amps_per_us = 5.0);
     void set_load(int rail, double fraction, double amps_per_us = 0.0);
     bool wait_load();
     uint32_t setpoint_code(double volts) const;
@@ -76,7 +81,8 @@ public:
         double min = 0.0, max = 0.0;
         int code_min = 0, code_max = 0;
         uint32_t dac_min = 0, dac_max = 0;
-        double spectrum_peak = 0.0;   // largest single-bin amplitude of the code, LSB
+        double spectrum_peak = 0.0;   // largest line of the code off the switching harmonics, LSB
+        double ripple_peak = 0.0;     // largest line on a switching harmonic, LSB
         double u_span = 0.0;
         uint64_t samples = 0;
     };

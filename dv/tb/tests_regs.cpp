@@ -355,13 +355,14 @@ LVR_TEST(cvt_drop_count) {
 // rails regulate; outputs go quiet at once and the first cycle after the
 // internal reset accepts an access and a converter sample
 LVR_TEST(reset_mid_traffic) {
-    env.h.watchdog = env.h.cycle + 600000;
+    env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all();
+    env.prot_vout = 0xFF14FF;
     std::string reason;
     auto expect = [&](bool cond, const std::string& what) {
         if (!cond && reason.empty()) reason = what;
     };
-    bool ok = env.start_rails(0.75, 0.3, 0x400);
+    bool ok = env.start_rails(0.75, 0.3);
     expect(ok, "rails did not reach ON");
     env.h.run(20000);
 

@@ -32,7 +32,7 @@ $(BUILD)/tb_small/Vtop $(BUILD)/tb_large/Vtop: $(BUILD)/tb_%/Vtop: top-force
 	  || (tail -40 $(BUILD)/tb_$*/build.log; exit 1)
 
 # A failing or crashing test does not stop the others; the summary judges.
-test-top-%:
+test-top-small test-top-large: test-top-%:
 	mkdir -p $(RESULTS)
 	@rm -f $(RESULTS)/top_$*.log
 	-$(MAKE) --no-print-directory $(BUILD)/tb_$*/Vtop

@@ -1,0 +1,535 @@
+// Corner cases and design-review cases on the closed loop
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <string>
+
+#include "lvr_regs.h"
+#include "testenv.h"
+
+namespace {
+
+constexpr int kOff = LVR_SEQ_OFF;
+constexpr int kSoftStart = LVR_SEQ_SOFTSTART;
+constexpr int kOn = LVR_SEQ_ON;
+constexpr int kShutdown = LVR_SEQ_SHUTDOWN;
+constexpr int kWait = LVR_SEQ_WAIT;
+constexpr uint32_t kWideWindow = 0xFF14FF;
+
+std::string hex(uint32_t v) {
+    char text[16];
+    std::snprintf(text, sizeof text, "0x%X", v);
+    return text;
+}
+
+std::string fmt(const char* format, double a, double b = 0, double c = 0, double d = 0) {
+    char text[256];
+    std::snprintf(text, sizeof text, format, a, b, c, d);
+    return text;
+}
+
+struct Checker {
+    std::string reason;
+    void expect(bool cond, const std::string& what) {
+        if (!cond && reason.empty()) reason = what;
+    }
+};
+
+void finish(TestEnv& env, const std::string& test, Checker& c) {
+    std::string inv;
+    if (!env.invariants_ok(inv) && c.reason.empty()) c.reason = inv;
+    env.report(test, c.reason.empty(), c.reason);
+}
+
+// Shadow write and commit on every rail
+void commit_all(TestEnv& env, uint32_t offset, uint32_t value) {
+    for (int r = 0; r < kRails; ++r) env.rail_write(r, offset, value);
+    for (int r = 0; r < kRails; ++r) env.commit(r);
+}
+
+uint32_t responses(int cls_a, uint32_t resp_a, int cls_b = -1, uint32_t resp_b = 0) {
+    uint32_t out = (resp_a << LVR_PROT_RESP_SHIFT(cls_a)) & LVR_PROT_RESP_MASK(cls_a);
+    if (cls_b >= 0) out |= (resp_b << LVR_PROT_RESP_SHIFT(cls_b)) & LVR_PROT_RESP_MASK(cls_b);
+    return out;
+}
+
+bool all_rails(TestEnv& env, int state) {
+    for (int r = 0; r < kRails; ++r)
+        if (env.h.rail_now[r].seq_state != state) return false;
+    return true;
+}
+
+}  // namespace
+
+// A bank swap and a commit land while the loop recovers from a load step
+LVR_TEST(commit_mid_transient) {
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    c.expect(env.start_rails(0.75, 0.2), "rails did not reach ON");
+    env.h.run(40000);
+    // second bank: same loop with the proportional gain 10% lower
+    for (int r = 0; r < kRails; ++r) {
+        int active = static_cast<int>(LVR_FIELD_GET(env.rail_read(r, LVR_R_RAIL_STATUS), LVR_RAIL_STATUS_ACTIVE_BANK));
+        const Coefficients& k = env.coef[r];
+        env.write(LVR_BANK_REG(r, active ^ 1, LVR_B_KP), static_cast<uint32_t>(k.kp * 9 / 10) & LVR_COEF_MASK);
+        env.write(LVR_BANK_REG(r, active ^ 1, LVR_B_KI), static_cast<uint32_t>(k.ki) & LVR_COEF_MASK);
+        env.write(LVR_BANK_REG(r, active ^ 1, LVR_B_KD), static_cast<uint32_t>(k.kd) & LVR_COEF_MASK);
+        env.write(LVR_BANK_REG(r, active ^ 1, LVR_B_POLE), k.pole);
+    }
+    for (int r = 0; r < kRails; ++r) env.set_load(r, 0.3, 20.0);
+    env.h.run(300);
+    for (int r = 0; r < kRails; ++r) {
+        env.rail_write(r, LVR_R_BANK_CTRL, LVR_BANK_CTRL_SWAP_MASK);
+        env.rail_write(r, LVR_R_REF_SETPOINT, env.setpoint_code(0.76));
+        env.rail_write(r, LVR_R_COMMIT, LVR_COMMIT_GO_MASK);
+    }
+    size_t swaps_before = env.h.swap_taken_log[0].size();
+    env.h.run(150000);
+    c.expect(env.h.swap_taken_log[0].size() > swaps_before, "swap not taken");
+    for (int r = 0; r < kRails; ++r) {
+        TestEnv::Window w = env.measure(r, 8000);
+        env.print_figure("commit_mid_transient", fmt("rail %.0f mean_error_mv %.3f min_v %.4f max_v %.4f", r,
+                                                     (w.mean - 0.76) * 1e3, env.h.plant.rails[r].min_output,
+                                                     env.h.plant.rails[r].max_output));
+        c.expect(std::fabs(w.mean - 0.76) < 0.5e-3, fmt("rail %.0f settled %.3f mV off", r, (w.mean - 0.76) * 1e3));
+        c.expect(env.h.rail_now[r].seq_state == kOn, "rail left ON");
+    }
+    finish(env, "commit_mid_transient", c);
+}
+
+// Vin sags below its undervoltage threshold during soft-start; the rail
+// retries once Vin is back
+LVR_TEST(vin_uv_during_softstart) {
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    for (int r = 0; r < kRails; ++r) {
+        env.rail_write(r, LVR_R_PROT_RESP, responses(LVR_FC_VIN_UV, LVR_RESP_RETRY));
+        env.rail_write(r, LVR_R_PROT_RETRY, LVR_FIELD_SET(LVR_PROT_RETRY_WAIT, 4) | LVR_FIELD_SET(LVR_PROT_RETRY_COUNT, 3));
+        env.load_coefficients(r);
+        env.configure_rail(r, 0.75, 0x40);
+        env.set_load(r, 0.03);
+    }
+    if (kRails > 1) env.set_phase_map(0xF000);
+    for (int r = 0; r < kRails; ++r) env.enable_rail(r, true);
+    c.expect(env.h.run_until([&] { return env.h.dac(0) > env.setpoint_code(0.3); }, 400000),
+             "soft-start did not reach 0.3 V");
+    env.h.plant.vin = 7.0;
+    bool tripped = env.h.run_until([&] { return all_rails(env, kWait); }, 20000);
+    c.expect(tripped, "input undervoltage did not shut the rails down");
+    env.h.run(5000);
+    c.expect(all_rails(env, kWait), "rails restarted while Vin was low");
+    env.h.plant.vin = 12.0;
+    bool restarted = env.h.run_until([&] { return all_rails(env, kOn); }, 600000);
+    c.expect(restarted, "rails did not restart after Vin returned");
+    for (int r = 0; r < kRails; ++r) {
+        uint32_t status = env.rail_read(r, LVR_R_STATUS);
+        uint32_t cap = env.rail_read(r, LVR_R_CAP_VALUE(LVR_FC_VIN_UV));
+        uint32_t retries = env.rail_read(r, LVR_R_RETRY_COUNT);
+        env.print_figure("vin_uv_during_softstart", fmt("rail %.0f vin_capture %.0f retries %.0f", r,
+                                                        LVR_FIELD_GET(cap, LVR_CAP_VALUE_VALUE), retries) +
+                                                        " status " + hex(status));
+        c.expect(status & LVR_STATUS_FAULT(LVR_FC_VIN_UV), "VIN_UV status not set");
+        c.expect(!(status & LVR_STATUS_FAULT(LVR_FC_UV)), "false output undervoltage");
+        c.expect(LVR_FIELD_GET(cap, LVR_CAP_VALUE_VALID) == 1 && LVR_FIELD_GET(cap, LVR_CAP_VALUE_VALUE) < 1600,
+                 "VIN_UV capture missing or above the threshold");
+        c.expect(retries >= 1, "RETRY_COUNT did not count the restart");
+    }
+    finish(env, "vin_uv_during_softstart", c);
+}
+
+// Vin falls until the duty ceiling clamps the integrator, then returns
+LVR_TEST(integrator_clamp_max_duty) {
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    for (int r = 0; r < kRails; ++r)
+        env.rail_write(r, LVR_R_PROT_VIN, LVR_FIELD_SET(LVR_PROT_VIN_UV, 100) | LVR_FIELD_SET(LVR_PROT_VIN_REL, 150));
+    c.expect(env.start_rails(1.2, 0.2), "rails did not reach ON");
+    env.h.run(40000);
+    // 1.3 V in with 90% maximum duty caps the command near 1.17 V. Feed-forward
+    // saturates below 1.28 V (Vin code 256), so Vin stays above that.
+    while (env.h.plant.vin > 1.3) {
+        env.h.plant.vin = std::max(1.3, env.h.plant.vin - 0.1);
+        env.h.run(200);
+    }
+    env.h.run(20000);
+    bool clamped = env.h.rail_now[0].clamp_hi;
+    uint32_t status = env.rail_read(0, LVR_R_RAIL_STATUS);
+    c.expect(clamped && LVR_FIELD_GET(status, LVR_RAIL_STATUS_CLAMP_HI), "u not clamped high at maximum duty");
+    double low = env.h.plant.rails[0].output;
+    // Vin comes back at 50 mV/us, slow enough for feed-forward to follow
+    env.h.plant.clear_extremes();
+    while (env.h.plant.vin < 12.0) {
+        env.h.plant.vin = std::min(12.0, env.h.plant.vin + 0.1);
+        env.h.run(800);
+    }
+    env.h.run(120000);
+    double overshoot = (env.h.plant.rails[0].max_output - 1.2) * 1e3;
+    TestEnv::Window w = env.measure(0, 8000);
+    env.print_figure("integrator_clamp_max_duty", fmt("clamped_output_v %.4f overshoot_mv %.2f mean_error_mv %.3f",
+                                                      low, overshoot, (w.mean - 1.2) * 1e3));
+    c.expect(overshoot < 50.0, fmt("overshoot %.1f mV after the clamp released", overshoot));
+    c.expect(std::fabs(w.mean - 1.2) < 0.5e-3, "output did not settle after the release");
+    for (int r = 0; r < kRails; ++r) c.expect(env.h.rail_now[r].seq_state == kOn, "rail left ON");
+    finish(env, "integrator_clamp_max_duty", c);
+}
+
+// Software enables phases while the setpoint ramps up
+LVR_TEST(ramp_during_phase_add) {
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    // rail 0 runs without its last two phases
+    uint32_t all = LVR_PHASE_BITS;
+    int first = 0, count = env.board[0].phases;
+    uint32_t held = (1u << (first + count - 1)) | (1u << (first + count - 2));
+    env.write(LVR_A_PHASE_EN, all & ~held);
+    c.expect(env.start_rails(0.75, 0.1), "rails did not reach ON");
+    env.h.run(20000);
+    for (int r = 0; r < kRails; ++r) {
+        env.rail_write(r, LVR_R_REF_SLEW, 0x40);
+        env.rail_write(r, LVR_R_REF_SETPOINT, env.setpoint_code(0.85));
+        env.commit(r);
+    }
+    env.h.run(2000);
+    for (int p = 0; p < kPhases; ++p) env.h.plant.phases[p].min_current = env.h.plant.phases[p].current;
+    env.write(LVR_A_PHASE_EN, all);
+    bool ramped = env.h.run_until([&] { return env.h.phase_now[first + count - 1].ramping; }, 2000);
+    c.expect(ramped, "added phase did not ramp in");
+    // ramp-in runs in diode emulation, so the new phases never go negative
+    double min_new = 0.0;
+    env.h.run_until([&] {
+        for (int p = first + count - 2; p < first + count; ++p)
+            if (env.h.phase_now[p].ramping) min_new = std::min(min_new, env.h.plant.phases[p].current);
+        return !env.h.phase_now[first + count - 1].ramping && !env.h.phase_now[first + count - 2].ramping;
+    }, 400000);
+    env.h.run_until([&] { return env.h.dac(0) == env.setpoint_code(0.85); }, 200000);
+    env.h.run(60000);
+    TestEnv::Window w = env.measure(0, 8000);
+    env.print_figure("ramp_during_phase_add", fmt("new_phase_min_current_a %.3f mean_error_mv %.3f active %.0f",
+                                                  min_new, (w.mean - 0.85) * 1e3, env.h.rail_now[0].count));
+    c.expect(env.h.dac(0) == env.setpoint_code(0.85), "ramp did not land on the setpoint");
+    c.expect(min_new >= 0.0, fmt("added phase current went to %.3f A", min_new));
+    c.expect(static_cast<int>(env.h.rail_now[0].count) == count, "phase count wrong after the add");
+    c.expect(std::fabs(w.mean - 0.85) < 0.5e-3, "output off the setpoint after the add");
+    finish(env, "ramp_during_phase_add", c);
+}
+
+// Commit and swap at each of the 16 arrival phases of the error samples
+LVR_TEST(commit_swap_arrival_phases) {
+    env.h.watchdog = env.h.cycle + 3000000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    c.expect(env.start_rails(0.75, 0.2), "rails did not reach ON");
+    env.h.run(20000);
+    int swaps = 0, commits = 0;
+    for (int step = 0; step < 16 && c.reason.empty(); ++step) {
+        size_t before = env.h.swap_taken_log[0].size();
+        // move rail 0 one cycle later and rail 1 two, so the relative phase sweeps too
+        env.h.eadc.rails[0].arrival = (env.h.eadc.rails[0].arrival + 1) % 16;
+        if (kRails > 1) env.h.eadc.rails[1].arrival = (env.h.eadc.rails[1].arrival + 2) % 16;
+        if (kRails > 1 && env.h.eadc.rails[1].arrival == env.h.eadc.rails[0].arrival)
+            env.h.eadc.rails[1].arrival = (env.h.eadc.rails[1].arrival + 1) % 16;
+        env.h.run(400);
+        for (int r = 0; r < kRails; ++r) {
+            int active = static_cast<int>(LVR_FIELD_GET(env.rail_read(r, LVR_R_RAIL_STATUS), LVR_RAIL_STATUS_ACTIVE_BANK));
+            const Coefficients& k = env.coef[r];
+            int32_t kp = step % 2 ? k.kp : k.kp * 9 / 10;
+            env.write(LVR_BANK_REG(r, active ^ 1, LVR_B_KP), static_cast<uint32_t>(kp) & LVR_COEF_MASK);
+            env.write(LVR_BANK_REG(r, active ^ 1, LVR_B_KI), static_cast<uint32_t>(k.ki) & LVR_COEF_MASK);
+            env.write(LVR_BANK_REG(r, active ^ 1, LVR_B_KD), static_cast<uint32_t>(k.kd) & LVR_COEF_MASK);
+            env.write(LVR_BANK_REG(r, active ^ 1, LVR_B_POLE), k.pole);
+            env.rail_write(r, LVR_R_REF_TRIM, LVR_FIELD_SET(LVR_REF_TRIM_TRIM, step % 4) | LVR_RST_REF_TRIM);
+            // put the access phases of BANK_CTRL and COMMIT around a boundary
+            if (env.h.boundary_log[r].empty()) continue;
+            uint64_t next = env.h.boundary_log[r].back() + 16;
+            while (next < env.h.cycle + 4) next += 16;
+            int offset = step % 3 - 1;
+            uint64_t access = next + static_cast<uint64_t>(offset + 1) - 1;
+            while (env.h.cycle + 1 < access) env.h.step();
+            env.h.apb_setup(true, LVR_RAIL_REG(r, LVR_R_BANK_CTRL), LVR_BANK_CTRL_SWAP_MASK, 0xF);
+            env.h.step();
+            ApbResult w1 = env.h.apb_access();
+            env.sb.apb_done(env.h.cycle, true, LVR_RAIL_REG(r, LVR_R_BANK_CTRL), LVR_BANK_CTRL_SWAP_MASK, 0xF, w1);
+            env.h.apb_setup(true, LVR_RAIL_REG(r, LVR_R_COMMIT), LVR_COMMIT_GO_MASK, 0xF);
+            env.h.step();
+            ApbResult w2 = env.h.apb_access();
+            env.sb.apb_done(env.h.cycle, true, LVR_RAIL_REG(r, LVR_R_COMMIT), LVR_COMMIT_GO_MASK, 0xF, w2);
+            c.expect(w1.ok && !w1.slverr && w2.ok && !w2.slverr, "swap or commit refused");
+        }
+        env.h.run(2000);
+        if (env.h.swap_taken_log[0].size() > before) ++swaps;
+        for (const auto& rec : env.h.comp_log)
+            if (rec.commit && rec.cycle + 2000 > env.h.cycle) ++commits;
+    }
+    for (int r = 0; r < kRails; ++r) c.expect(env.h.rail_now[r].seq_state == kOn, "rail left ON");
+    env.print_figure("commit_swap_arrival_phases", fmt("swaps %.0f commit_records %.0f comp_records_checked %.0f",
+                                                       swaps, commits, static_cast<double>(env.sb.counts.comp)));
+    c.expect(swaps == 16, fmt("only %.0f of 16 swaps taken on rail 0", swaps));
+    finish(env, "commit_swap_arrival_phases", c);
+}
+
+// Reference trimmed by 0.375 mV, which is 0.37 mV modulo the 0.5 mV LSB
+LVR_TEST(trim_sub_lsb) {
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    for (int r = 0; r < kRails; ++r) env.rail_write(r, LVR_R_REF_TRIM, LVR_FIELD_SET(LVR_REF_TRIM_TRIM, 24) | LVR_RST_REF_TRIM);
+    c.expect(env.start_rails(0.75, 0.5), "rails did not reach ON");
+    env.h.run(80000);
+    const double target = 0.75 + 24 * 0.25e-3 / 16;
+    for (int r = 0; r < kRails; ++r) {
+        TestEnv::Window w = env.measure(r, 16400);
+        env.print_figure("trim_sub_lsb", fmt("rail %.0f dac %.0f mean_error_mv %.3f line_lsb %.3f", r, w.dac_min,
+                                             (w.mean - target) * 1e3, w.spectrum_peak) +
+                                             fmt(" code_min %.0f code_max %.0f", w.code_min, w.code_max));
+        c.expect(std::fabs(w.mean - target) < 0.5e-3, fmt("mean %.3f mV from the trimmed setpoint", (w.mean - target) * 1e3));
+        c.expect(w.code_min >= -1 && w.code_max <= 1, "error code left -1..+1");
+        c.expect(w.dac_min == w.dac_max, "DAC code toggles");
+        c.expect(w.spectrum_peak <= 0.25, "limit cycle in the code");
+    }
+    finish(env, "trim_sub_lsb", c);
+}
+
+// Down-slew at light load with light-load diode emulation enabled
+LVR_TEST(downslew_light_load_de) {
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    for (int r = 0; r < kRails; ++r)
+        env.rail_write(r, LVR_R_PWM_CTRL, LVR_RST_PWM_CTRL | LVR_FIELD_SET(LVR_PWM_CTRL_DE, 1));
+    env.start_load = 0.02;
+    c.expect(env.start_rails(1.0, 0.02), "rails did not reach ON");
+    env.h.run(40000);
+    commit_all(env, LVR_R_PROT_VOUT, LVR_RST_PROT_VOUT);
+    // 10 mV/us is 0x19A in 1/256 DAC LSB per sample
+    for (int r = 0; r < kRails; ++r) {
+        env.rail_write(r, LVR_R_REF_SLEW, 0x19A);
+        env.rail_write(r, LVR_R_REF_SETPOINT, env.setpoint_code(0.8));
+        env.commit(r);
+    }
+    bool saw_down = env.h.run_until([&] { return env.h.rail_now[0].down; }, 2000);
+    env.h.run_until([&] { return env.h.dac(0) == env.setpoint_code(0.8); }, 100000);
+    env.h.run(80000);
+    for (int r = 0; r < kRails; ++r) {
+        TestEnv::Window w = env.measure(r, 8000);
+        uint32_t status = env.rail_read(r, LVR_R_STATUS);
+        env.print_figure("downslew_light_load_de", fmt("rail %.0f mean_error_mv %.3f", r, (w.mean - 0.8) * 1e3) +
+                                                       " status " + hex(status));
+        c.expect(!(status & LVR_STATUS_FAULT(LVR_FC_OV)), "overvoltage tripped on the down-slew");
+        c.expect(env.h.rail_now[r].seq_state == kOn, "rail left ON");
+        c.expect(std::fabs(w.mean - 0.8) < 2e-3, fmt("output %.3f mV from 0.8 V", (w.mean - 0.8) * 1e3));
+    }
+    c.expect(saw_down, "ref_down not raised during the down-slew");
+    finish(env, "downslew_light_load_de", c);
+}
+
+// An outside source pushes the output up: overvoltage holds the phases
+// low, releases to off, and the hiccup restarts the rail
+LVR_TEST(ov_trip_release) {
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    Checker c;
+    for (int r = 0; r < kRails; ++r) {
+        env.rail_write(r, LVR_R_PROT_RESP, responses(LVR_FC_OV, LVR_RESP_HICCUP));
+        env.rail_write(r, LVR_R_PROT_RETRY, LVR_FIELD_SET(LVR_PROT_RETRY_WAIT, 4) | LVR_FIELD_SET(LVR_PROT_RETRY_COUNT, 3));
+    }
+    env.prot_vout = kWideWindow;
+    // The restart runs into this load in diode emulation; above a few percent
+    // the harness loop cannot raise the output fast enough (see test plan).
+    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    env.h.run(20000);
+    env.h.plant.rails[0].injected = 2.0 * env.board[0].full_load;
+    bool held = env.h.run_until([&] { return env.h.rail_now[0].hold_low; }, 20000);
+    c.expect(held, "overvoltage did not hold the phases low");
+    env.h.run(20);
+    bool all_low = true;
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == 0 && (!env.h.pin_drive(p) || env.h.pin_level(p))) all_low = false;
+    c.expect(all_low, "phases of the rail not low during the hold");
+    env.h.plant.rails[0].injected = 0.0;
+    bool released = env.h.run_until([&] { return !env.h.rail_now[0].hold_low; }, 200000);
+    c.expect(released, "hold never released");
+    for (int r = 0; r < kRails; ++r) env.set_load(r, 0.0);
+    bool restarted = env.h.run_until([&] { return env.h.rail_now[0].seq_state == kOn; }, 800000);
+    c.expect(restarted, "rail did not restart after the hiccup");
+    uint32_t status = env.rail_read(0, LVR_R_STATUS);
+    uint32_t first = env.rail_read(0, LVR_R_FIRST_FAULT);
+    uint32_t cap = env.rail_read(0, LVR_R_CAP_VALUE(LVR_FC_OV));
+    env.print_figure("ov_trip_release", "status " + hex(status) + " first_fault " + hex(first) + " cap_value " + hex(cap));
+    c.expect(status & LVR_STATUS_FAULT(LVR_FC_OV), "OV status not set");
+    c.expect(first & LVR_STATUS_FAULT(LVR_FC_OV), "OV not in FIRST_FAULT");
+    c.expect(LVR_FIELD_GET(cap, LVR_CAP_VALUE_VALID) == 1, "OV capture empty");
+    env.write(LVR_RAIL_REG(0, LVR_R_STATUS), LVR_STATUS_FAULT(LVR_FC_OV));
+    c.expect(!(env.rail_read(0, LVR_R_STATUS) & LVR_STATUS_FAULT(LVR_FC_OV)), "W1C did not clear OV");
+    finish(env, "ov_trip_release", c);
+}
+
+// Error ADC stall while regulating and again during the restart: no pulse
+// on a stale command, and no switching until samples resume
+LVR_TEST(eadc_stall) {
+    env.h.watchdog = env.h.cycle + 3000000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    for (int r = 0; r < kRails; ++r) {
+        env.rail_write(r, LVR_R_PROT_RESP, responses(LVR_FC_LOF, LVR_RESP_HICCUP));
+        env.rail_write(r, LVR_R_PROT_RETRY, LVR_FIELD_SET(LVR_PROT_RETRY_WAIT, 2) | LVR_FIELD_SET(LVR_PROT_RETRY_COUNT, 3));
+    }
+    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    env.h.run(20000);
+
+    // stall while regulating
+    env.h.eadc.rails[0].stall = true;
+    uint64_t stall_at = env.h.cycle;
+    env.h.run(40);
+    uint64_t last_ff = 0;
+    for (const auto& f : env.h.ff_log)
+        if (f.rail == 0) last_ff = f.cycle;
+    env.h.run(20000);
+    // stale limit 4 x 16 cycles after the last on-time record, plus the pin pipeline
+    uint64_t limit = last_ff + 64 + 8;
+    uint64_t late = env.h.last_rise_cycle(0);
+    env.print_figure("eadc_stall", fmt("stall_cycle %.0f last_record %.0f last_rise %.0f", static_cast<double>(stall_at),
+                                       static_cast<double>(last_ff), static_cast<double>(late)));
+    c.expect(late <= limit, fmt("pulse %.0f cycles after the last on-time record", static_cast<double>(late - last_ff)));
+    uint32_t status = env.rail_read(0, LVR_R_STATUS);
+    c.expect(status & LVR_STATUS_FAULT(LVR_FC_LOF), "loss of feedback not raised");
+
+    // the hiccup restarts while the stream is still stalled: no switching
+    uint64_t quiet_from = env.h.cycle;
+    env.h.run(30000);
+    c.expect(env.h.last_rise_cycle(0) <= std::max(limit, quiet_from),
+             "rail switched while the error stream was stalled");
+
+    // samples resume: the rail must come back
+    env.h.eadc.rails[0].stall = false;
+    bool back = env.h.run_until([&] { return env.h.rail_now[0].seq_state == kOn; }, 800000);
+    c.expect(back, "rail did not recover after samples resumed");
+    finish(env, "eadc_stall", c);
+}
+
+// A phase enabled while the rail regulates ramps in without negative current
+LVR_TEST(phase_rampin_no_negative) {
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    int last = env.board[0].phases - 1;
+    env.write(LVR_A_PHASE_EN, LVR_PHASE_BITS & ~(1u << last));
+    c.expect(env.start_rails(0.75, 0.05), "rails did not reach ON");
+    env.h.run(20000);
+    env.h.plant.phases[last].min_current = 0.0;
+    env.write(LVR_A_PHASE_EN, LVR_PHASE_BITS);
+    c.expect(env.h.run_until([&] { return env.h.phase_now[last].ramping; }, 2000), "phase did not ramp in");
+    env.h.run_until([&] { return !env.h.phase_now[last].ramping; }, 400000);
+    double min_current = env.h.plant.phases[last].min_current;
+    env.print_figure("phase_rampin_no_negative", fmt("phase %.0f min_current_a %.3f", last, min_current));
+    c.expect(!env.h.phase_now[last].ramping, "ramp-in never ended");
+    c.expect(min_current >= 0.0, fmt("negative current %.3f A during ramp-in", min_current));
+    finish(env, "phase_rampin_no_negative", c);
+}
+
+// A shorted high-side switch pulls the output up while the rail starts
+LVR_TEST(hs_short_startup) {
+    env.h.watchdog = env.h.cycle + 600000;
+    env.reset_all();
+    Checker c;
+    if (kRails > 1) {
+        uint32_t map = 0;
+        for (int p = 0; p < kPhases; ++p) map |= static_cast<uint32_t>(env.h.phase_rail[p]) << p;
+        env.set_phase_map(map);
+    }
+    env.load_coefficients(0);
+    env.configure_rail(0, 0.75, 0x40);
+    env.set_load(0, 0.02);
+    env.h.plant.phases[0].high_side_short = true;
+    env.h.run(400);
+    env.enable_rail(0, true);
+    bool ov = env.h.run_until([&] { return env.h.rail_now[0].hold_low; }, 20000);
+    c.expect(ov, "no overvoltage hold with the output pulled up");
+    env.h.run(40);
+    bool all_low = true;
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == 0 && (!env.h.pin_drive(p) || env.h.pin_level(p))) all_low = false;
+    c.expect(all_low, "phases not held low");
+    uint32_t status = env.rail_read(0, LVR_R_STATUS);
+    env.print_figure("hs_short_startup", fmt("output_v %.3f pulses %.0f", env.h.plant.rails[0].output,
+                                             static_cast<double>(env.h.total_pulses())) + " status " + hex(status));
+    c.expect(status & LVR_STATUS_FAULT(LVR_FC_OV), "OV status not set");
+    c.expect(env.h.total_pulses() == 0, "a phase switched high with the short present");
+    finish(env, "hs_short_startup", c);
+}
+
+// Input undervoltage set to retry and output undervoltage to latch: the
+// shutdown by one class must not raise the other
+LVR_TEST(vin_uv_no_false_uv) {
+    env.h.watchdog = env.h.cycle + 2500000;
+    env.reset_all();
+    Checker c;
+    for (int r = 0; r < kRails; ++r) {
+        env.rail_write(r, LVR_R_PROT_RESP, responses(LVR_FC_VIN_UV, LVR_RESP_RETRY, LVR_FC_UV, LVR_RESP_LATCH));
+        env.rail_write(r, LVR_R_PROT_RETRY, LVR_FIELD_SET(LVR_PROT_RETRY_WAIT, 4) | LVR_FIELD_SET(LVR_PROT_RETRY_COUNT, 3));
+    }
+    env.prot_vout = kWideWindow;
+    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    env.h.run(20000);
+    env.h.plant.vin = 7.0;
+    c.expect(env.h.run_until([&] { return all_rails(env, kWait) || all_rails(env, LVR_SEQ_LATCHED); }, 20000),
+             "rails did not shut down on input undervoltage");
+    env.h.run(20000);
+    // The restart itself runs unloaded; restarts into a load are covered by
+    // restart_into_prebias_load.
+    for (int r = 0; r < kRails; ++r) env.set_load(r, 0.0);
+    env.h.plant.vin = 12.0;
+    bool back = env.h.run_until([&] { return all_rails(env, kOn); }, 800000);
+    c.expect(back, "rails did not restart after Vin returned");
+    for (int r = 0; r < kRails; ++r) {
+        uint32_t status = env.rail_read(r, LVR_R_STATUS);
+        uint32_t cap = env.rail_read(r, LVR_R_CAP_VALUE(LVR_FC_UV));
+        uint32_t uv_time = env.rail_read(r, LVR_R_CAP_TIME(LVR_FC_UV));
+        uint32_t vin_time = env.rail_read(r, LVR_R_CAP_TIME(LVR_FC_VIN_UV));
+        env.print_figure("vin_uv_no_false_uv", fmt("rail %.0f uv_time %.0f vin_uv_time %.0f", r, uv_time, vin_time) +
+                                                   " status " + hex(status) + " uv_capture " + hex(cap));
+        c.expect(status & LVR_STATUS_FAULT(LVR_FC_VIN_UV), "VIN_UV not recorded");
+        c.expect(!(status & LVR_STATUS_FAULT(LVR_FC_UV)), "false output undervoltage");
+        c.expect(LVR_FIELD_GET(cap, LVR_CAP_VALUE_VALID) == 0, "UV capture not empty");
+    }
+    finish(env, "vin_uv_no_false_uv", c);
+}
+
+// A hiccup restart into a partly discharged output that still carries a
+// light load: pre-bias start, then the loop must take over without an
+// undervoltage trip
+LVR_TEST(restart_into_prebias_load) {
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    for (int r = 0; r < kRails; ++r) {
+        env.rail_write(r, LVR_R_PROT_RESP, responses(LVR_FC_VIN_UV, LVR_RESP_HICCUP));
+        env.rail_write(r, LVR_R_PROT_RETRY, LVR_FIELD_SET(LVR_PROT_RETRY_WAIT, 4) | LVR_FIELD_SET(LVR_PROT_RETRY_COUNT, 3));
+    }
+    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    env.h.run(20000);
+    env.h.plant.vin = 7.0;
+    c.expect(env.h.run_until([&] { return all_rails(env, kWait); }, 20000), "no shutdown on input undervoltage");
+    env.h.plant.vin = 12.0;
+    bool back = env.h.run_until([&] { return all_rails(env, kOn); }, 800000);
+    for (int r = 0; r < kRails; ++r) {
+        uint32_t status = env.rail_read(r, LVR_R_STATUS);
+        env.print_figure("restart_into_prebias_load", fmt("rail %.0f min_output_v %.3f", r,
+                                                          env.h.plant.rails[r].min_output) + " status " + hex(status));
+    }
+    c.expect(back, "restart into the pre-biased, loaded output did not reach ON");
+    finish(env, "restart_into_prebias_load", c);
+}

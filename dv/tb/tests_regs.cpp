@@ -409,3 +409,41 @@ LVR_TEST(reset_mid_traffic) {
     env.h.violations.clear();
     finish(env, "reset_mid_traffic", reason);
 }
+
+// Seeded random APB traffic over the whole map; the register model checks
+// every response and every read of a register it owns
+LVR_TEST(reg_random_traffic) {
+    env.h.watchdog = env.h.cycle + 400000;
+    env.reset_all();
+    std::string reason;
+    std::vector<RegEntry> map = header_map();
+    uint32_t state = env.seed * 2654435761u + 1;
+    auto next = [&]() {
+        state ^= state << 13;
+        state ^= state >> 17;
+        state ^= state << 5;
+        return state;
+    };
+    int writes = 0, reads = 0;
+    for (int k = 0; k < 3000; ++k) {
+        uint32_t pick = next();
+        uint32_t addr = (pick % 8 == 0) ? (next() & 0xFFC) : map[next() % map.size()].addr;
+        if (pick & 0x10) {
+            uint32_t data = next();
+            unsigned strb = (next() % 6 == 0) ? (next() & 0xF) : 0xF;
+            // keep the rails off so the run stays a register test
+            if (addr == LVR_RAIL_REG(0, LVR_R_RAIL_CTRL) || (kRails > 1 && addr == LVR_RAIL_REG(1, LVR_R_RAIL_CTRL)))
+                data &= ~LVR_RAIL_CTRL_EN_MASK;
+            ApbResult r = env.write_raw(addr, data, strb);
+            if (!r.ok && reason.empty()) reason = "write did not complete";
+            ++writes;
+        } else {
+            ApbResult r = env.h.apb_read(addr);
+            if (!r.ok && reason.empty()) reason = "read did not complete";
+            ++reads;
+        }
+    }
+    env.print_figure("reg_random_traffic", "seed " + std::to_string(env.seed) + " writes " + std::to_string(writes) +
+                                               " reads " + std::to_string(reads));
+    finish(env, "reg_random_traffic", reason);
+}

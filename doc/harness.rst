@@ -1,0 +1,185 @@
+Closed-loop harness
+===================
+
+The top-level testbench runs the Verilated ``lvr_small`` or ``lvr_large``
+against C++ models of everything outside the block: the power stages and
+inductors, the output filter and load, the input source, the four converters
+and the external delay line. Each clock cycle the harness drives the
+converter and APB inputs, advances the plant to the next clock edge with the
+pin states of the previous edge, evaluates the edge, and turns the new pin
+states into timed switching events. The bound monitor reports the internal
+streams of ``lvr_top`` through DPI, and a scoreboard compares them with the
+reference model in ``dv/model``.
+
+The sources are in ``dv/tb``. One binary is built per build
+(``$(BUILD)/tb_small/Vtop`` and ``$(BUILD)/tb_large/Vtop``) and runs one test
+per invocation::
+
+   build/tb_small/Vtop --test target1_v0750_l050 --seed 7
+   build/tb_small/Vtop --list
+   build/tb_small/Vtop --test ov_trip_release --trace /tmp/trace.txt
+
+``--trace`` writes every record, pulse and state change with its cycle, which
+is the quickest way into a failing test.
+
+Plant
+-----
+
+Each phase is an inductor with its DCR behind a power stage. The stage is
+high, low or off. High and low connect the switch node to Vin or ground
+through a 1 mOhm switch. Off is the tri-state: a positive current freewheels
+through the low-side body diode (0.6 V) and stops at zero, and a negative
+current returns through the high-side body diode, so the current never
+crosses zero while the stage is off. A stage whose enable is low is off. A
+shorted high-side switch is a 5 mOhm path from Vin to the switch node that is
+there in every state.
+
+Each rail is an output capacitor with its ESR. The load is an electronic load
+in constant-current mode that becomes resistive below 0.3 V, so a start from
+zero does not see the full current at once. The load can step or ramp at a
+programmed rate, and a current can be forced into the output from outside to
+push it up. The input source is ideal and can step or ramp.
+
+The plant is integrated with explicit steps of at most 0.5 ns. A step always
+ends on a switching event, so the volt-seconds applied to every inductor are
+exact to the delay line's 78.125 ps grid.
+
+===============  ==========  ==========  ==========  ============================
+parameter        small rail  large rail  large rail  note
+                 0           0           1
+===============  ==========  ==========  ==========  ============================
+use              memory      core        auxiliary
+phases           6           12          4           large build phases 0-11 and
+                                                     12-15
+inductance       150 nH      120 nH      150 nH      per phase
+DCR              0.5 mOhm    0.3 mOhm    0.5 mOhm    per phase
+capacitance      1.5 mF      6.0 mF      3.0 mF
+ESR              0.05 mOhm   0.03 mOhm   0.03 mOhm
+full load        150 A       600 A       160 A       "100%" in the tests
+===============  ==========  ==========  ==========  ============================
+
+Vin is 12 V unless a test changes it. The switching period is the reset
+value of PWM_PERIOD, 400 cycles (1 MHz per phase).
+
+Converters and delay line
+-------------------------
+
+The error ADC converts each rail once every 16 cycles. The conversion starts
+``latency`` cycles (8 by default, at most 16) before its sample is delivered
+in the rail's arrival cycle of the 16-cycle frame (5 for rail 0 and 13 for
+rail 1 by default). It takes the output voltage and the DAC code at its start
+and returns ``round((0.25 mV x dac_code - vout) / 0.5 mV)`` plus an offset,
+saturated to -256 and +255. Optional Gaussian noise is off in every test. A
+rail's converter can stall, which stops its conversions until it is resumed.
+
+The current ADC samples a phase's inductor current at each ``istrobe`` and
+delivers ``64 + I / 62.5 mA`` four cycles later. Strobes that meet queue up,
+one sample per cycle. The Vin ADC delivers each rail's code (5 mV LSB) every
+32 cycles and the temperature ADC one phase every 4 cycles (50 degrees C by
+default). Every converter can inject samples with an out-of-range channel on
+cycles its own traffic leaves free.
+
+The delay line places a change of ``pwm_level`` at the clock edge where it
+changes plus the ``fine_code`` of the cycle before that edge, times 78.125
+ps. ``pwm_drive`` and ``stage_en`` act at the edge itself.
+
+Pin checks
+----------
+
+The pin checks work on the stage states that the delay line produces, in
+femtoseconds, and use nothing from the RTL's own assertions. A pulse is an
+interval in which the stage is high.
+
+* Every pulse lasts at least PWM_MIN_ON and every gap from a falling edge to
+  the next rise at least PWM_MIN_OFF.
+* The high time inside each of a phase's own periods is at most
+  ``floor(PWM_MAX_DUTY x L x 32 / 1024)`` guard units, L being the period's
+  length in cycles. The period starts come from the monitor (the rail's
+  ``pwm_period_start`` plus the phase's ``phm_offset``) and are shifted by the
+  most common delay from a period start to a rise, so the windows line up
+  with the pins.
+* No pulse rises on a phase that could not start one in each of the four
+  cycles before the edge: its rail not in SOFTSTART, ON or SOFTSTOP,
+  ``prot_shutdown`` or ``prot_hold_low`` high, or ``prot_phase_fault`` set.
+  The four-cycle allowance covers the PWM's own pipeline.
+
+Tests keep the limits they commit in the harness, so the checks follow a
+change of PWM_MIN_ON, PWM_MIN_OFF or PWM_MAX_DUTY.
+
+Register access
+---------------
+
+The APB driver runs a setup and an access phase per transfer and samples
+PREADY, PRDATA and PSLVERR at the edge that ends the access. It has a 64-cycle
+limit for PREADY. Every address, field, reset value, write mask and access
+type comes from ``sw/lvr_regs.h``. The register tests expand the header's
+description tables into the full map of the build.
+
+Monitor and scoreboard
+----------------------
+
+``lvr_top_mon`` is bound into ``lvr_top`` and connects by name to the signals
+listed in the unit interface table of the specification. At every rising edge
+it passes the stream records (``efe_*``, ``comp_*``, ``ff_*``,
+``pwm_ph_ton``) and the per-rail and per-phase levels (``prot_state``,
+``ref_dac``, ``phm_offset`` and so on) to C++. The values are those of the
+cycle that the edge ends.
+
+The scoreboard feeds the same stimulus to the reference model and checks:
+
+* every calibrated sample against ``EfeModel``, 3 cycles after its
+  ``eadc_valid``;
+* every compensator record against ``comp_step`` with the context captured at
+  the boundary (bank from ACTIVE_BANK and ``comp_swap_taken``, phase count,
+  duty ceiling), 11 cycles after the boundary, including the commit and swap
+  flags;
+* every on-time record against ``FfRail``, 3 cycles after its compensator
+  record;
+* the DAC code at every sample against ``RefModel``;
+* every APB response against ``RegModel``, and the read data of every
+  register that the model owns (RW, SH, BK, CMD);
+* every applied on-time for a fraction and for the minimum on-time.
+
+A record that is due and never arrives is an error at the end of the test.
+
+Compensator coefficients
+------------------------
+
+The tests load the coefficients of ``dv/tests/cases/comp_coefficients.txt``
+into the inactive bank and swap them in. ``dv/tb/comp_design.py`` generates
+the file from the plant table above:
+
+1. The loop is modelled in the sample domain: the averaged power stage with
+   unit modulator gain (feed-forward makes the average switch-node voltage
+   equal to u), the LC filter with DCR, switch resistance and ESR discretized
+   with a zero-order hold at 25 MHz, and a delay of
+   ``8 + 22 + P/N + 8`` cycles rounded to whole samples (conversion, the
+   chain from ``eadc_valid`` to the on-time command, the wait for the phase's
+   next period start and half a sample of hold).
+2. The compensator is the parallel form of the specification with the
+   register scalings: e in 31.25 uV, u in 2^-14 V and the accumulator in
+   2^-12 u LSB, so a gain K in V/V is ``K x 2^26 x 31.25e-6`` in register
+   units.
+3. A Nelder-Mead search chooses Kp, Ki, Kd and the pole for a crossover near
+   40 kHz, at least 50 degrees of phase margin, 10 dB of gain margin, a
+   high-frequency gain ``Kp + 2 Kd / (1 + p)`` of at most 8 V/V, and a
+   damping ratio of at least 0.35 for every closed-loop pole below 1 MHz,
+   while it pushes the integrator gain up. The damping constraint matters
+   because the high-Q LC resonance hides a poorly damped closed-loop pole
+   from the open-loop margins.
+4. The integrator gain is then halved. With the full gain the closed-loop runs
+   wandered slowly between -1 and +1 code at 1.0 to 1.2 V on the small build.
+
+The file lists the margins, the velocity gain and the worst damping of each
+set. The result has a velocity gain of about 8e4 to 1e5 per second, so a
+ramp of SS_SLEW 0x40 (1.56 V/ms) trails by about 20 mV in continuous
+conduction and more in diode emulation.
+
+Limits of the harness
+---------------------
+
+The plant has no ESL, no input impedance and no coupling between phases, and
+the power stage has no dead time. The load current is ideal. The duty check
+relies on the monitor's period starts. The per-pulse check covers the
+reported on-time's format and minimum but does not yet predict each pulse's
+on-time from the sigma-delta and the latched command.

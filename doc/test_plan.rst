@@ -1,0 +1,234 @@
+Top-level test plan
+===================
+
+The top-level tests run on the closed-loop harness (see the harness
+document) for both builds, so every test below exists twice, as
+``top_small.<name>`` and ``top_large.<name>``. ``make test`` builds both
+harnesses, runs every test of ``dv/tb/tests.txt`` in its own process with a
+timeout, and writes ``top_small.log`` and ``top_large.log`` to the results
+directory. Each test prints one ``RESULT`` line and its measured figures on
+``FIGURE`` lines. The whole top-level suite takes about two and a half
+minutes, builds included.
+
+Every test has a cycle watchdog. Every test also ends with the same checks,
+and fails on any of them:
+
+* the pin checks of the harness (minimum on and off time, maximum duty per
+  own period, no rise on a blocked phase);
+* the scoreboard, which compares every calibrated sample, compensator record,
+  on-time record, DAC code and APB response with the reference model;
+* every record due from the pipeline has arrived.
+
+The seed is 7 (``TOP_SEED``). The register traffic test is the one that draws
+from it. The converters have no noise, so the closed-loop tests are directed.
+
+Test conditions
+---------------
+
+Unless a test says otherwise, a rail starts at the reset value of SS_SLEW
+(0x40, 1.56 V/ms) with coefficients from the harness's coefficient file.
+Most closed-loop tests widen the output voltage window to 255 codes
+(PROT_VOUT 0xFF14FF) and start under a light load that is then ramped to the
+test's load at 5 A/us. The reason is the hand-over from diode emulation to
+forced continuous conduction at the end of soft-start, which moves the output
+by up to about 100 mV with the harness plant. The light start load (3% up to
+0.75 V, 10% above) keeps that step smallest. ``softstart_handover`` measures
+the step with the default 50 mV window.
+
+Target 1
+--------
+
+``target1_vVVVV_lLLL`` runs both rails of the build at one setpoint (0.5,
+0.75, 1.0 or 1.2 V) and one steady load (10, 50 or 100% of the rail's full
+load), twelve tests per build. After the start and the load ramp the loop
+settles for 200 us, and 16,400 cycles (1,025 samples per rail) are measured.
+A point passes when, on every rail:
+
+* the mean plant output (time average, sub-cycle) is within 0.5 mV of the
+  setpoint, since the load line is zero;
+* every error ADC code is -1, 0 or +1;
+* the DAC code does not change;
+* there is no limit cycle.
+
+**Limit cycle.** The window is trimmed to a whole number of switching
+periods (1,000 samples, 40 periods of 25 samples). The amplitude spectrum of
+the code sequence, mean removed, is computed at every bin. Bins at multiples
+of the switching frequency carry the aliased ripple, which is not a loop
+oscillation, and are reported separately as ``ripple_line_lsb``. Every other
+bin must stay at or below 0.25 LSB (``line_lsb``). A loop that toggles between
+two adjacent codes with a 50% duty has a fundamental of 0.64 LSB, so it fails.
+
+Printed figures: mean error in mV, code range, largest off-harmonic line,
+largest ripple line, DAC span, u span in LSB, output span in mV.
+
+Registers and reset
+-------------------
+
+=========================  ====================================================
+test                       checks
+=========================  ====================================================
+reg_reset_values           every register of the header map reads its header
+                           reset value (TIMESTAMP instead advances by 103 in
+                           103 cycles); the model's map agrees with the header
+                           on reset value and access type
+reg_access_types           RO refuses writes and keeps its value; RW and SH
+                           keep exactly the header's write mask for three
+                           patterns; W1C and CMD read zero; the active bank
+                           refuses writes, the inactive bank takes them
+reg_pslverr                every unmapped word of the 4 KB space refuses read
+                           and write, with zero read data; byte offsets are
+                           ignored; each partial strobe is refused without
+                           effect; a write to ID is refused; PHASE_MAP is
+                           refused in the small build
+reg_commit_boundary        with the error stream stalled, COMMIT stays pending
+                           and no record carries the commit flag; the first
+                           boundary after the stream resumes carries it, and
+                           COMMIT_PENDING clears
+reg_bank_swap              active bank refused, swap pending refuses both
+                           banks, a second request is accepted without effect,
+                           the swap waits for a boundary, ACTIVE_BANK flips and
+                           the protection follows the new active bank
+reg_phase_map_lock         PHASE_MAP refused with EN set, while the rail runs,
+                           and accepted once the rail is OFF again (large);
+                           refused in the small build
+reg_random_traffic         3,000 seeded accesses over the map, unmapped words
+                           and partial strobes, every response and owned read
+                           checked by the register model
+cvt_drop_count             out-of-range channels on all four converters set
+                           CVT_STATUS, count in CVT_DROP0/1, raise irq when
+                           unmasked, and W1C clears one bit and its count only
+reset_mid_traffic          rst_n in the access phase of a write while both
+                           rails regulate: during reset PREADY, drive, stage
+                           enable, istrobe, irq, fine code and DAC are low;
+                           afterwards registers and sequencer are at reset; a
+                           write whose access phase is the first cycle after
+                           the internal reset completes, and an error sample in
+                           that cycle reaches lvr_efe 3 cycles later
+=========================  ====================================================
+
+Sequencing and reference
+------------------------
+
+=========================  ====================================================
+test                       checks
+=========================  ====================================================
+soft_start_stop            soft-start lands the DAC on the setpoint; overshoot
+                           below 100 mV; soft-stop passes SOFTSTOP and ends in
+                           OFF with DAC 0 and every phase undriven
+softstart_handover         at 0, 20 and 60% load with the default window, the
+                           rail stays ON through the hand-over; prints the over
+                           and undershoot after the reference reaches the
+                           setpoint
+slew_exact_endpoint        up and down slews (0.9013, 0.6502, 0.75 V) end with
+                           the DAC exactly on the setpoint code and the output
+                           within 0.5 mV
+margining                  margin high and low move the DAC by exactly the
+                           programmed codes and the output follows
+prebias_start              start into 0.5 V with a 0.75 V setpoint and no load:
+                           no phase current below zero during soft-start and
+                           no discharge of the output below 0.49 V
+restart_into_prebias_load  a hiccup restart into a partly discharged output at
+                           3% load reaches ON
+=========================  ====================================================
+
+Corner cases and design review
+------------------------------
+
+=============================  ================================================
+test                           checks
+=============================  ================================================
+commit_mid_transient           a bank swap and a setpoint commit 300 cycles
+                               into a 10% load step; the swap is taken, the
+                               rail stays ON and settles within 0.5 mV; the
+                               scoreboard checks every sample's set
+vin_uv_during_softstart        Vin at 7 V during soft-start with retry: the
+                               rails wait while Vin is low and restart when it
+                               returns; VIN_UV set with its capture below the
+                               threshold, no UV, RETRY_COUNT counts
+integrator_clamp_max_duty      Vin ramps to 1.3 V under a 1.2 V setpoint until
+                               u clamps at the duty ceiling (RAIL_STATUS and
+                               ``comp_clamp_hi``), then returns at 50 mV/us:
+                               overshoot below 50 mV, settles within 0.5 mV
+ramp_during_phase_add          two phases enabled during a 0.75 to 0.85 V
+                               ramp: they ramp in without negative current, the
+                               ramp lands on the code, the count is right and
+                               the output settles
+commit_swap_arrival_phases     the error samples' arrival phase is stepped
+                               through all 16 values (rail 1 by two, so the
+                               relative phase sweeps too) and at each a swap
+                               and a commit land one cycle before, at and after
+                               the predicted boundary; all 16 swaps are taken
+                               and the scoreboard checks every record
+trim_sub_lsb                   REF_TRIM of 24/16 DAC LSB (0.375 mV, 0.37 mV
+                               modulo the ADC LSB): codes within -1..+1, no
+                               limit cycle, DAC constant, mean within 0.5 mV of
+                               the trimmed setpoint
+downslew_light_load_de         light-load diode emulation at 2% load, 1.0 to
+                               0.8 V at 10 mV/us with the default window:
+                               ``ref_down`` rises, no OV, the rail stays ON and
+                               ends within 2 mV
+ov_trip_release                a current forced into rail 0 raises OV (hiccup):
+                               every phase of the rail low during the hold, the
+                               hold releases, the rail restarts; STATUS,
+                               FIRST_FAULT and the capture show OV and W1C
+                               clears it
+eadc_stall                     rail 0's error stream stops while regulating: no
+                               rise later than 72 cycles after the last on-time
+                               record; loss of feedback raised; the hiccup
+                               restart does not switch while stalled; the rail
+                               returns to ON once samples resume
+phase_rampin_no_negative       a phase enabled at 5% load ramps in without
+                               negative current and the ramp ends
+hs_short_startup               phase 0's high side shorted before the rail
+                               starts at 0.75 V: OV hold within 20,000 cycles,
+                               every phase of the rail low, no phase ever high
+vin_uv_no_false_uv             VIN_UV on retry, UV on latch: a sag to 7 V shuts
+                               the rail down, it waits and restarts, and the UV
+                               bit and capture stay empty
+=============================  ================================================
+
+Cover points
+------------
+
+Each test's figures and checks show the following were reached. The list is
+checked by reading the logs. It is not yet collected as functional coverage.
+
+* every register of each build read and written, every access type, every
+  unmapped word and every partial strobe value;
+* a commit with the error stream stalled, at a boundary, one cycle before and
+  after it, and at all 16 arrival phases of both rails;
+* a swap while pending, and a second swap request while pending;
+* each sequencer state except LATCHED by EN (LATCHED is reached in the
+  failing restart cases);
+* fault classes OV (tracking and absolute), UV, VIN_UV and loss of feedback,
+  with latch, hiccup and retry responses;
+* the duty ceiling clamp and its release;
+* ramp-in of one and of two phases, during a ramp and at steady load;
+* stale command entry and exit;
+* a reset in the access phase and traffic in the first cycle after it.
+
+Not covered yet: overtemperature, phase and total overcurrent (inputs are
+zero in this release), two or three fault classes in one cycle at the top,
+the outlier filter and EFE_CAL at the top, a change of PWM_PERIOD, and load
+steps of hundreds of amps (they need the transient response of a later
+release).
+
+Known failures
+--------------
+
+These tests fail on the design and harness as they stand and stay in the
+suite.
+
+* ``reg_reset_values``: STATUS.STALE (bit 11) is set right after reset
+  because ``pwm_stale`` is high from the first cycle until the first on-time
+  record, although no command has been missing for the stale limit.
+* ``softstart_handover``: with the default 50 mV window a start at the
+  default slew trips in soft-start or at the hand-over on both builds.
+* ``restart_into_prebias_load``: after pre-bias clears the compensator starts
+  from zero, the loaded output keeps falling while the integrator catches up,
+  and UV latches the rail.
+* ``downslew_light_load_de``: the return to diode emulation after the
+  down-slew trips UV with the default window.
+* Large build: several target 1 points fail (rail 1 codes reach -2, and the
+  1.0 and 1.2 V starts fault at the hand-over), and the tests that start at
+  1.0 or 1.2 V on the large build do not reach ON.

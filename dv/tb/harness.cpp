@@ -307,8 +307,10 @@ void Harness::on_phase(int phase, const PhaseLevels& l) {
     phase_now[phase] = l;
     int r = phase_rail[phase];
     // monitor calls for rails come first in the same edge
-    if (l.active && counter_valid_[r] && rail_counter_[r] == l.offset)
+    if (l.active && counter_valid_[r] && rail_counter_[r] == l.offset) {
         phase_starts[phase].push_back(g_monitor_cycle);
+        if (scoreboard) scoreboard->phase_start(g_monitor_cycle, phase);
+    }
     blocked_hist_[phase] = (blocked_hist_[phase] << 1) | (phase_blocked(phase) ? 1u : 0u);
     if (scoreboard) scoreboard->phase_seen(g_monitor_cycle, phase, l);
 }

@@ -30,7 +30,8 @@ void Scoreboard::reset() {
     dac_model_before_.assign(kRails, 0);
     dac_model_changed_.assign(kRails, 0);
     phase_.assign(kPhases, PhaseTrack());
-    latest_ton_.assign(kRails, 0);
+    ton_history_.assign(kRails, std::deque<TonRecord>());
+    last_disturbed_.assign(kRails, 0);
     min_on_.assign(kRails, 128);
     dmax_.assign(kRails, 922);
 }
@@ -229,11 +230,38 @@ void Scoreboard::ff_seen(const FfRecordSeen& r) {
         min_on_[r.rail] = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MIN_ON), LVR_PWM_MIN_ON_TIME);
         dmax_[r.rail] = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MAX_DUTY), LVR_PWM_MAX_DUTY_DUTY);
     }
-    latest_ton_[r.rail] = r.ton;
+    auto& history = ton_history_[r.rail];
+    history.push_back({r.cycle, r.ton});
+    // long enough for a pulse that ends a whole 1333-cycle period later
+    if (history.size() > 128) history.pop_front();
+}
+
+// The latest on-time command of the rail as of `cycle`, inclusive
+uint32_t Scoreboard::ton_at(int rail, uint64_t cycle) const {
+    uint32_t ton = 0;
+    for (const TonRecord& t : ton_history_[rail])
+        if (t.cycle <= cycle) ton = t.ton;
+    return ton;
+}
+
+void Scoreboard::phase_start(uint64_t cycle, int phase) {
+    PhaseTrack& t = phase_[phase];
+    int rail = h_.phase_rail[phase];
+    // The period start is rebuilt from pwm_period_start and phm_offset, so
+    // two cycles either way are allowed for the record that the phase
+    // latched. The later candidates are filled in as their records arrive.
+    t.start_cycle = cycle;
+    uint32_t offset = h_.phase_now[phase].offset;
+    t.respaced = offset != t.offset;
+    t.offset = offset;
+    t.latched = true;
+    t.ramping = h_.phase_now[phase].ramping;
+    t.start = cycle;
 }
 
 void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
     regs.set_rail_off(rail, l.seq_state == lvr::RAIL_OFF);
+    if (l.shutdown || l.hold_low || l.stale || !l.run) last_disturbed_[rail] = cycle;
     tracker_[rail].level(cycle, l.run && !l.prebias);
     if (l.start) comp_[rail] = lvr::CompState();
     if (ref_[rail].sequencer(l.seq_state, l.start, ref_config(rail))) note_dac(rail, cycle);
@@ -279,13 +307,45 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
 
 void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     (void)cycle;
+    PhaseTrack& track = phase_[phase];
+    if (l.active && !track.was_active) track.first = true;
+    track.was_active = l.active;
     if (!check_pulses || !l.ton_valid) return;
     ++counts.pulses;
     PhaseTrack& t = phase_[phase];
-    (void)t;
     // applied on-time within the guard's limits
     int rail = h_.phase_rail[phase];
     uint32_t on = l.ton >> 4;
+
+    // The pulse of a full, unramped period is the guarded request of the
+    // command that the phase latched. The latch cycle is rebuilt from
+    // pwm_period_start and phm_offset, so records from two cycles before to
+    // two after it are allowed, and the dither carry may be 0 or 1.
+    // The first pulse after activation depends on the offset taken at
+    // activation, which interleave_at_start checks, and a period shortened by
+    // re-spacing has no rebuilt start, so neither is predicted.
+    bool first = t.first;
+    t.first = false;
+    // A shutdown, hold or stale command may cut the pulse short.
+    bool disturbed = last_disturbed_[rail] + 2 >= t.start_cycle;
+    if (t.latched && !t.ramping && !l.ramping && !first && !t.respaced && !disturbed) {
+        uint32_t length = h_.rail_now[rail].period;
+        bool matched = false;
+        uint32_t nearest = 0;
+        for (int k = 0; k < 5 && !matched; ++k) {
+            uint32_t command = ton_at(rail, t.start_cycle + static_cast<uint64_t>(k) - 2);
+            if (k == 2) nearest = command;
+            for (uint32_t carry = 0; carry < 2 && !matched; ++carry) {
+                uint32_t request = command == 0 ? 0 : (command >> 4) + carry;
+                matched = lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length) == on;
+            }
+        }
+        ++counts.pulses_predicted;
+        if (!matched)
+            fail("phase " + std::to_string(phase) + " applied on-time " + std::to_string(on) +
+                 " does not follow command " + std::to_string(nearest));
+    }
+    t.latched = false;
     if ((l.ton & 0xF) != 0) fail("phase " + std::to_string(phase) + " applied on-time has a fraction");
     if (on != 0 && on < min_on_[rail])
         fail("phase " + std::to_string(phase) + " applied on-time " + std::to_string(on) +

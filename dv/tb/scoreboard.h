@@ -12,6 +12,7 @@
 
 struct ScoreCounts {
     uint64_t efe = 0, comp = 0, ff = 0, pulses = 0, apb = 0, dac = 0;
+    uint64_t pulses_predicted = 0;
     uint64_t mismatches = 0;
 };
 
@@ -32,6 +33,7 @@ public:
     void ff_seen(const FfRecordSeen& r);
     void rail_seen(uint64_t cycle, int rail, const RailLevels& l);
     void phase_seen(uint64_t cycle, int phase, const PhaseLevels& l);
+    void phase_start(uint64_t cycle, int phase);
 
     // end of test: every expected record must have been seen
     void finish();
@@ -64,12 +66,13 @@ private:
     struct PhaseTrack {
         uint32_t acc = 0;
         bool latched = false;
-        uint32_t ton_now = 0, ton_before = 0;
-        uint32_t scale = 16;
+        uint64_t start_cycle = 0;
+        bool was_active = false;
+        bool first = true;  // first pulse since the phase became active
+        uint32_t offset = 0;
+        bool respaced = false;  // offset moved since the previous period start
         bool ramping = false;
-        uint32_t length = 0;
         uint64_t start = 0;
-        uint64_t prev_start = 0;
     };
 
     void fail(const std::string& what);
@@ -93,6 +96,12 @@ private:
     std::vector<uint32_t> dac_model_, dac_model_before_;
     std::vector<uint64_t> dac_model_changed_;
     std::vector<PhaseTrack> phase_;
-    std::vector<uint32_t> latest_ton_;
+    struct TonRecord {
+        uint64_t cycle;
+        uint32_t ton;
+    };
+    std::vector<std::deque<TonRecord>> ton_history_;
+    std::vector<uint64_t> last_disturbed_;  // last cycle with shutdown, hold, stale or no run
+    uint32_t ton_at(int rail, uint64_t cycle) const;
     std::vector<uint32_t> min_on_, dmax_;
 };

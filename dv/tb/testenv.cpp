@@ -288,12 +288,13 @@ void TestEnv::print_figure(const std::string& test, const std::string& text) {
 void TestEnv::report(const std::string& test, bool pass, const std::string& reason) {
     for (const auto& v : h.violations) std::printf("  violation: %s\n", v.c_str());
     for (const auto& e : sb.errors) std::printf("  mismatch: %s\n", e.c_str());
-    std::printf("  checked: %llu efe, %llu comp, %llu ff, %llu dac, %llu pulse, %llu apb records\n",
+    std::printf("  checked: %llu efe, %llu comp, %llu ff, %llu dac, %llu pulse (%llu predicted), %llu apb records\n",
                 static_cast<unsigned long long>(sb.counts.efe),
                 static_cast<unsigned long long>(sb.counts.comp),
                 static_cast<unsigned long long>(sb.counts.ff),
                 static_cast<unsigned long long>(sb.counts.dac),
                 static_cast<unsigned long long>(sb.counts.pulses),
+                static_cast<unsigned long long>(sb.counts.pulses_predicted),
                 static_cast<unsigned long long>(sb.counts.apb));
     if (pass)
         std::printf("RESULT %s%s PASS\n", prefix.c_str(), test.c_str());

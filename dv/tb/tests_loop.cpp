@@ -269,3 +269,53 @@ LVR_TEST(softstart_handover) {
     if (!env.invariants_ok(inv) && reason.empty()) reason = inv;
     env.report("softstart_handover", reason.empty(), reason);
 }
+
+// Phases that become active at a start take their interleave offsets at once
+LVR_TEST(interleave_at_start) {
+    env.h.watchdog = env.h.cycle + 400000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    std::string reason;
+    if (kRails > 1) {
+        uint32_t map = 0;
+        for (int p = 0; p < kPhases; ++p) map |= static_cast<uint32_t>(env.h.phase_rail[p]) << p;
+        env.set_phase_map(map);
+    }
+    env.load_coefficients(0);
+    env.configure_rail(0, 0.75, 0x40);
+    env.enable_rail(0, true);
+    int n = env.board[0].phases;
+    bool active = env.h.run_until([&] {
+        for (int p = 0; p < n; ++p)
+            if (!env.h.phase_now[p].active) return false;
+        return true;
+    }, 20000);
+    env.h.run(2);
+    // target offset of the j-th active phase: (j * P * round(2^16 / n)) >> 16
+    uint64_t recip = static_cast<uint64_t>(std::lround(65536.0 / n));
+    uint32_t period = env.h.rail_now[0].period;
+    std::string seen;
+    for (int p = 0; p < n; ++p) {
+        uint32_t target = static_cast<uint32_t>((static_cast<uint64_t>(p) * period * recip) >> 16);
+        seen += " " + std::to_string(env.h.phase_now[p].offset);
+        if (env.h.phase_now[p].offset != target && reason.empty())
+            reason = "phase " + std::to_string(p) + " offset " + std::to_string(env.h.phase_now[p].offset) +
+                     " at activation, target " + std::to_string(target);
+    }
+    if (!active) reason = "phases never became active";
+    // the first pulses must not all rise together
+    env.h.run_until([&] {
+        for (int p = 0; p < n; ++p)
+            if (env.h.pulses[p].empty()) return false;
+        return true;
+    }, 100000);
+    int64_t first = env.h.pulses[0].empty() ? 0 : env.h.pulses[0].front().rise_fs;
+    int together = 0;
+    for (int p = 0; p < n; ++p)
+        if (!env.h.pulses[p].empty() && env.h.pulses[p].front().rise_fs == first) ++together;
+    env.print_figure("interleave_at_start", "offsets" + seen + " first_pulses_together " + std::to_string(together));
+    if (together > 1 && reason.empty()) reason = std::to_string(together) + " phases rose together on the first pulse";
+    std::string inv;
+    if (!env.invariants_ok(inv) && reason.empty()) reason = inv;
+    env.report("interleave_at_start", reason.empty(), reason);
+}

@@ -543,11 +543,12 @@ module lvr_reg_rail #(
   assign reg_event_clear = reg_status_write ? wr_data[LVR_EV_EFE_SAT+:EV_NUM] : {EV_NUM{1'b0}};
   assign fault_clr = reg_status_write ? wr_data[LVR_NCLASS-1:0] : {LVR_NCLASS{1'b0}};
 
-  // A new event wins over a clear in the same cycle
+  // A new event wins over a clear in the same cycle. The PWM reports a rail
+  // stale from reset until its first record, and that is no event.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_status   <= {EV_NUM{1'b0}};
-      reg_stale_seen <= 1'b0;
+      reg_stale_seen <= 1'b1;
     end else begin
       event_status   <= (event_status & ~reg_event_clear) | events;
       reg_stale_seen <= stale;

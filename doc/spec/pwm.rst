@@ -181,7 +181,7 @@ cycle n + 1 is at least K, where K in cycle n is 16 times the taken stale
 limit, or 16 times the period in use if the limit is 0. With the reset limit
 of 4 a rail is stale from the 65th cycle after its last record. lvr_reg
 raises the STALE event when ``pwm_stale`` rises. A rail is stale from reset
-until its first record.
+until its first record, and that initial state raises no event.
 
 Committed values
 ^^^^^^^^^^^^^^^^

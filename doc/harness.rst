@@ -138,9 +138,19 @@ The scoreboard feeds the same stimulus to the reference model and checks:
 * the DAC code at every sample against ``RefModel``;
 * every APB response against ``RegModel``, and the read data of every
   register that the model owns (RW, SH, BK, CMD);
-* every applied on-time for a fraction and for the minimum on-time.
+* every applied on-time against the guarded request of the command that the
+  phase latched at its period start (see below).
 
 A record that is due and never arrives is an error at the end of the test.
+
+The per-pulse check rebuilds each phase's period start from
+``pwm_period_start`` and ``phm_offset``. It allows the command of any record
+from two cycles before to two cycles after that start, and a dither carry of
+0 or 1, so it checks the coarse and fine placement and the guard but not the
+sigma-delta sequence itself. Pulses are not predicted while a phase ramps in,
+on the first pulse after a phase becomes active, after a change of offset,
+or when a shutdown, hold, stale command or stopped rail may have cut the
+pulse.
 
 Compensator coefficients
 ------------------------
@@ -180,6 +190,12 @@ Limits of the harness
 
 The plant has no ESL, no input impedance and no coupling between phases, and
 the power stage has no dead time. The load current is ideal. The duty check
-relies on the monitor's period starts. The per-pulse check covers the
-reported on-time's format and minimum but does not yet predict each pulse's
-on-time from the sigma-delta and the latched command.
+and the per-pulse check rely on period starts rebuilt from the monitor, and
+the per-pulse check does not follow the sigma-delta accumulator.
+
+The loop model of the coefficient design counts the wait for the next
+period start but not the averaging of each phase's on-time over its own
+period, which adds about half a period of delay. With the harness
+coefficients the loop is slow next to diode-emulation start-up: a rail
+started or restarted into a load at the default soft-start slew can trip
+undervoltage before the integrator catches up.

@@ -7,8 +7,8 @@ document) for both builds, so every test below exists twice, as
 harnesses, runs every test of ``dv/tb/tests.txt`` in its own process with a
 timeout, and writes ``top_small.log`` and ``top_large.log`` to the results
 directory. Each test prints one ``RESULT`` line and its measured figures on
-``FIGURE`` lines. The whole top-level suite takes about two and a half
-minutes, builds included.
+``FIGURE`` lines. The whole top-level suite takes about three minutes,
+builds included.
 
 Every test has a cycle watchdog. Every test also ends with the same checks,
 and fails on any of them:
@@ -28,12 +28,14 @@ Test conditions
 Unless a test says otherwise, a rail starts at the reset value of SS_SLEW
 (0x40, 1.56 V/ms) with coefficients from the harness's coefficient file.
 Most closed-loop tests widen the output voltage window to 255 codes
-(PROT_VOUT 0xFF14FF) and start under a light load that is then ramped to the
-test's load at 5 A/us. The reason is the hand-over from diode emulation to
-forced continuous conduction at the end of soft-start, which moves the output
-by up to about 100 mV with the harness plant. The light start load (3% up to
-0.75 V, 10% above) keeps that step smallest. ``softstart_handover`` measures
-the step with the default 50 mV window.
+(PROT_VOUT 0xFF14FF) and start under a light load. After ON they wait 100 us
+and ramp the load to the test's value at 5 A/us. The reason is the hand-over
+from diode emulation to forced continuous conduction at the end of
+soft-start, which moves the output by up to about 100 mV with the harness
+plant. The start load keeps that step smallest: 3% on the small build up to
+0.8 V and 10% above it, 1% on the large build below 0.6 V and 3% above it.
+These values were found by running the target 1 points.
+``softstart_handover`` measures the step with the default 50 mV window.
 
 Target 1
 --------
@@ -115,6 +117,9 @@ test                       checks
 soft_start_stop            soft-start lands the DAC on the setpoint; overshoot
                            below 100 mV; soft-stop passes SOFTSTOP and ends in
                            OFF with DAC 0 and every phase undriven
+interleave_at_start        at a start every phase of the rail takes its target
+                           offset ``(j P round(2^16/n)) >> 16`` at once, and
+                           the first pulses do not rise together
 softstart_handover         at 0, 20 and 60% load with the default window, the
                            rail stays ON through the hand-over; prints the over
                            and undershoot after the reference reaches the
@@ -216,19 +221,24 @@ release).
 Known failures
 --------------
 
-These tests fail on the design and harness as they stand and stay in the
-suite.
+These tests failed in the last run of both builds (65 of 80 passed) and stay
+in the suite.
 
-* ``reg_reset_values``: STATUS.STALE (bit 11) is set right after reset
-  because ``pwm_stale`` is high from the first cycle until the first on-time
-  record, although no command has been missing for the stale limit.
-* ``softstart_handover``: with the default 50 mV window a start at the
-  default slew trips in soft-start or at the hand-over on both builds.
-* ``restart_into_prebias_load``: after pre-bias clears the compensator starts
-  from zero, the loaded output keeps falling while the integrator catches up,
-  and UV latches the rail.
-* ``downslew_light_load_de``: the return to diode emulation after the
+* ``reg_reset_values`` (both): STATUS.STALE (bit 11) is set right after
+  reset, because ``pwm_stale`` is high from the first cycle until the first
+  on-time record, although no command has been missing for the stale limit.
+* ``interleave_at_start`` (both): every ``phm_offset`` is 0 when the phases
+  become active, and all phases of the rail rise together on the first
+  pulse. The offsets reach their targets only later.
+* ``softstart_handover`` (both): with the default 50 mV window a start at the
+  default slew trips in soft-start or at the hand-over.
+* ``soft_start_stop`` (large): 113 mV of overshoot at the hand-over.
+* ``restart_into_prebias_load`` (both) and ``prebias_start`` (large): after
+  pre-bias clears, the compensator starts from zero, the output falls behind
+  the ramp while the integrator catches up, and UV latches the rail.
+* ``downslew_light_load_de`` (both): the return to diode emulation after the
   down-slew trips UV with the default window.
-* Large build: several target 1 points fail (rail 1 codes reach -2, and the
-  1.0 and 1.2 V starts fault at the hand-over), and the tests that start at
-  1.0 or 1.2 V on the large build do not reach ON.
+* ``target1_v1200_l100`` (small), ``target1_v0500_l010`` and
+  ``target1_v1000_l050`` (large, rail 1): the code wanders slowly between
+  adjacent codes, with an off-harmonic line of 0.25 to 0.54 LSB. The mean
+  error and the code range meet target 1 at these points.

@@ -185,6 +185,14 @@ bool TestEnv::wait_load() {
     }, 2000000);
 }
 
+// The diode-emulation hand-over at the end of soft-start is gentlest at a
+// light load that depends on the board and the setpoint. These values were
+// found by running the target 1 points of each build.
+double TestEnv::default_start_load(double setpoint) const {
+    if (kRails == 1) return setpoint > 0.8 ? 0.10 : 0.03;
+    return setpoint < 0.6 ? 0.01 : 0.03;
+}
+
 bool TestEnv::start_rails(double setpoint, double load_fraction, uint32_t ss_slew,
                           double amps_per_us) {
     bool ok = true;
@@ -196,11 +204,12 @@ bool TestEnv::start_rails(double setpoint, double load_fraction, uint32_t ss_sle
     for (int r = 0; r < kRails; ++r) {
         ok &= load_coefficients(r);
         ok &= configure_rail(r, setpoint, ss_slew);
-        // The diode-emulation hand-over is gentlest at a light load that grows with the setpoint.
-        set_load(r, start_load >= 0.0 ? start_load : (setpoint > 0.8 ? 0.10 : 0.03));
+        set_load(r, start_load >= 0.0 ? start_load : default_start_load(setpoint));
     }
     for (int r = 0; r < kRails; ++r) ok &= enable_rail(r, true);
     for (int r = 0; r < kRails; ++r) ok &= wait_state(r, 2, 1000000);
+    // let the hand-over at the end of soft-start settle before loading
+    h.run(40000);
     for (int r = 0; r < kRails; ++r) set_load(r, load_fraction, amps_per_us);
     ok &= wait_load();
     for (int r = 0; r < kRails; ++r) ok &= h.rail_now[r].seq_state == 2;

@@ -72,6 +72,7 @@ public:
     bool start_rails(double setpoint, double load_fraction, uint32_t ss_slew = 0x40,
                      double amps_per_us = 5.0);
     void set_load(int rail, double fraction, double amps_per_us = 0.0);
+    double default_start_load(double setpoint) const;
     bool wait_load();
     uint32_t setpoint_code(double volts) const;
 

@@ -203,8 +203,7 @@ checked by reading the logs. It is not yet collected as functional coverage.
 * a commit with the error stream stalled, at a boundary, one cycle before and
   after it, and at all 16 arrival phases of both rails;
 * a swap while pending, and a second swap request while pending;
-* each sequencer state except LATCHED by EN (LATCHED is reached in the
-  failing restart cases);
+* every sequencer state (LATCHED only in the failing restart cases);
 * fault classes OV (tracking and absolute), UV, VIN_UV and loss of feedback,
   with latch, hiccup and retry responses;
 * the duty ceiling clamp and its release;

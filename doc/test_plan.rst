@@ -50,7 +50,10 @@ A point passes when, on every rail:
   setpoint, since the load line is zero;
 * every error ADC code is -1, 0 or +1;
 * the DAC code does not change;
-* there is no limit cycle.
+* there is no limit cycle;
+* the mean applied on-time of the rail's pulses equals the mean of the
+  commands they latched within 2/512 cycle, so the dither carries the
+  sub-LSB bits (the first invariant of the specification).
 
 **Limit cycle.** The window is trimmed to a whole number of switching
 periods (1,000 samples, 40 periods of 25 samples). The amplitude spectrum of
@@ -61,7 +64,8 @@ bin must stay at or below 0.25 LSB (``line_lsb``). A loop that toggles between
 two adjacent codes with a 50% duty has a fundamental of 0.64 LSB, so it fails.
 
 Printed figures: mean error in mV, code range, largest off-harmonic line,
-largest ripple line, DAC span, u span in LSB, output span in mV.
+largest ripple line, DAC span, u span in LSB, output span in mV, and the two
+mean on-times.
 
 Registers and reset
 -------------------
@@ -220,12 +224,9 @@ release).
 Known failures
 --------------
 
-These tests failed in the last run of both builds (65 of 80 passed) and stay
+These tests failed in the last run of both builds (67 of 80 passed) and stay
 in the suite.
 
-* ``reg_reset_values`` (both): STATUS.STALE (bit 11) is set right after
-  reset, because ``pwm_stale`` is high from the first cycle until the first
-  on-time record, although no command has been missing for the stale limit.
 * ``interleave_at_start`` (both): every ``phm_offset`` is 0 when the phases
   become active, and all phases of the rail rise together on the first
   pulse. The offsets reach their targets only later.

@@ -11,6 +11,12 @@ constexpr int kFfLatency = 3;
 
 Scoreboard::Scoreboard(Harness& harness) : regs(kRails, kPhases), h_(harness) { reset(); }
 
+void Scoreboard::clear_sums() {
+    sum_applied.assign(kRails, 0.0);
+    sum_latched.assign(kRails, 0.0);
+    sum_pulses.assign(kRails, 0);
+}
+
 void Scoreboard::reset() {
     regs.reset();
     efe_.assign(kRails, lvr::EfeModel());
@@ -31,6 +37,7 @@ void Scoreboard::reset() {
     dac_model_changed_.assign(kRails, 0);
     phase_.assign(kPhases, PhaseTrack());
     ton_history_.assign(kRails, std::deque<TonRecord>());
+    clear_sums();
     last_disturbed_.assign(kRails, 0);
     min_on_.assign(kRails, 128);
     dmax_.assign(kRails, 922);
@@ -331,16 +338,18 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     if (t.latched && !t.ramping && !l.ramping && !first && !t.respaced && !disturbed) {
         uint32_t length = h_.rail_now[rail].period;
         bool matched = false;
-        uint32_t nearest = 0;
+        uint32_t nearest = ton_at(rail, t.start_cycle);
         for (int k = 0; k < 5 && !matched; ++k) {
             uint32_t command = ton_at(rail, t.start_cycle + static_cast<uint64_t>(k) - 2);
-            if (k == 2) nearest = command;
             for (uint32_t carry = 0; carry < 2 && !matched; ++carry) {
                 uint32_t request = command == 0 ? 0 : (command >> 4) + carry;
                 matched = lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length) == on;
             }
         }
         ++counts.pulses_predicted;
+        sum_applied[rail] += static_cast<double>(on) * 16.0;
+        sum_latched[rail] += static_cast<double>(nearest);
+        ++sum_pulses[rail];
         if (!matched)
             fail("phase " + std::to_string(phase) + " applied on-time " + std::to_string(on) +
                  " does not follow command " + std::to_string(nearest));

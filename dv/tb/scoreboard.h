@@ -39,6 +39,10 @@ public:
     void finish();
 
     ScoreCounts counts;
+    // per rail, over the predicted pulses: applied on-time and latched command, 1/512 cycle
+    std::vector<double> sum_applied, sum_latched;
+    std::vector<uint64_t> sum_pulses;
+    void clear_sums();
     std::vector<std::string> errors;
     bool check_dac = true;
     bool check_pulses = true;

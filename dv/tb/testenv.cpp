@@ -221,6 +221,7 @@ TestEnv::Window TestEnv::measure(int rail, uint64_t cycles) {
     h.plant.clear_averages();
     size_t first_code = h.eadc_code_sent[rail].size();
     size_t first_comp = h.comp_log.size();
+    sb.clear_sums();
     w.dac_min = w.dac_max = h.dac(rail);
     double vmin = 1e9, vmax = -1e9;
     for (uint64_t k = 0; k < cycles; ++k) {
@@ -271,6 +272,12 @@ TestEnv::Window TestEnv::measure(int rail, uint64_t cycles) {
         umax = std::max(umax, c.u);
     }
     if (umax >= umin) w.u_span = static_cast<double>(umax - umin);
+
+    if (sb.sum_pulses[rail]) {
+        double n = static_cast<double>(sb.sum_pulses[rail]);
+        w.mean_command = sb.sum_latched[rail] / n;
+        w.mean_applied = sb.sum_applied[rail] / n;
+    }
     return w;
 }
 

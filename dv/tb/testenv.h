@@ -85,6 +85,8 @@ public:
         double spectrum_peak = 0.0;   // largest line of the code off the switching harmonics, LSB
         double ripple_peak = 0.0;     // largest line on a switching harmonic, LSB
         double u_span = 0.0;
+        double mean_command = 0.0;   // latched command of the predicted pulses, 1/512 cycle
+        double mean_applied = 0.0;   // their applied on-time, 1/512 cycle
         uint64_t samples = 0;
     };
     Window measure(int rail, uint64_t cycles);

@@ -50,6 +50,13 @@ void target1(TestEnv& env, const std::string& name, double volts, double fractio
         if (w.spectrum_peak > 0.25 && reason.empty())
             reason = fmt("rail %.0f limit cycle: spectral line %.3f LSB", r, w.spectrum_peak);
         if (w.samples < 1000 && reason.empty()) reason = "too few error samples";
+        // the dither must carry the sub-LSB bits: the mean applied on-time
+        // equals the mean latched command within 2/512 cycle
+        double dither_error = w.mean_applied - w.mean_command;
+        env.print_figure(name, fmt("rail %.0f mean_command %.2f mean_applied %.2f", r, w.mean_command,
+                                   w.mean_applied));
+        if (std::fabs(dither_error) > 2.0 && reason.empty())
+            reason = fmt("rail %.0f mean applied on-time off the command by %.2f/512 cycle", r, dither_error);
     }
     std::string inv;
     bool inv_ok = env.invariants_ok(inv);

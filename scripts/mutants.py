@@ -128,12 +128,16 @@ def draw(args):
             next_id += 1
 
 
-def prove_equivalent(work, name, module):
-    """Prove with eqy that the mutated module equals the original one."""
+def prove_equivalent(work, unit, module):
+    """Prove with eqy that the mutated unit equals the original one."""
+    pattern = {r[0]: r[4] for r in read_tsv(SHARES)}[unit]
+    files = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob(pattern))
+    gold = " ".join(str(ROOT / f) for f in files)
+    gate = " ".join(str(work / f) for f in files)
     config = work / "equiv.eqy"
     config.write_text(
-        f"[gold]\nread_slang -I{ROOT}/rtl/include {ROOT / name} --top {module}\nprep -top {module}\n\n"
-        f"[gate]\nread_slang -I{ROOT}/rtl/include {work / name} --top {module}\nprep -top {module}\n\n"
+        f"[gold]\nread_slang -I{ROOT}/rtl/include {gold} --top {module}\nprep -top {module}\n\n"
+        f"[gate]\nread_slang -I{ROOT}/rtl/include {gate} --top {module}\nprep -top {module}\n\n"
         "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n")
     proc = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "equiv")],
                           capture_output=True, text=True, timeout=1800)
@@ -179,7 +183,7 @@ def run_one(row, timeout, equivalent):
     if "FAIL" in verdicts:
         return ident, "killed", "  caught by " + " ".join(sorted(set(catchers)))
     if ident in equivalent:
-        if prove_equivalent(work, name, equivalent[ident]):
+        if prove_equivalent(work, unit, equivalent[ident]):
             return ident, "equivalent", f"  proved equal to the original {equivalent[ident]} by eqy"
         return ident, "survived", "  the equivalence proof failed"
     return ident, "survived", ""

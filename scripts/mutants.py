@@ -158,8 +158,13 @@ def run_one(row, timeout, equivalent):
     path = work / name
     lines = path.read_text().splitlines(keepends=True)
     index = int(number) - 1
-    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != old:
-        return ident, "line-gone", ""
+    code = [line.split("//", 1)[0].strip() for line in lines]
+    if index >= len(lines) or code[index] != old:
+        # A line that moved is still the same fault; one that changed is gone
+        found = [i for i, text in enumerate(code) if text == old]
+        if len(found) != 1:
+            return ident, "line-gone", ""
+        index = found[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     path.write_text("".join(lines))

@@ -320,9 +320,13 @@ limits):
 3. ``Dp = (A >>> 17) + p' * D[34:17]`` (D[34:17] signed), which equals
    floor(p' * D / 2^17)
 4. ``D_new = sat_35(Dp + Kd' * dlt)``
-5. ``q = Ki' * e``. The integrator holds (``I_c = I``) when the hold input is
-   set, or the previous output was clamped high and ``q > 0``, or it was
-   clamped low and ``q < 0``. Otherwise ``I_c = sat_40(I + q)``.
+5. ``q = Ki' * e``. The integrator starts from ``I0``, which is I, or the
+   preset ``IP = d * 16777`` (see Preset below) when the sample is the first
+   run sample after a start or the rail has just left diode emulation. The
+   integrator holds (``I_c = I0``) when the hold input is set, or the
+   previous output was clamped high and ``q > 0``, or it was clamped low and
+   ``q < 0``. Otherwise ``I_c = sat_40(I0 + q)``. After a preset the clamp
+   flags of the previous output count as clear.
 6. ``I_new = min(max(I_c, INT_MIN * 4096), INT_MAX * 4096)``
 7. ``PD = sat_40(Kp' * e + D_new)`` and ``Y = sat_40(PD + I_new)``
 8. ``u_raw = (Y + 2048) >>> 12``
@@ -345,6 +349,26 @@ before the start is not run, and the first sample after the start uses
 its ``efe_valid`` through its boundary. A window already in flight when the
 rail stops finishes with the state it started from, and the next run starts
 from cleared state.
+
+**Preset.** A start from a cleared integrator asks for almost no on-time,
+which is wrong whenever the output is already up (a pre-bias start, or a
+restart into a partly discharged output), and an integrator that settled in
+diode emulation holds the wrong on-time for forced continuous conduction,
+because the stage's body diode and discontinuous conduction change the gain
+from on-time to output. So in both cases the integrator is preset to the
+reference, which is what the on-time must be in continuous conduction. The
+preset is ``IP = d * 16777``, where d is the rail's DAC code (``ref_dac``)
+in the boundary cycle and 16777 is 4.096 x 4096 rounded, the number of
+accumulator units in one 0.25 mV DAC step. It applies:
+
+* to the first run sample after a start, and
+* to the first run sample whose diode-emulation request is clear when the
+  previous run sample's request was set. The request is
+  ``ref_de | (DE_EN & ~ref_down)`` in the boundary cycle, with DE_EN the
+  committed PWM_CTRL bit 0 (``reg_cfg_pwm``).
+
+The preset replaces only I. D and e_prev follow their usual rules, and the
+integrator clamps of step 6 apply to the preset value as to any other.
 
 **Output.** Every boundary produces exactly one output record (rail, u,
 flags, run) 11 cycles after the boundary. For a sample that the compensator

@@ -96,7 +96,8 @@ lvr_ref    efe_valid, efe_rail, efe_err, efe_sat, reg_cfg_ref (the rail's
            slice), prot_state (slice), prot_start (bit), ff_droop (slice)
 lvr_comp   efe_valid, efe_rail, efe_err, reg_bank, reg_bank_gs,
            reg_active_bank, reg_swap_pending, reg_commit_armed, phm_count,
-           nlt_hold, ff_ceiling, prot_run, ref_prebias
+           nlt_hold, ff_ceiling, prot_run, ref_prebias, ref_dac, ref_de,
+           ref_down, reg_cfg_pwm
 lvr_ff     vadc_ok, vadc_data, vadc_chan, comp_valid, comp_rail, comp_u,
            comp_commit, comp_swap, comp_run, reg_cfg_ff
 lvr_pwm    ff_valid, ff_rail, ff_ton, ff_commit, ff_run, reg_cfg_pwm,

@@ -20,6 +20,9 @@ include dv/unit/pwm/unit.mk
 include dv/unit/prot/unit.mk
 include dv/tb/top.mk
 
+# Synthesis and timing, outside CI
+include syn/synth.mk
+
 .PHONY: all help lint elab test clean no-test-targets
 
 all: lint elab test
@@ -29,6 +32,8 @@ help:
 	@echo "make elab    Yosys elaboration of both builds: no latch, loop, undriven"
 	@echo "             or multiply driven net"
 	@echo "make test    unit and top-level tests, then the pass/fail summary"
+	@echo "make synth   synthesis and pre-placement timing of both builds in the"
+	@echo "             OpenROAD flow (needs FLOW_HOME, not part of CI)"
 	@echo "make clean   remove $(BUILD)"
 	@echo "BUILD=dir puts every output under dir (default build)."
 

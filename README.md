@@ -58,6 +58,10 @@ go under `build/` (set `BUILD=dir` to move them). `make help` lists the
 targets. CI runs `.ci/run`, which checks the tools, installs the Python
 packages and then runs the three targets.
 
+`make synth` synthesizes both builds in the OpenROAD flow scripts (found
+through `FLOW_HOME`) and times them at the slow and fast corners before
+placement. It is not part of CI.
+
 ## Repository layout
 
 | path | contents |
@@ -73,7 +77,7 @@ packages and then runs the three targets.
 | dv/mutants/ | mutant table and waivers |
 | dv/tests/ | test inputs written for the project (`cases/`) and taken from elsewhere (`fixtures/`), and the list of known failures |
 | doc/ | specification (`interface.rst` with `spec/`), design review, design overview and known issues |
-| syn/ | Yosys elaboration checks |
+| syn/ | Yosys elaboration checks, and the OpenROAD flow configuration, constraints and timing reports of `make synth` |
 | sw/ | C register header `lvr_regs.h` |
 | scripts/ | test summary, mutant drawing and the reciprocal seed generator |
 

@@ -54,6 +54,7 @@ def split_arrow(code):
     if at < 0:
         return "", code
     prefix = re.sub(r"^\s*(end\s+)?(else\s+)?", "", code[:at])
+    prefix = re.sub(r"^[\w']+(\s*,\s*[\w']+)*\s*:\s*(begin\s+)?", "", prefix)
     if prefix.startswith("if"):
         depth, start = 0, prefix.find("(")
         for index in range(start, len(prefix)):
@@ -144,9 +145,7 @@ def prove_equivalent(work, unit, module):
     return proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
 
 
-def run_one(row, timeout, equivalent):
-    ident, unit, name, number, kind, old, new, target, test = row
-    work = ROOT / "build/mutants" / ident
+def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     for part in ("rtl", "dv", "sw", "scripts", "lint", "syn", "Makefile"):
@@ -155,6 +154,35 @@ def run_one(row, timeout, equivalent):
             shutil.copytree(source, work / part)
         elif source.exists():
             shutil.copy(source, work / part)
+
+
+def run_target(work, target, timeout):
+    """Run a make target in a copy and return its verdict per test."""
+    results = work / "build/results"
+    results.mkdir(parents=True, exist_ok=True)
+    proc = subprocess.run(["make", "-C", str(work), target, f"RESULTS={results}"],
+                          capture_output=True, text=True, timeout=timeout)
+    verdicts = {}
+    for log in results.glob("*.log"):
+        for text in log.read_text(errors="replace").splitlines():
+            fields = text.split()
+            if len(fields) >= 3 and fields[0] == "RESULT":
+                verdicts[fields[1]] = "FAIL" if verdicts.get(fields[1]) == "FAIL" else fields[2]
+    return verdicts, proc
+
+
+def baseline(target, timeout):
+    """Tests of a target that pass on the unmutated design; only these can kill."""
+    work = ROOT / "build/mutants" / f"base-{target}"
+    copy_tree(work)
+    verdicts, _ = run_target(work, target, timeout)
+    return {name for name, verdict in verdicts.items() if verdict == "PASS"}
+
+
+def run_one(row, timeout, equivalent, passing):
+    ident, unit, name, number, kind, old, new, target, test = row
+    work = ROOT / "build/mutants" / ident
+    copy_tree(work)
     path = work / name
     lines = path.read_text().splitlines(keepends=True)
     index = int(number) - 1
@@ -168,25 +196,18 @@ def run_one(row, timeout, equivalent):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     path.write_text("".join(lines))
-    results = work / "build/results"
-    results.mkdir(parents=True)
     try:
-        proc = subprocess.run(["make", "-C", str(work), target, f"RESULTS={results}"],
-                              capture_output=True, text=True, timeout=timeout)
+        verdicts, proc = run_target(work, target, timeout)
     except subprocess.TimeoutExpired:
         return ident, "timeout", ""
-    verdicts, catchers = [], []
-    for log in results.glob("*.log"):
-        for text in log.read_text(errors="replace").splitlines():
-            fields = text.split()
-            if len(fields) >= 3 and fields[0] == "RESULT" and test in ("any", fields[1]):
-                verdicts.append(fields[2])
-                if fields[2] == "FAIL":
-                    catchers.append(fields[1])
     if not verdicts:
-        return ident, "no-build" if proc.returncode else "no-result", proc.stdout[-400:]
-    if "FAIL" in verdicts:
-        return ident, "killed", "  caught by " + " ".join(sorted(set(catchers)))
+        return ident, "no-build", proc.stdout[-400:]
+    # A test that passed before and now fails, or stops reporting because a
+    # check aborted its run, has caught the fault
+    watched = passing[target] if test == "any" else passing[target] & {test}
+    catchers = sorted(t for t in watched if verdicts.get(t, "FAIL") == "FAIL")
+    if catchers:
+        return ident, "killed", "  caught by " + " ".join(catchers)
     if ident in equivalent:
         if prove_equivalent(work, unit, equivalent[ident]):
             return ident, "equivalent", f"  proved equal to the original {equivalent[ident]} by eqy"
@@ -202,9 +223,16 @@ def run(args):
         sys.exit("at most two mutants may be waived")
     if not rows:
         sys.exit("no mutant rows for the requested units")
+    targets = sorted({r[7] for r in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        passing = dict(zip(targets, pool.map(lambda t: baseline(t, args.timeout), targets)))
+    for target in targets:
+        print(f"BASELINE {target}: {len(passing[target])} passing tests")
+        if not passing[target]:
+            sys.exit(f"no test of {target} passes on the unmutated design")
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = pool.map(lambda r: run_one(r, args.timeout, equivalent), rows)
+        outcomes = pool.map(lambda r: run_one(r, args.timeout, equivalent, passing), rows)
         for row, (ident, verdict, detail) in zip(rows, outcomes):
             note = " (waived)" if verdict == "survived" and ident in waived else ""
             print(f"MUTANT {ident} {row[1]} {row[2]}:{row[3]} {verdict}{note}")

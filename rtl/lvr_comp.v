@@ -25,6 +25,10 @@ module lvr_comp #(
     ff_ceiling,
     prot_run,
     ref_prebias,
+    ref_dac,
+    ref_de,
+    ref_down,
+    reg_cfg_pwm,
     comp_boundary,
     comp_swap_ready,
     comp_swap_taken,
@@ -70,6 +74,15 @@ module lvr_comp #(
   localparam integer T_INT = 6;
   localparam integer T_OUT = 9;
 
+  // Integrator preset d * 16777, built as d * (2^14 + 2^8 + 2^7 + 2^3 + 1)
+  localparam integer PRESET_SCALE_W = 15;
+  localparam integer PRESET_W = LVR_DAC_W + PRESET_SCALE_W;
+  localparam integer PRESET_SH_A = 14;
+  localparam integer PRESET_SH_B = 8;
+  localparam integer PRESET_SH_C = 7;
+  localparam integer PRESET_SH_D = 3;
+  localparam integer PRESET_PAD_W = LVR_ACC_W - PRESET_W;
+
   input wire clk;
   input wire rst_n;
   input wire efe_valid;
@@ -85,6 +98,10 @@ module lvr_comp #(
   input wire [NUM_RAILS*LVR_U_W-1:0] ff_ceiling;
   input wire [NUM_RAILS-1:0] prot_run;
   input wire [NUM_RAILS-1:0] ref_prebias;
+  input wire [NUM_RAILS*LVR_DAC_W-1:0] ref_dac;
+  input wire [NUM_RAILS-1:0] ref_de;
+  input wire [NUM_RAILS-1:0] ref_down;
+  input wire [NUM_RAILS*LVR_CPWM_W-1:0] reg_cfg_pwm;
   output wire [NUM_RAILS-1:0] comp_boundary;
   output wire [NUM_RAILS-1:0] comp_swap_ready;
   output wire [NUM_RAILS-1:0] comp_swap_taken;
@@ -132,6 +149,12 @@ module lvr_comp #(
   wire signed [                LVR_ERR_W-1:0] bnd_err;
   wire                                        bnd_ki_zero;
   wire                                        bnd_err_zero;
+  reg         [                LVR_DAC_W-1:0] bnd_dac;
+  reg                                         bnd_de_req;
+  reg                                         bnd_de_last;
+  wire                                        bnd_preset;
+  wire        [                NUM_RAILS-1:0] rail_de_req;
+  reg         [                NUM_RAILS-1:0] rail_de_last;
 
   // Window context, held from boundary + 1 to boundary + 5
   reg         [                   RAIL_W-1:0] ctx_rail;
@@ -155,6 +178,16 @@ module lvr_comp #(
   reg         [                  LVR_U_W-1:0] ctx_ceiling;
   wire        [                  LVR_U_W-1:0] ctx_u_hi;
   reg         [                 PIPE_LEN-1:0] win_pipe;
+  reg                                         ctx_preset;
+  reg         [                LVR_DAC_W-1:0] ctx_dac;
+
+  // Preset shift-add, valid from boundary + 4 to the last pass
+  reg         [                 PRESET_W-1:0] pre_hi_s2;
+  reg         [                 PRESET_W-1:0] pre_lo_s2;
+  reg         [                 PRESET_W-1:0] pre_hi_s3;
+  reg         [                 PRESET_W-1:0] pre_lo_s3;
+  reg         [                 PRESET_W-1:0] pre_value_s4;
+  wire        [                LVR_ACC_W-1:0] pre_value;
 
   // MAC issue
   reg         [                LVR_DST_W-1:0] mac_dstate;
@@ -235,6 +268,9 @@ module lvr_comp #(
     bnd_ceiling = {LVR_U_W{1'b0}};
     bnd_eprev = {LVR_ERR_W{1'b0}};
     bnd_first = 1'b0;
+    bnd_dac = {LVR_DAC_W{1'b0}};
+    bnd_de_req = 1'b0;
+    bnd_de_last = 1'b0;
     bnd_swap = |comp_swap_taken;
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
@@ -253,6 +289,9 @@ module lvr_comp #(
         bnd_ceiling = bnd_ceiling | ff_ceiling[r*LVR_U_W+:LVR_U_W];
         bnd_eprev = bnd_eprev | acc_eprev[r*LVR_ERR_W+:LVR_ERR_W];
         bnd_first = bnd_first | acc_first[r];
+        bnd_dac = bnd_dac | ref_dac[r*LVR_DAC_W+:LVR_DAC_W];
+        bnd_de_req = bnd_de_req | rail_de_req[r];
+        bnd_de_last = bnd_de_last | rail_de_last[r];
       end
     end
   end
@@ -282,6 +321,27 @@ module lvr_comp #(
   assign bnd_ki_zero = (bnd_ki == {LVR_COEF_W{1'b0}});
   assign bnd_err_zero = (bnd_err == {LVR_ERR_W{1'b0}});
 
+  // Diode-emulation request of every rail and of its last run sample
+  generate
+    for (g = 0; g < NUM_RAILS; g = g + 1) begin : g_de
+      wire de_enable = reg_cfg_pwm[g*LVR_CPWM_W+LVR_CPWM_DE_EN];
+
+      assign rail_de_req[g] = ref_de[g] || (de_enable && !ref_down[g]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) rail_de_last[g] <= 1'b0;
+        else if (!comp_running[g]) rail_de_last[g] <= 1'b0;
+        else if (sched_go[g] && sched_run) rail_de_last[g] <= rail_de_req[g];
+      end
+    end
+  endgenerate
+
+  // Only the diode-emulation enable of each PWM slice is read here
+  wire unused_cfg_pwm = ^reg_cfg_pwm;
+
+  // Preset on the first sample after a start and on leaving diode emulation
+  assign bnd_preset = bnd_first || (bnd_de_last && !bnd_de_req);
+
   // Context capture
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,6 +364,8 @@ module lvr_comp #(
       ctx_u_max <= {LVR_U_W{1'b0}};
       ctx_u_min <= {LVR_U_W{1'b0}};
       ctx_ceiling <= {LVR_U_W{1'b0}};
+      ctx_preset <= 1'b0;
+      ctx_dac <= {LVR_DAC_W{1'b0}};
     end else if (|sched_go) begin
       ctx_rail <= sched_rail;
       ctx_run <= sched_run;
@@ -324,10 +386,34 @@ module lvr_comp #(
       ctx_u_max <= bnd_u_max;
       ctx_u_min <= bnd_u_min;
       ctx_ceiling <= bnd_ceiling;
+      ctx_preset <= bnd_preset;
+      ctx_dac <= bnd_dac;
     end
   end
 
-  assign ctx_u_hi = (ctx_u_max < ctx_ceiling) ? ctx_u_max : ctx_ceiling;
+  // The context holds the DAC code through the window, so the three stages
+  // settle by boundary + 4 and stay valid until the last pass reads them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_hi_s2 <= {PRESET_W{1'b0}};
+      pre_lo_s2 <= {PRESET_W{1'b0}};
+      pre_hi_s3 <= {PRESET_W{1'b0}};
+      pre_lo_s3 <= {PRESET_W{1'b0}};
+      pre_value_s4 <= {PRESET_W{1'b0}};
+    end else begin
+      pre_hi_s2 <= ({{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac} << PRESET_SH_A)
+          + ({{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac} << PRESET_SH_B);
+      pre_lo_s2 <= ({{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac} << PRESET_SH_C)
+          + ({{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac} << PRESET_SH_D);
+      pre_hi_s3 <= pre_hi_s2;
+      pre_lo_s3 <= pre_lo_s2 + {{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac};
+      pre_value_s4 <= pre_hi_s3 + pre_lo_s3;
+    end
+  end
+
+  assign pre_value = {{PRESET_PAD_W{1'b0}}, pre_value_s4};
+
+  assign ctx_u_hi  = (ctx_u_max < ctx_ceiling) ? ctx_u_max : ctx_ceiling;
 
   // Window pipeline: win_pipe[k] is high in boundary + 1 + k
   always @(posedge clk or negedge rst_n) begin
@@ -403,7 +489,8 @@ module lvr_comp #(
       .acc_dstate   (acc_dstate),
       .ctx_rail     (ctx_rail),
       .ctx_run      (ctx_run),
-      .ctx_first    (ctx_first),
+      .ctx_preset   (ctx_preset),
+      .ctx_pre_value(pre_value),
       .ctx_commit   (ctx_commit),
       .ctx_swap     (ctx_swap),
       .ctx_hold     (ctx_hold),

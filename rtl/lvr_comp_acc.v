@@ -23,7 +23,8 @@ module lvr_comp_acc #(
     acc_dstate,
     ctx_rail,
     ctx_run,
-    ctx_first,
+    ctx_preset,
+    ctx_pre_value,
     ctx_commit,
     ctx_swap,
     ctx_hold,
@@ -78,7 +79,8 @@ module lvr_comp_acc #(
   output wire [NUM_RAILS*LVR_DST_W-1:0] acc_dstate;
   input wire [RAIL_W-1:0] ctx_rail;
   input wire ctx_run;
-  input wire ctx_first;
+  input wire ctx_preset;
+  input wire [LVR_ACC_W-1:0] ctx_pre_value;
   input wire ctx_commit;
   input wire ctx_swap;
   input wire ctx_hold;
@@ -108,7 +110,8 @@ module lvr_comp_acc #(
   // Tail of the window context
   reg         [             RAIL_W-1:0] tail_rail;
   reg                                   tail_run;
-  reg                                   tail_first;
+  reg                                   tail_preset;
+  reg         [          LVR_ACC_W-1:0] tail_pre_value;
   reg                                   tail_commit;
   reg                                   tail_swap;
   reg                                   tail_hold;
@@ -177,7 +180,8 @@ module lvr_comp_acc #(
     if (!rst_n) begin
       tail_rail <= {RAIL_W{1'b0}};
       tail_run <= 1'b0;
-      tail_first <= 1'b0;
+      tail_preset <= 1'b0;
+      tail_pre_value <= {LVR_ACC_W{1'b0}};
       tail_commit <= 1'b0;
       tail_swap <= 1'b0;
       tail_hold <= 1'b0;
@@ -190,7 +194,8 @@ module lvr_comp_acc #(
     end else if (acc_last_pass) begin
       tail_rail <= ctx_rail;
       tail_run <= ctx_run;
-      tail_first <= ctx_first;
+      tail_preset <= ctx_preset;
+      tail_pre_value <= ctx_pre_value;
       tail_commit <= ctx_commit;
       tail_swap <= ctx_swap;
       tail_hold <= ctx_hold;
@@ -218,14 +223,16 @@ module lvr_comp_acc #(
     else acc_dnew = acc_dsum[LVR_DST_W-1:0];
   end
 
-  // Integrator with conditional integration
+  // Integrator with conditional integration. A preset takes the place of the
+  // rail's integrator and clears its clamp flags, and the first sample after
+  // a start always presets, so no cleared state needs reading here.
   always @(*) begin : p_integ
     integer r;
-    acc_integ   = {LVR_ACC_W{1'b0}};
+    acc_integ   = tail_preset ? tail_pre_value : {LVR_ACC_W{1'b0}};
     acc_prev_hi = 1'b0;
     acc_prev_lo = 1'b0;
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      if (tail_sel[r] && !tail_first) begin
+      if (tail_sel[r] && !tail_preset) begin
         acc_integ   = acc_integ | st_integ[r*LVR_ACC_W+:LVR_ACC_W];
         acc_prev_hi = acc_prev_hi | st_hi[r];
         acc_prev_lo = acc_prev_lo | st_lo[r];
@@ -342,7 +349,7 @@ module lvr_comp_acc #(
   end
 
   // Rail state. A stopped rail only sets its first flag, and the first
-  // sample after a start reads zero state. Windows already in flight still
+  // sample after a start reads a zero derivative state and the preset. Windows already in flight still
   // write back, so their own records match the state they started from.
   generate
     for (g = 0; g < NUM_RAILS; g = g + 1) begin : g_rail

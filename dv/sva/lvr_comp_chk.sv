@@ -24,7 +24,23 @@ module lvr_comp_chk #(
     input logic [                17:0] ctx_kd,
     input logic [                17:0] ctx_pole,
     input logic [                17:0] mac_coef,
-    input logic [NUM_RAILS*2*3*18-1:0] scl_gain
+    input logic [NUM_RAILS*2*3*18-1:0] scl_gain,
+    input logic [       NUM_RAILS-1:0] prot_run,
+    input logic [       NUM_RAILS-1:0] ref_prebias,
+    input logic [    NUM_RAILS*13-1:0] ref_dac,
+    input logic [       NUM_RAILS-1:0] ref_de,
+    input logic [       NUM_RAILS-1:0] ref_down,
+    input logic [    NUM_RAILS*50-1:0] reg_cfg_pwm,
+    input logic                        sched_run,
+    input logic                        ctx_run,
+    input logic                        ctx_hold,
+    input logic [                17:0] ctx_err,
+    input logic [                19:0] ctx_int_max,
+    input logic [                19:0] ctx_int_min,
+    input logic                        ctx_preset,
+    input logic [                12:0] ctx_dac,
+    input logic [                39:0] pre_value,
+    input logic [    NUM_RAILS*40-1:0] st_integ
 );
 
   localparam int LATENCY = 11;
@@ -236,6 +252,120 @@ module lvr_comp_chk #(
     cover property (@(posedge clk) disable iff (!rst_n) comp_overrun[rail]);
   end
 
+  // Integrator preset. The checker keeps its own record of each rail's
+  // start and diode-emulation request to predict which samples preset.
+  localparam int DAC_W = 13;
+  localparam int ACC_W = 40;
+  localparam int ACC_FRAC = 12;
+  localparam int CPWM_W = 50;
+  localparam int CPWM_DE_EN = 49;
+  localparam longint PRESET_SCALE = 16777;
+  localparam int INT_WRITE = 3;
+
+  logic [NUM_RAILS-1:0] fresh;
+  logic [NUM_RAILS-1:0] de_last;
+  logic [NUM_RAILS-1:0] de_req;
+  logic expect_preset;
+  logic [DAC_W-1:0] expect_dac;
+
+  always_comb begin
+    expect_preset = 1'b0;
+    expect_dac = '0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      de_req[rail] = ref_de[rail] || (reg_cfg_pwm[rail*CPWM_W+CPWM_DE_EN] && !ref_down[rail]);
+      if (comp_boundary[rail]) begin
+        expect_preset = fresh[rail] || (de_last[rail] && !de_req[rail]);
+        expect_dac = ref_dac[rail*DAC_W+:DAC_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh   <= '1;
+      de_last <= '0;
+    end else begin
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (!prot_run[rail] || ref_prebias[rail]) begin
+          fresh[rail]   <= 1'b1;
+          de_last[rail] <= 1'b0;
+        end else if (comp_boundary[rail] && sched_run) begin
+          fresh[rail]   <= 1'b0;
+          de_last[rail] <= de_req[rail];
+        end
+      end
+    end
+  end
+
+  a_preset_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) win_pass[0] |-> ctx_preset == $past(
+      expect_preset
+  ) && ctx_dac == $past(
+      expect_dac
+  ))
+  else $error("preset %0b with DAC code %0d against the boundary", ctx_preset, ctx_dac);
+
+  a_preset_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_pass[PASSES-1] |-> longint'(pre_value) == longint'(ctx_dac) * PRESET_SCALE)
+  else $error("preset %0d for DAC code %0d", pre_value, ctx_dac);
+
+  // A preset sample's integrator is the clamped preset plus at most its own
+  // Ki term, since the clamp flags count as clear and only hold can stop it.
+  logic [INT_WRITE-1:0] last_pass_hist;
+  logic [1:0] snap_rail;
+  logic snap_check;
+  logic signed [ACC_W-1:0] snap_expect;
+  logic signed [ACC_W-1:0] preset_sum;
+  logic signed [ACC_W-1:0] int_hi;
+  logic signed [ACC_W-1:0] int_lo;
+
+  always_comb begin
+    preset_sum = ACC_W'(longint'(ctx_dac) * PRESET_SCALE);
+    if (!ctx_hold) preset_sum = preset_sum + ACC_W'($signed(ctx_ki) * $signed(ctx_err));
+    int_hi = ACC_W'($signed(ctx_int_max)) <<< ACC_FRAC;
+    int_lo = ACC_W'($signed(ctx_int_min)) <<< ACC_FRAC;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pass_hist <= '0;
+      snap_rail <= '0;
+      snap_check <= 1'b0;
+      snap_expect <= '0;
+    end else begin
+      last_pass_hist <= {last_pass_hist[INT_WRITE-2:0], win_pass[PASSES-1]};
+      if (win_pass[PASSES-1]) begin
+        snap_rail  <= ctx_rail;
+        snap_check <= ctx_run && ctx_preset;
+        if (preset_sum > int_hi || int_lo > int_hi) snap_expect <= int_hi;
+        else if (preset_sum < int_lo) snap_expect <= int_lo;
+        else snap_expect <= preset_sum;
+      end
+    end
+  end
+
+  a_preset_integrator :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_pass_hist[INT_WRITE-1] && snap_check |-> $signed(
+      st_integ[snap_rail*ACC_W+:ACC_W]
+  ) == snap_expect)
+  else
+    $error(
+        "rail %0d: integrator %0d after a preset, expected %0d",
+        snap_rail,
+        $signed(
+            st_integ[snap_rail*ACC_W+:ACC_W]
+        ),
+        snap_expect
+    );
+
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_preset
+    c_preset_de_exit :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        comp_boundary[rail] && sched_run && !fresh[rail] && de_last[rail] && !de_req[rail]);
+  end
+
   final $display("lvr_comp_chk: worst sample-to-record latency %0d cycles", latency_worst);
 
 endmodule
@@ -265,5 +395,21 @@ bind lvr_comp lvr_comp_chk #(
     .ctx_kd          (ctx_kd),
     .ctx_pole        (ctx_pole),
     .mac_coef        (mac_coef),
-    .scl_gain        (scl_gain)
+    .scl_gain        (scl_gain),
+    .prot_run        (prot_run),
+    .ref_prebias     (ref_prebias),
+    .ref_dac         (ref_dac),
+    .ref_de          (ref_de),
+    .ref_down        (ref_down),
+    .reg_cfg_pwm     (reg_cfg_pwm),
+    .sched_run       (sched_run),
+    .ctx_run         (ctx_run),
+    .ctx_hold        (ctx_hold),
+    .ctx_err         (ctx_err),
+    .ctx_int_max     (ctx_int_max),
+    .ctx_int_min     (ctx_int_min),
+    .ctx_preset      (ctx_preset),
+    .ctx_dac         (ctx_dac),
+    .pre_value       (pre_value),
+    .st_integ        (u_acc.st_integ)
 );

@@ -2,9 +2,11 @@
 
 // Phase manager. It keeps each phase's active and ramp-in state from
 // PHASE_EN and the rail's run state, counts the active phases per rail and
-// spaces them evenly over the period. Targets come out of a four-stage
-// pipeline (P times a reciprocal of the count, then times the phase's rank),
-// and offsets step towards them once per rail period.
+// spaces the enabled phases evenly over the period. Targets come out of a
+// four-stage pipeline (P times a reciprocal of the count, then times the
+// phase's rank). While a phase is inactive its offset follows its target, so
+// the spacing is in place when the rail starts, and an active phase steps
+// towards its target once per rail period.
 module lvr_phm #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -75,14 +77,18 @@ module lvr_phm #(
     end
   endgenerate
 
-  // Rail start detect
+  // Rail start detect and the enabled set. While a rail runs, its enabled
+  // phases are exactly its active ones.
   reg [R-1:0] phm_run_q;
+  reg [N-1:0] phm_member;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phm_run_q <= {R{1'b0}};
+      phm_run_q  <= {R{1'b0}};
+      phm_member <= {N{1'b0}};
     end else begin
-      phm_run_q <= prot_run;
+      phm_run_q  <= prot_run;
+      phm_member <= reg_phase_en;
     end
   end
 
@@ -148,19 +154,22 @@ module lvr_phm #(
   generate
     for (r = 0; r < R; r = r + 1) begin : g_count
       reg [LVR_CNT_W-1:0] phm_sum;
+      reg [LVR_CNT_W-1:0] phm_enabled;
       reg [RECIP_W-1:0] phm_rcp_next;
       integer q;
 
       always @(*) begin
         phm_sum = {LVR_CNT_W{1'b0}};
+        phm_enabled = {LVR_CNT_W{1'b0}};
         for (q = 0; q < N; q = q + 1) begin
           phm_sum = phm_sum + {{(LVR_CNT_W - 1) {1'b0}}, phm_active_next[q] && (phm_rail[q] == r)};
+          phm_enabled = phm_enabled + {{(LVR_CNT_W - 1) {1'b0}}, reg_phase_en[q] && (phm_rail[q] == r)};
         end
       end
 
-      // Reciprocal of the active count, round(2^16 / n)
+      // Reciprocal of the enabled count, round(2^16 / n)
       always @(*) begin
-        case (phm_sum)
+        case (phm_enabled)
           5'd1: phm_rcp_next = 17'd65536;
           5'd2: phm_rcp_next = 17'd32768;
           5'd3: phm_rcp_next = 17'd21845;
@@ -219,7 +228,7 @@ module lvr_phm #(
     end
   endgenerate
 
-  // Rank of each phase among its rail's active phases, then its target
+  // Rank of each phase among its rail's enabled phases, then its target
   reg [N*RANK_W-1:0] phm_rank_t1;
   reg [N*RANK_W-1:0] phm_rank_t2;
   reg [N*PART_W-1:0] phm_part_lo_t3;
@@ -242,7 +251,7 @@ module lvr_phm #(
       always @(*) begin
         phm_below = {RANK_W{1'b0}};
         for (q = 0; q < p; q = q + 1) begin
-          phm_below = phm_below + {{(RANK_W - 1) {1'b0}}, phm_active[q] && (phm_rail[q] == phm_rail[p])};
+          phm_below = phm_below + {{(RANK_W - 1) {1'b0}}, phm_member[q] && (phm_rail[q] == phm_rail[p])};
         end
       end
 
@@ -266,8 +275,9 @@ module lvr_phm #(
     end
   endgenerate
 
-  // Offsets: a phase that just joined jumps to its target once the target
-  // has seen it, every other active phase steps at its rail's period start
+  // Offsets: an inactive phase sits at its target, a phase that just joined
+  // jumps to its target once the target has seen it, and every other active
+  // phase steps at its rail's period start
   reg [N*FRESH_W-1:0] phm_fresh;
 
   generate
@@ -292,7 +302,7 @@ module lvr_phm #(
           phm_moved = (phm_down > phm_step_ext) ? phm_off - phm_step_ext : phm_tgt;
         end
         if (!phm_active[p]) begin
-          phm_new = {LVR_PER_W{1'b0}};
+          phm_new = phm_member[p] ? phm_tgt : {LVR_PER_W{1'b0}};
         end else if (phm_fr[FRESH_W-1]) begin
           phm_new = phm_tgt;
         end else if (pwm_period_start[phm_sel]) begin

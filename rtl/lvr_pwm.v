@@ -101,6 +101,8 @@ module lvr_pwm #(
   // Rails
   wire [R*LVR_PER_W-1:0] pwm_rail_count;
   wire [R-1:0] pwm_rail_wrap;
+  wire [R*LVR_PER_W-1:0] pwm_rail_last;
+  wire [R*LVR_PER_W-1:0] pwm_rail_next_last;
   wire [R*LVR_PER_W-1:0] pwm_rail_taken_last;
   wire [R*LVR_TON_W-1:0] pwm_rail_ton;
   wire [R-1:0] pwm_rail_run;
@@ -125,6 +127,8 @@ module lvr_pwm #(
           .pwm_wrap        (pwm_rail_wrap[r]),
           .pwm_period_start(pwm_period_start[r]),
           .pwm_period      (pwm_period[r*LVR_PER_W+:LVR_PER_W]),
+          .pwm_last        (pwm_rail_last[r*LVR_PER_W+:LVR_PER_W]),
+          .pwm_next_last   (pwm_rail_next_last[r*LVR_PER_W+:LVR_PER_W]),
           .pwm_taken_last  (pwm_rail_taken_last[r*LVR_PER_W+:LVR_PER_W]),
           .pwm_ton         (pwm_rail_ton[r*LVR_TON_W+:LVR_TON_W]),
           .pwm_run         (pwm_rail_run[r]),
@@ -144,6 +148,7 @@ module lvr_pwm #(
   wire [N-1:0] pwm_ph_rail;
   wire [N-1:0] pwm_ph_permit;
   wire [N-1:0] pwm_ph_de;
+  wire [N-1:0] pwm_ph_ready;
   wire [N-1:0] pwm_ph_start_s5;
   wire [N*REQ_W-1:0] pwm_ph_req_s5;
   wire [N*LEN_W-1:0] pwm_ph_len_s5;
@@ -181,8 +186,12 @@ module lvr_pwm #(
           .pwm_count     (pwm_rail_count[pwm_sel*LVR_PER_W+:LVR_PER_W]),
           .pwm_wrap      (pwm_rail_wrap[pwm_sel]),
           .pwm_period    (pwm_period[pwm_sel*LVR_PER_W+:LVR_PER_W]),
+          .pwm_last      (pwm_rail_last[pwm_sel*LVR_PER_W+:LVR_PER_W]),
+          .pwm_next_last (pwm_rail_next_last[pwm_sel*LVR_PER_W+:LVR_PER_W]),
           .pwm_taken_last(pwm_rail_taken_last[pwm_sel*LVR_PER_W+:LVR_PER_W]),
           .pwm_offset_in (phm_offset[p*LVR_PER_W+:LVR_PER_W]),
+          .pwm_active    (phm_active[p]),
+          .pwm_level     (pwm_level[p]),
           .pwm_permit    (pwm_ph_permit[p]),
           .pwm_ton       (pwm_rail_ton[pwm_sel*LVR_TON_W+:LVR_TON_W]),
           .pwm_trim      (bal_trim[p*LVR_TRIM_W+:LVR_TRIM_W]),
@@ -191,6 +200,7 @@ module lvr_pwm #(
           .pwm_min_on    (pwm_rail_min_on[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W]),
           .pwm_min_off   (pwm_rail_min_off[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W]),
           .pwm_max_duty  (pwm_rail_max_duty[pwm_sel*LVR_DUTY_W+:LVR_DUTY_W]),
+          .pwm_ready     (pwm_ph_ready[p]),
           .pwm_start_s5  (pwm_ph_start_s5[p]),
           .pwm_req_s5    (pwm_ph_req_s5[p*REQ_W+:REQ_W]),
           .pwm_len_s5    (pwm_ph_len_s5[p*LEN_W+:LEN_W]),
@@ -207,6 +217,7 @@ module lvr_pwm #(
           .pwm_len_s5    (pwm_ph_len_s5[p*LEN_W+:LEN_W]),
           .pwm_min_on_s5 (pwm_ph_min_on_s5[p*LVR_GUARD_W+:LVR_GUARD_W]),
           .pwm_min_off_s5(pwm_ph_min_off_s5[p*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_ready     (pwm_ph_ready[p]),
           .pwm_permit    (pwm_ph_permit[p]),
           .pwm_active_run(phm_active[p] && prot_run[pwm_sel]),
           .pwm_hold      (prot_hold_low[pwm_sel]),

@@ -4,14 +4,21 @@
 // counter meets the phase offset. There we latch the on-time, scale it for
 // ramp-in, dither the fraction and limit it, so that the guard gets one
 // request per period five cycles later together with the period's length.
+// A phase that has just become active first settles: for a few cycles its
+// offsets follow the phase manager directly and it has no period start, so
+// that its first pulse sits at the offset of its own active set.
 module lvr_pwm_channel (
     clk,
     rst_n,
     pwm_count,
     pwm_wrap,
     pwm_period,
+    pwm_last,
+    pwm_next_last,
     pwm_taken_last,
     pwm_offset_in,
+    pwm_active,
+    pwm_level,
     pwm_permit,
     pwm_ton,
     pwm_trim,
@@ -20,6 +27,7 @@ module lvr_pwm_channel (
     pwm_min_on,
     pwm_min_off,
     pwm_max_duty,
+    pwm_ready,
     pwm_start_s5,
     pwm_req_s5,
     pwm_len_s5,
@@ -45,13 +53,22 @@ module lvr_pwm_channel (
   localparam [LVR_RAMP_W-1:0] SCALE_FULL = 5'd16;
   localparam [LVR_TON_W-1:0] TON_MAX = {LVR_TON_W{1'b1}};
 
+  // The phase manager shows a joining phase's target five cycles after the
+  // phase becomes active, so we follow its offset for six active cycles.
+  localparam integer SETTLE_W = 3;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd6;
+
   input wire clk;
   input wire rst_n;
   input wire [LVR_PER_W-1:0] pwm_count;
   input wire pwm_wrap;
   input wire [LVR_PER_W-1:0] pwm_period;
+  input wire [LVR_PER_W-1:0] pwm_last;
+  input wire [LVR_PER_W-1:0] pwm_next_last;
   input wire [LVR_PER_W-1:0] pwm_taken_last;
   input wire [LVR_PER_W-1:0] pwm_offset_in;
+  input wire pwm_active;
+  input wire pwm_level;
   input wire pwm_permit;
   input wire [LVR_TON_W-1:0] pwm_ton;
   input wire [LVR_TRIM_W-1:0] pwm_trim;
@@ -60,6 +77,7 @@ module lvr_pwm_channel (
   input wire [LVR_GUARD_W-1:0] pwm_min_on;
   input wire [LVR_GUARD_W-1:0] pwm_min_off;
   input wire [LVR_DUTY_W-1:0] pwm_max_duty;
+  output wire pwm_ready;
   output reg pwm_start_s5;
   output reg [REQ_W-1:0] pwm_req_s5;
   output reg [LEN_W-1:0] pwm_len_s5;
@@ -67,17 +85,46 @@ module lvr_pwm_channel (
   output reg [LVR_GUARD_W-1:0] pwm_min_off_s5;
   output reg [REQ_W-1:0] pwm_lim_s5;
 
-  // Offsets of this period and the next, moved along at each wrap
+  // Settling after activation. The count only advances while the level is
+  // low, so that a pulse cut at deactivation has ended before the phase
+  // starts a period at its new offset.
+  reg [SETTLE_W-1:0] pwm_settle;
+
+  assign pwm_ready = pwm_active && (pwm_settle == SETTLE_CYCLES);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_settle <= {SETTLE_W{1'b0}};
+    end else if (!pwm_active) begin
+      pwm_settle <= {SETTLE_W{1'b0}};
+    end else if ((pwm_settle != SETTLE_CYCLES) && !pwm_level) begin
+      pwm_settle <= pwm_settle + 1'b1;
+    end
+  end
+
+  // Offsets of this period and the next. They follow the phase manager while
+  // the phase settles and move along at each wrap once it is ready.
   reg  [LVR_PER_W-1:0] pwm_offset_cur;
   reg  [LVR_PER_W-1:0] pwm_offset_next;
   wire [LVR_PER_W-1:0] pwm_offset_lim;
+  wire [LVR_PER_W-1:0] pwm_cur_bound;
+  wire [LVR_PER_W-1:0] pwm_next_bound;
+  wire [LVR_PER_W-1:0] pwm_cur_track;
+  wire [LVR_PER_W-1:0] pwm_next_track;
 
   assign pwm_offset_lim = (pwm_offset_in > pwm_taken_last) ? pwm_taken_last : pwm_offset_in;
+  assign pwm_cur_bound  = pwm_wrap ? pwm_next_last : pwm_last;
+  assign pwm_next_bound = pwm_wrap ? pwm_taken_last : pwm_next_last;
+  assign pwm_cur_track  = (pwm_offset_in > pwm_cur_bound) ? pwm_cur_bound : pwm_offset_in;
+  assign pwm_next_track = (pwm_offset_in > pwm_next_bound) ? pwm_next_bound : pwm_offset_in;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwm_offset_cur  <= {LVR_PER_W{1'b0}};
       pwm_offset_next <= {LVR_PER_W{1'b0}};
+    end else if (!pwm_ready) begin
+      pwm_offset_cur  <= pwm_cur_track;
+      pwm_offset_next <= pwm_next_track;
     end else if (pwm_wrap) begin
       pwm_offset_cur  <= pwm_offset_next;
       pwm_offset_next <= pwm_offset_lim;
@@ -88,7 +135,7 @@ module lvr_pwm_channel (
   wire pwm_match;
   wire signed [SUM_W-1:0] pwm_sum;
 
-  assign pwm_match = (pwm_count == pwm_offset_cur);
+  assign pwm_match = pwm_ready && (pwm_count == pwm_offset_cur);
   assign pwm_sum = $signed(
       {2'b00, pwm_ton}
   ) + {{(SUM_W - LVR_TRIM_W) {pwm_trim[LVR_TRIM_W-1]}}, pwm_trim};

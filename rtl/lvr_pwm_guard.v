@@ -14,6 +14,7 @@ module lvr_pwm_guard (
     pwm_len_s5,
     pwm_min_on_s5,
     pwm_min_off_s5,
+    pwm_ready,
     pwm_permit,
     pwm_active_run,
     pwm_hold,
@@ -50,6 +51,7 @@ module lvr_pwm_guard (
   input wire [LEN_W-1:0] pwm_len_s5;
   input wire [LVR_GUARD_W-1:0] pwm_min_on_s5;
   input wire [LVR_GUARD_W-1:0] pwm_min_off_s5;
+  input wire pwm_ready;
   input wire pwm_permit;
   input wire pwm_active_run;
   input wire pwm_hold;
@@ -91,7 +93,7 @@ module lvr_pwm_guard (
   // Off-time at the coming edge, 1/32 cycle, saturating
   reg [OFF_W-1:0] pwm_off_time;
 
-  assign pwm_rise = pwm_permit && !pwm_level && (pwm_want_on != {REQ_W{1'b0}}) &&
+  assign pwm_rise = pwm_permit && pwm_ready && !pwm_level && (pwm_want_on != {REQ_W{1'b0}}) &&
                     (pwm_off_time >= {1'b0, pwm_want_min_off}) &&
                     (pwm_rise_on >= pwm_want_min_on_ext);
 
@@ -104,7 +106,7 @@ module lvr_pwm_guard (
     end else begin
       pwm_pend_min_on  <= pwm_want_min_on;
       pwm_pend_min_off <= pwm_want_min_off;
-      if (pwm_rise || (pwm_want_left <= 1)) begin
+      if (pwm_rise || (pwm_want_left <= 1) || !pwm_ready) begin
         pwm_pend_on <= {REQ_W{1'b0}};
       end else begin
         pwm_pend_on <= pwm_want_on;

@@ -16,6 +16,8 @@ module lvr_pwm_rail (
     pwm_wrap,
     pwm_period_start,
     pwm_period,
+    pwm_last,
+    pwm_next_last,
     pwm_taken_last,
     pwm_ton,
     pwm_run,
@@ -45,6 +47,8 @@ module lvr_pwm_rail (
   output reg pwm_wrap;
   output reg pwm_period_start;
   output reg [LVR_PER_W-1:0] pwm_period;
+  output reg [LVR_PER_W-1:0] pwm_last;
+  output reg [LVR_PER_W-1:0] pwm_next_last;
   output reg [LVR_PER_W-1:0] pwm_taken_last;
   output reg [LVR_TON_W-1:0] pwm_ton;
   output reg pwm_run;
@@ -119,8 +123,6 @@ module lvr_pwm_rail (
 
   // Period counter
   reg  [LVR_PER_W-1:0] pwm_period_next;
-  reg  [LVR_PER_W-1:0] pwm_last;
-  reg  [LVR_PER_W-1:0] pwm_next_last;
   wire [LVR_PER_W-1:0] pwm_count_next;
 
   assign pwm_count_next = pwm_wrap ? {LVR_PER_W{1'b0}} : pwm_count + 1'b1;

@@ -36,6 +36,7 @@ constexpr int kTrimW = 12;
 constexpr int kRampW = 5;
 constexpr int kCfgW = 50;
 constexpr int kPipe = 6;  // period start at the pins, cycles after the match
+constexpr int kSettle = 6;  // active cycles with the level low before the first period start
 constexpr double kFinePs = 78.125;
 
 // Field positions of the PWM configuration bus
@@ -166,6 +167,7 @@ class Bench {
   std::mt19937 rng_;
   SpecRail rail[kRails];
   int off_cur[kPhases] = {}, off_next[kPhases] = {};
+  int settle[kPhases] = {};
   PhaseLog log[kPhases];
   std::vector<uint8_t> period_start_seen[kRails];
   int cycle = 0;
@@ -253,12 +255,15 @@ class Bench {
     for (int r = 0; r < kRails; ++r) rail[r] = SpecRail();
     for (int p = 0; p < kPhases; ++p) {
       off_cur[p] = off_next[p] = 0;
+      settle[p] = 0;
       log[p] = PhaseLog();
     }
     cycle = 0;
   }
 
   int rail_of(const Inputs& in, int p) const { return kRails > 1 ? in.map[p] : 0; }
+
+  bool ready(const Inputs& in, int p) const { return in.active[p] && settle[p] == kSettle; }
 
   bool permitted(const Inputs& in, int p) const {
     int r = rail_of(in, p);
@@ -298,7 +303,7 @@ class Bench {
     for (int p = 0; p < kPhases; ++p) {
       int r = rail_of(in, p);
       const SpecRail& s = rail[r];
-      if (s.count == off_cur[p]) {
+      if (ready(in, p) && s.count == off_cur[p]) {
         int64_t t = static_cast<int64_t>(s.ton) + in.trim[p];
         if (t < 0) t = 0;
         if (in.ramping[p]) t = (t * in.scale[p]) >> 4;
@@ -317,11 +322,19 @@ class Bench {
     dut.eval();
 
     // Model: advance to the next cycle
+    bool ready_before[kPhases];
+    for (int p = 0; p < kPhases; ++p) {
+      ready_before[p] = ready(in, p);
+      bool low = !log[p].pins.back().level;
+      if (!in.active[p]) settle[p] = 0;
+      else if (settle[p] < kSettle && low) settle[p]++;
+    }
     for (int r = 0; r < kRails; ++r) {
       SpecRail& s = rail[r];
       bool wrap = s.count == s.per_cur - 1;
       int taken_before = s.per_taken;
       int per_before = s.per_cur;
+      int next_before = s.per_next;
       if (wrap) {
         s.count = 0;
         s.per_cur = s.per_next;
@@ -330,9 +343,15 @@ class Bench {
         s.count++;
       }
       for (int p = 0; p < kPhases; ++p) {
-        if (rail_of(in, p) != r || !wrap) continue;
-        off_cur[p] = off_next[p];
-        off_next[p] = std::min(in.offset[p], taken_before - 1);
+        if (rail_of(in, p) != r) continue;
+        if (!ready_before[p]) {
+          // A settling phase follows the offset, bounded by the periods it will be used with
+          off_cur[p] = std::min(in.offset[p], (wrap ? next_before : per_before) - 1);
+          off_next[p] = std::min(in.offset[p], (wrap ? taken_before : next_before) - 1);
+        } else if (wrap) {
+          off_cur[p] = off_next[p];
+          off_next[p] = std::min(in.offset[p], taken_before - 1);
+        }
       }
       bool rec = in.rec_valid && in.rec_rail == r;
       int bound = s.taken.stale ? s.taken.stale * 16 : per_before * 16;
@@ -691,6 +710,250 @@ std::string dither_check(const Result& r, double& worst) {
   return "";
 }
 
+
+void add_sva_errors(Result& r, int before) {
+  r.sva_errors = Verilated::threadContextp()->errorCount() - before;
+  if (r.sva_errors) r.errors.insert(r.errors.begin(), "bound checker reported " + std::to_string(r.sva_errors) + " assertion failures");
+}
+
+// Target offset as the phase manager gives it, (j x (P x RECIP[n])) >> 16
+int phm_target(const bool* enabled, const int* map, int p, int period) {
+  int r = kRails > 1 ? map[p] : 0;
+  int n = 0, j = 0;
+  for (int q = 0; q < kPhases; ++q) {
+    if (!enabled[q] || (kRails > 1 ? map[q] : 0) != r) continue;
+    if (q < p) j++;
+    n++;
+  }
+  if (n == 0 || !enabled[p]) return 0;
+  int64_t recip = std::lround(65536.0 / n);
+  return static_cast<int>((j * (static_cast<int64_t>(period) * recip)) >> 16);
+}
+
+// Directed stimulus with the phase manager's timing played by the test
+struct Directed {
+  Bench b;
+  Inputs in;
+  std::vector<int> count[kRails];
+  std::vector<uint8_t> de[kPhases];
+
+  explicit Directed(uint32_t seed) : b(seed) {
+    b.reset();
+    Scenario sc;
+    in = base_inputs(sc);
+    for (int r = 0; r < kRails; ++r) in.run[r] = false;
+    for (int p = 0; p < kPhases; ++p) in.active[p] = false;
+  }
+
+  int now() const { return b.cycle; }
+
+  void cycle() {
+    int n = b.cycle;
+    in.rec_valid = false;
+    in.rec_commit = false;
+    for (int r = 0; r < kRails; ++r) {
+      if (n % 16 == 5 + 4 * r) {
+        in.rec_valid = true;
+        in.rec_rail = r;
+        in.rec_ton = 100 * 512;
+        in.rec_commit = n < 16;
+        in.rec_run = true;
+      }
+    }
+    for (int r = 0; r < kRails; ++r) count[r].push_back(b.rail[r].count);
+    for (int p = 0; p < kPhases; ++p) de[p].push_back(static_cast<uint8_t>(get_bits(b.dut.pwm_de, p, 1)));
+    b.step(in);
+  }
+
+  // First cycle from `from` in which the rail's counter shows `offset`
+  int first_match(int r, int from, int offset) const {
+    for (int n = from; n < static_cast<int>(count[r].size()); ++n)
+      if (count[r][n] == offset) return n;
+    return -1;
+  }
+};
+
+// First rise of a phase at or after cycle `from`, or -1
+int first_rise(const std::vector<Pulse>& ps, int from) {
+  for (const Pulse& u : ps)
+    if (u.rise_cycle >= from) return u.rise_cycle;
+  return -1;
+}
+
+// Rail start, stop, and a start with a new enabled set written with it
+void test_start_interleave(uint32_t seed) {
+  const int sva_before = Verilated::threadContextp()->errorCount();
+  Directed d(seed);
+  bool en1[kPhases], en2[kPhases];
+  int tgt1[kPhases], tgt2[kPhases];
+  const int period = 400;
+  int dropped[kRails];
+  for (int r = 0; r < kRails; ++r) {
+    dropped[r] = -1;
+    for (int p = 0; p < kPhases && dropped[r] < 0; ++p)
+      if ((kRails > 1 ? d.in.map[p] : 0) == r && (p > 1 || (kRails > 1 && p > 0))) dropped[r] = p;
+  }
+  for (int p = 0; p < kPhases; ++p) {
+    en1[p] = true;
+    en2[p] = true;
+    for (int r = 0; r < kRails; ++r) if (p == dropped[r]) en2[p] = false;
+  }
+  for (int p = 0; p < kPhases; ++p) {
+    tgt1[p] = phm_target(en1, d.in.map, p, period);
+    tgt2[p] = phm_target(en2, d.in.map, p, period);
+  }
+
+  // Rail off with the first set positioned, start at cycle 1000
+  const int start1 = 1000, stop = 3000, start2 = 4000, end = 5500;
+  for (int p = 0; p < kPhases; ++p) d.in.offset[p] = tgt1[p];
+  while (d.now() < end) {
+    int n = d.now();
+    for (int r = 0; r < kRails; ++r) d.in.run[r] = (n >= start1 && n < stop) || n >= start2;
+    for (int p = 0; p < kPhases; ++p) {
+      d.in.active[p] = (n > start1 && n <= stop && en1[p]) || (n > start2 && en2[p]);
+      // The second set is written with the start, so its targets appear
+      // five cycles after activation
+      if (n >= start2 + 1 + 5) d.in.offset[p] = tgt2[p];
+      else if (n >= start2 + 2 && !en2[p]) d.in.offset[p] = 0;
+    }
+    d.cycle();
+  }
+
+  std::vector<std::string> err = d.b.errors;
+  std::string fig = "offsets";
+  int together = 0;
+  for (int pass = 0; pass < 2; ++pass) {
+    const bool* en = pass ? en2 : en1;
+    const int* tgt = pass ? tgt2 : tgt1;
+    int act = (pass ? start2 : start1) + 1;
+    std::vector<int> rises[kRails];
+    for (int p = 0; p < kPhases; ++p) {
+      if (pass == 0) fig += " " + std::to_string(tgt[p]);
+      std::vector<Pulse> ps = d.b.pulses(p);
+      int r = kRails > 1 ? d.in.map[p] : 0;
+      int got = first_rise(ps, act);
+      if (pass == 0 && got >= stop) got = -1;
+      if (!en[p]) {
+        if (got >= 0) err.push_back("phase " + std::to_string(p) + " pulsed at cycle " + std::to_string(got) + " while not enabled");
+        continue;
+      }
+      int m = d.first_match(r, act + kSettle, tgt[p]);
+      int want = m < 0 ? -1 : m + kPipe;
+      if (got != want)
+        err.push_back("start " + std::to_string(pass + 1) + " phase " + std::to_string(p) + " first rise at cycle " +
+                      std::to_string(got) + ", expected " + std::to_string(want) + " (offset " + std::to_string(tgt[p]) + ")");
+      rises[r].push_back(got);
+    }
+    for (int r = 0; r < kRails; ++r) {
+      std::sort(rises[r].begin(), rises[r].end());
+      for (size_t i = 1; i < rises[r].size(); ++i) if (rises[r][i] == rises[r][i - 1]) together++;
+    }
+  }
+  if (together) err.push_back(std::to_string(together) + " first pulses rose together with another phase");
+  size_t before = d.b.errors.size();
+  for (int p = 0; p < kPhases; ++p) d.b.check_phase(p);
+  for (size_t i = before; i < d.b.errors.size(); ++i) err.push_back(d.b.errors[i]);
+  fig += ", first pulses together " + std::to_string(together);
+
+  Result r;
+  r.errors = err;
+  add_sva_errors(r, sva_before);
+  for (int p = 0; p < kPhases; ++p) r.pulses_total += static_cast<int>(d.b.pulses(p).size());
+  report(test_name("start_interleave"), r, "", fig);
+}
+
+// A phase joins a running rail, ramps in diode emulation at its own target
+void test_join_ramp(uint32_t seed) {
+  const int sva_before = Verilated::threadContextp()->errorCount();
+  Directed d(seed);
+  const int period = 400, step = 8, join_at = 4000, end = 9000;
+  bool en[kPhases], en_all[kPhases];
+  int joiner[kRails];
+  for (int r = 0; r < kRails; ++r) joiner[r] = -1;
+  for (int p = 0; p < kPhases; ++p) {
+    int r = kRails > 1 ? d.in.map[p] : 0;
+    joiner[r] = p;
+    en_all[p] = true;
+  }
+  for (int p = 0; p < kPhases; ++p) {
+    en[p] = true;
+    for (int r = 0; r < kRails; ++r) if (p == joiner[r]) en[p] = false;
+  }
+  int offsets[kPhases], tgt_new[kPhases];
+  for (int p = 0; p < kPhases; ++p) {
+    offsets[p] = phm_target(en, d.in.map, p, period);
+    tgt_new[p] = phm_target(en_all, d.in.map, p, period);
+  }
+
+  const int act = join_at + 1;
+  while (d.now() < end) {
+    int n = d.now();
+    for (int r = 0; r < kRails; ++r) d.in.run[r] = true;
+    for (int p = 0; p < kPhases; ++p) {
+      int r = kRails > 1 ? d.in.map[p] : 0;
+      bool joins = p == joiner[r];
+      d.in.active[p] = n >= 1 && (!joins || n >= act);
+      d.in.ramping[p] = joins && n >= act;
+      d.in.scale[p] = d.in.ramping[p] ? 1 : 16;
+      if (joins) {
+        if (n >= act + 5) offsets[p] = tgt_new[p];
+      } else if (n >= act + 5 && d.count[r][n - 1] == 0) {
+        int dlt = std::max(-step, std::min(step, tgt_new[p] - offsets[p]));
+        offsets[p] += dlt;
+      }
+      d.in.offset[p] = offsets[p];
+    }
+    d.cycle();
+  }
+
+  std::vector<std::string> err = d.b.errors;
+  std::string fig;
+  for (int r = 0; r < kRails; ++r) {
+    int p = joiner[r];
+    std::vector<Pulse> ps = d.b.pulses(p);
+    int got = first_rise(ps, 0);
+    int m = d.first_match(r, act + kSettle, tgt_new[p]);
+    int want = m < 0 ? -1 : m + kPipe;
+    if (got != want)
+      err.push_back("phase " + std::to_string(p) + " first rise at cycle " + std::to_string(got) + ", expected " +
+                    std::to_string(want) + " (offset " + std::to_string(tgt_new[p]) + ")");
+    int rises = 0;
+    for (const Pulse& u : ps) {
+      rises++;
+      if (u.rise_cycle < 1 || !d.de[p][u.rise_cycle - 1]) {
+        err.push_back("phase " + std::to_string(p) + " pulse at cycle " + std::to_string(u.rise_cycle) + " not in diode emulation");
+        break;
+      }
+      int c = d.count[r][u.rise_cycle - kPipe];
+      if (c != tgt_new[p]) {
+        err.push_back("phase " + std::to_string(p) + " pulse at counter " + std::to_string(c) + ", offset " + std::to_string(tgt_new[p]));
+        break;
+      }
+    }
+    // Diode emulation: off between pulses, low only in the cycle after a fall
+    const std::vector<Pins>& v = d.b.log[p].pins;
+    for (int n = act + 2; n < static_cast<int>(v.size()); ++n)
+      if (v[n].drive && !v[n].level && !v[n - 1].level) {
+        err.push_back("phase " + std::to_string(p) + " driven low at cycle " + std::to_string(n) + " while ramping");
+        break;
+      }
+    if (rises < 5) err.push_back("phase " + std::to_string(p) + " only " + std::to_string(rises) + " pulses after joining");
+    char buf[160];
+    std::snprintf(buf, sizeof buf, "%sphase %d offset %d, first rise %d cycles after activation, %d pulses", fig.empty() ? "" : "; ", p,
+                  tgt_new[p], got - act, rises);
+    fig += buf;
+  }
+  size_t before = d.b.errors.size();
+  for (int p = 0; p < kPhases; ++p) d.b.check_phase(p);
+  for (size_t i = before; i < d.b.errors.size(); ++i) err.push_back(d.b.errors[i]);
+
+  Result r;
+  r.errors = err;
+  add_sva_errors(r, sva_before);
+  for (int p = 0; p < kPhases; ++p) r.pulses_total += static_cast<int>(d.b.pulses(p).size());
+  report(test_name("join_ramp"), r, "", fig);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -970,6 +1233,10 @@ int main(int argc, char** argv) {
                   worst * kFinePs, 128 * kFinePs);
     report(test_name("min_off_fine31"), r, e, fig);
   }
+
+  // First pulses of a start and of a join at the phase manager's offsets
+  test_start_interleave(seed + 11);
+  test_join_ramp(seed + 12);
 
   return 0;
 }

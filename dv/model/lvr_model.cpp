@@ -93,10 +93,14 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   }
 
   const CoefSet& c = ctx.set;
-  if (!st.started) {
+  bool preset = false;
+  if (ctx.start || !st.started) {
     st = CompState();
     st.e_prev = ctx.e;
     st.started = true;
+    preset = true;
+  } else if (st.de_prev && !ctx.de_request) {
+    preset = true;
   }
   bool nonlinear = false;
 
@@ -116,12 +120,17 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   const int64_t d_new = sat_s(d_sum, 35);
   nonlinear |= (d_new != d_sum);
 
-  // Integrator with conditional integration
+  // Integrator with conditional integration. A preset replaces I and makes
+  // the previous clamp flags count as clear.
   const int64_t q = c.ki * ctx.e;
-  const bool freeze = ctx.hold || (st.clamp_hi && q > 0) || (st.clamp_lo && q < 0);
-  int64_t i_c = st.integ;
+  const int64_t i_start = preset ? comp_preset(ctx.dac) : st.integ;
+  nonlinear |= (i_start != st.integ);
+  const bool was_hi = st.clamp_hi && !preset;
+  const bool was_lo = st.clamp_lo && !preset;
+  const bool freeze = ctx.hold || (was_hi && q > 0) || (was_lo && q < 0);
+  int64_t i_c = i_start;
   if (!freeze) {
-    const int64_t i_sum = st.integ + q;
+    const int64_t i_sum = i_start + q;
     i_c = sat_s(i_sum, 40);
     nonlinear |= (i_c != i_sum);
   } else if (q != 0) {
@@ -145,19 +154,25 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   rec.u = uint32_t(u);
   rec.u_raw = u_raw;
   rec.nonlinear = nonlinear;
+  rec.preset = preset;
+  rec.integ = i_new;
 
   st.e_prev = ctx.e;
   st.dstate = d_new;
   st.integ = i_new;
   st.clamp_hi = rec.clamp_hi;
   st.clamp_lo = rec.clamp_lo;
+  st.de_prev = ctx.de_request;
   return rec;
 }
 
 void CompRunTracker::reset() { *this = CompRunTracker(); }
 
 void CompRunTracker::level(uint64_t cycle, bool run_level) {
-  if (run_level && !level_) start_cycle_ = cycle;
+  if (run_level && !level_) {
+    start_cycle_ = cycle;
+    fresh_ = true;
+  }
   level_ = run_level;
 }
 
@@ -176,6 +191,10 @@ CompRunTracker::Taken CompRunTracker::take(uint64_t boundary) {
   t.e = pending_e_;
   t.arrival = pending_at_;
   t.run = level_ && pending_at_ >= start_cycle_;
+  if (t.run) {
+    t.start = fresh_;
+    fresh_ = false;
+  }
   pending_ = false;
   return t;
 }

@@ -82,7 +82,14 @@ struct CompState {
   bool clamp_hi = false;
   bool clamp_lo = false;
   bool started = false;  // a run sample has been taken since the start
+  bool de_prev = false;  // diode-emulation request of the previous run sample
 };
+
+// Integrator preset per DAC step, 4.096 * 4096 rounded
+constexpr int64_t kPresetPerCode = 16777;
+inline int64_t comp_preset(uint32_t dac) { return int64_t(dac & 0x1FFF) * kPresetPerCode; }
+// Diode-emulation request of a rail in the boundary cycle
+inline bool comp_de_request(bool ref_de, bool ref_down, bool de_en) { return ref_de || (de_en && !ref_down); }
 
 struct CompContext {
   int rail = 0;
@@ -94,6 +101,9 @@ struct CompContext {
   uint32_t ceiling = 0x3FFFF;
   bool commit = false;
   bool swap = false;
+  bool start = false;       // first run sample after a start
+  uint32_t dac = 0;         // ref_dac in the boundary cycle
+  bool de_request = false;  // comp_de_request() in the boundary cycle
 };
 
 struct CompRecord {
@@ -106,6 +116,8 @@ struct CompRecord {
   // Diagnostics: any saturation or clamp that a linear model would not have
   bool nonlinear = false;
   int64_t u_raw = 0;
+  bool preset = false;   // the integrator started from the preset
+  int64_t integ = 0;     // integrator after the sample
 };
 
 constexpr int kCompLatency = 11;
@@ -126,6 +138,7 @@ class CompRunTracker {
     int64_t e = 0;
     uint64_t arrival = 0;
     bool run = false;
+    bool start = false;  // first run sample since the run level rose
   };
   Taken take(uint64_t boundary);
   unsigned overruns() const { return overruns_; }
@@ -133,6 +146,7 @@ class CompRunTracker {
  private:
   bool level_ = false;
   uint64_t start_cycle_ = 0;
+  bool fresh_ = false;
   bool pending_ = false;
   int64_t pending_e_ = 0;
   uint64_t pending_at_ = 0;

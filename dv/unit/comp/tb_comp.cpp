@@ -38,6 +38,9 @@ static constexpr int kGsW = 12;
 static constexpr int kCountW = 5;
 static constexpr int kUW = 18;
 static constexpr int kErrW = 18;
+static constexpr int kDacW = 13;
+static constexpr int kCfgPwmW = 50;
+static constexpr int kDeEnBit = 49;
 static constexpr int kSamplePeriod = 16;
 static constexpr int kMaxWait = 5;
 static constexpr int kWindow = 5;
@@ -71,6 +74,27 @@ uint64_t get_bits(const T& sig, int lsb, int width) {
   return (uint64_t(sig) >> lsb) & ((width >= 64) ? ~0ull : ((1ull << width) - 1));
 }
 
+// The preset inputs are driven when the compiled lvr_comp has them. Without
+// them a test that moves them fails with a message instead of not building.
+template <typename T>
+auto drive_preset_inputs(T* top, const uint32_t* dac, const bool* de, const bool* down, const bool* de_en,
+                         const uint64_t* pwm_other, int)
+    -> decltype((void)top->ref_dac, (void)top->ref_de, (void)top->ref_down, (void)top->reg_cfg_pwm, bool()) {
+  for (int r = 0; r < kRails; r++) {
+    put_bits(top->ref_dac, r * kDacW, kDacW, dac[r]);
+    put_bits(top->ref_de, r, 1, de[r]);
+    put_bits(top->ref_down, r, 1, down[r]);
+    put_bits(top->reg_cfg_pwm, r * kCfgPwmW, kDeEnBit, pwm_other[r]);
+    put_bits(top->reg_cfg_pwm, r * kCfgPwmW + kDeEnBit, 1, de_en[r]);
+  }
+  return true;
+}
+
+template <typename T>
+bool drive_preset_inputs(T*, const uint32_t*, const bool*, const bool*, const bool*, const uint64_t*, long) {
+  return false;
+}
+
 // ---------------------------------------------------------------------------
 
 struct Expected {
@@ -80,6 +104,8 @@ struct Expected {
   bool hold = false;
   bool commit = false;
   bool swap = false;
+  uint32_t dac = 0;
+  bool de_request = false;
   int bank = 0;
   std::vector<int> counts;
   int count_now = 0;
@@ -120,6 +146,11 @@ class Tb {
   uint32_t ceiling_[kRails] = {};
   bool run_[kRails] = {};
   bool prebias_[kRails] = {};
+  uint32_t dac_[kRails] = {};
+  bool de_[kRails] = {};
+  bool down_[kRails] = {};
+  bool de_en_[kRails] = {};
+  uint64_t pwm_other_[kRails] = {};  // PWM bus bits below DE_EN, ignored by lvr_comp
   bool efe_valid_ = false;
   int efe_rail_ = 0;
   int64_t efe_err_ = 0;
@@ -133,6 +164,9 @@ class Tb {
   std::vector<uint64_t> swap_taken_at_[kRails];
   unsigned dsat_rtl_[kRails] = {}, dsat_model_[kRails] = {};
   unsigned overrun_rtl_[kRails] = {};
+  unsigned presets_[kRails] = {};
+  bool preset_driven_ = false;
+  bool has_preset_inputs_ = false;
   int max_wait_ = -1, min_wait_ = 100;
   unsigned latency_errors_ = 0;
   unsigned checked_records_ = 0;
@@ -149,6 +183,11 @@ class Tb {
       ceiling_[r] = 0x3FFFF;
       run_[r] = false;
       prebias_[r] = false;
+      dac_[r] = 0;
+      de_[r] = false;
+      down_[r] = false;
+      de_en_[r] = false;
+      pwm_other_[r] = 0;
     }
     efe_valid_ = false;
   }
@@ -203,6 +242,8 @@ class Tb {
 
   void finish() {
     for (int i = 0; i < 40; i++) tick();
+    if (preset_driven_ && !has_preset_inputs_)
+      error("lvr_comp has no ref_dac, ref_de, ref_down or reg_cfg_pwm input, so the preset inputs were not driven");
     for (const auto& x : expected_) error("record of rail " + std::to_string(x.rail) + " for boundary " +
                                           std::to_string(x.boundary) + " never appeared");
     expected_.clear();
@@ -254,7 +295,9 @@ class Tb {
       put_bits(top_->ff_ceiling, r * kUW, kUW, ceiling_[r]);
       put_bits(top_->prot_run, r, 1, run_[r]);
       put_bits(top_->ref_prebias, r, 1, prebias_[r]);
+      if (dac_[r] || de_[r] || de_en_[r] || down_[r] || pwm_other_[r]) preset_driven_ = true;
     }
+    has_preset_inputs_ = drive_preset_inputs(top_, dac_, de_, down_, de_en_, pwm_other_, 0);
   }
 
   void observe() {
@@ -374,6 +417,8 @@ class Tb {
       }
     }
     x.hold = hold_[r];
+    x.dac = dac_[r];
+    x.de_request = comp_de_request(de_[r], down_[r], de_en_[r]);
     x.commit = commit_armed_[r];
     x.swap = swap_taken;
     x.bank = swap_taken ? (active_[r] ^ 1) : active_[r];
@@ -405,7 +450,7 @@ class Tb {
 
   static bool same_state(const CompState& a, const CompState& b) {
     return a.integ == b.integ && a.dstate == b.dstate && a.e_prev == b.e_prev && a.clamp_hi == b.clamp_hi &&
-           a.clamp_lo == b.clamp_lo && a.started == b.started;
+           a.clamp_lo == b.clamp_lo && a.started == b.started && a.de_prev == b.de_prev;
   }
 
   void check_record(const Expected& x, uint64_t t) {
@@ -428,6 +473,9 @@ class Tb {
     ctx.run = x.taken.have && x.taken.run;
     ctx.commit = x.commit;
     ctx.swap = x.swap;
+    ctx.start = x.taken.start;
+    ctx.dac = x.dac;
+    ctx.de_request = x.de_request;
 
     std::vector<Hypothesis> next;
     Hypothesis fallback;
@@ -465,8 +513,10 @@ class Tb {
       char text[400];
       std::snprintf(text, sizeof text,
                     "rail %d boundary %" PRIu64 " e=%" PRId64
-                    " bank=%d count=%d: expected u=%u run=%d commit=%d swap=%d, seen u=%u run=%d commit=%d swap=%d",
-                    r, x.boundary, ctx.e, x.bank, fallback.used, e.u, e.run, e.commit, e.swap, u, run, commit, swap);
+                    " bank=%d count=%d dac=%u request=%d preset=%d: expected u=%u run=%d commit=%d swap=%d, seen u=%u "
+                    "run=%d commit=%d swap=%d",
+                    r, x.boundary, ctx.e, x.bank, fallback.used, x.dac, x.de_request, e.preset, e.u, e.run, e.commit,
+                    e.swap, u, run, commit, swap);
       error(text);
       for (int b = 0; b < 2; b++)
         for (int count = 1; count <= kPhases; count++)
@@ -485,6 +535,7 @@ class Tb {
       std::printf("    [%" PRIu64 "] record rail=%d u=%u hypotheses=%zu count=%d e=%" PRId64 "\n", t, r, u,
                   hyps_[r].size(), hyps_[r].front().used, ctx.e);
     if (chosen.dsat) dsat_model_[r]++;
+    if (chosen.preset) presets_[r]++;
     records_[r].push_back(chosen);
     rtl_u_[r].push_back(u);
     rtl_run_[r].push_back(run);
@@ -675,13 +726,28 @@ static void test_random(uint64_t seed) {
         if (rand_range(0, 99) == 0) tb.hold_[r] = !tb.hold_[r];
         if (rand_range(0, 150) == 0) tb.commit_armed_[r] = true;
         if (rand_range(0, 300) == 0) tb.ceiling_[r] = rand_range(0, 3) ? 0x3FFFF : uint32_t(rand_range(0, 0x3FFFF));
+        if (rand_range(0, 40) == 0) tb.de_[r] = !tb.de_[r];
+        if (rand_range(0, 40) == 0) tb.down_[r] = !tb.down_[r];
+        if (rand_range(0, 120) == 0) tb.de_en_[r] = !tb.de_en_[r];
+        if (rand_range(0, 200) == 0) tb.pwm_other_[r] = uint64_t(rand_range(0, (int64_t(1) << kDeEnBit) - 1));
+        if (rand_range(0, 7) == 0)
+          tb.dac_[r] = uint32_t(std::min<int64_t>(std::max<int64_t>(int64_t(tb.dac_[r]) + rand_range(-40, 40), 0), 8191));
+        if (rand_range(0, 500) == 0) tb.dac_[r] = uint32_t(rand_range(0, 8191));
+        if (rand_range(0, 700) == 0) tb.run_[r] = !tb.run_[r];
+        if (!tb.run_[r] && rand_range(0, 30) == 0) tb.run_[r] = true;
+        if (rand_range(0, 900) == 0) tb.prebias_[r] = !tb.prebias_[r];
+        if (tb.prebias_[r] && rand_range(0, 60) == 0) tb.prebias_[r] = false;
       }
     };
     run_streams(tb, s, 120 * kSamplePeriod);
     segments++;
   }
   tb.finish();
-  report("random_seed" + std::to_string(seed), tb, "segments=" + std::to_string(segments));
+  unsigned presets = 0;
+  for (int r = 0; r < kRails; r++) presets += tb.presets_[r];
+  if (presets == 0) tb.error("no preset was taken");
+  report("random_seed" + std::to_string(seed), tb,
+         "segments=" + std::to_string(segments) + " presets=" + std::to_string(presets));
 }
 
 // Both rails at every relative arrival offset
@@ -1068,6 +1134,397 @@ static void test_linear(const std::string& trace_path) {
          "segments=" + std::to_string(segments.size()) + " unsaturated=" + std::to_string(linear_segments));
 }
 
+// ---------------------------------------------------------------------------
+// Integrator preset
+
+// Inputs of one sample of a preset schedule. The run level of a step is set
+// six cycles before its sample arrives, and stop_at (cycles after the
+// arrival) drops the run level for stop_length cycles before the next sample.
+struct PresetStep {
+  int64_t e = 0;
+  uint32_t dac = 0;
+  bool de = false, down = false, de_en = false;
+  bool run = true;
+  uint32_t ceiling = 0x3FFFF;
+  int stop_at = -1;
+  int stop_length = 0;
+};
+
+static int64_t floor_div_pow2(int64_t value, int shift) {
+  const int64_t d = int64_t(1) << shift;
+  return value >= 0 ? value / d : -((-value + d - 1) / d);
+}
+
+static int64_t clip(int64_t value, int64_t lo, int64_t hi) { return std::min(std::max(value, lo), hi); }
+
+static constexpr int64_t kAcc40 = int64_t(1) << 39;
+
+// Integrator and output of a sample with no derivative term and clear clamp
+// flags, straight from the arithmetic of the specification
+static int64_t spec_integrator(const Bank& bank, int64_t start, int64_t e, bool integrate) {
+  const int64_t i_c = integrate ? clip(start + bank.ki * e, -kAcc40, kAcc40 - 1) : start;
+  return clip(i_c, bank.int_min * 4096, bank.int_max * 4096);
+}
+
+static uint32_t spec_output(const Bank& bank, int64_t e, int64_t integ, uint32_t ceiling) {
+  const int64_t pd = clip(bank.kp * e, -kAcc40, kAcc40 - 1);
+  const int64_t y = clip(pd + integ, -kAcc40, kAcc40 - 1);
+  const int64_t u_raw = floor_div_pow2(y + 2048, 12);
+  const int64_t hi = std::min<int64_t>(bank.u_max, ceiling);
+  return uint32_t(std::min(std::max(u_raw, int64_t(bank.u_min)), hi));
+}
+
+struct PresetFigures {
+  unsigned checked = 0;  // records compared with the independent expectation
+  unsigned presets = 0;  // samples where the schedule calls for a preset
+  double worst_start_error = 0;  // largest |u - 4.096 d| of a start with e = 0
+  unsigned starts_at_zero = 0;
+};
+
+// Runs the schedule on rail r with the bank loaded, then compares every record
+// that the schedule determines on its own: the first run sample after a start
+// (D is zero there) and, for a bank with Ki = Kd = 0, every run sample.
+// Returns the index of the first step's record.
+static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::vector<PresetStep>& steps,
+                                PresetFigures& fig) {
+  for (int q = 0; q < kRails; q++) tb.run_[q] = false;
+  tb.dac_[r] = 0;
+  tb.de_[r] = tb.down_[r] = tb.de_en_[r] = false;
+  Bank flat = bank;
+  flat.gs.assign(kPhases, 0x400);
+  tb.count_[r] = kPhases;
+  load_bank(tb, r, flat);
+  for (int i = 0; i < 2 * kSamplePeriod; i++) tb.tick();
+
+  const size_t base = tb.rtl_u_[r].size();
+  tb.run_[r] = steps.empty() ? false : steps[0].run;
+  for (int i = 0; i < 6; i++) tb.tick();
+  for (size_t k = 0; k < steps.size(); k++) {
+    const PresetStep& step = steps[k];
+    for (int c = 0; c < kSamplePeriod; c++) {
+      if (c == 0) {
+        tb.dac_[r] = step.dac;
+        tb.de_[r] = step.de;
+        tb.down_[r] = step.down;
+        tb.de_en_[r] = step.de_en;
+        tb.ceiling_[r] = step.ceiling;
+        tb.sample(r, step.e);
+      }
+      if (step.stop_at >= 0 && c == step.stop_at) tb.run_[r] = false;
+      if (step.stop_at >= 0 && c == step.stop_at + step.stop_length) tb.run_[r] = true;
+      if (c == kSamplePeriod - 6) tb.run_[r] = k + 1 < steps.size() ? steps[k + 1].run : false;
+      tb.tick();
+    }
+  }
+  tb.run_[r] = false;
+  for (int i = 0; i < 2 * kSamplePeriod; i++) tb.tick();
+
+  if (tb.rtl_u_[r].size() < base + steps.size()) {
+    tb.error("schedule on rail " + std::to_string(r) + " produced " + std::to_string(tb.rtl_u_[r].size() - base) +
+             " records for " + std::to_string(steps.size()) + " samples");
+    return base;
+  }
+  const bool flat_gains = bank.ki == 0 && bank.kd == 0;
+  bool running = false, request_before = false;
+  int64_t integ = 0;
+  for (size_t k = 0; k < steps.size(); k++) {
+    const PresetStep& step = steps[k];
+    const size_t idx = base + k;
+    const uint32_t seen = tb.rtl_u_[r][idx];
+    const bool seen_run = tb.rtl_run_[r][idx];
+    const CompRecord& model = tb.records_[r][idx];
+    const std::string where = "rail " + std::to_string(r) + " step " + std::to_string(k) + ": ";
+    if (!step.run) {
+      if (seen != 0 || seen_run) tb.error(where + "record of a stopped rail has u=" + std::to_string(seen));
+      running = false;
+      continue;
+    }
+    const bool request = step.de || (step.de_en && !step.down);
+    const bool first = !running;
+    const bool preset = first || (request_before && !request);
+    if (preset) fig.presets++;
+    if (model.preset != preset)
+      tb.error(where + "model preset=" + std::to_string(model.preset) + ", schedule " + std::to_string(preset));
+    if (!seen_run) tb.error(where + "run bit clear");
+    const int64_t ip = int64_t(step.dac) * 16777;
+    if (first || (flat_gains && preset)) integ = spec_integrator(bank, ip, step.e, true);
+    if (first || flat_gains) {
+      const uint32_t expected = spec_output(bank, step.e, integ, step.ceiling);
+      fig.checked++;
+      if (seen != expected)
+        tb.error(where + "dac=" + std::to_string(step.dac) + " e=" + std::to_string(step.e) + " request=" +
+                 std::to_string(request) + (preset ? " preset" : "") + ": expected u=" + std::to_string(expected) +
+                 ", seen u=" + std::to_string(seen));
+      if (first && step.e == 0 && step.dac != 0 && integ == ip) {
+        fig.starts_at_zero++;
+        fig.worst_start_error = std::max(fig.worst_start_error, std::abs(double(seen) - 4.096 * step.dac));
+      }
+    }
+    running = true;
+    request_before = request;
+    if (step.stop_at >= 0) running = false;
+  }
+  return base;
+}
+
+static std::string preset_figures(const PresetFigures& fig) {
+  char text[200];
+  std::snprintf(text, sizeof text, "independent_checks=%u presets=%u", fig.checked, fig.presets);
+  std::string out = text;
+  if (fig.starts_at_zero) {
+    std::snprintf(text, sizeof text, " starts_at_zero_error=%u worst_abs_u_minus_4.096d=%.3f", fig.starts_at_zero,
+                  fig.worst_start_error);
+    out += text;
+  }
+  return out;
+}
+
+static Bank flat_bank() {
+  Bank bank;
+  bank.kp = rand_range(300, 3000);
+  bank.ki = 0;
+  bank.kd = 0;
+  bank.pole = 0x1C000;
+  return bank;
+}
+
+static Bank full_bank() {
+  Bank bank;
+  bank.kp = rand_range(300, 3000);
+  bank.ki = rand_range(50, 400);
+  bank.kd = rand_range(-4000, 4000);
+  bank.pole = uint32_t(rand_range(0, 0x1F800));
+  return bank;
+}
+
+static std::vector<PresetStep> steps_of(int count, const PresetStep& proto) { return std::vector<PresetStep>(count, proto); }
+
+// A start with a nonzero DAC code, first with e = 0 so that u is the
+// reference itself, then with an error
+static void test_preset_start() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  const uint32_t codes[] = {1, 700, 2930, 4096, 8191};
+  for (int r = 0; r < kRails; r++)
+    for (uint32_t dac : codes)
+      for (int variant = 0; variant < 3; variant++) {
+        PresetStep on;
+        on.dac = dac;
+        std::vector<PresetStep> steps = steps_of(8, on);
+        steps[0].run = false;
+        steps[1].e = variant == 2 ? rand_range(-3000, 3000) : 0;
+        for (size_t k = 2; k < steps.size(); k++) steps[k].e = rand_range(-1500, 1500);
+        run_preset_schedule(tb, r, variant == 0 ? flat_bank() : full_bank(), steps, fig);
+      }
+  tb.finish();
+  report("preset_start", tb, preset_figures(fig));
+}
+
+// Presets beyond INT_MAX and below INT_MIN are clamped like any integrator
+static void test_preset_clamped() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  unsigned clamped = 0;
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 4; variant++) {
+      Bank bank = variant < 2 ? flat_bank() : full_bank();
+      PresetStep on;
+      on.dac = 3000;
+      if (variant % 2 == 0) {
+        bank.int_max = 5000;  // preset is 12288 u
+      } else {
+        on.dac = 500;
+        bank.int_min = 4000;  // preset is 2048 u
+        bank.int_max = 9000;
+      }
+      std::vector<PresetStep> steps = steps_of(10, on);
+      steps[0].run = false;
+      for (size_t k = 1; k < steps.size(); k++) steps[k].e = k == 1 ? 500 : rand_range(-800, 800);
+      // Leave diode emulation into the same clamp
+      for (size_t k = 4; k < 7; k++) steps[k].de = true;
+      const size_t base = run_preset_schedule(tb, r, bank, steps, fig);
+      if (tb.records_[r].size() > base + 1) {
+        const int64_t limit = (variant % 2 == 0 ? bank.int_max : bank.int_min) * 4096;
+        if (tb.records_[r][base + 1].integ == limit)
+          clamped++;
+        else
+          tb.error("first sample's model integrator " + std::to_string(tb.records_[r][base + 1].integ) +
+                   " is not the clamp " + std::to_string(limit));
+      }
+    }
+  tb.finish();
+  report("preset_clamped", tb, preset_figures(fig) + " clamped_starts=" + std::to_string(clamped));
+}
+
+// Diode emulation hands over to continuous conduction through ref_de
+// falling, and through ref_down rising with DE_EN set
+static void test_preset_handover() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 4; variant++) {
+      const bool via_down = variant >= 2;
+      PresetStep on;
+      std::vector<PresetStep> steps = steps_of(20, on);
+      steps[0].run = false;
+      for (size_t k = 1; k < steps.size(); k++) {
+        steps[k].dac = uint32_t(1200 + 37 * k);
+        steps[k].e = rand_range(-1000, 1000);
+        if (via_down) {
+          steps[k].de_en = true;
+          steps[k].down = (k >= 7 && k < 12) || k >= 15;
+        } else {
+          steps[k].de = k < 8 || (k >= 12 && k < 15);
+        }
+      }
+      run_preset_schedule(tb, r, variant % 2 ? full_bank() : flat_bank(), steps, fig);
+    }
+  // With DE_EN clear, ref_down alone never presets
+  for (int r = 0; r < kRails; r++) {
+    PresetStep on;
+    std::vector<PresetStep> steps = steps_of(12, on);
+    steps[0].run = false;
+    for (size_t k = 1; k < steps.size(); k++) {
+      steps[k].dac = uint32_t(900 + 50 * k);
+      steps[k].down = k % 3 == 0;
+      steps[k].e = 200;
+    }
+    run_preset_schedule(tb, r, flat_bank(), steps, fig);
+  }
+  tb.finish();
+  report("preset_handover", tb, preset_figures(fig));
+}
+
+// The request toggles on consecutive samples, so every other sample presets
+static void test_preset_toggle() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 3; variant++) {
+      PresetStep on;
+      std::vector<PresetStep> steps = steps_of(24, on);
+      steps[0].run = false;
+      for (size_t k = 1; k < steps.size(); k++) {
+        steps[k].dac = uint32_t(rand_range(100, 6000));
+        steps[k].e = rand_range(-2000, 2000);
+        if (variant == 2) {
+          steps[k].de_en = true;
+          steps[k].down = k % 2 == 0;
+        } else {
+          steps[k].de = k % 2 == 1;
+        }
+      }
+      run_preset_schedule(tb, r, variant == 1 ? full_bank() : flat_bank(), steps, fig);
+    }
+  tb.finish();
+  report("preset_toggle", tb, preset_figures(fig));
+}
+
+// A start while the request is set presets once, and its fall presets again
+static void test_preset_start_in_de() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 4; variant++) {
+      PresetStep on;
+      std::vector<PresetStep> steps = steps_of(16, on);
+      steps[0].run = false;
+      for (size_t k = 1; k < steps.size(); k++) {
+        steps[k].dac = uint32_t(200 * k);
+        steps[k].e = k == 1 ? 0 : rand_range(-1500, 1500);
+        if (variant >= 2) {
+          steps[k].de_en = true;
+          steps[k].down = k >= 9;
+        } else {
+          steps[k].de = k < 9;
+        }
+      }
+      run_preset_schedule(tb, r, variant % 2 ? full_bank() : flat_bank(), steps, fig);
+    }
+  tb.finish();
+  report("preset_start_in_de", tb, preset_figures(fig));
+}
+
+// After a preset the previous clamp flags count as clear: the sample that
+// leaves diode emulation integrates although the output before was clamped
+// high and q > 0
+static void test_preset_clears_clamp() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 2; variant++) {
+      Bank bank;
+      bank.kp = 1500;
+      bank.ki = 3000;
+      bank.kd = 0;
+      PresetStep on;
+      on.e = 1200;
+      on.dac = 2000;
+      on.de = true;
+      on.ceiling = 300;
+      std::vector<PresetStep> steps = steps_of(12, on);
+      steps[0].run = false;
+      for (size_t k = 6; k < steps.size(); k++) {
+        steps[k].de = false;
+        steps[k].ceiling = 0x3FFFF;
+        steps[k].dac = 2500;
+      }
+      if (variant) steps[6].e = -1200;  // q < 0 after a clamp high integrates anyway
+      const size_t base = run_preset_schedule(tb, r, bank, steps, fig);
+      if (tb.records_[r].size() > base + 6) {
+        if (!tb.records_[r][base + 5].clamp_hi) tb.error("output before the hand-over was not clamped high");
+        const int64_t expected = spec_integrator(bank, 2500 * 16777, steps[6].e, true);
+        const uint32_t u = spec_output(bank, steps[6].e, expected, 0x3FFFF);
+        if (tb.rtl_u_[r][base + 6] != u)
+          tb.error("hand-over after a clamp: expected u=" + std::to_string(u) + ", seen u=" +
+                   std::to_string(tb.rtl_u_[r][base + 6]));
+        fig.checked++;
+      }
+    }
+  tb.finish();
+  report("preset_clears_clamp", tb, preset_figures(fig));
+}
+
+// The rail stops and restarts between two boundaries, with no sample in
+// between; the next sample starts from cleared state and the preset
+static void test_stop_restart() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  int restarts = 0;
+  // Stops start after the boundary (at most 5 cycles after the arrival) and
+  // end before the next arrival; the earliest fall inside the MAC window.
+  const int stops[][2] = {{6, 1}, {6, 4}, {7, 3}, {8, 2}, {9, 1}, {11, 4}, {12, 2}, {13, 1}, {14, 1}};
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 3; variant++) {
+      // The last variant keeps the DAC at zero, so only the cleared state
+      // tells a restart from a continued run
+      PresetStep on;
+      std::vector<PresetStep> steps = steps_of(4 + 4 * int(sizeof stops / sizeof stops[0]), on);
+      steps[0].run = false;
+      for (size_t k = 1; k < steps.size(); k++) {
+        steps[k].dac = variant == 2 ? 0 : uint32_t(rand_range(200, 5000));
+        steps[k].e = rand_range(-2500, 2500);
+        steps[k].de = variant != 2 && k % 4 == 2;
+      }
+      for (size_t i = 0; i < sizeof stops / sizeof stops[0]; i++) {
+        PresetStep& step = steps[3 + 4 * i];
+        step.stop_at = stops[i][0];
+        step.stop_length = stops[i][1];
+        restarts++;
+      }
+      run_preset_schedule(tb, r, variant ? full_bank() : flat_bank(), steps, fig);
+    }
+  tb.finish();
+  report("stop_restart", tb, preset_figures(fig) + " restarts=" + std::to_string(restarts));
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::string trace = "comp_trace.txt";
@@ -1099,6 +1556,16 @@ int main(int argc, char** argv) {
   if (want("overrun")) test_overrun();
   if (want("start")) test_start_fresh();
   if (want("linear")) test_linear(trace);
+  rng.seed(seed + 20);
+  if (want("preset")) {
+    test_preset_start();
+    test_preset_clamped();
+    test_preset_handover();
+    test_preset_toggle();
+    test_preset_start_in_de();
+    test_preset_clears_clamp();
+  }
+  if (want("stop_restart")) test_stop_restart();
 
   // Latency summary over every record of every test
   std::printf("  comp_%s_latency: records=%u boundary_wait=%d..%d record_delay=%d swap_ready_latency_max=%" PRIu64

@@ -67,8 +67,12 @@ module lvr_top_mon #(
     input wire [    NUM_RAILS-1:0] reg_active_bank,
     input wire [    NUM_RAILS-1:0] reg_swap_pending,
     input wire [    NUM_RAILS-1:0] reg_commit_armed,
-    input wire [    NUM_RAILS-1:0] reg_rail_en
+    input wire [    NUM_RAILS-1:0] reg_rail_en,
+    input wire [ NUM_RAILS*50-1:0] reg_cfg_pwm
 );
+
+  `include "lvr_params.vh"
+  `include "lvr_cfg.vh"
 
   import "DPI-C" function void lvr_mon_cvt(
     input int eadc,
@@ -144,7 +148,8 @@ module lvr_top_mon #(
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       lvr_mon_rail(r, {29'd0, prot_state[r*3+:3]}, {19'd0, ref_dac[r*13+:13]}, {
                    29'd0, ref_state[r*3+:3]}, {
-                   26'd0,
+                   25'd0,
+                   reg_cfg_pwm[r*LVR_CPWM_W+LVR_CPWM_DE_EN],
                    ref_abs_check[r],
                    ref_stop_done[r],
                    ref_ss_done[r],
@@ -260,5 +265,6 @@ bind lvr_top lvr_top_mon #(
     .reg_active_bank  (reg_active_bank),
     .reg_swap_pending (reg_swap_pending),
     .reg_commit_armed (reg_commit_armed),
-    .reg_rail_en      (reg_rail_en)
+    .reg_rail_en      (reg_rail_en),
+    .reg_cfg_pwm      (reg_cfg_pwm)
 );

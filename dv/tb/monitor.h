@@ -8,7 +8,7 @@ struct RailLevels {
     uint32_t dac = 0;
     int ref_state = 0;
     bool prebias = false, de = false, down = false, ss_done = false, stop_done = false,
-         abs_check = false;
+         abs_check = false, de_en = false;
     bool boundary = false, swap_ready = false, swap_taken = false, clamp_hi = false,
          clamp_lo = false, overrun = false, dsat = false;
     bool start = false, run = false, shutdown = false, hold_low = false, period_start = false,

@@ -47,6 +47,7 @@ extern "C" void lvr_mon_rail(int rail, int seq_state, int dac, int ref_st, int r
     l.ss_done = (ref_flags >> 3) & 1;
     l.stop_done = (ref_flags >> 4) & 1;
     l.abs_check = (ref_flags >> 5) & 1;
+    l.de_en = (ref_flags >> 6) & 1;
     l.boundary = comp_flags & 1;
     l.swap_ready = (comp_flags >> 1) & 1;
     l.swap_taken = (comp_flags >> 2) & 1;

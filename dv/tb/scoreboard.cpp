@@ -287,6 +287,9 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.set = lvr::effective_set(bank(rail, index), static_cast<int>(l.count), index);
         ctx.hold = false;
         ctx.run = taken.run;
+        ctx.start = taken.start;
+        ctx.dac = l.dac;
+        ctx.de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
         ctx.ceiling = l.ceiling;
         ctx.swap = swap;
         bool commit = regs.boundary(rail);

@@ -1,4 +1,5 @@
-// Compensator checks: windows, record timing and one coefficient set per sample
+// Compensator checks: windows, record timing, one coefficient set per sample
+// and the integrator preset
 module lvr_comp_chk #(
     parameter int NUM_RAILS = 1
 ) (
@@ -310,8 +311,8 @@ module lvr_comp_chk #(
       win_pass[PASSES-1] |-> longint'(pre_value) == longint'(ctx_dac) * PRESET_SCALE)
   else $error("preset %0d for DAC code %0d", pre_value, ctx_dac);
 
-  // A preset sample's integrator is the clamped preset plus at most its own
-  // Ki term, since the clamp flags count as clear and only hold can stop it.
+  // A preset sample's integrator is the preset plus its own Ki term, clamped.
+  // The clamp flags count as clear there, so only hold drops the Ki term.
   logic [INT_WRITE-1:0] last_pass_hist;
   logic [1:0] snap_rail;
   logic snap_check;
@@ -345,19 +346,15 @@ module lvr_comp_chk #(
     end
   end
 
+  logic signed [ACC_W-1:0] integ_now;
+  assign integ_now = st_integ[snap_rail*ACC_W+:ACC_W];
+
   a_preset_integrator :
   assert property (@(posedge clk) disable iff (!rst_n)
-      last_pass_hist[INT_WRITE-1] && snap_check |-> $signed(
-      st_integ[snap_rail*ACC_W+:ACC_W]
-  ) == snap_expect)
+      last_pass_hist[INT_WRITE-1] && snap_check |-> integ_now == snap_expect)
   else
     $error(
-        "rail %0d: integrator %0d after a preset, expected %0d",
-        snap_rail,
-        $signed(
-            st_integ[snap_rail*ACC_W+:ACC_W]
-        ),
-        snap_expect
+        "rail %0d: integrator %0d after a preset, expected %0d", snap_rail, integ_now, snap_expect
     );
 
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_preset

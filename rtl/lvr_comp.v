@@ -182,6 +182,7 @@ module lvr_comp #(
   reg         [                LVR_DAC_W-1:0] ctx_dac;
 
   // Preset shift-add, valid from boundary + 4 to the last pass
+  wire        [                 PRESET_W-1:0] pre_dac;
   reg         [                 PRESET_W-1:0] pre_hi_s2;
   reg         [                 PRESET_W-1:0] pre_lo_s2;
   reg         [                 PRESET_W-1:0] pre_hi_s3;
@@ -391,6 +392,9 @@ module lvr_comp #(
     end
   end
 
+  assign ctx_u_hi = (ctx_u_max < ctx_ceiling) ? ctx_u_max : ctx_ceiling;
+  assign pre_dac  = {{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac};
+
   // The context holds the DAC code through the window, so the three stages
   // settle by boundary + 4 and stay valid until the last pass reads them.
   always @(posedge clk or negedge rst_n) begin
@@ -401,19 +405,15 @@ module lvr_comp #(
       pre_lo_s3 <= {PRESET_W{1'b0}};
       pre_value_s4 <= {PRESET_W{1'b0}};
     end else begin
-      pre_hi_s2 <= ({{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac} << PRESET_SH_A)
-          + ({{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac} << PRESET_SH_B);
-      pre_lo_s2 <= ({{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac} << PRESET_SH_C)
-          + ({{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac} << PRESET_SH_D);
+      pre_hi_s2 <= (pre_dac << PRESET_SH_A) + (pre_dac << PRESET_SH_B);
+      pre_lo_s2 <= (pre_dac << PRESET_SH_C) + (pre_dac << PRESET_SH_D);
       pre_hi_s3 <= pre_hi_s2;
-      pre_lo_s3 <= pre_lo_s2 + {{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac};
+      pre_lo_s3 <= pre_lo_s2 + pre_dac;
       pre_value_s4 <= pre_hi_s3 + pre_lo_s3;
     end
   end
 
   assign pre_value = {{PRESET_PAD_W{1'b0}}, pre_value_s4};
-
-  assign ctx_u_hi  = (ctx_u_max < ctx_ceiling) ? ctx_u_max : ctx_ceiling;
 
   // Window pipeline: win_pipe[k] is high in boundary + 1 + k
   always @(posedge clk or negedge rst_n) begin

@@ -4,9 +4,9 @@
 // PHASE_EN and the rail's run state, counts the active phases per rail and
 // spaces the enabled phases evenly over the period. Targets come out of a
 // four-stage pipeline (P times a reciprocal of the count, then times the
-// phase's rank). While a phase is inactive its offset follows its target, so
-// the spacing is in place when the rail starts, and an active phase steps
-// towards its target once per rail period.
+// phase's rank). The targets follow PHASE_EN also while the rail is off, so
+// the phases start at their spacing, and an active phase steps towards its
+// target once per rail period.
 module lvr_phm #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -275,9 +275,9 @@ module lvr_phm #(
     end
   endgenerate
 
-  // Offsets: an inactive phase sits at its target, a phase that just joined
-  // jumps to its target once the target has seen it, and every other active
-  // phase steps at its rail's period start
+  // Offsets: a phase takes its target as it becomes active and again once
+  // the target has seen it join, and every other active phase steps at its
+  // rail's period start
   reg [N*FRESH_W-1:0] phm_fresh;
 
   generate
@@ -302,7 +302,7 @@ module lvr_phm #(
           phm_moved = (phm_down > phm_step_ext) ? phm_off - phm_step_ext : phm_tgt;
         end
         if (!phm_active[p]) begin
-          phm_new = phm_member[p] ? phm_tgt : {LVR_PER_W{1'b0}};
+          phm_new = phm_active_next[p] ? phm_tgt : {LVR_PER_W{1'b0}};
         end else if (phm_fr[FRESH_W-1]) begin
           phm_new = phm_tgt;
         end else if (pwm_period_start[phm_sel]) begin

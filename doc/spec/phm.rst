@@ -37,11 +37,16 @@ rail's on-time and reaches the full on-time after 15 rail periods.
 Interleave
 ^^^^^^^^^^
 
-The j-th active phase of a rail, counting from the lowest index and from
+A phase is **enabled** in cycle n when its PHASE_EN bit is set in cycle
+n - 1. While a rail runs, its enabled phases are exactly its active phases.
+The spacing is computed from the enabled phases, so that it is ready when
+the rail starts.
+
+The j-th enabled phase of a rail, counting from the lowest index and from
 zero, has the target offset ``(j x (P x RECIP[n])) >> 16``, where n is the
-rail's active count, P is ``pwm_period`` of the rail and
+number of the rail's enabled phases, P is ``pwm_period`` of the rail and
 ``RECIP[n] = round(2^16 / n)``. The target in cycle n is computed from the
-active set, the count and the period of cycle n - 4. The target is always
+enabled set, its count and the period of cycle n - 4. The target is always
 below P, because ``(n - 1) x RECIP[n] < 2^16`` for n up to 16.
 
 ==  ======  ==  ======  ==  =====  ==  =====
@@ -55,7 +60,9 @@ n   RECIP   n   RECIP   n   RECIP  n   RECIP
 
 ``phm_offset`` of a phase in cycle n + 1 is, from the values of cycle n:
 
-* 0 if the phase is not active,
+* 0 if the phase is not active in cycle n and does not become active in
+  cycle n + 1,
+* its target, if the phase becomes active in cycle n + 1,
 * its target, if the phase became active in cycle n - 4 (so that the target
   already counts it),
 * at a period start of its rail, the offset moved towards the target by at
@@ -65,6 +72,17 @@ n   RECIP   n   RECIP   n   RECIP  n   RECIP
 and in every case no more than the rail's ``pwm_period`` minus 1. A step of
 0 keeps the offsets where they are, except for a joining phase. PHM_CTRL is
 read from the committed copy of the phase's rail in the same cycle.
+
+So when a rail starts, its phases take their offsets in the cycle they
+become active, provided PHASE_EN was written at least six cycles before. A
+phase that joins a running rail takes a target that does not yet count it,
+and its own target five cycles later. lvr_pwm starts the first period of a
+phase only after that, once the phase has settled on the offset of its own
+active set.
+
+Example: six phases are enabled on a rail of 400 cycles. While the rail is
+off their offsets are 0. When the rail starts, they become active together
+with offsets 0, 66, 133, 200, 266 and 333.
 
 Example: a rail of 400 cycles runs phases 0 and 1 at offsets 0 and 200 with
 a step of 8. When phase 2 joins, the targets become 0, 133 and 266. Phase 2

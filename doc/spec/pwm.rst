@@ -28,18 +28,55 @@ the second wrap after the record. We hold the period one wrap ahead so that
 every phase knows the length of its own period when the period begins.
 
 Each phase holds two offsets, one for the rail period now running and one
-for the next, both 0 after reset. In its rail's wrap cycle the phase moves
-the next offset into the current one and loads the next offset with
-``min(phm_offset, T - 1)``, where ``phm_offset`` is sampled in the wrap cycle
-and T is the taken period in that cycle. So an offset presented by lvr_phm
-is used from the second rail period after it appears, and it is always
-below the period it is used with.
+for the next, both 0 after reset. A ready phase (see Activation) moves them
+only in its rail's wrap cycle. There it moves the next offset into the
+current one and loads the next offset with ``min(phm_offset, T - 1)``, where
+``phm_offset`` is sampled in the wrap cycle and T is the taken period in that
+cycle. So an offset presented by lvr_phm to a running phase is used from the
+second rail period after it appears, and it is always below the period it
+is used with.
+
+A phase that is not ready follows ``phm_offset`` in every cycle instead. It
+loads the current offset with ``min(phm_offset, P' - 1)`` and the next offset
+with ``min(phm_offset, P'' - 1)``, where P' and P'' are the period in use and
+the next period of the following cycle. In a wrap cycle P' is therefore the
+next period and P'' the taken period.
+
+Activation
+^^^^^^^^^^
+
+A phase that becomes active first settles, so that its first period starts
+at the offset that lvr_phm gives it for its new active set. Each phase
+counts settle cycles, and the count is 0 after reset. The count is 0 in the
+cycle after a cycle in which ``phm_active`` is low. It grows by one after an
+active cycle in which it is below 6 and ``pwm_level`` is low, and otherwise
+holds. The phase is **ready** in cycle n when ``phm_active`` is high and the
+count is 6 in cycle n.
+
+A phase that is not ready has no period start, so it latches no request and
+cannot rise, and the guard drops its pending request. The count holds while
+the level is high, so a pulse cut when the phase left its previous active
+set has ended before the first period of the new one starts.
+
+lvr_phm shows the target of a phase enabled before its rail starts from the
+cycle it becomes active, and the target of a joining phase five cycles
+later. In both cases the offsets that the phase holds when it becomes ready
+are its target, and its first pulse rises at that offset. With a phase that
+becomes active in cycle A and may switch from then on, the first rise is at
+edge M + 6, M being the first cycle from A + 6 in which the counter meets
+the target. So a start delays the first pulse by at most six cycles.
+
+Example: six phases are enabled on a rail of 400 cycles. The rail starts,
+and the phases become active in cycle A with offsets 0, 66, 133, 200, 266
+and 333 from lvr_phm. Each phase has its first period start at the first
+counter match from A + 6, and the first pulses are interleaved.
 
 Phase periods
 ^^^^^^^^^^^^^
 
-Phase p of rail r has a **period start** in every cycle M in which the
-rail's counter equals the phase's current offset. It has one per rail period.
+Phase p of rail r has a **period start** in every cycle M in which it is
+ready and the rail's counter equals the phase's current offset. A ready
+phase has one per rail period.
 The phase's own period at the pins runs from edge M + 6 to edge M' + 6,
 where M' is its next period start, and its length is
 ``L = P - o + o'`` cycles, with P the period in use in cycle M and o, o' the
@@ -81,12 +118,13 @@ Pulse guard
 ^^^^^^^^^^^
 
 The request of the period started in cycle M is **pending** from cycle
-M + 5 until it rises or until cycle M' + 4, the last cycle before the next
-request takes its place. The pulse rises at edge n + 1 (``pwm_level`` high
-from cycle n + 1) when, in cycle n,
+M + 5 until it rises, until cycle M' + 4, the last cycle before the next
+request takes its place, or until a cycle in which the phase is not ready.
+The pulse rises at edge n + 1 (``pwm_level`` high from cycle n + 1) when, in
+cycle n,
 
 * the request is pending and has a pulse,
-* the phase may switch,
+* the phase may switch and is ready,
 * ``pwm_level`` is low,
 * the off-time at edge n + 1 is at least MIN_OFF, and
 * the on-time ``on = min(planned, 32 x (M + 6 + L - (n + 1)))`` is at least
@@ -214,6 +252,8 @@ event                                                  effect at the pins
 =====================================================  ========================
 period start (counter meets the offset) in cycle M     rise at edge M + 6 at
                                                        the earliest
+phase becomes active in cycle A                        first period start
+                                                       from cycle A + 6
 on-time record in cycle n                              used by period starts
                                                        from cycle n + 1
 flagged record in cycle n                              limits for period starts

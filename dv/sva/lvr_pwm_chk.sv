@@ -16,12 +16,20 @@ module lvr_pwm_chk #(
     input logic [   NUM_PHASES-1:0] start_s5,
     input logic [NUM_PHASES*12-1:0] min_on_s5,
     input logic [NUM_PHASES*12-1:0] min_off_s5,
-    input logic [NUM_PHASES*17-1:0] lim_s5
+    input logic [NUM_PHASES*17-1:0] lim_s5,
+    input logic [   NUM_PHASES-1:0] phm_active,
+    input logic [NUM_PHASES*11-1:0] phm_offset,
+    input logic [ NUM_RAILS*11-1:0] rail_count,
+    input logic [    NUM_RAILS-1:0] rail_wrap,
+    input logic [ NUM_RAILS*11-1:0] pwm_period
 );
 
   localparam int FINE_W = 5;
   localparam int GUARD_W = 12;
   localparam int REQ_W = 17;
+  localparam int PER_W = 11;
+  localparam int SETTLE = 6;
+  localparam int PIPE = 5;
 
   longint unsigned now;
 
@@ -31,14 +39,21 @@ module lvr_pwm_chk #(
   end
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
-    logic shut, hold;
+    logic shut, hold, wrap;
+    logic [PER_W-1:0] count, period;
 
     if (NUM_RAILS > 1) begin : g_map
-      assign shut = prot_shutdown[reg_phase_map[p]];
-      assign hold = prot_hold_low[reg_phase_map[p]];
+      assign shut   = prot_shutdown[reg_phase_map[p]];
+      assign hold   = prot_hold_low[reg_phase_map[p]];
+      assign wrap   = rail_wrap[reg_phase_map[p]];
+      assign count  = rail_count[reg_phase_map[p]*PER_W+:PER_W];
+      assign period = pwm_period[reg_phase_map[p]*PER_W+:PER_W];
     end else begin : g_one
-      assign shut = prot_shutdown[0];
-      assign hold = prot_hold_low[0];
+      assign shut   = prot_shutdown[0];
+      assign hold   = prot_hold_low[0];
+      assign wrap   = rail_wrap[0];
+      assign count  = rail_count[PER_W-1:0];
+      assign period = pwm_period[PER_W-1:0];
     end
     wire [FINE_W-1:0] code = fine_code[p*FINE_W+:FINE_W];
 
@@ -117,6 +132,56 @@ module lvr_pwm_chk #(
       end
     end
 
+    // Offset of the first periods after activation. A phase is ready after
+    // six active cycles with the level low. Until its second wrap after that,
+    // every period start must sit at the offset shown in its last cycle
+    // before ready, or at the end of the period if that is shorter.
+    logic [2:0] settle;
+    logic [PER_W-1:0] fresh_offset;
+    logic [1:0] wraps;
+    logic [PIPE-1:0] ready_hist;
+    logic [PIPE-1:0] at_offset_hist;
+    logic period_ready, period_at_offset;
+    wire ready = phm_active[p] && settle == 3'(SETTLE);
+    wire [PER_W-1:0] expect_offset = (fresh_offset < period) ? fresh_offset : period - 1'b1;
+    wire at_offset = !ready || wraps == 2'd2 || count == expect_offset;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        settle <= '0;
+        fresh_offset <= '0;
+        wraps <= '0;
+        ready_hist <= '0;
+        at_offset_hist <= '0;
+        period_ready <= 1'b0;
+        period_at_offset <= 1'b0;
+      end else begin
+        if (!phm_active[p]) settle <= '0;
+        else if (settle != 3'(SETTLE) && !pwm_level[p]) settle <= settle + 1'b1;
+        if (!ready) begin
+          fresh_offset <= phm_offset[p*PER_W+:PER_W];
+          wraps <= '0;
+        end else if (wrap && wraps != 2'd2) begin
+          wraps <= wraps + 1'b1;
+        end
+        ready_hist <= {ready_hist[PIPE-2:0], ready};
+        at_offset_hist <= {at_offset_hist[PIPE-2:0], at_offset};
+
+        // The period seen at the guard started five cycles earlier
+        if (start_s5[p]) begin
+          period_ready <= &{ready_hist[PIPE-1:0], ready};
+          period_at_offset <= at_offset_hist[PIPE-1];
+        end else if (!ready) begin
+          period_ready <= 1'b0;
+        end
+      end
+    end
+
+    // Every rise belongs to a period started in the current activation, and
+    // early on at the phase manager's offset for that activation
+    assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> period_ready && period_at_offset)
+    else $error("phase %0d: rise in a period of an earlier activation or at a stale offset", p);
+
     // No pulse reaches into the next period
     assert property (@(posedge clk) disable iff (!rst_n) start_q && level_q |-> !pwm_level[p] && code_q == '0)
     else $error("phase %0d: pulse crosses a period start", p);
@@ -161,5 +226,10 @@ bind lvr_pwm lvr_pwm_chk #(
     .start_s5        (pwm_ph_start_s5),
     .min_on_s5       (pwm_ph_min_on_s5),
     .min_off_s5      (pwm_ph_min_off_s5),
-    .lim_s5          (pwm_ph_lim_s5)
+    .lim_s5          (pwm_ph_lim_s5),
+    .phm_active      (phm_active),
+    .phm_offset      (phm_offset),
+    .rail_count      (pwm_rail_count),
+    .rail_wrap       (pwm_rail_wrap),
+    .pwm_period      (pwm_period)
 );

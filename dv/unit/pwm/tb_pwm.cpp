@@ -716,7 +716,9 @@ void add_sva_errors(Result& r, int before) {
   if (r.sva_errors) r.errors.insert(r.errors.begin(), "bound checker reported " + std::to_string(r.sva_errors) + " assertion failures");
 }
 
-// Target offset as the phase manager gives it, (j x (P x RECIP[n])) >> 16
+// Target offset as the phase manager gives it, (j x (P x RECIP[n])) >> 16,
+// with j the number of enabled phases below p on its rail. A phase that is
+// not enabled yet gets the same formula, limited to P - 1.
 int phm_target(const bool* enabled, const int* map, int p, int period) {
   int r = kRails > 1 ? map[p] : 0;
   int n = 0, j = 0;
@@ -725,9 +727,10 @@ int phm_target(const bool* enabled, const int* map, int p, int period) {
     if (q < p) j++;
     n++;
   }
-  if (n == 0 || !enabled[p]) return 0;
+  if (n == 0) return 0;
   int64_t recip = std::lround(65536.0 / n);
-  return static_cast<int>((j * (static_cast<int64_t>(period) * recip)) >> 16);
+  int64_t t = (j * (static_cast<int64_t>(period) * recip)) >> 16;
+  return static_cast<int>(std::min<int64_t>(t, period - 1));
 }
 
 // Directed stimulus with the phase manager's timing played by the test
@@ -803,24 +806,31 @@ void test_start_interleave(uint32_t seed) {
     tgt2[p] = phm_target(en2, d.in.map, p, period);
   }
 
-  // Rail off with the first set positioned, start at cycle 1000
-  const int start1 = 1000, stop = 3000, start2 = 4000, end = 5500;
-  for (int p = 0; p < kPhases; ++p) d.in.offset[p] = tgt1[p];
+  // Offsets are 0 while inactive and the target from activation on. The
+  // second set is written with the second start, so the targets of the
+  // first set are shown for five cycles before those of the second.
+  // Both starts are placed so that a counter match of a phase falls inside
+  // the settling cycles, at its new target in the first start and at the
+  // target of the old set in the second.
+  int last0 = 0;
+  for (int p = 0; p < kPhases; ++p) if ((kRails > 1 ? d.in.map[p] : 0) == 0 && en2[p]) last0 = p;
+  const int start1 = 2 * period + tgt1[1] - 3;
+  const int stop = 3000, end = 5500;
+  const int start2 = 4000 + (((tgt1[last0] - 3 - 4000) % period) + period) % period;
   while (d.now() < end) {
     int n = d.now();
     for (int r = 0; r < kRails; ++r) d.in.run[r] = (n >= start1 && n < stop) || n >= start2;
     for (int p = 0; p < kPhases; ++p) {
       d.in.active[p] = (n > start1 && n <= stop && en1[p]) || (n > start2 && en2[p]);
-      // The second set is written with the start, so its targets appear
-      // five cycles after activation
-      if (n >= start2 + 1 + 5) d.in.offset[p] = tgt2[p];
-      else if (n >= start2 + 2 && !en2[p]) d.in.offset[p] = 0;
+      if (!d.in.active[p]) d.in.offset[p] = 0;
+      else if (n <= stop) d.in.offset[p] = tgt1[p];
+      else d.in.offset[p] = n >= start2 + 1 + 5 ? tgt2[p] : tgt1[p];
     }
     d.cycle();
   }
 
   std::vector<std::string> err = d.b.errors;
-  std::string fig = "offsets";
+  std::string fig = "starts at " + std::to_string(start1) + " and " + std::to_string(start2) + ", offsets";
   int together = 0;
   for (int pass = 0; pass < 2; ++pass) {
     const bool* en = pass ? en2 : en1;
@@ -879,24 +889,35 @@ void test_join_ramp(uint32_t seed) {
     en[p] = true;
     for (int r = 0; r < kRails; ++r) if (p == joiner[r]) en[p] = false;
   }
-  int offsets[kPhases], tgt_new[kPhases];
+  int offsets[kPhases], tgt_old[kPhases], tgt_new[kPhases];
   for (int p = 0; p < kPhases; ++p) {
-    offsets[p] = phm_target(en, d.in.map, p, period);
+    tgt_old[p] = phm_target(en, d.in.map, p, period);
     tgt_new[p] = phm_target(en_all, d.in.map, p, period);
+    offsets[p] = 0;
   }
 
   const int act = join_at + 1;
+
+  // Phase 0 drops out for two cycles right after a period start of its own
+  // and comes back, so its pending request belongs to the earlier activation
+  int drop_at = -1;
   while (d.now() < end) {
     int n = d.now();
+    if (drop_at < 0 && n >= 7000 && d.b.ready(d.in, 0) && d.b.rail[kRails > 1 ? d.in.map[0] : 0].count == d.b.off_cur[0] + 1)
+      drop_at = n;
     for (int r = 0; r < kRails; ++r) d.in.run[r] = true;
     for (int p = 0; p < kPhases; ++p) {
       int r = kRails > 1 ? d.in.map[p] : 0;
       bool joins = p == joiner[r];
       d.in.active[p] = n >= 1 && (!joins || n >= act);
+      if (p == 0 && drop_at >= 0 && n >= drop_at && n < drop_at + 2) d.in.active[p] = false;
       d.in.ramping[p] = joins && n >= act;
       d.in.scale[p] = d.in.ramping[p] ? 1 : 16;
+      // Targets of the old set at activation, the joiner's own five cycles later
+      if (n == 1 && !joins) offsets[p] = tgt_old[p];
       if (joins) {
         if (n >= act + 5) offsets[p] = tgt_new[p];
+        else if (n >= act) offsets[p] = tgt_old[p];
       } else if (n >= act + 5 && d.count[r][n - 1] == 0) {
         int dlt = std::max(-step, std::min(step, tgt_new[p] - offsets[p]));
         offsets[p] += dlt;
@@ -942,6 +963,17 @@ void test_join_ramp(uint32_t seed) {
     std::snprintf(buf, sizeof buf, "%sphase %d offset %d, first rise %d cycles after activation, %d pulses", fig.empty() ? "" : "; ", p,
                   tgt_new[p], got - act, rises);
     fig += buf;
+  }
+  if (drop_at < 0) {
+    err.push_back("phase 0 was not dropped");
+  } else {
+    int r0 = kRails > 1 ? d.in.map[0] : 0;
+    int m = d.first_match(r0, drop_at + 2 + kSettle, tgt_new[0]);
+    int want = m < 0 ? -1 : m + kPipe;
+    int got = first_rise(d.b.pulses(0), drop_at);
+    if (got != want)
+      err.push_back("phase 0 first rise after coming back at cycle " + std::to_string(got) + ", expected " + std::to_string(want));
+    fig += "; phase 0 dropped at cycle " + std::to_string(drop_at) + ", next rise " + std::to_string(got);
   }
   size_t before = d.b.errors.size();
   for (int p = 0; p < kPhases; ++p) d.b.check_phase(p);

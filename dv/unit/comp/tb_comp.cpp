@@ -74,27 +74,6 @@ uint64_t get_bits(const T& sig, int lsb, int width) {
   return (uint64_t(sig) >> lsb) & ((width >= 64) ? ~0ull : ((1ull << width) - 1));
 }
 
-// The preset inputs are driven when the compiled lvr_comp has them. Without
-// them a test that moves them fails with a message instead of not building.
-template <typename T>
-auto drive_preset_inputs(T* top, const uint32_t* dac, const bool* de, const bool* down, const bool* de_en,
-                         const uint64_t* pwm_other, int)
-    -> decltype((void)top->ref_dac, (void)top->ref_de, (void)top->ref_down, (void)top->reg_cfg_pwm, bool()) {
-  for (int r = 0; r < kRails; r++) {
-    put_bits(top->ref_dac, r * kDacW, kDacW, dac[r]);
-    put_bits(top->ref_de, r, 1, de[r]);
-    put_bits(top->ref_down, r, 1, down[r]);
-    put_bits(top->reg_cfg_pwm, r * kCfgPwmW, kDeEnBit, pwm_other[r]);
-    put_bits(top->reg_cfg_pwm, r * kCfgPwmW + kDeEnBit, 1, de_en[r]);
-  }
-  return true;
-}
-
-template <typename T>
-bool drive_preset_inputs(T*, const uint32_t*, const bool*, const bool*, const bool*, const uint64_t*, long) {
-  return false;
-}
-
 // ---------------------------------------------------------------------------
 
 struct Expected {
@@ -165,8 +144,6 @@ class Tb {
   unsigned dsat_rtl_[kRails] = {}, dsat_model_[kRails] = {};
   unsigned overrun_rtl_[kRails] = {};
   unsigned presets_[kRails] = {};
-  bool preset_driven_ = false;
-  bool has_preset_inputs_ = false;
   int max_wait_ = -1, min_wait_ = 100;
   unsigned latency_errors_ = 0;
   unsigned checked_records_ = 0;
@@ -242,8 +219,6 @@ class Tb {
 
   void finish() {
     for (int i = 0; i < 40; i++) tick();
-    if (preset_driven_ && !has_preset_inputs_)
-      error("lvr_comp has no ref_dac, ref_de, ref_down or reg_cfg_pwm input, so the preset inputs were not driven");
     for (const auto& x : expected_) error("record of rail " + std::to_string(x.rail) + " for boundary " +
                                           std::to_string(x.boundary) + " never appeared");
     expected_.clear();
@@ -295,9 +270,12 @@ class Tb {
       put_bits(top_->ff_ceiling, r * kUW, kUW, ceiling_[r]);
       put_bits(top_->prot_run, r, 1, run_[r]);
       put_bits(top_->ref_prebias, r, 1, prebias_[r]);
-      if (dac_[r] || de_[r] || de_en_[r] || down_[r] || pwm_other_[r]) preset_driven_ = true;
+      put_bits(top_->ref_dac, r * kDacW, kDacW, dac_[r]);
+      put_bits(top_->ref_de, r, 1, de_[r]);
+      put_bits(top_->ref_down, r, 1, down_[r]);
+      put_bits(top_->reg_cfg_pwm, r * kCfgPwmW, kDeEnBit, pwm_other_[r]);
+      put_bits(top_->reg_cfg_pwm, r * kCfgPwmW + kDeEnBit, 1, de_en_[r]);
     }
-    has_preset_inputs_ = drive_preset_inputs(top_, dac_, de_, down_, de_en_, pwm_other_, 0);
   }
 
   void observe() {
@@ -1161,8 +1139,8 @@ static constexpr int64_t kAcc40 = int64_t(1) << 39;
 
 // Integrator and output of a sample with no derivative term and clear clamp
 // flags, straight from the arithmetic of the specification
-static int64_t spec_integrator(const Bank& bank, int64_t start, int64_t e, bool integrate) {
-  const int64_t i_c = integrate ? clip(start + bank.ki * e, -kAcc40, kAcc40 - 1) : start;
+static int64_t spec_integrator(const Bank& bank, int64_t start, int64_t e) {
+  const int64_t i_c = clip(start + bank.ki * e, -kAcc40, kAcc40 - 1);
   return clip(i_c, bank.int_min * 4096, bank.int_max * 4096);
 }
 
@@ -1247,7 +1225,7 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
       tb.error(where + "model preset=" + std::to_string(model.preset) + ", schedule " + std::to_string(preset));
     if (!seen_run) tb.error(where + "run bit clear");
     const int64_t ip = int64_t(step.dac) * 16777;
-    if (first || (flat_gains && preset)) integ = spec_integrator(bank, ip, step.e, true);
+    if (first || (flat_gains && preset)) integ = spec_integrator(bank, ip, step.e);
     if (first || flat_gains) {
       const uint32_t expected = spec_output(bank, step.e, integ, step.ceiling);
       fig.checked++;
@@ -1479,7 +1457,7 @@ static void test_preset_clears_clamp() {
       const size_t base = run_preset_schedule(tb, r, bank, steps, fig);
       if (tb.records_[r].size() > base + 6) {
         if (!tb.records_[r][base + 5].clamp_hi) tb.error("output before the hand-over was not clamped high");
-        const int64_t expected = spec_integrator(bank, 2500 * 16777, steps[6].e, true);
+        const int64_t expected = spec_integrator(bank, 2500 * 16777, steps[6].e);
         const uint32_t u = spec_output(bank, steps[6].e, expected, 0x3FFFF);
         if (tb.rtl_u_[r][base + 6] != u)
           tb.error("hand-over after a clamp: expected u=" + std::to_string(u) + ", seen u=" +

@@ -275,8 +275,8 @@ module lvr_phm #(
     end
   endgenerate
 
-  // Offsets: a phase takes its target as it becomes active and again once
-  // the target has seen it join, and every other active phase steps at its
+  // Offsets: a phase takes its target as its rail starts, a joining phase
+  // once the target has seen it, and every other active phase steps at its
   // rail's period start
   reg [N*FRESH_W-1:0] phm_fresh;
 
@@ -302,7 +302,7 @@ module lvr_phm #(
           phm_moved = (phm_down > phm_step_ext) ? phm_off - phm_step_ext : phm_tgt;
         end
         if (!phm_active[p]) begin
-          phm_new = phm_active_next[p] ? phm_tgt : {LVR_PER_W{1'b0}};
+          phm_new = (phm_active_next[p] && !phm_join[p]) ? phm_tgt : {LVR_PER_W{1'b0}};
         end else if (phm_fr[FRESH_W-1]) begin
           phm_new = phm_tgt;
         end else if (pwm_period_start[phm_sel]) begin

@@ -60,9 +60,10 @@ n   RECIP   n   RECIP   n   RECIP  n   RECIP
 
 ``phm_offset`` of a phase in cycle n + 1 is, from the values of cycle n:
 
-* 0 if the phase is not active in cycle n and does not become active in
-  cycle n + 1,
-* its target, if the phase becomes active in cycle n + 1,
+* its target, if the phase is not active in cycle n and becomes active in
+  cycle n + 1 because its rail starts (``prot_run`` high in cycle n and low
+  in cycle n - 1),
+* 0 if the phase is not active in cycle n otherwise,
 * its target, if the phase became active in cycle n - 4 (so that the target
   already counts it),
 * at a period start of its rail, the offset moved towards the target by at
@@ -75,10 +76,10 @@ read from the committed copy of the phase's rail in the same cycle.
 
 So when a rail starts, its phases take their offsets in the cycle they
 become active, provided PHASE_EN was written at least six cycles before. A
-phase that joins a running rail takes a target that does not yet count it,
-and its own target five cycles later. lvr_pwm starts the first period of a
-phase only after that, once the phase has settled on the offset of its own
-active set.
+phase that joins a running rail shows 0 until it takes its target five
+cycles after it becomes active. lvr_pwm starts the first period of a phase
+only after that, once the phase has settled on the offset of its own active
+set.
 
 Example: six phases are enabled on a rail of 400 cycles. While the rail is
 off their offsets are 0. When the rail starts, they become active together

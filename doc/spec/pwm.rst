@@ -64,7 +64,8 @@ later. In both cases the offsets that the phase holds when it becomes ready
 are its target, and its first pulse rises at that offset. With a phase that
 becomes active in cycle A and may switch from then on, the first rise is at
 edge M + 6, M being the first cycle from A + 6 in which the counter meets
-the target. So a start delays the first pulse by at most six cycles.
+the target. The first pulse therefore rises by edge A + P + 11 at the
+latest, P being the period in use.
 
 Example: six phases are enabled on a rail of 400 cycles. The rail starts,
 and the phases become active in cycle A with offsets 0, 66, 133, 200, 266

@@ -93,6 +93,10 @@ module lvr_phm_chk #(
         moved == '0 || (start_q && moved <= {3'b000, step_q}))
     else $error("phase %0d: offset moved from %0d to %0d", p, offset_q, offset);
 
+    // An inactive phase shows no offset
+    assert property (@(posedge clk) disable iff (!rst_n) !active_q && !phm_active[p] |-> offset == '0)
+    else $error("phase %0d: offset %0d while inactive", p, offset);
+
     // Ramp-in state belongs to an active phase
     assert property (@(posedge clk) disable iff (!rst_n)
         phm_ramping[p] |-> phm_active[p] && phm_ramp_scale[p*SCALE_W+:SCALE_W] >= 1 &&

@@ -913,11 +913,10 @@ void test_join_ramp(uint32_t seed) {
       if (p == 0 && drop_at >= 0 && n >= drop_at && n < drop_at + 2) d.in.active[p] = false;
       d.in.ramping[p] = joins && n >= act;
       d.in.scale[p] = d.in.ramping[p] ? 1 : 16;
-      // Targets of the old set at activation, the joiner's own five cycles later
+      // Targets at the rail start, the joiner's own five cycles after it joins
       if (n == 1 && !joins) offsets[p] = tgt_old[p];
       if (joins) {
         if (n >= act + 5) offsets[p] = tgt_new[p];
-        else if (n >= act) offsets[p] = tgt_old[p];
       } else if (n >= act + 5 && d.count[r][n - 1] == 0) {
         int dlt = std::max(-step, std::min(step, tgt_new[p] - offsets[p]));
         offsets[p] += dlt;

@@ -80,15 +80,15 @@ module lvr_phm #(
   // Rail start detect and the enabled set. While a rail runs, its enabled
   // phases are exactly its active ones.
   reg [R-1:0] phm_run_q;
-  reg [N-1:0] phm_member;
+  reg [N-1:0] phm_enabled_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phm_run_q  <= {R{1'b0}};
-      phm_member <= {N{1'b0}};
+      phm_run_q <= {R{1'b0}};
+      phm_enabled_q <= {N{1'b0}};
     end else begin
-      phm_run_q  <= prot_run;
-      phm_member <= reg_phase_en;
+      phm_run_q <= prot_run;
+      phm_enabled_q <= reg_phase_en;
     end
   end
 
@@ -154,22 +154,22 @@ module lvr_phm #(
   generate
     for (r = 0; r < R; r = r + 1) begin : g_count
       reg [LVR_CNT_W-1:0] phm_sum;
-      reg [LVR_CNT_W-1:0] phm_enabled;
+      reg [LVR_CNT_W-1:0] phm_enabled_sum;
       reg [RECIP_W-1:0] phm_rcp_next;
       integer q;
 
       always @(*) begin
         phm_sum = {LVR_CNT_W{1'b0}};
-        phm_enabled = {LVR_CNT_W{1'b0}};
+        phm_enabled_sum = {LVR_CNT_W{1'b0}};
         for (q = 0; q < N; q = q + 1) begin
           phm_sum = phm_sum + {{(LVR_CNT_W - 1) {1'b0}}, phm_active_next[q] && (phm_rail[q] == r)};
-          phm_enabled = phm_enabled + {{(LVR_CNT_W - 1) {1'b0}}, reg_phase_en[q] && (phm_rail[q] == r)};
+          phm_enabled_sum = phm_enabled_sum + {{(LVR_CNT_W - 1) {1'b0}}, reg_phase_en[q] && (phm_rail[q] == r)};
         end
       end
 
       // Reciprocal of the enabled count, round(2^16 / n)
       always @(*) begin
-        case (phm_enabled)
+        case (phm_enabled_sum)
           5'd1: phm_rcp_next = 17'd65536;
           5'd2: phm_rcp_next = 17'd32768;
           5'd3: phm_rcp_next = 17'd21845;
@@ -251,7 +251,7 @@ module lvr_phm #(
       always @(*) begin
         phm_below = {RANK_W{1'b0}};
         for (q = 0; q < p; q = q + 1) begin
-          phm_below = phm_below + {{(RANK_W - 1) {1'b0}}, phm_member[q] && (phm_rail[q] == phm_rail[p])};
+          phm_below = phm_below + {{(RANK_W - 1) {1'b0}}, phm_enabled_q[q] && (phm_rail[q] == phm_rail[p])};
         end
       end
 

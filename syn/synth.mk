@@ -33,7 +33,7 @@ synth-hier-%: synth-flow-home
 synth-%: synth-flat-% synth-hier-%
 	@set -e; dir=$(TIMING_DIR)/$*; \
 	rtlil=$$dir/results/asap7/lvr_$*/base/1_1_yosys_canonicalize.rtlil; \
-	{ echo "lvr_$* from $(abspath $(LVR_ROOT)) at $$(git -C $(LVR_ROOT) describe --always --dirty 2>/dev/null || echo 'no git commit')"; \
+	{ echo "lvr_$* from $(abspath $(LVR_ROOT)) at $$(test -e $(LVR_ROOT)/.git && git -C $(LVR_ROOT) describe --always --dirty || echo 'no git commit')"; \
 	  grep -h "End of script" $$dir/logs/asap7/lvr_$*/base/1_2_yosys.log | sed 's/^/synthesis: /'; \
 	  grep -v "^cells " $$dir/sta/summary.txt; \
 	  grep "^cells total" $$dir/sta/summary.txt; \

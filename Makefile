@@ -23,7 +23,7 @@ include dv/tb/top.mk
 # Synthesis and timing, outside CI
 include syn/synth.mk
 
-.PHONY: all help lint elab test clean no-test-targets
+.PHONY: all help lint elab test mutants clean no-test-targets
 
 all: lint elab test
 
@@ -32,6 +32,7 @@ help:
 	@echo "make elab    Yosys elaboration of both builds: no latch, loop, undriven"
 	@echo "             or multiply driven net"
 	@echo "make test    unit and top-level tests, then the pass/fail summary"
+	@echo "make mutants every drawn mutant of dv/mutants/table.tsv against its test"
 	@echo "make synth   synthesis and pre-placement timing of both builds in the"
 	@echo "             OpenROAD flow (needs FLOW_HOME, not part of CI)"
 	@echo "make clean   remove $(BUILD)"
@@ -64,6 +65,12 @@ test:
 	rm -rf $(RESULTS) && mkdir -p $(RESULTS)
 	-$(MAKE) -k $(or $(TEST_TARGETS),no-test-targets)
 	python3 scripts/test_summary.py --results $(RESULTS) --known dv/tests/known_failures.txt $(TEST_LISTS)
+
+# Deliberate test bugs, each planted into a copy of the tree
+MUTANT_JOBS ?= 4
+
+mutants:
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 # Without this, an empty TEST_TARGETS would rerun the default goal
 no-test-targets:

@@ -20,12 +20,14 @@ synth-flow-home:
 # Flat netlist for timing
 synth-flat-%: synth-flow-home
 	$(FLOW_MAKE) synth
+	rm -rf $(TIMING_DIR)/$*/sta
 	$(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=lvr_sta \
 	  LVR_TIMING_DIR=$(TIMING_DIR)/$*/sta run
 
 # Hierarchical netlist for the cell count of each unit
 synth-hier-%: synth-flow-home
 	$(FLOW_MAKE) FLOW_VARIANT=hier SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth
+	rm -rf $(TIMING_DIR)/$*/sta_hier
 	$(FLOW_MAKE) FLOW_VARIANT=hier RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=lvr_sta \
 	  LVR_TIMING_DIR=$(TIMING_DIR)/$*/sta_hier run
 

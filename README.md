@@ -34,10 +34,30 @@ NUM_RAILS and NUM_PHASES.
 
 ## Features of this release
 
-The frame of the block is in place: the top level with both wrappers, the
-reset synchronizer and the converter channel checks, together with the
-lint, elaboration and test targets. The units are being integrated, so a
-feature is listed here only once its tests pass at the top level.
+Each feature below has passing unit or top-level tests in `make test`.
+
+* Both builds pass lint (Verilator `-Wall`, slang) and the Yosys elaboration
+  checks.
+* APB4 registers with shadow copies, commits applied at a sample boundary,
+  two coefficient banks per rail with an atomic swap, and PSLVERR on every
+  refused access.
+* Error front end with calibration, outlier rejection and saturation flags.
+* Compensator on one shared MAC, bit-exact to the reference model, with
+  anti-windup against the duty ceiling and gain scheduling by phase count.
+* Input-voltage feed-forward through a seeded reciprocal.
+* Soft-start, soft-stop, margining and pre-bias start with the absolute
+  overvoltage check.
+* Interleaved PWM with sigma-delta dither and the pulse guard, phase ramp-in
+  in diode emulation.
+* Rail sequencing with overvoltage trip and release, input undervoltage,
+  loss of feedback and overtemperature, each with its own status, capture
+  and lost-event count.
+* Closed-loop regulation of the small build at 11 of the 12 target 1 points
+  (see Measured results).
+
+The load line, current sensing, current balance, nonlinear transient
+response, automatic phase add and shed, and telemetry belong to later
+releases.
 
 ## Building and testing
 
@@ -87,4 +107,31 @@ See doc/known_issues.rst.
 
 ## Measured results
 
-None measured yet.
+These figures come from `make test` (seed 7). The suite as a whole reported
+178 passed and 12 failed, and the failures are listed in
+doc/known_issues.rst.
+
+Target 1 on the small build, 12 V input, mean output error against the
+setpoint and the range of error ADC codes in steady state:
+
+| setpoint (V) | load (%) | mean error (mV) | codes | verdict |
+|---|---|---|---|---|
+| 0.50 | 10 | 0.096 | 0 | pass |
+| 0.50 | 50 | 0.127 | -1 to 0 | pass |
+| 0.50 | 100 | 0.093 | 0 | pass |
+| 0.75 | 10 | 0.057 | -1 to 0 | pass |
+| 0.75 | 50 | 0.055 | -1 to 0 | pass |
+| 0.75 | 100 | 0.154 | -1 to 0 | pass |
+| 1.00 | 10 | 0.137 | 0 | pass |
+| 1.00 | 50 | 0.136 | 0 | pass |
+| 1.00 | 100 | 0.080 | 0 | pass |
+| 1.20 | 10 | 0.294 | -1 to 0 | fail, limit cycle |
+| 1.20 | 50 | -0.222 | 0 to 1 | pass |
+| 1.20 | 100 | -0.230 | 0 to 1 | pass |
+
+On the large build 7 of the 12 points pass. The other five fail with a
+limit cycle on rail 1.
+
+The worst latency from an error sample to its on-time record, measured by
+the top-level checker over the whole suite, is 22 cycles against the budget
+of 24.

@@ -383,9 +383,9 @@ the replacing sample arrives).
 Feed-forward (lvr_ff)
 ~~~~~~~~~~~~~~~~~~~~~
 
-The on-time command is ``t_on = usat_20((u * S) >>> 18)``, one multiply per
-sample, where S is the rail's scale in effect when the record reaches
-lvr_ff. The record's flags and run bit pass through unchanged, and the
+The on-time command is ``t_on = usat_20((u_avg * S) >>> 18)``, one multiply
+per sample, where S is the rail's scale in effect when the record reaches
+lvr_ff and ``u_avg`` is the record's averaged command (below). The record's flags and run bit pass through unchanged, and the
 latency from the comp record to the on-time record is 3 cycles.
 
 The scale is ``S = usat_24((P * R * 25) >>> 14)``, which is 512 P / Vin in
@@ -402,6 +402,32 @@ follows:
 **Error bound.** For every code, ``(1 - 2^-14) * 2^30 / v' <= R <= 2^30 /
 v'``: the reciprocal is never above the exact value and at most 61 ppm below
 it. The bound is reached at v' = 256.
+
+**Command average.** On its way to lvr_ff the u of every compensator
+record is replaced by the rounded mean of it and the u of the rail's 15
+previous records::
+
+   u_avg = (u + h1 + h2 + ... + h15 + 8) >> 4
+
+h1 being the newest. The history is zero after reset and takes every record
+of the rail, run or not, so after 15 records that did not run it is zero
+again. ``lvr_cmd_avg`` computes ``u_avg`` in the cycle of ``comp_valid``, so
+the average adds no latency. The commit, swap and run flags and the clamp
+flags are those of the record itself.
+
+We need the average because a phase latches one command per period. The
+proportional and derivative terms answer a one-code change of the error
+with a kick that lasts one sample, and a phase either takes that kick for
+its whole period or misses it, depending on where the kick falls against
+its period start. When the output ripple makes the code toggle between two
+values in step with the rail's period starts, the kicks that the phases miss
+leave a steady offset on the applied on-time (up to 30 t_on LSB on the
+large build's rail 1 at 0.75 V and 10% load, about three ADC codes). That
+offset holds the output on a code boundary until the integrator overcomes
+it, and the output then jumps by about 1 mV, which is a slow limit cycle.
+Averaged over 16 samples (256 cycles) a kick is seen by every period start
+of the rail that falls in the window, so the applied mean follows the mean
+of u.
 
 S is recomputed after every Vin sample for the rail and after every change
 of the committed period, enable or reciprocal. A new Vin sample takes effect

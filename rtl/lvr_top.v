@@ -210,6 +210,7 @@ module lvr_top #(
   wire                               comp_commit;
   wire                               comp_swap;
   wire                               comp_run;
+  wire [                LVR_U_W-1:0] avg_u;
   wire [              NUM_RAILS-1:0] comp_clamp_hi;
   wire [              NUM_RAILS-1:0] comp_clamp_lo;
   wire [              NUM_RAILS-1:0] comp_overrun;
@@ -445,6 +446,18 @@ module lvr_top #(
       .comp_dsat       (comp_dsat)
   );
 
+  // Command average
+  lvr_cmd_avg #(
+      .NUM_RAILS(NUM_RAILS)
+  ) u_cmd_avg (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .comp_valid(comp_valid),
+      .comp_rail (comp_rail),
+      .comp_u    (comp_u),
+      .avg_u     (avg_u)
+  );
+
   // Feed-forward
   lvr_ff #(
       .NUM_RAILS (NUM_RAILS),
@@ -457,7 +470,7 @@ module lvr_top #(
       .vadc_chan   (vadc_chan),
       .comp_valid  (comp_valid),
       .comp_rail   (comp_rail),
-      .comp_u      (comp_u),
+      .comp_u      (avg_u),
       .comp_commit (comp_commit),
       .comp_swap   (comp_swap),
       .comp_run    (comp_run),

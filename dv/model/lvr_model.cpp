@@ -238,7 +238,16 @@ void FfRail::vin(uint64_t cycle, uint32_t code) {
   have_vin_ = true;
 }
 
-std::vector<uint32_t> FfRail::ton(uint64_t cycle, uint32_t u) const {
+uint32_t FfRail::average(uint32_t u) {
+  uint32_t sum = u + 8;
+  for (uint32_t h : history_) sum += h;
+  for (int k = kAverageDepth - 1; k > 0; --k) history_[k] = history_[k - 1];
+  history_[0] = u;
+  return sum >> 4;
+}
+
+std::vector<uint32_t> FfRail::ton(uint64_t cycle, uint32_t u_record) {
+  const uint32_t u = average(u_record);
   std::vector<uint32_t> out;
   if (!cfg_.enable) {
     out.push_back(ff_ton(u, ff_scale(cfg_.period, cfg_.recip)));

@@ -177,8 +177,12 @@ class FfRail {
   void vin(uint64_t cycle, uint32_t code);
   void commit(const FfConfig& cfg) { cfg_ = cfg; }
   const FfConfig& config() const { return cfg_; }
-  // Allowed on-times for a record reaching lvr_ff in `cycle` (1 or 2 values)
-  std::vector<uint32_t> ton(uint64_t cycle, uint32_t u) const;
+  // Allowed on-times for a record reaching lvr_ff in `cycle` (1 or 2 values).
+  // Every record of the rail goes through here once, in order, because the
+  // command average keeps the rail's previous values of u.
+  std::vector<uint32_t> ton(uint64_t cycle, uint32_t u);
+  // Mean of u and the 15 previous values, rounded; advances the history
+  uint32_t average(uint32_t u);
   uint32_t ceiling() const;
   uint32_t latest_vin() const { return vin_now_; }
 
@@ -187,6 +191,8 @@ class FfRail {
   bool have_vin_ = false;
   uint32_t vin_now_ = 0, vin_before_ = 0;
   uint64_t vin_at_ = 0;
+  static constexpr int kAverageDepth = 15;
+  uint32_t history_[kAverageDepth] = {};
 };
 
 // ---------------------------------------------------------------------------

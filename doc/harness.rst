@@ -195,7 +195,12 @@ the per-pulse check does not follow the sigma-delta accumulator.
 
 The loop model of the coefficient design counts the wait for the next
 period start but not the averaging of each phase's on-time over its own
-period, which adds about half a period of delay. With the harness
+period, which adds about half a period of delay, nor the 16-sample command
+average ahead of feed-forward. With the average the committed sets keep
+their crossover but have 49 to 50 degrees of phase margin and 18 to 21 dB of
+gain margin. A set designed with the average in the model gave 52 to 54
+degrees, but the restart into a pre-biased, loaded output then failed on the
+large build, so the committed sets stay. With the harness
 coefficients the loop is slow next to diode-emulation start-up: a rail
 started or restarted into a load at the default soft-start slew can trip
 undervoltage before the integrator catches up.

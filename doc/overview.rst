@@ -14,14 +14,19 @@ The loop
 The error ADC measures the output against a window centred on the reference
 that we set through ``dac_code``. A sample goes through the chain below.
 
-=========  =================================================================
-unit       job
-=========  =================================================================
-lvr_efe    offset and gain calibration, outlier rejection, saturation flags
-lvr_comp   parallel PID with a derivative pole on one shared 18x18 MAC
-lvr_ff     scales the voltage command by the period and 1/Vin into an on-time
-lvr_pwm    places every phase's pulse to 1/512 cycle, with the pulse guard
-=========  =================================================================
+===========  ===============================================================
+unit         job
+===========  ===============================================================
+lvr_efe      offset and gain calibration, outlier rejection, saturation flags
+lvr_comp     parallel PID with a derivative pole on one shared 18x18 MAC
+lvr_cmd_avg  mean of the rail's last 16 commands, in the same cycle
+lvr_ff       scales the voltage command by the period and 1/Vin into an on-time
+lvr_pwm      places every phase's pulse to 1/512 cycle, with the pulse guard
+===========  ===============================================================
+
+The average matters because each phase latches one command per period. A
+proportional kick that lasts one sample is either taken for a whole period
+or missed, and averaging over 16 samples lets every period start see it.
 
 Around the chain, lvr_ref ramps the reference and sets the DAC, lvr_phm
 decides which phases switch and where they sit in the period, and lvr_prot
@@ -47,12 +52,12 @@ generations. Bank swaps work the same way.
 Top level
 ---------
 
-``lvr_top`` contains only wiring, the reset synchronizer ``lvr_rst_sync``
-and four ``lvr_cvt_gate`` instances, which drop converter samples whose
-channel is out of range and report the drop to lvr_reg. The internal
-reset drives every unit, so while it is asserted every converter sample is
-ignored and every output is in its reset state. Nothing else is gated at
-the top.
+Besides the unit instances, ``lvr_top`` holds the reset synchronizer
+``lvr_rst_sync`` and four ``lvr_cvt_gate`` instances, which drop converter
+samples whose channel is out of range and report the drop to lvr_reg. The
+internal reset drives every unit, so while it is asserted every converter
+sample is ignored and every output is in its reset state. Nothing else is
+gated at the top.
 
 Internal nets carry exactly the names of the unit interface table in the
 specification, because the testbench binds a monitor to ``lvr_top`` and

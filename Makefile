@@ -66,7 +66,7 @@ test:
 	-$(MAKE) -k $(or $(TEST_TARGETS),no-test-targets)
 	python3 scripts/test_summary.py --results $(RESULTS) --known dv/tests/known_failures.txt $(TEST_LISTS)
 
-# Deliberate test bugs, each planted into a copy of the tree
+# One-line RTL faults, each run against its test on a copy of the tree
 MUTANT_JOBS ?= 4
 
 mutants:

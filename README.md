@@ -34,7 +34,7 @@ NUM_RAILS and NUM_PHASES.
 
 ## Features of this release
 
-Each feature below has passing unit or top-level tests in `make test`.
+Each feature below is covered by checks or tests of `make lint elab test` that pass.
 
 * Both builds pass lint (Verilator `-Wall`, slang) and the Yosys elaboration
   checks.
@@ -44,7 +44,8 @@ Each feature below has passing unit or top-level tests in `make test`.
 * Error front end with calibration, outlier rejection and saturation flags.
 * Compensator on one shared MAC, bit-exact to the reference model, with
   anti-windup against the duty ceiling and gain scheduling by phase count.
-* Input-voltage feed-forward through a seeded reciprocal.
+* Input-voltage feed-forward through a seeded reciprocal, fed with the
+  mean of the rail's last 16 commands.
 * Soft-start, soft-stop, margining and pre-bias start with the absolute
   overvoltage check.
 * Interleaved PWM with sigma-delta dither and the pulse guard, phase ramp-in
@@ -52,8 +53,8 @@ Each feature below has passing unit or top-level tests in `make test`.
 * Rail sequencing with overvoltage trip and release, input undervoltage,
   loss of feedback and overtemperature, each with its own status, capture
   and lost-event count.
-* Closed-loop regulation of the small build at 11 of the 12 target 1 points
-  (see Measured results).
+* Closed-loop regulation to target 1 at all 12 points on both builds (see
+  Measured results).
 
 The load line, current sensing, current balance, nonlinear transient
 response, automatic phase add and shed, and telemetry belong to later
@@ -80,7 +81,9 @@ packages and then runs the three targets.
 
 `make synth` synthesizes both builds in the OpenROAD flow scripts (found
 through `FLOW_HOME`) and times them at the slow and fast corners before
-placement. It is not part of CI.
+placement. It is not part of CI. `make mutants` applies each one-line RTL
+fault of `dv/mutants/table.tsv` to a copy of the tree and runs the test
+that should catch it.
 
 ## Repository layout
 
@@ -108,29 +111,29 @@ See doc/known_issues.rst.
 ## Measured results
 
 These figures come from `make test` (seed 7). The suite as a whole reported
-178 passed and 12 failed, and the failures are listed in
-doc/known_issues.rst.
+186 passed and 4 failed. The failing tests are `downslew_light_load_de`
+(overvoltage trips on a down-slew at light load) and `softstart_handover`
+(the rail faults at the hand-over from soft-start at no load), each on both
+builds.
 
-Target 1 on the small build, 12 V input, mean output error against the
-setpoint and the range of error ADC codes in steady state:
+Target 1 at 12 V input passes at all 12 points on both builds. The table
+gives the mean output error against the setpoint. In every run the error
+ADC held code 0 in steady state.
 
-| setpoint (V) | load (%) | mean error (mV) | codes | verdict |
+| setpoint (V) | load (%) | small (mV) | large rail 0 (mV) | large rail 1 (mV) |
 |---|---|---|---|---|
-| 0.50 | 10 | 0.096 | 0 | pass |
-| 0.50 | 50 | 0.127 | -1 to 0 | pass |
-| 0.50 | 100 | 0.093 | 0 | pass |
-| 0.75 | 10 | 0.057 | -1 to 0 | pass |
-| 0.75 | 50 | 0.055 | -1 to 0 | pass |
-| 0.75 | 100 | 0.154 | -1 to 0 | pass |
-| 1.00 | 10 | 0.137 | 0 | pass |
-| 1.00 | 50 | 0.136 | 0 | pass |
-| 1.00 | 100 | 0.080 | 0 | pass |
-| 1.20 | 10 | 0.294 | -1 to 0 | fail, limit cycle |
-| 1.20 | 50 | -0.222 | 0 to 1 | pass |
-| 1.20 | 100 | -0.230 | 0 to 1 | pass |
-
-On the large build 7 of the 12 points pass. The other five fail with a
-limit cycle on rail 1.
+| 0.50 | 10 | -0.135 | 0.104 | 0.140 |
+| 0.50 | 50 | -0.080 | 0.121 | -0.032 |
+| 0.50 | 100 | -0.079 | 0.082 | 0.105 |
+| 0.75 | 10 | -0.116 | -0.045 | 0.024 |
+| 0.75 | 50 | -0.061 | 0.086 | -0.040 |
+| 0.75 | 100 | -0.004 | 0.102 | 0.113 |
+| 1.00 | 10 | 0.021 | -0.023 | 0.036 |
+| 1.00 | 50 | -0.099 | 0.102 | -0.020 |
+| 1.00 | 100 | -0.041 | 0.121 | 0.077 |
+| 1.20 | 10 | 0.002 | 0.015 | -0.038 |
+| 1.20 | 50 | -0.061 | 0.088 | -0.051 |
+| 1.20 | 100 | -0.118 | 0.104 | 0.050 |
 
 The worst latency from an error sample to its on-time record, measured by
 the top-level checker over the whole suite, is 22 cycles against the budget

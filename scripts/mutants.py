@@ -129,6 +129,11 @@ def draw(args):
             next_id += 1
 
 
+# Only ports and register outputs keep their names, so that the partitions
+# are cut at state and never at a net the mutant changes the meaning of
+HIDE = "rename -hide w:* i:* %d o:* %d t:*dff* %x:+[Q] t:*dff* %d %d"
+
+
 def prove_equivalent(work, unit, module):
     """Prove with eqy that the mutated unit equals the original one."""
     pattern = {r[0]: r[4] for r in read_tsv(SHARES)}[unit]
@@ -137,8 +142,8 @@ def prove_equivalent(work, unit, module):
     gate = " ".join(str(work / f) for f in files)
     config = work / "equiv.eqy"
     config.write_text(
-        f"[gold]\nread_slang -I{ROOT}/rtl/include {gold} --top {module}\nprep -top {module}\n\n"
-        f"[gate]\nread_slang -I{ROOT}/rtl/include {gate} --top {module}\nprep -top {module}\n\n"
+        f"[gold]\nread_slang -I{ROOT}/rtl/include {gold} --top {module}\nproc -norom\nprep -top {module}\nmemory_map\nflatten\n{HIDE}\n\n"
+        f"[gate]\nread_slang -I{ROOT}/rtl/include {gate} --top {module}\nproc -norom\nprep -top {module}\nmemory_map\nflatten\n{HIDE}\n\n"
         "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n")
     proc = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "equiv")],
                           capture_output=True, text=True, timeout=1800)

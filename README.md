@@ -34,7 +34,7 @@ NUM_RAILS and NUM_PHASES.
 
 ## Features of this release
 
-Each feature below is covered by checks or tests of `make lint elab test` that pass.
+Each feature below is covered by checks or tests of `make lint elab test mutants` that pass.
 
 * Both builds pass lint (Verilator `-Wall`, slang) and the Yosys elaboration
   checks.
@@ -63,12 +63,13 @@ releases.
 ## Building and testing
 
 The tools are expected on PATH from the machine image: Verilator 5.052,
-Yosys 0.69 with `read_slang`, slang, Icarus Verilog, g++ and Python 3.11.
+Yosys 0.69 with `read_slang`, slang, eqy and SymbiYosys with Yices, Icarus
+Verilog, g++ and Python 3.11.
 The tests also import NumPy and SciPy, which `.ci/run` installs at pinned
 versions.
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab`
@@ -77,13 +78,16 @@ undriven or multiply driven net, and `make test` runs every unit and
 top-level test and prints a summary ending in "N passed, N failed". Outputs
 go under `build/` (set `BUILD=dir` to move them). `make help` lists the
 targets. CI runs `.ci/run`, which checks the tools, installs the Python
-packages and then runs the three targets.
+packages and then runs the four targets.
 
 `make synth` synthesizes both builds in the OpenROAD flow scripts (found
 through `FLOW_HOME`) and times them at the slow and fast corners before
 placement. It is not part of CI. `make mutants` applies each one-line RTL
-fault of `dv/mutants/table.tsv` to a copy of the tree and runs the test
-that should catch it.
+fault of `dv/mutants/table.tsv`, deliberate test bugs drawn once per unit,
+to a copy of the tree and runs the tests that should catch it. A mutant is
+caught when a test that passes on the unmutated design fails. A survivor
+listed in `dv/mutants/equivalent.tsv` passes only if eqy proves it equal to
+the original unit.
 
 ## Repository layout
 

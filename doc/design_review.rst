@@ -29,7 +29,7 @@ First review
      - The calibrated zero code maps to exactly zero and nothing finer than an
        ADC LSB enters the error path. Trim, margin and droop go through the
        13-bit, 0.25 mV DAC with hysteresis.
-     - not yet covered
+     - ``trim_sub_lsb`` and the ``target1_*`` points (top, both builds)
    * - 2
      - The sample boundary was when the front end delivered, but the MAC
        window came up to 15 cycles later, so a swap or commit at the next
@@ -38,7 +38,7 @@ First review
      - The boundary is the rail's MAC window start. The context is captured
        there, and a commit or swap travels as a flag with the first sample
        after it. Each stage switches when the flag passes.
-     - not yet covered
+     - ``commit_swap_arrival_phases`` (top), ``comp_*_swap_every_boundary`` and ``comp_*_arrival_offsets`` (lvr_comp unit)
    * - 3
      - A shed, faulted or remapped phase stops pulsing, gets no strobe and no
        sample, and the running total keeps its last current.
@@ -57,14 +57,14 @@ First review
        threshold comes down only when the output is back in the window, OV is
        blanked during pre-bias until the ramp crosses, and the OV low-hold
        ends at a release level.
-     - not yet covered
+     - ``prebias_start``, ``ov_trip_release`` and ``soft_start_stop`` (top); ``downslew_light_load_de`` (top) fails, see the known issues
    * - 5
      - When the error ADC stalled, the PWM kept applying the last on-time, and
        a restart switched open-loop with no samples.
      - high
      - A stale on-time command stops the rail. Every start clears the
        compensator and waits for fresh samples. Loss of feedback is a fault.
-     - not yet covered
+     - ``eadc_stall`` (top), ``comp_*_start_fresh`` (lvr_comp unit)
    * - 6
      - The pulse guard counted coarse cycles, so a fine code of 31 turned a
        4-cycle minimum off-time into 3.03 cycles. Maximum duty was per pulse,
@@ -74,7 +74,7 @@ First review
      - Guard arithmetic in 1/32-cycle units on the real edges, carry
        included. Maximum duty limits the on-time within each of the phase's
        own periods.
-     - not yet covered
+     - ``pwm_*_min_off_fine31``, ``pwm_*_max_duty``, ``pwm_*_respace_short`` and ``pwm_*_random_guard`` (lvr_pwm unit), and the pin checks of every top-level test
    * - 7
      - Balance with an integrator alone settles no faster than 2L/R (about
        757 us for 123 nH and 0.3 mOhm), and a current ADC across the DCR
@@ -107,14 +107,14 @@ First review
      - 35-bit derivative state with floor rounding and p <= 1 - 2^-6,
        saturated difference, windows aligned to arrivals, latency 22 of a
        24-cycle budget.
-     - not yet covered
+     - ``comp_*_scipy`` (lvr_comp unit, worst 0.506 LSB against 1), the 24-cycle latency property of the top-level checker (worst 22 over the suite)
    * - 11
      - Anti-windup watched only the compensator's clamp, so when the PWM cut
        the pulse at maximum duty the integrator kept winding up.
      - medium
      - The upper clamp on u is the lower of the bank's limit and the duty
        ceiling from lvr_ff.
-     - not yet covered
+     - ``integrator_clamp_max_duty`` (top), ``comp_*_ceiling_windup`` (lvr_comp unit)
    * - 12
      - A 150 A to 650 A step with 3 of 16 phases active: the overlap covered
        only 3 phases and the phase manager added one per dwell, so the rail
@@ -128,15 +128,7 @@ First review
        drives its own current negative (about -42 A).
      - medium
      - Ramp-in runs in diode emulation.
-     - not yet covered
-
-Second review
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 40 8 30 18
-
+     - ``phase_rampin_no_negative`` and ``ramp_during_phase_add`` (top)
    * - #
      - failing case
      - severity
@@ -151,15 +143,15 @@ Second review
      - Every start parks the DAC at an absolute limit (PROT_OV_ABS) before the
        ramp and every 64 samples while pre-bias holds, and that check is never
        blanked. Pre-bias also ends when the ramp reaches its target.
-     - not yet covered
+     - ``hs_short_startup`` (top), ``prot_*_park_absolute_ov`` (lvr_prot unit)
    * - 15
      - A shutdown by one class (say overcurrent set to retry) lets the output
        discharge while the reference holds, so undervoltage fires, latches
        the rail and fills its capture with a false event.
      - high
-     - Undervoltage is evaluated only while switching is permitted and
-       pre-bias is clear.
-     - not yet covered
+     - Undervoltage is evaluated only in ON and SOFTSTOP while switching is
+       permitted and pre-bias is clear.
+     - ``vin_uv_no_false_uv`` (top), ``prot_*_no_uv_when_off`` (lvr_prot unit)
    * - 16
      - The two p x D passes issued before the sample arrived used the old
        bank while the boundary selected the new one for the other passes
@@ -167,7 +159,7 @@ Second review
      - high
      - The coefficient set is fixed at the boundary and every pass of the
        sample, both p x D passes included, issues after it.
-     - not yet covered
+     - ``comp_*_swap_transient`` (lvr_comp unit)
    * - 17
      - In diode emulation, input power computed from the current already
        scaled to a period average by d Vin / Vout is a third low (1.56 W
@@ -186,4 +178,51 @@ Second review
      - medium
      - The DAC returns to the ramp after the second PARK sample, and the
        third is discarded for settling.
-     - not yet covered
+     - not yet covered by a directed test
+
+Found by the closed-loop tests
+------------------------------
+
+These faults were not found by a review but by the top-level tests, and
+their fixes changed the architecture. The changes have not had a review of
+their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 19
+     - A start from a cleared integrator asks for almost no on-time, so a
+       loaded, partly charged output falls behind the ramp when pre-bias
+       clears and trips undervoltage. At the end of soft-start the
+       integrator holds the diode-emulation on-time, which is wrong for
+       forced continuous conduction (113 mV overshoot on the large build).
+     - high
+     - The integrator is preset to the reference at a start and when the
+       rail leaves diode emulation.
+     - ``restart_into_prebias_load``, ``prebias_start`` and
+       ``soft_start_stop`` (top), ``comp_*_preset_*`` (lvr_comp unit)
+   * - 20
+     - The output ripple toggles the error code in step with the rail's
+       period starts. A phase latches one command per period, so it takes
+       the one-sample proportional kick for a whole period or misses it,
+       which leaves up to 30 t_on LSB of offset and a slow limit cycle of
+       0.4 to 0.5 LSB at several target 1 points.
+     - high
+     - Each compensator output is replaced by the mean of the rail's last
+       16 (``lvr_cmd_avg``).
+     - the ``target1_*`` points, ``trim_sub_lsb`` and
+       ``slew_exact_endpoint`` (top)
+   * - 21
+     - At no load in the diode-emulation soft-start every pulse is at the
+       minimum on-time and freewheels through the body diode, so the
+       output falls 50 mV behind the ramp and undervoltage stops the start.
+     - high
+     - Undervoltage is not judged during soft-start.
+     - ``softstart_handover`` (top), ``prot_*_uv_softstart_blanked``
+       (lvr_prot unit)

@@ -165,6 +165,7 @@ module lvr_prot #(
   wire [NUM_RAILS*NC*PH_W-1:0] prot_cand_phase;
   wire [NUM_RAILS-1:0] prot_release;
   wire [NUM_RAILS-1:0] prot_hot;
+  wire [NUM_RAILS-1:0] prot_uv_en;
   wire [NUM_PHASES-1:0] prot_oc_phase_s2;
 
   lvr_prot_detect #(
@@ -196,6 +197,7 @@ module lvr_prot #(
       .isn_phase_oc    (isn_phase_oc),
       .isn_total_oc    (isn_total_oc),
       .prot_run        (prot_run),
+      .prot_uv_en      (prot_uv_en),
       .prot_cand       (prot_cand),
       .prot_cand_value (prot_cand_value),
       .prot_cand_phase (prot_cand_phase),
@@ -229,6 +231,7 @@ module lvr_prot #(
           .prot_rail_clear (prot_rail_clear[gr]),
           .prot_state      (prot_state[gr*LVR_RAIL_ST_W+:LVR_RAIL_ST_W]),
           .prot_run        (prot_run[gr]),
+          .prot_uv_en      (prot_uv_en[gr]),
           .prot_start      (prot_start[gr]),
           .prot_shutdown   (prot_shutdown[gr]),
           .prot_hold_low   (prot_hold_low[gr]),

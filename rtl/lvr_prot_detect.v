@@ -35,6 +35,7 @@ module lvr_prot_detect #(
     isn_phase_oc,
     isn_total_oc,
     prot_run,
+    prot_uv_en,
     prot_cand,
     prot_cand_value,
     prot_cand_phase,
@@ -90,6 +91,7 @@ module lvr_prot_detect #(
   input wire [NUM_PHASES-1:0] isn_phase_oc;
   input wire [NUM_RAILS-1:0] isn_total_oc;
   input wire [NUM_RAILS-1:0] prot_run;
+  input wire [NUM_RAILS-1:0] prot_uv_en;
 
   output reg [NUM_RAILS*NC-1:0] prot_cand;
   output reg [NUM_RAILS*NC*VAL_W-1:0] prot_cand_value;
@@ -134,7 +136,7 @@ module lvr_prot_detect #(
         prot_smp_uv_th = prot_uv_th[r*LVR_VTH_W+:LVR_VTH_W];
         prot_smp_blank = ref_prebias[r];
         prot_smp_abs = ref_abs_check[r];
-        prot_smp_uv_ok = prot_run[r] && !ref_prebias[r];
+        prot_smp_uv_ok = prot_uv_en[r] && !ref_prebias[r];
         prot_smp_rail = r[LVR_RAIL_CH_W-1:0];
       end
     end
@@ -217,7 +219,7 @@ module lvr_prot_detect #(
     prot_smp_uv_ok_now = 1'b0;
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       if (prot_smp_rail_s1 == r[LVR_RAIL_CH_W-1:0]) begin
-        prot_smp_uv_ok_now = prot_run[r] && !ref_prebias[r];
+        prot_smp_uv_ok_now = prot_uv_en[r] && !ref_prebias[r];
       end
     end
   end

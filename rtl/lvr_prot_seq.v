@@ -24,6 +24,7 @@ module lvr_prot_seq (
     prot_rail_clear,
     prot_state,
     prot_run,
+    prot_uv_en,
     prot_start,
     prot_shutdown,
     prot_hold_low,
@@ -61,6 +62,7 @@ module lvr_prot_seq (
   output reg prot_rail_clear;
   output reg [LVR_RAIL_ST_W-1:0] prot_state;
   output reg prot_run;
+  output reg prot_uv_en;
   output reg prot_start;
   output reg prot_shutdown;
   output reg prot_hold_low;
@@ -83,7 +85,7 @@ module lvr_prot_seq (
   always @* begin
     prot_allow = {NC{prot_st_run}};
     prot_allow[LVR_FC_OV] = prot_st_run || prot_st_wait || (prot_st_shutdown && !prot_hold);
-    prot_allow[LVR_FC_UV] = prot_st_run && !ref_prebias;
+    prot_allow[LVR_FC_UV] = prot_uv_en && !ref_prebias;
     prot_allow[LVR_FC_OT] = (prot_state != LVR_RAIL_OFF);
     prot_fire = prot_cand & prot_allow;
   end
@@ -165,6 +167,9 @@ module lvr_prot_seq (
   wire prot_hold_next = prot_ov_fire || (prot_hold && !(prot_st_shutdown && prot_release));
   wire prot_next_run = (prot_state_next == LVR_RAIL_SOFTSTART) ||
       (prot_state_next == LVR_RAIL_ON) || (prot_state_next == LVR_RAIL_SOFTSTOP);
+  // Undervoltage is judged only after soft-start. A light-load soft-start in
+  // diode emulation lags its ramp by design and would otherwise trip it.
+  wire prot_next_uv = (prot_state_next == LVR_RAIL_ON) || (prot_state_next == LVR_RAIL_SOFTSTOP);
   wire prot_next_stopped = (prot_state_next == LVR_RAIL_SHUTDOWN) ||
       (prot_state_next == LVR_RAIL_WAIT) || (prot_state_next == LVR_RAIL_LATCHED);
 
@@ -177,6 +182,7 @@ module lvr_prot_seq (
     if (!rst_n) begin
       prot_state <= LVR_RAIL_OFF;
       prot_run <= 1'b0;
+      prot_uv_en <= 1'b0;
       prot_start <= 1'b0;
       prot_shutdown <= 1'b0;
       prot_hold_low <= 1'b0;
@@ -184,6 +190,7 @@ module lvr_prot_seq (
     end else begin
       prot_state <= prot_state_next;
       prot_run <= prot_next_run;
+      prot_uv_en <= prot_next_uv;
       prot_start <= prot_start_next;
       prot_shutdown <= prot_next_stopped && !prot_hold_next;
       prot_hold_low <= (prot_state_next == LVR_RAIL_SHUTDOWN) && prot_hold_next;

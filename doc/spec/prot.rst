@@ -108,8 +108,8 @@ phase OC        SOFTSTART, ON, SOFTSTOP
 total OC        SOFTSTART, ON, SOFTSTOP
 overvoltage     SOFTSTART, ON, SOFTSTOP, WAIT, and SHUTDOWN while the hold
                 is not running
-undervoltage    SOFTSTART, ON, SOFTSTOP with ``ref_prebias`` low, in each of
-                cycles T, T+1 and D
+undervoltage    ON, SOFTSTOP with ``ref_prebias`` low, in each of cycles T,
+                T+1 and D
 overtemp        every state but OFF (LATCHED only records it)
 input UV        SOFTSTART, ON, SOFTSTOP
 loss of fb      SOFTSTART, ON, SOFTSTOP
@@ -129,10 +129,14 @@ error ADC codes:
   ``efe_err >= 0``.
 * Release sample: ``efe_sat`` low and ``m < 16 * OV_REL``.
 
-The undervoltage gating keeps a rail that is off, stopping by fault, waiting
-or starting into pre-bias from reporting undervoltage. Otherwise the
-discharging output after any shutdown would trip undervoltage, latch a rail
-that should retry and fill the capture with a false event.
+The undervoltage gating keeps a rail that is off, starting, stopping by fault
+or waiting from reporting undervoltage. Otherwise the discharging output after
+any shutdown would trip undervoltage, latch a rail that should retry and fill
+the capture with a false event. Soft-start is excluded because the output
+follows the ramp with a lag by design. At no load in diode emulation every
+pulse is at the minimum on-time, and the output can fall more than 50 mV
+behind the ramp, which would trip undervoltage before the rail ever reached
+ON.
 
 **Tracking reference.** ``ov_ref`` (13 bits, reset 0) follows the DAC code up
 at once and down only on a good sample. In every cycle C,
@@ -251,6 +255,11 @@ cycle 104 after the input undervoltage, it would have found the rail in
 WAIT, sent it back to SHUTDOWN and latched it. An input undervoltage in
 cycle 104 after the overtemperature is not recorded at all, because the rail
 is LATCHED by then and input undervoltage fires only while the rail runs.
+
+An undervoltage sample of rail 0 in cycle 100, the last SOFTSTART cycle
+(``ref_ss_done`` high), is decided in cycle 102 with the rail ON. It is not
+recorded, because the rail was not ON or SOFTSTOP in cycle T. The same
+sample in cycle 101 fires in cycle 103.
 
 A W1C of the UV bit in cycle 250 while a new UV event fires in 250: from
 251 the bit is set, the capture holds the event of cycle 250 with

@@ -14,6 +14,9 @@ static constexpr uint32_t kDacMask = 0x1FFF;
 
 static bool switching(int state) { return state == RAIL_SOFTSTART || state == RAIL_ON || state == RAIL_SOFTSTOP; }
 
+// Undervoltage is judged only once soft-start has ended
+static bool uv_judged(int state) { return state == RAIL_ON || state == RAIL_SOFTSTOP; }
+
 // Response codes as a set, with 3 treated as latch
 static uint32_t response_bit(int code) { return 1u << (code == RESP_HICCUP ? 0 : code == RESP_RETRY ? 1 : 2); }
 
@@ -36,7 +39,7 @@ void ProtModel::step(const ProtInputs& in) {
     const ProtRail& st = rails_[r];
     const ProtConfig& cfg = cfg_[r];
     Candidate& cand = fresh[r];
-    cand.uv_ok = switching(st.state) && !in.ref_prebias[r];
+    cand.uv_ok = uv_judged(st.state) && !in.ref_prebias[r];
 
     if (in.efe_valid && in.efe_rail == r) {
       const int64_t err = in.efe_err;
@@ -87,7 +90,7 @@ void ProtModel::step(const ProtInputs& in) {
 
   // The middle stage also needs the undervoltage gating of its T + 1
   for (int r = 0; r < rails_n_; r++)
-    pipe_[r][1].uv_ok = pipe_[r][1].uv_ok && switching(rails_[r].state) && !in.ref_prebias[r];
+    pipe_[r][1].uv_ok = pipe_[r][1].uv_ok && uv_judged(rails_[r].state) && !in.ref_prebias[r];
 
   uint32_t fault_set = 0;
   uint32_t fault_clear = 0;
@@ -105,7 +108,7 @@ void ProtModel::step(const ProtInputs& in) {
     if (runs) fired |= dec.classes & run_classes;
     const bool ov_allowed = runs || state == RAIL_WAIT || (state == RAIL_SHUTDOWN && !st.hold);
     if (ov_allowed) fired |= dec.classes & (1u << FC_OV);
-    if (runs && dec.uv_ok && !in.ref_prebias[r]) fired |= dec.classes & (1u << FC_UV);
+    if (uv_judged(state) && dec.uv_ok && !in.ref_prebias[r]) fired |= dec.classes & (1u << FC_UV);
     if (state != RAIL_OFF) fired |= dec.classes & (1u << FC_OT);
 
     uint32_t value[kClasses];

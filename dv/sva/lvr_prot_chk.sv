@@ -59,6 +59,7 @@ module lvr_prot_chk #(
     wire uv_sample = my_sample && ($signed(efe_err) > $signed({6'd0, uv_th, 4'd0}));
     wire abs_sample = my_sample && ref_abs_check[r] && ($signed(efe_err) <= 0);
     wire switching = prot_run[r] && !ref_prebias[r];
+    wire uv_judged = switching && (state == LVR_RAIL_ON || state == LVR_RAIL_SOFTSTOP);
     wire stopped = prot_shutdown[r] || prot_hold_low[r];
     wire [NC-1:0] fire = prot_fire[r*NC+:NC];
     wire [NC-1:0] first = prot_first_fault[r*NC+:NC];
@@ -72,7 +73,7 @@ module lvr_prot_chk #(
     logic [7:0] retry_q;
     logic live_fire_q;
     logic [2:0] uv_pipe;
-    logic [1:0] switching_pipe;
+    logic [1:0] judged_pipe;
     logic [2:0] abs_pipe;
     logic live_q;
 
@@ -85,7 +86,7 @@ module lvr_prot_chk #(
         retry_q <= '0;
         live_fire_q <= 1'b0;
         uv_pipe <= '0;
-        switching_pipe <= '0;
+        judged_pipe <= '0;
         abs_pipe <= '0;
         live_q <= 1'b0;
       end else begin
@@ -95,8 +96,8 @@ module lvr_prot_chk #(
         first_q <= first;
         retry_q <= retry;
         live_fire_q <= (|fire) && live_state;
-        uv_pipe <= {uv_pipe[1:0], uv_sample && switching};
-        switching_pipe <= {switching_pipe[0], switching};
+        uv_pipe <= {uv_pipe[1:0], uv_sample && uv_judged};
+        judged_pipe <= {judged_pipe[0], uv_judged};
         abs_pipe <= {abs_pipe[1:0], abs_sample};
         live_q <= live_state;
       end
@@ -132,8 +133,7 @@ module lvr_prot_chk #(
 
     // Shutdown or hold three cycles after an offending sample
     a_uv_response :
-    assert property (@(posedge clk) disable iff (!ready)
-        uv_pipe[2] && (&switching_pipe) |-> stopped)
+    assert property (@(posedge clk) disable iff (!ready) uv_pipe[2] && (&judged_pipe) |-> stopped)
     else $error("rail %0d undervoltage sample not answered in 3 cycles", r);
 
     a_abs_response :
@@ -144,10 +144,10 @@ module lvr_prot_chk #(
     assert property (@(posedge clk) disable iff (!ready) live_fire_q |-> stopped)
     else $error("rail %0d fault without shutdown or hold", r);
 
-    // No undervoltage while switching is not permitted
+    // Undervoltage only in ON or SOFTSTOP while switching without pre-bias
     a_uv_gated :
-    assert property (@(posedge clk) disable iff (!ready) fire[LVR_FC_UV] |-> switching)
-    else $error("rail %0d undervoltage while not switching", r);
+    assert property (@(posedge clk) disable iff (!ready) fire[LVR_FC_UV] |-> uv_judged)
+    else $error("rail %0d undervoltage in state %0d or while not switching", r, state);
 
     // First fault loads only from zero, with the classes that fired
     a_first_from_zero :

@@ -539,6 +539,63 @@ static void test_uv_hiccup() {
   report("uv_hiccup", tb, "T=" + std::to_string(t) + " restart_after_wait=" + std::to_string(start_at - wait_start));
 }
 
+// Undervoltage is judged only after soft-start: the same sample is ignored in
+// SOFTSTART, including its last cycle, and fires in ON
+static void test_uv_softstart_blanked() {
+  Tb tb;
+  int runs = 0;
+  for (int r = 0; r < kRails; r++) {
+    tb.reset();
+    tb.in_.phase_map = split_map();
+    tb.cfg_[r].resp.fill(RESP_HICCUP);
+    tb.ref_auto_ = false;
+    tb.in_.rail_en[r] = true;
+    tb.run_until(r, RAIL_SOFTSTART, 50);
+    tb.run(5);
+
+    // One sample beyond the threshold, three cycles to its decision and after
+    while ((tb.cycle_ % kSamplePeriod) == uint64_t(tb.offset_[r])) tb.tick();
+    tb.inject(FC_UV, r);
+    for (int k = 0; k < 6; k++) {
+      tb.tick();
+      if (tb.state(r) != RAIL_SOFTSTART || tb.shutdown(r)) tb.error("undervoltage sample acted in SOFTSTART");
+    }
+
+    // An output lagging the ramp for a while
+    tb.err_level_[r] = 16 * int64_t(tb.cfg_[r].uv_th) + 100;
+    tb.run(20 * kSamplePeriod);
+    tb.err_level_[r] = 0;
+    tb.run(kSamplePeriod);
+
+    // The last SOFTSTART cycle, decided in ON
+    while ((tb.cycle_ % kSamplePeriod) == uint64_t(tb.offset_[r])) tb.tick();
+    tb.in_.ref_ss_done[r] = true;
+    tb.inject(FC_UV, r);
+    tb.tick();
+    tb.in_.ref_ss_done[r] = false;
+    if (tb.state(r) != RAIL_ON) tb.error("rail did not go on to ON after soft-start");
+    tb.run(20);
+    if (tb.state(r) != RAIL_ON) tb.error("rail left ON after a sample taken in SOFTSTART");
+    if (tb.status(r) != 0 || tb.first_fault(r) != 0 || tb.cap_value(r, FC_UV) != 0)
+      tb.error("undervoltage recorded from a SOFTSTART sample");
+
+    // The same sample in ON fires and shuts the rail down at T + 3
+    while ((tb.cycle_ % kSamplePeriod) == uint64_t(tb.offset_[r])) tb.tick();
+    tb.inject(FC_UV, r);
+    tb.run(3);
+    if (tb.status(r) != (1u << FC_UV)) tb.error("STATUS not UV at T + 3 of a sample in ON");
+    if (tb.first_fault(r) != (1u << FC_UV)) tb.error("FIRST_FAULT not UV at T + 3 of a sample in ON");
+    if (!tb.shutdown(r) || tb.state(r) != RAIL_SHUTDOWN) tb.error("not SHUTDOWN at T + 3 of a sample in ON");
+    if (!(tb.cap_value(r, FC_UV) >> 31)) tb.error("UV capture not valid at T + 3 of a sample in ON");
+    tb.ref_auto_ = true;
+    tb.run(100);
+    runs++;
+  }
+  if (tb.fired_[FC_UV] != unsigned(runs))
+    tb.error("undervoltage fired " + std::to_string(tb.fired_[FC_UV]) + " times, expected " + std::to_string(runs));
+  report("uv_softstart_blanked", tb, "rails=" + std::to_string(runs));
+}
+
 static void test_retry_latch() {
   Tb tb;
   tb.reset();
@@ -921,6 +978,7 @@ int main(int argc, char** argv) {
   if (want("start")) test_start_stop();
   if (want("otedge")) test_ot_release_edge();
   if (want("uv")) test_uv_hiccup();
+  if (want("uvss")) test_uv_softstart_blanked();
   if (want("retry")) test_retry_latch();
   if (want("single")) test_single_classes();
   if (want("two")) test_two_in_one_cycle();

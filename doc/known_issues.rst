@@ -71,11 +71,8 @@ Weaknesses
        rail's last 16 (see Feed-forward in the interface specification). It
        adds half a sample period of delay to the loop on average, and the
        committed coefficients keep 49 to 50 degrees of phase margin with it,
-       just under the 50 degrees of the coefficient design method. Its
-       22-bit add sits in front of lvr_ff's first multiply stage, which is
-       more than the pipeline rule allows in one stage. The timing figures
-       of ``make synth`` were measured before it was added. It belongs to
-       none of the twelve units, so it has no mutant share.
+       just under the 50 degrees of the coefficient design method. It
+       belongs to none of the twelve units, so it has no mutant share.
    * - Start after a stop
      - The command average takes every record, run or not, so the first 15
        on-time commands after a start average the preset command with the

@@ -224,21 +224,22 @@ release).
 Known failures
 --------------
 
-These tests failed in the last run of both builds (67 of 80 passed) and stay
-in the suite.
+``downslew_light_load_de`` fails on both builds and stays in the suite. The
+cause and the fix it needs are in the known issues. The other failures of
+earlier runs (the interleave at start, the soft-start hand-over, the starts
+into a pre-biased load and the slow code wander at some target 1 points)
+were fixed in the design and now pass.
 
-* ``interleave_at_start`` (both): every ``phm_offset`` is 0 when the phases
-  become active, and all phases of the rail rise together on the first
-  pulse. The offsets reach their targets only later.
-* ``softstart_handover`` (both): with the default 50 mV window a start at the
-  default slew trips in soft-start or at the hand-over.
-* ``soft_start_stop`` (large): 113 mV of overshoot at the hand-over.
-* ``restart_into_prebias_load`` (both) and ``prebias_start`` (large): after
-  pre-bias clears, the compensator starts from zero, the output falls behind
-  the ramp while the integrator catches up, and UV latches the rail.
-* ``downslew_light_load_de`` (both): the return to diode emulation after the
-  down-slew trips UV with the default window.
-* ``target1_v1200_l100`` (small), ``target1_v0500_l010`` and
-  ``target1_v1000_l050`` (large, rail 1): the code wanders slowly between
-  adjacent codes, with an off-harmonic line of 0.25 to 0.54 LSB. The mean
-  error and the code range meet target 1 at these points.
+Planned tests for later units
+-----------------------------
+
+* Telemetry in diode emulation: a phase at 12 V in, 0.75 V out, 100 nH and
+  500 kHz with an 83.3 ns on-time. Pin and the energy accumulator must
+  follow the plant's input power (2.34 W per phase at a 4.69 A mid-on-time
+  sample) within target 4, which fails if Pin is computed from the current
+  already scaled to a period average (1.56 W).
+* Shed and re-add across load steps: the rail totals and telemetry match
+  the plant, and no phase is added and shed in a loop.
+* Target 3 with plus and minus 10% DCR mismatch.
+* A large-build load step from three active phases: every mapped phase
+  joins the overlap at once.

@@ -174,3 +174,9 @@ the reset tree are missing from the figures. Recovery and removal at the
 reset pins were not checked. The figures say whether the RTL meets its
 pipeline rule. They do not sign off timing, which is the job of the layout
 run.
+
+After the command average was added between lvr_comp and lvr_ff, the small
+build was synthesized and timed again with ``make synth-small``: 70,324
+cells, worst setup slack +861.3 ps at WC and worst hold slack +26.9 ps at
+BC. Its add ends in lvr_ff's input register, and no path through it is
+among the worst. The large build was not run again.

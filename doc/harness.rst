@@ -202,5 +202,6 @@ gain margin. A set designed with the average in the model gave 52 to 54
 degrees, but the restart into a pre-biased, loaded output then failed on the
 large build, so the committed sets stay. With the harness
 coefficients the loop is slow next to diode-emulation start-up: a rail
-started or restarted into a load at the default soft-start slew can trip
-undervoltage before the integrator catches up.
+started into a load at the default soft-start slew falls behind its ramp.
+Undervoltage is not judged during soft-start, so the rail still reaches ON,
+and the integrator preset at the end of soft-start takes up the difference.

@@ -194,6 +194,21 @@ hs_short_startup               phase 0's high side shorted before the rail
 vin_uv_no_false_uv             VIN_UV on retry, UV on latch: a sag to 7 V shuts
                                the rail down, it waits and restarts, and the UV
                                bit and capture stay empty
+efe_outlier_filter             EFE_OUTLIER threshold 20 codes with at most 1, 2
+                               and 3 replaced samples while rail 0 regulates:
+                               one-sample glitches of +40 and -40 codes and a
+                               5-sample step of +40 codes at the error ADC; the
+                               outlier flag of every sample, COUNTS[31:16] and
+                               the replaced part of the step (equal to the
+                               limit) match the rule applied to the codes sent;
+                               STATUS.EFE_OUTLIER set
+softstop_forced_conduction     soft-stop from 0.75 V at no load, once with
+                               DE_EN clear and once set: every active phase of
+                               rail 0 driven low between pulses in SOFTSTOP,
+                               ``ref_down`` high, the output within 30 mV above
+                               the reference while it is at least 150 mV (at
+                               most 40,000 cycles after entry with DE_EN set)
+                               and below 30 mV at the end
 =============================  ================================================
 
 Cover points
@@ -217,9 +232,8 @@ checked by reading the logs. It is not yet collected as functional coverage.
 
 Not covered yet: overtemperature, phase and total overcurrent (inputs are
 zero in this release), two or three fault classes in one cycle at the top,
-the outlier filter and EFE_CAL at the top, a change of PWM_PERIOD, and load
-steps of hundreds of amps (they need the transient response of a later
-release).
+EFE_CAL at the top, a change of PWM_PERIOD, and load steps of hundreds of
+amps (they need the transient response of a later release).
 
 Known failures
 --------------

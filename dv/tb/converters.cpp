@@ -26,14 +26,19 @@ PortSample ErrorAdc::tick(uint64_t cycle, const std::vector<double>& output,
                           const std::vector<uint32_t>& dac) {
     // conversions that start now
     for (size_t r = 0; r < rails.size(); ++r) {
-        const ErrorAdcRail& cfg = rails[r];
+        ErrorAdcRail& cfg = rails[r];
         int start_slot = ((cfg.arrival - cfg.latency) % kFrame + kFrame) % kFrame;
         if (static_cast<int>(cycle % kFrame) != start_slot || cfg.stall) continue;
         double ref = dac[r] * kDacLsb;
         double v = output[r];
         if (cfg.noise > 0.0) v += std::normal_distribution<double>(0.0, cfg.noise * kLsb)(rng_);
+        int offset = cfg.offset;
+        if (cfg.glitch_samples > 0) {
+            --cfg.glitch_samples;
+            offset += cfg.glitch_codes;
+        }
         queue_.push_back({cycle + static_cast<uint64_t>(cfg.latency), static_cast<int>(r),
-                          convert(ref, v, cfg.offset)});
+                          convert(ref, v, offset)});
     }
 
     PortSample out;

@@ -18,6 +18,8 @@ struct ErrorAdcRail {
     int offset = 0;        // codes added to every conversion
     double noise = 0.0;    // rms, codes
     bool stall = false;
+    int glitch_samples = 0;  // conversions still to be moved by glitch_codes
+    int glitch_codes = 0;
 };
 
 class ErrorAdc {

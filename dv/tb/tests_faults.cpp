@@ -533,3 +533,215 @@ LVR_TEST(restart_into_prebias_load) {
     c.expect(back, "restart into the pre-biased, loaded output did not reach ON");
     finish(env, "restart_into_prebias_load", c);
 }
+
+// Error ADC glitches and steps against the outlier filter, at several
+// replacement limits
+LVR_TEST(efe_outlier_filter) {
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    c.expect(env.start_rails(0.75, 0.1), "rails did not reach ON");
+    env.h.run(20000);
+    const int rail = 0;
+    const int threshold = 20;
+    const int jump = 40;
+    const int burst = 5;
+    const int latency = env.h.eadc.rails[rail].latency;
+    const std::vector<uint64_t>& sent = env.h.eadc_sent[rail];
+    const std::vector<int>& codes = env.h.eadc_code_sent[rail];
+    uint64_t efe_before = env.sb.counts.efe;
+
+    // delivered record of the sample sent in `cycle`, 3 cycles later
+    auto record_of = [&](uint64_t cycle) -> const EfeRecord* {
+        for (auto it = env.h.efe_log.rbegin(); it != env.h.efe_log.rend(); ++it) {
+            if (it->cycle + 16 < cycle) break;
+            if (it->rail == rail && it->cycle >= cycle + 2 && it->cycle <= cycle + 4) return &*it;
+        }
+        return nullptr;
+    };
+    // first sample index carrying a glitch set in `cycle`
+    auto first_glitched = [&](uint64_t cycle) {
+        size_t k = 0;
+        while (k < sent.size() && sent[k] < cycle + static_cast<uint64_t>(latency)) ++k;
+        return k;
+    };
+
+    for (int limit : {1, 2, 3}) {
+        c.expect(env.rail_write(rail, LVR_R_EFE_OUTLIER,
+                                LVR_FIELD_SET(LVR_EFE_OUTLIER_TH, threshold) |
+                                    LVR_FIELD_SET(LVR_EFE_OUTLIER_MAX, limit)),
+                 "EFE_OUTLIER write failed");
+        c.expect(env.commit(rail), "EFE_OUTLIER commit did not apply");
+        env.h.run(400);
+        env.write(LVR_RAIL_REG(rail, LVR_R_STATUS), LVR_STATUS_EFE_OUTLIER);
+        env.h.run(40);
+        uint32_t counts_clear = env.rail_read(rail, LVR_R_COUNTS);
+        c.expect(LVR_FIELD_GET(counts_clear, LVR_COUNTS_OUTLIER) == 0,
+                 fmt("M=%.0f: outlier count %.0f after the clear", limit,
+                     LVR_FIELD_GET(counts_clear, LVR_COUNTS_OUTLIER)));
+        size_t window = codes.size();
+
+        // isolated glitches up and down
+        env.h.eadc.rails[rail].glitch_codes = jump;
+        env.h.eadc.rails[rail].glitch_samples = 1;
+        uint64_t up_at = env.h.cycle;
+        env.h.run(16 * 30);
+        env.h.eadc.rails[rail].glitch_codes = -jump;
+        env.h.eadc.rails[rail].glitch_samples = 1;
+        uint64_t down_at = env.h.cycle;
+        env.h.run(16 * 30);
+        // a step held for a burst of samples
+        env.h.eadc.rails[rail].glitch_codes = jump;
+        env.h.eadc.rails[rail].glitch_samples = burst;
+        uint64_t burst_at = env.h.cycle;
+        env.h.run(16 * 60);
+        size_t window_end = codes.size();
+        env.h.run(40);
+
+        // the rule on the codes sent, from the last sample before the window
+        int last = codes[window - 1];
+        int run = 0;
+        int expected = 0;
+        std::vector<bool> replaced(codes.size(), false);
+        for (size_t k = window; k < window_end; ++k) {
+            if (std::abs(codes[k] - last) > threshold && run < limit) {
+                replaced[k] = true;
+                ++run;
+                ++expected;
+            } else {
+                last = codes[k];
+                run = 0;
+            }
+        }
+        size_t up = first_glitched(up_at), down = first_glitched(down_at), step = first_glitched(burst_at);
+        c.expect(step + burst < window_end, "burst samples not delivered");
+        c.expect(replaced[up] && replaced[down], fmt("M=%.0f: isolated glitch not out of threshold", limit));
+        int rule_burst = 0;
+        for (int k = 0; k < burst; ++k) rule_burst += replaced[step + k];
+        c.expect(rule_burst == limit, fmt("M=%.0f: rule replaces %.0f of the burst", limit, rule_burst));
+
+        // what the front end delivered
+        int seen = 0, seen_burst = 0;
+        bool missing = false;
+        for (size_t k = window; k < window_end; ++k) {
+            const EfeRecord* rec = record_of(sent[k]);
+            if (!rec) {
+                missing = true;
+                continue;
+            }
+            seen += rec->outlier;
+            c.expect(rec->outlier == replaced[k],
+                     fmt("M=%.0f: sample %.0f code %.0f outlier flag %.0f", limit, static_cast<double>(k - window),
+                         codes[k], rec->outlier));
+            if (k >= step && k < step + burst) seen_burst += rec->outlier;
+        }
+        c.expect(!missing, "calibrated sample missing from the front-end stream");
+        const EfeRecord* accepted = record_of(sent[step + limit]);
+        c.expect(accepted && !accepted->outlier,
+                 fmt("M=%.0f: burst sample %.0f not accepted", limit, limit + 1));
+        uint32_t status = env.rail_read(rail, LVR_R_STATUS);
+        uint32_t count = LVR_FIELD_GET(env.rail_read(rail, LVR_R_COUNTS), LVR_COUNTS_OUTLIER);
+        env.print_figure("efe_outlier_filter", fmt("M %.0f expected %.0f count %.0f burst_replaced %.0f", limit,
+                                                   expected, count, seen_burst) +
+                                                   " status " + hex(status));
+        c.expect(status & LVR_STATUS_EFE_OUTLIER, fmt("M=%.0f: STATUS.EFE_OUTLIER not set", limit));
+        c.expect(static_cast<int>(count) == expected,
+                 fmt("M=%.0f: COUNTS outliers %.0f, rule gives %.0f", limit, count, expected));
+        c.expect(seen == expected, fmt("M=%.0f: %.0f outlier records, rule gives %.0f", limit, seen, expected));
+        c.expect(seen_burst == limit, fmt("M=%.0f: %.0f of the burst replaced", limit, seen_burst));
+        c.expect(env.h.rail_now[rail].seq_state == kOn, "rail left ON");
+    }
+    c.expect(env.sb.counts.efe > efe_before, "scoreboard compared no calibrated sample");
+    finish(env, "efe_outlier_filter", c);
+}
+
+// Soft-stop at no load pulls the output down in forced conduction
+static std::string softstop_forced(TestEnv& env, const std::string& name, bool de_en) {
+    env.h.watchdog = env.h.cycle + 3000000;
+    env.reset_all();
+    env.prot_vout = kWideWindow;
+    Checker c;
+    const int rail = 0;
+    if (de_en)
+        for (int r = 0; r < kRails; ++r)
+            env.rail_write(r, LVR_R_PWM_CTRL, LVR_RST_PWM_CTRL | LVR_FIELD_SET(LVR_PWM_CTRL_DE, 1));
+    c.expect(env.start_rails(0.75, 0.0), "rails did not reach ON");
+    env.h.run(20000);
+    // SS_SLEW 0x40 is 1/4 DAC LSB per 40 ns sample, 1.5625 mV/us
+    env.h.run(200);
+    env.enable_rail(rail, false);
+    bool entered = env.h.run_until([&] { return env.h.rail_now[rail].seq_state == LVR_SEQ_SOFTSTOP; }, 2000);
+    c.expect(entered, "SOFTSTOP not entered");
+
+    // The loop lags the 1.5625 mV/us ramp; 30 mV is 19 us of lag, several
+    // times the loop's settling time. Below Vin x MIN_ON / PERIOD, 120 mV at
+    // the reset limits, every pulse is at least MIN_ON long and the output
+    // cannot follow until the command reaches zero, so the bound holds while
+    // the reference is at least 150 mV. With DE_EN set the rail enters
+    // SOFTSTOP above the reference, and only forced conduction brings it down.
+    const double above_limit = 30e-3;
+    const double floor_reference = 150e-3;
+    const uint64_t converge_limit = 40000;
+    const int grace = 8;  // ref_down and the drive follow the state change
+    uint64_t in_stop = 0, checked = 0, floating = 0, down_low = 0, converged_at = 0;
+    bool converged = false;
+    double worst_above = -1.0, last_output = 0.0, entry_above = 0.0;
+    std::string first_float;
+    while (entered && env.h.rail_now[rail].seq_state == LVR_SEQ_SOFTSTOP && env.h.cycle < env.h.watchdog - 1000) {
+        last_output = env.h.plant.rails[rail].output;
+        double reference = env.h.dac(rail) * ErrorAdc::kDacLsb;
+        if (in_stop == 0) entry_above = last_output - reference;
+        if (in_stop >= static_cast<uint64_t>(grace)) {
+            if (!env.h.rail_now[rail].down) ++down_low;
+            for (int p = 0; p < kPhases; ++p) {
+                if (env.h.phase_rail[p] != rail || !env.h.phase_now[p].active || env.h.pin_level(p)) continue;
+                ++checked;
+                if (!env.h.pin_drive(p)) {
+                    if (first_float.empty())
+                        first_float = fmt("phase %.0f off between pulses at cycle %.0f of SOFTSTOP", p,
+                                          static_cast<double>(in_stop));
+                    ++floating;
+                }
+            }
+            if (!converged && last_output - reference < above_limit) {
+                converged = true;
+                converged_at = in_stop;
+            }
+            if (converged && reference >= floor_reference)
+                worst_above = std::max(worst_above, last_output - reference);
+        }
+        ++in_stop;
+        env.h.step();
+    }
+    bool off = env.wait_state(rail, LVR_SEQ_OFF, 2000);
+    env.print_figure(name, fmt("softstop_cycles %.0f phase_cycles_checked %.0f phase_cycles_off %.0f",
+                               static_cast<double>(in_stop), static_cast<double>(checked),
+                               static_cast<double>(floating)) +
+                               fmt(" de_en %.0f entry_above_ref_mv %.2f converged_cycle %.0f", de_en,
+                                   entry_above * 1e3, static_cast<double>(converged_at)) +
+                               fmt(" worst_above_ref_mv %.2f output_at_end_mv %.2f", worst_above * 1e3,
+                                   last_output * 1e3));
+    c.expect(converged && converged_at <= converge_limit,
+             fmt("output not within %.0f mV of the reference after %.0f cycles", above_limit * 1e3,
+                 static_cast<double>(converge_limit)));
+    c.expect(off, "soft-stop did not reach OFF");
+    c.expect(checked > 0, "no phase cycle checked during SOFTSTOP");
+    c.expect(floating == 0, first_float + fmt(" (%.0f phase cycles in all)", static_cast<double>(floating)));
+    c.expect(down_low == 0, "ref_down low during SOFTSTOP");
+    c.expect(worst_above < above_limit, fmt("output %.2f mV above the reference", worst_above * 1e3));
+    // the reference ends at zero, so the same bound holds at the end
+    c.expect(last_output < above_limit, fmt("output %.2f mV at the end of SOFTSTOP", last_output * 1e3));
+    std::string inv;
+    if (!env.invariants_ok(inv) && c.reason.empty()) c.reason = inv;
+    return c.reason.empty() ? c.reason : (de_en ? "DE_EN set: " : "DE_EN clear: ") + c.reason;
+}
+
+// Once with light-load diode emulation disabled and once with it enabled
+LVR_TEST(softstop_forced_conduction) {
+    std::string plain = softstop_forced(env, "softstop_forced_conduction", false);
+    if (!plain.empty()) std::printf("  %s\n", plain.c_str());
+    std::string de = softstop_forced(env, "softstop_forced_conduction", true);
+    std::string reason = plain.empty() ? de : plain;
+    env.report("softstop_forced_conduction", reason.empty(), reason);
+}

@@ -114,15 +114,16 @@ See doc/known_issues.rst.
 
 ## Measured results
 
-These figures come from `make test` (seed 7). The suite as a whole reported
-186 passed and 4 failed. The failing tests are `downslew_light_load_de`
-(overvoltage trips on a down-slew at light load) and `softstart_handover`
-(the rail faults at the hand-over from soft-start at no load), each on both
-builds.
+These figures come from one run of `.ci/run` (`make lint elab test mutants`,
+seed 7) on a clean clone. `make test` reported 194 passed and 0 failed, with
+two known failures listed in `dv/tests/known_failures.txt`: the
+`downslew_light_load_de` test of each build (see doc/known_issues.rst).
 
-Target 1 at 12 V input passes at all 12 points on both builds. The table
-gives the mean output error against the setpoint. In every run the error
-ADC held code 0 in steady state.
+**Target 1** (`make test`, the `target1_*` tests of `test-top-small` and
+`test-top-large`): at 12 V input all 12 points pass on both builds. The table
+gives the mean output error against the setpoint. In every run the error ADC
+held code 0 in steady state, and no off-harmonic spectral line of the code
+reached the limit-cycle threshold of 0.25 LSB.
 
 | setpoint (V) | load (%) | small (mV) | large rail 0 (mV) | large rail 1 (mV) |
 |---|---|---|---|---|
@@ -138,6 +139,22 @@ ADC held code 0 in steady state.
 | 1.20 | 10 | 0.002 | 0.015 | -0.038 |
 | 1.20 | 50 | -0.061 | 0.088 | -0.051 |
 | 1.20 | 100 | -0.118 | 0.104 | 0.050 |
+
+**Target 2** (`make test-comp`): lvr_comp matches the C++ reference model
+bit for bit in every test, and the worst deviation from a double-precision
+SciPy model of the same coefficients, unsaturated and with the pole at its
+limit, is 0.506 output LSB against the 1 LSB of the target.
+
+Targets 3 and 4 need units of a later release and were not measured.
+
+**Mutants** (`make mutants`): 24 of the 30 rows are drawn. 19 are caught by
+the tests of their target and 5 are proved equivalent to the original unit
+by eqy. The other 6 rows wait for units that are not built yet.
+
+**Timing** (`make synth`, outside CI, before placement): see
+doc/timing.rst. No path fails at either corner. The worst setup slack at
+the slow corner is +766.3 ps on the large build (143,505 cells) and +861.3 ps
+on the small one (70,324 cells).
 
 The worst latency from an error sample to its on-time record, measured by
 the top-level checker over the whole suite, is 22 cycles against the budget

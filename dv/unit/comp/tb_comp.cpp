@@ -15,6 +15,7 @@
 
 #include "Vlvr_comp.h"
 #include "lvr_model.h"
+#include "../vl_bits.h"
 
 using namespace lvr;
 
@@ -47,32 +48,6 @@ static constexpr int kWindow = 5;
 // A phase-count change must be in use at every boundary this many cycles later
 static constexpr uint64_t kScalerBound = 32;
 static constexpr uint64_t kSwapReadyBound = 32;
-
-// ---------------------------------------------------------------------------
-// Bit access for narrow and wide Verilator signals
-
-template <typename T>
-typename std::enable_if<std::is_integral<T>::value>::type put_bits(T& sig, int lsb, int width, uint64_t value) {
-  const uint64_t mask = ((width >= 64) ? ~0ull : ((1ull << width) - 1)) << lsb;
-  sig = T((uint64_t(sig) & ~mask) | ((value << lsb) & mask));
-}
-
-template <std::size_t W>
-void put_bits(VlWide<W>& sig, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    uint32_t& word = sig[bit / 32];
-    if ((value >> i) & 1)
-      word |= 1u << (bit % 32);
-    else
-      word &= ~(1u << (bit % 32));
-  }
-}
-
-template <typename T>
-uint64_t get_bits(const T& sig, int lsb, int width) {
-  return (uint64_t(sig) >> lsb) & ((width >= 64) ? ~0ull : ((1ull << width) - 1));
-}
 
 // ---------------------------------------------------------------------------
 

@@ -14,6 +14,7 @@
 
 #include "Vlvr_prot.h"
 #include "lvr_model.h"
+#include "../vl_bits.h"
 
 using namespace lvr;
 
@@ -37,39 +38,6 @@ static constexpr int kCapW = 32;
 static constexpr int kSamplePeriod = 16;
 static constexpr uint64_t kWatchdog = 3000000;
 static const char* kClassName[kClasses] = {"phase_oc", "total_oc", "ov", "uv", "ot", "vin_uv", "lof"};
-
-template <typename T>
-typename std::enable_if<std::is_integral<T>::value>::type put_bits(T& sig, int lsb, int width, uint64_t value) {
-  const uint64_t mask = ((width >= 64) ? ~0ull : ((1ull << width) - 1)) << lsb;
-  sig = T((uint64_t(sig) & ~mask) | ((value << lsb) & mask));
-}
-
-template <std::size_t W>
-void put_bits(VlWide<W>& sig, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    uint32_t& word = sig[bit / 32];
-    if ((value >> i) & 1)
-      word |= 1u << (bit % 32);
-    else
-      word &= ~(1u << (bit % 32));
-  }
-}
-
-template <typename T>
-typename std::enable_if<std::is_integral<T>::value, uint64_t>::type get_bits(const T& sig, int lsb, int width) {
-  return (uint64_t(sig) >> lsb) & ((width >= 64) ? ~0ull : ((1ull << width) - 1));
-}
-
-template <std::size_t W>
-uint64_t get_bits(const VlWide<W>& sig, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    if ((sig[bit / 32] >> (bit % 32)) & 1) value |= 1ull << i;
-  }
-  return value;
-}
 
 static std::mt19937_64 rng;
 static int64_t rand_range(int64_t lo, int64_t hi) { return std::uniform_int_distribution<int64_t>(lo, hi)(rng); }

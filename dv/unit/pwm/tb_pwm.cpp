@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vlvr_pwm.h"
+#include "../vl_bits.h"
 
 #ifndef TB_RAILS
 #define TB_RAILS 1
@@ -46,36 +47,6 @@ constexpr int kCfgMinOff = 23;
 constexpr int kCfgDmax = 35;
 constexpr int kCfgStale = 45;
 constexpr int kCfgDeEn = 49;
-
-// Bit access on Verilator port types
-template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
-void put_bits(T& sig, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; ++i) {
-    T mask = static_cast<T>(T(1) << (lsb + i));
-    if ((value >> i) & 1) sig |= mask; else sig &= static_cast<T>(~mask);
-  }
-}
-template <std::size_t W>
-void put_bits(VlWide<W>& sig, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; ++i) {
-    int b = lsb + i;
-    uint32_t mask = 1u << (b % 32);
-    if ((value >> i) & 1) sig[b / 32] |= mask; else sig[b / 32] &= ~mask;
-  }
-}
-template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
-uint64_t get_bits(const T& sig, int lsb, int width) {
-  return (static_cast<uint64_t>(sig) >> lsb) & ((width == 64) ? ~0ull : ((1ull << width) - 1));
-}
-template <std::size_t W>
-uint64_t get_bits(const VlWide<W>& sig, int lsb, int width) {
-  uint64_t v = 0;
-  for (int i = 0; i < width; ++i) {
-    int b = lsb + i;
-    v |= static_cast<uint64_t>((sig[b / 32] >> (b % 32)) & 1) << i;
-  }
-  return v;
-}
 
 struct Config {
   int period = 400;

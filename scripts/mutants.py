@@ -106,22 +106,28 @@ def draw(args):
     if args.unit not in shares:
         sys.exit(f"unknown unit {args.unit}")
     rows = read_tsv(TABLE)
-    if any(r[1] == args.unit for r in rows):
-        sys.exit(f"{args.unit} was drawn already; later draws only add rows of new units")
-    count, target, test, pattern = shares[args.unit]
+    share, target, test, pattern = shares[args.unit]
+    # A unit whose rows left the table (line gone) is topped up to its share
+    taken = [r for r in rows if r[1] == args.unit]
+    count = share - len(taken)
+    if count <= 0:
+        sys.exit(f"{args.unit} has its full share of {share}; later draws only add rows")
     files = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob(pattern))
     if not files:
         sys.exit(f"no RTL for {args.unit} matches {pattern}")
-    pool = shuf(candidates(files), args.unit)
+    used = {(r[2], r[5]) for r in taken}
+    seed = args.unit if not taken else f"{args.unit}{len(rows)}"
+    pool = [c for c in shuf(candidates(files), seed) if (c[0], c[3].strip()) not in used]
     control = [c for c in pool if c[2] == "control"]
     data = [c for c in pool if c[2] == "data"]
-    picked = control[: (count + 1) // 2] + data[: count // 2]
+    want = max(0, min(count, (share + 1) // 2 - sum(r[4] == "control" for r in taken)))
+    picked = control[:want] + data[: count - want]
     picked += [c for c in pool if c not in picked][: count - len(picked)]
     next_id = 1 + max([int(r[0][1:]) for r in rows] or [0])
     with open(TABLE, "a", newline="") as handle:
         writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
         for index, (name, number, kind, code) in enumerate(picked):
-            old, new = mutate(code, int(shuf(list(range(len(OPERATORS))), f"{args.unit}{index}")[0]))
+            old, new = mutate(code, int(shuf(list(range(len(OPERATORS))), f"{seed}{index}")[0]))
             head, tail = split_arrow(code)
             changed = head + tail.replace(old, new, 1)
             writer.writerow([f"M{next_id:02d}", args.unit, name, number, kind,

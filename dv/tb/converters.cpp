@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <iterator>
 
 void ErrorAdc::configure(int num_rails, uint32_t seed) {
     rails.assign(num_rails, ErrorAdcRail());
@@ -66,17 +67,57 @@ uint32_t CurrentAdc::convert(double current) {
     return static_cast<uint32_t>(std::clamp(code, 0.0, 1023.0));
 }
 
+uint32_t CurrentAdc::convert(int phase, double current) const {
+    double g = phase < static_cast<int>(gain.size()) ? gain[phase] : 1.0;
+    int o = phase < static_cast<int>(offset.size()) ? offset[phase] : 0;
+    double code = std::floor(g * current / kLsb + 0.5) + kZero + o;
+    return static_cast<uint32_t>(std::clamp(code, 0.0, 1023.0));
+}
+
+void CurrentAdc::enqueue(const CurrentSample& s) {
+    // kept in order of delivery; equal cycles keep their arrival order
+    auto it = queue_.end();
+    while (it != queue_.begin() && std::prev(it)->cycle > s.cycle) --it;
+    queue_.insert(it, s);
+}
+
 void CurrentAdc::strobe(uint64_t cycle, int phase, double current) {
-    queue_.push_back({cycle + static_cast<uint64_t>(latency), phase, convert(current)});
+    CurrentSample s;
+    s.cycle = cycle + static_cast<uint64_t>(latency);
+    s.strobe_cycle = cycle;
+    s.phase = phase;
+    s.code = convert(phase, current);
+    s.amps = current;
+    enqueue(s);
+    if (phase < static_cast<int>(repeat_.size()) && repeat_[phase] >= 0) {
+        s.cycle += static_cast<uint64_t>(repeat_[phase]);
+        s.injected = true;
+        enqueue(s);
+        repeat_[phase] = -1;
+    }
+}
+
+void CurrentAdc::inject(uint64_t cycle, int phase, uint32_t code) {
+    CurrentSample s;
+    s.cycle = cycle;
+    s.strobe_cycle = cycle;
+    s.phase = phase;
+    s.code = code & 0x3FF;
+    s.injected = true;
+    enqueue(s);
 }
 
 PortSample CurrentAdc::tick(uint64_t cycle) {
     PortSample out;
+    have_last = false;
     // one sample per cycle; strobes that meet queue up
-    if (!queue_.empty() && queue_.front().due <= cycle) {
+    if (!queue_.empty() && queue_.front().cycle <= cycle) {
+        last = queue_.front();
+        last.cycle = cycle;
+        have_last = true;
         out.valid = true;
-        out.data = queue_.front().code;
-        out.chan = static_cast<uint32_t>(queue_.front().phase);
+        out.data = last.code;
+        out.chan = static_cast<uint32_t>(last.phase);
         queue_.pop_front();
         ++delivered;
         return out;
@@ -135,8 +176,11 @@ PortSample TempAdc::tick(uint64_t cycle) {
     }
     size_t phase = slot % (n + 1);
     if (phase >= n) return out;
+    if (phase < missing.size() && missing[phase]) return out;
     out.valid = true;
     out.data = convert(celsius[phase]);
+    if (phase < forced_code.size() && forced_code[phase] >= 0)
+        out.data = static_cast<uint32_t>(forced_code[phase]) & 0x3FF;
     out.chan = static_cast<uint32_t>(phase);
     return out;
 }

@@ -51,6 +51,16 @@ private:
     std::mt19937 rng_;
 };
 
+// One current sample on the port, with what the converter saw
+struct CurrentSample {
+    uint64_t cycle = 0;         // cycle on the port
+    uint64_t strobe_cycle = 0;  // cycle of the istrobe it converts
+    int phase = 0;
+    uint32_t code = 0;
+    double amps = 0.0;          // inductor current at the strobe
+    bool injected = false;      // not caused by a strobe
+};
+
 class CurrentAdc {
 public:
     static constexpr double kLsb = 62.5e-3;
@@ -59,18 +69,31 @@ public:
     int pending_bad = 0;
     int bad_chan = 31;
     uint64_t delivered = 0;
+    // per-phase sensor error: code = zero + offset + gain * I / LSB
+    std::vector<double> gain;
+    std::vector<int> offset;
+    void configure(int num_phases) {
+        gain.assign(num_phases, 1.0);
+        offset.assign(num_phases, 0);
+        repeat_.assign(num_phases, -1);
+    }
     void reset() { queue_.clear(); }
     void strobe(uint64_t cycle, int phase, double current);
     PortSample tick(uint64_t cycle);
+    uint32_t convert(int phase, double current) const;
     static uint32_t convert(double current);
+    // error cases: a sample with no strobe behind it, and a second copy of
+    // a phase's next sample `gap` cycles after the first
+    void inject(uint64_t cycle, int phase, uint32_t code);
+    void repeat_next(int phase, int gap) { repeat_[phase] = gap; }
+    // the sample on the port in the latest tick, if any
+    bool have_last = false;
+    CurrentSample last;
 
 private:
-    struct Pending {
-        uint64_t due;
-        int phase;
-        uint32_t code;
-    };
-    std::deque<Pending> queue_;
+    void enqueue(const CurrentSample& s);
+    std::deque<CurrentSample> queue_;
+    std::vector<int> repeat_;
 };
 
 class VinAdc {
@@ -96,7 +119,14 @@ public:
     int bad_chan = 31;
     bool stall = false;
     std::vector<double> celsius;
-    void configure(int num_phases) { celsius.assign(num_phases, 50.0); }
+    // per-phase error cases: no samples at all, or a fixed raw code
+    std::vector<bool> missing;
+    std::vector<int> forced_code;
+    void configure(int num_phases) {
+        celsius.assign(num_phases, 50.0);
+        missing.assign(num_phases, false);
+        forced_code.assign(num_phases, -1);
+    }
     PortSample tick(uint64_t cycle);
     static uint32_t convert(double celsius);
 };

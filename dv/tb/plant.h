@@ -1,5 +1,6 @@
 // Power stage, inductor and output filter of each rail
 #pragma once
+#include <cstddef>
 #include <cstdint>
 #include <vector>
 
@@ -14,6 +15,15 @@ struct PlantPhase {
     double max_current = 0.0;
     bool high_side_short = false;
     StageMode mode = StageMode::Off;
+    // integrals since reset: charge through the inductor and from Vin, C
+    double charge = 0.0;
+    double input_charge = 0.0;
+};
+
+// Cumulative charge of a phase at one of its rising edges
+struct PlantRise {
+    double time;
+    double charge;
 };
 
 struct PlantRail {
@@ -31,6 +41,10 @@ struct PlantRail {
     // running average of the output for the measurement windows
     double sum_output = 0.0;
     double sum_time = 0.0;
+    // energy integrals since reset, J: from Vin, out of the phases, into the load
+    double energy_in = 0.0;
+    double energy_out = 0.0;
+    double energy_load = 0.0;
 };
 
 struct PlantEvent {
@@ -45,6 +59,9 @@ public:
     double switch_resistance = 1.0e-3;
     double short_resistance = 5.0e-3;
     double diode_drop = 0.6;
+    // Stages with synchronous diode emulation freewheel through the low-side
+    // switch in the off state and open it at zero current.
+    bool synchronous_de = false;
     double time = 0.0;
     std::vector<PlantPhase> phases;
     std::vector<PlantRail> rails;
@@ -60,6 +77,26 @@ public:
     double average_output(int rail) const;
     void clear_extremes();
 
+    // Period averages: charge at each rise of each phase, newest last
+    std::vector<std::vector<PlantRise>> rises;
+    static constexpr size_t kRiseHistory = 256;
+    // Average current of the phase from the rise at or before `time` to the
+    // next rise; false when that period is not complete yet
+    bool period_average(int phase, double time, double& amps) const;
+    // Snapshot of the integrals for windowed averages
+    struct Snapshot {
+        double time = 0.0;
+        std::vector<double> charge, input_charge;
+        std::vector<double> energy_in, energy_out, energy_load;
+    };
+    Snapshot snapshot() const;
+    // Mean phase current and rail powers between two snapshots
+    static double mean_current(const Snapshot& a, const Snapshot& b, int phase);
+    static double mean_power_in(const Snapshot& a, const Snapshot& b, int rail);
+    static double mean_power_out(const Snapshot& a, const Snapshot& b, int rail);
+    static double mean_power_load(const Snapshot& a, const Snapshot& b, int rail);
+
 private:
     void integrate(double dt);
+    void apply(const PlantEvent& e);
 };

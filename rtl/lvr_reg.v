@@ -72,12 +72,30 @@ module lvr_reg #(
     prot_cap_value,
     prot_cap_time,
     prot_retry_count,
+    isn_valid,
+    isn_phase,
+    isn_mid,
+    isn_phase_i,
+    isn_total,
+    isn_count,
+    isn_unexp,
+    isn_overrun,
+    isn_temp_err,
+    bal_trim,
+    tel_rdata,
+    tel_map,
+    tel_wable,
+    tel_irq,
     reg_cfg_ref,
     reg_cfg_efe,
     reg_cfg_ff,
     reg_cfg_pwm,
     reg_cfg_phm,
     reg_cfg_prot,
+    reg_cfg_isn,
+    reg_cfg_bal,
+    reg_isn_cal,
+    reg_ph_ind,
     reg_bank,
     reg_bank_gs,
     reg_active_bank,
@@ -87,7 +105,10 @@ module lvr_reg #(
     reg_phase_map,
     reg_phase_en,
     reg_fault_clr,
-    reg_timestamp
+    reg_timestamp,
+    reg_tel_addr,
+    reg_tel_wr,
+    reg_tel_wdata
 );
 
   // Shared include files define more names than one unit uses
@@ -177,6 +198,24 @@ module lvr_reg #(
   input wire [R*CAP_W-1:0] prot_cap_time;
   input wire [R*LVR_RETRY_W-1:0] prot_retry_count;
 
+  // Current sense and balance
+  input wire isn_valid;
+  input wire [LVR_PH_CH_W-1:0] isn_phase;
+  input wire [LVR_I_W-1:0] isn_mid;
+  input wire [N*LVR_I_W-1:0] isn_phase_i;
+  input wire [R*LVR_ITOT_W-1:0] isn_total;
+  input wire [R*LVR_ICNT_W-1:0] isn_count;
+  input wire [R-1:0] isn_unexp;
+  input wire [R-1:0] isn_overrun;
+  input wire [R-1:0] isn_temp_err;
+  input wire [N*LVR_TRIM_W-1:0] bal_trim;
+
+  // Telemetry registers, decoded by lvr_tel
+  input wire [LVR_APB_DW-1:0] tel_rdata;
+  input wire tel_map;
+  input wire tel_wable;
+  input wire tel_irq;
+
   // Committed configuration and banks
   output wire [R*LVR_CREF_W-1:0] reg_cfg_ref;
   output wire [R*LVR_CEFE_W-1:0] reg_cfg_efe;
@@ -184,6 +223,10 @@ module lvr_reg #(
   output wire [R*LVR_CPWM_W-1:0] reg_cfg_pwm;
   output wire [R*LVR_CPHM_W-1:0] reg_cfg_phm;
   output wire [R*LVR_CPROT_W-1:0] reg_cfg_prot;
+  output wire [R*LVR_CISN_W-1:0] reg_cfg_isn;
+  output wire [R*LVR_CBAL_W-1:0] reg_cfg_bal;
+  output wire [N*LVR_ISN_CAL_W-1:0] reg_isn_cal;
+  output wire [N*LVR_IND_W-1:0] reg_ph_ind;
   output wire [2*R*LVR_BANK_W-1:0] reg_bank;
   output wire [2*R*N*LVR_GS_W-1:0] reg_bank_gs;
   output wire [R-1:0] reg_active_bank;
@@ -194,6 +237,9 @@ module lvr_reg #(
   output wire [N-1:0] reg_phase_en;
   output wire [R*LVR_NCLASS-1:0] reg_fault_clr;
   output wire [LVR_TS_W-1:0] reg_timestamp;
+  output wire [LVR_APB_AW-1:0] reg_tel_addr;
+  output wire reg_tel_wr;
+  output wire [LVR_APB_DW-1:0] reg_tel_wdata;
 
   localparam integer DW = LVR_APB_DW;
   localparam integer AW = LVR_APB_AW;
@@ -205,6 +251,7 @@ module lvr_reg #(
   localparam integer PH_SHIFT = 4;
   localparam integer PH_INDEX_W = AW - 1 - PH_SHIFT;
   localparam integer PH_REG_W = 2;
+  localparam integer PHCFG_INDEX_W = 4;
   localparam integer EV_NUM = LVR_EV_W - LVR_EV_EFE_SAT;
   localparam integer CVT_NUM = 4;
   localparam integer LOST_W = LVR_NCLASS * LVR_LOST_W;
@@ -230,6 +277,7 @@ module lvr_reg #(
   localparam integer BUILD_PHASES_W = 5;
   localparam integer VERSION_W = 4;
   localparam integer F_SUM_CVT = 8;
+  localparam integer F_SUM_TEL = 9;
   localparam [DW-1:0] BUILD_VALUE = {
     {DW - F_BUILD_PHASES - BUILD_PHASES_W{1'b0}},
     N[BUILD_PHASES_W-1:0],
@@ -240,6 +288,11 @@ module lvr_reg #(
   };
 
   localparam [AW-1:0] GLB_ADDR = LVR_A_ID;
+  localparam [AW-1:0] PH_ADDR = LVR_A_PHASE_BASE;
+  localparam [AW-1:0] PHCFG_ADDR = LVR_A_PHCFG_BASE;
+  localparam integer TEL_WIN_LSB = 6;
+  localparam [AW-1:0] TEL_LID_ADDR = LVR_A_TEL_LID_BASE;
+  localparam [AW-1:0] TEL_PH_ADDR = LVR_A_TEL_PH_BASE;
   localparam [N-1:0] PHASE_EN_INIT = {N{1'b1}};
 
   // Base address of block number index
@@ -274,6 +327,13 @@ module lvr_reg #(
   wire [AW-1:0] reg_ph_rel_s1;
   wire [DW-1:0] reg_ph_rdata_s1;
   wire reg_ph_mapped_s1;
+  wire reg_phcfg_hit_s1;
+  wire [DW-1:0] reg_phcfg_rdata_s1;
+  wire reg_phcfg_mapped_s1;
+  wire reg_phcfg_ro_s1;
+  wire reg_tel_lid_hit_s1;
+  wire [R-1:0] reg_tel_rail_hit_s1;
+  wire reg_tel_hit_s1;
   reg [DW-1:0] reg_rdata_s1;
   reg reg_mapped_s1;
   reg reg_ro_s1;
@@ -287,6 +347,8 @@ module lvr_reg #(
   reg [WADDR_W-1:0] reg_waddr_s2;
   reg [DW-1:0] reg_wdata_s2;
   wire reg_glb_wr_s2;
+  wire reg_phcfg_wr_s2;
+  reg reg_tel_s2;
 
   // Global state
   reg [N-1:0] reg_phase_en_q;
@@ -318,7 +380,7 @@ module lvr_reg #(
   assign reg_decode_s1 = psel & ~(penable & pready);
 
   // Global block
-  assign reg_glb_hit_s1 = paddr[AW-1:PAGE_LSB] == GLB_ADDR[AW-1:PAGE_LSB];
+  assign reg_glb_hit_s1 = (paddr[AW-1:PAGE_LSB] == GLB_ADDR[AW-1:PAGE_LSB]) & ~reg_tel_lid_hit_s1;
   assign reg_glb_word_s1 = paddr[PAGE_LSB-1:2];
   assign reg_phase_map_lock = |reg_rail_busy;
 
@@ -358,8 +420,8 @@ module lvr_reg #(
     endcase
   end
 
-  // Phase blocks fill the top half of the map
-  assign reg_ph_hit_s1 = paddr >= LVR_A_PHASE_BASE;
+  // Phase status blocks
+  assign reg_ph_hit_s1 = paddr[AW-1:PAGE_LSB] == PH_ADDR[AW-1:PAGE_LSB];
   assign reg_ph_rel_s1 = paddr - LVR_A_PHASE_BASE;
 
   lvr_reg_phase #(
@@ -387,6 +449,44 @@ module lvr_reg #(
       .phase_map(reg_phase_map)
   );
 
+  // Phase configuration blocks
+  assign reg_phcfg_hit_s1 = paddr[AW-1:PAGE_LSB] == PHCFG_ADDR[AW-1:PAGE_LSB];
+  assign reg_phcfg_wr_s2 = reg_wr_s2 &
+      (reg_waddr_s2[WADDR_W-1:PAGE_LSB-2] == PHCFG_ADDR[AW-1:PAGE_LSB]);
+
+  lvr_reg_phcfg #(
+      .NUM_PHASES(N)
+  ) u_phcfg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_phase(paddr[PH_SHIFT+:PHCFG_INDEX_W]),
+      .rd_reg(paddr[2+:PH_REG_W]),
+      .rd_data(reg_phcfg_rdata_s1),
+      .rd_mapped(reg_phcfg_mapped_s1),
+      .rd_ro(reg_phcfg_ro_s1),
+      .wr_en(reg_phcfg_wr_s2),
+      .wr_phase(reg_waddr_s2[PH_SHIFT-2+:PHCFG_INDEX_W]),
+      .wr_reg(reg_waddr_s2[0+:PH_REG_W]),
+      .wr_data(reg_wdata_s2),
+      .isn_valid(isn_valid),
+      .isn_phase(isn_phase),
+      .isn_mid(isn_mid),
+      .isn_phase_i(isn_phase_i),
+      .bal_trim(bal_trim),
+      .isn_cal(reg_isn_cal),
+      .ph_ind(reg_ph_ind)
+  );
+
+  // Telemetry windows: lvr_tel decodes the address and answers in the
+  // same setup cycle. APB holds paddr through the access phase, so the
+  // address also qualifies the write strobe there.
+  assign reg_tel_addr = paddr;
+  assign reg_tel_lid_hit_s1 = paddr[AW-1:TEL_WIN_LSB] == TEL_LID_ADDR[AW-1:TEL_WIN_LSB];
+  assign reg_tel_hit_s1 = reg_tel_lid_hit_s1 | (|reg_tel_rail_hit_s1) |
+      (paddr[AW-1:TEL_WIN_LSB] == TEL_PH_ADDR[AW-1:TEL_WIN_LSB]);
+  assign reg_tel_wr = reg_wr_s2 & reg_tel_s2;
+  assign reg_tel_wdata = reg_wdata_s2;
+
   // Rails and their banks
   genvar r;
   genvar b;
@@ -394,12 +494,14 @@ module lvr_reg #(
     for (r = 0; r < R; r = r + 1) begin : g_rail
       localparam [AW-1:0] RAIL_ADDR = block_addr(LVR_A_RAIL_BASE, LVR_A_RAIL_STRIDE, r);
       localparam [AW-1:0] BANK_ADDR = block_addr(LVR_A_BANK_BASE, LVR_A_RAIL_STRIDE, r);
+      localparam [AW-1:0] TEL_ADDR = block_addr(LVR_A_TEL_RAIL_BASE, LVR_A_RAIL_STRIDE, r);
 
       wire rail_wr;
 
       assign reg_rail_busy[r] = reg_rail_en[r] |
           (prot_state[r*LVR_RAIL_ST_W+:LVR_RAIL_ST_W] != LVR_RAIL_OFF);
       assign reg_rail_hit_s1[r] = paddr[AW-1:PAGE_LSB] == RAIL_ADDR[AW-1:PAGE_LSB];
+      assign reg_tel_rail_hit_s1[r] = paddr[AW-1:PAGE_LSB] == TEL_ADDR[AW-1:PAGE_LSB];
       assign rail_wr = reg_wr_s2 & (reg_waddr_s2[WADDR_W-1:PAGE_LSB-2] == RAIL_ADDR[AW-1:PAGE_LSB]);
 
       lvr_reg_rail #(
@@ -447,12 +549,19 @@ module lvr_reg #(
           .cap_value(prot_cap_value[r*CAP_W+:CAP_W]),
           .cap_time(prot_cap_time[r*CAP_W+:CAP_W]),
           .retry_count(prot_retry_count[r*LVR_RETRY_W+:LVR_RETRY_W]),
+          .isn_total(isn_total[r*LVR_ITOT_W+:LVR_ITOT_W]),
+          .isn_count(isn_count[r*LVR_ICNT_W+:LVR_ICNT_W]),
+          .isn_unexp(isn_unexp[r]),
+          .isn_overrun(isn_overrun[r]),
+          .isn_temp_err(isn_temp_err[r]),
           .cfg_ref(reg_cfg_ref[r*LVR_CREF_W+:LVR_CREF_W]),
           .cfg_efe(reg_cfg_efe[r*LVR_CEFE_W+:LVR_CEFE_W]),
           .cfg_ff(reg_cfg_ff[r*LVR_CFF_W+:LVR_CFF_W]),
           .cfg_pwm(reg_cfg_pwm[r*LVR_CPWM_W+:LVR_CPWM_W]),
           .cfg_phm(reg_cfg_phm[r*LVR_CPHM_W+:LVR_CPHM_W]),
           .cfg_prot(reg_cfg_prot[r*LVR_CPROT_W+:LVR_CPROT_W]),
+          .cfg_isn(reg_cfg_isn[r*LVR_CISN_W+:LVR_CISN_W]),
+          .cfg_bal(reg_cfg_bal[r*LVR_CBAL_W+:LVR_CBAL_W]),
           .active_bank(reg_active_bank[r]),
           .swap_pending(reg_swap_pending[r]),
           .commit_pending(reg_commit_pending[r]),
@@ -506,6 +615,16 @@ module lvr_reg #(
       reg_mapped_s1 = reg_mapped_s1 | reg_ph_mapped_s1;
       reg_ro_s1 = 1'b1;
     end
+    if (reg_phcfg_hit_s1) begin
+      reg_rdata_s1  = reg_rdata_s1 | reg_phcfg_rdata_s1;
+      reg_mapped_s1 = reg_mapped_s1 | reg_phcfg_mapped_s1;
+      reg_ro_s1     = reg_ro_s1 | reg_phcfg_ro_s1;
+    end
+    if (reg_tel_hit_s1) begin
+      reg_rdata_s1  = reg_rdata_s1 | tel_rdata;
+      reg_mapped_s1 = reg_mapped_s1 | tel_map;
+      reg_ro_s1     = reg_ro_s1 | ~tel_wable;
+    end
     for (i = 0; i < R; i = i + 1) begin
       if (reg_rail_hit_s1[i]) begin
         reg_rdata_s1 = reg_rdata_s1 | reg_rail_rdata_s1[i*DW+:DW];
@@ -532,6 +651,7 @@ module lvr_reg #(
     reg_wr_s2 <= reg_decode_s1 & pwrite & ~reg_err_s1;
     reg_waddr_s2 <= paddr[AW-1:2];
     reg_wdata_s2 <= pwdata;
+    reg_tel_s2 <= reg_tel_hit_s1;
   end
 
   // Global registers
@@ -614,7 +734,7 @@ module lvr_reg #(
   // Interrupt
   assign reg_cvt_irq = |(reg_cvt_status & reg_cvt_mask);
   assign reg_irq_summary = {
-    {DW - F_SUM_CVT - 1{1'b0}}, reg_cvt_irq, {F_SUM_CVT - R{1'b0}}, reg_rail_irq
+    {DW - F_SUM_TEL - 1{1'b0}}, tel_irq, reg_cvt_irq, {F_SUM_CVT - R{1'b0}}, reg_rail_irq
   };
 
   always @(posedge clk or negedge rst_n) begin

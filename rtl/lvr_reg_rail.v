@@ -50,12 +50,19 @@ module lvr_reg_rail #(
     cap_value,
     cap_time,
     retry_count,
+    isn_total,
+    isn_count,
+    isn_unexp,
+    isn_overrun,
+    isn_temp_err,
     cfg_ref,
     cfg_efe,
     cfg_ff,
     cfg_pwm,
     cfg_phm,
     cfg_prot,
+    cfg_isn,
+    cfg_bal,
     active_bank,
     swap_pending,
     commit_pending,
@@ -127,6 +134,13 @@ module lvr_reg_rail #(
   localparam [WORD_W-1:0] W_PROT_RESP = LVR_R_PROT_RESP[7:2];
   localparam [WORD_W-1:0] W_PROT_RETRY = LVR_R_PROT_RETRY[7:2];
   localparam [WORD_W-1:0] W_PROT_OT = LVR_R_PROT_OT[7:2];
+  localparam [WORD_W-1:0] W_ISN_CTRL = LVR_R_ISN_CTRL[7:2];
+  localparam [WORD_W-1:0] W_ISN_TEMP = LVR_R_ISN_TEMP[7:2];
+  localparam [WORD_W-1:0] W_BAL_CTRL = LVR_R_BAL_CTRL[7:2];
+  localparam [WORD_W-1:0] W_BAL_LIMIT = LVR_R_BAL_LIMIT[7:2];
+  localparam [WORD_W-1:0] W_PROT_OC = LVR_R_PROT_OC[7:2];
+  localparam [WORD_W-1:0] W_PROT_TOC = LVR_R_PROT_TOC[7:2];
+  localparam [WORD_W-1:0] W_PROT_OV_HOLD = LVR_R_PROT_OV_HOLD[7:2];
   localparam [WORD_W-1:0] W_RAIL_CTRL = LVR_R_RAIL_CTRL[7:2];
   localparam [WORD_W-1:0] W_COMMIT = LVR_R_COMMIT[7:2];
   localparam [WORD_W-1:0] W_BANK_CTRL = LVR_R_BANK_CTRL[7:2];
@@ -141,13 +155,14 @@ module lvr_reg_rail #(
   localparam [WORD_W-1:0] W_LAST_U = LVR_R_LAST_U[7:2];
   localparam [WORD_W-1:0] W_LAST_TON = LVR_R_LAST_TON[7:2];
   localparam [WORD_W-1:0] W_VIN = LVR_R_VIN[7:2];
+  localparam [WORD_W-1:0] W_ISN_TOTAL = LVR_R_ISN_TOTAL[7:2];
   localparam [WORD_W-1:0] W_CAP_FIRST = LVR_R_CAP_BASE[7:2];
   localparam [WORD_W-1:0] W_CAP_LAST = to_word(to_int(W_CAP_FIRST) + 2 * LVR_NCLASS - 1);
   localparam integer CAP_SEL_W = 4;
 
   // Shadow words occupy the bottom of the block
-  localparam integer SH_WORDS = to_int(W_PROT_OT) + 1;
-  localparam [WORD_W-1:0] SH_LAST = W_PROT_OT;
+  localparam integer SH_WORDS = to_int(W_PROT_OV_HOLD) + 1;
+  localparam [WORD_W-1:0] SH_LAST = W_PROT_OV_HOLD;
   localparam integer SH_W = SH_WORDS * DW;
 
   // Field positions inside the register words
@@ -162,6 +177,13 @@ module lvr_reg_rail #(
   localparam integer F_VIN_REL = 16;
   localparam integer F_RETRIES = 16;
   localparam integer F_OT_REL = 16;
+  localparam integer F_FILT = 4;
+  localparam integer F_RETIRE = 16;
+  localparam integer F_TREF = 16;
+  localparam integer F_BAL_KP = 8;
+  localparam integer F_BAL_KI = 16;
+  localparam integer F_OC_CNT = 16;
+  localparam integer F_COUNT = 24;
 
   // Field widths that have no shared name
   localparam integer TRIM_W = LVR_CREF_HYST - LVR_CREF_TRIM;
@@ -188,6 +210,9 @@ module lvr_reg_rail #(
   localparam integer E_OUTLIER = LVR_EV_EFE_OUTLIER - LVR_EV_EFE_SAT;
   localparam integer E_OVERRUN = LVR_EV_COMP_OVERRUN - LVR_EV_EFE_SAT;
   localparam integer E_STALE = LVR_EV_STALE - LVR_EV_EFE_SAT;
+  localparam integer E_ISN_UNEXP = LVR_EV_ISN_UNEXP - LVR_EV_EFE_SAT;
+  localparam integer E_ISN_OVERRUN = LVR_EV_ISN_OVERRUN - LVR_EV_EFE_SAT;
+  localparam integer E_ISN_TEMP = LVR_EV_ISN_TEMP - LVR_EV_EFE_SAT;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function [DW-1:0] field_mask;
@@ -214,7 +239,7 @@ module lvr_reg_rail #(
         W_REF_CTRL: shadow_mask = field_mask(0, MSEL_W);
         W_EFE_CAL: shadow_mask = field_mask(0, LVR_EADC_W) | field_mask(F_GAIN, LVR_EFE_GAIN_W);
         W_EFE_OUTLIER: shadow_mask = field_mask(0, OUT_TH_W) | field_mask(F_OUT_MAX, LVR_OUT_MAX_W);
-        W_FF_CTRL: shadow_mask = field_mask(0, 1);
+        W_FF_CTRL: shadow_mask = field_mask(0, 1) | field_mask(F_FILT, LVR_FILT_W);
         W_FF_RECIP: shadow_mask = field_mask(0, LVR_RECIP_W);
         W_PWM_PERIOD: shadow_mask = field_mask(0, LVR_PER_W);
         W_PWM_MIN_ON: shadow_mask = field_mask(0, LVR_GUARD_W);
@@ -231,6 +256,15 @@ module lvr_reg_rail #(
         W_PROT_RESP: shadow_mask = field_mask(0, RESP_W);
         W_PROT_RETRY: shadow_mask = field_mask(0, LVR_WAIT_W) | field_mask(F_RETRIES, LVR_RETRY_W);
         W_PROT_OT: shadow_mask = field_mask(0, LVR_TADC_W) | field_mask(F_OT_REL, LVR_TADC_W);
+        W_ISN_CTRL: shadow_mask = field_mask(0, LVR_VF_W) | field_mask(F_RETIRE, LVR_RETIRE_W);
+        W_ISN_TEMP: shadow_mask = field_mask(0, LVR_TC_W) | field_mask(F_TREF, LVR_TREF_W);
+        W_BAL_CTRL:
+        shadow_mask = field_mask(0, 1) | field_mask(F_BAL_KP, LVR_BAL_GAIN_W) |
+            field_mask(F_BAL_KI, LVR_BAL_GAIN_W);
+        W_BAL_LIMIT: shadow_mask = field_mask(0, LVR_BAL_LIM_W);
+        W_PROT_OC: shadow_mask = field_mask(0, LVR_OC_LIM_W) | field_mask(F_OC_CNT, LVR_OC_CNT_W);
+        W_PROT_TOC: shadow_mask = field_mask(0, LVR_TOC_LIM_W);
+        W_PROT_OV_HOLD: shadow_mask = field_mask(0, LVR_OV_HOLD_W);
         default: shadow_mask = {DW{1'b0}};
       endcase
     end
@@ -245,7 +279,7 @@ module lvr_reg_rail #(
         W_REF_SS_SLEW: shadow_reset = 32'h0000_0040;
         W_REF_TRIM: shadow_reset = 32'h0004_0000;
         W_EFE_CAL: shadow_reset = 32'h0400_0000;
-        W_FF_CTRL: shadow_reset = 32'h0000_0001;
+        W_FF_CTRL: shadow_reset = 32'h0000_0041;
         W_FF_RECIP: shadow_reset = 32'h0006_D3A0;
         W_PWM_PERIOD: shadow_reset = 32'd400;
         W_PWM_MIN_ON: shadow_reset = 32'd128;
@@ -259,6 +293,13 @@ module lvr_reg_rail #(
         W_PROT_LOF: shadow_reset = 32'd64;
         W_PROT_RETRY: shadow_reset = 32'h0003_0064;
         W_PROT_OT: shadow_reset = 32'h02A4_02F4;
+        W_ISN_CTRL: shadow_reset = 32'h0004_0960;
+        W_ISN_TEMP: shadow_reset = 32'h0164_0000;
+        W_BAL_CTRL: shadow_reset = 32'h0010_1001;
+        W_BAL_LIMIT: shadow_reset = 32'h0000_0200;
+        W_PROT_OC: shadow_reset = 32'h0003_3C00;
+        W_PROT_TOC: shadow_reset = 32'h0007_FFFF;
+        W_PROT_OV_HOLD: shadow_reset = 32'd100;
         default: shadow_reset = {DW{1'b0}};
       endcase
     end
@@ -314,6 +355,7 @@ module lvr_reg_rail #(
       ff_fields[LVR_CFF_RECIP+:LVR_RECIP_W] = sh[W_FF_RECIP*DW+:LVR_RECIP_W];
       ff_fields[LVR_CFF_PERIOD+:LVR_PER_W] = sh[W_PWM_PERIOD*DW+:LVR_PER_W];
       ff_fields[LVR_CFF_DMAX+:LVR_DUTY_W] = sh[W_PWM_MAX_DUTY*DW+:LVR_DUTY_W];
+      ff_fields[LVR_CFF_FILT+:LVR_FILT_W] = sh[W_FF_CTRL*DW+F_FILT+:LVR_FILT_W];
     end
   endfunction
 
@@ -355,6 +397,32 @@ module lvr_reg_rail #(
       prot_fields[LVR_CPROT_RETRIES+:LVR_RETRY_W] = sh[W_PROT_RETRY*DW+F_RETRIES+:LVR_RETRY_W];
       prot_fields[LVR_CPROT_OT_TH+:LVR_TADC_W] = sh[W_PROT_OT*DW+:LVR_TADC_W];
       prot_fields[LVR_CPROT_OT_REL+:LVR_TADC_W] = sh[W_PROT_OT*DW+F_OT_REL+:LVR_TADC_W];
+      prot_fields[LVR_CPROT_OC_LIM+:LVR_OC_LIM_W] = sh[W_PROT_OC*DW+:LVR_OC_LIM_W];
+      prot_fields[LVR_CPROT_OC_CNT+:LVR_OC_CNT_W] = sh[W_PROT_OC*DW+F_OC_CNT+:LVR_OC_CNT_W];
+      prot_fields[LVR_CPROT_TOC_LIM+:LVR_TOC_LIM_W] = sh[W_PROT_TOC*DW+:LVR_TOC_LIM_W];
+      prot_fields[LVR_CPROT_OV_HOLD+:LVR_OV_HOLD_W] = sh[W_PROT_OV_HOLD*DW+:LVR_OV_HOLD_W];
+    end
+  endfunction
+
+  function [LVR_CISN_W-1:0] isn_fields;
+    input [SH_W-1:0] sh;
+    begin
+      isn_fields = {LVR_CISN_W{1'b0}};
+      isn_fields[LVR_CISN_VF+:LVR_VF_W] = sh[W_ISN_CTRL*DW+:LVR_VF_W];
+      isn_fields[LVR_CISN_RETIRE+:LVR_RETIRE_W] = sh[W_ISN_CTRL*DW+F_RETIRE+:LVR_RETIRE_W];
+      isn_fields[LVR_CISN_TC+:LVR_TC_W] = sh[W_ISN_TEMP*DW+:LVR_TC_W];
+      isn_fields[LVR_CISN_TREF+:LVR_TREF_W] = sh[W_ISN_TEMP*DW+F_TREF+:LVR_TREF_W];
+    end
+  endfunction
+
+  function [LVR_CBAL_W-1:0] bal_fields;
+    input [SH_W-1:0] sh;
+    begin
+      bal_fields = {LVR_CBAL_W{1'b0}};
+      bal_fields[LVR_CBAL_EN] = sh[W_BAL_CTRL*DW];
+      bal_fields[LVR_CBAL_KP+:LVR_BAL_GAIN_W] = sh[W_BAL_CTRL*DW+F_BAL_KP+:LVR_BAL_GAIN_W];
+      bal_fields[LVR_CBAL_KI+:LVR_BAL_GAIN_W] = sh[W_BAL_CTRL*DW+F_BAL_KI+:LVR_BAL_GAIN_W];
+      bal_fields[LVR_CBAL_LIMIT+:LVR_BAL_LIM_W] = sh[W_BAL_LIMIT*DW+:LVR_BAL_LIM_W];
     end
   endfunction
 
@@ -366,6 +434,8 @@ module lvr_reg_rail #(
   localparam [LVR_CPWM_W-1:0] PWM_INIT = pwm_fields(SH_INIT);
   localparam [LVR_CPHM_W-1:0] PHM_INIT = phm_fields(SH_INIT);
   localparam [LVR_CPROT_W-1:0] PROT_INIT = prot_fields(SH_INIT);
+  localparam [LVR_CISN_W-1:0] ISN_INIT = isn_fields(SH_INIT);
+  localparam [LVR_CBAL_W-1:0] BAL_INIT = bal_fields(SH_INIT);
 
   input wire clk;
   input wire rst_n;
@@ -417,6 +487,11 @@ module lvr_reg_rail #(
   input wire [CAP_W-1:0] cap_value;
   input wire [CAP_W-1:0] cap_time;
   input wire [LVR_RETRY_W-1:0] retry_count;
+  input wire [LVR_ITOT_W-1:0] isn_total;
+  input wire [LVR_ICNT_W-1:0] isn_count;
+  input wire isn_unexp;
+  input wire isn_overrun;
+  input wire isn_temp_err;
 
   // Committed copies and controls
   output reg [LVR_CREF_W-1:0] cfg_ref;
@@ -425,6 +500,8 @@ module lvr_reg_rail #(
   output reg [LVR_CPWM_W-1:0] cfg_pwm;
   output reg [LVR_CPHM_W-1:0] cfg_phm;
   output reg [LVR_CPROT_W-1:0] cfg_prot;
+  output reg [LVR_CISN_W-1:0] cfg_isn;
+  output reg [LVR_CBAL_W-1:0] cfg_bal;
   output reg active_bank;
   output reg swap_pending;
   output reg commit_pending;
@@ -497,6 +574,8 @@ module lvr_reg_rail #(
       cfg_pwm  <= PWM_INIT;
       cfg_phm  <= PHM_INIT;
       cfg_prot <= PROT_INIT;
+      cfg_isn  <= ISN_INIT;
+      cfg_bal  <= BAL_INIT;
     end else if (reg_commit_apply) begin
       cfg_ref  <= ref_fields(reg_shadow);
       cfg_efe  <= efe_fields(reg_shadow);
@@ -504,6 +583,8 @@ module lvr_reg_rail #(
       cfg_pwm  <= pwm_fields(reg_shadow);
       cfg_phm  <= phm_fields(reg_shadow);
       cfg_prot <= prot_fields(reg_shadow);
+      cfg_isn  <= isn_fields(reg_shadow);
+      cfg_bal  <= bal_fields(reg_shadow);
     end
   end
 
@@ -538,6 +619,9 @@ module lvr_reg_rail #(
   assign events[E_OUTLIER] = reg_efe_mine & efe_outlier;
   assign events[E_OVERRUN] = overrun;
   assign events[E_STALE] = stale & ~reg_stale_seen;
+  assign events[E_ISN_UNEXP] = isn_unexp;
+  assign events[E_ISN_OVERRUN] = isn_overrun;
+  assign events[E_ISN_TEMP] = isn_temp_err;
 
   assign reg_status_write = wr_en & (wr_word == W_STATUS);
   assign reg_event_clear = reg_status_write ? wr_data[LVR_EV_EFE_SAT+:EV_NUM] : {EV_NUM{1'b0}};
@@ -659,6 +743,10 @@ module lvr_reg_rail #(
         W_LAST_U: rd_data[LVR_U_W-1:0] = reg_last_u;
         W_LAST_TON: rd_data[LVR_TON_W-1:0] = reg_last_ton;
         W_VIN: rd_data[LVR_VIN_W-1:0] = vin;
+        W_ISN_TOTAL: begin
+          rd_data[LVR_ITOT_W-1:0] = isn_total;
+          rd_data[F_COUNT+:LVR_ICNT_W] = isn_count;
+        end
         default: begin
           rd_mapped = 1'b0;
           rd_ro = 1'b0;

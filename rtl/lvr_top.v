@@ -108,6 +108,7 @@ module lvr_top #(
   localparam integer RAIL_CLASS_W = NUM_RAILS * LVR_NCLASS;
   localparam integer BANK_ALL_W = NUM_BANKS * NUM_RAILS * LVR_BANK_W;
   localparam integer GS_ALL_W = NUM_BANKS * NUM_RAILS * NUM_PHASES * LVR_GS_W;
+  localparam integer CAL_ALL_W = NUM_PHASES * LVR_ISN_CAL_W;
 
   // Internal reset
   wire rst_sync_n;
@@ -182,6 +183,13 @@ module lvr_top #(
   wire [             NUM_PHASES-1:0] reg_phase_en;
   wire [           RAIL_CLASS_W-1:0] reg_fault_clr;
   wire [               LVR_TS_W-1:0] reg_timestamp;
+  wire [   NUM_RAILS*LVR_CISN_W-1:0] reg_cfg_isn;
+  wire [   NUM_RAILS*LVR_CBAL_W-1:0] reg_cfg_bal;
+  wire [              CAL_ALL_W-1:0] reg_isn_cal;
+  wire [   NUM_PHASES*LVR_IND_W-1:0] reg_ph_ind;
+  wire [             LVR_APB_AW-1:0] reg_tel_addr;
+  wire                               reg_tel_wr;
+  wire [             LVR_APB_DW-1:0] reg_tel_wdata;
 
   // Error front end outputs
   wire                               efe_valid;
@@ -237,6 +245,7 @@ module lvr_top #(
   wire [   NUM_PHASES*LVR_PER_W-1:0] phm_offset;
   wire [             NUM_PHASES-1:0] phm_ramping;
   wire [  NUM_PHASES*LVR_RAMP_W-1:0] phm_ramp_scale;
+  wire [              NUM_RAILS-1:0] phm_respace;
 
   // PWM outputs
   wire [              NUM_RAILS-1:0] pwm_period_start;
@@ -245,6 +254,8 @@ module lvr_top #(
   wire [   NUM_PHASES*LVR_TON_W-1:0] pwm_ph_ton;
   wire [             NUM_PHASES-1:0] pwm_de;
   wire [              NUM_RAILS-1:0] pwm_stale;
+  wire [   NUM_PHASES*LVR_TON_W-1:0] pwm_strobe_ton;
+  wire [             NUM_PHASES-1:0] pwm_strobe_de;
 
   // Protection outputs
   wire [NUM_RAILS*LVR_RAIL_ST_W-1:0] prot_state;
@@ -259,17 +270,101 @@ module lvr_top #(
   wire [     RAIL_CLASS_W*CAP_W-1:0] prot_cap_value;
   wire [  RAIL_CLASS_W*LVR_TS_W-1:0] prot_cap_time;
   wire [  NUM_RAILS*LVR_RETRY_W-1:0] prot_retry_count;
+  wire [             NUM_PHASES-1:0] prot_oc_cut;
 
-  // Units of a later release: driven with zero until they are built
-  wire [   NUM_RAILS*LVR_DACX_W-1:0] ff_droop;
+  // Current sense outputs
+  wire                               isn_valid;
+  wire [          LVR_RAIL_CH_W-1:0] isn_rail;
+  wire [            LVR_PH_CH_W-1:0] isn_phase;
+  wire                               isn_retire;
+  wire [                LVR_I_W-1:0] isn_mid;
+  wire [                LVR_I_W-1:0] isn_avg;
+  wire [              LVR_TON_W-1:0] isn_ton;
+  wire [            LVR_DUTYQ_W-1:0] isn_duty;
+  wire                               isn_de;
+  wire [     NUM_PHASES*LVR_I_W-1:0] isn_phase_i;
+  wire [   NUM_RAILS*LVR_ITOT_W-1:0] isn_total;
+  wire [   NUM_RAILS*LVR_ICNT_W-1:0] isn_count;
+  wire [              NUM_RAILS-1:0] isn_total_valid;
+  wire [              NUM_RAILS-1:0] isn_unexp;
+  wire [              NUM_RAILS-1:0] isn_overrun;
+  wire [              NUM_RAILS-1:0] isn_temp_err;
+
+  // Balance outputs
   wire [  NUM_PHASES*LVR_TRIM_W-1:0] bal_trim;
+
+  // Telemetry outputs
+  wire [    NUM_RAILS*LVR_INJ_W-1:0] tel_inj;
+  wire [             LVR_APB_DW-1:0] tel_rdata;
+  wire                               tel_map;
+  wire                               tel_wable;
+  wire                               tel_irq;
+
+  // Units of a later release, held at zero
+  wire [   NUM_RAILS*LVR_DACX_W-1:0] ff_droop;
   wire [              NUM_RAILS-1:0] nlt_hold;
-  wire [             NUM_PHASES-1:0] isn_phase_oc;
-  wire [              NUM_RAILS-1:0] isn_total_oc;
 
   assign ff_droop = {NUM_RAILS * LVR_DACX_W{1'b0}};
-  assign bal_trim = {NUM_PHASES * LVR_TRIM_W{1'b0}};
   assign nlt_hold = {NUM_RAILS{1'b0}};
+
+  // Not yet driven
+  assign pwm_strobe_ton = {NUM_PHASES * LVR_TON_W{1'b0}};
+  assign pwm_strobe_de = {NUM_PHASES{1'b0}};
+  assign phm_respace = {NUM_RAILS{1'b0}};
+  assign prot_oc_cut = {NUM_PHASES{1'b0}};
+  assign isn_valid = 1'b0;
+  assign isn_rail = {LVR_RAIL_CH_W{1'b0}};
+  assign isn_phase = {LVR_PH_CH_W{1'b0}};
+  assign isn_retire = 1'b0;
+  assign isn_mid = {LVR_I_W{1'b0}};
+  assign isn_avg = {LVR_I_W{1'b0}};
+  assign isn_ton = {LVR_TON_W{1'b0}};
+  assign isn_duty = {LVR_DUTYQ_W{1'b0}};
+  assign isn_de = 1'b0;
+  assign isn_phase_i = {NUM_PHASES * LVR_I_W{1'b0}};
+  assign isn_total = {NUM_RAILS * LVR_ITOT_W{1'b0}};
+  assign isn_count = {NUM_RAILS * LVR_ICNT_W{1'b0}};
+  assign isn_total_valid = {NUM_RAILS{1'b0}};
+  assign isn_unexp = {NUM_RAILS{1'b0}};
+  assign isn_overrun = {NUM_RAILS{1'b0}};
+  assign isn_temp_err = {NUM_RAILS{1'b0}};
+  assign bal_trim = {NUM_PHASES * LVR_TRIM_W{1'b0}};
+  assign tel_inj = {NUM_RAILS * LVR_INJ_W{1'b0}};
+  assign tel_rdata = {LVR_APB_DW{1'b0}};
+  assign tel_map = 1'b0;
+  assign tel_wable = 1'b0;
+  assign tel_irq = 1'b0;
+
+  // Nets of this release that no unit takes yet
+  wire unused_ok;
+
+  assign unused_ok = &{
+    1'b0,
+    reg_cfg_isn,
+    reg_cfg_bal,
+    reg_isn_cal,
+    reg_ph_ind,
+    reg_tel_addr,
+    reg_tel_wr,
+    reg_tel_wdata,
+    phm_respace,
+    pwm_strobe_ton,
+    pwm_strobe_de,
+    prot_oc_cut,
+    isn_rail,
+    isn_retire,
+    isn_avg,
+    isn_ton,
+    isn_duty,
+    isn_de,
+    isn_total_valid,
+    tel_inj
+  };
+
+  // Old overcurrent inputs of lvr_prot, until it takes the isn records
+  wire [NUM_PHASES-1:0] isn_phase_oc;
+  wire [ NUM_RAILS-1:0] isn_total_oc;
+
   assign isn_phase_oc = {NUM_PHASES{1'b0}};
   assign isn_total_oc = {NUM_RAILS{1'b0}};
 
@@ -342,12 +437,30 @@ module lvr_top #(
       .prot_cap_value   (prot_cap_value),
       .prot_cap_time    (prot_cap_time),
       .prot_retry_count (prot_retry_count),
+      .isn_valid        (isn_valid),
+      .isn_phase        (isn_phase),
+      .isn_mid          (isn_mid),
+      .isn_phase_i      (isn_phase_i),
+      .isn_total        (isn_total),
+      .isn_count        (isn_count),
+      .isn_unexp        (isn_unexp),
+      .isn_overrun      (isn_overrun),
+      .isn_temp_err     (isn_temp_err),
+      .bal_trim         (bal_trim),
+      .tel_rdata        (tel_rdata),
+      .tel_map          (tel_map),
+      .tel_wable        (tel_wable),
+      .tel_irq          (tel_irq),
       .reg_cfg_ref      (reg_cfg_ref),
       .reg_cfg_efe      (reg_cfg_efe),
       .reg_cfg_ff       (reg_cfg_ff),
       .reg_cfg_pwm      (reg_cfg_pwm),
       .reg_cfg_phm      (reg_cfg_phm),
       .reg_cfg_prot     (reg_cfg_prot),
+      .reg_cfg_isn      (reg_cfg_isn),
+      .reg_cfg_bal      (reg_cfg_bal),
+      .reg_isn_cal      (reg_isn_cal),
+      .reg_ph_ind       (reg_ph_ind),
       .reg_bank         (reg_bank),
       .reg_bank_gs      (reg_bank_gs),
       .reg_active_bank  (reg_active_bank),
@@ -357,7 +470,10 @@ module lvr_top #(
       .reg_phase_map    (reg_phase_map),
       .reg_phase_en     (reg_phase_en),
       .reg_fault_clr    (reg_fault_clr),
-      .reg_timestamp    (reg_timestamp)
+      .reg_timestamp    (reg_timestamp),
+      .reg_tel_addr     (reg_tel_addr),
+      .reg_tel_wr       (reg_tel_wr),
+      .reg_tel_wdata    (reg_tel_wdata)
   );
 
   // Error front end

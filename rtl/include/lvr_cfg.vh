@@ -32,7 +32,8 @@ localparam integer LVR_CFF_EN = 0;
 localparam integer LVR_CFF_RECIP = 1;
 localparam integer LVR_CFF_PERIOD = 24;
 localparam integer LVR_CFF_DMAX = 35;
-localparam integer LVR_CFF_W = 45;
+localparam integer LVR_CFF_FILT = 45;
+localparam integer LVR_CFF_W = 48;
 
 // PWM (committed, taken by lvr_pwm with the flagged on-time command)
 localparam integer LVR_CPWM_PERIOD = 0;
@@ -61,8 +62,30 @@ localparam integer LVR_CPROT_WAIT = 91;
 localparam integer LVR_CPROT_RETRIES = 107;
 localparam integer LVR_CPROT_OT_TH = 115;
 localparam integer LVR_CPROT_OT_REL = 125;
-localparam integer LVR_CPROT_W = 135;
+localparam integer LVR_CPROT_OC_LIM = 135;
+localparam integer LVR_CPROT_OC_CNT = 150;
+localparam integer LVR_CPROT_TOC_LIM = 154;
+localparam integer LVR_CPROT_OV_HOLD = 174;
+localparam integer LVR_CPROT_W = 190;
 localparam integer LVR_VTH_W = 8;
+
+// Current sense (committed)
+localparam integer LVR_CISN_VF = 0;
+localparam integer LVR_CISN_RETIRE = 12;
+localparam integer LVR_CISN_TC = 16;
+localparam integer LVR_CISN_TREF = 28;
+localparam integer LVR_CISN_W = 38;
+
+// Balance (committed)
+localparam integer LVR_CBAL_EN = 0;
+localparam integer LVR_CBAL_KP = 1;
+localparam integer LVR_CBAL_KI = 9;
+localparam integer LVR_CBAL_LIMIT = 17;
+localparam integer LVR_CBAL_W = 29;
+
+// Per-phase calibration (live): phase p at [p*LVR_ISN_CAL_W +: LVR_ISN_CAL_W]
+localparam integer LVR_CAL_OFS = 0;
+localparam integer LVR_CAL_GAIN = 10;
 
 // Coefficient bank, fixed part (storage; one per rail and bank)
 // Bank b of rail r occupies [(2*r+b)*W +: W].

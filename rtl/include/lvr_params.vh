@@ -71,3 +71,36 @@ localparam integer LVR_CAPV_W = 16;
 
 // Status counters
 localparam integer LVR_DROP_W = 16;
+
+// Current: 62.5 mA / 16 per LSB, signed
+localparam integer LVR_I_W = 16;
+localparam integer LVR_ITOT_W = 20;
+localparam integer LVR_ICNT_W = 5;
+localparam integer LVR_DUTYQ_W = 16;
+localparam integer LVR_IND_W = 10;
+
+// Current-sense calibration and compensation
+localparam integer LVR_ISN_OFS_W = 10;
+localparam integer LVR_ISN_GAIN_W = 11;
+localparam integer LVR_ISN_GAIN_FRAC = 10;
+localparam integer LVR_ISN_CAL_W = LVR_ISN_OFS_W + LVR_ISN_GAIN_W;
+localparam integer LVR_TC_W = 12;
+localparam integer LVR_TREF_W = LVR_TADC_W;
+localparam integer LVR_VF_W = 12;
+localparam integer LVR_RETIRE_W = 4;
+
+// Balance
+localparam integer LVR_BAL_GAIN_W = 8;
+localparam integer LVR_BAL_LIM_W = LVR_TRIM_W;
+
+// Overcurrent and overvoltage hold
+localparam integer LVR_OC_LIM_W = 15;
+localparam integer LVR_OC_CNT_W = 4;
+localparam integer LVR_TOC_LIM_W = 20;
+localparam integer LVR_OV_HOLD_W = 16;
+
+// Command filter length, log2
+localparam integer LVR_FILT_W = 3;
+
+// Loop identification injection, calibrated-error units
+localparam integer LVR_INJ_W = LVR_ERR_W;

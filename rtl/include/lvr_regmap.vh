@@ -43,6 +43,13 @@ localparam [7:0] LVR_R_PROT_LOF = 8'h4C;
 localparam [7:0] LVR_R_PROT_RESP = 8'h50;
 localparam [7:0] LVR_R_PROT_RETRY = 8'h54;
 localparam [7:0] LVR_R_PROT_OT = 8'h58;
+localparam [7:0] LVR_R_ISN_CTRL = 8'h5C;
+localparam [7:0] LVR_R_ISN_TEMP = 8'h60;
+localparam [7:0] LVR_R_BAL_CTRL = 8'h64;
+localparam [7:0] LVR_R_BAL_LIMIT = 8'h68;
+localparam [7:0] LVR_R_PROT_OC = 8'h6C;
+localparam [7:0] LVR_R_PROT_TOC = 8'h70;
+localparam [7:0] LVR_R_PROT_OV_HOLD = 8'h74;
 
 // Live rail registers
 localparam [7:0] LVR_R_RAIL_CTRL = 8'h80;
@@ -59,6 +66,7 @@ localparam [7:0] LVR_R_LOST = 8'hA8;
 localparam [7:0] LVR_R_LAST_U = 8'hAC;
 localparam [7:0] LVR_R_LAST_TON = 8'hB0;
 localparam [7:0] LVR_R_VIN = 8'hB4;
+localparam [7:0] LVR_R_ISN_TOTAL = 8'hB8;
 localparam [7:0] LVR_R_CAP_BASE = 8'hC0;
 localparam [7:0] LVR_R_CAP_STRIDE = 8'h08;
 localparam [7:0] LVR_R_CAP_VALUE = 8'h00;
@@ -85,3 +93,17 @@ localparam [3:0] LVR_P_STATUS = 4'h0;
 localparam [3:0] LVR_P_TON = 4'h4;
 localparam [3:0] LVR_P_SAMPLE = 4'h8;
 localparam [3:0] LVR_P_OFFSET = 4'hC;
+
+// Phase configuration blocks: phase p at LVR_A_PHCFG_BASE + p * LVR_A_PHASE_STRIDE
+localparam [11:0] LVR_A_PHCFG_BASE = 12'h900;
+localparam [3:0] LVR_Q_ISN_CAL = 4'h0;
+localparam [3:0] LVR_Q_IND = 4'h4;
+localparam [3:0] LVR_Q_CURRENT = 4'h8;
+localparam [3:0] LVR_Q_TRIM = 4'hC;
+
+// Telemetry windows, decoded by lvr_tel
+localparam [11:0] LVR_A_TEL_LID_BASE = 12'h040;
+localparam [11:0] LVR_A_TEL_LID_SIZE = 12'h040;
+localparam [11:0] LVR_A_TEL_RAIL_BASE = 12'h600;
+localparam [11:0] LVR_A_TEL_PH_BASE = 12'hA00;
+localparam [11:0] LVR_A_TEL_PH_SIZE = 12'h040;

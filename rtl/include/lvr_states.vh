@@ -33,7 +33,10 @@ localparam integer LVR_EV_EFE_SAT = 8;
 localparam integer LVR_EV_EFE_OUTLIER = 9;
 localparam integer LVR_EV_COMP_OVERRUN = 10;
 localparam integer LVR_EV_STALE = 11;
-localparam integer LVR_EV_W = 12;
+localparam integer LVR_EV_ISN_UNEXP = 12;
+localparam integer LVR_EV_ISN_OVERRUN = 13;
+localparam integer LVR_EV_ISN_TEMP = 14;
+localparam integer LVR_EV_W = 15;
 
 // Fault responses
 localparam integer LVR_RESP_W = 2;

@@ -1,7 +1,9 @@
 lvr_prot runs one sequencer per rail and watches seven fault classes per
-rail. Every input event goes through a fixed two-stage pipeline, so all
+rail. Every input event goes through a fixed two-stage pipeline, so the
 classes of all rails are decided in the same cycle relative to their inputs.
-The decision updates the status, capture and loss count of each class, the
+Phase overcurrent is the exception. Its predicted peak takes two wide
+products, so its records run through a four-stage pipeline of their own. The
+decision updates the status, capture and loss count of each class, the
 rail's FIRST_FAULT and the sequencer together, and every output of the unit
 is a register.
 
@@ -9,13 +11,16 @@ Timing convention
 ^^^^^^^^^^^^^^^^^
 
 For an input event in cycle T (``efe_valid``, ``ff_vin_valid[r]``,
-``tadc_ok``, ``isn_phase_oc[p]`` or ``isn_total_oc[r]`` high), the class
-**fires** in the decision cycle D = T + 2. Everything that the decision
+``tadc_ok`` or ``isn_total_valid[r]`` high), the class **fires** in the
+decision cycle D = T + 2. For a current record (``isn_valid`` high in cycle
+T) phase overcurrent fires in D = T + 4. Everything that the decision
 changes (STATUS, captures, LOST, FIRST_FAULT, RETRY_COUNT, the state and the
-control outputs) is visible from cycle D + 1 = T + 3. Loss of feedback has
-no input event and fires in the cycle given below.
+control outputs) is visible from cycle D + 1. Loss of feedback and the end
+of an overvoltage hold by its time limit have no input event and happen in
+the cycles given below.
 
-A detector reads its thresholds from ``reg_cfg_prot`` in cycle T. The
+A detector reads its thresholds from ``reg_cfg_prot`` in cycle T, except
+total overcurrent, which reads its limit in cycle T + 1. The
 sequencer reads the responses, wait, retry count, releases and ``reg_rail_en``
 in the cycle in which it decides. A W1C strobe (``reg_fault_clr``) acts in
 the cycle in which it is high.
@@ -154,8 +159,21 @@ goes to (or stays in) SHUTDOWN with ``prot_hold_low`` high, whatever other
 classes fire with it. The hold ends in the decision cycle of a release
 sample, and the state leaves SHUTDOWN in that same cycle by the table above.
 While the hold runs, overvoltage does not fire again, so a long overvoltage
-does not fill LOST. Note that the hold has no time limit. If the error
-stream stops during the hold, the phases stay low until a sample arrives.
+does not fill LOST.
+
+The hold also has a time limit, H = PROT_OV_HOLD in units of 1024 cycles,
+read in every cycle of the hold. A hold timer is 1 in the first cycle of
+the hold (the first cycle with ``prot_hold_low`` high) and counts up in
+every further cycle of it. In a cycle C in which H is nonzero, the timer is
+at least H x 1024 and no release sample is decided, the hold ends. The
+state stays SHUTDOWN in cycle C + 1 with ``prot_hold_low`` low and
+``prot_shutdown`` high, and leaves SHUTDOWN there by the table above, so the
+rail follows the response of the classes that fired. Without a release
+sample, ``prot_hold_low`` is therefore high for exactly H x 1024 cycles.
+We need the limit because loss of feedback is not judged in SHUTDOWN. If
+the error stream stops during the hold, the hold ends at its limit and the
+phases are turned off. With H = 0 the hold has no time limit. The reset
+value of 100 gives 102,400 cycles (256 us).
 
 **Overtemperature.** Sensor p belongs to phase p and to the rail that
 ``reg_phase_map[p]`` gives in cycle T (rail 0 in a one-rail build). A
@@ -167,11 +185,64 @@ reset to 0, so a rail without temperature samples is allowed to start.
 **Input undervoltage.** An ``ff_vin_valid[r]`` pulse with ``ff_vin[r] <
 PROT_VIN threshold`` is a candidate.
 
-**Overcurrent.** ``isn_phase_oc[p]`` in cycle T is a candidate of phase p's
-rail, and ``isn_total_oc[r]`` of rail r. When phase overcurrent fires, every
-phase of the rail that was high in T sets its ``prot_phase_fault`` bit in
-cycle D + 1. A phase fault bit stays set until its rail's next start or the
-rail going to OFF, and a set in the same cycle wins.
+**Phase overcurrent.** lvr_isn delivers at most one record per cycle. A
+record in cycle T (``isn_valid`` high) belongs to rail ``isn_rail`` and phase
+``isn_phase``. A retirement (``isn_retire`` high) is never an event. For a
+sample, with every value taken in cycle T:
+
+* i = ``isn_mid`` (signed, current LSB) and ton = ``isn_ton`` (1/512 cycle),
+* l = PH_IND of the phase (``reg_ph_ind``, nH),
+* I_lim = the PROT_OC limit of the rail (unsigned, current LSB),
+* v = max(20 x ``ff_vin`` - ``ref_dac``, 0), both of the rail, in 0.25 mV.
+
+The predicted peak is i plus half the ripple, v x ton / (6400 l) in current
+LSB. The sample is an **event** when the predicted peak is above the limit,
+which is evaluated exactly and without a divide:
+
+* l > 0: event when ``6400 x l x (I_lim - i) < v x ton``,
+* l = 0: event when i > I_lim (the ripple is not predicted).
+
+So with Vin at or below Vout the ripple term is zero, and the sample alone
+is compared with the limit. A sample exactly at the limit with no ripple is
+not an event. The two products are exact (at most 40 bits signed) and never
+saturate.
+
+Example: with the reset values (I_lim = 0x3C00, 60 A), l = 150 nH, Vin =
+12 V (ff_vin code 2400, so 20 x 2400 = 48,000) and Vout = 0.75 V (``ref_dac``
+3000), v is 45,000. A pulse of 25 cycles (6.25% of a 400-cycle period) has
+ton = 12,800, and the half ripple is 45,000 x 12,800 / 960,000 = 600 LSB
+(2.34 A). A sample at i = 14,720 (57.5 A) gives 960,000 x 640 = 614,400,000
+against 576,000,000, so it is not an event. At i = 14,800 the left side is
+537,600,000 and the sample is an event.
+
+For every event, ``prot_oc_cut`` of the phase is high in exactly cycle
+T + 4, whatever the rail's state and the count below. lvr_pwm then cuts the
+pulse in flight or, if none is in flight, skips the phase's next pulse.
+
+Each phase keeps a count of consecutive events (4 bits, reset 0). A sample
+of the phase sets it, from cycle T + 4, to ``min(count + 1, 15)`` if it is
+an event and to 0 if not, and a retirement sets it to 0. With C = the
+PROT_OC count of the rail in cycle T (0 acts as 1), the record is a
+candidate of the rail's phase overcurrent class when it is an event and the
+new count is at least C. When a rail's start is decided or the rail goes to
+OFF in cycle S, the counts of every phase that PHASE_MAP gives to the rail
+are 0 from cycle S + 1. That clear wins over a record with T + 4 = S + 1,
+but the record is still a candidate as above. When phase overcurrent
+fires, ``prot_phase_fault`` of the record's phase is set from cycle D + 1.
+A phase fault bit stays set until its rail's next start or the rail going
+to OFF, and a set in the same cycle wins.
+
+The budget from the record to the pins is met on both paths. The cut is
+high in cycle T + 4, so the pulse falls by edge T + 6. A fault fires in
+T + 4 and ``prot_shutdown`` and the phase fault are high from T + 5, so the
+phases are off by edge T + 7. In both cases the minimum on-time can force a
+later fall.
+
+**Total overcurrent.** For an ``isn_total_valid[r]`` pulse in cycle T, the
+rail's total ``isn_total[r]`` (signed, current LSB) and the PROT_TOC limit
+(unsigned) are taken in cycle T + 1. The pulse is a candidate when the total
+is above the limit. The reset limit 0x7FFFF is the largest total, so total
+overcurrent never fires with the reset value.
 
 **Loss of feedback.** A counter per rail (16 bits, saturating, reset 0)
 holds the number of consecutive cycles before the current one in which
@@ -214,9 +285,9 @@ in cycle D. The values are:
 ==============  ==============================================  ============
 class           value [15:0]                                    [20:16]
 ==============  ==============================================  ============
-phase OC        the rail's phases with ``isn_phase_oc`` high    lowest of
-                in T, bit p for phase p                         them
-total OC        0 (the event carries no value in this release)  0
+phase OC        ``isn_mid`` of the record (signed)              phase
+total OC        ``isn_total[r]`` in T + 1, shifted right by 4   0
+                (signed, 62.5 mA)
 overvoltage     ``efe_err`` saturated to 16 bits, signed        0
 undervoltage    ``efe_err`` saturated to 16 bits, signed        0
 overtemp        ``tadc_data``                                   sensor
@@ -231,7 +302,8 @@ other case. So FIRST_FAULT changes from one nonzero value to another only
 through zero, and it never blocks the capture of a later class.
 
 After reset the state is OFF and every status, capture, count, ``ov_ref``,
-hot flag and phase fault is zero.
+hot flag, hold timer, overcurrent count and phase fault is zero, and
+``prot_oc_cut`` is low.
 
 Examples
 ^^^^^^^^
@@ -264,3 +336,18 @@ sample in cycle 101 fires in cycle 103.
 A W1C of the UV bit in cycle 250 while a new UV event fires in 250: from
 251 the bit is set, the capture holds the event of cycle 250 with
 CAP_TIME equal to ``reg_timestamp`` in 250, and LOST for UV is 0.
+
+Phase overcurrent with the reset count of 3 and the response hiccup, on a
+rail that is ON: event records of phase 4 in cycles 1000, 1400 and 1800
+raise ``prot_oc_cut[4]`` in cycles 1004, 1404 and 1804. The third record
+brings the count to 3, so the class fires in cycle 1804, and from cycle
+1805 STATUS[0], the capture (``isn_mid`` of the record in 1800, phase 4),
+``prot_phase_fault[4]`` and ``prot_shutdown`` are set. Had the record in
+1400 not been an event, the count would have restarted from it and the
+class would fire only with the third event in a row after it.
+
+An overvoltage fires in cycle 500 with PROT_OV_HOLD = 2 and the response
+hiccup, and the error stream stops. ``prot_hold_low`` is high in cycles
+501 to 2548. The timer reaches 2048 in cycle 2548, so in cycle 2549 the
+state is SHUTDOWN with ``prot_shutdown`` high, and from cycle 2550 it is
+WAIT.

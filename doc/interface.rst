@@ -465,6 +465,16 @@ Protection and rail sequencing (lvr_prot)
 
 .. include:: spec/prot.rst
 
+Current sense (lvr_isn)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. include:: spec/isn.rst
+
+Current balance (lvr_bal)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. include:: spec/bal.rst
+
 Latency budget
 ~~~~~~~~~~~~~~
 
@@ -493,8 +503,8 @@ because the units above already depend on them.
 
 * lvr_isn retires a phase that stops switching by pushing a zero through its
   own pipeline, so the rail total never holds a stale current.
-* In diode emulation lvr_isn scales a sample by min(1, d Vin / Vout) for the
-  phase's period-average current, which feeds Iout, Pout and the totals.
+* In diode emulation lvr_isn scales a sample by
+  min(1, d (Vin + VF) / (Vout + VF)) for the phase's period-average current, which feeds Iout, Pout and the totals.
   It also passes the calibrated mid-on-time current, before that scaling,
   to lvr_tel, which computes Pin and the energy from it, because input
   current flows only during the on-time. For example at 12 V in, 0.75 V out,

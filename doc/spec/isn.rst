@@ -1,0 +1,236 @@
+lvr_isn turns the current ADC's samples into calibrated phase currents and
+keeps each rail's total current and the number of phases in it. Every
+sample goes through one pipeline that accepts a sample in every cycle, so
+all phases share one datapath and one set of multipliers. Per phase we keep
+only state: the strobe bookkeeping, the latest temperature, the phase's
+value in its rail's total and a retirement counter. The total is kept
+incrementally (``total += new - old``) by a single stage at the end of the
+pipeline, and a phase that stops switching is taken out of the total by a
+zero record that goes down the same pipeline.
+
+Timing convention
+^^^^^^^^^^^^^^^^^
+
+A sample **arrives** in cycle A when ``iadc_ok`` is high in cycle A (an
+out-of-range channel never reaches lvr_isn, because ``lvr_cvt_gate`` drops
+it, sets its CVT_STATUS bit and counts it). A record that **enters** the
+pipeline in cycle A, a sample or a retirement, is seen as follows:
+
+=========================================================  ==============
+event                                                      cycle
+=========================================================  ==============
+record enters (sample arrives, or retirement issued)       A
+``isn_unexp``, ``isn_overrun``, ``isn_temp_err`` pulse     A + 1
+record on ``isn_valid`` and its fields                     A + 10
+``isn_phase_i`` of the phase shows the new value           A + 11
+``isn_total_valid`` of the record's rail high              A + 11
+``isn_total`` and ``isn_count`` show the new value         A + 12
+=========================================================  ==============
+
+Every field of a record is held until the next record. Every output is a
+register. At most one record enters in a cycle, so there is at most one
+record per cycle on ``isn_valid``, and records leave in the order they
+entered. A sample uses ``reg_isn_cal``, ``reg_cfg_isn``, the phase's
+temperature and PHASE_MAP as they are in cycle A, and the rail factors of
+Diode emulation below.
+
+Phase, rail and strobes
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The rail of phase p, ``rail(p)``, is its PHASE_MAP bit in a two-rail build
+and 0 in a one-rail build. Each phase has a **pending** flag, clear after
+reset, and a latched on-time and diode-emulation bit.
+
+* In a cycle with ``istrobe[p]`` high, the phase latches
+  ``pwm_strobe_ton[p]`` and ``pwm_strobe_de[p]`` of that cycle and its
+  pending flag is set from the next cycle.
+* A sample of phase p that arrives while pending is set is **taken**. It
+  clears pending and uses the latched on-time and mode. If ``istrobe[p]``
+  is high in the same cycle, the sample belongs to the earlier strobe and
+  the new strobe sets pending again.
+* A sample of phase p that arrives while pending is clear is dropped: no
+  record, and ``isn_unexp[rail(p)]`` pulses. This includes a sample in the
+  same cycle as the first strobe, because the converter cannot have
+  sampled that pulse yet.
+* A strobe of phase p while pending is set, with no sample of p arriving in
+  that cycle, is an **overrun**: two strobes without a sample between them.
+  The newer strobe's on-time and mode replace the older ones, pending stays
+  set, so the next sample is taken as the newer pulse's, and
+  ``isn_overrun[rail(p)]`` pulses.
+
+There is no other overrun. Records of one phase may follow each other in
+consecutive cycles, because the old value of a phase is read at the stage
+that writes it, so they are applied in order. No event has a count.
+
+Calibration and temperature
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+For a taken sample with code ``c`` of phase p, with the phase's
+PH_ISN_CAL offset ``o`` (10 bits, unsigned) and gain ``g`` (11 bits, Q1.10):
+
+* ``i_cal = sat_16(((c - o) * g + 32) >>> 6)``, exact zero when c = o.
+
+With the reset calibration (o = 64, g = 1024) one code is 16 LSB of
+current (62.5 mA). Each phase keeps the latest temperature code ``t`` of
+its own sensor (``tadc_chan`` = p) and a valid flag, clear after reset. A
+temperature sample with a code from 1 to 1022 stores the code and sets the
+flag. A code of 0 or 1023 (a shorted or open sensor) clears the flag and
+keeps the old code. A temperature sample in cycle A counts for current
+samples from cycle A + 1. With the rail's TC (12 bits, 2^-16 per code) and
+TREF (10 bits) from ISN_TEMP:
+
+* ``k = min(max(65536 - TC * (t - TREF), 0), 131071)`` when the flag is
+  set, and ``k = 65536`` with ``isn_temp_err[rail(p)]`` pulsing when it is
+  clear (no valid temperature since reset, or the latest was out of range).
+  The event is raised whatever TC is.
+* ``i_t = sat_16((i_cal * k + 32768) >>> 16)``. With TC = 0, i_t = i_cal.
+
+A copper inductor's DCR rises by about 0.39% per degree, so TC = 64
+(0.098% per code of 0.25 degrees C) is the usual value for DCR sensing. The
+reset value is 0 because the stage's current monitor does not depend on
+DCR.
+
+Diode emulation
+^^^^^^^^^^^^^^^
+
+In diode emulation the mid-on-time sample is the middle of a triangle, not
+the period average. The current rises during the on-time and falls at
+(Vout + VF) / L through the freewheel path, so the average over the period
+is the sample times ``d (Vin + VF) / (Vout + VF)`` while the phase is
+discontinuous, and the sample itself once it conducts continuously. We
+therefore scale by that factor limited to 1. With d Vin / Vout alone the
+result would be 71% high at 12 V to 0.75 V through a 0.6 V body diode.
+
+Per rail we keep two factors, computed in the background from the
+rail's ``pwm_period`` P, ``ff_vin`` v, ``ref_dac`` and ISN_CTRL.VF:
+
+* ``Q = y(max(P, 128)) << n``, about 2^32 / P,
+* ``Vs = 20 v + VF`` (Vin + VF in 0.25 mV) and
+  ``A = min((Vs * y(x)) >> (16 - n), 2^24 - 1)`` with
+  ``x = max(ref_dac + VF, 1)``, about 2^16 (Vin + VF) / (Vout + VF),
+
+where ``y(x)`` and ``n`` come from the reciprocal below, each with its own
+argument. For a taken sample with latched on-time ``ton`` and mode ``de``:
+
+* ``d = min((ton * Q + 2^24) >> 25, 65535)``, the duty ``ton / (512 P)`` in
+  Q0.16, computed for every sample,
+* ``f = min((d * A) >> 16, 65536)`` when de is set, and ``f = 65536``
+  otherwise,
+* ``i_avg = sat_16((i_t * f + 32768) >>> 16)``, which is i_t when f =
+  65536.
+
+**Reciprocal.** For an argument x from 1 to 16383, ``n`` is the number of
+leading zeros of x in 14 bits and ``m = x << n`` (8192 to 16383). With
+``y0 = SEED[m[12:7]]`` and ``SEED[i] = round(2^32 / (8192 + 128 i + 64))``
+(the seed table of lvr_ff, whose entries are the same numbers), one Newton
+step gives ``y(x) = (y0 * (2^33 - m * y0)) >> 32``. For every x,
+``(1 - 2^-14) 2^32 / m <= y(x) <= 2^32 / m``: never above the exact value
+and at most 61 ppm below it (the exhaustive check over all m gives a worst
+case of exactly 2^-14). y is below 2^19.
+
+**Update.** The factors are recomputed continuously, one rail after the
+other. A change of P, v, ref_dac or VF is used by samples that arrive 16
+or more cycles after it. A sample that arrives within 16 cycles may use the
+old or the new factors. Both factors are 0 after reset until the first
+computation, about 15 cycles later.
+
+Example: 12 V in (v = 2400), 0.75 V out (ref_dac = 3000), VF = 0x960
+(0.6 V), P = 400, reset calibration and TC = 0. Then Q = 10737152 and
+A = 611667. A sample of code 139 from a pulse with ton = 12800 in diode
+emulation gives i_cal = i_t = 1200 (4.6875 A), d = 4096 (6.25%),
+f = 38229 (0.583) and i_avg = 700 (2.73 A). The same pulse in continuous
+conduction gives i_avg = 1200.
+
+Example: TC = 64, TREF = 356 (25 C), t = 400 (36 C) and code 139 give
+k = 62720 and i_t = 1148.
+
+Totals and the count
+^^^^^^^^^^^^^^^^^^^^
+
+Each phase holds its value in the total (``isn_phase_i``, 0 after reset)
+and an **in** flag (in the total) with the rail it counts for. When a
+record of phase p is on ``isn_valid`` in cycle C:
+
+* ``delta = new - isn_phase_i[p]``, with new = isn_avg of the record (0 for
+  a retirement),
+* ``isn_phase_i[p]`` becomes new and the in flag becomes 1 for a sample and
+  0 for a retirement, from cycle C + 1,
+* in cycle C + 1 ``isn_total_valid`` of the record's rail is high, and
+  ``isn_total`` of that rail becomes ``total + delta`` and ``isn_count``
+  changes by the change of the in flag, both from cycle C + 2.
+
+``isn_total_valid`` is high for every record, also when the value does not
+change. The total is the sum of ``isn_phase_i`` over the phases in it, and
+the count is the number of those phases, in every cycle in which no update
+is on its way (two cycles after the last record). A phase that is not in a
+total holds 0. The total is 20 bits signed, which holds 16 phases at full
+scale.
+
+Retirement
+^^^^^^^^^^
+
+A phase is **claimed** from the cycle after a sample of it enters as a
+sample record until the cycle after its retirement enters. The phase's
+**stop** condition in a cycle is any of:
+
+* ``phm_active[p]`` low (shed, disabled),
+* ``prot_phase_fault[p]`` high,
+* ``prot_run`` of rail(p) low,
+* the phase is claimed for a rail other than rail(p) (moved by PHASE_MAP).
+
+Each phase counts the period starts (``pwm_period_start`` of rail(p)) since
+its last taken sample, saturating at 31. The count is 0 after reset, and a
+taken sample sets it to 0 in the cycle it arrives, also when a period
+start falls in the same cycle. The phase **times out** when the count is
+above ``max(RETIRE, 1)``, RETIRE being ISN_CTRL.RETIRE of rail(p). With
+the reset value 4, a phase that misses five rail period starts in a row is
+retired. A phase normally sees one period start between two samples.
+
+A claimed phase whose stop condition holds or that has timed out asks for
+retirement. In a cycle with ``iadc_ok`` low, the lowest-numbered phase that
+asks enters the pipeline as a retirement record, for the rail it is claimed
+for. A retirement record has ``isn_retire`` set and ``isn_mid``,
+``isn_avg``, ``isn_ton``, ``isn_duty`` and ``isn_de`` zero. Samples always
+go first, because the converter port cannot wait. With one sample per
+phase per period, and periods of at least 200 cycles, at most 16 of every
+200 cycles carry a sample, so a retirement waits a few cycles at most.
+
+A taken sample of a phase whose stop condition holds in its arrival cycle
+does not enter the total. If the phase is claimed, the sample enters as the
+phase's retirement record instead (this is how a retirement and a sample of
+the same phase meet in one cycle: one record, a retirement). If it is not
+claimed, the sample is dropped without a record or event. A timeout alone
+does not turn a sample into a retirement, because a sample shows that the
+phase switches again.
+
+A phase that is skipped by overcurrent (or later blanked by lvr_nlt) keeps
+its last value until it pulses again or times out.
+
+Example: a rail of 400 cycles runs 6 phases and phase 5 is shed, so
+``phm_active[5]`` falls in cycle S. Phase 5's retirement enters in cycle S
+(or the first later cycle without a sample), its record is on
+``isn_valid`` in S + 10 and the rail's total and count drop in S + 12.
+
+Error cases
+^^^^^^^^^^^
+
+==========================================  =============================  ================
+case                                        outcome                        event
+==========================================  =============================  ================
+sample of a phase that did not pulse        dropped, no record             ISN_UNEXP
+(pending clear)
+two strobes of a phase without a sample     newer pulse replaces the       ISN_OVERRUN
+between them                                older, pending stays set
+sample with an out-of-range channel         dropped by lvr_cvt_gate        CVT_STATUS and
+                                            before lvr_isn                 its drop count
+temperature missing or 0 or 1023            k = 65536                      ISN_TEMP, per
+                                                                           sample
+sample and retirement of one phase in one   one retirement record          none
+cycle
+sample of a stopped, unclaimed phase        dropped, no record             none
+==========================================  =============================  ================
+
+Each event pulses ``isn_unexp``, ``isn_overrun`` or ``isn_temp_err`` of the
+phase's rail(p) for one cycle, in the cycle after the cause (several causes
+of one rail in one cycle give one pulse). lvr_reg sets STATUS[12], [13] or
+[14] from them.

@@ -227,11 +227,14 @@ reaches lvr_comp, the longer waits when the other rail's window is in
 progress, as long as each rail's samples are at least 16 cycles apart. When
 both rails have a sample waiting, the older arrival goes first. At the boundary lvr_comp captures the sample's context:
 
-* the error ``e`` and the rail's previous error,
+* the context error ``e`` (the calibrated error plus the rail's
+  loop-identification injection, see Compensator arithmetic) and the rail's
+  previous context error,
 * the effective coefficient set and its bank index,
 * the active phase count, the integrator hold (``nlt_hold``), the duty
-  ceiling (``ff_ceiling``) and the run state, all as they are in the
-  boundary cycle,
+  ceiling (``ff_ceiling``), the injection (``tel_inj``), the DAC code
+  (``ref_dac``), the diode-emulation request and the run state, all as they
+  are in the boundary cycle,
 * the commit flag (the rail's COMMIT armed) and the swap flag (the rail's
   swap ready).
 
@@ -309,32 +312,40 @@ Compensator arithmetic (lvr_comp)
 The compensator is the parallel form
 ``C(z) = Kp + Ki / (1 - z^-1) + Kd (1 - z^-1) / (1 - p z^-1)``.
 Its state per rail is the integrator I (signed 40 bits), the derivative
-state D (signed 35 bits), the previous error e_prev, and the clamp flags of
-the previous output. I, D and the sums are in accumulator units of 2^-12 u
-LSB. For sample n with context e and effective set (Kp', Ki', Kd', p',
-limits):
+state D (signed 35 bits), the previous error e_prev, the clamp flags of
+the previous output, and the DAC code d_prev of the previous run sample. I,
+D and the sums are in accumulator units of 2^-12 u LSB. For sample n with
+calibrated error ``efe_err``, injection ``inj`` (the rail's slice of
+``tel_inj`` in the boundary cycle, signed 18 bits), DAC code d and effective
+set (Kp', Ki', Kd', p', limits):
 
-1. ``dlt = sat_18(e - e_prev)``. A saturated difference raises EFE_SAT
-   (``comp_dsat`` pulses in the cycle after the boundary).
+0. ``e = sat_18(efe_err + inj)`` is the context error, used by every step
+   below and kept as the next e_prev. With ``inj = 0`` it is ``efe_err``.
+1. ``dlt = sat_18(e - e_prev)``. A saturated difference, or a saturated sum
+   in step 0, raises EFE_SAT (``comp_dsat`` pulses in the cycle after the
+   boundary). Only run samples raise it.
 2. ``A = p' * D[16:0]`` (unsigned product)
 3. ``Dp = (A >>> 17) + p' * D[34:17]`` (D[34:17] signed), which equals
    floor(p' * D / 2^17)
 4. ``D_new = sat_35(Dp + Kd' * dlt)``
-5. ``q = Ki' * e``. The integrator starts from ``I0``, which is I, or the
-   preset ``IP = d * 16777`` (see Preset below) when the sample is the first
-   run sample after a start or the rail has just left diode emulation. The
-   integrator holds (``I_c = I0``) when the hold input is set, or the
-   previous output was clamped high and ``q > 0``, or it was clamped low and
-   ``q < 0``. Otherwise ``I_c = sat_40(I0 + q)``. After a preset the clamp
-   flags of the previous output count as clear.
-6. ``I_new = min(max(I_c, INT_MIN * 4096), INT_MAX * 4096)``
+5. ``q = Ki' * e``. The integrator starts from ``I0``, which is the preset
+   ``IP = d * 16777`` (see Preset below) when the sample is the first run
+   sample after a start or the rail has just left diode emulation, and
+   otherwise ``I + F`` with the slew feed-forward F (see Slew feed-forward
+   below). The integrator holds (``I_c = I0``) when the hold input is set,
+   or the previous output was clamped high and ``q > 0``, or it was clamped
+   low and ``q < 0``. Otherwise ``I_c = sat_40(I0 + q)``. After a preset the
+   clamp flags of the previous output count as clear.
+6. ``I_hi = min(INT_MAX, u_hi) * 4096`` with ``u_hi`` of step 9, and
+   ``I_new = min(max(I_c, INT_MIN * 4096), I_hi)``. When the limits cross,
+   I_new is I_hi.
 7. ``PD = sat_40(Kp' * e + D_new)`` and ``Y = sat_40(PD + I_new)``
 8. ``u_raw = (Y + 2048) >>> 12``
 9. ``u_hi = min(U_MAX, ceiling)``, with ``ceiling`` from lvr_ff for the
    rail, and ``u = min(max(u_raw, U_MIN), u_hi)``; the clamp flags are
    ``u_raw > u_hi`` and ``u_raw < U_MIN`` (when U_MIN > u_hi, u = u_hi)
-10. The state becomes ``e_prev = e``, ``D = D_new``, ``I = I_new``, and the
-    clamp flags.
+10. The state becomes ``e_prev = e``, ``D = D_new``, ``I = I_new``,
+    ``d_prev = d``, and the clamp flags.
 
 The MAC is an 18x18 signed multiplier with a 40-bit accumulator, shared by
 the rails. The five passes of a sample issue on consecutive cycles in the
@@ -370,10 +381,46 @@ accumulator units in one 0.25 mV DAC step. It applies:
 The preset replaces only I. D and e_prev follow their usual rules, and the
 integrator clamps of step 6 apply to the preset value as to any other.
 
+**Slew feed-forward.** A loop with one integrator follows a ramp of the
+reference with a constant lag, which is tens of millivolts at ordinary slew
+rates with the committed coefficients. So we add the reference's own motion
+to the integrator in the units of the preset. For a run sample without a
+preset:
+
+* ``F = (d - d_prev) * 16777`` when the sample's diode-emulation request
+  (above) is clear,
+* ``F = 0`` when it is set.
+
+F is exact (at most 28 bits), and ``I + F`` cannot overflow because I is
+within its clamps. d_prev is the DAC code in the boundary cycle of the
+rail's previous run sample, whatever its request was. Because F follows the
+DAC code, it covers every way the code moves while the rail switches in
+forced continuous conduction: slews in REG, soft-stop, margin and trim
+changes, and the hysteresis steps of the DAC rounding. Soft-start and
+light-load diode emulation get no feed-forward, because the gain from
+on-time to output differs in diode emulation, and the preset on leaving
+diode emulation takes its place. A sample that holds the integrator
+(``nlt_hold`` or a clamp flag) still adds F, since ``I_c = I0``. When the
+DAC code does not move, F is zero and nothing changes.
+
+**Anti-windup.** Step 5 stops integration in the direction of a clamped
+output, and step 6 keeps the integrator itself at or below the output's
+upper clamp. The second part matters when the ceiling falls under the
+integrator (Vin sagging towards the duty limit): the integration that went
+on before the clamp, while the output sagged, would otherwise be kept frozen
+above the ceiling and released as overshoot when Vin returns. The limit for
+the release is that the output never overshoots its setpoint by more than
+it does for an unclamped reference step of the same size (from the output
+in the clamp to the setpoint) at the same load.
+
 **Output.** Every boundary produces exactly one output record (rail, u,
 flags, run) 11 cycles after the boundary. For a sample that the compensator
 does not run, u is 0 and the record's run bit is 0, and the record still
-carries the commit and swap flags.
+carries the commit and swap flags. The record's start bit (``comp_start``)
+is set for the first run sample after a start, and then ``comp_preset``
+carries the preset's command ``(d * 16777 + 2048) >> 12`` in u LSB (for
+example 19661 at d = 4800, 1.2 V). Otherwise ``comp_preset`` is 0. lvr_ff
+fills its command filter with it.
 
 **Overrun.** A second calibrated sample for a rail that arrives while the
 first still waits for its window replaces the first and raises the rail's
@@ -383,9 +430,10 @@ the replacing sample arrives).
 Feed-forward (lvr_ff)
 ~~~~~~~~~~~~~~~~~~~~~
 
-The on-time command is ``t_on = usat_20((u_avg * S) >>> 18)``, one multiply
+The on-time command is ``t_on = usat_20((u_f * S) >>> 18)``, one multiply
 per sample, where S is the rail's scale in effect when the record reaches
-lvr_ff and ``u_avg`` is the record's averaged command (below). The record's flags and run bit pass through unchanged, and the
+lvr_ff and ``u_f`` is the record's filtered command (see Command filter
+below). The record's flags and run bit pass through unchanged, and the
 latency from the comp record to the on-time record is 3 cycles.
 
 The scale is ``S = usat_24((P * R * 25) >>> 14)``, which is 512 P / Vin in
@@ -403,19 +451,53 @@ follows:
 v'``: the reciprocal is never above the exact value and at most 61 ppm below
 it. The bound is reached at v' = 256.
 
-**Command average.** On its way to lvr_ff the u of every compensator
-record is replaced by the rounded mean of it and the u of the rail's 15
-previous records::
+**Command filter.** lvr_ff first replaces the u of each record by the
+rounded mean of the rail's last L commands, L = 2^k with k =
+min(FF_CTRL.FILT, 4), so L is 1, 2, 4, 8 or 16 (reset 16). For a record
+of rail r:
 
-   u_avg = (u + h1 + h2 + ... + h15 + 8) >> 4
+* A record whose run bit is 0 gets ``u_f = 0`` and leaves the history
+  alone.
+* A run record without a fill (below) gets
+  ``u_f = (u + h1 + ... + h(L-1) + (L >> 1)) >> k``, with h1 the u of the
+  rail's previous run record, h2 the one before, and so on. For L = 1 this
+  is ``u_f = u``, a bypass.
+* A run record with a fill value V gets
+  ``u_f = (u + (L - 1) * V + (L >> 1)) >> k``, as if the rail's L - 1
+  previous run records had all carried V.
 
-h1 being the newest. The history is zero after reset and takes every record
-of the rail, run or not, so after 15 records that did not run it is zero
-again. ``lvr_cmd_avg`` computes ``u_avg`` in the cycle of ``comp_valid``, so
-the average adds no latency. The commit, swap and run flags and the clamp
-flags are those of the record itself.
+In both run cases the record's u then becomes h1, and the other entries
+move down. A fill makes every older entry V. The fill value of a run record
+is, in this order of priority:
 
-We need the average because a phase latches one command per period. The
+1. the preset command ``comp_preset`` when the record has ``comp_start``
+   set, so after every start (enable, hiccup, retry, end of pre-bias) the
+   filter holds the command of the integrator preset and never the records
+   before the start or records that did not run;
+2. the value of a pending fill from the fill port (below);
+3. the record's own u, when a commit record (this one or an earlier one)
+   has changed the rail's length to a different value since the rail's
+   previous run record. That record's ``u_f`` then equals its u, and the
+   new length starts from a full history.
+
+Every fill clears the rail's pending fills. The length is a committed value
+like the period and the enable, so it changes exactly with the record that
+carries the commit flag (run or not). At reset the history holds zeros and
+the first run record of a rail, which is always a start record, fills it.
+
+The **fill port** (``nlt_fill``, ``nlt_fill_u``) is for the nonlinear
+transient response's handback, which is not built in this release, so
+``lvr_top`` ties it to zero. A pulse of ``nlt_fill[r]`` in cycle C makes
+``nlt_fill_u[r*18 +: 18]`` the pending fill of rail r. A later pulse
+replaces the value. The first run record of rail r that reaches lvr_ff
+after cycle C takes it. A record in cycle C itself does not.
+
+The filter's output is visible as ``ff_filt_u``, combinationally in the
+cycle of ``comp_valid``, so the filter adds no latency. Its group delay is
+(L - 1)/2 sample periods, 7.5 sample periods (300 ns) at the reset length,
+and the committed coefficients are designed with it.
+
+We need the filter because a phase latches one command per period. The
 proportional and derivative terms answer a one-code change of the error
 with a kick that lasts one sample, and a phase either takes that kick for
 its whole period or misses it, depending on where the kick falls against
@@ -427,13 +509,15 @@ offset holds the output on a code boundary until the integrator overcomes
 it, and the output then jumps by about 1 mV, which is a slow limit cycle.
 Averaged over 16 samples (256 cycles) a kick is seen by every period start
 of the rail that falls in the window, so the applied mean follows the mean
-of u.
+of u. For example, with L = 4, a history of 100, 100, 100 and a new u of
+104, ``u_f = (104 + 300 + 2) >> 2 = 101``.
 
 S is recomputed after every Vin sample for the rail and after every change
 of the committed period, enable or reciprocal. A new Vin sample takes effect
 for records that reach lvr_ff at least 16 cycles after its ``vadc_valid``;
 a record within 16 cycles may use the old or the new value. A commit's new
-period, enable and reciprocal take effect exactly with the flagged record.
+period, enable, reciprocal and filter length take effect exactly with the
+flagged record.
 
 The **duty ceiling** sent to lvr_comp is
 ``ceiling = usat_18((v * DMAX * 5243) >>> 16)``, the largest u that the PWM's

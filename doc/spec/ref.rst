@@ -17,7 +17,8 @@ PARK   absolute overvoltage check over three samples (see below); the ramp
        holds
 RAMP   soft-start: ramp = min(ramp + SS_SLEW, target); at target, go to REG
 REG    ramp moves towards target by at most SLEW per sample and stops
-       exactly on it; ``ref_down`` is high while ramp > target
+       exactly on it; ``ref_down`` is high while ramp > target and after
+       that until the output is back (see Down-slew hold)
 STOP   soft-stop: ramp = max(ramp - SS_SLEW, 0); ``ref_down`` is high; at
        zero ``ref_stop_done`` is set
 HOLD   sequencer SHUTDOWN or WAIT; the ramp and the DAC code stay where they
@@ -52,8 +53,8 @@ high in REG and STOP.
 ``ref_abs_check`` are registers and change in the cycle after the sample or
 event. ``ref_ss_done`` and ``ref_stop_done`` are decoded from the state and
 ramp registers, so they change at the same time. ``ref_down`` is a register
-loaded in every cycle with "state is STOP, or state is REG and ramp >
-target", so it follows one cycle later. For a sample with ``efe_valid`` in
+loaded in every cycle with "state is STOP, or state is REG and (ramp >
+target or the down hold is set)", so it follows one cycle later. For a sample with ``efe_valid`` in
 cycle T:
 
 ==============================================  ===========
@@ -67,6 +68,27 @@ x computed from the new ramp, TRIM and droop    T + 1
 The unit reads SLEW, SS_SLEW and the target register in cycle T, TRIM and
 the droop in cycle T + 1, and the hysteresis and PROT_OV_ABS in cycle T + 2.
 On a ``prot_start`` it reads PROT_OV_ABS in the cycle of the pulse.
+
+**Down-slew hold.** A down-slew runs in forced continuous conduction
+because only the low-side switch can pull the output down. When the ramp
+reaches its target the output may still trail it, and diode emulation
+returning at that moment with the integrator at a forced-conduction on-time
+drives the output up again. So ``ref_down`` stays high after the ramp stops
+until the output is back near the reference. The down hold is a register of
+lvr_ref:
+
+* it is set in every cycle in which the state is REG and ramp > target,
+* it is cleared by a sample that steps the state in REG with ramp <= target
+  (both before the step), ``efe_sat`` low and ``-32 <= efe_err <= 32``
+  (within 1 mV, two error codes at the reset calibration),
+* it is cleared in every cycle in which the state is not REG, and by the
+  sequencer events, which leave REG.
+
+A sample at cycle T that clears the hold lowers ``ref_down`` at T + 2. A
+new up-slew does not end the hold, and neither does a ramp that stops with
+the output still away from it. For example, after a down-slew from 1.0 V to
+0.8 V the hold ends at the first sample after the ramp's last step whose
+error is within 1 mV.
 
 **Output.** The value sent to the DAC, in 1/16 DAC LSB, is
 ``x = (ramp >> 4) + TRIM - droop``, limited to 0 and 8191 x 16. TRIM is the

@@ -559,6 +559,11 @@ Current balance (lvr_bal)
 
 .. include:: spec/bal.rst
 
+Telemetry and loop identification (lvr_tel)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. include:: spec/tel.rst
+
 Latency budget
 ~~~~~~~~~~~~~~
 

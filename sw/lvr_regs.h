@@ -33,11 +33,13 @@
 #define LVR_A_BANK_STRIDE 0x080u
 #define LVR_A_PHASE_BASE  0x800u
 #define LVR_A_PHASE_STRIDE 0x010u
+#define LVR_A_PHCFG_BASE  0x900u
 
 #define LVR_RAIL_REG(r, off) (LVR_A_RAIL_BASE + LVR_A_RAIL_STRIDE * (uint32_t)(r) + (off))
 #define LVR_BANK_REG(r, b, off) \
   (LVR_A_BANK_BASE + LVR_A_RAIL_STRIDE * (uint32_t)(r) + LVR_A_BANK_STRIDE * (uint32_t)(b) + (off))
 #define LVR_PHASE_REG(p, off) (LVR_A_PHASE_BASE + LVR_A_PHASE_STRIDE * (uint32_t)(p) + (off))
+#define LVR_PHCFG_REG(p, off) (LVR_A_PHCFG_BASE + LVR_A_PHASE_STRIDE * (uint32_t)(p) + (off))
 
 /* Build-dependent values */
 #define LVR_PHASE_BITS (0xFFFFFFFFu >> (32u - (uint32_t)(LVR_NUM_PHASES)))
@@ -77,6 +79,8 @@
 #define LVR_IRQ_SUMMARY_RAIL(r)    (1u << (r))
 #define LVR_IRQ_SUMMARY_CVT_SHIFT  8u
 #define LVR_IRQ_SUMMARY_CVT_MASK   LVR_FIELD_MASK(8u, 1u)
+#define LVR_IRQ_SUMMARY_TEL_SHIFT  9u
+#define LVR_IRQ_SUMMARY_TEL_MASK   LVR_FIELD_MASK(9u, 1u)
 
 #define LVR_PHASE_MAP_RAIL(p) (1u << (p))
 #define LVR_PHASE_EN_PHASE(p) (1u << (p))
@@ -125,6 +129,13 @@
 #define LVR_R_PROT_RESP    0x50u
 #define LVR_R_PROT_RETRY   0x54u
 #define LVR_R_PROT_OT      0x58u
+#define LVR_R_ISN_CTRL     0x5Cu
+#define LVR_R_ISN_TEMP     0x60u
+#define LVR_R_BAL_CTRL     0x64u
+#define LVR_R_BAL_LIMIT    0x68u
+#define LVR_R_PROT_OC      0x6Cu
+#define LVR_R_PROT_TOC     0x70u
+#define LVR_R_PROT_OV_HOLD 0x74u
 #define LVR_R_RAIL_CTRL    0x80u
 #define LVR_R_COMMIT       0x84u
 #define LVR_R_BANK_CTRL    0x88u
@@ -139,6 +150,7 @@
 #define LVR_R_LAST_U       0xACu
 #define LVR_R_LAST_TON     0xB0u
 #define LVR_R_VIN          0xB4u
+#define LVR_R_ISN_TOTAL    0xB8u
 #define LVR_R_CAP_VALUE(c) (0xC0u + 8u * (uint32_t)(c))
 #define LVR_R_CAP_TIME(c)  (0xC4u + 8u * (uint32_t)(c))
 
@@ -147,7 +159,7 @@
 #define LVR_RST_REF_SS_SLEW  0x40u
 #define LVR_RST_REF_TRIM     0x40000u
 #define LVR_RST_EFE_CAL      0x4000000u
-#define LVR_RST_FF_CTRL      0x1u
+#define LVR_RST_FF_CTRL      0x41u
 #define LVR_RST_FF_RECIP     0x6D3A0u
 #define LVR_RST_PWM_PERIOD   400u
 #define LVR_RST_PWM_MIN_ON   128u
@@ -161,6 +173,13 @@
 #define LVR_RST_PROT_LOF     64u
 #define LVR_RST_PROT_RETRY   0x30064u
 #define LVR_RST_PROT_OT      0x2A402F4u
+#define LVR_RST_ISN_CTRL     0x40960u
+#define LVR_RST_ISN_TEMP     0x1640000u
+#define LVR_RST_BAL_CTRL     0x101001u
+#define LVR_RST_BAL_LIMIT    0x200u
+#define LVR_RST_PROT_OC      0x33C00u
+#define LVR_RST_PROT_TOC     0x7FFFFu
+#define LVR_RST_PROT_OV_HOLD 100u
 
 /* Shadowed rail fields */
 #define LVR_REF_SETPOINT_CODE_SHIFT 0u
@@ -189,6 +208,8 @@
 #define LVR_EFE_OUTLIER_MAX_MASK    LVR_FIELD_MASK(16u, 4u)
 #define LVR_FF_CTRL_EN_SHIFT        0u
 #define LVR_FF_CTRL_EN_MASK         LVR_FIELD_MASK(0u, 1u)
+#define LVR_FF_CTRL_FILT_SHIFT      4u
+#define LVR_FF_CTRL_FILT_MASK       LVR_FIELD_MASK(4u, 3u)
 #define LVR_FF_RECIP_VALUE_SHIFT    0u
 #define LVR_FF_RECIP_VALUE_MASK     LVR_FIELD_MASK(0u, 23u)
 #define LVR_PWM_PERIOD_CYCLES_SHIFT 0u
@@ -232,6 +253,30 @@
 #define LVR_PROT_OT_TH_MASK         LVR_FIELD_MASK(0u, 10u)
 #define LVR_PROT_OT_REL_SHIFT       16u
 #define LVR_PROT_OT_REL_MASK        LVR_FIELD_MASK(16u, 10u)
+#define LVR_ISN_CTRL_VF_SHIFT       0u
+#define LVR_ISN_CTRL_VF_MASK        LVR_FIELD_MASK(0u, 12u)
+#define LVR_ISN_CTRL_RETIRE_SHIFT   16u
+#define LVR_ISN_CTRL_RETIRE_MASK    LVR_FIELD_MASK(16u, 4u)
+#define LVR_ISN_TEMP_TC_SHIFT       0u
+#define LVR_ISN_TEMP_TC_MASK        LVR_FIELD_MASK(0u, 12u)
+#define LVR_ISN_TEMP_TREF_SHIFT     16u
+#define LVR_ISN_TEMP_TREF_MASK      LVR_FIELD_MASK(16u, 10u)
+#define LVR_BAL_CTRL_EN_SHIFT       0u
+#define LVR_BAL_CTRL_EN_MASK        LVR_FIELD_MASK(0u, 1u)
+#define LVR_BAL_CTRL_KP_SHIFT       8u
+#define LVR_BAL_CTRL_KP_MASK        LVR_FIELD_MASK(8u, 8u)
+#define LVR_BAL_CTRL_KI_SHIFT       16u
+#define LVR_BAL_CTRL_KI_MASK        LVR_FIELD_MASK(16u, 8u)
+#define LVR_BAL_LIMIT_TRIM_SHIFT    0u
+#define LVR_BAL_LIMIT_TRIM_MASK     LVR_FIELD_MASK(0u, 12u)
+#define LVR_PROT_OC_LIMIT_SHIFT     0u
+#define LVR_PROT_OC_LIMIT_MASK      LVR_FIELD_MASK(0u, 15u)
+#define LVR_PROT_OC_COUNT_SHIFT     16u
+#define LVR_PROT_OC_COUNT_MASK      LVR_FIELD_MASK(16u, 4u)
+#define LVR_PROT_TOC_LIMIT_SHIFT    0u
+#define LVR_PROT_TOC_LIMIT_MASK     LVR_FIELD_MASK(0u, 20u)
+#define LVR_PROT_OV_HOLD_TIME_SHIFT 0u
+#define LVR_PROT_OV_HOLD_TIME_MASK  LVR_FIELD_MASK(0u, 16u)
 
 /* Live rail fields */
 #define LVR_RAIL_CTRL_EN_SHIFT    0u
@@ -274,10 +319,13 @@
 #define LVR_STATUS_EFE_OUTLIER     (1u << 9)
 #define LVR_STATUS_COMP_OVERRUN    (1u << 10)
 #define LVR_STATUS_STALE           (1u << 11)
+#define LVR_STATUS_ISN_UNEXP       (1u << 12)
+#define LVR_STATUS_ISN_OVERRUN     (1u << 13)
+#define LVR_STATUS_ISN_TEMP        (1u << 14)
 #define LVR_STATUS_EVENT_SHIFT     8u
-#define LVR_STATUS_EVENT_MASK      LVR_FIELD_MASK(8u, 4u)
+#define LVR_STATUS_EVENT_MASK      LVR_FIELD_MASK(8u, 7u)
 #define LVR_STATUS_ALL             (LVR_STATUS_FAULT_MASK | LVR_STATUS_EVENT_MASK)
-#define LVR_IRQ_MASK_ALL           LVR_FIELD_MASK(0u, 12u)
+#define LVR_IRQ_MASK_ALL           LVR_FIELD_MASK(0u, 15u)
 
 #define LVR_FIRST_FAULT_CLASS(c)   (1u << (c))
 #define LVR_FIRST_FAULT_SHIFT      0u
@@ -306,6 +354,10 @@
 #define LVR_CAP_VALUE_VALID_MASK   LVR_FIELD_MASK(31u, 1u)
 #define LVR_CAP_TIME_VALUE_SHIFT   0u
 #define LVR_CAP_TIME_VALUE_MASK    0xFFFFFFFFu
+#define LVR_ISN_TOTAL_CURRENT_SHIFT 0u
+#define LVR_ISN_TOTAL_CURRENT_MASK  LVR_FIELD_MASK(0u, 20u)
+#define LVR_ISN_TOTAL_PHASES_SHIFT  24u
+#define LVR_ISN_TOTAL_PHASES_MASK   LVR_FIELD_MASK(24u, 5u)
 
 /* Codes */
 #define LVR_SEQ_OFF       0u
@@ -412,6 +464,30 @@
 #define LVR_PH_OFFSET_CYCLES_MASK   LVR_FIELD_MASK(0u, 11u)
 
 /* ------------------------------------------------------------------------ */
+/* Phase configuration registers, offsets within a phase configuration block */
+
+#define LVR_Q_ISN_CAL 0x0u
+#define LVR_Q_IND     0x4u
+#define LVR_Q_CURRENT 0x8u
+#define LVR_Q_TRIM    0xCu
+
+#define LVR_RST_ISN_CAL 0x4000040u
+#define LVR_RST_IND     150u
+
+#define LVR_ISN_CAL_OFFSET_SHIFT 0u
+#define LVR_ISN_CAL_OFFSET_MASK  LVR_FIELD_MASK(0u, 10u)
+#define LVR_ISN_CAL_GAIN_SHIFT   16u
+#define LVR_ISN_CAL_GAIN_MASK    LVR_FIELD_MASK(16u, 11u)
+#define LVR_IND_NH_SHIFT         0u
+#define LVR_IND_NH_MASK          LVR_FIELD_MASK(0u, 10u)
+#define LVR_CURRENT_AVG_SHIFT    0u
+#define LVR_CURRENT_AVG_MASK     LVR_FIELD_MASK(0u, 16u)
+#define LVR_CURRENT_MID_SHIFT    16u
+#define LVR_CURRENT_MID_MASK     LVR_FIELD_MASK(16u, 16u)
+#define LVR_TRIM_VALUE_SHIFT     0u
+#define LVR_TRIM_VALUE_MASK      LVR_FIELD_MASK(0u, 12u)
+
+/* ------------------------------------------------------------------------ */
 /* Description tables                                                        */
 
 typedef struct {
@@ -452,7 +528,8 @@ static const lvr_reg_desc_t lvr_rail_regs[] = {
      LVR_EFE_CAL_OFFSET_MASK | LVR_EFE_CAL_GAIN_MASK, LVR_FLAG_SHADOWED},
     {"EFE_OUTLIER", LVR_R_EFE_OUTLIER, 0u, LVR_ACC_SH,
      LVR_EFE_OUTLIER_TH_MASK | LVR_EFE_OUTLIER_MAX_MASK, LVR_FLAG_SHADOWED},
-    {"FF_CTRL", LVR_R_FF_CTRL, LVR_RST_FF_CTRL, LVR_ACC_SH, LVR_FF_CTRL_EN_MASK, LVR_FLAG_SHADOWED},
+    {"FF_CTRL", LVR_R_FF_CTRL, LVR_RST_FF_CTRL, LVR_ACC_SH,
+     LVR_FF_CTRL_EN_MASK | LVR_FF_CTRL_FILT_MASK, LVR_FLAG_SHADOWED},
     {"FF_RECIP", LVR_R_FF_RECIP, LVR_RST_FF_RECIP, LVR_ACC_SH, LVR_FF_RECIP_VALUE_MASK,
      LVR_FLAG_SHADOWED},
     {"PWM_PERIOD", LVR_R_PWM_PERIOD, LVR_RST_PWM_PERIOD, LVR_ACC_SH, LVR_PWM_PERIOD_CYCLES_MASK,
@@ -481,6 +558,20 @@ static const lvr_reg_desc_t lvr_rail_regs[] = {
      LVR_PROT_RETRY_WAIT_MASK | LVR_PROT_RETRY_COUNT_MASK, LVR_FLAG_SHADOWED},
     {"PROT_OT", LVR_R_PROT_OT, LVR_RST_PROT_OT, LVR_ACC_SH,
      LVR_PROT_OT_TH_MASK | LVR_PROT_OT_REL_MASK, LVR_FLAG_SHADOWED},
+    {"ISN_CTRL", LVR_R_ISN_CTRL, LVR_RST_ISN_CTRL, LVR_ACC_SH,
+     LVR_ISN_CTRL_VF_MASK | LVR_ISN_CTRL_RETIRE_MASK, LVR_FLAG_SHADOWED},
+    {"ISN_TEMP", LVR_R_ISN_TEMP, LVR_RST_ISN_TEMP, LVR_ACC_SH,
+     LVR_ISN_TEMP_TC_MASK | LVR_ISN_TEMP_TREF_MASK, LVR_FLAG_SHADOWED},
+    {"BAL_CTRL", LVR_R_BAL_CTRL, LVR_RST_BAL_CTRL, LVR_ACC_SH,
+     LVR_BAL_CTRL_EN_MASK | LVR_BAL_CTRL_KP_MASK | LVR_BAL_CTRL_KI_MASK, LVR_FLAG_SHADOWED},
+    {"BAL_LIMIT", LVR_R_BAL_LIMIT, LVR_RST_BAL_LIMIT, LVR_ACC_SH, LVR_BAL_LIMIT_TRIM_MASK,
+     LVR_FLAG_SHADOWED},
+    {"PROT_OC", LVR_R_PROT_OC, LVR_RST_PROT_OC, LVR_ACC_SH,
+     LVR_PROT_OC_LIMIT_MASK | LVR_PROT_OC_COUNT_MASK, LVR_FLAG_SHADOWED},
+    {"PROT_TOC", LVR_R_PROT_TOC, LVR_RST_PROT_TOC, LVR_ACC_SH, LVR_PROT_TOC_LIMIT_MASK,
+     LVR_FLAG_SHADOWED},
+    {"PROT_OV_HOLD", LVR_R_PROT_OV_HOLD, LVR_RST_PROT_OV_HOLD, LVR_ACC_SH,
+     LVR_PROT_OV_HOLD_TIME_MASK, LVR_FLAG_SHADOWED},
     {"RAIL_CTRL", LVR_R_RAIL_CTRL, 0u, LVR_ACC_RW, LVR_RAIL_CTRL_EN_MASK, 0u},
     {"COMMIT", LVR_R_COMMIT, 0u, LVR_ACC_CMD, LVR_COMMIT_GO_MASK, 0u},
     {"BANK_CTRL", LVR_R_BANK_CTRL, 0u, LVR_ACC_CMD, LVR_BANK_CTRL_SWAP_MASK, 0u},
@@ -495,6 +586,7 @@ static const lvr_reg_desc_t lvr_rail_regs[] = {
     {"LAST_U", LVR_R_LAST_U, 0u, LVR_LIVE_RO},
     {"LAST_TON", LVR_R_LAST_TON, 0u, LVR_LIVE_RO},
     {"VIN", LVR_R_VIN, 0u, LVR_LIVE_RO},
+    {"ISN_TOTAL", LVR_R_ISN_TOTAL, 0u, LVR_LIVE_RO},
     {"CAP_VALUE0", LVR_R_CAP_VALUE(0), 0u, LVR_LIVE_RO},
     {"CAP_TIME0", LVR_R_CAP_TIME(0), 0u, LVR_LIVE_RO},
     {"CAP_VALUE1", LVR_R_CAP_VALUE(1), 0u, LVR_LIVE_RO},
@@ -534,7 +626,48 @@ static const lvr_reg_desc_t lvr_phase_regs[] = {
     {"PH_OFFSET", LVR_P_OFFSET, 0u, LVR_LIVE_RO},
 };
 
+static const lvr_reg_desc_t lvr_phcfg_regs[] = {
+    {"PH_ISN_CAL", LVR_Q_ISN_CAL, LVR_RST_ISN_CAL, LVR_ACC_RW,
+     LVR_ISN_CAL_OFFSET_MASK | LVR_ISN_CAL_GAIN_MASK, 0u},
+    {"PH_IND", LVR_Q_IND, LVR_RST_IND, LVR_ACC_RW, LVR_IND_NH_MASK, 0u},
+    {"PH_CURRENT", LVR_Q_CURRENT, 0u, LVR_LIVE_RO},
+    {"PH_TRIM", LVR_Q_TRIM, 0u, LVR_LIVE_RO},
+};
+
 #define LVR_TABLE_LEN(table) (sizeof(table) / sizeof((table)[0]))
+
+/* ======================================================================== */
+/* Telemetry and loop identification                                         */
+/*                                                                           */
+/* lvr_tel decodes these windows itself: the loop identification block at   */
+/* 0x040-0x07F, one telemetry block per rail at 0x600 + 0x100 r, and one     */
+/* word per phase at 0xA00 + 4 p. Each table below ends at an entry with a   */
+/* null name. Offsets are absolute in lvr_tel_lid_regs, within the rail's    */
+/* block in lvr_tel_rail_regs, and within the phase's word in                */
+/* lvr_tel_phase_regs.                                                       */
+
+#define LVR_A_TEL_LID_BASE  0x040u
+#define LVR_A_TEL_LID_SIZE  0x040u
+#define LVR_A_TEL_RAIL_BASE 0x600u
+#define LVR_A_TEL_PH_BASE   0xA00u
+#define LVR_A_TEL_PH_STRIDE 0x004u
+
+#define LVR_TEL_RAIL_REG(r, off) (LVR_A_TEL_RAIL_BASE + LVR_A_RAIL_STRIDE * (uint32_t)(r) + (off))
+#define LVR_TEL_PHASE_REG(p, off) (LVR_A_TEL_PH_BASE + LVR_A_TEL_PH_STRIDE * (uint32_t)(p) + (off))
+
+static const lvr_reg_desc_t lvr_tel_lid_regs[] = {
+    {0, 0u, 0u, 0u, 0u, 0u},
+};
+
+static const lvr_reg_desc_t lvr_tel_rail_regs[] = {
+    {0, 0u, 0u, 0u, 0u, 0u},
+};
+
+static const lvr_reg_desc_t lvr_tel_phase_regs[] = {
+    {0, 0u, 0u, 0u, 0u, 0u},
+};
+
+/* ======================================================================== */
 
 #undef LVR_LIVE_RO
 

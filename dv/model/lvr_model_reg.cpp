@@ -64,6 +64,17 @@ RegModel::RegModel(int rails, int phases) : rails_n_(rails), phases_n_(phases) {
   for (int p = 0; p < phases; p++)
     for (const auto& desc : lvr_phase_regs)
       add(LVR_PHASE_REG(p, desc.offset), "PHASE" + std::to_string(p) + "." + desc.name, desc);
+  for (int p = 0; p < phases; p++)
+    for (const auto& desc : lvr_phcfg_regs)
+      add(LVR_PHCFG_REG(p, desc.offset), "PHCFG" + std::to_string(p) + "." + desc.name, desc);
+  // telemetry tables end at a null name
+  for (const lvr_reg_desc_t* d = lvr_tel_lid_regs; d->name; d++) add(d->offset, std::string("TEL.") + d->name, *d);
+  for (int r = 0; r < rails; r++)
+    for (const lvr_reg_desc_t* d = lvr_tel_rail_regs; d->name; d++)
+      add(LVR_TEL_RAIL_REG(r, d->offset), "TEL" + std::to_string(r) + "." + d->name, *d);
+  for (int p = 0; p < phases; p++)
+    for (const lvr_reg_desc_t* d = lvr_tel_phase_regs; d->name; d++)
+      add(LVR_TEL_PHASE_REG(p, d->offset), "TELPH" + std::to_string(p) + "." + d->name, *d);
   reset();
 }
 
@@ -132,6 +143,7 @@ ApbResult RegModel::write(uint32_t addr, uint32_t data, unsigned strb) {
       value_[idx] &= ~(data & info->mask);
       break;
     case ACC_CMD: {
+      if (addr < kRailBase || addr >= kBankBase) break;
       const int rail = int((addr - kRailBase) / kRailStride);
       const uint32_t offset = (addr - kRailBase) % kRailStride;
       if (data & 1) {

@@ -8,6 +8,8 @@ module lvr_reg_chk #(
     input logic                                 psel,
     input logic                                 penable,
     input logic                                 pwrite,
+    input logic [                         11:0] paddr,
+    input logic [                         31:0] pwdata,
     input logic [                         31:0] prdata,
     input logic                                 pready,
     input logic                                 pslverr,
@@ -17,10 +19,18 @@ module lvr_reg_chk #(
     input logic [                NUM_RAILS-1:0] comp_swap_taken,
     input logic [             NUM_RAILS*96-1:0] reg_cfg_ref,
     input logic [             NUM_RAILS*33-1:0] reg_cfg_efe,
-    input logic [             NUM_RAILS*45-1:0] reg_cfg_ff,
+    input logic [             NUM_RAILS*48-1:0] reg_cfg_ff,
     input logic [             NUM_RAILS*50-1:0] reg_cfg_pwm,
     input logic [             NUM_RAILS*16-1:0] reg_cfg_phm,
-    input logic [            NUM_RAILS*135-1:0] reg_cfg_prot,
+    input logic [            NUM_RAILS*190-1:0] reg_cfg_prot,
+    input logic [             NUM_RAILS*38-1:0] reg_cfg_isn,
+    input logic [             NUM_RAILS*29-1:0] reg_cfg_bal,
+    input logic [            NUM_PHASES*21-1:0] reg_isn_cal,
+    input logic [            NUM_PHASES*10-1:0] reg_ph_ind,
+    input logic [                         11:0] reg_tel_addr,
+    input logic                                 reg_tel_wr,
+    input logic [                         31:0] reg_tel_wdata,
+    input logic                                 tel_irq,
     input logic [          2*NUM_RAILS*148-1:0] reg_bank,
     input logic [2*NUM_RAILS*NUM_PHASES*12-1:0] reg_bank_gs,
     input logic [                NUM_RAILS-1:0] reg_active_bank,
@@ -28,15 +38,15 @@ module lvr_reg_chk #(
     input logic [                NUM_RAILS-1:0] reg_commit_armed,
     input logic [                NUM_RAILS-1:0] reg_commit_pending,
     input logic [              NUM_RAILS*7-1:0] reg_fault_clr,
-    input logic [              NUM_RAILS*4-1:0] reg_events,
-    input logic [              NUM_RAILS*4-1:0] reg_event_status,
+    input logic [              NUM_RAILS*7-1:0] reg_events,
+    input logic [              NUM_RAILS*7-1:0] reg_event_status,
     input logic [                          3:0] reg_cvt_status,
     input logic [                         31:0] reg_irq_summary
 );
 
   localparam int R = NUM_RAILS;
   localparam int N = NUM_PHASES;
-  localparam int CFG_W = 96 + 33 + 45 + 50 + 16 + 135;
+  localparam int CFG_W = 96 + 33 + 48 + 50 + 16 + 190 + 38 + 29;
   localparam int BANK_W = 148 + N * 12;
 
   // One edge of history is needed before the checks below mean anything
@@ -61,8 +71,42 @@ module lvr_reg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (reg_fault_clr != '0) |-> (psel && penable && pwrite));
 
+  // Telemetry writes: one strobe in the access phase of a write that is not
+  // refused, carrying its address and data
+  function automatic logic tel_window(input logic [11:0] addr);
+    return (addr[11:6] == 6'h01) || (addr[11:8] >= 4'h6 && addr[11:8] < 4'h6 + R) ||
+        (addr[11:6] == 6'h28);
+  endfunction
+
+  a_tel_addr_is_paddr :
+  assert property (@(posedge clk) disable iff (!rst_n) psel |-> (reg_tel_addr == paddr));
+
+  a_tel_wr_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_tel_wr |-> (psel && penable && pwrite && !pslverr && tel_window(paddr) &&
+                      reg_tel_wdata == pwdata));
+
+  a_tel_write_strobed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && penable && pwrite && !pslverr && tel_window(paddr)) |-> reg_tel_wr);
+
+  a_tel_irq_in_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_irq_summary[9] == tel_irq);
+
+  // Live phase settings change only in the access phase of a write
+  logic [N*31-1:0] phase_cfg_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase_cfg_q <= '0;
+    else phase_cfg_q <= {reg_isn_cal, reg_ph_ind};
+  end
+
+  a_phase_cfg_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (started && ({reg_isn_cal, reg_ph_ind} != phase_cfg_q)) |->
+          $past(psel && penable && pwrite && !pslverr && paddr[11:8] == 4'h9));
+
   // Events win over a clear in the same cycle
-  logic [R*4-1:0] events_q;
+  logic [R*7-1:0] events_q;
   logic [3:0] drop_q;
   logic irq_expect;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,10 +140,12 @@ module lvr_reg_chk #(
     wire [CFG_W-1:0] cfg = {
       reg_cfg_ref[r*96+:96],
       reg_cfg_efe[r*33+:33],
-      reg_cfg_ff[r*45+:45],
+      reg_cfg_ff[r*48+:48],
       reg_cfg_pwm[r*50+:50],
       reg_cfg_phm[r*16+:16],
-      reg_cfg_prot[r*135+:135]
+      reg_cfg_prot[r*190+:190],
+      reg_cfg_isn[r*38+:38],
+      reg_cfg_bal[r*29+:29]
     };
     wire [BANK_W-1:0] bank0 = {reg_bank[(2*r)*148+:148], reg_bank_gs[(2*r)*N*12+:N*12]};
     wire [BANK_W-1:0] bank1 = {reg_bank[(2*r+1)*148+:148], reg_bank_gs[(2*r+1)*N*12+:N*12]};
@@ -175,6 +221,8 @@ bind lvr_reg lvr_reg_chk #(
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
     .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
@@ -188,6 +236,14 @@ bind lvr_reg lvr_reg_chk #(
     .reg_cfg_pwm(reg_cfg_pwm),
     .reg_cfg_phm(reg_cfg_phm),
     .reg_cfg_prot(reg_cfg_prot),
+    .reg_cfg_isn(reg_cfg_isn),
+    .reg_cfg_bal(reg_cfg_bal),
+    .reg_isn_cal(reg_isn_cal),
+    .reg_ph_ind(reg_ph_ind),
+    .reg_tel_addr(reg_tel_addr),
+    .reg_tel_wr(reg_tel_wr),
+    .reg_tel_wdata(reg_tel_wdata),
+    .tel_irq(tel_irq),
     .reg_bank(reg_bank),
     .reg_bank_gs(reg_bank_gs),
     .reg_active_bank(reg_active_bank),

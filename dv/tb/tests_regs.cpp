@@ -51,6 +51,23 @@ std::vector<RegEntry> header_map() {
             map.push_back({"PHASE" + std::to_string(p) + "." + d.name, LVR_PHASE_REG(p, d.offset),
                            d.reset, d.access, d.wmask, d.flags, -1, -1});
         }
+    for (int p = 0; p < kPhases; ++p)
+        for (size_t k = 0; k < LVR_TABLE_LEN(lvr_phcfg_regs); ++k) {
+            const lvr_reg_desc_t& d = lvr_phcfg_regs[k];
+            map.push_back({"PHCFG" + std::to_string(p) + "." + d.name, LVR_PHCFG_REG(p, d.offset),
+                           d.reset, d.access, d.wmask, d.flags, -1, -1});
+        }
+    // telemetry tables end at a null name
+    for (const lvr_reg_desc_t* d = lvr_tel_lid_regs; d->name; ++d)
+        map.push_back({std::string("TEL.") + d->name, d->offset, d->reset, d->access, d->wmask, d->flags, -1, -1});
+    for (int r = 0; r < kRails; ++r)
+        for (const lvr_reg_desc_t* d = lvr_tel_rail_regs; d->name; ++d)
+            map.push_back({"TEL" + std::to_string(r) + "." + d->name, LVR_TEL_RAIL_REG(r, d->offset), d->reset,
+                           d->access, d->wmask, d->flags, r, -1});
+    for (int p = 0; p < kPhases; ++p)
+        for (const lvr_reg_desc_t* d = lvr_tel_phase_regs; d->name; ++d)
+            map.push_back({"TELPH" + std::to_string(p) + "." + d->name, LVR_TEL_PHASE_REG(p, d->offset), d->reset,
+                           d->access, d->wmask, d->flags, -1, -1});
     return map;
 }
 

@@ -1,11 +1,13 @@
 `default_nettype none
 
-// Protection and rail sequencing. The detectors put every fault class of
-// every rail on the same two-stage pipeline, so a class decides in the second
-// cycle after its input event. In that cycle each rail's sequencer gates the
-// candidates by state and picks the response, and the rail's log updates the
-// status, captures, loss counts and first fault. Overcurrent on a phase also
-// latches that phase's fault bit for the PWM.
+// Protection and rail sequencing. The detectors put the fault classes of
+// every rail on a two-stage pipeline, so a class decides in the second cycle
+// after its input event; phase overcurrent needs two wide products and
+// decides in the fourth. In the decision cycle each rail's sequencer gates
+// the candidates by state and picks the response, and the rail's log updates
+// the status, captures, loss counts and first fault. Phase overcurrent also
+// cuts the phase's pulse on every event and latches the phase's fault bit
+// when the class fires.
 module lvr_prot #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -31,8 +33,15 @@ module lvr_prot #(
     reg_rail_en,
     reg_fault_clr,
     reg_timestamp,
-    isn_phase_oc,
-    isn_total_oc,
+    isn_valid,
+    isn_rail,
+    isn_phase,
+    isn_retire,
+    isn_mid,
+    isn_ton,
+    isn_total,
+    isn_total_valid,
+    reg_ph_ind,
     prot_state,
     prot_start,
     prot_run,
@@ -44,7 +53,8 @@ module lvr_prot #(
     prot_lost,
     prot_cap_value,
     prot_cap_time,
-    prot_retry_count
+    prot_retry_count,
+    prot_oc_cut
 );
 
   // The shared includes carry constants for every unit
@@ -84,8 +94,15 @@ module lvr_prot #(
   input wire [NUM_RAILS-1:0] reg_rail_en;
   input wire [NUM_RAILS*NC-1:0] reg_fault_clr;
   input wire [LVR_TS_W-1:0] reg_timestamp;
-  input wire [NUM_PHASES-1:0] isn_phase_oc;
-  input wire [NUM_RAILS-1:0] isn_total_oc;
+  input wire isn_valid;
+  input wire [LVR_RAIL_CH_W-1:0] isn_rail;
+  input wire [LVR_PH_CH_W-1:0] isn_phase;
+  input wire isn_retire;
+  input wire [LVR_I_W-1:0] isn_mid;
+  input wire [LVR_TON_W-1:0] isn_ton;
+  input wire [NUM_RAILS*LVR_ITOT_W-1:0] isn_total;
+  input wire [NUM_RAILS-1:0] isn_total_valid;
+  input wire [NUM_PHASES*LVR_IND_W-1:0] reg_ph_ind;
 
   output wire [NUM_RAILS*LVR_RAIL_ST_W-1:0] prot_state;
   output wire [NUM_RAILS-1:0] prot_start;
@@ -99,6 +116,7 @@ module lvr_prot #(
   output wire [NUM_RAILS*NC*WORD_W-1:0] prot_cap_value;
   output wire [NUM_RAILS*NC*LVR_TS_W-1:0] prot_cap_time;
   output wire [NUM_RAILS*LVR_RETRY_W-1:0] prot_retry_count;
+  output wire [NUM_PHASES-1:0] prot_oc_cut;
 
   integer p;
   integer r;
@@ -135,6 +153,10 @@ module lvr_prot #(
   wire [NUM_RAILS*LVR_TADC_W-1:0] prot_ot_th;
   wire [NUM_RAILS*LVR_TADC_W-1:0] prot_ot_rel;
   wire [NUM_RAILS*LVR_DAC_W-1:0] prot_abs_unused;
+  wire [NUM_RAILS*LVR_OC_LIM_W-1:0] prot_oc_lim;
+  wire [NUM_RAILS*LVR_OC_CNT_W-1:0] prot_oc_cnt;
+  wire [NUM_RAILS*LVR_TOC_LIM_W-1:0] prot_toc_lim;
+  wire [NUM_RAILS*LVR_OV_HOLD_W-1:0] prot_ov_hold;
 
   generate
     for (gr = 0; gr < NUM_RAILS; gr = gr + 1) begin : g_cfg
@@ -153,11 +175,59 @@ module lvr_prot #(
       assign prot_ot_th[gr*LVR_TADC_W+:LVR_TADC_W] = reg_cfg_prot[BASE+LVR_CPROT_OT_TH+:LVR_TADC_W];
       assign prot_ot_rel[gr*LVR_TADC_W+:LVR_TADC_W] =
           reg_cfg_prot[BASE+LVR_CPROT_OT_REL+:LVR_TADC_W];
+      assign prot_oc_lim[gr*LVR_OC_LIM_W+:LVR_OC_LIM_W] =
+          reg_cfg_prot[BASE+LVR_CPROT_OC_LIM+:LVR_OC_LIM_W];
+      assign prot_oc_cnt[gr*LVR_OC_CNT_W+:LVR_OC_CNT_W] =
+          reg_cfg_prot[BASE+LVR_CPROT_OC_CNT+:LVR_OC_CNT_W];
+      assign prot_toc_lim[gr*LVR_TOC_LIM_W+:LVR_TOC_LIM_W] =
+          reg_cfg_prot[BASE+LVR_CPROT_TOC_LIM+:LVR_TOC_LIM_W];
+      assign prot_ov_hold[gr*LVR_OV_HOLD_W+:LVR_OV_HOLD_W] =
+          reg_cfg_prot[BASE+LVR_CPROT_OV_HOLD+:LVR_OV_HOLD_W];
       // The absolute limit is applied by the reference generator
       assign prot_abs_unused[gr*LVR_DAC_W+:LVR_DAC_W] =
           reg_cfg_prot[BASE+LVR_CPROT_OV_ABS+:LVR_DAC_W];
     end
   endgenerate
+
+  // Overcurrent
+  wire [NUM_RAILS-1:0] prot_rail_clear;
+  wire [NUM_RAILS-1:0] prot_oc_cand;
+  wire [NUM_RAILS*VAL_W-1:0] prot_oc_value;
+  wire [NUM_RAILS*PH_W-1:0] prot_oc_phase;
+  wire [NUM_PHASES-1:0] prot_oc_onehot;
+  wire [NUM_RAILS-1:0] prot_toc_cand;
+  wire [NUM_RAILS*VAL_W-1:0] prot_toc_value;
+
+  lvr_prot_oc #(
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_PHASES(NUM_PHASES)
+  ) u_oc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .isn_valid      (isn_valid),
+      .isn_rail       (isn_rail),
+      .isn_phase      (isn_phase),
+      .isn_retire     (isn_retire),
+      .isn_mid        (isn_mid),
+      .isn_ton        (isn_ton),
+      .isn_total      (isn_total),
+      .isn_total_valid(isn_total_valid),
+      .reg_ph_ind     (reg_ph_ind),
+      .ff_vin         (ff_vin),
+      .ref_dac        (ref_dac),
+      .prot_member    (prot_member),
+      .prot_oc_lim    (prot_oc_lim),
+      .prot_oc_cnt    (prot_oc_cnt),
+      .prot_toc_lim   (prot_toc_lim),
+      .prot_rail_clear(prot_rail_clear),
+      .prot_oc_cut    (prot_oc_cut),
+      .prot_oc_cand   (prot_oc_cand),
+      .prot_oc_value  (prot_oc_value),
+      .prot_oc_phase  (prot_oc_phase),
+      .prot_oc_onehot (prot_oc_onehot),
+      .prot_toc_cand  (prot_toc_cand),
+      .prot_toc_value (prot_toc_value)
+  );
 
   // Detectors
   wire [NUM_RAILS*NC-1:0] prot_cand;
@@ -166,49 +236,49 @@ module lvr_prot #(
   wire [NUM_RAILS-1:0] prot_release;
   wire [NUM_RAILS-1:0] prot_hot;
   wire [NUM_RAILS-1:0] prot_uv_en;
-  wire [NUM_PHASES-1:0] prot_oc_phase_s2;
 
   lvr_prot_detect #(
       .NUM_RAILS (NUM_RAILS),
       .NUM_PHASES(NUM_PHASES)
   ) u_detect (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .efe_valid       (efe_valid),
-      .efe_rail        (efe_rail),
-      .efe_err         (efe_err),
-      .efe_sat         (efe_sat),
-      .ref_dac         (ref_dac),
-      .ref_prebias     (ref_prebias),
-      .ref_abs_check   (ref_abs_check),
-      .ff_vin          (ff_vin),
-      .ff_vin_valid    (ff_vin_valid),
-      .tadc_ok         (tadc_ok),
-      .tadc_data       (tadc_data),
-      .tadc_chan       (tadc_chan),
-      .prot_member     (prot_member),
-      .prot_ov_th      (prot_ov_th),
-      .prot_ov_rel     (prot_ov_rel),
-      .prot_uv_th      (prot_uv_th),
-      .prot_vin_th     (prot_vin_th),
-      .prot_ot_th      (prot_ot_th),
-      .prot_ot_rel     (prot_ot_rel),
-      .prot_lof_time   (prot_lof_time),
-      .isn_phase_oc    (isn_phase_oc),
-      .isn_total_oc    (isn_total_oc),
-      .prot_run        (prot_run),
-      .prot_uv_en      (prot_uv_en),
-      .prot_cand       (prot_cand),
-      .prot_cand_value (prot_cand_value),
-      .prot_cand_phase (prot_cand_phase),
-      .prot_release    (prot_release),
-      .prot_hot        (prot_hot),
-      .prot_oc_phase_s2(prot_oc_phase_s2)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .efe_valid      (efe_valid),
+      .efe_rail       (efe_rail),
+      .efe_err        (efe_err),
+      .efe_sat        (efe_sat),
+      .ref_dac        (ref_dac),
+      .ref_prebias    (ref_prebias),
+      .ref_abs_check  (ref_abs_check),
+      .ff_vin         (ff_vin),
+      .ff_vin_valid   (ff_vin_valid),
+      .tadc_ok        (tadc_ok),
+      .tadc_data      (tadc_data),
+      .tadc_chan      (tadc_chan),
+      .prot_member    (prot_member),
+      .prot_ov_th     (prot_ov_th),
+      .prot_ov_rel    (prot_ov_rel),
+      .prot_uv_th     (prot_uv_th),
+      .prot_vin_th    (prot_vin_th),
+      .prot_ot_th     (prot_ot_th),
+      .prot_ot_rel    (prot_ot_rel),
+      .prot_lof_time  (prot_lof_time),
+      .prot_oc_cand   (prot_oc_cand),
+      .prot_oc_value  (prot_oc_value),
+      .prot_oc_phase  (prot_oc_phase),
+      .prot_toc_cand  (prot_toc_cand),
+      .prot_toc_value (prot_toc_value),
+      .prot_run       (prot_run),
+      .prot_uv_en     (prot_uv_en),
+      .prot_cand      (prot_cand),
+      .prot_cand_value(prot_cand_value),
+      .prot_cand_phase(prot_cand_phase),
+      .prot_release   (prot_release),
+      .prot_hot       (prot_hot)
   );
 
   // Per-rail sequencer and fault record
   wire [NUM_RAILS*NC-1:0] prot_fire;
-  wire [NUM_RAILS-1:0] prot_rail_clear;
 
   generate
     for (gr = 0; gr < NUM_RAILS; gr = gr + 1) begin : g_rail
@@ -227,6 +297,7 @@ module lvr_prot #(
           .prot_resp       (prot_resp[gr*RESP_W+:RESP_W]),
           .prot_wait       (prot_wait[gr*LVR_WAIT_W+:LVR_WAIT_W]),
           .prot_retries    (prot_retries[gr*LVR_RETRY_W+:LVR_RETRY_W]),
+          .prot_ov_hold    (prot_ov_hold[gr*LVR_OV_HOLD_W+:LVR_OV_HOLD_W]),
           .prot_fire       (prot_fire[gr*NC+:NC]),
           .prot_rail_clear (prot_rail_clear[gr]),
           .prot_state      (prot_state[gr*LVR_RAIL_ST_W+:LVR_RAIL_ST_W]),
@@ -263,7 +334,7 @@ module lvr_prot #(
     prot_pf_clear = {NUM_PHASES{1'b0}};
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       if (prot_fire[r*NC+LVR_FC_PHASE_OC]) begin
-        prot_pf_set = prot_pf_set | (prot_oc_phase_s2 & prot_member[r*NUM_PHASES+:NUM_PHASES]);
+        prot_pf_set = prot_pf_set | prot_oc_onehot;
       end
       if (prot_rail_clear[r]) begin
         prot_pf_clear = prot_pf_clear | prot_member[r*NUM_PHASES+:NUM_PHASES];

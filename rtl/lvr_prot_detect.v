@@ -1,9 +1,10 @@
 `default_nettype none
 
-// Fault detectors of every rail. Each input event (error sample, Vin sample,
-// temperature sample, overcurrent flag) runs through two register stages, so
-// every class presents its candidate in the same cycle after its input and
-// the sequencer can decide all classes of a rail together. This block also
+// Voltage, temperature and feedback detectors of every rail. Each input event
+// (error sample, Vin sample, temperature sample) runs through two register
+// stages, so every class presents its candidate in the same cycle after its
+// input and the sequencer can decide all classes of a rail together. The
+// overcurrent candidates come in ready from lvr_prot_oc. This block also
 // keeps the overvoltage tracking reference, the per-phase hot flags and the
 // loss-of-feedback counters.
 module lvr_prot_detect #(
@@ -32,16 +33,18 @@ module lvr_prot_detect #(
     prot_ot_th,
     prot_ot_rel,
     prot_lof_time,
-    isn_phase_oc,
-    isn_total_oc,
+    prot_oc_cand,
+    prot_oc_value,
+    prot_oc_phase,
+    prot_toc_cand,
+    prot_toc_value,
     prot_run,
     prot_uv_en,
     prot_cand,
     prot_cand_value,
     prot_cand_phase,
     prot_release,
-    prot_hot,
-    prot_oc_phase_s2
+    prot_hot
 );
 
   // The shared includes carry constants for every unit
@@ -88,8 +91,11 @@ module lvr_prot_detect #(
   input wire [NUM_RAILS*LVR_TADC_W-1:0] prot_ot_th;
   input wire [NUM_RAILS*LVR_TADC_W-1:0] prot_ot_rel;
   input wire [NUM_RAILS*LVR_LOF_W-1:0] prot_lof_time;
-  input wire [NUM_PHASES-1:0] isn_phase_oc;
-  input wire [NUM_RAILS-1:0] isn_total_oc;
+  input wire [NUM_RAILS-1:0] prot_oc_cand;
+  input wire [NUM_RAILS*VAL_W-1:0] prot_oc_value;
+  input wire [NUM_RAILS*PH_W-1:0] prot_oc_phase;
+  input wire [NUM_RAILS-1:0] prot_toc_cand;
+  input wire [NUM_RAILS*VAL_W-1:0] prot_toc_value;
   input wire [NUM_RAILS-1:0] prot_run;
   input wire [NUM_RAILS-1:0] prot_uv_en;
 
@@ -98,7 +104,6 @@ module lvr_prot_detect #(
   output reg [NUM_RAILS*NC*PH_W-1:0] prot_cand_phase;
   output reg [NUM_RAILS-1:0] prot_release;
   output reg [NUM_RAILS-1:0] prot_hot;
-  output reg [NUM_PHASES-1:0] prot_oc_phase_s2;
 
   genvar gp;
 
@@ -385,81 +390,6 @@ module lvr_prot_detect #(
     end
   end
 
-  // Overcurrent flags
-  reg [NUM_RAILS*NUM_PHASES-1:0] prot_oc_mask_s1;
-  reg [NUM_RAILS-1:0] prot_oc_total_s1;
-  reg [NUM_RAILS-1:0] prot_oc_total_s2;
-  reg [NUM_RAILS-1:0] prot_oc_hit_s2;
-  reg [NUM_RAILS*VAL_W-1:0] prot_oc_val_s2;
-  reg [NUM_RAILS*PH_W-1:0] prot_oc_low_s2;
-  reg [NUM_PHASES-1:0] prot_oc_phase_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prot_oc_mask_s1  <= {NUM_RAILS * NUM_PHASES{1'b0}};
-      prot_oc_total_s1 <= {NUM_RAILS{1'b0}};
-      prot_oc_phase_s1 <= {NUM_PHASES{1'b0}};
-    end else begin
-      prot_oc_mask_s1  <= {NUM_RAILS{isn_phase_oc}} & prot_member;
-      prot_oc_total_s1 <= isn_total_oc;
-      prot_oc_phase_s1 <= isn_phase_oc;
-    end
-  end
-
-  // Lowest flagged phase: isolate the lowest set bit, then encode it
-  reg [NUM_PHASES-1:0] prot_oc_mask_r;
-  reg [NUM_PHASES-1:0] prot_oc_lowest;
-  reg [NUM_RAILS*PH_W-1:0] prot_oc_low;
-  always @* begin : b_oc_low
-    integer b;
-    integer r;
-    prot_oc_low = {NUM_RAILS * PH_W{1'b0}};
-    for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      prot_oc_mask_r = prot_oc_mask_s1[r*NUM_PHASES+:NUM_PHASES];
-      prot_oc_lowest = prot_oc_mask_r & (~prot_oc_mask_r + 1'b1);
-      for (b = 0; b < PH_W; b = b + 1) begin
-        prot_oc_low[r*PH_W+b] = |(prot_oc_lowest & prot_index_bit(b));
-      end
-    end
-  end
-
-  function [NUM_PHASES-1:0] prot_index_bit;
-    input integer bit_pos;
-    integer k;
-    begin
-      for (k = 0; k < NUM_PHASES; k = k + 1) begin
-        prot_index_bit[k] = ((k >> bit_pos) & 1) != 0;
-      end
-    end
-  endfunction
-
-  always @(posedge clk or negedge rst_n) begin : b_oc_s2
-    integer r;
-    if (!rst_n) begin
-      prot_oc_total_s2 <= {NUM_RAILS{1'b0}};
-      prot_oc_hit_s2   <= {NUM_RAILS{1'b0}};
-      prot_oc_val_s2   <= {NUM_RAILS * VAL_W{1'b0}};
-      prot_oc_low_s2   <= {NUM_RAILS * PH_W{1'b0}};
-      prot_oc_phase_s2 <= {NUM_PHASES{1'b0}};
-    end else begin
-      prot_oc_total_s2 <= prot_oc_total_s1;
-      for (r = 0; r < NUM_RAILS; r = r + 1) begin
-        prot_oc_hit_s2[r] <= |prot_oc_mask_s1[r*NUM_PHASES+:NUM_PHASES];
-        prot_oc_val_s2[r*VAL_W+:VAL_W] <= prot_pad_mask(prot_oc_mask_s1[r*NUM_PHASES+:NUM_PHASES]);
-      end
-      prot_oc_low_s2   <= prot_oc_low;
-      prot_oc_phase_s2 <= prot_oc_phase_s1;
-    end
-  end
-
-  function [VAL_W-1:0] prot_pad_mask;
-    input [NUM_PHASES-1:0] mask;
-    begin
-      prot_pad_mask = {VAL_W{1'b0}};
-      prot_pad_mask[NUM_PHASES-1:0] = mask;
-    end
-  endfunction
-
   // Loss of feedback: cycles in a row with the rail running and no sample
   reg [NUM_RAILS*CNT_W-1:0] prot_lof_cnt;
   reg [NUM_RAILS-1:0] prot_lof_hit;
@@ -496,11 +426,12 @@ module lvr_prot_detect #(
     prot_cand_phase = {NUM_RAILS * NC * PH_W{1'b0}};
     prot_release = {NUM_RAILS{1'b0}};
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      prot_cand[r*NC+LVR_FC_PHASE_OC] = prot_oc_hit_s2[r];
-      prot_cand_value[(r*NC+LVR_FC_PHASE_OC)*VAL_W+:VAL_W] = prot_oc_val_s2[r*VAL_W+:VAL_W];
-      prot_cand_phase[(r*NC+LVR_FC_PHASE_OC)*PH_W+:PH_W] = prot_oc_low_s2[r*PH_W+:PH_W];
+      prot_cand[r*NC+LVR_FC_PHASE_OC] = prot_oc_cand[r];
+      prot_cand_value[(r*NC+LVR_FC_PHASE_OC)*VAL_W+:VAL_W] = prot_oc_value[r*VAL_W+:VAL_W];
+      prot_cand_phase[(r*NC+LVR_FC_PHASE_OC)*PH_W+:PH_W] = prot_oc_phase[r*PH_W+:PH_W];
 
-      prot_cand[r*NC+LVR_FC_TOTAL_OC] = prot_oc_total_s2[r];
+      prot_cand[r*NC+LVR_FC_TOTAL_OC] = prot_toc_cand[r];
+      prot_cand_value[(r*NC+LVR_FC_TOTAL_OC)*VAL_W+:VAL_W] = prot_toc_value[r*VAL_W+:VAL_W];
 
       if (prot_smp_valid_s2 && (prot_smp_rail_s2 == r[LVR_RAIL_CH_W-1:0])) begin
         prot_cand[r*NC+LVR_FC_OV] = prot_smp_ov_s2;

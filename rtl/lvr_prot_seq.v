@@ -20,6 +20,7 @@ module lvr_prot_seq (
     prot_resp,
     prot_wait,
     prot_retries,
+    prot_ov_hold,
     prot_fire,
     prot_rail_clear,
     prot_state,
@@ -41,6 +42,7 @@ module lvr_prot_seq (
 
   localparam integer NC = LVR_NCLASS;
   localparam integer TIMER_W = LVR_WAIT_W + LVR_WAIT_UNIT_LOG2;
+  localparam integer HOLD_T_W = LVR_OV_HOLD_W + LVR_WAIT_UNIT_LOG2;
 
   input wire clk;
   input wire rst_n;
@@ -57,6 +59,7 @@ module lvr_prot_seq (
   input wire [NC*LVR_RESP_W-1:0] prot_resp;
   input wire [LVR_WAIT_W-1:0] prot_wait;
   input wire [LVR_RETRY_W-1:0] prot_retries;
+  input wire [LVR_OV_HOLD_W-1:0] prot_ov_hold;
 
   output reg [NC-1:0] prot_fire;
   output reg prot_rail_clear;
@@ -74,6 +77,7 @@ module lvr_prot_seq (
   reg prot_pend_latch;
   reg prot_pend_retry;
   reg [TIMER_W-1:0] prot_timer;
+  reg [HOLD_T_W-1:0] prot_hold_timer;
 
   // Classes allowed in the present state
   wire prot_st_run = (prot_state == LVR_RAIL_SOFTSTART) || (prot_state == LVR_RAIL_ON) ||
@@ -114,6 +118,10 @@ module lvr_prot_seq (
   wire prot_start_ok = reg_rail_en && (ff_vin >= prot_vin_rel) && !prot_hot;
   wire prot_wait_done = (prot_timer >= {prot_wait, {LVR_WAIT_UNIT_LOG2{1'b0}}});
   wire prot_holding = prot_ov_fire || (prot_hold && !prot_release);
+  // The hold that reaches its limit still ends in SHUTDOWN for one cycle, so
+  // the expiry clears the hold but not the holding condition of the state
+  wire prot_hold_expired = prot_hold && (prot_ov_hold != {LVR_OV_HOLD_W{1'b0}}) &&
+      (prot_hold_timer >= {prot_ov_hold, {LVR_WAIT_UNIT_LOG2{1'b0}}});
 
   // Next state
   reg [LVR_RAIL_ST_W-1:0] prot_state_next;
@@ -164,7 +172,8 @@ module lvr_prot_seq (
   end
 
   wire prot_to_off = (prot_state_next == LVR_RAIL_OFF) && (prot_state != LVR_RAIL_OFF);
-  wire prot_hold_next = prot_ov_fire || (prot_hold && !(prot_st_shutdown && prot_release));
+  wire prot_hold_next = prot_ov_fire ||
+      (prot_hold && !(prot_st_shutdown && (prot_release || prot_hold_expired)));
   wire prot_next_run = (prot_state_next == LVR_RAIL_SOFTSTART) ||
       (prot_state_next == LVR_RAIL_ON) || (prot_state_next == LVR_RAIL_SOFTSTOP);
   // Undervoltage is judged only after soft-start. A light-load soft-start in
@@ -220,6 +229,17 @@ module lvr_prot_seq (
       prot_timer <= {{(TIMER_W - 1) {1'b0}}, 1'b1};
     end else if (prot_st_wait && (prot_timer != {TIMER_W{1'b1}})) begin
       prot_timer <= prot_timer + 1'b1;
+    end
+  end
+
+  // Hold timer, 1 in the first cycle of the hold
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prot_hold_timer <= {HOLD_T_W{1'b0}};
+    end else if (prot_hold_next && !prot_hold) begin
+      prot_hold_timer <= {{(HOLD_T_W - 1) {1'b0}}, 1'b1};
+    end else if (prot_hold && (prot_hold_timer != {HOLD_T_W{1'b1}})) begin
+      prot_hold_timer <= prot_hold_timer + 1'b1;
     end
   end
 

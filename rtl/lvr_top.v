@@ -311,7 +311,6 @@ module lvr_top #(
   assign pwm_strobe_ton = {NUM_PHASES * LVR_TON_W{1'b0}};
   assign pwm_strobe_de = {NUM_PHASES{1'b0}};
   assign phm_respace = {NUM_RAILS{1'b0}};
-  assign prot_oc_cut = {NUM_PHASES{1'b0}};
   assign isn_valid = 1'b0;
   assign isn_rail = {LVR_RAIL_CH_W{1'b0}};
   assign isn_phase = {LVR_PH_CH_W{1'b0}};
@@ -360,13 +359,6 @@ module lvr_top #(
     isn_total_valid,
     tel_inj
   };
-
-  // Old overcurrent inputs of lvr_prot, until it takes the isn records
-  wire [NUM_PHASES-1:0] isn_phase_oc;
-  wire [ NUM_RAILS-1:0] isn_total_oc;
-
-  assign isn_phase_oc = {NUM_PHASES{1'b0}};
-  assign isn_total_oc = {NUM_RAILS{1'b0}};
 
   assign dac_code = ref_dac;
 
@@ -687,8 +679,15 @@ module lvr_top #(
       .reg_rail_en      (reg_rail_en),
       .reg_fault_clr    (reg_fault_clr),
       .reg_timestamp    (reg_timestamp),
-      .isn_phase_oc     (isn_phase_oc),
-      .isn_total_oc     (isn_total_oc),
+      .isn_valid        (isn_valid),
+      .isn_rail         (isn_rail),
+      .isn_phase        (isn_phase),
+      .isn_retire       (isn_retire),
+      .isn_mid          (isn_mid),
+      .isn_ton          (isn_ton),
+      .isn_total        (isn_total),
+      .isn_total_valid  (isn_total_valid),
+      .reg_ph_ind       (reg_ph_ind),
       .prot_state       (prot_state),
       .prot_start       (prot_start),
       .prot_run         (prot_run),
@@ -700,7 +699,8 @@ module lvr_top #(
       .prot_lost        (prot_lost),
       .prot_cap_value   (prot_cap_value),
       .prot_cap_time    (prot_cap_time),
-      .prot_retry_count (prot_retry_count)
+      .prot_retry_count (prot_retry_count),
+      .prot_oc_cut      (prot_oc_cut)
   );
 
 endmodule

@@ -1,32 +1,50 @@
 // Protection unit checks
 module lvr_prot_chk #(
-    parameter int NUM_RAILS = 1
+    parameter int NUM_RAILS  = 1,
+    parameter int NUM_PHASES = 6,
+    parameter int CFG_W      = 190
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     efe_valid,
-    input logic [              1:0] efe_rail,
-    input logic [             17:0] efe_err,
-    input logic [    NUM_RAILS-1:0] ref_prebias,
-    input logic [    NUM_RAILS-1:0] ref_abs_check,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       efe_valid,
+    input logic [                1:0] efe_rail,
+    input logic [               17:0] efe_err,
+    input logic [      NUM_RAILS-1:0] ref_prebias,
+    input logic [      NUM_RAILS-1:0] ref_abs_check,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [NUM_RAILS*135-1:0] reg_cfg_prot,
+    input logic [NUM_RAILS*CFG_W-1:0] reg_cfg_prot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [    NUM_RAILS-1:0] reg_rail_en,
-    input logic [  NUM_RAILS*7-1:0] reg_fault_clr,
-    input logic [             31:0] reg_timestamp,
-    input logic [  NUM_RAILS*3-1:0] prot_state,
-    input logic [    NUM_RAILS-1:0] prot_start,
-    input logic [    NUM_RAILS-1:0] prot_run,
-    input logic [    NUM_RAILS-1:0] prot_shutdown,
-    input logic [    NUM_RAILS-1:0] prot_hold_low,
-    input logic [  NUM_RAILS*7-1:0] prot_fire,
-    input logic [  NUM_RAILS*7-1:0] prot_fault_status,
-    input logic [  NUM_RAILS*7-1:0] prot_first_fault,
-    input logic [ NUM_RAILS*28-1:0] prot_lost,
-    input logic [NUM_RAILS*224-1:0] prot_cap_value,
-    input logic [NUM_RAILS*224-1:0] prot_cap_time,
-    input logic [  NUM_RAILS*8-1:0] prot_retry_count
+    input logic [      NUM_RAILS-1:0] reg_rail_en,
+    input logic [    NUM_RAILS*7-1:0] reg_fault_clr,
+    input logic [               31:0] reg_timestamp,
+    input logic [    NUM_RAILS*3-1:0] prot_state,
+    input logic [      NUM_RAILS-1:0] prot_start,
+    input logic [      NUM_RAILS-1:0] prot_run,
+    input logic [      NUM_RAILS-1:0] prot_shutdown,
+    input logic [      NUM_RAILS-1:0] prot_hold_low,
+    input logic [    NUM_RAILS*7-1:0] prot_fire,
+    input logic [    NUM_RAILS*7-1:0] prot_fault_status,
+    input logic [    NUM_RAILS*7-1:0] prot_first_fault,
+    input logic [   NUM_RAILS*28-1:0] prot_lost,
+    input logic [  NUM_RAILS*224-1:0] prot_cap_value,
+    input logic [  NUM_RAILS*224-1:0] prot_cap_time,
+    input logic [    NUM_RAILS*8-1:0] prot_retry_count,
+    input logic                       isn_valid,
+    input logic [                1:0] isn_rail,
+    input logic [                4:0] isn_phase,
+    input logic                       isn_retire,
+    input logic [               15:0] isn_mid,
+    input logic [               19:0] isn_ton,
+    input logic [   NUM_RAILS*20-1:0] isn_total,
+    input logic [      NUM_RAILS-1:0] isn_total_valid,
+    input logic [  NUM_PHASES*10-1:0] reg_ph_ind,
+    input logic [     NUM_PHASES-1:0] reg_phase_map,
+    input logic [   NUM_RAILS*12-1:0] ff_vin,
+    input logic [   NUM_RAILS*13-1:0] ref_dac,
+    input logic [     NUM_PHASES-1:0] prot_oc_cut,
+    input logic [     NUM_PHASES-1:0] prot_phase_fault,
+    input logic [      NUM_RAILS-1:0] prot_rail_clear,
+    input logic [      NUM_RAILS-1:0] prot_release
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -47,6 +65,130 @@ module lvr_prot_chk #(
   end
   wire ready = (settle == 2'd3);
 
+  // Phase overcurrent from its formula, in 64-bit arithmetic
+  localparam int OC_DELAY = 4;
+
+  function automatic logic oc_event(input logic [9:0] ind, input logic [11:0] vin,
+                                    input logic [12:0] dac, input logic [14:0] lim,
+                                    input logic [15:0] mid, input logic [19:0] ton);
+    longint v, i, left, right;
+    v = 20 * longint'(vin) - longint'(dac);
+    if (v < 0) v = 0;
+    i = longint'($signed(mid));
+    if (ind == '0) return i > longint'(lim);
+    left  = 6400 * longint'(ind) * (longint'(lim) - i);
+    right = v * longint'(ton);
+    return left < right;
+  endfunction
+
+  function automatic int rail_of(input int phase);
+    return (NUM_RAILS > 1) ? int'(reg_phase_map[phase]) : 0;
+  endfunction
+
+  int rec_rail;
+  logic [14:0] rec_lim;
+  logic [3:0] rec_cnt;
+  logic rec_event;
+
+  always_comb begin
+    rec_rail  = (NUM_RAILS > 1) ? int'(isn_rail) : 0;
+    rec_lim   = '0;
+    rec_cnt   = '0;
+    rec_event = 1'b0;
+    if (isn_valid && rec_rail < NUM_RAILS && int'(isn_phase) < NUM_PHASES) begin
+      rec_lim = reg_cfg_prot[rec_rail*CFG_W+LVR_CPROT_OC_LIM+:15];
+      rec_cnt = reg_cfg_prot[rec_rail*CFG_W+LVR_CPROT_OC_CNT+:4];
+      rec_event = !isn_retire && oc_event(
+        reg_ph_ind[int'(isn_phase)*10+:10],
+        ff_vin[rec_rail*12+:12],
+        ref_dac[rec_rail*13+:13],
+        rec_lim,
+        isn_mid,
+        isn_ton
+      );
+    end
+  end
+
+  // Records in flight: valid, retirement, event, rail, phase, count setting
+  logic [OC_DELAY-1:0] rec_valid_pipe, rec_retire_pipe, rec_event_pipe;
+  int rec_rail_pipe[OC_DELAY];
+  int rec_phase_pipe[OC_DELAY];
+  logic [3:0] rec_cnt_pipe[OC_DELAY];
+  logic [3:0] run_count[NUM_PHASES];
+  logic [NUM_PHASES-1:0] cut_expect;
+  logic [NUM_PHASES-1:0] retire_seen;
+  logic [NUM_RAILS-1:0] oc_cand_expect;
+  int oc_phase_expect;
+  logic [NUM_RAILS-1:0] toc_pend, toc_cand_expect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid_pipe  <= '0;
+      rec_retire_pipe <= '0;
+      rec_event_pipe  <= '0;
+      for (int k = 0; k < OC_DELAY; k++) begin
+        rec_rail_pipe[k]  <= 0;
+        rec_phase_pipe[k] <= 0;
+        rec_cnt_pipe[k]   <= '0;
+      end
+      for (int p = 0; p < NUM_PHASES; p++) run_count[p] <= '0;
+      cut_expect <= '0;
+      retire_seen <= '0;
+      oc_cand_expect <= '0;
+      oc_phase_expect <= 0;
+      toc_pend <= '0;
+      toc_cand_expect <= '0;
+    end else begin
+      rec_valid_pipe <= {rec_valid_pipe[OC_DELAY-2:0], isn_valid && int'(isn_phase) < NUM_PHASES};
+      rec_retire_pipe <= {rec_retire_pipe[OC_DELAY-2:0], isn_retire};
+      rec_event_pipe <= {rec_event_pipe[OC_DELAY-2:0], rec_event};
+      rec_rail_pipe[0] <= rec_rail;
+      rec_phase_pipe[0] <= int'(isn_phase);
+      rec_cnt_pipe[0] <= rec_cnt;
+      for (int k = 1; k < OC_DELAY; k++) begin
+        rec_rail_pipe[k]  <= rec_rail_pipe[k-1];
+        rec_phase_pipe[k] <= rec_phase_pipe[k-1];
+        rec_cnt_pipe[k]   <= rec_cnt_pipe[k-1];
+      end
+
+      // The record leaves the model in the cycle before its cut
+      cut_expect <= '0;
+      retire_seen <= '0;
+      oc_cand_expect <= '0;
+      if (rec_valid_pipe[OC_DELAY-2]) begin
+        automatic int p = rec_phase_pipe[OC_DELAY-2];
+        automatic logic ev = rec_event_pipe[OC_DELAY-2];
+        automatic
+        logic [3:0]
+        next = !ev ? 4'd0 : (run_count[p] == 4'hF) ? 4'hF : run_count[p] + 4'd1;
+        run_count[p]   <= next;
+        cut_expect[p]  <= ev;
+        retire_seen[p] <= rec_retire_pipe[OC_DELAY-2];
+        if (ev && next >= rec_cnt_pipe[OC_DELAY-2] && rec_rail_pipe[OC_DELAY-2] < NUM_RAILS)
+          oc_cand_expect[rec_rail_pipe[OC_DELAY-2]] <= 1'b1;
+        oc_phase_expect <= p;
+      end
+      for (int p = 0; p < NUM_PHASES; p++) if (prot_rail_clear[rail_of(p)]) run_count[p] <= '0;
+
+      toc_pend <= isn_total_valid;
+      for (int r = 0; r < NUM_RAILS; r++)
+      toc_cand_expect[r] <= toc_pend[r] && ($signed(
+          isn_total[r*20+:20]
+      ) > $signed(
+          {1'b0, reg_cfg_prot[r*CFG_W+LVR_CPROT_TOC_LIM+:20]}
+      ));
+    end
+  end
+
+  // Every event cuts its phase four cycles after the record, and nothing else does
+  a_oc_cut :
+  assert property (@(posedge clk) disable iff (!ready) prot_oc_cut == cut_expect)
+  else $error("prot_oc_cut %0h, expected %0h from the records", prot_oc_cut, cut_expect);
+
+  a_oc_no_cut_on_retire :
+  assert property (@(posedge clk) disable iff (!ready) (prot_oc_cut & retire_seen) == '0)
+  else $error("prot_oc_cut from a retirement record");
+
   // Each check reads its history from flops of its own iteration, because
   // $past and |=> inside generate loops are unreliable in our simulator.
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
@@ -54,7 +196,7 @@ module lvr_prot_chk #(
     wire run_state = (state == LVR_RAIL_SOFTSTART) || (state == LVR_RAIL_ON) ||
         (state == LVR_RAIL_SOFTSTOP);
     wire live_state = run_state || (state == LVR_RAIL_WAIT);
-    wire [7:0] uv_th = reg_cfg_prot[r*LVR_CPROT_W+LVR_CPROT_UV_TH+:LVR_VTH_W];
+    wire [7:0] uv_th = reg_cfg_prot[r*CFG_W+LVR_CPROT_UV_TH+:LVR_VTH_W];
     wire my_sample = efe_valid && (efe_rail == r);
     wire uv_sample = my_sample && ($signed(efe_err) > $signed({6'd0, uv_th, 4'd0}));
     wire abs_sample = my_sample && ref_abs_check[r] && ($signed(efe_err) <= 0);
@@ -102,6 +244,81 @@ module lvr_prot_chk #(
         live_q <= live_state;
       end
     end
+
+    // Overcurrent classes: the phase class needs the configured run of events
+    wire [15:0] hold_limit = reg_cfg_prot[r*CFG_W+LVR_CPROT_OV_HOLD+:16];
+    logic [25:0] hold_len;
+    logic [25:0] hold_cap_q;
+    logic hold_q;
+    logic release_q;
+    logic clear_q;
+    logic oc_fire_q;
+    int oc_phase_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_len <= '0;
+        hold_cap_q <= '0;
+        hold_q <= 1'b0;
+        release_q <= 1'b0;
+        clear_q <= 1'b0;
+        oc_fire_q <= 1'b0;
+        oc_phase_q <= 0;
+      end else begin
+        hold_len <= prot_hold_low[r] ? hold_len + 26'd1 : '0;
+        hold_cap_q <= {hold_limit, 10'd0};
+        hold_q <= prot_hold_low[r];
+        release_q <= prot_release[r];
+        clear_q <= prot_rail_clear[r];
+        oc_fire_q <= fire[LVR_FC_PHASE_OC];
+        oc_phase_q <= oc_phase_expect;
+      end
+    end
+
+    a_oc_fire :
+    assert property (@(posedge clk) disable iff (!ready)
+        fire[LVR_FC_PHASE_OC] == (oc_cand_expect[r] && run_state))
+    else
+      $error(
+          "rail %0d phase overcurrent fire %0b, expected %0b",
+          r,
+          fire[LVR_FC_PHASE_OC],
+          oc_cand_expect[r] && run_state
+      );
+
+    a_oc_phase_fault :
+    assert property (@(posedge clk) disable iff (!ready)
+        oc_fire_q |-> prot_phase_fault[oc_phase_q] && stopped)
+    else $error("rail %0d phase %0d overcurrent without its phase fault", r, oc_phase_q);
+
+    a_toc_fire :
+    assert property (@(posedge clk) disable iff (!ready)
+        fire[LVR_FC_TOTAL_OC] == (toc_cand_expect[r] && run_state))
+    else
+      $error(
+          "rail %0d total overcurrent fire %0b, expected %0b",
+          r,
+          fire[LVR_FC_TOTAL_OC],
+          toc_cand_expect[r] && run_state
+      );
+
+    // The clear of counts and phase faults goes with a start or the way to OFF
+    a_rail_clear :
+    assert property (@(posedge clk) disable iff (!ready)
+        clear_q == (prot_start[r] || (state == LVR_RAIL_OFF && state_q != LVR_RAIL_OFF)))
+    else $error("rail %0d clear %0b out of step with the state", r, clear_q);
+
+    // The overvoltage hold ends by its limit, then one SHUTDOWN cycle
+    a_hold_limit :
+    assert property (@(posedge clk) disable iff (!ready)
+        prot_hold_low[r] && hold_len != '0 |-> hold_cap_q == '0 || hold_len < hold_cap_q)
+    else $error("rail %0d hold of %0d cycles past its limit", r, hold_len);
+
+    a_hold_expiry :
+    assert property (@(posedge clk) disable iff (!ready)
+        hold_q && !prot_hold_low[r] && !release_q && hold_cap_q != '0 && hold_len >= hold_cap_q |->
+        state == LVR_RAIL_SHUTDOWN && prot_shutdown[r])
+    else $error("rail %0d hold expired without a shutdown cycle", r);
 
     // Sequencer outputs
     a_run_states :
@@ -245,7 +462,9 @@ module lvr_prot_chk #(
 endmodule
 
 bind lvr_prot lvr_prot_chk #(
-    .NUM_RAILS(NUM_RAILS)
+    .NUM_RAILS (NUM_RAILS),
+    .NUM_PHASES(NUM_PHASES),
+    .CFG_W     (LVR_CPROT_W)
 ) u_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -269,5 +488,21 @@ bind lvr_prot lvr_prot_chk #(
     .prot_lost        (prot_lost),
     .prot_cap_value   (prot_cap_value),
     .prot_cap_time    (prot_cap_time),
-    .prot_retry_count (prot_retry_count)
+    .prot_retry_count (prot_retry_count),
+    .isn_valid        (isn_valid),
+    .isn_rail         (isn_rail),
+    .isn_phase        (isn_phase),
+    .isn_retire       (isn_retire),
+    .isn_mid          (isn_mid),
+    .isn_ton          (isn_ton),
+    .isn_total        (isn_total),
+    .isn_total_valid  (isn_total_valid),
+    .reg_ph_ind       (reg_ph_ind),
+    .reg_phase_map    (reg_phase_map),
+    .ff_vin           (ff_vin),
+    .ref_dac          (ref_dac),
+    .prot_oc_cut      (prot_oc_cut),
+    .prot_phase_fault (prot_phase_fault),
+    .prot_rail_clear  (prot_rail_clear),
+    .prot_release     (prot_release)
 );

@@ -173,6 +173,12 @@ duty                10     no            duty x 1024
 current code        10     no            62.5 mA, offset 64
 temperature code    10     no            0.25 degrees C, offset -64 C
 timestamp           32     no            cycles since reset, wraps
+phase current i     16     yes           62.5 mA / 16 = 3.90625 mA (+-128 A)
+rail total current  20     yes           same LSB (+-2048 A)
+duty d              16     no            d x 65536 (Q0.16)
+voltage, DAC units  13-17  no            0.25 mV; Vin is 20 x the Vin code
+inductance          10     no            nH
+balance trim        12     yes           1/512 cycle of on-time
 ==================  =====  ============  ======================================
 
 Every rounding below is written out. ``>>>`` is an arithmetic shift right of
@@ -585,22 +591,12 @@ sample of both rails.
 Rules for units of a later release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Current sensing, balancing, the load line, the nonlinear transient response
-and telemetry are not in this release. Their signals into the units above
-are zero (see Unit interfaces). The rules below bind them when they land,
-because the units above already depend on them.
-
-* lvr_isn retires a phase that stops switching by pushing a zero through its
-  own pipeline, so the rail total never holds a stale current.
-* In diode emulation lvr_isn scales a sample by
-  min(1, d (Vin + VF) / (Vout + VF)) for the phase's period-average current, which feeds Iout, Pout and the totals.
-  It also passes the calibrated mid-on-time current, before that scaling,
-  to lvr_tel, which computes Pin and the energy from it, because input
-  current flows only during the on-time. For example at 12 V in, 0.75 V out,
-  d = 0.0417 and a 4.69 A mid-on-time sample, Pin is 12 x 4.69 x 0.0417 =
-  2.34 W, while the scaled current would give 1.56 W.
-* On an undershoot lvr_nlt adds every phase mapped to the rail at once and
-  holds the integrator through ``nlt_hold``.
+The load line and the nonlinear transient response (lvr_nlt) are not in
+this release. Their signals into the units above, ``ff_droop`` and
+``nlt_hold``, are zero (see Unit interfaces). lvr_bal and lvr_comp already
+take ``nlt_hold``, and the rule below binds lvr_nlt when it lands: on an
+undershoot it adds every phase mapped to the rail at once and holds the
+integrator and the balance loop through ``nlt_hold``.
 
 Register map
 ------------
@@ -639,6 +635,13 @@ two fault classes of one rail in one cycle                  both recorded, both
                                                             in FIRST_FAULT, the
                                                             overvoltage action
                                                             runs if OV is one
+transfer to a telemetry window address that lvr_tel does    PSLVERR, read data
+not map                                                     zero, no effect
+write to a telemetry register that lvr_tel marks            PSLVERR, no write
+read-only                                                   strobe
+PH_ISN_CAL written while the phase's samples flow           a sample uses the
+                                                            word of the cycle it
+                                                            enters lvr_isn
 ==========================================================  ===================
 
 Invariants

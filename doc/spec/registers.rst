@@ -15,8 +15,10 @@ CMD     writing 1 to a bit starts an action; reads return zero
 
 An address that is not listed is unmapped. Rail blocks exist for rails 0 to
 R-1, bank blocks for rails 0 to R-1, gain-table entries for 0 to N-1, and
-phase blocks for phases 0 to N-1; every other address in those ranges is
-unmapped. The C header ``sw/lvr_regs.h`` carries the same map with every
+phase blocks and phase configuration blocks for phases 0 to N-1. Every other
+address in those ranges is unmapped. The telemetry windows are the exception
+(see Telemetry windows), because lvr_tel decides which of their addresses
+exist. The C header ``sw/lvr_regs.h`` carries the same map with every
 register's reset value, access type and writable-bit mask, and flags that
 mark shadowed registers, bank storage and registers whose value the hardware
 changes (live). The testbench takes every reset value and access type from
@@ -37,7 +39,8 @@ offset  name          type  reset      fields
 0x000   ID            RO    4C565243   [31:0] block identifier "LVRC"
 0x004   BUILD         RO    build      [3:0] version (1), [9:8] R, [20:16] N
 0x008   IRQ_SUMMARY   RO    0          [r] rail r has an unmasked STATUS bit
-                                       set, [8] an unmasked CVT_STATUS bit
+                                       set, [8] an unmasked CVT_STATUS bit,
+                                       [9] lvr_tel's interrupt request
 0x010   PHASE_MAP     RW    0          [p] rail of phase p (large build);
                                        RO zero in a one-rail build
 0x014   PHASE_EN      RW    all ones   [N-1:0] software enable per phase
@@ -82,7 +85,9 @@ offset   name          type  reset      fields
                                         Q1.10
 0x1C     EFE_OUTLIER   SH    0          [8:0] threshold in codes (0 disables),
                                         [19:16] maximum replaced samples
-0x20     FF_CTRL       SH    1          [0] feed-forward enable
+0x20     FF_CTRL       SH    0x41       [0] feed-forward enable; [6:4]
+                                        command filter length, log2 of the
+                                        samples (0 to 4; 5 to 7 act as 4)
 0x24     FF_RECIP      SH    0x6D3A0    [22:0] R used when disabled (12 V)
 0x28     PWM_PERIOD    SH    400        [10:0] period in cycles, 200 to 1333
 0x2C     PWM_MIN_ON    SH    128        [11:0] minimum on-time, 1/32 cycle
@@ -105,14 +110,35 @@ offset   name          type  reset      fields
                                         [23:16] retry count
 0x58     PROT_OT       SH    0x2A402F4  [9:0] OT threshold, [25:16] OT
                                         release, temperature code
+0x5C     ISN_CTRL      SH    0x40960    [11:0] VF, freewheel drop, 0.25 mV
+                                        (0x960 = 0.6 V body diode, 0 for
+                                        synchronous diode emulation);
+                                        [19:16] RETIRE, rail periods without
+                                        a sample before a phase is retired
+                                        (0 acts as 1)
+0x60     ISN_TEMP      SH    0x1640000  [11:0] TC, 2^-16 per temperature
+                                        code; [25:16] TREF, temperature code
+                                        (0x164 = 25 C)
+0x64     BAL_CTRL      SH    0x101001   [0] EN; [15:8] KP; [23:16] KI
+0x68     BAL_LIMIT     SH    0x200      [11:0] trim clamp magnitude, 1/512
+                                        cycle
+0x6C     PROT_OC       SH    0x33C00    [14:0] phase overcurrent limit,
+                                        current LSB (0x3C00 = 60 A); [19:16]
+                                        consecutive events to a fault (0
+                                        acts as 1)
+0x70     PROT_TOC      SH    0x7FFFF    [19:0] total overcurrent limit,
+                                        current LSB, unsigned
+0x74     PROT_OV_HOLD  SH    100        [15:0] longest overvoltage hold, 1024
+                                        cycles (0 is no limit)
 0x80     RAIL_CTRL     RW    0          [0] EN, rail enable
 0x84     COMMIT        CMD   0          [0] arm a commit of the shadows
 0x88     BANK_CTRL     CMD   0          [0] request a bank swap
 0x8C     RAIL_STATUS   RO    0          see below
 0x90     STATUS        W1C   0          [6:0] fault classes, [8] EFE_SAT, [9]
                                         EFE_OUTLIER, [10] COMP_OVERRUN, [11]
-                                        STALE
-0x94     IRQ_MASK      RW    0          [11:0] interrupt enables for STATUS
+                                        STALE, [12] ISN_UNEXP, [13]
+                                        ISN_OVERRUN, [14] ISN_TEMP
+0x94     IRQ_MASK      RW    0          [14:0] interrupt enables for STATUS
 0x98     FIRST_FAULT   RO    0          [6:0] classes of the first faulting
                                         cycle
 0x9C     REF_STATUS    RO    0          [12:0] DAC code now
@@ -124,6 +150,9 @@ offset   name          type  reset      fields
 0xAC     LAST_U        RO    0          [17:0] last compensator output u
 0xB0     LAST_TON      RO    0          [19:0] last on-time command
 0xB4     VIN           RO    0          [11:0] last Vin code
+0xB8     ISN_TOTAL     RO    0          [19:0] rail total current, signed,
+                                        current LSB; [28:24] phases in the
+                                        total
 0xC0+8c  CAP_VALUE     RO    0          class c capture: [15:0] value, [20:16]
                                         phase or sensor, [31] valid
 0xC4+8c  CAP_TIME      RO    0          class c capture: TIMESTAMP of the event
@@ -142,7 +171,7 @@ switching permitted (sequencer running, pre-bias clear and command not
 stale), [15] on-time command stale.
 
 STATUS[6:0] shows lvr_prot's fault class bits, and writing 1 to one of them
-sends lvr_prot a clear for that class. The event bits [11:8] are kept in
+sends lvr_prot a clear for that class. The event bits [14:8] are kept in
 lvr_reg and set as follows:
 
 ============  ================================================================
@@ -155,7 +184,14 @@ EFE_OUTLIER   a replaced (outlier) sample of the rail; the outlier count
 COMP_OVERRUN  a compensator overrun of the rail; the overrun count increments
               too
 STALE         the rail's on-time command becoming stale (rising edge)
+ISN_UNEXP     a current sample for a phase of the rail that did not pulse
+ISN_OVERRUN   a current sample of the rail that lvr_isn could not take
+ISN_TEMP      a sample of the rail compensated with no valid temperature, or
+              with one out of range
 ============  ================================================================
+
+The three ISN events come from one-cycle pulses of lvr_isn, whose
+specification says exactly when each one fires.
 
 Clearing COMP_OVERRUN or EFE_OUTLIER in STATUS also clears its count in
 COUNTS. When an event meets the clear of its bit in one cycle, the bit stays
@@ -191,7 +227,7 @@ offset   name          reset      fields
 Phase registers
 ~~~~~~~~~~~~~~~
 
-Phase p's block is at 0x800 + 0x10 p. All are type RO.
+Phase p's status block is at 0x800 + 0x10 p. All are type RO.
 
 ======  ============  =========  ==============================================
 offset  name          reset      fields
@@ -204,3 +240,55 @@ offset  name          reset      fields
                                  temperature code
 0xC     PH_OFFSET     0          [10:0] interleave offset now, cycles
 ======  ============  =========  ==============================================
+
+Phase configuration registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Phase p's configuration block is at 0x900 + 0x10 p. These registers are
+live, not shadowed. lvr_isn applies the calibration word that is in place in
+the cycle a sample enters it, and lvr_prot reads PH_IND the same way. We keep
+offset and gain in one word so that a sample never sees a new offset with an
+old gain. Calibration is meant to be written before the rail starts.
+
+======  ============  ====  ==========  ========================================
+offset  name          type  reset       fields
+======  ============  ====  ==========  ========================================
+0x0     PH_ISN_CAL    RW    0x4000040   [9:0] offset code o; [26:16] gain g,
+                                        Q1.10
+0x4     PH_IND        RW    150         [9:0] inductance, nH
+0x8     PH_CURRENT    RO    0           [15:0] period-average current i_avg,
+                                        [31:16] mid-on current i_t, both
+                                        signed, current LSB
+0xC     PH_TRIM       RO    0           [11:0] balance trim now, signed,
+                                        1/512 cycle
+======  ============  ====  ==========  ========================================
+
+PH_CURRENT[15:0] is the phase's entry in the rail total, so it reads zero
+once the phase is retired. PH_CURRENT[31:16] holds i_t of the phase's latest
+lvr_isn record, and a retirement record sets it to zero too.
+
+Telemetry windows
+~~~~~~~~~~~~~~~~~
+
+Three address windows belong to lvr_tel, which defines their registers in
+its own section:
+
+================  ============================================================
+addresses         contents
+================  ============================================================
+0x040 to 0x07F    loop identification
+0x600 + 0x100 r   rail r's telemetry block (rails 0 to R-1 only)
+0xA00 to 0xA3F    per-phase averaged current, one word per phase
+================  ============================================================
+
+lvr_reg still runs the APB protocol for these addresses, so the access
+timing, PREADY and the strobe rule are the same as everywhere else. The
+address goes to lvr_tel from the setup cycle on, and lvr_tel answers
+combinationally with the read data, whether the address is one of its
+registers, and whether that register is writable. lvr_reg loads the read
+data into PRDATA at the end of the setup phase as for its own registers. A
+transfer to an address that lvr_tel does not map is refused with PSLVERR and
+zero read data, and so is a write to a register it marks read-only or a
+write with a strobe low. An accepted write reaches lvr_tel as a one-cycle
+strobe with the write data in the access-phase cycle, and lvr_tel takes it
+at the edge that ends that cycle, like any other register write.

@@ -47,6 +47,13 @@ pwm_period                        R*11    lvr_pwm        period in use
 pwm_ph_ton_valid, pwm_ph_ton      N,N*20  lvr_pwm        applied on-time of each pulse, at its falling edge
 pwm_de                            N       lvr_pwm        phase runs in diode emulation
 pwm_stale                         R       lvr_pwm        the rail's on-time command is stale
+pwm_strobe_ton                    N*20    lvr_pwm        per phase, on-time of the pulse whose ``istrobe``
+                                                         is high, 1/512 cycle; updated in the strobe cycle
+                                                         and held until the next strobe
+pwm_strobe_de                     N       lvr_pwm        per phase, the pulse of the latest strobe ran in
+                                                         diode emulation; updated and held the same way
+phm_respace                       R       lvr_phm        some active phase of the rail has an offset that
+                                                         differs from its target (level)
 prot_state                        R*3     lvr_prot       rail sequencer state
 prot_start                        R       lvr_prot       start pulse (enable, hiccup or retry)
 prot_run                          R       lvr_prot       sequencer in SOFTSTART, ON or SOFTSTOP
@@ -58,9 +65,37 @@ prot_first_fault                  R*7     lvr_prot       FIRST_FAULT
 prot_lost                         R*28    lvr_prot       LOST
 prot_cap_value, prot_cap_time     R*224   lvr_prot       CAP_VALUE and CAP_TIME of every class
 prot_retry_count                  R*8     lvr_prot       RETRY_COUNT
+prot_oc_cut                       N       lvr_prot       phase overcurrent event (pulse): lvr_pwm ends the
+                                                         phase's pulse in flight, or skips its next pulse
+                                                         when none is in flight
+isn_valid, isn_rail, isn_phase    1,2,5   lvr_isn        one record per accepted current sample or
+                                                         retirement
+isn_retire                        1       lvr_isn        the record is a retirement (currents zero)
+isn_mid, isn_avg                  16, 16  lvr_isn        i_t, calibrated and temperature-compensated
+                                                         mid-on current; i_avg, period-average current
+isn_ton, isn_duty, isn_de         20,16,  lvr_isn        on-time of the sampled pulse, its duty (Q0.16) and
+                                  1                      its diode emulation flag
+isn_phase_i                       N*16    lvr_isn        every phase's current in the totals (i_avg, zero
+                                                         when retired)
+isn_total, isn_count              R*20,   lvr_isn        per-rail total current and the phases in it
+                                  R*5
+isn_total_valid                   R       lvr_isn        pulse: the rail's total changed, new value visible
+                                                         the next cycle
+isn_unexp, isn_overrun,           R,R,R   lvr_isn        event pulses per rail (STATUS[14:12])
+isn_temp_err
+bal_trim                          N*12    lvr_bal        per-phase on-time trim, signed, 1/512 cycle
+tel_inj                           R*18    lvr_tel        signed injection in calibrated-error units, added
+                                                         by lvr_comp to e at the boundary; changes only in
+                                                         the cycle after an efe_valid of the rail
+tel_rdata, tel_map, tel_wable     32,1,1  lvr_tel        combinational from reg_tel_addr: read data, the
+                                                         address is a telemetry register, it is writable
+tel_irq                           1       lvr_tel        level: an unmasked telemetry status bit is set
 reg_cfg_ref, reg_cfg_efe,         R*W     lvr_reg        committed configuration per unit
 reg_cfg_ff, reg_cfg_pwm,
-reg_cfg_phm, reg_cfg_prot
+reg_cfg_phm, reg_cfg_prot,
+reg_cfg_isn, reg_cfg_bal
+reg_isn_cal, reg_ph_ind           N*21,   lvr_reg        PH_ISN_CAL (offset at [p*21 +: 10], gain at
+                                  N*10                   [p*21+10 +: 11]) and PH_IND, live
 reg_bank                          2R*148  lvr_reg        bank storage, fixed part
 reg_bank_gs                       2RN*12  lvr_reg        bank storage, gain tables
 reg_active_bank,                  R,R,R   lvr_reg        ACTIVE_BANK, SWAP_PENDING, COMMIT_PENDING and
@@ -70,6 +105,10 @@ reg_rail_en                       R       lvr_reg        RAIL_CTRL.EN
 reg_phase_map, reg_phase_en       N, N    lvr_reg        PHASE_MAP, PHASE_EN
 reg_fault_clr                     R*7     lvr_reg        one-cycle W1C strobes for the fault class bits
 reg_timestamp                     32      lvr_reg        TIMESTAMP
+reg_tel_addr                      12      lvr_reg        ``paddr``, valid from the setup cycle of a transfer
+reg_tel_wr, reg_tel_wdata         1, 32   lvr_reg        write strobe in the access-phase cycle of an
+                                                         accepted write to a telemetry register, and its
+                                                         data
 ================================  ======  =============  ====================================================
 
 Signals of units that belong to a later release are driven with zero in
@@ -79,11 +118,7 @@ Signals of units that belong to a later release are driven with zero in
 signal            width   future source  meaning
 ================  ======  =============  ======================================
 ff_droop          R*18    lvr_ff         load-line droop, 1/16 DAC LSB
-bal_trim          N*12    lvr_bal        per-phase on-time trim, signed, 1/512
-                                         cycle
 nlt_hold          R       lvr_nlt        integrator hold
-isn_phase_oc      N       lvr_isn        phase overcurrent event
-isn_total_oc      R       lvr_isn        total overcurrent event
 ================  ======  =============  ======================================
 
 Each unit has the parameters NUM_RAILS and NUM_PHASES (lvr_ref has RAIL
@@ -99,23 +134,39 @@ lvr_ref    efe_valid, efe_rail, efe_err, efe_sat, reg_cfg_ref (the rail's
 lvr_comp   efe_valid, efe_rail, efe_err, reg_bank, reg_bank_gs,
            reg_active_bank, reg_swap_pending, reg_commit_armed, phm_count,
            nlt_hold, ff_ceiling, prot_run, ref_prebias, ref_dac, ref_de,
-           ref_down, reg_cfg_pwm
+           ref_down, reg_cfg_pwm, tel_inj
 lvr_ff     vadc_ok, vadc_data, vadc_chan, comp_valid, comp_rail, avg_u (on
            its comp_u port), comp_commit, comp_swap, comp_run, reg_cfg_ff
 lvr_pwm    ff_valid, ff_rail, ff_ton, ff_commit, ff_run, reg_cfg_pwm,
            reg_phase_map, bal_trim, phm_active, phm_offset, phm_ramping,
            phm_ramp_scale, ref_de, ref_down, ref_prebias, prot_run,
-           prot_shutdown, prot_hold_low, prot_phase_fault
+           prot_shutdown, prot_hold_low, prot_phase_fault, prot_oc_cut
 lvr_phm    reg_phase_map, reg_phase_en, reg_cfg_phm, pwm_period,
            pwm_period_start, prot_run
 lvr_prot   efe_valid, efe_rail, efe_err, efe_sat, ref_dac, ref_prebias,
            ref_abs_check, ref_ss_done, ref_stop_done, ff_vin, ff_vin_valid,
            tadc_ok, tadc_data, tadc_chan, reg_phase_map, reg_cfg_prot,
-           reg_rail_en, reg_fault_clr, reg_timestamp, isn_phase_oc,
-           isn_total_oc
+           reg_rail_en, reg_fault_clr, reg_timestamp, isn_valid, isn_rail,
+           isn_phase, isn_retire, isn_mid, isn_ton, isn_total,
+           isn_total_valid, reg_ph_ind
+lvr_isn    iadc_ok, iadc_data, iadc_chan, tadc_ok, tadc_data, tadc_chan,
+           istrobe, pwm_strobe_ton, pwm_strobe_de, pwm_period,
+           pwm_period_start, phm_active, prot_phase_fault, prot_run,
+           reg_phase_map, reg_cfg_isn, reg_isn_cal, ff_vin, ref_dac
+lvr_bal    isn_valid, isn_rail, isn_phase, isn_retire, isn_avg, isn_total,
+           isn_count, phm_active, phm_ramping, phm_respace, nlt_hold,
+           prot_run, reg_phase_map, reg_cfg_bal
+lvr_tel    efe_valid, efe_rail, efe_err, ref_dac, ff_vin, ff_vin_valid,
+           isn_valid, isn_rail, isn_phase, isn_retire, isn_mid, isn_avg,
+           isn_duty, isn_total, isn_total_valid, isn_phase_i, pwm_period,
+           prot_run, prot_fault_status, comp_swap_taken, nlt_hold,
+           reg_timestamp, reg_tel_addr, reg_tel_wr, reg_tel_wdata
 lvr_reg    the APB ports, and every status signal of the table above that
            a register shows, with eadc_ok, eadc_chan, iadc_ok, iadc_data,
-           iadc_chan, tadc_ok, tadc_data, tadc_chan and cvt_drop
+           iadc_chan, tadc_ok, tadc_data, tadc_chan and cvt_drop; from
+           lvr_isn it takes isn_valid, isn_phase and isn_mid for
+           PH_CURRENT[31:16], and tel_rdata, tel_map, tel_wable and tel_irq
+           from lvr_tel
 =========  ====================================================================
 
 lvr_ff carries PWM_MAX_DUTY in its own configuration bus (field DMAX), so it

@@ -1,9 +1,10 @@
 `default_nettype none
 
 // Interleaved multiphase PWM. Each rail has a period counter and holds its
-// latest on-time record; each phase runs a request pipeline from its own
-// period start and a pulse guard in front of the pins. Everything a phase
-// needs from its rail is selected here by PHASE_MAP.
+// latest on-time record and committed limits; each phase is one slice with a
+// request pipeline from its own period start and a pulse guard in front of
+// the pins. Everything a phase needs from its rail is selected here by
+// PHASE_MAP.
 module lvr_pwm #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -29,10 +30,13 @@ module lvr_pwm #(
     prot_shutdown,
     prot_hold_low,
     prot_phase_fault,
+    prot_oc_cut,
     pwm_period_start,
     pwm_period,
     pwm_ph_ton_valid,
     pwm_ph_ton,
+    pwm_strobe_ton,
+    pwm_strobe_de,
     pwm_de,
     pwm_stale,
     pwm_level,
@@ -52,7 +56,6 @@ module lvr_pwm #(
 
   localparam integer R = NUM_RAILS;
   localparam integer N = NUM_PHASES;
-  localparam integer LEN_W = LVR_PER_W + 1;
   localparam integer REQ_W = LVR_TON_W - LVR_SD_W + 1;
 
   input wire clk;
@@ -82,12 +85,15 @@ module lvr_pwm #(
   input wire [R-1:0] prot_shutdown;
   input wire [R-1:0] prot_hold_low;
   input wire [N-1:0] prot_phase_fault;
+  input wire [N-1:0] prot_oc_cut;
 
   // Status
   output wire [R-1:0] pwm_period_start;
   output wire [R*LVR_PER_W-1:0] pwm_period;
   output wire [N-1:0] pwm_ph_ton_valid;
   output wire [N*LVR_TON_W-1:0] pwm_ph_ton;
+  output wire [N*LVR_TON_W-1:0] pwm_strobe_ton;
+  output wire [N-1:0] pwm_strobe_de;
   output reg [N-1:0] pwm_de;
   output wire [R-1:0] pwm_stale;
 
@@ -106,9 +112,10 @@ module lvr_pwm #(
   wire [R*LVR_PER_W-1:0] pwm_rail_taken_last;
   wire [R*LVR_TON_W-1:0] pwm_rail_ton;
   wire [R-1:0] pwm_rail_run;
-  wire [R*LVR_GUARD_W-1:0] pwm_rail_min_on;
-  wire [R*LVR_GUARD_W-1:0] pwm_rail_min_off;
-  wire [R*LVR_DUTY_W-1:0] pwm_rail_max_duty;
+  wire [R*LVR_GUARD_W-1:0] pwm_rail_min_on_s3;
+  wire [R*LVR_GUARD_W-1:0] pwm_rail_min_on_s5;
+  wire [R*LVR_GUARD_W-1:0] pwm_rail_min_off_s5;
+  wire [R*LVR_DUTY_W-1:0] pwm_rail_dmax_digit;
   wire [R-1:0] pwm_rail_de_en;
   wire [R-1:0] pwm_rail_permit;
 
@@ -132,9 +139,10 @@ module lvr_pwm #(
           .pwm_taken_last  (pwm_rail_taken_last[r*LVR_PER_W+:LVR_PER_W]),
           .pwm_ton         (pwm_rail_ton[r*LVR_TON_W+:LVR_TON_W]),
           .pwm_run         (pwm_rail_run[r]),
-          .pwm_min_on      (pwm_rail_min_on[r*LVR_GUARD_W+:LVR_GUARD_W]),
-          .pwm_min_off     (pwm_rail_min_off[r*LVR_GUARD_W+:LVR_GUARD_W]),
-          .pwm_max_duty    (pwm_rail_max_duty[r*LVR_DUTY_W+:LVR_DUTY_W]),
+          .pwm_min_on_s3   (pwm_rail_min_on_s3[r*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_min_on_s5   (pwm_rail_min_on_s5[r*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_min_off_s5  (pwm_rail_min_off_s5[r*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_dmax_digit  (pwm_rail_dmax_digit[r*LVR_DUTY_W+:LVR_DUTY_W]),
           .pwm_de_en       (pwm_rail_de_en[r]),
           .pwm_stale       (pwm_stale[r])
       );
@@ -148,16 +156,13 @@ module lvr_pwm #(
   wire [N-1:0] pwm_ph_rail;
   wire [N-1:0] pwm_ph_permit;
   wire [N-1:0] pwm_ph_de;
-  wire [N-1:0] pwm_ph_ready;
+
+  // The request at each guard is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [N-1:0] pwm_ph_start_s5;
-  wire [N*REQ_W-1:0] pwm_ph_req_s5;
-  wire [N*LEN_W-1:0] pwm_ph_len_s5;
+  wire [N*REQ_W-1:0] pwm_ph_lim_s5;
   wire [N*LVR_GUARD_W-1:0] pwm_ph_min_on_s5;
   wire [N*LVR_GUARD_W-1:0] pwm_ph_min_off_s5;
-
-  // The duty limit of each period is read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [N*REQ_W-1:0] pwm_ph_lim_s5;
   /* verilator lint_on UNUSEDSIGNAL */
 
   generate
@@ -179,8 +184,12 @@ module lvr_pwm #(
       assign pwm_ph_permit[p] = pwm_rail_permit[pwm_sel] && phm_active[p] && !prot_phase_fault[p];
       assign pwm_ph_de[p] = ref_de[pwm_sel] || phm_ramping[p] ||
                             (pwm_rail_de_en[pwm_sel] && !ref_down[pwm_sel]);
+      assign pwm_ph_min_on_s5[p*LVR_GUARD_W+:LVR_GUARD_W] =
+          pwm_rail_min_on_s5[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W];
+      assign pwm_ph_min_off_s5[p*LVR_GUARD_W+:LVR_GUARD_W] =
+          pwm_rail_min_off_s5[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W];
 
-      lvr_pwm_channel u_channel (
+      lvr_pwm_slice u_slice (
           .clk           (clk),
           .rst_n         (rst_n),
           .pwm_count     (pwm_rail_count[pwm_sel*LVR_PER_W+:LVR_PER_W]),
@@ -189,39 +198,21 @@ module lvr_pwm #(
           .pwm_last      (pwm_rail_last[pwm_sel*LVR_PER_W+:LVR_PER_W]),
           .pwm_next_last (pwm_rail_next_last[pwm_sel*LVR_PER_W+:LVR_PER_W]),
           .pwm_taken_last(pwm_rail_taken_last[pwm_sel*LVR_PER_W+:LVR_PER_W]),
+          .pwm_ton       (pwm_rail_ton[pwm_sel*LVR_TON_W+:LVR_TON_W]),
+          .pwm_min_on_s3 (pwm_rail_min_on_s3[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_min_on_s5 (pwm_rail_min_on_s5[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_min_off_s5(pwm_rail_min_off_s5[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_dmax_digit(pwm_rail_dmax_digit[pwm_sel*LVR_DUTY_W+:LVR_DUTY_W]),
           .pwm_offset_in (phm_offset[p*LVR_PER_W+:LVR_PER_W]),
           .pwm_active    (phm_active[p]),
-          .pwm_level     (pwm_level[p]),
-          .pwm_permit    (pwm_ph_permit[p]),
-          .pwm_ton       (pwm_rail_ton[pwm_sel*LVR_TON_W+:LVR_TON_W]),
           .pwm_trim      (bal_trim[p*LVR_TRIM_W+:LVR_TRIM_W]),
           .pwm_ramping   (phm_ramping[p]),
           .pwm_ramp_scale(phm_ramp_scale[p*LVR_RAMP_W+:LVR_RAMP_W]),
-          .pwm_min_on    (pwm_rail_min_on[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W]),
-          .pwm_min_off   (pwm_rail_min_off[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W]),
-          .pwm_max_duty  (pwm_rail_max_duty[pwm_sel*LVR_DUTY_W+:LVR_DUTY_W]),
-          .pwm_ready     (pwm_ph_ready[p]),
-          .pwm_start_s5  (pwm_ph_start_s5[p]),
-          .pwm_req_s5    (pwm_ph_req_s5[p*REQ_W+:REQ_W]),
-          .pwm_len_s5    (pwm_ph_len_s5[p*LEN_W+:LEN_W]),
-          .pwm_min_on_s5 (pwm_ph_min_on_s5[p*LVR_GUARD_W+:LVR_GUARD_W]),
-          .pwm_min_off_s5(pwm_ph_min_off_s5[p*LVR_GUARD_W+:LVR_GUARD_W]),
-          .pwm_lim_s5    (pwm_ph_lim_s5[p*REQ_W+:REQ_W])
-      );
-
-      lvr_pwm_guard u_guard (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .pwm_start_s5  (pwm_ph_start_s5[p]),
-          .pwm_req_s5    (pwm_ph_req_s5[p*REQ_W+:REQ_W]),
-          .pwm_len_s5    (pwm_ph_len_s5[p*LEN_W+:LEN_W]),
-          .pwm_min_on_s5 (pwm_ph_min_on_s5[p*LVR_GUARD_W+:LVR_GUARD_W]),
-          .pwm_min_off_s5(pwm_ph_min_off_s5[p*LVR_GUARD_W+:LVR_GUARD_W]),
-          .pwm_ready     (pwm_ph_ready[p]),
           .pwm_permit    (pwm_ph_permit[p]),
           .pwm_active_run(phm_active[p] && prot_run[pwm_sel]),
           .pwm_hold      (prot_hold_low[pwm_sel]),
           .pwm_fault     (prot_phase_fault[p]),
+          .pwm_oc_cut    (prot_oc_cut[p]),
           .pwm_de        (pwm_ph_de[p]),
           .pwm_level     (pwm_level[p]),
           .pwm_drive     (pwm_drive[p]),
@@ -229,7 +220,11 @@ module lvr_pwm #(
           .pwm_fine_code (fine_code[p*LVR_FINE_W+:LVR_FINE_W]),
           .pwm_istrobe   (istrobe[p]),
           .pwm_ton_valid (pwm_ph_ton_valid[p]),
-          .pwm_ton       (pwm_ph_ton[p*LVR_TON_W+:LVR_TON_W])
+          .pwm_ton_out   (pwm_ph_ton[p*LVR_TON_W+:LVR_TON_W]),
+          .pwm_strobe_ton(pwm_strobe_ton[p*LVR_TON_W+:LVR_TON_W]),
+          .pwm_strobe_de (pwm_strobe_de[p]),
+          .pwm_start_s5  (pwm_ph_start_s5[p]),
+          .pwm_lim_s5    (pwm_ph_lim_s5[p*REQ_W+:REQ_W])
       );
     end
   endgenerate

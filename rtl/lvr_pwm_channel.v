@@ -1,9 +1,11 @@
 `default_nettype none
 
 // Request pipeline of one phase. The phase's period starts when its rail's
-// counter meets the phase offset. There we latch the on-time, scale it for
-// ramp-in, dither the fraction and limit it, so that the guard gets one
-// request per period five cycles later together with the period's length.
+// counter meets the phase offset. There we latch the on-time, and one work
+// register then takes it through the ramp scale, the dither and the minimum
+// on-time while a shift-add forms the period's duty limit, so that the guard
+// gets the request five cycles later. A period shorter than that latches no
+// request, which keeps one request in flight at a time.
 // A phase that has just become active first settles: for a few cycles its
 // offsets follow the phase manager directly and it has no period start, so
 // that its first pulse sits at the offset of its own active set.
@@ -24,16 +26,13 @@ module lvr_pwm_channel (
     pwm_trim,
     pwm_ramping,
     pwm_ramp_scale,
-    pwm_min_on,
-    pwm_min_off,
-    pwm_max_duty,
+    pwm_min_on_s3,
+    pwm_dmax_digit,
     pwm_ready,
     pwm_start_s5,
     pwm_req_s5,
-    pwm_len_s5,
-    pwm_min_on_s5,
-    pwm_min_off_s5,
-    pwm_lim_s5
+    pwm_lim_s5,
+    pwm_left
 );
 
   // Shared include files define more names than one unit uses
@@ -48,10 +47,21 @@ module lvr_pwm_channel (
   localparam integer POS_W = LVR_TON_W + 1;
   localparam integer SCALED_W = POS_W + LVR_RAMP_W;
   localparam integer REQ_W = LVR_TON_W - LVR_SD_W + 1;
-  localparam integer LIM_PROD_W = LVR_DUTY_W + LEN_W;
+  localparam integer PROD_W = LVR_DUTY_W + LEN_W;
+  localparam integer MULT_W = LEN_W + 2;
   localparam integer LIM_SHIFT = LVR_DUTY_W - LVR_FINE_W;
   localparam [LVR_RAMP_W-1:0] SCALE_FULL = 5'd16;
   localparam [LVR_TON_W-1:0] TON_MAX = {LVR_TON_W{1'b1}};
+
+  // Steps of the request after its period start
+  localparam integer STEP_W = 3;
+  localparam [STEP_W-1:0] STEP_IDLE = 3'd0;
+  localparam [STEP_W-1:0] STEP_SCALE = 3'd1;
+  localparam [STEP_W-1:0] STEP_DITHER = 3'd2;
+  localparam [STEP_W-1:0] STEP_RAISE = 3'd3;
+  localparam [STEP_W-1:0] STEP_HOLD = 3'd4;
+  localparam [STEP_W-1:0] STEP_ISSUE = 3'd5;
+  localparam [LEN_W-1:0] LEN_MIN = 12'd5;
 
   // The phase manager shows a joining phase's target five cycles after the
   // phase becomes active, so we follow its offset for six active cycles.
@@ -74,16 +84,13 @@ module lvr_pwm_channel (
   input wire [LVR_TRIM_W-1:0] pwm_trim;
   input wire pwm_ramping;
   input wire [LVR_RAMP_W-1:0] pwm_ramp_scale;
-  input wire [LVR_GUARD_W-1:0] pwm_min_on;
-  input wire [LVR_GUARD_W-1:0] pwm_min_off;
-  input wire [LVR_DUTY_W-1:0] pwm_max_duty;
+  input wire [LVR_GUARD_W-1:0] pwm_min_on_s3;
+  input wire [LVR_DUTY_W-1:0] pwm_dmax_digit;
   output wire pwm_ready;
-  output reg pwm_start_s5;
-  output reg [REQ_W-1:0] pwm_req_s5;
-  output reg [LEN_W-1:0] pwm_len_s5;
-  output reg [LVR_GUARD_W-1:0] pwm_min_on_s5;
-  output reg [LVR_GUARD_W-1:0] pwm_min_off_s5;
-  output reg [REQ_W-1:0] pwm_lim_s5;
+  output wire pwm_start_s5;
+  output wire [REQ_W-1:0] pwm_req_s5;
+  output wire [REQ_W-1:0] pwm_lim_s5;
+  output wire [LEN_W-1:0] pwm_left;
 
   // Settling after activation. The count only advances while the level is
   // low, so that a pulse cut at deactivation has ended before the phase
@@ -103,16 +110,15 @@ module lvr_pwm_channel (
   end
 
   // Offsets of this period and the next. They follow the phase manager while
-  // the phase settles and move along at each wrap once it is ready.
+  // the phase settles and move along at each wrap once it is ready. In a
+  // wrap the next bound is the taken period, so one limit serves both cases.
   reg  [LVR_PER_W-1:0] pwm_offset_cur;
   reg  [LVR_PER_W-1:0] pwm_offset_next;
-  wire [LVR_PER_W-1:0] pwm_offset_lim;
   wire [LVR_PER_W-1:0] pwm_cur_bound;
   wire [LVR_PER_W-1:0] pwm_next_bound;
   wire [LVR_PER_W-1:0] pwm_cur_track;
   wire [LVR_PER_W-1:0] pwm_next_track;
 
-  assign pwm_offset_lim = (pwm_offset_in > pwm_taken_last) ? pwm_taken_last : pwm_offset_in;
   assign pwm_cur_bound  = pwm_wrap ? pwm_next_last : pwm_last;
   assign pwm_next_bound = pwm_wrap ? pwm_taken_last : pwm_next_last;
   assign pwm_cur_track  = (pwm_offset_in > pwm_cur_bound) ? pwm_cur_bound : pwm_offset_in;
@@ -127,198 +133,172 @@ module lvr_pwm_channel (
       pwm_offset_next <= pwm_next_track;
     end else if (pwm_wrap) begin
       pwm_offset_cur  <= pwm_offset_next;
-      pwm_offset_next <= pwm_offset_lim;
+      pwm_offset_next <= pwm_next_track;
     end
   end
 
-  // Period start and latch
+  // Period start and its length
   wire pwm_match;
-  wire signed [SUM_W-1:0] pwm_sum;
+  wire pwm_latch;
+  wire [LEN_W-1:0] pwm_len;
 
   assign pwm_match = pwm_ready && (pwm_count == pwm_offset_cur);
-  assign pwm_sum = $signed(
-      {2'b00, pwm_ton}
-  ) + {{(SUM_W - LVR_TRIM_W) {pwm_trim[LVR_TRIM_W-1]}}, pwm_trim};
+  assign pwm_len   = {1'b0, pwm_period} - {1'b0, pwm_offset_cur} + {1'b0, pwm_offset_next};
+  assign pwm_latch = pwm_match && (pwm_len >= LEN_MIN);
 
-  reg pwm_start_s1;
-  reg pwm_req_s1;
-  reg signed [SUM_W-1:0] pwm_sum_s1;
-  reg [LVR_RAMP_W-1:0] pwm_scale_s1;
-  reg [LEN_W-1:0] pwm_len_s1;
-  reg [LVR_GUARD_W-1:0] pwm_min_on_s1;
-  reg [LVR_GUARD_W-1:0] pwm_min_off_s1;
-  reg [LVR_DUTY_W-1:0] pwm_max_duty_s1;
+  // Step counter
+  reg [STEP_W-1:0] pwm_step;
+  wire pwm_busy;
+
+  assign pwm_busy = (pwm_step != STEP_IDLE) && (pwm_step != STEP_ISSUE);
+  assign pwm_start_s5 = (pwm_step == STEP_ISSUE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwm_start_s1 <= 1'b0;
-      pwm_req_s1 <= 1'b0;
-      pwm_sum_s1 <= {SUM_W{1'b0}};
-      pwm_scale_s1 <= {LVR_RAMP_W{1'b0}};
-      pwm_len_s1 <= {LEN_W{1'b0}};
-      pwm_min_on_s1 <= {LVR_GUARD_W{1'b0}};
-      pwm_min_off_s1 <= {LVR_GUARD_W{1'b0}};
-      pwm_max_duty_s1 <= {LVR_DUTY_W{1'b0}};
+      pwm_step <= STEP_IDLE;
+    end else if (pwm_latch) begin
+      pwm_step <= STEP_SCALE;
+    end else if (pwm_busy) begin
+      pwm_step <= pwm_step + 1'b1;
     end else begin
-      pwm_start_s1 <= pwm_match;
-      pwm_req_s1   <= pwm_match & pwm_permit;
-      if (pwm_match) begin
-        pwm_sum_s1 <= pwm_sum;
-        pwm_scale_s1 <= pwm_ramping ? pwm_ramp_scale : SCALE_FULL;
-        pwm_len_s1 <= {1'b0, pwm_period} - {1'b0, pwm_offset_cur} + {1'b0, pwm_offset_next};
-        pwm_min_on_s1 <= pwm_min_on;
-        pwm_min_off_s1 <= pwm_min_off;
-        pwm_max_duty_s1 <= pwm_max_duty;
-      end
+      pwm_step <= STEP_IDLE;
     end
   end
 
-  // Ramp scale and duty limit products
-  wire [POS_W-1:0] pwm_pos_s1;
+  // Cycles to the end of the period. The count holds while the request is
+  // in flight, and the request before it then sees its own last cycles.
+  reg [LEN_W-1:0] pwm_left_count;
 
-  assign pwm_pos_s1 = pwm_sum_s1[SUM_W-1] ? {POS_W{1'b0}} : pwm_sum_s1[POS_W-1:0];
+  assign pwm_left = pwm_busy ? {{(LEN_W - STEP_W) {1'b0}}, STEP_ISSUE - pwm_step} : pwm_left_count;
 
-  reg pwm_start_s2;
-  reg pwm_req_s2;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_left_count <= {LEN_W{1'b0}};
+    end else if (pwm_latch) begin
+      pwm_left_count <= pwm_len;
+    end else if (!pwm_busy && (pwm_left_count != {LEN_W{1'b0}})) begin
+      pwm_left_count <= pwm_left_count - 1'b1;
+    end
+  end
+
+  // Latched permission and ramp scale
+  reg pwm_req;
+  reg [LVR_RAMP_W-1:0] pwm_scale;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_req   <= 1'b0;
+      pwm_scale <= {LVR_RAMP_W{1'b0}};
+    end else if (pwm_latch) begin
+      pwm_req   <= pwm_permit;
+      pwm_scale <= pwm_ramping ? pwm_ramp_scale : SCALE_FULL;
+    end
+  end
+
+  // Work register: sum, scaled on-time, dithered request, raised request
+  reg [SUM_W-1:0] pwm_work;
+  reg [LVR_SD_W-1:0] pwm_sd_acc;
+
+  wire [SUM_W-1:0] pwm_sum;
+  wire [POS_W-1:0] pwm_pos;
   // The low product bits are floored away
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [SCALED_W-1:0] pwm_scaled_s2;
-  reg [LIM_PROD_W-1:0] pwm_lim_prod_s2;
+  wire [SCALED_W-1:0] pwm_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [LEN_W-1:0] pwm_len_s2;
-  reg [LVR_GUARD_W-1:0] pwm_min_on_s2;
-  reg [LVR_GUARD_W-1:0] pwm_min_off_s2;
+  wire [SCALED_W-LVR_SD_W-1:0] pwm_shifted;
+  wire [LVR_TON_W-1:0] pwm_clamped;
+  wire [LVR_SD_W:0] pwm_sd_sum;
+  wire [REQ_W-1:0] pwm_dithered;
+  wire [REQ_W-1:0] pwm_q;
+  wire [REQ_W-1:0] pwm_min_on_ext;
+  wire [REQ_W-1:0] pwm_raised;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pwm_start_s2 <= 1'b0;
-      pwm_req_s2 <= 1'b0;
-      pwm_scaled_s2 <= {SCALED_W{1'b0}};
-      pwm_lim_prod_s2 <= {LIM_PROD_W{1'b0}};
-      pwm_len_s2 <= {LEN_W{1'b0}};
-      pwm_min_on_s2 <= {LVR_GUARD_W{1'b0}};
-      pwm_min_off_s2 <= {LVR_GUARD_W{1'b0}};
-    end else begin
-      pwm_start_s2 <= pwm_start_s1;
-      pwm_req_s2   <= pwm_req_s1;
-      if (pwm_start_s1) begin
-        pwm_scaled_s2 <= pwm_pos_s1 * pwm_scale_s1;
-        pwm_lim_prod_s2 <= pwm_max_duty_s1 * pwm_len_s1;
-        pwm_len_s2 <= pwm_len_s1;
-        pwm_min_on_s2 <= pwm_min_on_s1;
-        pwm_min_off_s2 <= pwm_min_off_s1;
-      end
-    end
-  end
-
-  // Shift and clamp
-  wire [SCALED_W-LVR_SD_W-1:0] pwm_shifted_s2;
-
-  assign pwm_shifted_s2 = pwm_scaled_s2[SCALED_W-1:LVR_SD_W];
-
-  reg pwm_start_s3;
-  reg pwm_req_s3;
-  reg [LVR_TON_W-1:0] pwm_ton_s3;
-  reg [REQ_W-1:0] pwm_lim_s3;
-  reg [LEN_W-1:0] pwm_len_s3;
-  reg [LVR_GUARD_W-1:0] pwm_min_on_s3;
-  reg [LVR_GUARD_W-1:0] pwm_min_off_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pwm_start_s3 <= 1'b0;
-      pwm_req_s3 <= 1'b0;
-      pwm_ton_s3 <= {LVR_TON_W{1'b0}};
-      pwm_lim_s3 <= {REQ_W{1'b0}};
-      pwm_len_s3 <= {LEN_W{1'b0}};
-      pwm_min_on_s3 <= {LVR_GUARD_W{1'b0}};
-      pwm_min_off_s3 <= {LVR_GUARD_W{1'b0}};
-    end else begin
-      pwm_start_s3 <= pwm_start_s2;
-      pwm_req_s3   <= pwm_req_s2;
-      if (pwm_start_s2) begin
-        pwm_ton_s3 <= (pwm_shifted_s2 > {2'b00, TON_MAX}) ? TON_MAX : pwm_shifted_s2[LVR_TON_W-1:0];
-        pwm_lim_s3 <= pwm_lim_prod_s2[LIM_PROD_W-1:LIM_SHIFT];
-        pwm_len_s3 <= pwm_len_s2;
-        pwm_min_on_s3 <= pwm_min_on_s2;
-        pwm_min_off_s3 <= pwm_min_off_s2;
-      end
-    end
-  end
+  assign pwm_sum = {2'b00, pwm_ton} + {{(SUM_W - LVR_TRIM_W) {pwm_trim[LVR_TRIM_W-1]}}, pwm_trim};
+  assign pwm_pos = pwm_work[SUM_W-1] ? {POS_W{1'b0}} : pwm_work[POS_W-1:0];
+  assign pwm_scaled = pwm_pos * pwm_scale;
+  assign pwm_shifted = pwm_scaled[SCALED_W-1:LVR_SD_W];
+  assign pwm_clamped = (pwm_shifted > {2'b00, TON_MAX}) ? TON_MAX : pwm_shifted[LVR_TON_W-1:0];
 
   // First-order sigma-delta on the four sub-LSB bits. It advances with
   // every latched request, also one that the guard later drops.
-  reg  [LVR_SD_W-1:0] pwm_sd_acc;
-  wire [  LVR_SD_W:0] pwm_sd_sum;
+  assign pwm_sd_sum = {1'b0, pwm_work[LVR_SD_W-1:0]} + {1'b0, pwm_sd_acc};
+  assign pwm_dithered = {1'b0, pwm_work[LVR_TON_W-1:LVR_SD_W]} + pwm_sd_sum[LVR_SD_W];
 
-  assign pwm_sd_sum = {1'b0, pwm_ton_s3[LVR_SD_W-1:0]} + {1'b0, pwm_sd_acc};
+  assign pwm_q = pwm_work[REQ_W-1:0];
+  assign pwm_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_min_on_s3};
+  assign pwm_raised = (!pwm_req || (pwm_q == {REQ_W{1'b0}})) ? {REQ_W{1'b0}} :
+                      (pwm_q < pwm_min_on_ext) ? pwm_min_on_ext : pwm_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_work <= {SUM_W{1'b0}};
+    end else if (pwm_latch) begin
+      pwm_work <= pwm_sum;
+    end else begin
+      case (pwm_step)
+        STEP_SCALE:  pwm_work <= {2'b00, pwm_clamped};
+        STEP_DITHER: pwm_work <= {{(SUM_W - REQ_W) {1'b0}}, pwm_dithered};
+        STEP_RAISE:  pwm_work <= {{(SUM_W - REQ_W) {1'b0}}, pwm_raised};
+        default:     pwm_work <= pwm_work;
+      endcase
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwm_sd_acc <= {LVR_SD_W{1'b0}};
-    end else if (pwm_req_s3) begin
+    end else if ((pwm_step == STEP_DITHER) && pwm_req) begin
       pwm_sd_acc <= pwm_sd_sum[LVR_SD_W-1:0];
     end
   end
 
-  reg pwm_start_s4;
-  reg pwm_req_s4;
-  reg [REQ_W-1:0] pwm_on_s4;
-  reg [REQ_W-1:0] pwm_lim_s4;
-  reg [LEN_W-1:0] pwm_len_s4;
-  reg [LVR_GUARD_W-1:0] pwm_min_on_s4;
-  reg [LVR_GUARD_W-1:0] pwm_min_off_s4;
+  assign pwm_req_s5 = pwm_work[REQ_W-1:0];
+
+  // Duty limit floor(PWM_MAX_DUTY x L / 32) by shift-add, one base-4 digit
+  // of the maximum duty per cycle from the period start. The length is
+  // taken from the period start itself and then from the held count.
+  reg  [PROD_W-1:0] pwm_prod;
+  wire [ LEN_W-1:0] pwm_mult_len;
+  wire [MULT_W-1:0] pwm_mult_one;
+  wire [MULT_W-1:0] pwm_mult_three;
+  reg  [MULT_W-1:0] pwm_mult;
+  reg  [       1:0] pwm_digit;
+
+  assign pwm_mult_len   = pwm_latch ? pwm_len : pwm_left_count;
+  assign pwm_mult_one   = {2'b00, pwm_mult_len};
+  assign pwm_mult_three = {1'b0, pwm_mult_len, 1'b0} + {2'b00, pwm_mult_len};
+
+  always @(*) begin
+    if (pwm_latch) begin
+      pwm_digit = pwm_dmax_digit[9:8];
+    end else begin
+      case (pwm_step)
+        STEP_SCALE:  pwm_digit = pwm_dmax_digit[7:6];
+        STEP_DITHER: pwm_digit = pwm_dmax_digit[5:4];
+        STEP_RAISE:  pwm_digit = pwm_dmax_digit[3:2];
+        STEP_HOLD:   pwm_digit = pwm_dmax_digit[1:0];
+        default:     pwm_digit = 2'd0;
+      endcase
+    end
+    case (pwm_digit)
+      2'd0: pwm_mult = {MULT_W{1'b0}};
+      2'd1: pwm_mult = pwm_mult_one;
+      2'd2: pwm_mult = {pwm_mult_one[MULT_W-2:0], 1'b0};
+      default: pwm_mult = pwm_mult_three;
+    endcase
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwm_start_s4 <= 1'b0;
-      pwm_req_s4 <= 1'b0;
-      pwm_on_s4 <= {REQ_W{1'b0}};
-      pwm_lim_s4 <= {REQ_W{1'b0}};
-      pwm_len_s4 <= {LEN_W{1'b0}};
-      pwm_min_on_s4 <= {LVR_GUARD_W{1'b0}};
-      pwm_min_off_s4 <= {LVR_GUARD_W{1'b0}};
-    end else begin
-      pwm_start_s4 <= pwm_start_s3;
-      pwm_req_s4   <= pwm_req_s3;
-      if (pwm_start_s3) begin
-        pwm_on_s4 <= {1'b0, pwm_ton_s3[LVR_TON_W-1:LVR_SD_W]} + pwm_sd_sum[LVR_SD_W];
-        pwm_lim_s4 <= pwm_lim_s3;
-        pwm_len_s4 <= pwm_len_s3;
-        pwm_min_on_s4 <= pwm_min_on_s3;
-        pwm_min_off_s4 <= pwm_min_off_s3;
-      end
+      pwm_prod <= {PROD_W{1'b0}};
+    end else if (pwm_latch) begin
+      pwm_prod <= {{(PROD_W - MULT_W) {1'b0}}, pwm_mult};
+    end else if (pwm_busy) begin
+      pwm_prod <= {pwm_prod[PROD_W-3:0], 2'b00} + {{(PROD_W - MULT_W) {1'b0}}, pwm_mult};
     end
   end
 
-  // Raise to the minimum on-time, cut at the period's duty limit
-  wire [REQ_W-1:0] pwm_min_on_ext;
-  wire [REQ_W-1:0] pwm_raised_s4;
-  wire [REQ_W-1:0] pwm_planned_s4;
-
-  assign pwm_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_min_on_s4};
-  assign pwm_raised_s4  = (pwm_on_s4 < pwm_min_on_ext) ? pwm_min_on_ext : pwm_on_s4;
-  assign pwm_planned_s4 = (pwm_raised_s4 > pwm_lim_s4) ? pwm_lim_s4 : pwm_raised_s4;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pwm_start_s5 <= 1'b0;
-      pwm_req_s5 <= {REQ_W{1'b0}};
-      pwm_len_s5 <= {LEN_W{1'b0}};
-      pwm_min_on_s5 <= {LVR_GUARD_W{1'b0}};
-      pwm_min_off_s5 <= {LVR_GUARD_W{1'b0}};
-      pwm_lim_s5 <= {REQ_W{1'b0}};
-    end else begin
-      pwm_start_s5 <= pwm_start_s4;
-      if (pwm_start_s4) begin
-        pwm_req_s5 <= (pwm_req_s4 && (pwm_on_s4 != {REQ_W{1'b0}})) ? pwm_planned_s4 : {REQ_W{1'b0}};
-        pwm_len_s5 <= pwm_len_s4;
-        pwm_min_on_s5 <= pwm_min_on_s4;
-        pwm_min_off_s5 <= pwm_min_off_s4;
-        pwm_lim_s5 <= pwm_lim_s4;
-      end
-    end
-  end
+  assign pwm_lim_s5 = pwm_prod[PROD_W-1:LIM_SHIFT];
 
 endmodule
 

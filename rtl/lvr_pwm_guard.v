@@ -6,12 +6,15 @@
 // fine code shown in the cycle before it. A request rises only after the
 // minimum off-time, never runs past the end of its own period, and a lost
 // permission ends the pulse at the first moment the minimum on-time allows.
+// An overcurrent event cuts a pulse in flight the same way, and otherwise
+// drops the phase's next pulse at the edge where it would rise.
 module lvr_pwm_guard (
     clk,
     rst_n,
     pwm_start_s5,
     pwm_req_s5,
-    pwm_len_s5,
+    pwm_lim_s5,
+    pwm_left,
     pwm_min_on_s5,
     pwm_min_off_s5,
     pwm_ready,
@@ -19,6 +22,7 @@ module lvr_pwm_guard (
     pwm_active_run,
     pwm_hold,
     pwm_fault,
+    pwm_oc_cut,
     pwm_de,
     pwm_level,
     pwm_drive,
@@ -26,7 +30,9 @@ module lvr_pwm_guard (
     pwm_fine_code,
     pwm_istrobe,
     pwm_ton_valid,
-    pwm_ton
+    pwm_ton,
+    pwm_strobe_ton,
+    pwm_strobe_de
 );
 
   // Shared include files define more names than one unit uses
@@ -48,7 +54,8 @@ module lvr_pwm_guard (
   input wire rst_n;
   input wire pwm_start_s5;
   input wire [REQ_W-1:0] pwm_req_s5;
-  input wire [LEN_W-1:0] pwm_len_s5;
+  input wire [REQ_W-1:0] pwm_lim_s5;
+  input wire [LEN_W-1:0] pwm_left;
   input wire [LVR_GUARD_W-1:0] pwm_min_on_s5;
   input wire [LVR_GUARD_W-1:0] pwm_min_off_s5;
   input wire pwm_ready;
@@ -56,6 +63,7 @@ module lvr_pwm_guard (
   input wire pwm_active_run;
   input wire pwm_hold;
   input wire pwm_fault;
+  input wire pwm_oc_cut;
   input wire pwm_de;
   output reg pwm_level;
   output reg pwm_drive;
@@ -64,85 +72,107 @@ module lvr_pwm_guard (
   output reg pwm_istrobe;
   output reg pwm_ton_valid;
   output reg [LVR_TON_W-1:0] pwm_ton;
+  output reg [LVR_TON_W-1:0] pwm_strobe_ton;
+  output reg pwm_strobe_de;
 
-  // Waiting request, replaced at every period start
+  // Waiting request, replaced at every period start and cut there to the
+  // period's duty limit
   reg  [      REQ_W-1:0] pwm_pend_on;
   reg  [LVR_GUARD_W-1:0] pwm_pend_min_on;
   reg  [LVR_GUARD_W-1:0] pwm_pend_min_off;
-  reg  [      LEN_W-1:0] pwm_left;
 
+  wire [      REQ_W-1:0] pwm_planned;
   wire [      REQ_W-1:0] pwm_want_on;
   wire [LVR_GUARD_W-1:0] pwm_want_min_on;
   wire [LVR_GUARD_W-1:0] pwm_want_min_off;
-  wire [      LEN_W-1:0] pwm_want_left;
   wire [      REQ_W-1:0] pwm_room;
   wire [      REQ_W-1:0] pwm_rise_on;
   wire [      REQ_W-1:0] pwm_want_min_on_ext;
+  wire                   pwm_rise_ok;
   wire                   pwm_rise;
 
-  assign pwm_want_on = pwm_start_s5 ? pwm_req_s5 : pwm_pend_on;
+  assign pwm_planned = (pwm_req_s5 > pwm_lim_s5) ? pwm_lim_s5 : pwm_req_s5;
+  assign pwm_want_on = pwm_start_s5 ? pwm_planned : pwm_pend_on;
   assign pwm_want_min_on = pwm_start_s5 ? pwm_min_on_s5 : pwm_pend_min_on;
   assign pwm_want_min_off = pwm_start_s5 ? pwm_min_off_s5 : pwm_pend_min_off;
-  assign pwm_want_left = pwm_start_s5 ? pwm_len_s5 : pwm_left;
   assign pwm_want_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_want_min_on};
 
   // Time left to the end of the period caps a late pulse
-  assign pwm_room = {pwm_want_left, {LVR_FINE_W{1'b0}}};
+  assign pwm_room = {pwm_left, {LVR_FINE_W{1'b0}}};
   assign pwm_rise_on = (pwm_want_on > pwm_room) ? pwm_room : pwm_want_on;
 
   // Off-time at the coming edge, 1/32 cycle, saturating
   reg [OFF_W-1:0] pwm_off_time;
 
-  assign pwm_rise = pwm_permit && pwm_ready && !pwm_level && (pwm_want_on != {REQ_W{1'b0}}) &&
-                    (pwm_off_time >= {1'b0, pwm_want_min_off}) &&
-                    (pwm_rise_on >= pwm_want_min_on_ext);
+  assign pwm_rise_ok = pwm_permit && pwm_ready && !pwm_level && (pwm_want_on != {REQ_W{1'b0}}) &&
+                       (pwm_off_time >= {1'b0, pwm_want_min_off}) &&
+                       (pwm_rise_on >= pwm_want_min_on_ext);
+
+  // Skip after an overcurrent event with no pulse in flight. The request
+  // that would rise next is dropped as if it had risen.
+  reg  pwm_skip;
+  wire pwm_skip_now;
+
+  assign pwm_skip_now = pwm_skip || (pwm_oc_cut && !pwm_level);
+  assign pwm_rise = pwm_rise_ok && !pwm_skip_now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_skip <= 1'b0;
+    end else begin
+      pwm_skip <= pwm_skip_now && pwm_ready && !pwm_rise_ok;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwm_pend_on <= {REQ_W{1'b0}};
       pwm_pend_min_on <= {LVR_GUARD_W{1'b0}};
       pwm_pend_min_off <= {LVR_GUARD_W{1'b0}};
-      pwm_left <= {LEN_W{1'b0}};
     end else begin
       pwm_pend_min_on  <= pwm_want_min_on;
       pwm_pend_min_off <= pwm_want_min_off;
-      if (pwm_rise || (pwm_want_left <= 1) || !pwm_ready) begin
+      if (pwm_rise_ok || (pwm_left <= 1) || !pwm_ready) begin
         pwm_pend_on <= {REQ_W{1'b0}};
       end else begin
         pwm_pend_on <= pwm_want_on;
       end
-      pwm_left <= (pwm_want_left == {LEN_W{1'b0}}) ? {LEN_W{1'b0}} : pwm_want_left - 1'b1;
     end
   end
 
-  // Pulse in flight
-  reg  [      REQ_W-1:0] pwm_on_target;
-  reg  [LVR_GUARD_W-1:0] pwm_pulse_min_on;
-  reg  [      LEN_W-1:0] pwm_cycle;
-  reg  [      LEN_W-1:0] pwm_strobe_at;
+  // Pulse in flight. A pulse never reaches into the next request's period
+  // start except in its last cycle, where no cut can move it, so its
+  // minimum on-time is still the pending one.
+  reg  [REQ_W-1:0] pwm_on_target;
+  reg  [REQ_W-1:0] pwm_rise_target;
+  reg  [LEN_W-1:0] pwm_cycle;
 
-  wire [      REQ_W-1:0] pwm_soonest;
-  wire [      REQ_W-1:0] pwm_pulse_min_on_ext;
-  wire [      REQ_W-1:0] pwm_cut_to;
-  wire [      REQ_W-1:0] pwm_on_next;
-  wire [      LEN_W-1:0] pwm_last_high;
-  wire                   pwm_fall;
-  wire                   pwm_level_next;
-  wire [      LEN_W-1:0] pwm_cycle_next;
-  wire [      LEN_W-1:0] pwm_strobe_next;
+  wire             pwm_cut;
+  wire [LEN_W-1:0] pwm_strobe_at;
+  wire [REQ_W-1:0] pwm_soonest;
+  wire [REQ_W-1:0] pwm_pulse_min_on_ext;
+  wire [REQ_W-1:0] pwm_cut_to;
+  wire [REQ_W-1:0] pwm_on_next;
+  wire [LEN_W-1:0] pwm_last_high;
+  wire             pwm_fall;
+  wire             pwm_level_next;
+  wire [LEN_W-1:0] pwm_cycle_next;
+  wire [LEN_W-1:0] pwm_strobe_next;
 
   assign pwm_fall = pwm_level && (pwm_on_target[REQ_W-1:LVR_FINE_W] == pwm_cycle + 1'b1);
 
   // A cut falls no earlier than two edges ahead, so that the new fine code
   // is shown for one full cycle before it
   assign pwm_soonest = {pwm_cycle, {LVR_FINE_W{1'b0}}} + TWO_CYCLES;
-  assign pwm_pulse_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_pulse_min_on};
+  assign pwm_pulse_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_pend_min_on};
+  assign pwm_cut = !pwm_permit || pwm_oc_cut;
   assign pwm_cut_to = (pwm_soonest < pwm_pulse_min_on_ext) ? pwm_pulse_min_on_ext : pwm_soonest;
-  assign pwm_on_next = (!pwm_permit && (pwm_cut_to < pwm_on_target)) ? pwm_cut_to : pwm_on_target;
+  assign pwm_on_next = (pwm_cut && (pwm_cut_to < pwm_on_target)) ? pwm_cut_to : pwm_on_target;
 
   assign pwm_last_high = pwm_on_next[REQ_W-1:LVR_FINE_W] - 1'b1;
   assign pwm_level_next = pwm_level ? !pwm_fall : pwm_rise;
   assign pwm_cycle_next = pwm_level ? pwm_cycle + 1'b1 : {LEN_W{1'b0}};
+  assign pwm_strobe_at = {1'b0, pwm_rise_target[REQ_W-1:LVR_FINE_W+1]};
   assign pwm_strobe_next = !pwm_level ? {1'b0, pwm_rise_on[REQ_W-1:LVR_FINE_W+1]} :
                            (pwm_last_high < pwm_strobe_at) ? pwm_last_high : pwm_strobe_at;
 
@@ -150,23 +180,21 @@ module lvr_pwm_guard (
     if (!rst_n) begin
       pwm_level <= 1'b0;
       pwm_cycle <= {LEN_W{1'b0}};
-      pwm_strobe_at <= {LEN_W{1'b0}};
       pwm_on_target <= {REQ_W{1'b0}};
-      pwm_pulse_min_on <= {LVR_GUARD_W{1'b0}};
+      pwm_rise_target <= {REQ_W{1'b0}};
       pwm_fine_code <= {LVR_FINE_W{1'b0}};
       pwm_istrobe <= 1'b0;
     end else begin
-      pwm_level <= pwm_level_next;
-      pwm_cycle <= pwm_cycle_next;
-      pwm_strobe_at <= pwm_strobe_next;
+      pwm_level   <= pwm_level_next;
+      pwm_cycle   <= pwm_cycle_next;
       pwm_istrobe <= pwm_level_next && (pwm_cycle_next == pwm_strobe_next);
       if (pwm_level) begin
         pwm_on_target <= pwm_on_next;
         pwm_fine_code <= pwm_fall ? {LVR_FINE_W{1'b0}} : pwm_on_next[LVR_FINE_W-1:0];
       end else if (pwm_rise) begin
-        pwm_on_target <= pwm_rise_on;
-        pwm_pulse_min_on <= pwm_want_min_on;
-        pwm_fine_code <= pwm_rise_on[LVR_FINE_W-1:0];
+        pwm_on_target   <= pwm_rise_on;
+        pwm_rise_target <= pwm_rise_on;
+        pwm_fine_code   <= pwm_rise_on[LVR_FINE_W-1:0];
       end
     end
   end
@@ -193,6 +221,23 @@ module lvr_pwm_guard (
         pwm_ton <= pwm_on_target[REQ_W-1] ? TON_MAX :
                    {pwm_on_target[LVR_TON_W-LVR_SD_W-1:0], {LVR_SD_W{1'b0}}};
       end
+    end
+  end
+
+  // On-time at the rise and mode of the pulse of each strobe, shown from the
+  // strobe cycle
+  wire [REQ_W-1:0] pwm_strobe_on;
+
+  assign pwm_strobe_on = pwm_level ? pwm_rise_target : pwm_rise_on;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_strobe_ton <= {LVR_TON_W{1'b0}};
+      pwm_strobe_de  <= 1'b0;
+    end else if (pwm_level_next && (pwm_cycle_next == pwm_strobe_next)) begin
+      pwm_strobe_ton <= pwm_strobe_on[REQ_W-1] ? TON_MAX :
+                        {pwm_strobe_on[LVR_TON_W-LVR_SD_W-1:0], {LVR_SD_W{1'b0}}};
+      pwm_strobe_de <= pwm_de;
     end
   end
 

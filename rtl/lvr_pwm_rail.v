@@ -4,6 +4,9 @@
 // with a flagged record, the period counter and the stale-command timer.
 // A new period passes through a two-deep queue (taken, next, in use) so that
 // every phase knows the length of its own period when that period begins.
+// The limits are also kept as they were one to five cycles ago, so that each
+// phase's request pipeline can use the values of its own period start
+// without carrying them.
 module lvr_pwm_rail (
     clk,
     rst_n,
@@ -21,9 +24,10 @@ module lvr_pwm_rail (
     pwm_taken_last,
     pwm_ton,
     pwm_run,
-    pwm_min_on,
-    pwm_min_off,
-    pwm_max_duty,
+    pwm_min_on_s3,
+    pwm_min_on_s5,
+    pwm_min_off_s5,
+    pwm_dmax_digit,
     pwm_de_en,
     pwm_stale
 );
@@ -52,9 +56,10 @@ module lvr_pwm_rail (
   output reg [LVR_PER_W-1:0] pwm_taken_last;
   output reg [LVR_TON_W-1:0] pwm_ton;
   output reg pwm_run;
-  output reg [LVR_GUARD_W-1:0] pwm_min_on;
-  output reg [LVR_GUARD_W-1:0] pwm_min_off;
-  output reg [LVR_DUTY_W-1:0] pwm_max_duty;
+  output wire [LVR_GUARD_W-1:0] pwm_min_on_s3;
+  output wire [LVR_GUARD_W-1:0] pwm_min_on_s5;
+  output wire [LVR_GUARD_W-1:0] pwm_min_off_s5;
+  output wire [LVR_DUTY_W-1:0] pwm_dmax_digit;
   output reg pwm_de_en;
   output reg pwm_stale;
 
@@ -90,6 +95,9 @@ module lvr_pwm_rail (
   // Latest record and limits taken with it
   reg [  LVR_PER_W-1:0] pwm_period_taken;
   reg [LVR_STALE_W-1:0] pwm_stale_limit;
+  reg [LVR_GUARD_W-1:0] pwm_min_on;
+  reg [LVR_GUARD_W-1:0] pwm_min_off;
+  reg [ LVR_DUTY_W-1:0] pwm_max_duty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,6 +128,49 @@ module lvr_pwm_rail (
       pwm_de_en <= pwm_cfg_de_en;
     end
   end
+
+  // Limits of one to five cycles ago, newest in the low slice
+  localparam integer HIST = 5;
+
+  reg [HIST*LVR_GUARD_W-1:0] pwm_min_on_hist;
+  reg [HIST*LVR_GUARD_W-1:0] pwm_min_off_hist;
+  reg [7:0] pwm_max_duty_d1;
+  reg [5:0] pwm_max_duty_d2;
+  reg [3:0] pwm_max_duty_d3;
+  reg [1:0] pwm_max_duty_d4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_min_on_hist  <= {HIST{MIN_ON_RESET}};
+      pwm_min_off_hist <= {HIST{MIN_OFF_RESET}};
+      pwm_max_duty_d1  <= MAX_DUTY_RESET[7:0];
+      pwm_max_duty_d2  <= MAX_DUTY_RESET[5:0];
+      pwm_max_duty_d3  <= MAX_DUTY_RESET[3:0];
+      pwm_max_duty_d4  <= MAX_DUTY_RESET[1:0];
+    end else begin
+      pwm_min_on_hist  <= {pwm_min_on_hist[(HIST-1)*LVR_GUARD_W-1:0], pwm_min_on};
+      pwm_min_off_hist <= {pwm_min_off_hist[(HIST-1)*LVR_GUARD_W-1:0], pwm_min_off};
+      pwm_max_duty_d1  <= pwm_max_duty[7:0];
+      pwm_max_duty_d2  <= pwm_max_duty_d1[5:0];
+      pwm_max_duty_d3  <= pwm_max_duty_d2[3:0];
+      pwm_max_duty_d4  <= pwm_max_duty_d3[1:0];
+    end
+  end
+
+  assign pwm_min_on_s3 = pwm_min_on_hist[2*LVR_GUARD_W+:LVR_GUARD_W];
+  assign pwm_min_on_s5 = pwm_min_on_hist[4*LVR_GUARD_W+:LVR_GUARD_W];
+  assign pwm_min_off_s5 = pwm_min_off_hist[4*LVR_GUARD_W+:LVR_GUARD_W];
+
+  // Maximum duty in base-4 digits, most significant first, one digit per
+  // cycle after a period start and each from the value of that start. Each
+  // older copy keeps only the bits still to be read.
+  assign pwm_dmax_digit = {
+    pwm_max_duty[9:8],
+    pwm_max_duty_d1[7:6],
+    pwm_max_duty_d2[5:4],
+    pwm_max_duty_d3[3:2],
+    pwm_max_duty_d4
+  };
 
   // Period counter
   reg  [LVR_PER_W-1:0] pwm_period_next;

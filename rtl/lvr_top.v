@@ -308,8 +308,6 @@ module lvr_top #(
   assign nlt_hold = {NUM_RAILS{1'b0}};
 
   // Not yet driven
-  assign pwm_strobe_ton = {NUM_PHASES * LVR_TON_W{1'b0}};
-  assign pwm_strobe_de = {NUM_PHASES{1'b0}};
   assign phm_respace = {NUM_RAILS{1'b0}};
   assign isn_valid = 1'b0;
   assign isn_rail = {LVR_RAIL_CH_W{1'b0}};
@@ -620,10 +618,13 @@ module lvr_top #(
       .prot_shutdown   (prot_shutdown),
       .prot_hold_low   (prot_hold_low),
       .prot_phase_fault(prot_phase_fault),
+      .prot_oc_cut     (prot_oc_cut),
       .pwm_period_start(pwm_period_start),
       .pwm_period      (pwm_period),
       .pwm_ph_ton_valid(pwm_ph_ton_valid),
       .pwm_ph_ton      (pwm_ph_ton),
+      .pwm_strobe_ton  (pwm_strobe_ton),
+      .pwm_strobe_de   (pwm_strobe_de),
       .pwm_de          (pwm_de),
       .pwm_stale       (pwm_stale),
       .pwm_level       (pwm_level),

@@ -1,5 +1,6 @@
 rtl/lvr_pwm_rail.v
 rtl/lvr_pwm_channel.v
 rtl/lvr_pwm_guard.v
+rtl/lvr_pwm_slice.v
 rtl/lvr_pwm.v
 rtl/lvr_phm.v

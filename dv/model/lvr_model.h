@@ -283,7 +283,13 @@ struct ProtConfig {
   std::array<int, kClasses> resp{};
   uint32_t wait = 0x64, retries = 3;
   uint32_t ot_th = 0x2F4, ot_rel = 0x2A4;
+  uint32_t oc_lim = 0x3C00, oc_cnt = 3;  // PROT_OC
+  uint32_t toc_lim = 0x7FFFF;            // PROT_TOC
 };
+
+// Predicted-peak phase overcurrent: mid-on current i and limit in current
+// LSB, on-time in 1/512 cycle, Vin and Vout in 0.25 mV, inductance in nH
+bool oc_event(int64_t i, uint32_t ton, uint32_t vin_code, uint32_t ref_dac, uint32_t ind, uint32_t limit);
 
 // Inputs of one cycle
 struct ProtInputs {
@@ -302,8 +308,16 @@ struct ProtInputs {
   std::vector<bool> rail_en;
   std::vector<uint32_t> fault_clr;  // per rail, class bits
   uint32_t timestamp = 0;
-  uint32_t phase_oc = 0;  // per phase
-  std::vector<bool> total_oc;
+  // current record stream of lvr_isn
+  bool isn_valid = false;
+  int isn_rail = 0;
+  int isn_phase = 0;
+  bool isn_retire = false;
+  int64_t isn_mid = 0;
+  uint32_t isn_ton = 0;
+  std::vector<int64_t> isn_total;  // per rail, signed
+  std::vector<bool> isn_total_valid;
+  std::vector<uint32_t> ph_ind;  // per phase, nH
 };
 
 struct ProtRail {
@@ -337,6 +351,9 @@ class ProtModel {
   const ProtRail& rail(int r) const { return rails_[r]; }
   uint32_t phase_fault() const { return phase_fault_; }
   bool hot(int phase) const { return hot_[phase]; }
+  uint32_t oc_cut() const { return oc_cut_; }
+  uint32_t oc_count(int phase) const { return oc_count_[phase]; }
+  static constexpr int kOcPipe = 4;  // current record in T decides in T + 4
 
  private:
   struct Candidate {
@@ -356,6 +373,149 @@ class ProtModel {
   uint32_t phase_fault_ = 0;
   // pipe_[0] decides this cycle, pipe_[1] next cycle
   std::vector<std::array<Candidate, kPipe>> pipe_;
+  // Phase overcurrent records by age: oc_pipe_[k] entered k + 1 steps ago
+  struct OcRecord {
+    bool valid = false;
+    int rail = 0, phase = 0;
+    bool retire = false, event = false, candidate = false;
+    uint32_t threshold = 1;
+    uint32_t value = 0;
+  };
+  std::array<OcRecord, kOcPipe> oc_pipe_{};
+  std::vector<uint32_t> oc_count_;
+  uint32_t oc_cut_ = 0;
+  std::vector<bool> toc_pending_;
+};
+
+// ---------------------------------------------------------------------------
+// Current sense (lvr_isn) and balance (lvr_bal)
+
+// Reciprocal of the current path: y(x) about 2^32 / (x << n), n leading zeros in 14 bits
+uint32_t isn_recip(uint32_t x, int& n);
+// Rail factors: Q about 2^32 / P, A about 2^16 (Vin + VF) / (Vout + VF)
+uint64_t isn_factor_q(uint32_t period);
+uint64_t isn_factor_a(uint32_t vin_code, uint32_t ref_dac, uint32_t vf);
+int64_t isn_cal(uint32_t code, uint32_t offset, uint32_t gain);
+int64_t isn_temp(int64_t i_cal, bool valid, uint32_t t, uint32_t tc, uint32_t tref);
+uint32_t isn_duty(uint32_t ton, uint64_t q);
+int64_t isn_avg(int64_t i_t, bool de, uint32_t duty, uint64_t a);
+
+struct IsnRailConfig {
+  uint32_t vf = 0x960, retire = 4, tc = 0, tref = 0x164;
+};
+
+// Inputs of one cycle
+struct IsnInputs {
+  bool iadc_ok = false;
+  uint32_t iadc_data = 0;
+  int iadc_chan = 0;
+  bool tadc_ok = false;
+  uint32_t tadc_data = 0;
+  int tadc_chan = 0;
+  uint32_t istrobe = 0;
+  std::vector<uint32_t> strobe_ton;  // per phase
+  uint32_t strobe_de = 0;
+  uint32_t active = 0, phase_fault = 0;
+  uint32_t phase_map = 0;
+  std::vector<bool> run, period_start;  // per rail
+  std::vector<uint32_t> period, ff_vin, ref_dac;
+  std::vector<IsnRailConfig> cfg;
+  std::vector<uint32_t> cal_offset, cal_gain;  // per phase
+};
+
+// A record as it enters the pipeline; a sample has one or more allowed
+// (duty, avg) pairs while the rail factors change
+struct IsnEntry {
+  uint64_t cycle = 0;  // enters; on isn_valid 10 cycles later
+  int rail = 0, phase = 0;
+  bool retire = false;
+  int64_t mid = 0;
+  uint32_t ton = 0;
+  bool de = false;
+  std::vector<std::pair<uint32_t, int64_t>> allowed;  // (duty, avg)
+};
+
+constexpr int kIsnRecordLatency = 10;
+
+// Cycle model of lvr_isn up to the record stream. step() takes the inputs
+// of cycle C; events() are the pulses due in C + 1.
+class IsnModel {
+ public:
+  IsnModel(int rails, int phases);
+  void reset();
+  bool step(uint64_t cycle, const IsnInputs& in, IsnEntry& entry);
+  uint32_t unexp() const { return unexp_; }
+  uint32_t overrun() const { return overrun_; }
+  uint32_t temp_err() const { return temp_err_; }
+  // the event may or may not come (a taken sample that did not enter as a sample)
+  uint32_t temp_err_maybe() const { return temp_maybe_; }
+  bool claimed(int phase) const { return claimed_[phase]; }
+
+ private:
+  struct FactorInputs {
+    uint64_t cycle;
+    uint32_t period, vin, dac, vf;
+  };
+  int rails_n_, phases_n_;
+  std::vector<bool> pending_, de_, temp_valid_, claimed_;
+  std::vector<uint32_t> ton_, temp_, count_;
+  std::vector<int> claimed_rail_;
+  std::vector<std::vector<FactorInputs>> factors_;  // per rail, newest last
+  uint32_t unexp_ = 0, overrun_ = 0, temp_err_ = 0, temp_maybe_ = 0;
+};
+
+struct BalRailConfig {
+  bool en = true;
+  uint32_t kp = 16, ki = 16, limit = 0x200;
+};
+
+struct BalInputs {
+  bool isn_valid = false;
+  int isn_rail = 0, isn_phase = 0;
+  bool isn_retire = false;
+  int64_t isn_avg = 0;
+  std::vector<int64_t> total;  // per rail, as seen in this cycle
+  std::vector<uint32_t> count;
+  std::vector<BalRailConfig> cfg;
+  std::vector<bool> run, nlt_hold, respace;
+  uint32_t active = 0, ramping = 0, phase_map = 0;
+};
+
+int64_t bal_recip(uint32_t count);
+
+// Cycle model of lvr_bal; trim(p) after step(C) is bal_trim in C + 1
+class BalModel {
+ public:
+  static constexpr int kDecide = 9;
+  static constexpr int kTrimWrite = 11;
+  static constexpr uint64_t kFreezeCycles = 4096;
+  BalModel(int rails, int phases);
+  void reset();
+  void step(uint64_t cycle, const BalInputs& in);
+  int64_t trim(int phase) const { return trim_[phase]; }
+  int64_t integrator(int phase) const { return integ_[phase]; }
+  bool frozen(int rail) const { return frozen_[rail]; }
+  uint64_t updates = 0, discarded = 0;
+
+ private:
+  struct Record {
+    uint64_t cycle;
+    int rail, phase;
+    bool retire;
+    int64_t avg;
+    int64_t total = 0;
+    uint32_t count = 0;
+    BalRailConfig cfg;
+    int64_t new_trim = 0;
+    bool write_trim = false, clear_trim = false;
+  };
+  int rails_n_, phases_n_;
+  std::vector<Record> pipe_;
+  std::vector<int64_t> integ_, trim_;
+  std::vector<uint64_t> last_change_;
+  std::vector<bool> changed_once_, frozen_;
+  uint32_t prev_active_ = 0, prev_map_ = 0;
+  bool have_prev_ = false;
 };
 
 // ---------------------------------------------------------------------------

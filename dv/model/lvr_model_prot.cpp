@@ -20,14 +20,31 @@ static bool uv_judged(int state) { return state == RAIL_ON || state == RAIL_SOFT
 // Response codes as a set, with 3 treated as latch
 static uint32_t response_bit(int code) { return 1u << (code == RESP_HICCUP ? 0 : code == RESP_RETRY ? 1 : 2); }
 
+bool oc_event(int64_t i, uint32_t ton, uint32_t vin_code, uint32_t ref_dac, uint32_t ind, uint32_t limit) {
+  if (ind == 0) return i > int64_t(limit);
+  const int64_t v = std::max<int64_t>(20 * int64_t(vin_code) - int64_t(ref_dac), 0);
+  return 6400 * int64_t(ind) * (int64_t(limit) - i) < v * int64_t(ton);
+}
+
 ProtModel::ProtModel(int rails, int phases)
-    : rails_n_(rails), phases_n_(phases), cfg_(rails), rails_(rails), hot_(phases, false), pipe_(rails) {}
+    : rails_n_(rails),
+      phases_n_(phases),
+      cfg_(rails),
+      rails_(rails),
+      hot_(phases, false),
+      pipe_(rails),
+      oc_count_(phases, 0),
+      toc_pending_(rails, false) {}
 
 void ProtModel::reset() {
   rails_.assign(rails_n_, ProtRail());
   hot_.assign(phases_n_, false);
   phase_fault_ = 0;
   pipe_.assign(rails_n_, std::array<Candidate, kPipe>());
+  oc_pipe_ = std::array<OcRecord, kOcPipe>();
+  oc_count_.assign(phases_n_, 0);
+  oc_cut_ = 0;
+  toc_pending_.assign(rails_n_, false);
 }
 
 void ProtModel::step(const ProtInputs& in) {
@@ -66,8 +83,53 @@ void ProtModel::step(const ProtInputs& in) {
       cand.classes |= 1u << FC_VIN_UV;
       cand.value[FC_VIN_UV] = in.ff_vin[r] & 0xFFF;
     }
+  }
 
-    if (in.total_oc[r]) cand.classes |= 1u << FC_TOTAL_OC;
+  // Total overcurrent: the total and limit of the cycle after the pulse,
+  // decided one cycle later
+  for (int r = 0; r < rails_n_; r++) {
+    if (toc_pending_[r] && in.isn_total[r] > int64_t(cfg_[r].toc_lim)) {
+      Candidate& next = pipe_[r][1];
+      next.classes |= 1u << FC_TOTAL_OC;
+      next.value[FC_TOTAL_OC] = uint32_t(in.isn_total[r] >> 4) & 0xFFFF;
+      next.where[FC_TOTAL_OC] = 0;
+    }
+    toc_pending_[r] = in.isn_total_valid[r];
+  }
+
+  // Phase overcurrent: a record of cycle T sets the count and the cut in
+  // T + 3 (visible in T + 4) and is decided in T + 4
+  OcRecord fresh_oc;
+  if (in.isn_valid) {
+    fresh_oc.valid = true;
+    fresh_oc.rail = in.isn_rail;
+    fresh_oc.phase = in.isn_phase;
+    fresh_oc.retire = in.isn_retire;
+    const ProtConfig& c = cfg_[in.isn_rail];
+    fresh_oc.event = !in.isn_retire && oc_event(in.isn_mid, in.isn_ton, in.ff_vin[in.isn_rail],
+                                                in.ref_dac[in.isn_rail], in.ph_ind[in.isn_phase], c.oc_lim);
+    fresh_oc.threshold = std::max<uint32_t>(c.oc_cnt, 1);
+    fresh_oc.value = uint32_t(in.isn_mid) & 0xFFFF;
+  }
+  oc_cut_ = 0;
+  {
+    OcRecord& rec = oc_pipe_[2];
+    if (rec.valid) {
+      uint32_t& count = oc_count_[rec.phase];
+      count = rec.event ? std::min<uint32_t>(count + 1, 15) : 0;
+      rec.candidate = rec.event && count >= rec.threshold;
+      if (rec.event) oc_cut_ |= 1u << rec.phase;
+    }
+  }
+  {
+    const OcRecord& rec = oc_pipe_[3];
+    if (rec.valid && rec.candidate) {
+      Candidate& now = pipe_[rec.rail][0];
+      now.classes |= 1u << FC_PHASE_OC;
+      now.oc_phases = 1u << rec.phase;
+      now.value[FC_PHASE_OC] = rec.value;
+      now.where[FC_PHASE_OC] = uint32_t(rec.phase);
+    }
   }
 
   if (in.tadc_ok && in.tadc_chan < phases_n_) {
@@ -79,14 +141,6 @@ void ProtModel::step(const ProtInputs& in) {
     }
   }
 
-  for (int p = phases_n_ - 1; p >= 0; p--) {
-    if (!((in.phase_oc >> p) & 1)) continue;
-    Candidate& cand = fresh[rail_of(p)];
-    cand.classes |= 1u << FC_PHASE_OC;
-    cand.oc_phases |= 1u << p;
-    cand.value[FC_PHASE_OC] = cand.oc_phases & 0xFFFF;
-    cand.where[FC_PHASE_OC] = uint32_t(p);
-  }
 
   // The middle stage also needs the undervoltage gating of its T + 1
   for (int r = 0; r < rails_n_; r++)
@@ -248,8 +302,11 @@ void ProtModel::step(const ProtInputs& in) {
     for (int p = 0; p < phases_n_; p++) {
       if (rail_of(p) != r) continue;
       if (start || (next == RAIL_OFF && state != RAIL_OFF)) fault_clear |= 1u << p;
+      // overcurrent counts clear when a start is decided or the rail goes to OFF
+      if (start || (next == RAIL_OFF && state != RAIL_OFF)) oc_count_[p] = 0;
     }
     if ((fired >> FC_PHASE_OC) & 1) fault_set |= dec.oc_phases;
+
 
     st.state = next;
     st.start = start;
@@ -271,7 +328,9 @@ void ProtModel::step(const ProtInputs& in) {
     hot_[in.tadc_chan] = in.tadc_data >= cfg_[r].ot_rel;
   }
 
-  // Advance the pipeline
+  // Advance the pipelines
+  for (int k = kOcPipe - 1; k > 0; k--) oc_pipe_[k] = oc_pipe_[k - 1];
+  oc_pipe_[0] = fresh_oc;
   for (int r = 0; r < rails_n_; r++) {
     pipe_[r][0] = pipe_[r][1];
     pipe_[r][1] = fresh[r];

@@ -33,7 +33,7 @@ static constexpr int kPhases = TB_PHASES;
 static const std::string kBuild = TB_BUILD;
 
 // Configuration bus fields
-static constexpr int kCfgW = 135;
+static constexpr int kCfgW = 190;
 static constexpr int kCapW = 32;
 static constexpr int kSamplePeriod = 16;
 static constexpr uint64_t kWatchdog = 3000000;
@@ -53,6 +53,10 @@ class Tb {
       c.wait = 1;
       c.lof = 40;
       c.resp.fill(RESP_HICCUP);
+      // one event makes a phase overcurrent, and a total can pass the
+      // limit, as the class scenarios need
+      c.oc_cnt = 1;
+      c.toc_lim = 40000;
     }
     for (int r = 0; r < kRails; r++) offset_[r] = (r * 7) % kSamplePeriod;
   }
@@ -68,7 +72,10 @@ class Tb {
     in_.ff_vin_valid.assign(kRails, false);
     in_.rail_en.assign(kRails, false);
     in_.fault_clr.assign(kRails, 0);
-    in_.total_oc.assign(kRails, false);
+    in_.isn_total.assign(kRails, 0);
+    in_.isn_total_valid.assign(kRails, false);
+    in_.ph_ind.assign(kPhases, 150);
+    total_hold_.assign(kRails, 0);
     stream_on_.assign(kRails, true);
     err_level_.assign(kRails, 0);
     ref_auto_ = true;
@@ -82,6 +89,7 @@ class Tb {
   std::vector<ProtConfig> cfg_;
   std::vector<bool> stream_on_;
   std::vector<int64_t> err_level_;
+  std::vector<int> total_hold_;  // cycles until an injected total returns to zero
   int offset_[kRails] = {};
   bool ref_auto_ = true;  // emulate the reference's done flags
   uint64_t cycle_ = 0;
@@ -133,6 +141,21 @@ class Tb {
     in_.tadc_chan = phase;
     in_.tadc_data = code;
   }
+  // One lvr_isn record in this cycle
+  void record(int r, int phase, int64_t mid, uint32_t ton, bool retire = false) {
+    in_.isn_valid = true;
+    in_.isn_rail = r;
+    in_.isn_phase = phase;
+    in_.isn_mid = retire ? 0 : mid;
+    in_.isn_ton = retire ? 0 : ton;
+    in_.isn_retire = retire;
+  }
+  // A total pulse in this cycle; the total stays for the next cycle, when it is read
+  void total(int r, int64_t value) {
+    in_.isn_total_valid[r] = true;
+    in_.isn_total[r] = value;
+    total_hold_[r] = 2;
+  }
   int first_phase(int r) const {
     for (int p = 0; p < kPhases; p++)
       if ((kRails > 1 ? int((in_.phase_map >> p) & 1) : 0) == r) return p;
@@ -144,10 +167,10 @@ class Tb {
     const ProtConfig& c = cfg_[r];
     switch (cls) {
       case FC_PHASE_OC:
-        in_.phase_oc |= 1u << first_phase(r);
+        record(r, first_phase(r), int64_t(c.oc_lim) + 50, 0);
         break;
       case FC_TOTAL_OC:
-        in_.total_oc[r] = true;
+        total(r, int64_t(c.toc_lim) + 16);
         break;
       case FC_OV:
         sample(r, -16 * int64_t(c.ov_th) - 40);
@@ -198,9 +221,9 @@ class Tb {
       for (int r = 0; r < kRails; r++)
         text += " s" + std::to_string(r) + "=" + std::to_string(model_.rail(r).state) + " en=" +
                 std::to_string(in_.rail_en[r]);
-      if (in_.phase_oc || in_.phase_map != debug_map_ || model_.phase_fault() != debug_fault_)
-        std::printf("    [%" PRIu64 "] map=%x oc=%x fault=%x%s\n", t, in_.phase_map, in_.phase_oc, model_.phase_fault(),
-                    text.c_str());
+      if (in_.isn_valid || in_.phase_map != debug_map_ || model_.phase_fault() != debug_fault_)
+        std::printf("    [%" PRIu64 "] map=%x isn=%d fault=%x%s\n", t, in_.phase_map, int(in_.isn_valid),
+                    model_.phase_fault(), text.c_str());
       debug_map_ = in_.phase_map;
       debug_fault_ = model_.phase_fault();
     }
@@ -225,11 +248,13 @@ class Tb {
     in_.efe_valid = false;
     in_.efe_sat = false;
     in_.tadc_ok = false;
-    in_.phase_oc = 0;
+    in_.isn_valid = false;
+    in_.isn_retire = false;
     for (int r = 0; r < kRails; r++) {
       in_.ff_vin_valid[r] = false;
       in_.fault_clr[r] = 0;
-      in_.total_oc[r] = false;
+      in_.isn_total_valid[r] = false;
+      if (total_hold_[r] > 0 && --total_hold_[r] == 0) in_.isn_total[r] = 0;
     }
     sample_taken_ = false;
   }
@@ -258,6 +283,7 @@ class Tb {
   uint32_t cap_time(int r, int c) { return uint32_t(get_bits(top_->prot_cap_time, (r * kClasses + c) * kCapW, kCapW)); }
   uint32_t lost(int r, int c) { return uint32_t(get_bits(top_->prot_lost, 28 * r + 4 * c, 4)); }
   uint32_t retry_count(int r) { return uint32_t(get_bits(top_->prot_retry_count, 8 * r, 8)); }
+  uint32_t oc_cut() { return uint32_t(get_bits(top_->prot_oc_cut, 0, kPhases)); }
 
   // Prints the sequence of the model's state changes since reset
   std::vector<std::pair<uint64_t, int>> transitions_[kRails];
@@ -273,7 +299,13 @@ class Tb {
     top_->tadc_chan = in_.tadc_chan & 0x1F;
     top_->reg_phase_map = kRails > 1 ? in_.phase_map : 0;
     top_->reg_timestamp = in_.timestamp;
-    put_bits(top_->isn_phase_oc, 0, kPhases, in_.phase_oc);
+    top_->isn_valid = in_.isn_valid;
+    top_->isn_rail = in_.isn_valid ? in_.isn_rail : 0;
+    top_->isn_phase = in_.isn_valid ? in_.isn_phase : 0;
+    top_->isn_retire = in_.isn_valid && in_.isn_retire;
+    top_->isn_mid = uint32_t(in_.isn_mid) & 0xFFFF;
+    top_->isn_ton = in_.isn_ton & 0xFFFFF;
+    for (int p = 0; p < kPhases; p++) put_bits(top_->reg_ph_ind, 10 * p, 10, in_.ph_ind[p]);
     for (int r = 0; r < kRails; r++) {
       put_bits(top_->ref_dac, 13 * r, 13, in_.ref_dac[r]);
       put_bits(top_->ref_prebias, r, 1, in_.ref_prebias[r]);
@@ -284,7 +316,8 @@ class Tb {
       put_bits(top_->ff_vin_valid, r, 1, in_.ff_vin_valid[r]);
       put_bits(top_->reg_rail_en, r, 1, in_.rail_en[r]);
       put_bits(top_->reg_fault_clr, 7 * r, 7, in_.fault_clr[r]);
-      put_bits(top_->isn_total_oc, r, 1, in_.total_oc[r]);
+      put_bits(top_->isn_total, 20 * r, 20, uint64_t(in_.isn_total[r]) & 0xFFFFF);
+      put_bits(top_->isn_total_valid, r, 1, in_.isn_total_valid[r]);
       const ProtConfig& c = cfg_[r];
       const int base = kCfgW * r;
       put_bits(top_->reg_cfg_prot, base + 0, 8, c.ov_th);
@@ -299,6 +332,9 @@ class Tb {
       put_bits(top_->reg_cfg_prot, base + 107, 8, c.retries);
       put_bits(top_->reg_cfg_prot, base + 115, 10, c.ot_th);
       put_bits(top_->reg_cfg_prot, base + 125, 10, c.ot_rel);
+      put_bits(top_->reg_cfg_prot, base + 135, 15, c.oc_lim);
+      put_bits(top_->reg_cfg_prot, base + 150, 4, c.oc_cnt);
+      put_bits(top_->reg_cfg_prot, base + 154, 20, c.toc_lim);
     }
   }
 
@@ -336,6 +372,7 @@ class Tb {
       if (shutdown(r) && hold_low(r)) error(pre + "prot_shutdown and prot_hold_low both high");
     }
     check("prot_phase_fault", get_bits(top_->prot_phase_fault, 0, kPhases), model_.phase_fault());
+    check("prot_oc_cut", get_bits(top_->prot_oc_cut, 0, kPhases), model_.oc_cut());
   }
 
   VerilatedContext context_;
@@ -406,7 +443,8 @@ static void play(Tb& tb, const std::vector<Event>& events, int tail) {
       }
     }
     for (const auto& e : events) {
-      if (e.cls != FC_LOF && t + 2 == base + uint64_t(e.at)) tb.inject(e.cls, e.rail);
+      const uint64_t lead = e.cls == FC_PHASE_OC ? 4 : 2;
+      if (e.cls != FC_LOF && t + lead == base + uint64_t(e.at)) tb.inject(e.cls, e.rail);
     }
     // Bring Vin back some cycles after an input undervoltage
     for (const auto& e : events)
@@ -891,17 +929,181 @@ static void test_response_time() {
     bring_up(tb);
     while ((tb.cycle_ % kSamplePeriod) == uint64_t(tb.offset_[0])) tb.tick();
     tb.inject(cls, 0);
-    bool seen[4] = {};
-    for (int k = 0; k < 4; k++) {
+    // a current record is decided in T + 4, every other input in T + 2
+    const int delay = cls == FC_PHASE_OC ? 5 : 3;
+    bool seen[6] = {};
+    for (int k = 0; k <= delay; k++) {
       seen[k] = tb.shutdown(0) || tb.hold_low(0);
       tb.tick();
     }
-    if (seen[0] || seen[1] || seen[2] || !seen[3])
-      tb.error(std::string(kClassName[cls]) + ": response not exactly 3 cycles after the input");
+    bool exact = seen[delay];
+    for (int k = 0; k < delay; k++) exact = exact && !seen[k];
+    if (!exact)
+      tb.error(std::string(kClassName[cls]) + ": response not exactly " + std::to_string(delay) +
+               " cycles after the input");
     tb.run(50);
     runs++;
   }
   report("response_3_cycles", tb, "classes=" + std::to_string(runs));
+}
+
+// Predicted-peak phase overcurrent at and around the limit: the cut of
+// every event comes exactly 4 cycles after its record
+static void test_oc_predicted_peak() {
+  Tb tb;
+  tb.reset();
+  tb.cfg_[0].resp.fill(RESP_HICCUP);
+  tb.cfg_[0].oc_cnt = 15;  // cuts only, no fault
+  bring_up(tb);
+  const int p = tb.first_phase(0);
+  struct Case {
+    uint32_t ind, vin, dac, ton, lim;
+    int64_t i;
+    bool retire, event;
+    const char* what;
+  };
+  // Half ripple of the first cases: 45,000 x 12,800 / (6,400 x 150) = 600 LSB
+  const Case cases[] = {
+      {150, 2400, 3000, 12800, 0x3C00, 14720, false, false, "spec example below"},
+      {150, 2400, 3000, 12800, 0x3C00, 14800, false, true, "spec example above"},
+      {150, 2400, 3000, 12800, 0x3C00, 14760, false, false, "peak exactly at the limit"},
+      {150, 2400, 3000, 12800, 0x3C00, 14761, false, true, "peak one LSB above"},
+      {0, 2400, 3000, 12800, 0x3C00, 0x3C00, false, false, "no inductance, at the limit"},
+      {0, 2400, 3000, 12800, 0x3C00, 0x3C01, false, true, "no inductance, above"},
+      {150, 140, 3000, 12800, 0x3C00, 0x3C00, false, false, "Vin below Vout, at the limit"},
+      {150, 140, 3000, 12800, 0x3C00, 0x3C01, false, true, "Vin below Vout, above"},
+      {150, 150, 3000, 400000, 0x3C00, 0x3C00, false, false, "Vin equal to Vout"},
+      {150, 2400, 3000, 12800, 0, 0, true, false, "retirement"},
+      {150, 2400, 3000, 12800, 0, -4, false, true, "negative sample, limit 0"},
+      {1023, 4095, 0, 0xFFFFF, 0x7FFF, -32768, false, false, "widest products"},
+      {1, 4095, 0, 0xFFFFF, 0x7FFF, 0x7FFF, false, true, "at the limit with the widest ripple"},
+      {1023, 4095, 0, 0, 0x7FFF, 32767, false, false, "largest sample, no on-time"},
+  };
+  int runs = 0, events = 0;
+  for (const Case& c : cases) {
+    tb.in_.ff_vin[0] = c.vin;
+    tb.in_.ref_dac[0] = c.dac;
+    tb.in_.ph_ind[p] = c.ind;
+    tb.cfg_[0].oc_lim = c.lim;
+    tb.run(3);
+    const bool model_event = oc_event(c.i, c.ton, c.vin, c.dac, c.ind, c.lim) && !c.retire;
+    if (model_event != c.event) tb.error(std::string("model disagrees with the worked case: ") + c.what);
+    tb.record(0, p, c.i, c.ton, false);
+    tb.in_.isn_retire = c.retire;
+    bool cut[6] = {};
+    for (int k = 0; k < 6; k++) {
+      tb.tick();
+      cut[k] = (tb.oc_cut() >> p) & 1;
+    }
+    // cut[k] is the value in cycle T + 1 + k
+    bool ok = true;
+    for (int k = 0; k < 6; k++) ok = ok && cut[k] == (c.event && k == 3);
+    if (!ok) tb.error(std::string("prot_oc_cut not as the rule gives: ") + c.what);
+    events += c.event;
+    runs++;
+    tb.run(20);
+  }
+  if (tb.fired_[FC_PHASE_OC] != 0) tb.error("phase overcurrent fired below its count");
+  report("oc_predicted_peak", tb, "cases=" + std::to_string(runs) + " events=" + std::to_string(events));
+}
+
+// The consecutive count of the specification's example: events of phase 4
+// 400 cycles apart, the third fires; a non-event restarts the count; a
+// start clears it
+static void test_oc_count() {
+  Tb tb;
+  tb.reset();
+  tb.cfg_[0].resp.fill(RESP_HICCUP);
+  tb.cfg_[0].oc_cnt = 3;
+  tb.cfg_[0].wait = 1;
+  bring_up(tb);
+  const int p = 4;
+  const int64_t hot = 0x3C00 + 100, cool = 1000;
+  tb.in_.ff_vin[0] = 2400;
+  auto send = [&](int64_t i) {
+    tb.record(0, p, i, 12800);
+    tb.tick();
+  };
+  uint64_t fire_record = 0;
+  for (int n = 0; n < 3; n++) {
+    if (n) tb.run(399);
+    fire_record = tb.cycle_;
+    send(hot);
+  }
+  tb.run(3);  // now in cycle T + 4
+  if (tb.status(0) & 1) tb.error("phase OC visible in the decision cycle");
+  if (!((tb.oc_cut() >> p) & 1)) tb.error("no cut in T + 4 of the third event");
+  tb.tick();  // T + 5
+  const uint32_t cap = tb.cap_value(0, FC_PHASE_OC);
+  if (!(tb.status(0) & 1)) tb.error("phase OC not set in T + 5 of the third event");
+  if (cap != (0x80000000u | uint32_t(p) << 16 | uint32_t(hot))) tb.error("capture is not the third record");
+  if (!((tb.model().phase_fault() >> p) & 1) || !tb.shutdown(0)) tb.error("no phase fault or shutdown in T + 5");
+  const uint64_t fired_at = tb.cycle_;
+
+  // Restart; a non-event between events restarts the count
+  tb.in_.fault_clr[0] = 0x7F;
+  tb.run_until(0, RAIL_ON, 5000);
+  tb.run(20);
+  const unsigned before = tb.fired_[FC_PHASE_OC];
+  for (int64_t i : {hot, hot, cool, hot, hot}) {
+    send(i);
+    tb.run(399);
+  }
+  if (tb.fired_[FC_PHASE_OC] != before) tb.error("fired without three events in a row");
+  send(hot);
+  tb.run(10);
+  if (tb.fired_[FC_PHASE_OC] != before + 1) tb.error("did not fire on the third event in a row");
+
+  // A start clears the count
+  tb.in_.fault_clr[0] = 0x7F;
+  tb.run_until(0, RAIL_ON, 5000);
+  tb.run(20);
+  send(hot);
+  tb.run(399);
+  send(hot);
+  tb.run(50);
+  tb.in_.rail_en[0] = false;
+  tb.run_until(0, RAIL_OFF, 400);
+  tb.in_.rail_en[0] = true;
+  tb.run_until(0, RAIL_ON, 400);
+  tb.run(20);
+  send(hot);
+  tb.run(20);
+  if (tb.fired_[FC_PHASE_OC] != before + 1) tb.error("the count survived the rail going off");
+  if (tb.model().oc_count(p) != 1) tb.error("count after the restart is not 1");
+  report("oc_count", tb, "record=" + std::to_string(fire_record) + " fired_visible=" + std::to_string(fired_at));
+}
+
+// Total overcurrent against PROT_TOC, with the total and the limit of T + 1
+static void test_total_oc() {
+  Tb tb;
+  tb.reset();
+  tb.cfg_[0].resp.fill(RESP_HICCUP);
+  tb.cfg_[0].wait = 1;
+  tb.cfg_[0].toc_lim = 1000;
+  bring_up(tb);
+  auto pulse = [&](int64_t total, uint32_t limit_now, uint32_t limit_next) {
+    tb.cfg_[0].toc_lim = limit_now;
+    tb.total(0, total);
+    tb.tick();
+    tb.cfg_[0].toc_lim = limit_next;
+    tb.run(3);
+    return (tb.status(0) >> FC_TOTAL_OC) & 1;
+  };
+  bool s1 = pulse(1000, 1000, 1000);
+  bool s2 = pulse(-5000, 1000, 1000);
+  bool s3 = pulse(1500, 1000, 2000);
+  if (s1 || s2 || s3) tb.error("total overcurrent at or below the limit of T + 1");
+  bool s4 = pulse(1500, 2000, 1000);
+  if (!s4) tb.error("total above the limit of T + 1 did not fire");
+  const uint32_t cap = tb.cap_value(0, FC_TOTAL_OC);
+  if (cap != (0x80000000u | (1500u >> 4))) tb.error("total overcurrent capture is not total >> 4");
+  tb.in_.fault_clr[0] = 0x7F;
+  tb.run_until(0, RAIL_ON, 5000);
+  tb.run(20);
+  bool s5 = pulse(0x7FFFF, 0x7FFFF, 0x7FFFF);
+  if (s5) tb.error("total overcurrent fired with the reset limit");
+  report("total_oc", tb, "");
 }
 
 static void test_random(uint64_t seed) {
@@ -959,6 +1161,9 @@ int main(int argc, char** argv) {
   if (want("nouv")) test_no_uv();
   if (want("park")) test_park_abs();
   if (want("response")) test_response_time();
+  if (want("ocpeak")) test_oc_predicted_peak();
+  if (want("occount")) test_oc_count();
+  if (want("toc")) test_total_oc();
   for (uint64_t k = 0; k < 2; k++) {
     rng.seed(seed + 100 + k);
     if (want("random")) test_random(k);

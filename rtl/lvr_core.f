@@ -5,3 +5,4 @@
 -f rtl/flist/comp.f
 -f rtl/flist/pwm.f
 -f rtl/flist/prot.f
+-f rtl/flist/tel.f

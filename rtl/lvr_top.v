@@ -326,11 +326,6 @@ module lvr_top #(
   assign isn_overrun = {NUM_RAILS{1'b0}};
   assign isn_temp_err = {NUM_RAILS{1'b0}};
   assign bal_trim = {NUM_PHASES * LVR_TRIM_W{1'b0}};
-  assign tel_inj = {NUM_RAILS * LVR_INJ_W{1'b0}};
-  assign tel_rdata = {LVR_APB_DW{1'b0}};
-  assign tel_map = 1'b0;
-  assign tel_wable = 1'b0;
-  assign tel_irq = 1'b0;
 
   // Nets of this release that no unit takes yet
   wire unused_ok;
@@ -341,9 +336,6 @@ module lvr_top #(
     reg_cfg_bal,
     reg_isn_cal,
     reg_ph_ind,
-    reg_tel_addr,
-    reg_tel_wr,
-    reg_tel_wdata,
     phm_respace,
     pwm_strobe_ton,
     pwm_strobe_de,
@@ -702,6 +694,45 @@ module lvr_top #(
       .prot_cap_time    (prot_cap_time),
       .prot_retry_count (prot_retry_count),
       .prot_oc_cut      (prot_oc_cut)
+  );
+
+  // Telemetry and loop identification
+  lvr_tel #(
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_PHASES(NUM_PHASES)
+  ) u_tel (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .efe_valid        (efe_valid),
+      .efe_rail         (efe_rail),
+      .efe_err          (efe_err),
+      .ref_dac          (ref_dac),
+      .ff_vin           (ff_vin),
+      .ff_vin_valid     (ff_vin_valid),
+      .isn_valid        (isn_valid),
+      .isn_rail         (isn_rail),
+      .isn_phase        (isn_phase),
+      .isn_retire       (isn_retire),
+      .isn_mid          (isn_mid),
+      .isn_avg          (isn_avg),
+      .isn_duty         (isn_duty),
+      .isn_total        (isn_total),
+      .isn_total_valid  (isn_total_valid),
+      .isn_phase_i      (isn_phase_i),
+      .pwm_period       (pwm_period),
+      .prot_run         (prot_run),
+      .prot_fault_status(prot_fault_status),
+      .comp_swap_taken  (comp_swap_taken),
+      .nlt_hold         (nlt_hold),
+      .reg_timestamp    (reg_timestamp),
+      .reg_tel_addr     (reg_tel_addr),
+      .reg_tel_wr       (reg_tel_wr),
+      .reg_tel_wdata    (reg_tel_wdata),
+      .tel_inj          (tel_inj),
+      .tel_rdata        (tel_rdata),
+      .tel_map          (tel_map),
+      .tel_wable        (tel_wable),
+      .tel_irq          (tel_irq)
   );
 
 endmodule

@@ -655,15 +655,166 @@ static const lvr_reg_desc_t lvr_phcfg_regs[] = {
 #define LVR_TEL_RAIL_REG(r, off) (LVR_A_TEL_RAIL_BASE + LVR_A_RAIL_STRIDE * (uint32_t)(r) + (off))
 #define LVR_TEL_PHASE_REG(p, off) (LVR_A_TEL_PH_BASE + LVR_A_TEL_PH_STRIDE * (uint32_t)(p) + (off))
 
+/* Loop identification and telemetry status, absolute addresses */
+#define LVR_A_TEL_CMD      0x040u
+#define LVR_A_LID_CFG      0x044u
+#define LVR_A_LID_FREQ     0x048u
+#define LVR_A_LID_AMP      0x04Cu
+#define LVR_A_TEL_STATUS   0x050u
+#define LVR_A_TEL_IRQ_MASK 0x054u
+#define LVR_A_TEL_STATE    0x058u
+#define LVR_A_LID_COUNT    0x05Cu
+#define LVR_A_LID_CS_LO    0x060u
+#define LVR_A_LID_CS_HI    0x064u
+#define LVR_A_LID_CC_LO    0x068u
+#define LVR_A_LID_CC_HI    0x06Cu
+#define LVR_A_LID_ES_LO    0x070u
+#define LVR_A_LID_ES_HI    0x074u
+#define LVR_A_LID_EC_LO    0x078u
+#define LVR_A_LID_EC_HI    0x07Cu
+
+#define LVR_RST_LID_CFG  0x204u
+#define LVR_RST_LID_FREQ 0x10000u
+#define LVR_RST_LID_AMP  0xA0u
+
+#define LVR_TEL_CMD_SNAPSHOT_SHIFT  0u
+#define LVR_TEL_CMD_SNAPSHOT_MASK   LVR_FIELD_MASK(0u, 1u)
+#define LVR_TEL_CMD_LID_START_SHIFT 1u
+#define LVR_TEL_CMD_LID_START_MASK  LVR_FIELD_MASK(1u, 1u)
+#define LVR_TEL_CMD_LID_ABORT_SHIFT 2u
+#define LVR_TEL_CMD_LID_ABORT_MASK  LVR_FIELD_MASK(2u, 1u)
+#define LVR_TEL_CMD_ALL             0x7u
+
+#define LVR_LID_CFG_PERIODS_SHIFT 0u
+#define LVR_LID_CFG_PERIODS_MASK  LVR_FIELD_MASK(0u, 8u)
+#define LVR_LID_CFG_SETTLE_SHIFT  8u
+#define LVR_LID_CFG_SETTLE_MASK   LVR_FIELD_MASK(8u, 8u)
+#define LVR_LID_CFG_RAIL_SHIFT    16u
+#define LVR_LID_CFG_RAIL_MASK     LVR_FIELD_MASK(16u, 1u)
+#define LVR_LID_FREQ_INC_SHIFT    0u
+#define LVR_LID_FREQ_INC_MASK     LVR_FIELD_MASK(0u, 24u)
+#define LVR_LID_AMP_A_SHIFT       0u
+#define LVR_LID_AMP_A_MASK        LVR_FIELD_MASK(0u, 16u)
+#define LVR_LID_COUNT_VALUE_SHIFT 0u
+#define LVR_LID_COUNT_VALUE_MASK  LVR_FIELD_MASK(0u, 22u)
+
+/* TEL_STATUS and TEL_IRQ_MASK bits */
+#define LVR_TEL_STATUS_LID_DONE  0x1u
+#define LVR_TEL_STATUS_LID_ABORT 0x2u
+#define LVR_TEL_STATUS_E_SAT(r)  (0x4u << (r))
+#define LVR_TEL_STATUS_ALL       ((0x4u << (LVR_NUM_RAILS)) - 1u)
+
+#define LVR_TEL_STATE_LID_SHIFT           0u
+#define LVR_TEL_STATE_LID_MASK            LVR_FIELD_MASK(0u, 2u)
+#define LVR_TEL_STATE_RAIL_SHIFT          2u
+#define LVR_TEL_STATE_RAIL_MASK           LVR_FIELD_MASK(2u, 1u)
+#define LVR_TEL_STATE_CORR_SHIFT          3u
+#define LVR_TEL_STATE_CORR_MASK           LVR_FIELD_MASK(3u, 1u)
+#define LVR_TEL_STATE_CAUSE_SHIFT         4u
+#define LVR_TEL_STATE_CAUSE_MASK          LVR_FIELD_MASK(4u, 3u)
+#define LVR_TEL_STATE_SNAP_PENDING_SHIFT  8u
+#define LVR_TEL_STATE_SNAP_PENDING_MASK   LVR_FIELD_MASK(8u, 1u)
+#define LVR_TEL_STATE_CLEAR_PENDING_SHIFT 9u
+#define LVR_TEL_STATE_CLEAR_PENDING_MASK  LVR_FIELD_MASK(9u, 1u)
+
+/* Loop identification states and abort causes */
+#define LVR_LID_IDLE 0u
+#define LVR_LID_ARM  1u
+#define LVR_LID_RUN  2u
+#define LVR_LID_STOP 3u
+
+#define LVR_LID_CAUSE_FAULT    1u
+#define LVR_LID_CAUSE_STOP     2u
+#define LVR_LID_CAUSE_SWAP     3u
+#define LVR_LID_CAUSE_NLT      4u
+#define LVR_LID_CAUSE_SOFTWARE 5u
+#define LVR_LID_CAUSE_LENGTH   6u
+#define LVR_LID_CAUSE_OVERRUN  7u
+
+/* Build-dependent: RAIL of LID_CFG exists in a two-rail build only */
+#define LVR_WM_LID_CFG \
+  (LVR_LID_CFG_PERIODS_MASK | LVR_LID_CFG_SETTLE_MASK | ((LVR_NUM_RAILS) > 1 ? LVR_LID_CFG_RAIL_MASK : 0u))
+
+/* Rail telemetry block, offsets within the block. Quantity q is 0 Vout
+   (31.25 uV), 1 Iout (3.90625 mA), 2 Vin (0.25 mV, unsigned), 3 Pout and 4 Pin
+   (0.5 mW); the energy LSB is 160 pJ. Values are signed unless noted. */
+#define LVR_T_CTRL      0x00u
+#define LVR_T_CLEAR     0x04u
+#define LVR_T_WINDOWS   0x08u
+#define LVR_T_AVG(q)    (0x10u + 0x10u * (uint32_t)(q))
+#define LVR_T_MIN(q)    (0x14u + 0x10u * (uint32_t)(q))
+#define LVR_T_MAX(q)    (0x18u + 0x10u * (uint32_t)(q))
+#define LVR_T_ENERGY_LO 0x60u
+#define LVR_T_ENERGY_HI 0x64u
+
+#define LVR_TQ_VOUT 0u
+#define LVR_TQ_IOUT 1u
+#define LVR_TQ_VIN  2u
+#define LVR_TQ_POUT 3u
+#define LVR_TQ_PIN  4u
+#define LVR_TEL_NUM_QUANTITIES 5u
+
+#define LVR_RST_TEL_CTRL 8u
+
+#define LVR_TEL_CTRL_WIN_SHIFT        0u
+#define LVR_TEL_CTRL_WIN_MASK         LVR_FIELD_MASK(0u, 4u)
+#define LVR_TEL_CLEAR_MINMAX_SHIFT    0u
+#define LVR_TEL_CLEAR_MINMAX_MASK     LVR_FIELD_MASK(0u, 1u)
+#define LVR_TEL_CLEAR_ENERGY_SHIFT    1u
+#define LVR_TEL_CLEAR_ENERGY_MASK     LVR_FIELD_MASK(1u, 1u)
+#define LVR_TEL_WINDOWS_COUNT_SHIFT   0u
+#define LVR_TEL_WINDOWS_COUNT_MASK    LVR_FIELD_MASK(0u, 16u)
+
+/* Per-phase average current, offset within the phase's word (3.90625 mA) */
+#define LVR_TP_IAVG 0x0u
+
 static const lvr_reg_desc_t lvr_tel_lid_regs[] = {
+    {"TEL_CMD", LVR_A_TEL_CMD, 0u, LVR_ACC_CMD, LVR_TEL_CMD_ALL, 0u},
+    {"LID_CFG", LVR_A_LID_CFG, LVR_RST_LID_CFG, LVR_ACC_RW, LVR_WM_LID_CFG, 0u},
+    {"LID_FREQ", LVR_A_LID_FREQ, LVR_RST_LID_FREQ, LVR_ACC_RW, LVR_LID_FREQ_INC_MASK, 0u},
+    {"LID_AMP", LVR_A_LID_AMP, LVR_RST_LID_AMP, LVR_ACC_RW, LVR_LID_AMP_A_MASK, 0u},
+    {"TEL_STATUS", LVR_A_TEL_STATUS, 0u, LVR_ACC_W1C, LVR_TEL_STATUS_ALL, LVR_FLAG_LIVE},
+    {"TEL_IRQ_MASK", LVR_A_TEL_IRQ_MASK, 0u, LVR_ACC_RW, LVR_TEL_STATUS_ALL, 0u},
+    {"TEL_STATE", LVR_A_TEL_STATE, 0u, LVR_LIVE_RO},
+    {"LID_COUNT", LVR_A_LID_COUNT, 0u, LVR_LIVE_RO},
+    {"LID_CS_LO", LVR_A_LID_CS_LO, 0u, LVR_LIVE_RO},
+    {"LID_CS_HI", LVR_A_LID_CS_HI, 0u, LVR_LIVE_RO},
+    {"LID_CC_LO", LVR_A_LID_CC_LO, 0u, LVR_LIVE_RO},
+    {"LID_CC_HI", LVR_A_LID_CC_HI, 0u, LVR_LIVE_RO},
+    {"LID_ES_LO", LVR_A_LID_ES_LO, 0u, LVR_LIVE_RO},
+    {"LID_ES_HI", LVR_A_LID_ES_HI, 0u, LVR_LIVE_RO},
+    {"LID_EC_LO", LVR_A_LID_EC_LO, 0u, LVR_LIVE_RO},
+    {"LID_EC_HI", LVR_A_LID_EC_HI, 0u, LVR_LIVE_RO},
     {0, 0u, 0u, 0u, 0u, 0u},
 };
 
+/* Every value register of a rail reads the snapshot */
 static const lvr_reg_desc_t lvr_tel_rail_regs[] = {
+    {"TEL_CTRL", LVR_T_CTRL, LVR_RST_TEL_CTRL, LVR_ACC_RW, LVR_TEL_CTRL_WIN_MASK, 0u},
+    {"TEL_CLEAR", LVR_T_CLEAR, 0u, LVR_ACC_CMD, LVR_TEL_CLEAR_MINMAX_MASK | LVR_TEL_CLEAR_ENERGY_MASK, 0u},
+    {"TEL_WINDOWS", LVR_T_WINDOWS, 0u, LVR_LIVE_RO},
+    {"VOUT_AVG", LVR_T_AVG(LVR_TQ_VOUT), 0u, LVR_LIVE_RO},
+    {"VOUT_MIN", LVR_T_MIN(LVR_TQ_VOUT), 0u, LVR_LIVE_RO},
+    {"VOUT_MAX", LVR_T_MAX(LVR_TQ_VOUT), 0u, LVR_LIVE_RO},
+    {"IOUT_AVG", LVR_T_AVG(LVR_TQ_IOUT), 0u, LVR_LIVE_RO},
+    {"IOUT_MIN", LVR_T_MIN(LVR_TQ_IOUT), 0u, LVR_LIVE_RO},
+    {"IOUT_MAX", LVR_T_MAX(LVR_TQ_IOUT), 0u, LVR_LIVE_RO},
+    {"VIN_AVG", LVR_T_AVG(LVR_TQ_VIN), 0u, LVR_LIVE_RO},
+    {"VIN_MIN", LVR_T_MIN(LVR_TQ_VIN), 0u, LVR_LIVE_RO},
+    {"VIN_MAX", LVR_T_MAX(LVR_TQ_VIN), 0u, LVR_LIVE_RO},
+    {"POUT_AVG", LVR_T_AVG(LVR_TQ_POUT), 0u, LVR_LIVE_RO},
+    {"POUT_MIN", LVR_T_MIN(LVR_TQ_POUT), 0u, LVR_LIVE_RO},
+    {"POUT_MAX", LVR_T_MAX(LVR_TQ_POUT), 0u, LVR_LIVE_RO},
+    {"PIN_AVG", LVR_T_AVG(LVR_TQ_PIN), 0u, LVR_LIVE_RO},
+    {"PIN_MIN", LVR_T_MIN(LVR_TQ_PIN), 0u, LVR_LIVE_RO},
+    {"PIN_MAX", LVR_T_MAX(LVR_TQ_PIN), 0u, LVR_LIVE_RO},
+    {"ENERGY_LO", LVR_T_ENERGY_LO, 0u, LVR_LIVE_RO},
+    {"ENERGY_HI", LVR_T_ENERGY_HI, 0u, LVR_LIVE_RO},
     {0, 0u, 0u, 0u, 0u, 0u},
 };
 
 static const lvr_reg_desc_t lvr_tel_phase_regs[] = {
+    {"PH_IAVG", LVR_TP_IAVG, 0u, LVR_LIVE_RO},
     {0, 0u, 0u, 0u, 0u, 0u},
 };
 

@@ -2,11 +2,11 @@
 
 // Phase manager. It keeps each phase's active and ramp-in state from
 // PHASE_EN and the rail's run state, counts the active phases per rail and
-// spaces the enabled phases evenly over the period. Targets come out of a
-// four-stage pipeline (P times a reciprocal of the count, then times the
-// phase's rank). The targets follow PHASE_EN also while the rail is off, so
-// the phases start at their spacing, and an active phase steps towards its
-// target once per rail period.
+// spaces the enabled phases evenly over the period. The targets change only
+// when the enabled set, the phase map or a period changes, so one sweep
+// recomputes them then, a phase per cycle, by adding P / n for each enabled
+// phase of a rail, and loads them all at once. A phase joins a running rail
+// once the targets count it, so it starts on its own offset.
 module lvr_phm #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -23,7 +23,8 @@ module lvr_phm #(
     phm_count,
     phm_offset,
     phm_ramping,
-    phm_ramp_scale
+    phm_ramp_scale,
+    phm_respace
 );
 
   // Shared include files define more names than one unit uses
@@ -41,11 +42,14 @@ module lvr_phm #(
   localparam integer RECIP_HI_W = RECIP_W - RECIP_LO_W;
   localparam integer RECIP_SHIFT = 16;
   localparam integer BASE_W = LVR_PER_W + RECIP_W;
-  localparam integer RANK_W = 4;
-  localparam integer PART_W = BASE_W + 2;
-  localparam integer SPAN_W = BASE_W + RANK_W;
   localparam integer RAMP_CNT_W = 4;
-  localparam integer FRESH_W = 5;
+  localparam integer SWEEP_W = 5;
+  localparam integer SWEEP_END = N + 2;
+  localparam [SWEEP_W-1:0] SWEEP_RECIP = 0;
+  localparam [SWEEP_W-1:0] SWEEP_PART = 1;
+  localparam [SWEEP_W-1:0] SWEEP_BASE = 2;
+  localparam [SWEEP_W-1:0] SWEEP_FIRST = 3;
+  localparam [SWEEP_W-1:0] SWEEP_LAST = SWEEP_END[SWEEP_W-1:0];
   localparam [LVR_RAMP_W-1:0] SCALE_FIRST = 5'd1;
   localparam [LVR_RAMP_W-1:0] SCALE_FULL = 5'd16;
 
@@ -62,6 +66,7 @@ module lvr_phm #(
   output reg [N*LVR_PER_W-1:0] phm_offset;
   output reg [N-1:0] phm_ramping;
   output reg [N*LVR_RAMP_W-1:0] phm_ramp_scale;
+  output reg [R-1:0] phm_respace;
 
   // Rail of each phase
   wire [N-1:0] phm_rail;
@@ -92,7 +97,9 @@ module lvr_phm #(
     end
   end
 
-  // Active set and ramp-in
+  // Active set and ramp-in. A phase joins a running rail only once the
+  // targets in use were computed with it enabled.
+  reg [N-1:0] phm_counted;
   wire [N-1:0] phm_active_next;
   wire [N-1:0] phm_join;
   reg [N*RAMP_CNT_W-1:0] phm_ramp_cnt;
@@ -113,7 +120,8 @@ module lvr_phm #(
       assign phm_rlen_hi = reg_cfg_phm[phm_sel*LVR_CPHM_W+LVR_CPHM_RLEN+LVR_RLEN_W-RAMP_CNT_W+:RAMP_CNT_W];
       assign phm_interval = (phm_rlen_hi == {RAMP_CNT_W{1'b0}}) ?
                             {{(RAMP_CNT_W - 1) {1'b0}}, 1'b1} : phm_rlen_hi;
-      assign phm_active_next[p] = phm_run && reg_phase_en[p];
+      assign phm_active_next[p] = phm_run && reg_phase_en[p] &&
+          (phm_active[p] || phm_started || phm_counted[p]);
       assign phm_join[p] = phm_active_next[p] && !phm_started && !phm_active[p];
       assign phm_tick = pwm_period_start[phm_sel] && (phm_cnt + 1'b1 >= {1'b0, phm_interval});
 
@@ -147,27 +155,83 @@ module lvr_phm #(
     end
   endgenerate
 
-  // Active count per rail and its reciprocal
-  reg [R*RECIP_W-1:0] phm_recip;
-
+  // Active count per rail
   genvar r;
   generate
     for (r = 0; r < R; r = r + 1) begin : g_count
       reg [LVR_CNT_W-1:0] phm_sum;
+      integer q;
+
+      always @(*) begin
+        phm_sum = {LVR_CNT_W{1'b0}};
+        for (q = 0; q < N; q = q + 1) begin
+          phm_sum = phm_sum + {{(LVR_CNT_W - 1) {1'b0}}, phm_active_next[q] && (phm_rail[q] == r)};
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          phm_count[r*LVR_CNT_W+:LVR_CNT_W] <= {LVR_CNT_W{1'b0}};
+        end else begin
+          phm_count[r*LVR_CNT_W+:LVR_CNT_W] <= phm_sum;
+        end
+      end
+    end
+  endgenerate
+
+  // Sweep inputs: the enabled set, the map and the periods. Any change
+  // restarts the sweep from the new values.
+  reg [N-1:0] phm_snap_en;
+  reg [N-1:0] phm_snap_rail;
+  reg [R*LVR_PER_W-1:0] phm_snap_per;
+  reg phm_sweep_busy;
+  reg phm_sweep_pend;
+  reg [SWEEP_W-1:0] phm_sweep_cnt;
+
+  wire phm_change = phm_sweep_pend || (phm_enabled_q != phm_snap_en) ||
+      (phm_rail != phm_snap_rail) || (pwm_period != phm_snap_per);
+  wire phm_sweep_done = phm_sweep_busy && (phm_sweep_cnt == SWEEP_LAST) && !phm_change;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phm_snap_en <= {N{1'b0}};
+      phm_snap_rail <= {N{1'b0}};
+      phm_snap_per <= {R * LVR_PER_W{1'b0}};
+      phm_sweep_busy <= 1'b0;
+      phm_sweep_pend <= 1'b1;
+      phm_sweep_cnt <= {SWEEP_W{1'b0}};
+    end else begin
+      phm_snap_en <= phm_enabled_q;
+      phm_snap_rail <= phm_rail;
+      phm_snap_per <= pwm_period;
+      phm_sweep_pend <= 1'b0;
+      if (phm_change) begin
+        phm_sweep_busy <= 1'b1;
+        phm_sweep_cnt  <= {SWEEP_W{1'b0}};
+      end else if (phm_sweep_busy) begin
+        phm_sweep_busy <= (phm_sweep_cnt != SWEEP_LAST);
+        phm_sweep_cnt  <= phm_sweep_cnt + 1'b1;
+      end
+    end
+  end
+
+  // Sweep step 0: reciprocal of each rail's enabled count, round(2^16 / n)
+  reg [R*RECIP_W-1:0] phm_recip;
+
+  generate
+    for (r = 0; r < R; r = r + 1) begin : g_recip
       reg [LVR_CNT_W-1:0] phm_enabled_sum;
       reg [RECIP_W-1:0] phm_rcp_next;
       integer q;
 
       always @(*) begin
-        phm_sum = {LVR_CNT_W{1'b0}};
         phm_enabled_sum = {LVR_CNT_W{1'b0}};
         for (q = 0; q < N; q = q + 1) begin
-          phm_sum = phm_sum + {{(LVR_CNT_W - 1) {1'b0}}, phm_active_next[q] && (phm_rail[q] == r)};
-          phm_enabled_sum = phm_enabled_sum + {{(LVR_CNT_W - 1) {1'b0}}, reg_phase_en[q] && (phm_rail[q] == r)};
+          phm_enabled_sum = phm_enabled_sum +
+              {{(LVR_CNT_W - 1) {1'b0}}, phm_snap_en[q] && (phm_snap_rail[q] == r)};
         end
       end
 
-      // Reciprocal of the enabled count, round(2^16 / n)
       always @(*) begin
         case (phm_enabled_sum)
           5'd1: phm_rcp_next = 17'd65536;
@@ -192,24 +256,22 @@ module lvr_phm #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          phm_count[r*LVR_CNT_W+:LVR_CNT_W] <= {LVR_CNT_W{1'b0}};
           phm_recip[r*RECIP_W+:RECIP_W] <= {RECIP_W{1'b0}};
-        end else begin
-          phm_count[r*LVR_CNT_W+:LVR_CNT_W] <= phm_sum;
+        end else if (phm_sweep_busy && phm_sweep_cnt == SWEEP_RECIP) begin
           phm_recip[r*RECIP_W+:RECIP_W] <= phm_rcp_next;
         end
       end
     end
   endgenerate
 
-  // Spacing P / n per rail: partial products, then their sum
+  // Sweep steps 1 and 2: spacing P / n per rail, partial products then sum
   reg [R*(LVR_PER_W+RECIP_LO_W)-1:0] phm_lo_t1;
   reg [R*(LVR_PER_W+RECIP_HI_W)-1:0] phm_hi_t1;
-  reg [R*BASE_W-1:0] phm_base_t2;
+  reg [R*BASE_W-1:0] phm_base;
 
   generate
     for (r = 0; r < R; r = r + 1) begin : g_base
-      wire [LVR_PER_W-1:0] phm_per = pwm_period[r*LVR_PER_W+:LVR_PER_W];
+      wire [LVR_PER_W-1:0] phm_per = phm_snap_per[r*LVR_PER_W+:LVR_PER_W];
       wire [RECIP_W-1:0] phm_rcp = phm_recip[r*RECIP_W+:RECIP_W];
       wire [LVR_PER_W+RECIP_LO_W-1:0] phm_lo = phm_lo_t1[r*(LVR_PER_W+RECIP_LO_W)+:LVR_PER_W+RECIP_LO_W];
       wire [LVR_PER_W+RECIP_HI_W-1:0] phm_hi = phm_hi_t1[r*(LVR_PER_W+RECIP_HI_W)+:LVR_PER_W+RECIP_HI_W];
@@ -218,67 +280,80 @@ module lvr_phm #(
         if (!rst_n) begin
           phm_lo_t1[r*(LVR_PER_W+RECIP_LO_W)+:LVR_PER_W+RECIP_LO_W] <= {(LVR_PER_W + RECIP_LO_W) {1'b0}};
           phm_hi_t1[r*(LVR_PER_W+RECIP_HI_W)+:LVR_PER_W+RECIP_HI_W] <= {(LVR_PER_W + RECIP_HI_W) {1'b0}};
-          phm_base_t2[r*BASE_W+:BASE_W] <= {BASE_W{1'b0}};
+          phm_base[r*BASE_W+:BASE_W] <= {BASE_W{1'b0}};
         end else begin
-          phm_lo_t1[r*(LVR_PER_W+RECIP_LO_W)+:LVR_PER_W+RECIP_LO_W] <= phm_per * phm_rcp[RECIP_LO_W-1:0];
-          phm_hi_t1[r*(LVR_PER_W+RECIP_HI_W)+:LVR_PER_W+RECIP_HI_W] <= phm_per * phm_rcp[RECIP_W-1:RECIP_LO_W];
-          phm_base_t2[r*BASE_W+:BASE_W] <= {phm_hi, {RECIP_LO_W{1'b0}}} + {{RECIP_HI_W{1'b0}}, phm_lo};
+          if (phm_sweep_busy && phm_sweep_cnt == SWEEP_PART) begin
+            phm_lo_t1[r*(LVR_PER_W+RECIP_LO_W)+:LVR_PER_W+RECIP_LO_W] <= phm_per * phm_rcp[RECIP_LO_W-1:0];
+            phm_hi_t1[r*(LVR_PER_W+RECIP_HI_W)+:LVR_PER_W+RECIP_HI_W] <= phm_per * phm_rcp[RECIP_W-1:RECIP_LO_W];
+          end
+          if (phm_sweep_busy && phm_sweep_cnt == SWEEP_BASE) begin
+            phm_base[r*BASE_W+:BASE_W] <= {phm_hi, {RECIP_LO_W{1'b0}}} + {{RECIP_HI_W{1'b0}}, phm_lo};
+          end
         end
       end
     end
   endgenerate
 
-  // Rank of each phase among its rail's enabled phases, then its target
-  reg [N*RANK_W-1:0] phm_rank_t1;
-  reg [N*RANK_W-1:0] phm_rank_t2;
-  reg [N*PART_W-1:0] phm_part_lo_t3;
-  reg [N*PART_W-1:0] phm_part_hi_t3;
-  reg [N*LVR_PER_W-1:0] phm_target_t4;
+  // Sweep steps 3 to N + 2: phase q = step - 3 takes its rail's running sum
+  // of P / n, and the sum grows by P / n if q is enabled
+  reg [R*BASE_W-1:0] phm_acc;
+  reg [N*LVR_PER_W-1:0] phm_shadow;
+  reg [N*LVR_PER_W-1:0] phm_target;
+  reg phm_sweep_en;
+  reg phm_sweep_rail;
+  reg [BASE_W-1:0] phm_acc_sel;
+  reg [BASE_W-1:0] phm_base_sel;
+  reg [N-1:0] phm_sweep_hit;
 
-  generate
-    for (p = 0; p < N; p = p + 1) begin : g_target
-      wire [BASE_W-1:0] phm_base = phm_base_t2[phm_rail[p]*BASE_W+:BASE_W];
-      wire [RANK_W-1:0] phm_rank = phm_rank_t2[p*RANK_W+:RANK_W];
-      wire [PART_W-1:0] phm_lo = phm_part_lo_t3[p*PART_W+:PART_W];
-      wire [PART_W-1:0] phm_hi = phm_part_hi_t3[p*PART_W+:PART_W];
-      // Only bits 16 and up form the offset, and they stay below P
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [SPAN_W-1:0] phm_span;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg [RANK_W-1:0] phm_below;
-      integer q;
+  wire phm_sweeping = phm_sweep_busy && (phm_sweep_cnt >= SWEEP_FIRST);
+  wire [SWEEP_W-1:0] phm_sweep_phase = phm_sweep_cnt - SWEEP_FIRST;
+  wire [BASE_W-1:0] phm_acc_sum = phm_acc_sel + phm_base_sel;
+  // The running sum stays below P * 2^16 for every enabled phase
+  wire [LVR_PER_W-1:0] phm_slot = phm_sweep_en ? phm_acc_sel[RECIP_SHIFT+:LVR_PER_W] :
+      {LVR_PER_W{1'b0}};
 
-      always @(*) begin
-        phm_below = {RANK_W{1'b0}};
-        for (q = 0; q < p; q = q + 1) begin
-          phm_below = phm_below + {{(RANK_W - 1) {1'b0}}, phm_enabled_q[q] && (phm_rail[q] == phm_rail[p])};
-        end
-      end
-
-      assign phm_span = {{(SPAN_W - PART_W) {1'b0}}, phm_lo} + {phm_hi, 2'b00};
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          phm_rank_t1[p*RANK_W+:RANK_W] <= {RANK_W{1'b0}};
-          phm_rank_t2[p*RANK_W+:RANK_W] <= {RANK_W{1'b0}};
-          phm_part_lo_t3[p*PART_W+:PART_W] <= {PART_W{1'b0}};
-          phm_part_hi_t3[p*PART_W+:PART_W] <= {PART_W{1'b0}};
-          phm_target_t4[p*LVR_PER_W+:LVR_PER_W] <= {LVR_PER_W{1'b0}};
-        end else begin
-          phm_rank_t1[p*RANK_W+:RANK_W] <= phm_below;
-          phm_rank_t2[p*RANK_W+:RANK_W] <= phm_rank_t1[p*RANK_W+:RANK_W];
-          phm_part_lo_t3[p*PART_W+:PART_W] <= phm_base * phm_rank[1:0];
-          phm_part_hi_t3[p*PART_W+:PART_W] <= phm_base * phm_rank[3:2];
-          phm_target_t4[p*LVR_PER_W+:LVR_PER_W] <= phm_span[RECIP_SHIFT+:LVR_PER_W];
-        end
+  always @(*) begin : b_sweep_pick
+    integer q;
+    phm_sweep_en   = 1'b0;
+    phm_sweep_rail = 1'b0;
+    for (q = 0; q < N; q = q + 1) begin
+      phm_sweep_hit[q] = phm_sweeping && (phm_sweep_phase == q[SWEEP_W-1:0]);
+      if (phm_sweep_hit[q]) begin
+        phm_sweep_en   = phm_snap_en[q];
+        phm_sweep_rail = phm_snap_rail[q];
       end
     end
-  endgenerate
+    phm_acc_sel  = phm_acc[phm_sweep_rail*BASE_W+:BASE_W];
+    phm_base_sel = phm_base[phm_sweep_rail*BASE_W+:BASE_W];
+  end
 
-  // Offsets: a phase takes its target as its rail starts, a joining phase
-  // once the target has seen it, and every other active phase steps at its
-  // rail's period start
-  reg [N*FRESH_W-1:0] phm_fresh;
+  always @(posedge clk or negedge rst_n) begin : b_sweep
+    integer q;
+    if (!rst_n) begin
+      phm_acc <= {R * BASE_W{1'b0}};
+      phm_shadow <= {N * LVR_PER_W{1'b0}};
+      phm_target <= {N * LVR_PER_W{1'b0}};
+      phm_counted <= {N{1'b0}};
+    end else begin
+      if (phm_sweep_busy && phm_sweep_cnt == SWEEP_BASE) begin
+        phm_acc <= {R * BASE_W{1'b0}};
+      end else if (phm_sweeping && phm_sweep_en) begin
+        phm_acc[phm_sweep_rail*BASE_W+:BASE_W] <= phm_acc_sum;
+      end
+      for (q = 0; q < N; q = q + 1) begin
+        if (phm_sweep_hit[q]) phm_shadow[q*LVR_PER_W+:LVR_PER_W] <= phm_slot;
+        if (phm_sweep_done) begin
+          phm_target[q*LVR_PER_W+:LVR_PER_W] <= phm_sweep_hit[q] ?
+              phm_slot : phm_shadow[q*LVR_PER_W+:LVR_PER_W];
+        end
+      end
+      if (phm_sweep_done) phm_counted <= phm_snap_en;
+    end
+  end
+
+  // Offsets: a phase takes its target as it becomes active, and every active
+  // phase steps towards its target at its rail's period start
+  reg [N-1:0] phm_apart;
 
   generate
     for (p = 0; p < N; p = p + 1) begin : g_offset
@@ -287,8 +362,7 @@ module lvr_phm #(
       wire [ LVR_PER_W-1:0] phm_last = phm_per - 1'b1;
       wire [LVR_STEP_W-1:0] phm_step = reg_cfg_phm[phm_sel*LVR_CPHM_W+LVR_CPHM_STEP+:LVR_STEP_W];
       wire [ LVR_PER_W-1:0] phm_off = phm_offset[p*LVR_PER_W+:LVR_PER_W];
-      wire [ LVR_PER_W-1:0] phm_tgt = phm_target_t4[p*LVR_PER_W+:LVR_PER_W];
-      wire [   FRESH_W-1:0] phm_fr = phm_fresh[p*FRESH_W+:FRESH_W];
+      wire [ LVR_PER_W-1:0] phm_tgt = phm_target[p*LVR_PER_W+:LVR_PER_W];
       wire [ LVR_PER_W-1:0] phm_up = phm_tgt - phm_off;
       wire [ LVR_PER_W-1:0] phm_down = phm_off - phm_tgt;
       wire [ LVR_PER_W-1:0] phm_step_ext = {{(LVR_PER_W - LVR_STEP_W) {1'b0}}, phm_step};
@@ -302,9 +376,7 @@ module lvr_phm #(
           phm_moved = (phm_down > phm_step_ext) ? phm_off - phm_step_ext : phm_tgt;
         end
         if (!phm_active[p]) begin
-          phm_new = (phm_active_next[p] && !phm_join[p]) ? phm_tgt : {LVR_PER_W{1'b0}};
-        end else if (phm_fr[FRESH_W-1]) begin
-          phm_new = phm_tgt;
+          phm_new = phm_active_next[p] ? phm_tgt : {LVR_PER_W{1'b0}};
         end else if (pwm_period_start[phm_sel]) begin
           phm_new = phm_moved;
         end else begin
@@ -312,19 +384,35 @@ module lvr_phm #(
         end
       end
 
+      always @(*) begin
+        phm_apart[p] = phm_active[p] && (phm_off != phm_tgt);
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          phm_fresh[p*FRESH_W+:FRESH_W] <= {FRESH_W{1'b0}};
           phm_offset[p*LVR_PER_W+:LVR_PER_W] <= {LVR_PER_W{1'b0}};
         end else begin
-          phm_fresh[p*FRESH_W+:FRESH_W] <= {
-            phm_fr[FRESH_W-2:0], phm_active_next[p] && !phm_active[p]
-          };
           phm_offset[p*LVR_PER_W+:LVR_PER_W] <= (phm_new > phm_last) ? phm_last : phm_new;
         end
       end
     end
   endgenerate
+
+  // Re-spacing in progress on a rail
+  always @(posedge clk or negedge rst_n) begin : b_respace
+    integer k;
+    integer q;
+    if (!rst_n) begin
+      phm_respace <= {R{1'b0}};
+    end else begin
+      for (k = 0; k < R; k = k + 1) begin
+        phm_respace[k] <= 1'b0;
+        for (q = 0; q < N; q = q + 1) begin
+          if (phm_apart[q] && (phm_rail[q] == k[0])) phm_respace[k] <= 1'b1;
+        end
+      end
+    end
+  end
 
 endmodule
 

@@ -308,7 +308,6 @@ module lvr_top #(
   assign nlt_hold = {NUM_RAILS{1'b0}};
 
   // Not yet driven
-  assign phm_respace = {NUM_RAILS{1'b0}};
   assign isn_valid = 1'b0;
   assign isn_rail = {LVR_RAIL_CH_W{1'b0}};
   assign isn_phase = {LVR_PH_CH_W{1'b0}};
@@ -643,7 +642,8 @@ module lvr_top #(
       .phm_count       (phm_count),
       .phm_offset      (phm_offset),
       .phm_ramping     (phm_ramping),
-      .phm_ramp_scale  (phm_ramp_scale)
+      .phm_ramp_scale  (phm_ramp_scale),
+      .phm_respace     (phm_respace)
   );
 
   // Protection and rail sequencing

@@ -17,10 +17,14 @@ module lvr_top_chk #(
     input logic [             1:0] eadc_chan,
     input logic [   NUM_RAILS-1:0] comp_overrun,
     input logic                    ff_valid,
-    input logic [             1:0] ff_rail
+    input logic [             1:0] ff_rail,
+    input logic                    efe_valid,
+    input logic [             1:0] efe_rail,
+    input logic [NUM_RAILS*18-1:0] tel_inj
 );
 
   localparam int FINE_W = 5;
+  localparam int INJ_W = 18;
   localparam int LATENCY_MAX = 24;
 
   // Room for a burst of samples far denser than the 16-cycle rate
@@ -148,6 +152,13 @@ module lvr_top_chk #(
 
     c_record :
     cover property (@(posedge clk) disable iff (!rst_sync_n) ff_valid && int'(ff_rail) == rail);
+
+    // The injection moves only right after a sample of its rail, so every
+    // compensator context sees one value
+    a_inj_after_sample :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        started && $changed(tel_inj[rail*INJ_W+:INJ_W]) |-> $past(efe_valid && int'(efe_rail) == rail))
+    else $error("rail %0d: tel_inj changed without a preceding sample", rail);
   end
 
   final begin
@@ -176,5 +187,8 @@ bind lvr_top lvr_top_chk #(
     .eadc_chan   (eadc_chan),
     .comp_overrun(comp_overrun),
     .ff_valid    (ff_valid),
-    .ff_rail     (ff_rail)
+    .ff_rail     (ff_rail),
+    .efe_valid   (efe_valid),
+    .efe_rail    (efe_rail),
+    .tel_inj     (tel_inj)
 );

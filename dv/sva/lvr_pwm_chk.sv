@@ -9,10 +9,14 @@ module lvr_pwm_chk #(
     input logic [    NUM_RAILS-1:0] prot_shutdown,
     input logic [    NUM_RAILS-1:0] prot_hold_low,
     input logic [   NUM_PHASES-1:0] prot_phase_fault,
+    input logic [   NUM_PHASES-1:0] prot_oc_cut,
+    input logic [   NUM_PHASES-1:0] permit,
     input logic [   NUM_PHASES-1:0] pwm_level,
     input logic [   NUM_PHASES-1:0] pwm_drive,
     input logic [ NUM_PHASES*5-1:0] fine_code,
     input logic [   NUM_PHASES-1:0] istrobe,
+    input logic [NUM_PHASES*20-1:0] strobe_ton,
+    input logic [   NUM_PHASES-1:0] strobe_de,
     input logic [   NUM_PHASES-1:0] start_s5,
     input logic [NUM_PHASES*12-1:0] min_on_s5,
     input logic [NUM_PHASES*12-1:0] min_off_s5,
@@ -25,6 +29,7 @@ module lvr_pwm_chk #(
 );
 
   localparam int FINE_W = 5;
+  localparam int TON_W = 20;
   localparam int GUARD_W = 12;
   localparam int REQ_W = 17;
   localparam int PER_W = 11;
@@ -32,6 +37,11 @@ module lvr_pwm_chk #(
   localparam int PIPE = 5;
 
   longint unsigned now;
+
+  // On-time in 1/512 cycle as the ports show it
+  function automatic logic [TON_W-1:0] ton_code(longint on);
+    return (on * 16 > longint'({TON_W{1'b1}})) ? {TON_W{1'b1}} : TON_W'(on * 16);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) now <= 0;
@@ -63,9 +73,18 @@ module lvr_pwm_chk #(
     longint rise_t, fall_t;
     logic fell_once;
     longint period_on;
-    logic [REQ_W-1:0] period_lim;
-    logic [GUARD_W-1:0] period_min_on, period_min_off;
+    logic [REQ_W-1:0] period_lim, pend_lim;
+    logic [GUARD_W-1:0] period_min_on, period_min_off, pend_min_on, pend_min_off;
+    logic [GUARD_W-1:0] min_on_now, min_off_now;
     int strobes;
+    logic cut_seen;
+    logic permit_q;
+    logic [TON_W-1:0] ston_q;
+    logic sde_q;
+    longint cut_by;
+    logic skip_window;
+    logic [TON_W-1:0] strobe_value;
+    wire [TON_W-1:0] ston = strobe_ton[p*TON_W+:TON_W];
 
     // Times of the edges in this cycle
     wire rise_now = pwm_level[p] && !level_q;
@@ -75,6 +94,14 @@ module lvr_pwm_chk #(
 
     assign edge_t  = longint'(now) * 32;
     assign fall_at = edge_t + 64'(code_q);
+
+    longint rise_here;
+
+    assign rise_here = rise_now ? edge_t : rise_t;
+
+    // Limits of the period at the pins in this cycle
+    assign min_on_now  = start_q ? pend_min_on : period_min_on;
+    assign min_off_now = start_q ? pend_min_off : period_min_off;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -88,25 +115,63 @@ module lvr_pwm_chk #(
         period_lim <= '0;
         period_min_on <= '0;
         period_min_off <= '0;
+        pend_lim <= '0;
+        pend_min_on <= '0;
+        pend_min_off <= '0;
         strobes <= 0;
+        cut_seen <= 1'b0;
+        permit_q <= 1'b0;
+        ston_q <= '0;
+        sde_q <= 1'b0;
+        cut_by <= 0;
+        skip_window <= 1'b0;
+        strobe_value <= '0;
       end else begin
         level_q <= pwm_level[p];
         code_q  <= code;
+        permit_q <= permit[p];
+        ston_q <= ston;
+        sde_q <= strobe_de[p];
         start_q <= start_s5[p];
 
-        // A period starts at the pins in the cycle after start_s5
+        // The request's limits are taken at the guard, and its period starts
+        // at the pins one cycle later
+        if (start_s5[p]) begin
+          pend_lim <= lim_s5[p*REQ_W+:REQ_W];
+          pend_min_on <= min_on_s5[p*GUARD_W+:GUARD_W];
+          pend_min_off <= min_off_s5[p*GUARD_W+:GUARD_W];
+        end
         if (start_q) begin
           period_on <= 0;
-          period_lim <= lim_s5[p*REQ_W+:REQ_W];
-          period_min_on <= min_on_s5[p*GUARD_W+:GUARD_W];
-          period_min_off <= min_off_s5[p*GUARD_W+:GUARD_W];
+          period_lim <= pend_lim;
+          period_min_on <= pend_min_on;
+          period_min_off <= pend_min_off;
         end
+
+        // A cut in flight, by a lost permission or an overcurrent event. The
+        // permission of the cycle before the rise counts too.
+        if (rise_now) cut_seen <= !permit_q || !permit[p] || prot_oc_cut[p];
+        else if (pwm_level[p] && (!permit[p] || prot_oc_cut[p])) cut_seen <= 1'b1;
+
+        // The first overcurrent event in flight sets the latest fall
+        if (pwm_level[p] && prot_oc_cut[p] && (rise_now || cut_by == 0)) begin
+          cut_by <= (edge_t + 64 > rise_here + 64'(min_on_now)) ? edge_t + 64 :
+              rise_here + 64'(min_on_now);
+        end else if (rise_now) begin
+          cut_by <= 0;
+        end
+        if (istrobe[p]) strobe_value <= ston;
+
+        // An overcurrent event with no pulse in flight opens a window without
+        // rises that lasts to the next request at the guard
+        if (prot_oc_cut[p] && !pwm_level[p]) skip_window <= 1'b1;
+        else if (start_s5[p]) skip_window <= 1'b0;
 
         if (rise_now) begin
           rise_t  <= edge_t;
           strobes <= istrobe[p] ? 1 : 0;
           if (fell_once)
-            assert (edge_t - fall_t >= 64'(start_q ? min_off_s5[p*GUARD_W+:GUARD_W] : period_min_off))
+            assert (edge_t - fall_t >= 64'(min_off_now))
             else $error("phase %0d: off-time %0d below minimum", p, edge_t - fall_t);
         end else if (pwm_level[p] && istrobe[p]) begin
           strobes <= strobes + 1;
@@ -127,6 +192,10 @@ module lvr_pwm_chk #(
             );
           assert (strobes == 1)
           else $error("phase %0d: %0d strobes in the pulse", p, strobes);
+          assert (cut_by == 0 || fall_at <= cut_by)
+          else $error("phase %0d: overcurrent cut fell at %0d, due by %0d", p, fall_at, cut_by);
+          assert (cut_seen || strobe_value == ton_code(fall_at - rise_t))
+          else $error("phase %0d: strobe on-time %0d for a pulse of %0d", p, strobe_value, fall_at - rise_t);
           if (!start_q) period_on <= period_on + fall_at - rise_t;
         end
       end
@@ -190,6 +259,15 @@ module lvr_pwm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> code_q == '0)
     else $error("phase %0d: fine code before a rise", p);
 
+    // No rise in the window after an overcurrent skip
+    assert property (@(posedge clk) disable iff (!rst_n) skip_window |-> !rise_now)
+    else $error("phase %0d: rise after an overcurrent skip", p);
+
+    // Strobe outputs change only with a strobe
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ston != ston_q || strobe_de[p] != sde_q) |-> istrobe[p])
+    else $error("phase %0d: strobe outputs changed without a strobe", p);
+
     // Strobe only inside a pulse
     assert property (@(posedge clk) disable iff (!rst_n) istrobe[p] |-> pwm_level[p])
     else $error("phase %0d: strobe outside a pulse", p);
@@ -219,10 +297,14 @@ bind lvr_pwm lvr_pwm_chk #(
     .prot_shutdown   (prot_shutdown),
     .prot_hold_low   (prot_hold_low),
     .prot_phase_fault(prot_phase_fault),
+    .prot_oc_cut     (prot_oc_cut),
+    .permit          (pwm_ph_permit),
     .pwm_level       (pwm_level),
     .pwm_drive       (pwm_drive),
     .fine_code       (fine_code),
     .istrobe         (istrobe),
+    .strobe_ton      (pwm_strobe_ton),
+    .strobe_de       (pwm_strobe_de),
     .start_s5        (pwm_ph_start_s5),
     .min_on_s5       (pwm_ph_min_on_s5),
     .min_off_s5      (pwm_ph_min_off_s5),

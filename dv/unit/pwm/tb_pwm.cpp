@@ -89,6 +89,7 @@ struct Inputs {
   bool shutdown[kRails] = {};
   bool hold[kRails] = {};
   bool fault[kPhases] = {};
+  bool oc_cut[kPhases] = {};
 };
 
 // Pins of one cycle
@@ -96,6 +97,8 @@ struct Pins {
   bool level, drive, stage, strobe, tonv;
   int code;
   uint32_t ton;
+  uint32_t strobe_ton;
+  bool strobe_de;
 };
 
 // Specification model of the rail counters and the phase period starts
@@ -123,6 +126,8 @@ struct PhaseLog {
   std::vector<Request> reqs;
   std::vector<uint8_t> permit;  // permission per cycle, from the inputs
   std::vector<uint8_t> hold;
+  std::vector<uint8_t> oc_cut;  // overcurrent event per cycle
+  std::vector<uint8_t> de;      // diode emulation per cycle, from the inputs
 };
 
 struct Pulse {
@@ -179,6 +184,7 @@ class Bench {
       put_bits(dut.phm_ramping, p, 1, in.ramping[p]);
       put_bits(dut.phm_ramp_scale, p * kRampW, kRampW, in.scale[p]);
       put_bits(dut.prot_phase_fault, p, 1, in.fault[p]);
+      put_bits(dut.prot_oc_cut, p, 1, in.oc_cut[p]);
     }
   }
 
@@ -254,9 +260,14 @@ class Bench {
       pin.code = static_cast<int>(get_bits(dut.fine_code, p * kFineW, kFineW));
       pin.tonv = get_bits(dut.pwm_ph_ton_valid, p, 1);
       pin.ton = static_cast<uint32_t>(get_bits(dut.pwm_ph_ton, p * kTonW, kTonW));
+      pin.strobe_ton = static_cast<uint32_t>(get_bits(dut.pwm_strobe_ton, p * kTonW, kTonW));
+      pin.strobe_de = get_bits(dut.pwm_strobe_de, p, 1);
       log[p].pins.push_back(pin);
       log[p].permit.push_back(permitted(in, p));
       log[p].hold.push_back(in.hold[rail_of(in, p)] && !in.fault[p]);
+      log[p].oc_cut.push_back(in.oc_cut[p]);
+      int r = rail_of(in, p);
+      log[p].de.push_back(in.de[r] || in.ramping[p] || (rail[r].taken.de_en && !in.down[r]));
     }
 
     // Model: period starts and latched requests in this cycle
@@ -279,7 +290,9 @@ class Bench {
         if (t < 0) t = 0;
         if (in.ramping[p]) t = (t * in.scale[p]) >> 4;
         if (t > (1 << kTonW) - 1) t = (1 << kTonW) - 1;
-        Request q{cycle, static_cast<uint32_t>(t), permitted(in, p), s.taken.min_on,
+        // A period shorter than five cycles latches no request
+        int len = s.per_cur - off_cur[p] + off_next[p];
+        Request q{cycle, static_cast<uint32_t>(t), permitted(in, p) && len >= 5, s.taken.min_on,
                   s.taken.min_off, s.taken.dmax};
         log[p].reqs.push_back(q);
       }
@@ -380,6 +393,15 @@ class Bench {
     return out;
   }
 
+  // A cut in cycle n of a pulse: the permission is lost, or an overcurrent
+  // event arrives while the level is high
+  static bool cuts(const PhaseLog& lg, int n, const Pulse& u) {
+    return !lg.permit[n] || (lg.oc_cut[n] && n >= u.rise_cycle);
+  }
+
+  int strobes_checked_ = 0;
+  int strobes_de_ = 0;
+
   // Invariants on the pins. Returns the pulses for further checks.
   std::vector<Pulse> check_phase(int p) {
     std::vector<Pulse> ps = pulses(p);
@@ -421,10 +443,23 @@ class Bench {
         if (lg.pins[n].strobe) { strobes++; at = n; }
       if (strobes != 1) fail("phase %d pulse at cycle %d has %d strobes", p, u.rise_cycle, strobes);
       bool cut = false;
-      for (int n = u.rise_cycle - 1; n < u.fall_edge; ++n) if (!lg.permit[n]) cut = true;
+      for (int n = u.rise_cycle - 1; n < u.fall_edge; ++n) if (cuts(lg, n, u)) cut = true;
       if (!cut && strobes == 1 && at != u.rise_cycle + static_cast<int>(on / 64))
         fail("phase %d pulse at cycle %d strobe at %d, expected %d", p, u.rise_cycle, at, u.rise_cycle + static_cast<int>(on / 64));
       if (strobes == 1 && at >= u.fall_edge) fail("phase %d strobe at %d after the fall edge %d", p, at, u.fall_edge);
+
+      // On-time at the rise and mode, shown from the strobe. Without a cut the
+      // on-time at the rise is the pulse's own.
+      if (strobes == 1) {
+        const Pins& sp = lg.pins[at];
+        uint32_t want = static_cast<uint32_t>(std::min<int64_t>(on * 16, (1 << kTonW) - 1));
+        if (!cut && sp.strobe_ton != want)
+          fail("phase %d pulse at cycle %d strobe on-time %u, expected %u", p, u.rise_cycle, sp.strobe_ton, want);
+        if (sp.strobe_de != static_cast<bool>(lg.de[at - 1]))
+          fail("phase %d pulse at cycle %d strobe mode %d, expected %d", p, u.rise_cycle, sp.strobe_de, lg.de[at - 1]);
+        strobes_checked_++;
+        if (sp.strobe_de) strobes_de_++;
+      }
 
       // Applied on-time report in the cycle of the fall edge
       if (u.fall_edge < static_cast<int>(lg.pins.size())) {
@@ -434,14 +469,36 @@ class Bench {
           fail("phase %d pulse at cycle %d ton report %d/%u, expected %u", p, u.rise_cycle, f.tonv, f.ton, want);
       }
 
-      // A lost permission ends the pulse at the first moment min-on allows
+      // A lost permission or an overcurrent event in flight ends the pulse
+      // at the first moment min-on allows
       for (int n = u.rise_cycle - 1; n < u.fall_edge; ++n) {
-        if (!lg.permit[n]) {
+        if (cuts(lg, n, u)) {
           int64_t latest = std::max<int64_t>(32 * static_cast<int64_t>(n + 2), u.rise + min_on);
           if (u.fall > latest) fail("phase %d permission lost at cycle %d, fall %.1f ps late", p, n, (u.fall - latest) * kFinePs);
           break;
         }
       }
+    }
+
+    // Strobe outputs change only in strobe cycles
+    for (int n = 1; n < static_cast<int>(lg.pins.size()); ++n) {
+      const Pins& a = lg.pins[n - 1];
+      const Pins& c = lg.pins[n];
+      if (!c.strobe && (c.strobe_ton != a.strobe_ton || c.strobe_de != a.strobe_de))
+        fail("phase %d strobe outputs changed at cycle %d without a strobe", p, n);
+    }
+
+    // An overcurrent event with no pulse in flight: no rise up to and
+    // including the next period start at the guard
+    for (int n = 0; n < static_cast<int>(lg.pins.size()); ++n) {
+      if (!lg.oc_cut[n] || lg.pins[n].level) continue;
+      int until = -1;
+      for (const Request& q : rq)
+        if (q.match + kPipe - 1 >= n + 1) { until = q.match + kPipe - 1; break; }
+      if (until < 0) until = static_cast<int>(lg.pins.size()) - 1;
+      for (const Pulse& u : ps)
+        if (u.rise_cycle >= n + 1 && u.rise_cycle <= until)
+          fail("phase %d rose at cycle %d after an overcurrent skip at cycle %d", p, u.rise_cycle, n);
     }
 
     // Strobes and reports outside pulses
@@ -503,6 +560,9 @@ struct Result {
   int pulses_total = 0;
   int short_periods = 0;
   int sva_errors = 0;
+  int strobes_checked = 0;
+  int strobes_de = 0;
+  std::vector<Pins> pins0;  // pins of phase 0 per cycle
 };
 
 Inputs base_inputs(const Scenario& sc) {
@@ -630,6 +690,9 @@ Result run(const Scenario& sc, uint32_t seed,
       if (rq[i + 1].match - rq[i].match < b.rail[0].per_cur) res.short_periods++;
   }
   res.errors = b.errors;
+  res.strobes_checked = b.strobes_checked_;
+  res.pins0 = b.log[0].pins;
+  res.strobes_de = b.strobes_de_;
   res.sva_errors = Verilated::threadContextp()->errorCount() - sva_before;
   if (res.sva_errors) res.errors.insert(res.errors.begin(), "bound checker reported " + std::to_string(res.sva_errors) + " assertion failures");
   return res;
@@ -956,6 +1019,196 @@ void test_join_ramp(uint32_t seed) {
   report(test_name("join_ramp"), r, "", fig);
 }
 
+
+// Rises of one phase, in order
+std::vector<int> rises(const std::vector<Pulse>& ps) {
+  std::vector<int> v;
+  for (const Pulse& u : ps) v.push_back(u.rise_cycle);
+  return v;
+}
+
+// Overcurrent event in flight: cut like a lost permission, once after the
+// minimum on-time and once inside it
+void test_oc_cut(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 400;
+  sc.cfg.min_on = 40 * 32;
+  sc.ton_lo = sc.ton_hi = 200 * 512 + 16 * 9;  // 6409 fine steps, no sub-step fraction
+  sc.single_phase = 0;
+  sc.cycles = 8000;
+  static int cut_at[2];
+  static int rise_at[2];
+  static int seen;
+  seen = 0;
+  cut_at[0] = cut_at[1] = rise_at[0] = rise_at[1] = -1;
+  auto hook = [](Bench& b, Inputs& in, int n) {
+    in.oc_cut[0] = false;
+    const std::vector<Pins>& v = b.log[0].pins;
+    // The pins of cycle n - 1 show the first high cycle of a pulse
+    if (seen < 2 && n > 3000 && v.size() > 1 && v.back().level && !v[v.size() - 2].level) {
+      rise_at[seen] = n - 1;
+      cut_at[seen] = n - 1 + (seen == 0 ? 50 : 2);
+      seen++;
+    }
+    for (int i = 0; i < 2; ++i)
+      if (n == cut_at[i]) in.oc_cut[0] = true;
+  };
+  Result r = run(sc, seed, hook);
+  std::string e;
+  const int64_t uncut = 6409;
+  const int64_t min_on = 40 * 32;
+  char fig[200] = "";
+  for (int i = 0; i < 2 && e.empty(); ++i) {
+    const Pulse* u = nullptr;
+    for (const Pulse& q : r.pulses[0]) if (q.rise_cycle == rise_at[i]) u = &q;
+    if (!u) { e = "no pulse at the cut"; break; }
+    int64_t want = std::max<int64_t>(32LL * (cut_at[i] + 2), u->rise + min_on);
+    if (u->fall != want)
+      e = "cut " + std::to_string(i) + ": fall at " + std::to_string(u->fall) + ", expected " + std::to_string(want);
+    std::snprintf(fig + std::strlen(fig), sizeof fig - std::strlen(fig), "%scut %d cycles into the pulse: on %.1f ps",
+                  i ? ", " : "", cut_at[i] - rise_at[i], (u->fall - u->rise) * kFinePs);
+  }
+  // The pulses after the cuts are whole
+  int whole = 0;
+  for (const Pulse& q : r.pulses[0]) {
+    if (q.rise_cycle <= rise_at[1]) continue;
+    whole++;
+    if (q.fall - q.rise != uncut && e.empty()) e = "pulse after the cuts of " + std::to_string(q.fall - q.rise) + " fine steps";
+  }
+  if (whole < 3 && e.empty()) e = "too few pulses after the cuts";
+  // Strobe of each cut pulse: at the last high cycle, with the on-time at the rise
+  for (int i = 0; i < 2 && e.empty(); ++i) {
+    const Pulse* u = nullptr;
+    for (const Pulse& q : r.pulses[0]) if (q.rise_cycle == rise_at[i]) u = &q;
+    if (!u) break;
+    int at = -1;
+    for (int n = u->rise_cycle; n < u->fall_edge; ++n)
+      if (r.pins0[n].strobe) at = n;
+    int want_at = std::min(u->rise_cycle + static_cast<int>(uncut / 64), u->fall_edge - 1);
+    if (at != want_at) e = "cut " + std::to_string(i) + ": strobe at " + std::to_string(at) + ", expected " + std::to_string(want_at);
+    else if (r.pins0[at].strobe_ton != uncut * 16)
+      e = "cut " + std::to_string(i) + ": strobe on-time " + std::to_string(r.pins0[at].strobe_ton) + ", expected " +
+          std::to_string(uncut * 16);
+  }
+  report(test_name("oc_cut"), r, e, fig);
+}
+
+// Overcurrent event with no pulse in flight: the phase's next pulse is
+// dropped, and every other pulse and period start is as without the event.
+// The command has a sub-step fraction, so equal pulses after the skip show
+// that the dither advanced for the dropped request.
+void test_oc_skip(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 400;
+  sc.ton_lo = sc.ton_hi = 60 * 512 + 16 * 3 + 7;
+  sc.cycles = 9000;
+  static int ev_at[2];
+  ev_at[0] = ev_at[1] = -1;
+  auto hook = [](Bench&, Inputs& in, int n) {
+    in.oc_cut[0] = n == ev_at[0];
+    in.oc_cut[1] = n == ev_at[1];
+  };
+  Result a = run(sc, seed, hook);
+  // Phase 0: 20 cycles after a fall. Phase 1: in the cycle that decides a rise.
+  int drop0 = -1, drop1 = -1;
+  for (const Pulse& u : a.pulses[0])
+    if (u.rise_cycle > 4000) {
+      for (const Pulse& w : a.pulses[0])
+        if (w.rise_cycle > u.rise_cycle) { drop0 = w.rise_cycle; break; }
+      ev_at[0] = u.fall_edge + 20;
+      break;
+    }
+  for (const Pulse& u : a.pulses[1])
+    if (u.rise_cycle > 5000) { drop1 = u.rise_cycle; ev_at[1] = u.rise_cycle - 1; break; }
+  Result b = run(sc, seed, hook);
+  std::string e;
+  if (drop0 < 0 || drop1 < 0 || ev_at[0] >= drop0) e = "no pulse to skip";
+  for (int p = 0; p < kPhases && e.empty(); ++p) {
+    std::vector<int> want = rises(a.pulses[p]);
+    if (p == 0) want.erase(std::find(want.begin(), want.end(), drop0));
+    if (p == 1) want.erase(std::find(want.begin(), want.end(), drop1));
+    std::vector<int> got = rises(b.pulses[p]);
+    if (got != want) { e = "phase " + std::to_string(p) + " rises differ from the run without the event"; break; }
+    // Every remaining pulse is the same pulse
+    size_t k = 0;
+    for (const Pulse& u : a.pulses[p]) {
+      if ((p == 0 && u.rise_cycle == drop0) || (p == 1 && u.rise_cycle == drop1)) continue;
+      const Pulse& w = b.pulses[p][k++];
+      if (w.fall != u.fall) { e = "phase " + std::to_string(p) + " pulse at " + std::to_string(u.rise_cycle) + " differs"; break; }
+    }
+    if (a.reqs[p].size() != b.reqs[p].size()) e = "period starts differ";
+    for (size_t i = 0; i < a.reqs[p].size() && e.empty(); ++i)
+      if (a.reqs[p][i].match != b.reqs[p][i].match) e = "period starts differ";
+  }
+  if (e.empty() && !a.errors.empty()) e = "run without the event: " + a.errors[0];
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "phase 0 skipped the pulse at cycle %d, phase 1 the pulse at cycle %d", drop0, drop1);
+  report(test_name("oc_skip"), b, e, fig);
+}
+
+// Overcurrent event while a rise waits for the minimum off-time: the waiting
+// request is dropped, and the next period's pulse rises at its start
+void test_oc_skip_min_off(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 200;
+  sc.cfg.dmax = 1023;
+  sc.cfg.min_off = 400;
+  sc.ton_lo = sc.ton_hi = (196 * 32 + 31) * 16;
+  sc.single_phase = 0;
+  sc.cycles = 8000;
+  static int ev_at;
+  ev_at = -1;
+  auto hook = [](Bench&, Inputs& in, int n) { in.oc_cut[0] = n == ev_at; };
+  Result a = run(sc, seed, hook);
+  // A late rise: its period started at the guard before it
+  int late = -1, start = -1, next_start = -1;
+  for (const Pulse& u : a.pulses[0]) {
+    if (u.rise_cycle < 4000) continue;
+    for (size_t i = 0; i + 1 < a.reqs[0].size(); ++i) {
+      int s0 = a.reqs[0][i].match + kPipe, s1 = a.reqs[0][i + 1].match + kPipe;
+      if (u.rise_cycle > s0 + 1 && u.rise_cycle < s1) { late = u.rise_cycle; start = s0; next_start = s1; }
+    }
+    if (late >= 0) break;
+  }
+  std::string e;
+  if (late < 0) e = "no rise waiting for the minimum off-time";
+  else ev_at = start + 1;
+  Result b = run(sc, seed, hook);
+  if (e.empty()) {
+    int got = -1;
+    for (const Pulse& u : b.pulses[0])
+      if (u.rise_cycle > ev_at) { got = u.rise_cycle; break; }
+    if (got != next_start)
+      e = "first rise after the event at cycle " + std::to_string(got) + ", expected the next period start " +
+          std::to_string(next_start);
+  }
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "rise waiting at cycle %d dropped by an event at cycle %d, next rise at %d", late,
+                ev_at, next_start);
+  report(test_name("oc_skip_min_off"), b, e, fig);
+}
+
+// On-time at the rise and mode of every strobed pulse, with ramp-in, trim,
+// modes and re-spacing
+void test_strobe_outputs(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 300;
+  sc.ton_lo = 10 * 512;
+  sc.ton_hi = 280 * 512;
+  sc.trim_range = 2047;
+  sc.respace = true;
+  sc.step = 20;
+  sc.ramp = sc.de_toggle = true;
+  sc.cycles = 60000;
+  Result r = run(sc, seed);
+  std::string e;
+  if (r.strobes_checked < 500) e = "only " + std::to_string(r.strobes_checked) + " strobes checked";
+  else if (r.strobes_de == 0 || r.strobes_de == r.strobes_checked) e = "strobes seen in one mode only";
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "%d strobes checked, %d in diode emulation", r.strobes_checked, r.strobes_de);
+  report(test_name("strobe_outputs"), r, e, fig);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1239,6 +1492,12 @@ int main(int argc, char** argv) {
   // First pulses of a start and of a join at the phase manager's offsets
   test_start_interleave(seed + 11);
   test_join_ramp(seed + 12);
+
+  // Overcurrent cut and skip, strobe outputs
+  test_oc_cut(seed + 13);
+  test_oc_skip(seed + 14);
+  test_oc_skip_min_off(seed + 15);
+  test_strobe_outputs(seed + 16);
 
   return 0;
 }

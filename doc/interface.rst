@@ -336,12 +336,14 @@ set (Kp', Ki', Kd', p', limits):
 4. ``D_new = sat_35(Dp + Kd' * dlt)``
 5. ``q = Ki' * e``. The integrator starts from ``I0``, which is the preset
    ``IP = d * 16777`` (see Preset below) when the sample is the first run
-   sample after a start or the rail has just left diode emulation, and
-   otherwise ``I + F`` with the slew feed-forward F (see Slew feed-forward
-   below). The integrator holds (``I_c = I0``) when the hold input is set,
-   or the previous output was clamped high and ``q > 0``, or it was clamped
-   low and ``q < 0``. Otherwise ``I_c = sat_40(I0 + q)``. After a preset the
-   clamp flags of the previous output count as clear.
+   sample after a start or the rail has just left diode emulation, the kept
+   integrator ``I_de`` when the rail has just returned to diode emulation
+   (see Return to diode emulation below), and otherwise ``I + F`` with the
+   slew feed-forward F (see Slew feed-forward below). The integrator holds
+   (``I_c = I0``) when the hold input is set, or the previous output was
+   clamped high and ``q > 0``, or it was clamped low and ``q < 0``.
+   Otherwise ``I_c = sat_40(I0 + q)``. After a preset or a return the clamp
+   flags of the previous output count as clear.
 6. ``I_hi = min(INT_MAX, u_hi) * 4096`` with ``u_hi`` of step 9, and
    ``I_new = min(max(I_c, INT_MIN * 4096), I_hi)``. When the limits cross,
    I_new is I_hi.
@@ -386,6 +388,21 @@ accumulator units in one 0.25 mV DAC step. It applies:
 
 The preset replaces only I. D and e_prev follow their usual rules, and the
 integrator clamps of step 6 apply to the preset value as to any other.
+
+**Return to diode emulation.** The preset makes the integrator right for
+forced conduction, and the reverse holds as well: the forced-conduction
+on-time is far too long in diode emulation at light load (67 ns after a
+down-slew to 0.8 V at 12 V and 2% load on the small build, where diode
+emulation needed about 40 ns at 1.0 V), and the output rises faster than
+the integrator can wind down. So every preset keeps a
+value I_de per rail, which is IP for the first run sample after a start and
+the integrator I before the preset when the rail leaves diode emulation.
+The first run sample whose diode-emulation request is set when the previous
+run sample's request was clear (not a first sample) starts from
+``I0 = I_de``. In practice that is the end of the down-slew hold (see the
+reference generator), or a commit that sets DE_EN while the rail runs in
+forced conduction. I_de is not adjusted for the DAC codes in between,
+because the diode-emulation on-time does not scale linearly with them.
 
 **Slew feed-forward.** A loop with one integrator follows a ramp of the
 reference with a constant lag, which is tens of millivolts at ordinary slew

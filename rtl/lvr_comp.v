@@ -2,10 +2,11 @@
 
 // Two-pole, two-zero compensator for every rail on one shared 18x18 MAC.
 // A calibrated sample waits until the MAC has five free issue cycles, and
-// that cycle is the rail's sample boundary. There we capture the error, the
-// flags and the effective set of the bank in use (the other bank when a
-// prepared swap is taken), and the five passes of the sample read nothing
-// else. The output record leaves 11 cycles after the boundary.
+// that cycle is the rail's sample boundary. There we add the injection,
+// capture the error, the flags and the effective set of the bank in use (the
+// other bank when a prepared swap is taken), and the five passes of the
+// sample read nothing else. The output record leaves 11 cycles after the
+// boundary.
 module lvr_comp #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -29,6 +30,7 @@ module lvr_comp #(
     ref_de,
     ref_down,
     reg_cfg_pwm,
+    tel_inj,
     comp_boundary,
     comp_swap_ready,
     comp_swap_taken,
@@ -38,6 +40,8 @@ module lvr_comp #(
     comp_commit,
     comp_swap,
     comp_run,
+    comp_start,
+    comp_preset,
     comp_clamp_hi,
     comp_clamp_lo,
     comp_overrun,
@@ -74,14 +78,18 @@ module lvr_comp #(
   localparam integer T_INT = 6;
   localparam integer T_OUT = 9;
 
-  // Integrator preset d * 16777, built as d * (2^14 + 2^8 + 2^7 + 2^3 + 1)
+  // Preset d * 16777 and slew feed-forward (d - d_prev) * 16777, both
+  // built as x * (2^14 + 2^8 + 2^7 + 2^3 + 1) on a signed DAC step
+  localparam integer STEP_W = LVR_DAC_W + 1;
   localparam integer PRESET_SCALE_W = 15;
-  localparam integer PRESET_W = LVR_DAC_W + PRESET_SCALE_W;
+  localparam integer PRESET_W = STEP_W + PRESET_SCALE_W;
   localparam integer PRESET_SH_A = 14;
   localparam integer PRESET_SH_B = 8;
   localparam integer PRESET_SH_C = 7;
   localparam integer PRESET_SH_D = 3;
   localparam integer PRESET_PAD_W = LVR_ACC_W - PRESET_W;
+  localparam [LVR_ERR_W-1:0] ERR_MAX = {1'b0, {(LVR_ERR_W - 1) {1'b1}}};
+  localparam [LVR_ERR_W-1:0] ERR_MIN = {1'b1, {(LVR_ERR_W - 1) {1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -102,6 +110,7 @@ module lvr_comp #(
   input wire [NUM_RAILS-1:0] ref_de;
   input wire [NUM_RAILS-1:0] ref_down;
   input wire [NUM_RAILS*LVR_CPWM_W-1:0] reg_cfg_pwm;
+  input wire [NUM_RAILS*LVR_INJ_W-1:0] tel_inj;
   output wire [NUM_RAILS-1:0] comp_boundary;
   output wire [NUM_RAILS-1:0] comp_swap_ready;
   output wire [NUM_RAILS-1:0] comp_swap_taken;
@@ -111,6 +120,8 @@ module lvr_comp #(
   output wire comp_commit;
   output wire comp_swap;
   output wire comp_run;
+  output wire comp_start;
+  output wire [LVR_U_W-1:0] comp_preset;
   output wire [NUM_RAILS-1:0] comp_clamp_hi;
   output wire [NUM_RAILS-1:0] comp_clamp_lo;
   output wire [NUM_RAILS-1:0] comp_overrun;
@@ -150,11 +161,22 @@ module lvr_comp #(
   wire                                        bnd_ki_zero;
   wire                                        bnd_err_zero;
   reg         [                LVR_DAC_W-1:0] bnd_dac;
+  reg         [                LVR_DAC_W-1:0] bnd_dac_last;
   reg                                         bnd_de_req;
   reg                                         bnd_de_last;
   wire                                        bnd_preset;
+  wire                                        bnd_restore;
+  reg signed  [                   STEP_W-1:0] bnd_step;
+  wire signed [                   STEP_W-1:0] bnd_dac_diff;
   wire        [                NUM_RAILS-1:0] rail_de_req;
   reg         [                NUM_RAILS-1:0] rail_de_last;
+  reg         [      NUM_RAILS*LVR_DAC_W-1:0] rail_dac_last;
+
+  // Injected error
+  reg signed  [                LVR_INJ_W-1:0] bnd_inj;
+  wire signed [                   DIFF_W-1:0] bnd_inj_sum;
+  wire                                        bnd_inj_ovf;
+  wire        [                LVR_ERR_W-1:0] bnd_err_c;
 
   // Window context, held from boundary + 1 to boundary + 5
   reg         [                   RAIL_W-1:0] ctx_rail;
@@ -179,15 +201,16 @@ module lvr_comp #(
   wire        [                  LVR_U_W-1:0] ctx_u_hi;
   reg         [                 PIPE_LEN-1:0] win_pipe;
   reg                                         ctx_preset;
-  reg         [                LVR_DAC_W-1:0] ctx_dac;
+  reg                                         ctx_restore;
+  reg signed  [                   STEP_W-1:0] ctx_step;
 
-  // Preset shift-add, valid from boundary + 4 to the last pass
-  wire        [                 PRESET_W-1:0] pre_dac;
-  reg         [                 PRESET_W-1:0] pre_hi_s2;
-  reg         [                 PRESET_W-1:0] pre_lo_s2;
-  reg         [                 PRESET_W-1:0] pre_hi_s3;
-  reg         [                 PRESET_W-1:0] pre_lo_s3;
-  reg         [                 PRESET_W-1:0] pre_value_s4;
+  // Preset or feed-forward shift-add, valid from boundary + 4 to the last pass
+  wire signed [                 PRESET_W-1:0] pre_step;
+  reg signed  [                 PRESET_W-1:0] pre_hi_s2;
+  reg signed  [                 PRESET_W-1:0] pre_lo_s2;
+  reg signed  [                 PRESET_W-1:0] pre_hi_s3;
+  reg signed  [                 PRESET_W-1:0] pre_lo_s3;
+  reg signed  [                 PRESET_W-1:0] pre_value_s4;
   wire        [                LVR_ACC_W-1:0] pre_value;
 
   // MAC issue
@@ -270,6 +293,8 @@ module lvr_comp #(
     bnd_eprev = {LVR_ERR_W{1'b0}};
     bnd_first = 1'b0;
     bnd_dac = {LVR_DAC_W{1'b0}};
+    bnd_dac_last = {LVR_DAC_W{1'b0}};
+    bnd_inj = {LVR_INJ_W{1'b0}};
     bnd_de_req = 1'b0;
     bnd_de_last = 1'b0;
     bnd_swap = |comp_swap_taken;
@@ -291,15 +316,26 @@ module lvr_comp #(
         bnd_eprev = bnd_eprev | acc_eprev[r*LVR_ERR_W+:LVR_ERR_W];
         bnd_first = bnd_first | acc_first[r];
         bnd_dac = bnd_dac | ref_dac[r*LVR_DAC_W+:LVR_DAC_W];
+        bnd_dac_last = bnd_dac_last | rail_dac_last[r*LVR_DAC_W+:LVR_DAC_W];
+        bnd_inj = bnd_inj | tel_inj[r*LVR_INJ_W+:LVR_INJ_W];
         bnd_de_req = bnd_de_req | rail_de_req[r];
         bnd_de_last = bnd_de_last | rail_de_last[r];
       end
     end
   end
 
+  // Context error with the injection added, saturated to 18 bits
+  assign bnd_inj_sum = $signed(
+      {sched_err[LVR_ERR_W-1], sched_err}
+  ) + $signed(
+      {bnd_inj[LVR_INJ_W-1], bnd_inj}
+  );
+  assign bnd_inj_ovf = bnd_inj_sum[DIFF_W-1] != bnd_inj_sum[DIFF_W-2];
+  assign bnd_err_c = bnd_inj_ovf ? (bnd_inj_sum[DIFF_W-1] ? ERR_MIN : ERR_MAX) : bnd_inj_sum[LVR_ERR_W-1:0];
+
   // Error difference, zero for the first sample after a start
   assign bnd_diff = $signed(
-      {sched_err[LVR_ERR_W-1], sched_err}
+      {bnd_err_c[LVR_ERR_W-1], bnd_err_c}
   ) - $signed(
       {bnd_eprev[LVR_ERR_W-1], bnd_eprev}
   );
@@ -313,12 +349,12 @@ module lvr_comp #(
     else bnd_dlt = bnd_diff[LVR_COEF_W-1:0];
   end
 
-  assign bnd_dsat = sched_run && !bnd_first && bnd_diff_ovf;
+  assign bnd_dsat = sched_run && ((!bnd_first && bnd_diff_ovf) || bnd_inj_ovf);
 
   // Pole limit and the sign of Ki * e for conditional integration
   assign bnd_pole = (bnd_pole_raw > LVR_POLE_MAX) ? LVR_POLE_MAX : bnd_pole_raw;
   assign bnd_ki = bnd_gain[G_KI+:LVR_COEF_W];
-  assign bnd_err = sched_err;
+  assign bnd_err = bnd_err_c;
   assign bnd_ki_zero = (bnd_ki == {LVR_COEF_W{1'b0}});
   assign bnd_err_zero = (bnd_err == {LVR_ERR_W{1'b0}});
 
@@ -334,6 +370,13 @@ module lvr_comp #(
         else if (!comp_running[g]) rail_de_last[g] <= 1'b0;
         else if (sched_go[g] && sched_run) rail_de_last[g] <= rail_de_req[g];
       end
+
+      // DAC code of the last run sample, for the slew feed-forward
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) rail_dac_last[g*LVR_DAC_W+:LVR_DAC_W] <= {LVR_DAC_W{1'b0}};
+        else if (sched_go[g] && sched_run)
+          rail_dac_last[g*LVR_DAC_W+:LVR_DAC_W] <= ref_dac[g*LVR_DAC_W+:LVR_DAC_W];
+      end
     end
   endgenerate
 
@@ -341,7 +384,19 @@ module lvr_comp #(
   wire unused_cfg_pwm = ^reg_cfg_pwm;
 
   // Preset on the first sample after a start and on leaving diode emulation
-  assign bnd_preset = bnd_first || (bnd_de_last && !bnd_de_req);
+  assign bnd_preset   = bnd_first || (bnd_de_last && !bnd_de_req);
+  // Restore the kept integrator on returning to diode emulation
+  assign bnd_restore  = !bnd_first && !bnd_de_last && bnd_de_req;
+
+  // DAC step that the shift-add scales: the code itself for a preset, its
+  // change since the last run sample in forced conduction, else nothing
+  assign bnd_dac_diff = $signed({1'b0, bnd_dac}) - $signed({1'b0, bnd_dac_last});
+
+  always @(*) begin
+    if (bnd_preset) bnd_step = $signed({1'b0, bnd_dac});
+    else if (bnd_de_req) bnd_step = {STEP_W{1'b0}};
+    else bnd_step = bnd_dac_diff;
+  end
 
   // Context capture
   always @(posedge clk or negedge rst_n) begin
@@ -366,7 +421,8 @@ module lvr_comp #(
       ctx_u_min <= {LVR_U_W{1'b0}};
       ctx_ceiling <= {LVR_U_W{1'b0}};
       ctx_preset <= 1'b0;
-      ctx_dac <= {LVR_DAC_W{1'b0}};
+      ctx_restore <= 1'b0;
+      ctx_step <= {STEP_W{1'b0}};
     end else if (|sched_go) begin
       ctx_rail <= sched_rail;
       ctx_run <= sched_run;
@@ -388,14 +444,15 @@ module lvr_comp #(
       ctx_u_min <= bnd_u_min;
       ctx_ceiling <= bnd_ceiling;
       ctx_preset <= bnd_preset;
-      ctx_dac <= bnd_dac;
+      ctx_restore <= bnd_restore;
+      ctx_step <= bnd_step;
     end
   end
 
   assign ctx_u_hi = (ctx_u_max < ctx_ceiling) ? ctx_u_max : ctx_ceiling;
-  assign pre_dac  = {{(PRESET_W - LVR_DAC_W) {1'b0}}, ctx_dac};
+  assign pre_step = {{(PRESET_W - STEP_W) {ctx_step[STEP_W-1]}}, ctx_step};
 
-  // The context holds the DAC code through the window, so the three stages
+  // The context holds the step through the window, so the three stages
   // settle by boundary + 4 and stay valid until the last pass reads them.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,15 +462,15 @@ module lvr_comp #(
       pre_lo_s3 <= {PRESET_W{1'b0}};
       pre_value_s4 <= {PRESET_W{1'b0}};
     end else begin
-      pre_hi_s2 <= (pre_dac << PRESET_SH_A) + (pre_dac << PRESET_SH_B);
-      pre_lo_s2 <= (pre_dac << PRESET_SH_C) + (pre_dac << PRESET_SH_D);
+      pre_hi_s2 <= (pre_step <<< PRESET_SH_A) + (pre_step <<< PRESET_SH_B);
+      pre_lo_s2 <= (pre_step <<< PRESET_SH_C) + (pre_step <<< PRESET_SH_D);
       pre_hi_s3 <= pre_hi_s2;
-      pre_lo_s3 <= pre_lo_s2 + pre_dac;
+      pre_lo_s3 <= pre_lo_s2 + pre_step;
       pre_value_s4 <= pre_hi_s3 + pre_lo_s3;
     end
   end
 
-  assign pre_value = {{PRESET_PAD_W{1'b0}}, pre_value_s4};
+  assign pre_value = {{PRESET_PAD_W{pre_value_s4[PRESET_W-1]}}, pre_value_s4};
 
   // Window pipeline: win_pipe[k] is high in boundary + 1 + k
   always @(posedge clk or negedge rst_n) begin
@@ -483,13 +540,15 @@ module lvr_comp #(
       .acc_prod     (mac_prod),
       .acc_take     (sched_run),
       .acc_take_rail(sched_rail),
-      .acc_take_err (sched_err),
+      .acc_take_err (bnd_err_c),
       .acc_eprev    (acc_eprev),
       .acc_first    (acc_first),
       .acc_dstate   (acc_dstate),
       .ctx_rail     (ctx_rail),
       .ctx_run      (ctx_run),
+      .ctx_first    (ctx_first),
       .ctx_preset   (ctx_preset),
+      .ctx_restore  (ctx_restore),
       .ctx_pre_value(pre_value),
       .ctx_commit   (ctx_commit),
       .ctx_swap     (ctx_swap),
@@ -506,6 +565,8 @@ module lvr_comp #(
       .comp_commit  (comp_commit),
       .comp_swap    (comp_swap),
       .comp_run     (comp_run),
+      .comp_start   (comp_start),
+      .comp_preset  (comp_preset),
       .comp_clamp_hi(comp_clamp_hi),
       .comp_clamp_lo(comp_clamp_lo)
   );

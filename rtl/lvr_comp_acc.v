@@ -4,7 +4,9 @@
 // products of a window arrive on consecutive cycles and are folded into the
 // derivative state, the integrator and the output sum, which is then rounded
 // and clamped. The window's context moves to the tail registers with the
-// last pass, so the next window can start while this one finishes.
+// last pass, together with the integrator's start value (the preset, the
+// integrator kept from diode emulation, or the rail's integrator plus the
+// slew feed-forward), so the next window can start while this one finishes.
 module lvr_comp_acc #(
     parameter integer NUM_RAILS = 1
 ) (
@@ -23,7 +25,9 @@ module lvr_comp_acc #(
     acc_dstate,
     ctx_rail,
     ctx_run,
+    ctx_first,
     ctx_preset,
+    ctx_restore,
     ctx_pre_value,
     ctx_commit,
     ctx_swap,
@@ -40,6 +44,8 @@ module lvr_comp_acc #(
     comp_commit,
     comp_swap,
     comp_run,
+    comp_start,
+    comp_preset,
     comp_clamp_hi,
     comp_clamp_lo
 );
@@ -62,6 +68,7 @@ module lvr_comp_acc #(
   localparam [LVR_ACC_W-1:0] ACC_MAX = {1'b0, {(LVR_ACC_W - 1) {1'b1}}};
   localparam [LVR_ACC_W-1:0] ACC_MIN = {1'b1, {(LVR_ACC_W - 1) {1'b0}}};
   localparam integer DSUM_TOP = LVR_DST_W - 1;
+  localparam integer UHI_PAD_W = LVR_ILIM_W - LVR_U_W;
 
   input wire clk;
   input wire rst_n;
@@ -79,7 +86,9 @@ module lvr_comp_acc #(
   output wire [NUM_RAILS*LVR_DST_W-1:0] acc_dstate;
   input wire [RAIL_W-1:0] ctx_rail;
   input wire ctx_run;
+  input wire ctx_first;
   input wire ctx_preset;
+  input wire ctx_restore;
   input wire [LVR_ACC_W-1:0] ctx_pre_value;
   input wire ctx_commit;
   input wire ctx_swap;
@@ -96,6 +105,8 @@ module lvr_comp_acc #(
   output reg comp_commit;
   output reg comp_swap;
   output reg comp_run;
+  output reg comp_start;
+  output reg [LVR_U_W-1:0] comp_preset;
   output reg [NUM_RAILS-1:0] comp_clamp_hi;
   output reg [NUM_RAILS-1:0] comp_clamp_lo;
 
@@ -104,20 +115,23 @@ module lvr_comp_acc #(
   reg         [          NUM_RAILS-1:0] st_first;
   reg         [NUM_RAILS*LVR_DST_W-1:0] st_dstate;
   reg         [NUM_RAILS*LVR_ACC_W-1:0] st_integ;
+  reg         [NUM_RAILS*LVR_ACC_W-1:0] st_de_integ;
   reg         [          NUM_RAILS-1:0] st_hi;
   reg         [          NUM_RAILS-1:0] st_lo;
 
   // Tail of the window context
   reg         [             RAIL_W-1:0] tail_rail;
   reg                                   tail_run;
+  reg                                   tail_first;
   reg                                   tail_preset;
-  reg         [          LVR_ACC_W-1:0] tail_pre_value;
+  reg                                   tail_restore;
+  reg         [          LVR_ACC_W-1:0] tail_i0;
   reg                                   tail_commit;
   reg                                   tail_swap;
   reg                                   tail_hold;
   reg                                   tail_q_pos;
   reg                                   tail_q_neg;
-  reg signed  [         LVR_ILIM_W-1:0] tail_int_max;
+  reg signed  [         LVR_ILIM_W-1:0] tail_int_hi;
   reg signed  [         LVR_ILIM_W-1:0] tail_int_min;
   reg         [            LVR_U_W-1:0] tail_u_hi;
   reg         [            LVR_U_W-1:0] tail_u_min;
@@ -136,7 +150,12 @@ module lvr_comp_acc #(
   wire signed [             DSUM_W-1:0] acc_dsum;
   wire                                  acc_dsum_ovf;
   reg signed  [          LVR_DST_W-1:0] acc_dnew;
-  reg signed  [          LVR_ACC_W-1:0] acc_integ;
+  reg         [          LVR_ACC_W-1:0] acc_i_rail;
+  reg         [          LVR_ACC_W-1:0] acc_i0;
+  reg         [          LVR_ACC_W-1:0] acc_i_de;
+  wire signed [         LVR_ILIM_W-1:0] acc_u_hi_lim;
+  wire signed [          LVR_ACC_W-1:0] acc_integ;
+  wire        [          LVR_ACC_W-1:0] acc_pre_round;
   reg                                   acc_prev_hi;
   reg                                   acc_prev_lo;
   wire                                  acc_freeze;
@@ -180,28 +199,32 @@ module lvr_comp_acc #(
     if (!rst_n) begin
       tail_rail <= {RAIL_W{1'b0}};
       tail_run <= 1'b0;
+      tail_first <= 1'b0;
       tail_preset <= 1'b0;
-      tail_pre_value <= {LVR_ACC_W{1'b0}};
+      tail_restore <= 1'b0;
+      tail_i0 <= {LVR_ACC_W{1'b0}};
       tail_commit <= 1'b0;
       tail_swap <= 1'b0;
       tail_hold <= 1'b0;
       tail_q_pos <= 1'b0;
       tail_q_neg <= 1'b0;
-      tail_int_max <= {LVR_ILIM_W{1'b0}};
+      tail_int_hi <= {LVR_ILIM_W{1'b0}};
       tail_int_min <= {LVR_ILIM_W{1'b0}};
       tail_u_hi <= {LVR_U_W{1'b0}};
       tail_u_min <= {LVR_U_W{1'b0}};
     end else if (acc_last_pass) begin
       tail_rail <= ctx_rail;
       tail_run <= ctx_run;
+      tail_first <= ctx_first;
       tail_preset <= ctx_preset;
-      tail_pre_value <= ctx_pre_value;
+      tail_restore <= ctx_restore;
+      tail_i0 <= acc_i0;
       tail_commit <= ctx_commit;
       tail_swap <= ctx_swap;
       tail_hold <= ctx_hold;
       tail_q_pos <= ctx_q_pos;
       tail_q_neg <= ctx_q_neg;
-      tail_int_max <= ctx_int_max;
+      tail_int_hi <= ($signed(ctx_int_max) > acc_u_hi_lim) ? acc_u_hi_lim : ctx_int_max;
       tail_int_min <= ctx_int_min;
       tail_u_hi <= ctx_u_hi;
       tail_u_min <= ctx_u_min;
@@ -223,17 +246,45 @@ module lvr_comp_acc #(
     else acc_dnew = acc_dsum[LVR_DST_W-1:0];
   end
 
-  // Integrator with conditional integration. A preset takes the place of the
-  // rail's integrator and clears its clamp flags, and the first sample after
-  // a start always presets, so no cleared state needs reading here.
+  // Integrator start value, taken with the last pass. The previous window
+  // of the same rail wrote its integrator at least three cycles before.
+  // I + F cannot wrap: I stays within its 32-bit clamps and F within 28 bits.
+  always @(*) begin : p_irail
+    integer r;
+    acc_i_rail = {LVR_ACC_W{1'b0}};
+    for (r = 0; r < NUM_RAILS; r = r + 1) begin
+      if (ctx_sel[r]) acc_i_rail = acc_i_rail | st_integ[r*LVR_ACC_W+:LVR_ACC_W];
+    end
+  end
+
+  always @(*) begin : p_ide
+    integer r;
+    acc_i_de = {LVR_ACC_W{1'b0}};
+    for (r = 0; r < NUM_RAILS; r = r + 1) begin
+      if (ctx_sel[r]) acc_i_de = acc_i_de | st_de_integ[r*LVR_ACC_W+:LVR_ACC_W];
+    end
+  end
+
+  always @(*) begin
+    if (ctx_preset) acc_i0 = ctx_pre_value;
+    else if (ctx_restore) acc_i0 = acc_i_de;
+    else acc_i0 = acc_i_rail + ctx_pre_value;
+  end
+
+  // Integrator ceiling: the lower of INT_MAX and the output's upper clamp
+  assign acc_u_hi_lim = $signed({{UHI_PAD_W{1'b0}}, ctx_u_hi});
+
+  // Integrator with conditional integration. A preset or a restore clears
+  // the clamp flags, and the first sample after a start always presets, so
+  // no cleared state needs reading here.
+  assign acc_integ = tail_i0;
+
   always @(*) begin : p_integ
     integer r;
-    acc_integ   = tail_preset ? tail_pre_value : {LVR_ACC_W{1'b0}};
     acc_prev_hi = 1'b0;
     acc_prev_lo = 1'b0;
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      if (tail_sel[r] && !tail_preset) begin
-        acc_integ   = acc_integ | st_integ[r*LVR_ACC_W+:LVR_ACC_W];
+      if (tail_sel[r] && !tail_preset && !tail_restore) begin
         acc_prev_hi = acc_prev_hi | st_hi[r];
         acc_prev_lo = acc_prev_lo | st_lo[r];
       end
@@ -255,7 +306,7 @@ module lvr_comp_acc #(
   end
 
   // Integrator limits in accumulator units
-  assign acc_int_hi = {{LIM_PAD_W{tail_int_max[LVR_ILIM_W-1]}}, tail_int_max, {LVR_ACC_FRAC{1'b0}}};
+  assign acc_int_hi = {{LIM_PAD_W{tail_int_hi[LVR_ILIM_W-1]}}, tail_int_hi, {LVR_ACC_FRAC{1'b0}}};
   assign acc_int_lo = {{LIM_PAD_W{tail_int_min[LVR_ILIM_W-1]}}, tail_int_min, {LVR_ACC_FRAC{1'b0}}};
 
   // Crossed limits give the upper one, as min(max(I, lo), hi) does
@@ -327,6 +378,11 @@ module lvr_comp_acc #(
     end
   end
 
+  // Preset command for the command filter, rounded like u. The preset is
+  // below 2^28, so the sum fits.
+  assign acc_pre_round = tail_i0 + ROUND_HALF;
+  wire unused_pre_round = ^{acc_pre_round[LVR_ACC_W-1:LVR_ACC_FRAC+LVR_U_W], acc_pre_round[LVR_ACC_FRAC-1:0]};
+
   // Output record
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,6 +392,8 @@ module lvr_comp_acc #(
       comp_commit <= 1'b0;
       comp_swap <= 1'b0;
       comp_run <= 1'b0;
+      comp_start <= 1'b0;
+      comp_preset <= {LVR_U_W{1'b0}};
     end else begin
       comp_valid <= acc_out_stage;
       if (acc_out_stage) begin
@@ -344,6 +402,8 @@ module lvr_comp_acc #(
         comp_commit <= tail_commit;
         comp_swap <= tail_swap;
         comp_run <= tail_run;
+        comp_start <= tail_run && tail_first;
+        comp_preset <= (tail_run && tail_first) ? acc_pre_round[LVR_ACC_FRAC+:LVR_U_W] : {LVR_U_W{1'b0}};
       end
     end
   end
@@ -369,11 +429,16 @@ module lvr_comp_acc #(
         if (!rst_n) begin
           st_dstate[g*LVR_DST_W+:LVR_DST_W] <= {LVR_DST_W{1'b0}};
           st_integ[g*LVR_ACC_W+:LVR_ACC_W] <= {LVR_ACC_W{1'b0}};
+          st_de_integ[g*LVR_ACC_W+:LVR_ACC_W] <= {LVR_ACC_W{1'b0}};
           st_hi[g] <= 1'b0;
           st_lo[g] <= 1'b0;
         end else begin
           if (acc_last_pass && ctx_run && ctx_sel[g]) begin
             st_dstate[g*LVR_DST_W+:LVR_DST_W] <= acc_dnew;
+          end
+          // Integrator kept for the return to diode emulation
+          if (acc_last_pass && ctx_run && ctx_sel[g] && ctx_preset) begin
+            st_de_integ[g*LVR_ACC_W+:LVR_ACC_W] <= ctx_first ? ctx_pre_value : acc_i_rail;
           end
           if (acc_int_stage && tail_run && tail_sel[g]) begin
             st_integ[g*LVR_ACC_W+:LVR_ACC_W] <= acc_inew;

@@ -1,7 +1,8 @@
 `default_nettype none
 
-// Input-voltage feed-forward. Each compensator record is turned into an
-// on-time t_on = u * S / 2^18, where the scale S = 25 P R / 2^14 comes from
+// Input-voltage feed-forward. Each compensator record's command is filtered
+// over the rail's last records and turned into an on-time t_on = u * S / 2^18,
+// where the scale S = 25 P R / 2^14 comes from
 // the period and the reciprocal of Vin. A small engine keeps two scales per
 // rail up to date in turn: one for the committed values that records use now,
 // and one for the values on the configuration bus, which the record carrying
@@ -24,6 +25,10 @@ module lvr_ff #(
     comp_commit,
     comp_swap,
     comp_run,
+    comp_start,
+    comp_preset,
+    nlt_fill,
+    nlt_fill_u,
     reg_cfg_ff,
     ff_valid,
     ff_rail,
@@ -33,7 +38,8 @@ module lvr_ff #(
     ff_run,
     ff_ceiling,
     ff_vin,
-    ff_vin_valid
+    ff_vin_valid,
+    ff_filt_u
 );
 
   // The shared includes carry constants for every unit
@@ -84,6 +90,10 @@ module lvr_ff #(
   input wire comp_commit;
   input wire comp_swap;
   input wire comp_run;
+  input wire comp_start;
+  input wire [LVR_U_W-1:0] comp_preset;
+  input wire [NUM_RAILS-1:0] nlt_fill;
+  input wire [NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
 
   input wire [NUM_RAILS*LVR_CFF_W-1:0] reg_cfg_ff;
 
@@ -96,6 +106,7 @@ module lvr_ff #(
   output reg [NUM_RAILS*LVR_U_W-1:0] ff_ceiling;
   output reg [NUM_RAILS*LVR_VIN_W-1:0] ff_vin;
   output reg [NUM_RAILS-1:0] ff_vin_valid;
+  output wire [LVR_U_W-1:0] ff_filt_u;
 
   genvar rail;
 
@@ -200,6 +211,34 @@ module lvr_ff #(
       end
     end
   endgenerate
+
+  // Command filter, with the same commit timing as the values above
+  wire [NUM_RAILS*LVR_FILT_W-1:0] ff_filt_bus;
+
+  generate
+    for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_filt_bus
+      assign ff_filt_bus[rail*LVR_FILT_W+:LVR_FILT_W] = reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_FILT+:LVR_FILT_W];
+    end
+  endgenerate
+
+  lvr_ff_filt #(
+      .NUM_RAILS(NUM_RAILS)
+  ) u_filt (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .comp_valid (comp_valid),
+      .comp_rail  (comp_rail),
+      .comp_u     (comp_u),
+      .comp_commit(comp_commit),
+      .comp_run   (comp_run),
+      .comp_start (comp_start),
+      .comp_preset(comp_preset),
+      .nlt_fill   (nlt_fill),
+      .nlt_fill_u (nlt_fill_u),
+      .filt_bus   (ff_filt_bus),
+      .filt_load  (!ff_act_loaded_q),
+      .ff_filt_u  (ff_filt_u)
+  );
 
   // Scale engine slot: rail, then committed set (0) or bus set (1)
   reg [LVR_RAIL_CH_W-1:0] ff_slot_rail_q;
@@ -376,7 +415,7 @@ module lvr_ff #(
         ff_rec_commit_s1 <= comp_commit;
         ff_rec_swap_s1   <= comp_swap;
         ff_rec_run_s1    <= comp_run;
-        ff_rec_u_s1      <= comp_u;
+        ff_rec_u_s1      <= ff_filt_u;
         ff_rec_scale_s1  <= ff_rec_scale_s0;
       end
     end

@@ -6,6 +6,8 @@
 // overvoltage limit at every start and every 64 samples of a pre-biased ramp.
 // Two stages after each sample add the trim, subtract the droop and round to
 // the DAC grid with hysteresis, so the DAC moves three cycles after a sample.
+// After a down-slew we keep forced conduction until a sample finds the
+// output within 1 mV of the reference.
 module lvr_ref #(
     parameter integer RAIL = 0
 ) (
@@ -52,6 +54,7 @@ module lvr_ref #(
   localparam integer MARGIN_PAD_W = TARGET_SUM_W - LVR_MARGIN_W;
   localparam integer HYST_MAX = 7;
   localparam integer RAMP_TO_X = RAMP_FRAC - LVR_DAC_FRAC;
+  localparam signed [LVR_ERR_W-1:0] BACK_BAND = 32;
 
   localparam integer RAIL_INT = RAIL;
   localparam [LVR_RAIL_CH_W-1:0] RAIL_ID = RAIL_INT[LVR_RAIL_CH_W-1:0];
@@ -103,9 +106,6 @@ module lvr_ref #(
   wire [LVR_HYST_W-1:0] ref_cfg_hyst = reg_cfg_ref[LVR_CREF_HYST+:LVR_HYST_W];
   wire [MARGIN_SEL_W-1:0] ref_cfg_margin_sel = reg_cfg_ref[LVR_CREF_MARGIN_SEL+:MARGIN_SEL_W];
   wire [LVR_DAC_W-1:0] ref_cfg_ov_abs = reg_cfg_ref[LVR_CREF_OV_ABS+:LVR_DAC_W];
-
-  // Unused by this release: the saturation flag only matters to protection
-  wire ref_unused_sat = efe_sat;
 
   // Target with margin, limited to the DAC range
   reg signed [TARGET_SUM_W-1:0] ref_margin_sum;
@@ -179,6 +179,13 @@ module lvr_ref #(
   wire ref_ss_down_zero = ref_ss_down[STEP_W-1] || (ref_ss_down == {STEP_W{1'b0}});
 
   wire ref_err_not_negative = !efe_err[LVR_ERR_W-1];
+
+  // Output back inside the band around the reference
+  wire ref_err_in_band = !efe_sat && ($signed(
+      efe_err
+  ) <= BACK_BAND) && ($signed(
+      efe_err
+  ) >= -BACK_BAND);
 
   // State and ramp
   reg [LVR_REF_ST_W-1:0] ref_state_next;
@@ -303,11 +310,29 @@ module lvr_ref #(
   assign ref_ss_done = (ref_state_q == LVR_REF_REG) || (ref_state_q == LVR_REF_STOP);
   assign ref_stop_done = (ref_state_q == LVR_REF_STOP) && (ref_ramp_q == {RAMP_W{1'b0}});
 
+  // Down-slew hold: set while slewing down, cleared by a sample in the band
+  // once the ramp has stopped
+  reg  ref_down_hold_q;
+  wire ref_in_reg = ref_state_q == LVR_REF_REG;
+  wire ref_back = ref_step && ref_in_reg && !ref_above_target && ref_err_in_band;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_down_hold_q <= 1'b0;
+    end else if (!ref_in_reg || prot_start || ref_go_idle || ref_go_hold || ref_go_stop) begin
+      ref_down_hold_q <= 1'b0;
+    end else if (ref_above_target) begin
+      ref_down_hold_q <= 1'b1;
+    end else if (ref_back) begin
+      ref_down_hold_q <= 1'b0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_down <= 1'b0;
     end else begin
-      ref_down <= (ref_state_q == LVR_REF_STOP) || ((ref_state_q == LVR_REF_REG) && ref_above_target);
+      ref_down <= (ref_state_q == LVR_REF_STOP) || (ref_in_reg && (ref_above_target || ref_down_hold_q));
     end
   end
 

@@ -218,7 +218,8 @@ module lvr_top #(
   wire                               comp_commit;
   wire                               comp_swap;
   wire                               comp_run;
-  wire [                LVR_U_W-1:0] avg_u;
+  wire                               comp_start;
+  wire [                LVR_U_W-1:0] comp_preset;
   wire [              NUM_RAILS-1:0] comp_clamp_hi;
   wire [              NUM_RAILS-1:0] comp_clamp_lo;
   wire [              NUM_RAILS-1:0] comp_overrun;
@@ -238,6 +239,10 @@ module lvr_top #(
   wire [      NUM_RAILS*LVR_U_W-1:0] ff_ceiling;
   wire [    NUM_RAILS*LVR_VIN_W-1:0] ff_vin;
   wire [              NUM_RAILS-1:0] ff_vin_valid;
+  // Filtered command of the record on comp_valid, read by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                LVR_U_W-1:0] ff_filt_u;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Phase manager outputs
   wire [             NUM_PHASES-1:0] phm_active;
@@ -345,8 +350,7 @@ module lvr_top #(
     isn_ton,
     isn_duty,
     isn_de,
-    isn_total_valid,
-    tel_inj
+    isn_total_valid
   };
 
   assign dac_code = ref_dac;
@@ -528,6 +532,7 @@ module lvr_top #(
       .ref_de          (ref_de),
       .ref_down        (ref_down),
       .reg_cfg_pwm     (reg_cfg_pwm),
+      .tel_inj         (tel_inj),
       .comp_boundary   (comp_boundary),
       .comp_swap_ready (comp_swap_ready),
       .comp_swap_taken (comp_swap_taken),
@@ -537,22 +542,12 @@ module lvr_top #(
       .comp_commit     (comp_commit),
       .comp_swap       (comp_swap),
       .comp_run        (comp_run),
+      .comp_start      (comp_start),
+      .comp_preset     (comp_preset),
       .comp_clamp_hi   (comp_clamp_hi),
       .comp_clamp_lo   (comp_clamp_lo),
       .comp_overrun    (comp_overrun),
       .comp_dsat       (comp_dsat)
-  );
-
-  // Command average
-  lvr_cmd_avg #(
-      .NUM_RAILS(NUM_RAILS)
-  ) u_cmd_avg (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .comp_valid(comp_valid),
-      .comp_rail (comp_rail),
-      .comp_u    (comp_u),
-      .avg_u     (avg_u)
   );
 
   // Feed-forward
@@ -567,10 +562,15 @@ module lvr_top #(
       .vadc_chan   (vadc_chan),
       .comp_valid  (comp_valid),
       .comp_rail   (comp_rail),
-      .comp_u      (avg_u),
+      .comp_u      (comp_u),
       .comp_commit (comp_commit),
       .comp_swap   (comp_swap),
       .comp_run    (comp_run),
+      .comp_start  (comp_start),
+      .comp_preset (comp_preset),
+      // Handback fill of lvr_nlt, a unit of a later release
+      .nlt_fill    ({NUM_RAILS{1'b0}}),
+      .nlt_fill_u  ({NUM_RAILS * LVR_U_W{1'b0}}),
       .reg_cfg_ff  (reg_cfg_ff),
       .ff_valid    (ff_valid),
       .ff_rail     (ff_rail),
@@ -580,7 +580,8 @@ module lvr_top #(
       .ff_run      (ff_run),
       .ff_ceiling  (ff_ceiling),
       .ff_vin      (ff_vin),
-      .ff_vin_valid(ff_vin_valid)
+      .ff_vin_valid(ff_vin_valid),
+      .ff_filt_u   (ff_filt_u)
   );
 
   // PWM and pulse guard

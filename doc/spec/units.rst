@@ -31,8 +31,11 @@ comp_u, comp_commit, comp_swap,   18,1,   lvr_comp       u and the record's comm
 comp_run                          1,1                    bit
 comp_clamp_hi, comp_clamp_lo      R, R    lvr_comp       clamp flags of the rail's latest record
 comp_overrun, comp_dsat           R, R    lvr_comp       event pulses: overrun, saturated difference
-avg_u                             18      lvr_cmd_avg    averaged u of the record on comp_valid
-                                                         (same cycle), the u that lvr_ff takes
+comp_start, comp_preset           1, 18   lvr_comp       the record is the first run sample after a
+                                                         start, and the preset's command (0 otherwise)
+ff_filt_u                         18      lvr_ff         filtered command u_f of the record on
+                                                         comp_valid (same cycle), the u that lvr_ff
+                                                         scales; 0 for a record that did not run
 ff_valid, ff_rail, ff_ton,        1,2,    lvr_ff         on-time record, 3 cycles after the comp record,
 ff_commit, ff_swap, ff_run        20,1,                  flags and run bit passed through
                                   1,1
@@ -119,6 +122,9 @@ signal            width   future source  meaning
 ================  ======  =============  ======================================
 ff_droop          R*18    lvr_ff         load-line droop, 1/16 DAC LSB
 nlt_hold          R       lvr_nlt        integrator hold
+nlt_fill,         R,      lvr_nlt        fill of lvr_ff's command filter at
+nlt_fill_u        R*18                   handback, tied to zero at lvr_ff's
+                                         instance
 ================  ======  =============  ======================================
 
 Each unit has the parameters NUM_RAILS and NUM_PHASES (lvr_ref has RAIL
@@ -135,8 +141,9 @@ lvr_comp   efe_valid, efe_rail, efe_err, reg_bank, reg_bank_gs,
            reg_active_bank, reg_swap_pending, reg_commit_armed, phm_count,
            nlt_hold, ff_ceiling, prot_run, ref_prebias, ref_dac, ref_de,
            ref_down, reg_cfg_pwm, tel_inj
-lvr_ff     vadc_ok, vadc_data, vadc_chan, comp_valid, comp_rail, avg_u (on
-           its comp_u port), comp_commit, comp_swap, comp_run, reg_cfg_ff
+lvr_ff     vadc_ok, vadc_data, vadc_chan, comp_valid, comp_rail, comp_u,
+           comp_commit, comp_swap, comp_run, comp_start, comp_preset,
+           nlt_fill, nlt_fill_u, reg_cfg_ff
 lvr_pwm    ff_valid, ff_rail, ff_ton, ff_commit, ff_run, reg_cfg_pwm,
            reg_phase_map, bal_trim, phm_active, phm_offset, phm_ramping,
            phm_ramp_scale, ref_de, ref_down, ref_prebias, prot_run,
@@ -173,6 +180,4 @@ lvr_ff carries PWM_MAX_DUTY in its own configuration bus (field DMAX), so it
 needs no PWM configuration. The outputs of each unit are the signals of the
 first table that name it in the "from" column, and lvr_ref's outputs are its
 rail's bits. ``lvr_cvt_gate`` has the parameters CH_W and NUM_CH, the inputs
-``valid`` and ``chan``, and the outputs ``ok`` and ``drop``. ``lvr_cmd_avg`` has
-only the parameter NUM_RAILS, the inputs ``comp_valid``, ``comp_rail`` and
-``comp_u``, and the output ``avg_u``.
+``valid`` and ``chan``, and the outputs ``ok`` and ``drop``.

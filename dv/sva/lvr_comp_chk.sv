@@ -1,5 +1,5 @@
-// Compensator checks: windows, record timing, one coefficient set per sample
-// and the integrator preset
+// Compensator checks: windows, record timing, one coefficient set per sample,
+// the integrator preset and the slew feed-forward
 module lvr_comp_chk #(
     parameter int NUM_RAILS = 1
 ) (
@@ -39,7 +39,8 @@ module lvr_comp_chk #(
     input logic [                19:0] ctx_int_max,
     input logic [                19:0] ctx_int_min,
     input logic                        ctx_preset,
-    input logic [                12:0] ctx_dac,
+    input logic [                13:0] ctx_step,
+    input logic [                17:0] ctx_u_hi,
     input logic [                39:0] pre_value,
     input logic [    NUM_RAILS*40-1:0] st_integ
 );
@@ -253,8 +254,9 @@ module lvr_comp_chk #(
     cover property (@(posedge clk) disable iff (!rst_n) comp_overrun[rail]);
   end
 
-  // Integrator preset. The checker keeps its own record of each rail's
-  // start and diode-emulation request to predict which samples preset.
+  // Integrator preset and slew feed-forward. The checker keeps its own
+  // record of each rail's start, diode-emulation request and DAC code to
+  // predict which samples preset and what step they scale.
   localparam int DAC_W = 13;
   localparam int ACC_W = 40;
   localparam int ACC_FRAC = 12;
@@ -266,17 +268,21 @@ module lvr_comp_chk #(
   logic [NUM_RAILS-1:0] fresh;
   logic [NUM_RAILS-1:0] de_last;
   logic [NUM_RAILS-1:0] de_req;
+  logic [DAC_W-1:0] dac_last[NUM_RAILS];
   logic expect_preset;
-  logic [DAC_W-1:0] expect_dac;
+  logic signed [DAC_W:0] expect_step;
 
   always_comb begin
     expect_preset = 1'b0;
-    expect_dac = '0;
+    expect_step = '0;
     for (int rail = 0; rail < NUM_RAILS; rail++) begin
       de_req[rail] = ref_de[rail] || (reg_cfg_pwm[rail*CPWM_W+CPWM_DE_EN] && !ref_down[rail]);
       if (comp_boundary[rail]) begin
         expect_preset = fresh[rail] || (de_last[rail] && !de_req[rail]);
-        expect_dac = ref_dac[rail*DAC_W+:DAC_W];
+        if (expect_preset) expect_step = $signed({1'b0, ref_dac[rail*DAC_W+:DAC_W]});
+        else if (!de_req[rail]) begin
+          expect_step = $signed({1'b0, ref_dac[rail*DAC_W+:DAC_W]}) - $signed({1'b0, dac_last[rail]});
+        end
       end
     end
   end
@@ -285,8 +291,10 @@ module lvr_comp_chk #(
     if (!rst_n) begin
       fresh   <= '1;
       de_last <= '0;
+      for (int rail = 0; rail < NUM_RAILS; rail++) dac_last[rail] <= '0;
     end else begin
       for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (comp_boundary[rail] && sched_run) dac_last[rail] <= ref_dac[rail*DAC_W+:DAC_W];
         if (!prot_run[rail] || ref_prebias[rail]) begin
           fresh[rail]   <= 1'b1;
           de_last[rail] <= 1'b0;
@@ -299,17 +307,17 @@ module lvr_comp_chk #(
   end
 
   a_preset_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) win_pass[0] |-> ctx_preset == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) win_pass[0] && ctx_run |-> ctx_preset == $past(
       expect_preset
-  ) && ctx_dac == $past(
-      expect_dac
+  ) && ctx_step == $past(
+      expect_step
   ))
-  else $error("preset %0b with DAC code %0d against the boundary", ctx_preset, ctx_dac);
+  else $error("preset %0b with DAC step %0d against the boundary", ctx_preset, $signed(ctx_step));
 
   a_preset_value :
   assert property (@(posedge clk) disable iff (!rst_n)
-      win_pass[PASSES-1] |-> longint'(pre_value) == longint'(ctx_dac) * PRESET_SCALE)
-  else $error("preset %0d for DAC code %0d", pre_value, ctx_dac);
+      win_pass[PASSES-1] |-> longint'($signed(pre_value)) == longint'($signed(ctx_step)) * PRESET_SCALE)
+  else $error("shift-add %0d for DAC step %0d", $signed(pre_value), $signed(ctx_step));
 
   // A preset sample's integrator is the preset plus its own Ki term, clamped.
   // The clamp flags count as clear there, so only hold drops the Ki term.
@@ -322,9 +330,10 @@ module lvr_comp_chk #(
   logic signed [ACC_W-1:0] int_lo;
 
   always_comb begin
-    preset_sum = ACC_W'(longint'(ctx_dac) * PRESET_SCALE);
+    preset_sum = ACC_W'(longint'($signed(ctx_step)) * PRESET_SCALE);
     if (!ctx_hold) preset_sum = preset_sum + ACC_W'($signed(ctx_ki) * $signed(ctx_err));
     int_hi = ACC_W'($signed(ctx_int_max)) <<< ACC_FRAC;
+    if ($signed(ctx_int_max) > $signed({2'b00, ctx_u_hi})) int_hi = ACC_W'({2'b00, ctx_u_hi}) <<< ACC_FRAC;
     int_lo = ACC_W'($signed(ctx_int_min)) <<< ACC_FRAC;
   end
 
@@ -406,7 +415,8 @@ bind lvr_comp lvr_comp_chk #(
     .ctx_int_max     (ctx_int_max),
     .ctx_int_min     (ctx_int_min),
     .ctx_preset      (ctx_preset),
-    .ctx_dac         (ctx_dac),
+    .ctx_step        (ctx_step),
+    .ctx_u_hi        (ctx_u_hi),
     .pre_value       (pre_value),
     .st_integ        (u_acc.st_integ)
 );

@@ -14,7 +14,7 @@ module lvr_ff_chk #(
     input logic                    comp_commit,
     input logic                    comp_swap,
     input logic                    comp_run,
-    input logic [NUM_RAILS*45-1:0] reg_cfg_ff,
+    input logic [NUM_RAILS*48-1:0] reg_cfg_ff,
     input logic                    ff_valid,
     input logic [             1:0] ff_rail,
     input logic [            19:0] ff_ton,
@@ -23,7 +23,8 @@ module lvr_ff_chk #(
     input logic                    ff_run,
     input logic [NUM_RAILS*18-1:0] ff_ceiling,
     input logic [NUM_RAILS*12-1:0] ff_vin,
-    input logic [   NUM_RAILS-1:0] ff_vin_valid
+    input logic [   NUM_RAILS-1:0] ff_vin_valid,
+    input logic [            17:0] ff_filt_u
 );
 
   localparam int LATENCY = 3;
@@ -43,7 +44,7 @@ module lvr_ff_chk #(
     end else begin
       pend_valid <= {pend_valid[LATENCY-2:0], comp_valid};
       pend_flags[0] <= {1'b0, comp_rail, comp_commit, comp_swap, comp_run};
-      pend_u[0] <= comp_u;
+      pend_u[0] <= ff_filt_u;
       for (int i = 1; i < LATENCY; i++) begin
         pend_flags[i] <= pend_flags[i-1];
         pend_u[i] <= pend_u[i-1];
@@ -129,5 +130,6 @@ bind lvr_ff lvr_ff_chk #(
     .ff_run      (ff_run),
     .ff_ceiling  (ff_ceiling),
     .ff_vin      (ff_vin),
-    .ff_vin_valid(ff_vin_valid)
+    .ff_vin_valid(ff_vin_valid),
+    .ff_filt_u   (ff_filt_u)
 );

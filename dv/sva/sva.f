@@ -9,4 +9,3 @@ dv/sva/lvr_ref_chk.sv
 dv/sva/lvr_reg_chk.sv
 dv/sva/lvr_rst_sync_chk.sv
 dv/sva/lvr_top_chk.sv
-dv/sva/lvr_cmd_avg_chk.sv

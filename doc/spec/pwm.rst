@@ -83,7 +83,11 @@ where M' is its next period start, and its length is
 ``L = P - o + o'`` cycles, with P the period in use in cycle M and o, o' the
 current and next offsets in cycle M. L is shorter than P when the offsets
 move towards the start of the period (re-spacing), and it can be as short
-as one cycle.
+as one cycle. A period shorter than five cycles latches no request, so it
+has no pulse and does not advance the dither. Such a period only arises
+when an offset jumps from the end of the period to its start, and it could
+carry at most 127 guard units anyway. The rule keeps one request in flight
+per phase, which the request pipeline relies on.
 
 The maximum-duty limit of the period is ``D = floor(PWM_MAX_DUTY x L / 32)``
 in guard units, which is ``floor(PWM_MAX_DUTY x L x 32 / 1024)``.
@@ -92,7 +96,8 @@ Request
 ^^^^^^^
 
 In cycle M the phase latches a request if it may switch in cycle M (see
-Switching permission). Otherwise the period has no request. The request is
+Switching permission) and L is at least 5. Otherwise the period has no
+request. The request is
 
 * ``T = ton + trim``, where ``ton`` is the rail's latest on-time record
   received in cycle M - 1 or earlier (0 after reset) and ``trim`` is the
@@ -167,10 +172,73 @@ Strobe and applied on-time
 being the on-time at the rise, or cycle E - 1 if a cut makes E - 1 earlier.
 The strobe is always inside the pulse.
 
+The strobe outputs change in the strobe cycle and hold until the next
+strobe of the phase. From the cycle in which ``istrobe`` is high:
+
+==================  ==========================================================
+output              value
+==================  ==========================================================
+``pwm_strobe_ton``  the on-time at the rise, ``min(16 on, 2^20 - 1)`` in 1/512
+                    cycle, before any cut
+``pwm_strobe_de``   the phase's diode emulation in the cycle before the strobe,
+                    which is the value ``pwm_de`` shows in the strobe cycle
+==================  ==========================================================
+
+A current sample taken at the strobe is therefore always paired with the
+pulse it was taken in, also when the pulse is cut later. Both are 0 after
+reset.
+
 In cycle E (the first cycle with ``pwm_level`` low) ``pwm_ph_ton_valid`` is
 high and ``pwm_ph_ton`` shows the pulse's final on-time in 1/512 cycle,
-``min(16 on, 2^20 - 1)``. ``pwm_ph_ton`` holds the value until the next
-pulse falls. PH_TON shows it.
+``min(16 on, 2^20 - 1)``, after any cut. ``pwm_ph_ton`` holds the value until
+the next pulse falls. PH_TON shows it.
+
+Example: a pulse rises at edge R with an on-time of 6409 guard units (200
+cycles and 9/32), so its strobe is in cycle R + 100 and ``pwm_strobe_ton``
+becomes 102544 there. If the pulse is cut in cycle R + 50, it falls at edge
+R + 52. The strobe moves to cycle R + 51, ``pwm_strobe_ton`` still becomes
+102544, and in cycle R + 52 ``pwm_ph_ton`` shows 16 x 1664 = 26624.
+
+Overcurrent cut and skip
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+lvr_prot raises ``prot_oc_cut`` of a phase for one cycle when it finds an
+overcurrent event for that phase. What happens depends on ``pwm_level`` of
+the phase in that cycle n.
+
+* **Cut.** With ``pwm_level`` high, the pulse in flight is cut as if the
+  phase had lost its permission in cycle n (see Cut). It ends at edge n + 2,
+  or at R plus the pulse's MIN_ON if that is later, and never later than
+  planned. The permission itself is not affected, so the next period's pulse
+  rises as usual.
+* **Skip.** With ``pwm_level`` low, the phase skips its next pulse. In
+  cycle n and in every later cycle until the skip is used, a cycle in which
+  the guard would start a pulse (every condition under Pulse guard holds)
+  starts none. Instead the pending request is dropped, just as if it had
+  risen, and the skip is used. The skip is also cleared in a cycle in which
+  the phase is not ready. A second event before the skip is used changes
+  nothing.
+
+A skipped request was latched at its period start, so the dither
+accumulator has advanced for it as for every latched request, and the
+pulses after the skip carry the same dither sequence as without the event.
+A skip only removes a pulse. The minimum off-time is measured from the last
+pulse that did fall, the phase's period starts stay where they are, and no
+other phase sees any change.
+
+Examples, on a phase with a 400-cycle period whose requests reach the guard
+in cycles S, S + 400, S + 800:
+
+* An event arrives 20 cycles after the pulse of period S has fallen. The
+  request of period S + 400 is dropped in cycle S + 400, the cycle that
+  would have started it, and the pulse of period S + 800 rises at its period
+  start as usual.
+* A rise of period S waits for the minimum off-time until cycle S + 10. An
+  event in cycle S + 2 drops that request in cycle S + 9 (the cycle that
+  would have started it), so period S has no pulse and period S + 400 rises
+  at its start.
+* An event arrives in the cycle that decides a rise. The pulse does not
+  rise, and the request is dropped in that same cycle.
 
 Switching permission
 ^^^^^^^^^^^^^^^^^^^^
@@ -245,6 +313,27 @@ next period start. The period changes as described under Rail counter and
 period. A minimum on-time of one cycle is needed because a rise and a fall
 cannot use the same clock edge.
 
+Phase slice
+^^^^^^^^^^^
+
+Each phase is one module, lvr_pwm_slice, with the request pipeline
+(lvr_pwm_channel) and the guard (lvr_pwm_guard). Its outputs are registers,
+so the large build can place one hardened layout per phase. Everything that
+changes only with a commit stays in the rail. The rail keeps MIN_ON, MIN_OFF
+and PWM_MAX_DUTY together with their values of the last five cycles, so a
+request reads the values of its own period start when it needs them instead
+of carrying them through the pipeline.
+
+After the period start the request has five cycles to reach the guard. One
+work register takes it through the sum with the trim (cycle M), the ramp
+scale (M + 1), the dither (M + 2) and the minimum on-time (M + 3), and holds
+it in M + 4. In the same cycles the duty limit is formed by shift-add, one
+base-4 digit of PWM_MAX_DUTY per cycle from the most significant one, each
+with L, 2L or 3L, so that ``PWM_MAX_DUTY x L`` is complete in cycle M + 5.
+The guard takes the smaller of the request and ``floor(PWM_MAX_DUTY x L /
+32)`` there. This sharing needs one request in flight at a time, which is
+why a period shorter than five cycles latches none.
+
 Timing summary
 ^^^^^^^^^^^^^^
 
@@ -264,6 +353,11 @@ shutdown, hold or phase fault high in cycle B          no rise from edge B + 1;
                                                        B + 2 or at MIN_ON
 shutdown or fault in cycle B, no pulse in flight       ``pwm_drive`` low from
                                                        cycle B + 1
+``prot_oc_cut`` in cycle B, pulse in flight            falls by edge B + 2 or
+                                                       at MIN_ON
+``prot_oc_cut`` in cycle B, no pulse in flight         next pulse dropped, no
+                                                       rise from edge B + 1
+                                                       until then
 =====================================================  ========================
 
 During reset ``pwm_level``, ``pwm_drive``, ``stage_en``, ``istrobe`` and

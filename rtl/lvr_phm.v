@@ -1,12 +1,11 @@
 `default_nettype none
 
-// Phase manager. It keeps each phase's active and ramp-in state from
-// PHASE_EN and the rail's run state, counts the active phases per rail and
-// spaces the enabled phases evenly over the period. The targets change only
-// when the enabled set, the phase map or a period changes, so one sweep
-// recomputes them then, a phase per cycle, by adding P / n for each enabled
-// phase of a rail, and loads them all at once. A phase joins a running rail
-// once the targets count it, so it starts on its own offset.
+// Phase manager. It keeps each phase's active and ramp-in state, counts the
+// active phases per rail and spaces the enabled phases evenly over the
+// period. Targets change only with the enabled set, the map or a period, so
+// one sweep recomputes them then, a phase per cycle, and a phase joins a
+// running rail once the targets count it. A single step unit visits the
+// phases in turn and moves each active one towards its target once a period.
 module lvr_phm #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -45,6 +44,9 @@ module lvr_phm #(
   localparam integer RAMP_CNT_W = 4;
   localparam integer SWEEP_W = 5;
   localparam integer SWEEP_END = N + 2;
+  localparam integer PTR_W = LVR_PH_CH_W;
+  localparam integer VISIT_END = N - 1;
+  localparam [PTR_W-1:0] VISIT_LAST = VISIT_END[PTR_W-1:0];
   localparam [SWEEP_W-1:0] SWEEP_RECIP = 0;
   localparam [SWEEP_W-1:0] SWEEP_PART = 1;
   localparam [SWEEP_W-1:0] SWEEP_BASE = 2;
@@ -351,48 +353,87 @@ module lvr_phm #(
     end
   end
 
-  // Offsets: a phase takes its target as it becomes active, and every active
-  // phase steps towards its target at its rail's period start
+  // Offsets: a phase takes its target as it becomes active. An active phase
+  // steps towards its target once per rail period, and one step unit serves
+  // every phase in turn, because a step is needed only by the next wrap.
+  reg [PTR_W-1:0] phm_visit;
+  reg [N-1:0] phm_due;
   reg [N-1:0] phm_apart;
+  reg [N-1:0] phm_visit_hit;
+  reg phm_sel;
+  reg [LVR_PER_W-1:0] phm_off;
+  reg [LVR_PER_W-1:0] phm_tgt;
+  reg [LVR_PER_W-1:0] phm_moved;
+  wire [N-1:0] phm_due_now;
+  wire [R*LVR_PER_W-1:0] phm_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phm_visit <= {PTR_W{1'b0}};
+      phm_due   <= {N{1'b0}};
+    end else begin
+      phm_visit <= (phm_visit == VISIT_LAST) ? {PTR_W{1'b0}} : phm_visit + 1'b1;
+      phm_due   <= phm_due_now & ~phm_visit_hit;
+    end
+  end
+
+  always @(*) begin : b_visit_pick
+    integer q;
+    phm_sel = 1'b0;
+    phm_off = {LVR_PER_W{1'b0}};
+    phm_tgt = {LVR_PER_W{1'b0}};
+    for (q = 0; q < N; q = q + 1) begin
+      phm_visit_hit[q] = (phm_visit == q[PTR_W-1:0]);
+      if (phm_visit_hit[q]) begin
+        phm_sel = phm_rail[q];
+        phm_off = phm_offset[q*LVR_PER_W+:LVR_PER_W];
+        phm_tgt = phm_target[q*LVR_PER_W+:LVR_PER_W];
+      end
+    end
+  end
+
+  wire [LVR_STEP_W-1:0] phm_step = reg_cfg_phm[phm_sel*LVR_CPHM_W+LVR_CPHM_STEP+:LVR_STEP_W];
+  wire [ LVR_PER_W-1:0] phm_up = phm_tgt - phm_off;
+  wire [ LVR_PER_W-1:0] phm_down = phm_off - phm_tgt;
+  wire [ LVR_PER_W-1:0] phm_step_ext = {{(LVR_PER_W - LVR_STEP_W) {1'b0}}, phm_step};
+
+  always @(*) begin
+    if (phm_tgt > phm_off) begin
+      phm_moved = (phm_up > phm_step_ext) ? phm_off + phm_step_ext : phm_tgt;
+    end else begin
+      phm_moved = (phm_down > phm_step_ext) ? phm_off - phm_step_ext : phm_tgt;
+    end
+  end
 
   generate
+    for (r = 0; r < R; r = r + 1) begin : g_last
+      assign phm_last[r*LVR_PER_W+:LVR_PER_W] = pwm_period[r*LVR_PER_W+:LVR_PER_W] - 1'b1;
+    end
+
     for (p = 0; p < N; p = p + 1) begin : g_offset
-      wire                  phm_sel = phm_rail[p];
-      wire [ LVR_PER_W-1:0] phm_per = pwm_period[phm_sel*LVR_PER_W+:LVR_PER_W];
-      wire [ LVR_PER_W-1:0] phm_last = phm_per - 1'b1;
-      wire [LVR_STEP_W-1:0] phm_step = reg_cfg_phm[phm_sel*LVR_CPHM_W+LVR_CPHM_STEP+:LVR_STEP_W];
-      wire [ LVR_PER_W-1:0] phm_off = phm_offset[p*LVR_PER_W+:LVR_PER_W];
-      wire [ LVR_PER_W-1:0] phm_tgt = phm_target[p*LVR_PER_W+:LVR_PER_W];
-      wire [ LVR_PER_W-1:0] phm_up = phm_tgt - phm_off;
-      wire [ LVR_PER_W-1:0] phm_down = phm_off - phm_tgt;
-      wire [ LVR_PER_W-1:0] phm_step_ext = {{(LVR_PER_W - LVR_STEP_W) {1'b0}}, phm_step};
-      reg  [ LVR_PER_W-1:0] phm_moved;
-      reg  [ LVR_PER_W-1:0] phm_new;
+      wire [LVR_PER_W-1:0] phm_last_p = phm_last[phm_rail[p]*LVR_PER_W+:LVR_PER_W];
+      wire [LVR_PER_W-1:0] phm_off_p = phm_offset[p*LVR_PER_W+:LVR_PER_W];
+      wire [LVR_PER_W-1:0] phm_tgt_p = phm_target[p*LVR_PER_W+:LVR_PER_W];
+      reg  [LVR_PER_W-1:0] phm_new;
+
+      assign phm_due_now[p] = phm_due[p] || pwm_period_start[phm_rail[p]];
 
       always @(*) begin
-        if (phm_tgt > phm_off) begin
-          phm_moved = (phm_up > phm_step_ext) ? phm_off + phm_step_ext : phm_tgt;
-        end else begin
-          phm_moved = (phm_down > phm_step_ext) ? phm_off - phm_step_ext : phm_tgt;
-        end
         if (!phm_active[p]) begin
-          phm_new = phm_active_next[p] ? phm_tgt : {LVR_PER_W{1'b0}};
-        end else if (pwm_period_start[phm_sel]) begin
+          phm_new = phm_active_next[p] ? phm_tgt_p : {LVR_PER_W{1'b0}};
+        end else if (phm_visit_hit[p] && phm_due_now[p]) begin
           phm_new = phm_moved;
         end else begin
-          phm_new = phm_off;
+          phm_new = phm_off_p;
         end
-      end
-
-      always @(*) begin
-        phm_apart[p] = phm_active[p] && (phm_off != phm_tgt);
+        phm_apart[p] = phm_active[p] && (phm_off_p != phm_tgt_p);
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           phm_offset[p*LVR_PER_W+:LVR_PER_W] <= {LVR_PER_W{1'b0}};
         end else begin
-          phm_offset[p*LVR_PER_W+:LVR_PER_W] <= (phm_new > phm_last) ? phm_last : phm_new;
+          phm_offset[p*LVR_PER_W+:LVR_PER_W] <= (phm_new > phm_last_p) ? phm_last_p : phm_new;
         end
       end
     end

@@ -85,18 +85,28 @@ Counting the first cycle after reset as cycle 0, the targets are 0 before
 cycle L. The targets in cycle m **count** phase p when p was enabled in the
 inputs they were computed from.
 
+An active phase steps towards its target once per period of its rail. The
+step is needed only by the rail's next wrap, so one step unit serves the
+phases in turn. Phase p is **visited** in every cycle n with n mod N = p,
+counting the first cycle after reset as cycle 0. A phase is **due** in
+cycle n when its rail has a period start in cycle n, or had one after the
+phase's last visit before cycle n. A visit ends the due state, whether or
+not the phase is active.
+
 ``phm_offset`` of a phase in cycle n + 1 is, from the values of cycle n:
 
 * its target, if the phase is not active in cycle n and becomes active in
   cycle n + 1,
 * 0 if the phase is not active in cycle n otherwise,
-* at a period start of its rail, the offset moved towards the target by at
+* if the phase is visited and due, the offset moved towards the target by at
   most the step of PHM_CTRL, or the target if it is closer,
 * otherwise unchanged,
 
-and in every case no more than the rail's ``pwm_period`` minus 1. A step of
-0 keeps the offsets of active phases where they are. PHM_CTRL is read from
-the committed copy of the phase's rail in the same cycle.
+and in every case no more than the rail's ``pwm_period`` minus 1. So an
+active phase moves at most N cycles after each period start of its rail,
+long before the next wrap. A step of 0 keeps the offsets of active phases
+where they are. PHM_CTRL is read from the committed copy of the phase's
+rail in the cycle of the visit.
 
 So when a rail starts, its phases take their targets in the cycle they
 become active. The targets are those of the phases' own active set provided
@@ -119,8 +129,8 @@ Example: a rail of 400 cycles in the large build runs phases 0 and 1 at
 offsets 0 and 200 with a step of 8. PHASE_EN of phase 2 is set in cycle
 1000. The targets become 0, 133 and 266 in cycle 1021, phase 2 becomes
 active in cycle 1022 with offset 266, and ``phm_respace`` is high from
-cycle 1022. Phase 1 moves from 200 to 192, 184 and so on at each period
-start until it reaches 133, and ``phm_respace`` falls in the cycle after it
+cycle 1022. Phase 1 moves from 200 to 192, 184 and so on, once in each
+period, until it reaches 133, and ``phm_respace`` falls in the cycle after it
 arrives. Each move of 8 shortens phase 1's period at the pins to 392
 cycles, and lvr_pwm keeps the pulse within the maximum duty of that shorter
 period.

@@ -110,6 +110,14 @@ module lvr_phm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) phm_target == expect_target)
   else $error("targets %0h, expected %0h", phm_target, expect_target);
 
+  // One step unit visits phase (cycle mod N), counting from reset
+  int visit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) visit <= 0;
+    else visit <= (visit == NUM_PHASES - 1) ? 0 : visit + 1;
+  end
+
   // Active count and re-spacing per rail
   logic [NUM_PHASES-1:0] apart_q;
 
@@ -155,11 +163,12 @@ module lvr_phm_chk #(
     logic run;
     wire [PER_W-1:0] offset = phm_offset[p*PER_W+:PER_W];
     logic active_q;
-    logic start_q;
     logic active_expect_q;
     logic [PER_W-1:0] offset_q, period_q, period_qq, take_q;
     logic [STEP_W-1:0] step_q;
     logic [ PER_W-1:0] moved;
+    logic due, step_due_q;
+    logic [PER_W-1:0] stepped, stepped_q;
 
     if (NUM_RAILS > 1) begin : g_map
       assign period = pwm_period[reg_phase_map[p]*PER_W+:PER_W];
@@ -174,21 +183,34 @@ module lvr_phm_chk #(
     end
 
     wire rail_run = (NUM_RAILS > 1) ? prot_run[reg_phase_map[p]] : prot_run[0];
+    wire due_now = due || start;
+    wire [PER_W-1:0] tgt_now = expect_target[p*PER_W+:PER_W];
+
+    // The step of this cycle's visit, from the offset and target of the cycle
+    always_comb begin
+      if (tgt_now > offset)
+        stepped = (tgt_now - offset > PER_W'(step)) ? offset + PER_W'(step) : tgt_now;
+      else stepped = (offset - tgt_now > PER_W'(step)) ? offset - PER_W'(step) : tgt_now;
+    end
     wire [PER_W-1:0] target_now = expect_target[p*PER_W+:PER_W];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         active_q <= 1'b0;
-        start_q <= 1'b0;
         active_expect_q <= 1'b0;
         offset_q <= '0;
         period_q <= '0;
         period_qq <= '0;
         take_q <= '0;
         step_q <= '0;
+        due <= 1'b0;
+        step_due_q <= 1'b0;
+        stepped_q <= '0;
       end else begin
+        due <= due_now && visit != p;
+        step_due_q <= visit == p && due_now;
+        stepped_q <= stepped;
         active_q <= phm_active[p];
-        start_q <= start;
         active_expect_q <= rail_run && reg_phase_en[p] && (phm_active[p] || run || counted[p]);
         offset_q <= offset;
         period_q <= period;
@@ -214,12 +236,18 @@ module lvr_phm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) offset < period_q || period_q == '0)
     else $error("phase %0d: offset %0d at or above the period", p, offset);
 
-    // An active phase moves only at a period start and by at most the step,
-    // except when the period changes
+    // An active phase moves only at its visit after a period start and by at
+    // most the step, except when the period changes
     assert property (@(posedge clk) disable iff (!rst_n)
         active_q && phm_active[p] && period_q == period_qq |->
-        moved == '0 || (start_q && moved <= {3'b000, step_q}))
+        moved == '0 || (step_due_q && moved <= {3'b000, step_q}))
     else $error("phase %0d: offset moved from %0d to %0d", p, offset_q, offset);
+
+    a_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active_q && step_due_q && period_q == period_qq |->
+        offset == ((stepped_q > period_q - 11'd1) ? period_q - 11'd1 : stepped_q))
+    else $error("phase %0d: stepped to %0d, expected %0d", p, offset, stepped_q);
 
     // An inactive phase shows no offset
     assert property (@(posedge clk) disable iff (!rst_n) !active_q && !phm_active[p] |-> offset == '0)

@@ -186,8 +186,8 @@ reset to 0, so a rail without temperature samples is allowed to start.
 PROT_VIN threshold`` is a candidate.
 
 **Phase overcurrent.** lvr_isn delivers at most one record per cycle. A
-record in cycle T (``isn_valid`` high) belongs to rail ``isn_rail`` and phase
-``isn_phase``. A retirement (``isn_retire`` high) is never an event. For a
+record in cycle T (``isn_valid`` high) belongs to rail ``isn_rail`` (rail 0
+in a one-rail build) and phase ``isn_phase``. A retirement (``isn_retire`` high) is never an event. For a
 sample, with every value taken in cycle T:
 
 * i = ``isn_mid`` (signed, current LSB) and ton = ``isn_ton`` (1/512 cycle),
@@ -207,7 +207,7 @@ is compared with the limit. A sample exactly at the limit with no ripple is
 not an event. The two products are exact (at most 40 bits signed) and never
 saturate.
 
-Example: with the reset values (I_lim = 0x3C00, 60 A), l = 150 nH, Vin =
+Example: with the reset values (I_lim = 0x3C00 = 15,360, 60 A), l = 150 nH, Vin =
 12 V (ff_vin code 2400, so 20 x 2400 = 48,000) and Vout = 0.75 V (``ref_dac``
 3000), v is 45,000. A pulse of 25 cycles (6.25% of a 400-cycle period) has
 ton = 12,800, and the half ripple is 45,000 x 12,800 / 960,000 = 600 LSB

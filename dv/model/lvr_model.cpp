@@ -93,21 +93,30 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   }
 
   const CoefSet& c = ctx.set;
+  bool nonlinear = false;
+
+  // Context error with the injection
+  const int64_t e_sum = ctx.e + ctx.inj;
+  const int64_t e = sat_s(e_sum, 18);
+  const bool esat = e != e_sum;
+
   bool preset = false;
   if (ctx.start || !st.started) {
     st = CompState();
-    st.e_prev = ctx.e;
+    st.e_prev = e;
+    st.dac_prev = ctx.dac;
     st.started = true;
     preset = true;
+    rec.start = true;
+    rec.preset_u = comp_preset_command(ctx.dac);
   } else if (st.de_prev && !ctx.de_request) {
     preset = true;
   }
-  bool nonlinear = false;
 
   // Difference
-  const int64_t diff = ctx.e - st.e_prev;
+  const int64_t diff = e - st.e_prev;
   const int64_t dlt = sat_s(diff, 18);
-  rec.dsat = (dlt != diff);
+  rec.dsat = (dlt != diff) || esat;
   nonlinear |= rec.dsat;
 
   // Derivative state: two passes over D
@@ -121,10 +130,15 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   nonlinear |= (d_new != d_sum);
 
   // Integrator with conditional integration. A preset replaces I and makes
-  // the previous clamp flags count as clear.
-  const int64_t q = c.ki * ctx.e;
-  const int64_t i_start = preset ? comp_preset(ctx.dac) : st.integ;
+  // the previous clamp flags count as clear. Without a preset, the DAC
+  // code's motion since the previous run sample is fed forward while the
+  // rail is out of diode emulation.
+  const int64_t q = c.ki * e;
+  const int64_t feed =
+      (preset || ctx.de_request) ? 0 : (int64_t(ctx.dac & 0x1FFF) - int64_t(st.dac_prev & 0x1FFF)) * kPresetPerCode;
+  const int64_t i_start = preset ? comp_preset(ctx.dac) : st.integ + feed;
   nonlinear |= (i_start != st.integ);
+  rec.feed = feed;
   const bool was_hi = st.clamp_hi && !preset;
   const bool was_lo = st.clamp_lo && !preset;
   const bool freeze = ctx.hold || (was_hi && q > 0) || (was_lo && q < 0);
@@ -136,17 +150,20 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   } else if (q != 0) {
     nonlinear = true;
   }
-  const int64_t i_new = std::min(std::max(i_c, c.int_min * 4096), c.int_max * 4096);
+  // The upper limit follows the output's upper clamp, and wins when the
+  // limits cross
+  const int64_t u_hi = std::min<int64_t>(c.u_max, ctx.ceiling);
+  const int64_t i_hi = std::min<int64_t>(c.int_max, u_hi) * 4096;
+  const int64_t i_new = std::min(std::max(i_c, c.int_min * 4096), i_hi);
   nonlinear |= (i_new != i_c);
 
   // Output
-  const int64_t pd_sum = c.kp * ctx.e + d_new;
+  const int64_t pd_sum = c.kp * e + d_new;
   const int64_t pd = sat_s(pd_sum, 40);
   const int64_t y_sum = pd + i_new;
   const int64_t y = sat_s(y_sum, 40);
   nonlinear |= (pd != pd_sum) || (y != y_sum);
   const int64_t u_raw = asr(y + 2048, 12);
-  const int64_t u_hi = std::min<int64_t>(c.u_max, ctx.ceiling);
   const int64_t u = std::min(std::max(u_raw, int64_t(c.u_min)), u_hi);
   rec.clamp_hi = u_raw > u_hi;
   rec.clamp_lo = u_raw < int64_t(c.u_min);
@@ -157,7 +174,8 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   rec.preset = preset;
   rec.integ = i_new;
 
-  st.e_prev = ctx.e;
+  st.e_prev = e;
+  st.dac_prev = ctx.dac;
   st.dstate = d_new;
   st.integ = i_new;
   st.clamp_hi = rec.clamp_hi;
@@ -238,16 +256,47 @@ void FfRail::vin(uint64_t cycle, uint32_t code) {
   have_vin_ = true;
 }
 
-uint32_t FfRail::average(uint32_t u) {
-  uint32_t sum = u + 8;
-  for (uint32_t h : history_) sum += h;
-  for (int k = kAverageDepth - 1; k > 0; --k) history_[k] = history_[k - 1];
-  history_[0] = u;
-  return sum >> 4;
+void FfRail::commit(const FfConfig& cfg) {
+  if (ff_filter_log2(cfg.filt) != ff_filter_log2(cfg_.filt)) length_changed_ = true;
+  cfg_ = cfg;
 }
 
-std::vector<uint32_t> FfRail::ton(uint64_t cycle, uint32_t u_record) {
-  const uint32_t u = average(u_record);
+void FfRail::fill(uint32_t value) {
+  fill_pending_ = true;
+  fill_value_ = value;
+}
+
+uint32_t FfRail::filter(uint32_t u, bool run, bool start, uint32_t preset) {
+  if (!run) return 0;
+  const int k = ff_filter_log2(cfg_.filt);
+  const int length = 1 << k;
+
+  // Fill value by priority: start, fill port, length change
+  bool fill = true;
+  uint32_t value = 0;
+  if (start)
+    value = preset;
+  else if (fill_pending_)
+    value = fill_value_;
+  else if (length_changed_)
+    value = u;
+  else
+    fill = false;
+  if (fill) {
+    for (uint32_t& h : history_) h = value;
+    fill_pending_ = false;
+  }
+  length_changed_ = false;
+
+  uint64_t sum = u + uint64_t(length >> 1);
+  for (int j = 0; j < length - 1; ++j) sum += history_[j];
+  for (int j = kHistoryDepth - 1; j > 0; --j) history_[j] = history_[j - 1];
+  history_[0] = u;
+  return uint32_t(sum >> k);
+}
+
+std::vector<uint32_t> FfRail::ton(uint64_t cycle, uint32_t u_record, bool run, bool start, uint32_t preset) {
+  const uint32_t u = filter(u_record, run, start, preset);
   std::vector<uint32_t> out;
   if (!cfg_.enable) {
     out.push_back(ff_ton(u, ff_scale(cfg_.period, cfg_.recip)));
@@ -269,6 +318,7 @@ uint32_t FfRail::ceiling() const { return have_vin_ ? ff_ceiling(vin_now_, cfg_.
 static constexpr int kParkInterval = 64;
 static constexpr uint32_t kDacMax = 8191;
 static constexpr int kTrimW = 12;
+static constexpr int64_t kDownBand = 32;  // 1 mV in calibrated error units
 
 static int64_t ref_target(const RefConfig& cfg) {
   int64_t margin = 0;
@@ -298,9 +348,12 @@ void RefModel::start(const RefConfig& cfg) {
 }
 
 void RefModel::update_flags(const RefConfig& cfg) {
+  const bool above = out_.state == REF_REG && int64_t(ramp_) > ref_target(cfg);
+  if (out_.state != REF_REG) out_.down_hold = false;
+  if (above) out_.down_hold = true;
   out_.ss_done = out_.state == REF_REG || out_.state == REF_STOP;
   out_.stop_done = out_.state == REF_STOP && ramp_ == 0;
-  out_.down = out_.state == REF_STOP || (out_.state == REF_REG && int64_t(ramp_) > ref_target(cfg));
+  out_.down = out_.state == REF_STOP || above || (out_.state == REF_REG && out_.down_hold);
 }
 
 void RefModel::update_dac(const RefConfig& cfg, bool hysteresis) {
@@ -337,7 +390,6 @@ bool RefModel::sequencer(int rail_state, bool start_pulse, const RefConfig& cfg)
 }
 
 RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const RefConfig& cfg) {
-  (void)efe_sat;  // a saturated positive sample has efe_err >= 0 already
   if (sequencer(rail_state, false, cfg)) return out_;
   const int64_t target = ref_target(cfg);
 
@@ -380,6 +432,9 @@ RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const Ref
     }
     case REF_REG: {
       const int64_t r = ramp_;
+      // the down hold ends with a sample near the reference once the ramp
+      // has stopped above the output
+      if (r <= target && !efe_sat && efe_err >= -kDownBand && efe_err <= kDownBand) out_.down_hold = false;
       if (r < target)
         ramp_ = uint32_t(std::min<int64_t>(r + cfg.slew, target));
       else if (r > target)

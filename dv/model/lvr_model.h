@@ -83,18 +83,22 @@ struct CompState {
   bool clamp_lo = false;
   bool started = false;  // a run sample has been taken since the start
   bool de_prev = false;  // diode-emulation request of the previous run sample
+  uint32_t dac_prev = 0; // DAC code at the previous run sample's boundary
 };
 
 // Integrator preset per DAC step, 4.096 * 4096 rounded
 constexpr int64_t kPresetPerCode = 16777;
 inline int64_t comp_preset(uint32_t dac) { return int64_t(dac & 0x1FFF) * kPresetPerCode; }
+// Command of the integrator preset, u LSB
+inline uint32_t comp_preset_command(uint32_t dac) { return uint32_t((comp_preset(dac) + 2048) >> 12); }
 // Diode-emulation request of a rail in the boundary cycle
 inline bool comp_de_request(bool ref_de, bool ref_down, bool de_en) { return ref_de || (de_en && !ref_down); }
 
 struct CompContext {
   int rail = 0;
   uint64_t boundary = 0;  // cycle of comp_boundary
-  int64_t e = 0;
+  int64_t e = 0;    // calibrated error
+  int64_t inj = 0;  // loop-identification injection, added at the boundary
   CoefSet set;
   bool hold = false;
   bool run = false;  // sample is run (run level and fresh)
@@ -117,6 +121,9 @@ struct CompRecord {
   bool nonlinear = false;
   int64_t u_raw = 0;
   bool preset = false;   // the integrator started from the preset
+  bool start = false;    // first run sample after a start (comp_start)
+  uint32_t preset_u = 0; // comp_preset: the preset's command on a start record
+  int64_t feed = 0;      // slew feed-forward added to the integrator
   int64_t integ = 0;     // integrator after the sample
 };
 
@@ -167,7 +174,11 @@ struct FfConfig {
   uint32_t recip = 0x6D3A0;
   uint32_t period = 400;
   uint32_t dmax = 922;
+  uint32_t filt = 4;  // FF_CTRL.FILT, log2 of the command filter length
 };
+
+// Command filter length for a FILT field value
+inline int ff_filter_log2(uint32_t filt) { return filt > 4 ? 4 : int(filt); }
 
 // Per rail. A Vin sample takes effect for records at least 16 cycles after
 // its vadc_valid; inside that window both values are allowed.
@@ -175,14 +186,18 @@ class FfRail {
  public:
   void reset();
   void vin(uint64_t cycle, uint32_t code);
-  void commit(const FfConfig& cfg) { cfg_ = cfg; }
+  // The committed values taken with a flagged record, before its filter step
+  void commit(const FfConfig& cfg);
   const FfConfig& config() const { return cfg_; }
+  // A pending fill from the fill port, taken by the next run record
+  void fill(uint32_t value);
   // Allowed on-times for a record reaching lvr_ff in `cycle` (1 or 2 values).
   // Every record of the rail goes through here once, in order, because the
-  // command average keeps the rail's previous values of u.
-  std::vector<uint32_t> ton(uint64_t cycle, uint32_t u);
-  // Mean of u and the 15 previous values, rounded; advances the history
-  uint32_t average(uint32_t u);
+  // command filter keeps the rail's previous run commands. `start` and
+  // `preset` are comp_start and comp_preset of the record.
+  std::vector<uint32_t> ton(uint64_t cycle, uint32_t u, bool run, bool start = false, uint32_t preset = 0);
+  // Filtered command of a record; advances the history
+  uint32_t filter(uint32_t u, bool run, bool start, uint32_t preset);
   uint32_t ceiling() const;
   uint32_t latest_vin() const { return vin_now_; }
 
@@ -191,8 +206,11 @@ class FfRail {
   bool have_vin_ = false;
   uint32_t vin_now_ = 0, vin_before_ = 0;
   uint64_t vin_at_ = 0;
-  static constexpr int kAverageDepth = 15;
-  uint32_t history_[kAverageDepth] = {};
+  static constexpr int kHistoryDepth = 15;
+  uint32_t history_[kHistoryDepth] = {};  // h1 first
+  bool length_changed_ = false;
+  bool fill_pending_ = false;
+  uint32_t fill_value_ = 0;
 };
 
 // ---------------------------------------------------------------------------
@@ -213,6 +231,7 @@ struct RefOut {
   uint32_t dac = 0;
   int state = REF_IDLE;
   bool prebias = false, de = false, down = false;
+  bool down_hold = false;  // forced conduction kept after a down-slew
   bool ss_done = false, stop_done = false, abs_check = false;
   bool abs_fault = false;  // the PARK check saw the output at or above the limit
 };
@@ -283,6 +302,7 @@ struct ProtConfig {
   std::array<int, kClasses> resp{};
   uint32_t wait = 0x64, retries = 3;
   uint32_t ot_th = 0x2F4, ot_rel = 0x2A4;
+  uint32_t ov_hold = 100;  // PROT_OV_HOLD, 1024 cycles; 0 = no limit
   uint32_t oc_lim = 0x3C00, oc_cnt = 3;  // PROT_OC
   uint32_t toc_lim = 0x7FFFF;            // PROT_TOC
 };
@@ -332,6 +352,7 @@ struct ProtRail {
   // Internal state
   uint32_t ov_ref = 0;
   bool hold = false;
+  uint64_t hold_timer = 0;  // cycles of the running hold, 1 in its first
   uint32_t responses = 0;  // bit per response code seen since the last start
   uint64_t wait_timer = 0;
   uint32_t lof_count = 0;

@@ -11,6 +11,8 @@ static constexpr uint32_t kLofMax = 0xFFFF;
 static constexpr uint32_t kCapValid = 1u << 31;
 static constexpr int kWaitUnitLog2 = 10;
 static constexpr uint32_t kDacMask = 0x1FFF;
+static constexpr int kHoldUnitLog2 = 10;
+static constexpr uint64_t kHoldTimerMax = uint64_t(1) << 26;
 
 static bool switching(int state) { return state == RAIL_SOFTSTART || state == RAIL_ON || state == RAIL_SOFTSTOP; }
 
@@ -212,16 +214,19 @@ void ProtModel::step(const ProtInputs& in) {
     for (int c = 0; c < kClasses; c++)
       if ((fired >> c) & 1) st.responses |= response_bit((cfg.resp[c]));
 
-    // Overvoltage hold
+    // Overvoltage hold, ended by a release sample or by its time limit. At
+    // the limit the state stays SHUTDOWN for one more cycle without the hold.
     const bool ov_fires = (fired >> FC_OV) & 1;
-    bool release_now = false;
+    const bool holding = st.hold;
+    bool hold_expired = false;
     if (ov_fires) {
       st.hold = true;
     } else if (st.hold && dec.release) {
       st.hold = false;
-      release_now = true;
+    } else if (st.hold && cfg.ov_hold != 0 && st.hold_timer >= (uint64_t(cfg.ov_hold) << kHoldUnitLog2)) {
+      st.hold = false;
+      hold_expired = true;
     }
-    (void)release_now;
 
     // Sequencer
     const bool en = in.rail_en[r];
@@ -259,7 +264,7 @@ void ProtModel::step(const ProtInputs& in) {
           next = RAIL_OFF;
         break;
       case RAIL_SHUTDOWN:
-        if (ov_fires || st.hold)
+        if (ov_fires || st.hold || hold_expired)
           next = RAIL_SHUTDOWN;
         else if (!en)
           next = RAIL_OFF;
@@ -307,6 +312,9 @@ void ProtModel::step(const ProtInputs& in) {
     }
     if ((fired >> FC_PHASE_OC) & 1) fault_set |= dec.oc_phases;
 
+
+    const bool hold_next = next == RAIL_SHUTDOWN && st.hold;
+    st.hold_timer = hold_next ? (holding ? std::min(st.hold_timer + 1, kHoldTimerMax) : 1) : 0;
 
     st.state = next;
     st.start = start;

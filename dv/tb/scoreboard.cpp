@@ -84,6 +84,7 @@ lvr::FfConfig Scoreboard::ff_config(int rail) const {
     c.recip = LVR_FIELD_GET(rail_reg(rail, LVR_R_FF_RECIP), LVR_FF_RECIP_VALUE);
     c.period = LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_PERIOD), LVR_PWM_PERIOD_CYCLES);
     c.dmax = LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_MAX_DUTY), LVR_PWM_MAX_DUTY_DUTY);
+    c.filt = LVR_FIELD_GET(rail_reg(rail, LVR_R_FF_CTRL), LVR_FF_CTRL_FILT);
     return c;
 }
 
@@ -181,10 +182,15 @@ void Scoreboard::efe_seen(const EfeRecord& r) {
 
 void Scoreboard::comp_seen(const CompRecordSeen& r) {
     ++counts.comp;
+    // the start bit and preset command that lvr_ff takes from the record
+    bool start = false;
+    uint32_t preset = 0;
     if (comp_due_.empty()) {
         fail("comp record with no boundary");
     } else {
         ExpectedComp e = comp_due_.front();
+        start = e.record.start;
+        preset = e.record.preset_u;
         comp_due_.pop_front();
         auto same = [&](const lvr::CompRecord& m) {
             return m.u == r.u && m.run == r.run && m.commit == r.commit && m.swap == r.swap;
@@ -207,7 +213,7 @@ void Scoreboard::comp_seen(const CompRecordSeen& r) {
     ExpectedFf f;
     f.due = r.cycle + kFfLatency;
     f.rail = r.rail;
-    f.ton = ff_[r.rail].ton(r.cycle, r.u);
+    f.ton = ff_[r.rail].ton(r.cycle, r.u, r.run, start, preset);
     f.commit = r.commit;
     f.swap = r.swap;
     f.run = r.run;

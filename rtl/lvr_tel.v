@@ -70,7 +70,8 @@ module lvr_tel #(
   localparam integer NQ = 5;
   localparam integer NSEL = 8;
   localparam integer NLID = 5;
-  localparam integer STAT_W = 2 + R;
+  localparam integer STAT_W = 4;
+  localparam integer RMAX = 2;
   localparam integer CAUSE_W = 3;
   localparam integer RUN_W = 22;
 
@@ -705,7 +706,17 @@ module lvr_tel #(
   // Status and interrupt
   reg  [STAT_W-1:0] tel_status;
   reg  [STAT_W-1:0] tel_mask;
-  wire [STAT_W-1:0] tel_status_set = {rail_esat, lid_abort, lid_done};
+  wire [  RMAX-1:0] tel_esat_all;
+  wire [STAT_W-1:0] tel_status_set = {tel_esat_all, lid_abort, lid_done};
+
+  // E_SAT of a rail that the build does not have stays clear
+  generate
+    if (R < RMAX) begin : g_esat_pad
+      assign tel_esat_all = {{(RMAX - R) {1'b0}}, rail_esat};
+    end else begin : g_esat
+      assign tel_esat_all = rail_esat;
+    end
+  endgenerate
   wire [STAT_W-1:0] tel_status_clr = tel_wr_status ? reg_tel_wdata[STAT_W-1:0] : {STAT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin

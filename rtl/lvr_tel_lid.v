@@ -52,7 +52,8 @@ module lvr_tel_lid #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer R = NUM_RAILS;
-  localparam integer RAIL_W = (R > 1) ? $clog2(R) : 1;
+  localparam integer RAIL_W = 1;
+  localparam integer RMAX = 2;
   localparam integer DW = LVR_APB_DW;
   localparam integer ACC_W = LVR_ACC_W;
   localparam integer ERR_W = LVR_ERR_W;
@@ -140,20 +141,41 @@ module lvr_tel_lid #(
       lid_freq <= FREQ_RESET;
       lid_amp  <= AMP_RESET;
     end else begin
-      if (wr_cfg) lid_cfg <= {(R > 1) & wr_data[CFG_W-1], wr_data[CFG_W-2:0]};
+      if (wr_cfg) lid_cfg <= wr_data[CFG_W-1:0];
       if (wr_freq) lid_freq <= wr_data[PH_W-1:0];
       if (wr_amp) lid_amp <= wr_data[AMP_W-1:0];
     end
   end
 
+  wire unused_ok = &{1'b0, wr_data[DW-1:PH_W]};
+
   // Measured rail's view of the inputs
-  wire [RAIL_W-1:0] cfg_rail = (R > 1) ? lid_cfg[CFG_W-1-:RAIL_W] : {RAIL_W{1'b0}};
+  // A rail that the build does not have never runs, so a start on it aborts
+  wire [RMAX-1:0] run_all;
+  wire [RMAX*LVR_NCLASS-1:0] fault_all;
+  wire [RMAX-1:0] swap_all;
+  wire [RMAX-1:0] nlt_all;
+
+  generate
+    if (R < RMAX) begin : g_pad
+      assign run_all   = {{(RMAX - R) {1'b0}}, prot_run};
+      assign fault_all = {{((RMAX - R) * LVR_NCLASS) {1'b0}}, prot_fault_status};
+      assign swap_all  = {{(RMAX - R) {1'b0}}, comp_swap_taken};
+      assign nlt_all   = {{(RMAX - R) {1'b0}}, nlt_hold};
+    end else begin : g_full
+      assign run_all   = prot_run;
+      assign fault_all = prot_fault_status;
+      assign swap_all  = comp_swap_taken;
+      assign nlt_all   = nlt_hold;
+    end
+  endgenerate
+  wire [RAIL_W-1:0] cfg_rail = lid_cfg[CFG_W-1];
   wire [LVR_RAIL_CH_W-1:0] lid_rail_ch = {{(LVR_RAIL_CH_W - RAIL_W) {1'b0}}, lid_rail};
   wire lid_sample = efe_valid && (efe_rail == lid_rail_ch);
-  wire lid_fault = |prot_fault_status[lid_rail*LVR_NCLASS+:LVR_NCLASS];
-  wire lid_stop = !prot_run[lid_rail];
-  wire lid_swap = comp_swap_taken[lid_rail];
-  wire lid_nlt = nlt_hold[lid_rail];
+  wire lid_fault = |fault_all[lid_rail*LVR_NCLASS+:LVR_NCLASS];
+  wire lid_stop = !run_all[lid_rail];
+  wire lid_swap = swap_all[lid_rail];
+  wire lid_nlt = nlt_all[lid_rail];
 
   // NCO and counts
   reg [PH_W-1:0] lid_ph;

@@ -702,7 +702,7 @@ static const lvr_reg_desc_t lvr_phcfg_regs[] = {
 #define LVR_TEL_STATUS_LID_DONE  0x1u
 #define LVR_TEL_STATUS_LID_ABORT 0x2u
 #define LVR_TEL_STATUS_E_SAT(r)  (0x4u << (r))
-#define LVR_TEL_STATUS_ALL       ((0x4u << (LVR_NUM_RAILS)) - 1u)
+#define LVR_TEL_STATUS_ALL       0xFu
 
 #define LVR_TEL_STATE_LID_SHIFT           0u
 #define LVR_TEL_STATE_LID_MASK            LVR_FIELD_MASK(0u, 2u)
@@ -731,9 +731,7 @@ static const lvr_reg_desc_t lvr_phcfg_regs[] = {
 #define LVR_LID_CAUSE_LENGTH   6u
 #define LVR_LID_CAUSE_OVERRUN  7u
 
-/* Build-dependent: RAIL of LID_CFG exists in a two-rail build only */
-#define LVR_WM_LID_CFG \
-  (LVR_LID_CFG_PERIODS_MASK | LVR_LID_CFG_SETTLE_MASK | ((LVR_NUM_RAILS) > 1 ? LVR_LID_CFG_RAIL_MASK : 0u))
+#define LVR_LID_CFG_ALL (LVR_LID_CFG_PERIODS_MASK | LVR_LID_CFG_SETTLE_MASK | LVR_LID_CFG_RAIL_MASK)
 
 /* Rail telemetry block, offsets within the block. Quantity q is 0 Vout
    (31.25 uV), 1 Iout (3.90625 mA), 2 Vin (0.25 mV, unsigned), 3 Pout and 4 Pin
@@ -770,7 +768,7 @@ static const lvr_reg_desc_t lvr_phcfg_regs[] = {
 
 static const lvr_reg_desc_t lvr_tel_lid_regs[] = {
     {"TEL_CMD", LVR_A_TEL_CMD, 0u, LVR_ACC_CMD, LVR_TEL_CMD_ALL, 0u},
-    {"LID_CFG", LVR_A_LID_CFG, LVR_RST_LID_CFG, LVR_ACC_RW, LVR_WM_LID_CFG, 0u},
+    {"LID_CFG", LVR_A_LID_CFG, LVR_RST_LID_CFG, LVR_ACC_RW, LVR_LID_CFG_ALL, 0u},
     {"LID_FREQ", LVR_A_LID_FREQ, LVR_RST_LID_FREQ, LVR_ACC_RW, LVR_LID_FREQ_INC_MASK, 0u},
     {"LID_AMP", LVR_A_LID_AMP, LVR_RST_LID_AMP, LVR_ACC_RW, LVR_LID_AMP_A_MASK, 0u},
     {"TEL_STATUS", LVR_A_TEL_STATUS, 0u, LVR_ACC_W1C, LVR_TEL_STATUS_ALL, LVR_FLAG_LIVE},

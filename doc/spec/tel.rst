@@ -264,8 +264,10 @@ becomes STOP, and the next ``efe_valid`` of the rail loads zero into
 ``tel_inj[r]`` and returns the state to IDLE. An abort in the cycle of such
 a sample loads zero at once. An abort in ARM returns to IDLE at once,
 because nothing was injected yet. The sums are not valid after an abort. A
-start while a fault bit is set or the rail is off therefore aborts at once.
-LID_ABORT written in IDLE has no effect.
+start while a fault bit is set or the rail is off therefore aborts at once,
+and so does a start with RAIL = 1 in a one-rail build, whose rail 1 never
+runs. LID_ABORT written in IDLE has no effect. E_SAT of rail 1 is never set
+in a one-rail build.
 
 ``tel_inj`` of every rail other than the measured one is always zero, and in
 IDLE every rail's injection is zero.
@@ -274,8 +276,10 @@ Interrupt
 ^^^^^^^^^
 
 ``tel_irq`` is high while a bit of TEL_STATUS is set whose TEL_IRQ_MASK bit
-is set. lvr_reg shows it as IRQ_SUMMARY bit 9. A status bit that is set in
-the same cycle as its W1C clear stays set.
+is set. lvr_reg shows it as IRQ_SUMMARY bit 9. A status bit is set two
+cycles after the cycle that decides it (the sample that ends a measurement,
+the abort condition, the energy addition that saturated). A bit that is set
+in the same cycle as its W1C clear stays set.
 
 Registers
 ^^^^^^^^^
@@ -293,13 +297,12 @@ offset  name          type  reset       fields
 0x040   TEL_CMD       CMD   0           [0] SNAPSHOT, [1] LID_START, [2]
                                         LID_ABORT
 0x044   LID_CFG       RW    0x204       [7:0] PERIODS, [15:8] SETTLE, [16] RAIL
-                                        (large build; read-only zero otherwise)
 0x048   LID_FREQ      RW    0x10000     [23:0] INC, phase step per sample,
                                         2^-24 period
 0x04C   LID_AMP       RW    0xA0        [15:0] A, unsigned, 31.25 uV
 0x050   TEL_STATUS    W1C   0           [0] LID_DONE, [1] LID_ABORT, [2+r]
                                         E_SAT of rail r
-0x054   TEL_IRQ_MASK  RW    0           [1+R:0] interrupt enables for
+0x054   TEL_IRQ_MASK  RW    0           [3:0] interrupt enables for
                                         TEL_STATUS
 0x058   TEL_STATE     RO    0           [1:0] state (0 IDLE, 1 ARM, 2 RUN, 3
                                         STOP), [2] measured rail, [3]

@@ -335,6 +335,7 @@ class Tb {
       put_bits(top_->reg_cfg_prot, base + 135, 15, c.oc_lim);
       put_bits(top_->reg_cfg_prot, base + 150, 4, c.oc_cnt);
       put_bits(top_->reg_cfg_prot, base + 154, 20, c.toc_lim);
+      put_bits(top_->reg_cfg_prot, base + 174, 16, c.ov_hold);
     }
   }
 
@@ -840,6 +841,51 @@ static void test_ov_hold() {
   report("ov_hold_release", tb, "hold_cycles=" + std::to_string(hold_cycles));
 }
 
+// Overvoltage hold with the error stream stopped: the hold ends at its limit
+// (PROT_OV_HOLD = 2, 2048 cycles) and the rail latches; with a limit of 0 it
+// holds until a sample releases it
+static void test_ov_hold_limit() {
+  Tb tb;
+  tb.reset();
+  tb.cfg_[0].resp.fill(RESP_LATCH);
+  tb.cfg_[0].ov_hold = 2;
+  bring_up(tb);
+  tb.inject(FC_OV, 0);
+  tb.stream_on_[0] = false;
+  tb.tick();
+  unsigned hold_cycles = 0;
+  for (int i = 0; i < 3000; i++) {
+    tb.tick();
+    if (tb.hold_low(0)) hold_cycles++;
+  }
+  if (hold_cycles != 2048) tb.error("hold lasted " + std::to_string(hold_cycles) + " cycles, limit 2048");
+  if (tb.state(0) != RAIL_LATCHED) tb.error("rail not LATCHED after the hold limit");
+  if ((tb.status(0) >> FC_LOF) & 1) tb.error("loss of feedback fired during the hold");
+
+  // no limit: the hold stays until a release sample
+  tb.in_.rail_en[0] = false;
+  tb.run(4);
+  tb.stream_on_[0] = true;
+  tb.cfg_[0].ov_hold = 0;
+  tb.in_.fault_clr[0] = 0x7F;
+  tb.run(4);
+  bring_up(tb);
+  tb.inject(FC_OV, 0);
+  tb.stream_on_[0] = false;
+  tb.tick();
+  unsigned unlimited = 0;
+  for (int i = 0; i < 5000; i++) {
+    tb.tick();
+    if (tb.hold_low(0)) unlimited++;
+  }
+  if (!tb.hold_low(0)) tb.error("hold without a limit ended after " + std::to_string(unlimited) + " cycles");
+  tb.stream_on_[0] = true;
+  tb.err_level_[0] = 0;
+  tb.run(100);
+  if (tb.hold_low(0)) tb.error("release sample did not end the hold");
+  report("ov_hold_limit", tb, "hold_cycles=" + std::to_string(hold_cycles));
+}
+
 // Undervoltage must not fire while switching is not permitted
 static void test_no_uv() {
   Tb tb;
@@ -1158,6 +1204,7 @@ int main(int argc, char** argv) {
   if (want("w1c")) test_w1c_race();
   if (want("lost")) test_lost_and_captures();
   if (want("ov")) test_ov_hold();
+  if (want("ovlimit")) test_ov_hold_limit();
   if (want("nouv")) test_no_uv();
   if (want("park")) test_park_abs();
   if (want("response")) test_response_time();

@@ -5,4 +5,5 @@
 -f rtl/flist/comp.f
 -f rtl/flist/pwm.f
 -f rtl/flist/prot.f
+-f rtl/flist/isn.f
 -f rtl/flist/tel.f

@@ -313,23 +313,6 @@ module lvr_top #(
   assign nlt_hold = {NUM_RAILS{1'b0}};
 
   // Not yet driven
-  assign isn_valid = 1'b0;
-  assign isn_rail = {LVR_RAIL_CH_W{1'b0}};
-  assign isn_phase = {LVR_PH_CH_W{1'b0}};
-  assign isn_retire = 1'b0;
-  assign isn_mid = {LVR_I_W{1'b0}};
-  assign isn_avg = {LVR_I_W{1'b0}};
-  assign isn_ton = {LVR_TON_W{1'b0}};
-  assign isn_duty = {LVR_DUTYQ_W{1'b0}};
-  assign isn_de = 1'b0;
-  assign isn_phase_i = {NUM_PHASES * LVR_I_W{1'b0}};
-  assign isn_total = {NUM_RAILS * LVR_ITOT_W{1'b0}};
-  assign isn_count = {NUM_RAILS * LVR_ICNT_W{1'b0}};
-  assign isn_total_valid = {NUM_RAILS{1'b0}};
-  assign isn_unexp = {NUM_RAILS{1'b0}};
-  assign isn_overrun = {NUM_RAILS{1'b0}};
-  assign isn_temp_err = {NUM_RAILS{1'b0}};
-  assign bal_trim = {NUM_PHASES * LVR_TRIM_W{1'b0}};
 
   // Nets of this release that no unit takes yet
   wire unused_ok;
@@ -695,6 +678,74 @@ module lvr_top #(
       .prot_cap_time    (prot_cap_time),
       .prot_retry_count (prot_retry_count),
       .prot_oc_cut      (prot_oc_cut)
+  );
+
+  // Current sense
+  lvr_isn #(
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_PHASES(NUM_PHASES)
+  ) u_isn (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .iadc_ok         (iadc_ok),
+      .iadc_data       (iadc_data),
+      .iadc_chan       (iadc_chan),
+      .tadc_ok         (tadc_ok),
+      .tadc_data       (tadc_data),
+      .tadc_chan       (tadc_chan),
+      .istrobe         (istrobe),
+      .pwm_strobe_ton  (pwm_strobe_ton),
+      .pwm_strobe_de   (pwm_strobe_de),
+      .pwm_period      (pwm_period),
+      .pwm_period_start(pwm_period_start),
+      .phm_active      (phm_active),
+      .prot_phase_fault(prot_phase_fault),
+      .prot_run        (prot_run),
+      .reg_phase_map   (reg_phase_map),
+      .reg_cfg_isn     (reg_cfg_isn),
+      .reg_isn_cal     (reg_isn_cal),
+      .ff_vin          (ff_vin),
+      .ref_dac         (ref_dac),
+      .isn_valid       (isn_valid),
+      .isn_rail        (isn_rail),
+      .isn_phase       (isn_phase),
+      .isn_retire      (isn_retire),
+      .isn_mid         (isn_mid),
+      .isn_avg         (isn_avg),
+      .isn_ton         (isn_ton),
+      .isn_duty        (isn_duty),
+      .isn_de          (isn_de),
+      .isn_phase_i     (isn_phase_i),
+      .isn_total       (isn_total),
+      .isn_count       (isn_count),
+      .isn_total_valid (isn_total_valid),
+      .isn_unexp       (isn_unexp),
+      .isn_overrun     (isn_overrun),
+      .isn_temp_err    (isn_temp_err)
+  );
+
+  // Current balance
+  lvr_bal #(
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_PHASES(NUM_PHASES)
+  ) u_bal (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .isn_valid    (isn_valid),
+      .isn_rail     (isn_rail),
+      .isn_phase    (isn_phase),
+      .isn_retire   (isn_retire),
+      .isn_avg      (isn_avg),
+      .isn_total    (isn_total),
+      .isn_count    (isn_count),
+      .phm_active   (phm_active),
+      .phm_ramping  (phm_ramping),
+      .phm_respace  (phm_respace),
+      .nlt_hold     (nlt_hold),
+      .prot_run     (prot_run),
+      .reg_phase_map(reg_phase_map),
+      .reg_cfg_bal  (reg_cfg_bal),
+      .bal_trim     (bal_trim)
   );
 
   // Telemetry and loop identification

@@ -12,8 +12,7 @@ Update
 A sample record (``isn_valid`` high, ``isn_retire`` low) of phase p on rail
 r in cycle X updates phase p. The rail's ``isn_total`` and ``isn_count``
 are read in cycle X + 2, when they already include this record, together
-with the rail's committed BAL_CTRL and BAL_LIMIT, which the record uses
-throughout. With ``i = isn_avg`` of the record, ``RECIP[n] = round(2^16 /
+with KP, KI and LIMIT of the rail's committed BAL_CTRL and BAL_LIMIT. With ``i = isn_avg`` of the record, ``RECIP[n] = round(2^16 /
 n)`` (the table of the phase manager, with ``RECIP[0] = 0``), gains KP and
 KI (8 bits each, unsigned) and the limit ``M = min(LIMIT, 2047)``:
 
@@ -23,22 +22,38 @@ KI (8 bits each, unsigned) and the limit ``M = min(LIMIT, 2047)``:
 3. ``pterm = (KP * e + 16) >>> 5``
 4. ``I_new = min(max(I + KI * e, -2048 M), 2048 M)``, I being the phase's
    integrator in units of 2^-11 trim LSB
-5. ``trim = min(max(pterm + (I_new >>> 11), -M), M)``
+5. ``C = (S * RECIP[count] + 32768) >>> 16``, the mean of the rail's
+   integrators, where S is the sum of the integrators of the phases of rail
+   r (by PHASE_MAP) as they are in cycle X - 2
+6. ``trim = min(max(pterm + ((I_new - C) >>> 11), -M), M)``
 
 So Kp = KP / 32 trim LSB per current LSB, and Ki = KI / 2048 trim LSB per
 current LSB and record. A phase with more current than the mean gets a
-negative trim. The integrator is written in the **decision cycle** X + 9
-and the trim in cycle X + 11, so ``bal_trim`` shows the new trim from cycle
-X + 12. Both writes happen only when, in cycle X + 9, the rail r is not
-frozen and EN is set. Otherwise the record changes nothing. Two records of
-one phase may be any number of cycles apart, and the second sees the
-integrator that the first wrote.
+negative trim. The integrator is read and written in the **decision
+cycle** X + 8 and the trim is written in cycle X + 11, so ``bal_trim``
+shows the new trim from cycle X + 12. Both writes happen only when, in the
+decision cycle, rail r is not frozen and its ``prot_run`` and EN are high.
+Otherwise the record changes nothing. Two records of one phase may be any
+number of cycles apart, and the second sees the integrator that the first
+wrote.
+
+We take the integrators' mean out of the trims because the loop cannot see
+it. A phase's error is taken just after its own sample, but before the
+other phases' samples of the same period, so while the load ramps up every
+phase reads low against the mean and every integrator moves down by about
+the same amount. That common part changes no phase's share of the current,
+but without C it would remain in every trim (about 10 LSB after the small
+rail's soft-start into half load) and the voltage loop would carry it.
+With C, the trims of a rail add up to the sum of their proportional terms.
 
 Example: a rail of 6 phases carries a total of 9600 (37.5 A), so the mean is
 ``(9600 * 10923 + 32768) >>> 16 = 1600``. Phase 2 reports 1680, so e = -80.
 With the reset gains (KP = KI = 16), pterm = ``(-1280 + 16) >>> 5 = -40``
-and the integrator moves by -1280 units. From a cleared integrator the trim
-is ``-40 + (-1280 >>> 11) = -41``.
+and the integrator moves by -1280 units. With every integrator cleared
+before (S = 0, C = 0) the trim is ``-40 + (-1280 >>> 11) = -41``. Phase 3
+then reports 1500 (e = 100, pterm = 50, integrator 1600). Its S is -1280,
+so C = ``(-1280 * 10923 + 32768) >>> 16 = -213`` and the trim is
+``50 + ((1600 + 213) >>> 11) = 50``.
 
 Freeze
 ^^^^^^
@@ -61,13 +76,15 @@ Clearing
 ^^^^^^^^
 
 * A retirement record of phase p (``isn_retire`` high in cycle X) clears the
-  integrator in cycle X + 9 and the trim in cycle X + 11, frozen or not, so a
+  integrator in cycle X + 8 and the trim in cycle X + 11, frozen or not, so a
   phase that leaves the total keeps no trim.
 * While ``prot_run`` of rail(p) is low, or EN of rail(p) is 0, the
   integrator and the trim of phase p are cleared in every cycle, so
-  ``bal_trim`` is 0 from the next cycle. A record in the pipeline at that
-  time cannot write after the condition ends, because a record that passes
-  its decision cycle while the condition holds is discarded.
+  ``bal_trim`` is 0 from the next cycle. Here rail(p) is the phase's
+  PHASE_MAP bit, or rail 0 in a one-rail build. A sample record writes no
+  integrator if the condition holds in its decision cycle, and no trim if
+  it holds in any of the cycles X + 8 to X + 10, so no record writes after
+  the condition ends.
 
 With both a write and a clear in one cycle, the clear wins.
 

@@ -9,4 +9,6 @@ dv/sva/lvr_ref_chk.sv
 dv/sva/lvr_reg_chk.sv
 dv/sva/lvr_rst_sync_chk.sv
 dv/sva/lvr_top_chk.sv
+dv/sva/lvr_isn_chk.sv
+dv/sva/lvr_bal_chk.sv
 dv/sva/lvr_tel_chk.sv

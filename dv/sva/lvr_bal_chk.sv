@@ -1,0 +1,154 @@
+// Current balance checks
+module lvr_bal_chk #(
+    parameter int NUM_RAILS  = 1,
+    parameter int NUM_PHASES = 6
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     isn_valid,
+    input logic [              4:0] isn_phase,
+    input logic                     isn_retire,
+    input logic [   NUM_PHASES-1:0] phm_active,
+    input logic [   NUM_PHASES-1:0] phm_ramping,
+    input logic [    NUM_RAILS-1:0] phm_respace,
+    input logic [    NUM_RAILS-1:0] nlt_hold,
+    input logic [    NUM_RAILS-1:0] prot_run,
+    input logic [   NUM_PHASES-1:0] reg_phase_map,
+    input logic [ NUM_RAILS*29-1:0] reg_cfg_bal,
+    input logic [NUM_PHASES*12-1:0] bal_trim
+);
+
+  localparam int TRIM_W = 12;
+  localparam int CFG_W = 29;
+  localparam int LIMIT_LSB = 17;
+  localparam int SETTLE = 4096;
+  localparam int DECISION_TO_TRIM = 4;
+  localparam int CONFIG_TO_TRIM = 10;
+  localparam int RECORD_TO_TRIM = 12;
+
+  // Freeze of each rail, rebuilt from the ports
+  logic [NUM_PHASES-1:0] active_q;
+  logic [NUM_PHASES-1:0] map_q;
+  logic [NUM_RAILS-1:0] frozen;
+  logic [NUM_RAILS-1:0][12:0] settle;
+
+  function automatic int rail_of(int p);
+    return NUM_RAILS > 1 ? int'(reg_phase_map[p]) : 0;
+  endfunction
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    logic changed;
+    logic ramp;
+
+    always_comb begin
+      changed = NUM_RAILS > 1 && reg_phase_map != map_q;
+      ramp = 1'b0;
+      for (int q = 0; q < NUM_PHASES; q++) begin
+        if (rail_of(q) == r) begin
+          changed = changed || phm_active[q] != active_q[q];
+          ramp = ramp || phm_ramping[q];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) settle[r] <= '0;
+      else if (changed) settle[r] <= SETTLE - 1;
+      else if (settle[r] != '0) settle[r] <= settle[r] - 1'b1;
+    end
+
+    assign frozen[r] = nlt_hold[r] || phm_respace[r] || ramp || changed || settle[r] != '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+      map_q <= '0;
+    end else begin
+      active_q <= phm_active;
+      map_q <= reg_phase_map;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
+    wire signed [TRIM_W-1:0] trim = bal_trim[p*TRIM_W+:TRIM_W];
+    logic [1:0] rail;
+    logic stopped;
+    logic frozen_here;
+    logic [11:0] limit;
+    logic signed [TRIM_W-1:0] trim_q;
+    logic stopped_q;
+    logic [RECORD_TO_TRIM-1:0] sample_hist;
+    logic [DECISION_TO_TRIM-1:0] frozen_hist;
+    logic [CONFIG_TO_TRIM-1:0][11:0] limit_hist;
+    logic changed;
+    int magnitude;
+    int bound;
+
+    always_comb begin
+      rail = 2'(rail_of(p));
+      stopped = !prot_run[rail] || !reg_cfg_bal[rail*CFG_W];
+      frozen_here = frozen[rail];
+      limit = reg_cfg_bal[rail*CFG_W+LIMIT_LSB+:12];
+      changed = trim != trim_q;
+      magnitude = trim >= 0 ? int'(trim) : -int'(trim);
+      bound = limit_hist[CONFIG_TO_TRIM-1] > 2047 ? 2047 : int'(limit_hist[CONFIG_TO_TRIM-1]);
+    end
+
+    // Histories of the cycles that decide a trim
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        trim_q <= '0;
+        stopped_q <= 1'b0;
+        sample_hist <= '0;
+        frozen_hist <= '0;
+        limit_hist <= '0;
+      end else begin
+        trim_q <= trim;
+        stopped_q <= stopped;
+        sample_hist <= {
+          sample_hist[RECORD_TO_TRIM-2:0], isn_valid && !isn_retire && isn_phase == p
+        };
+        frozen_hist <= {frozen_hist[DECISION_TO_TRIM-2:0], frozen_here};
+        limit_hist <= {limit_hist[CONFIG_TO_TRIM-2:0], limit};
+      end
+    end
+
+    // Stopped or disabled rails keep no trim
+    assert property (@(posedge clk) disable iff (!rst_n) stopped_q |-> trim == '0)
+    else $error("phase %0d: trim %0d on a stopped or disabled rail", p, trim);
+
+    // A trim changes only by a sample record of an unfrozen rail, or to zero
+    assert property (@(posedge clk) disable iff (!rst_n)
+        changed && trim != '0 |-> !frozen_hist[DECISION_TO_TRIM-1])
+    else $error("phase %0d: trim changed to %0d while frozen", p, trim);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        changed && trim != '0 |-> sample_hist[RECORD_TO_TRIM-1])
+    else $error("phase %0d: trim changed to %0d without a sample record", p, trim);
+
+    // Trims stay within the clamp that their update used
+    assert property (@(posedge clk) disable iff (!rst_n) changed |-> magnitude <= bound)
+    else $error("phase %0d: trim %0d beyond the limit %0d", p, trim, bound);
+  end
+
+endmodule
+
+bind lvr_bal lvr_bal_chk #(
+    .NUM_RAILS (NUM_RAILS),
+    .NUM_PHASES(NUM_PHASES)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .isn_valid    (isn_valid),
+    .isn_phase    (isn_phase),
+    .isn_retire   (isn_retire),
+    .phm_active   (phm_active),
+    .phm_ramping  (phm_ramping),
+    .phm_respace  (phm_respace),
+    .nlt_hold     (nlt_hold),
+    .prot_run     (prot_run),
+    .reg_phase_map(reg_phase_map),
+    .reg_cfg_bal  (reg_cfg_bal),
+    .bal_trim     (bal_trim)
+);

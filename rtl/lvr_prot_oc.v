@@ -129,9 +129,9 @@ module lvr_prot_oc #(
     end
   end
 
-  // Stage 1 operands: Vin - Vout floored at zero, 25 l, I_lim - i. With no
-  // inductance the ripple is not predicted, so l becomes 1/25 and v zero,
-  // which leaves the sign of I_lim - i.
+  // Stage 1 operands: Vin - Vout floored at zero, 25 l (6400 l is 256 x 25 l)
+  // and I_lim - i. With no inductance the ripple is not predicted, so 25 l is
+  // forced to 1 and v to zero, which leaves the sign of I_lim - i.
   wire [VIN20_W-1:0] prot_vin20 = {prot_rec_vin, 4'b0000} + {2'b00, prot_rec_vin, 2'b00};
   wire signed [V_W-1:0] prot_v = $signed(
       {1'b0, prot_vin20}

@@ -383,6 +383,13 @@ the count, so ``C`` and ``E`` are phasors of c and e with a common scale
 that cancels in L. The amplitudes are ``2 |C| / M`` and ``2 |E| / M``, scaled
 by 32768/32767 for the table's peak.
 
+For sums of exact sines over whole periods the routine returns the loop's
+gain and phase to double precision. With the hardware's sums, INC dividing
+2^24 and both c and e at least 1,000 LSB in amplitude, the table and the
+rounding of the terms keep the gain within 0.1% and the phase within 0.1
+degree. Smaller sines are limited by the quantization of e itself, and an
+INC that does not divide 2^24 adds the error of the unfinished period.
+
 Checks
 ^^^^^^
 

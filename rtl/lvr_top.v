@@ -312,31 +312,12 @@ module lvr_top #(
   assign ff_droop = {NUM_RAILS * LVR_DACX_W{1'b0}};
   assign nlt_hold = {NUM_RAILS{1'b0}};
 
-  // Not yet driven
-
-  // Nets of this release that no unit takes yet
+  // No unit takes the mode of the sampled pulse yet
   wire unused_ok;
 
-  assign unused_ok = &{
-    1'b0,
-    reg_cfg_isn,
-    reg_cfg_bal,
-    reg_isn_cal,
-    reg_ph_ind,
-    phm_respace,
-    pwm_strobe_ton,
-    pwm_strobe_de,
-    prot_oc_cut,
-    isn_rail,
-    isn_retire,
-    isn_avg,
-    isn_ton,
-    isn_duty,
-    isn_de,
-    isn_total_valid
-  };
+  assign unused_ok = &{1'b0, isn_de};
 
-  assign dac_code = ref_dac;
+  assign dac_code  = ref_dac;
 
   // Registers and APB
   lvr_reg #(

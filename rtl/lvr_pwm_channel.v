@@ -26,7 +26,7 @@ module lvr_pwm_channel (
     pwm_trim,
     pwm_ramping,
     pwm_ramp_scale,
-    pwm_min_on_s3,
+    pwm_min_on_s4,
     pwm_dmax_digit,
     pwm_ready,
     pwm_start_s5,
@@ -56,10 +56,10 @@ module lvr_pwm_channel (
   // Steps of the request after its period start
   localparam integer STEP_W = 3;
   localparam [STEP_W-1:0] STEP_IDLE = 3'd0;
-  localparam [STEP_W-1:0] STEP_SCALE = 3'd1;
-  localparam [STEP_W-1:0] STEP_DITHER = 3'd2;
-  localparam [STEP_W-1:0] STEP_RAISE = 3'd3;
-  localparam [STEP_W-1:0] STEP_HOLD = 3'd4;
+  localparam [STEP_W-1:0] STEP_SCALE_HI = 3'd1;
+  localparam [STEP_W-1:0] STEP_SCALE_LO = 3'd2;
+  localparam [STEP_W-1:0] STEP_DITHER = 3'd3;
+  localparam [STEP_W-1:0] STEP_RAISE = 3'd4;
   localparam [STEP_W-1:0] STEP_ISSUE = 3'd5;
   localparam [LEN_W-1:0] LEN_MIN = 12'd5;
 
@@ -84,7 +84,7 @@ module lvr_pwm_channel (
   input wire [LVR_TRIM_W-1:0] pwm_trim;
   input wire pwm_ramping;
   input wire [LVR_RAMP_W-1:0] pwm_ramp_scale;
-  input wire [LVR_GUARD_W-1:0] pwm_min_on_s3;
+  input wire [LVR_GUARD_W-1:0] pwm_min_on_s4;
   input wire [LVR_DUTY_W-1:0] pwm_dmax_digit;
   output wire pwm_ready;
   output wire pwm_start_s5;
@@ -138,13 +138,26 @@ module lvr_pwm_channel (
   end
 
   // Period start and its length
+  reg pwm_short;
   wire pwm_match;
   wire pwm_latch;
   wire [LEN_W-1:0] pwm_len;
 
   assign pwm_match = pwm_ready && (pwm_count == pwm_offset_cur);
   assign pwm_len   = {1'b0, pwm_period} - {1'b0, pwm_offset_cur} + {1'b0, pwm_offset_next};
-  assign pwm_latch = pwm_match && (pwm_len >= LEN_MIN);
+  assign pwm_latch = pwm_match && !(pwm_short && (pwm_count != {LVR_PER_W{1'b0}}));
+
+  // A short period is flagged a cycle ahead from the same registers. They
+  // only change in a wrap, and then the period start one cycle later has
+  // offset 0 and a full length, or while the phase settles, when both
+  // offsets come from one input and the length is at least one period.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_short <= 1'b0;
+    end else begin
+      pwm_short <= (pwm_len < LEN_MIN);
+    end
+  end
 
   // Step counter
   reg [STEP_W-1:0] pwm_step;
@@ -157,7 +170,7 @@ module lvr_pwm_channel (
     if (!rst_n) begin
       pwm_step <= STEP_IDLE;
     end else if (pwm_latch) begin
-      pwm_step <= STEP_SCALE;
+      pwm_step <= STEP_SCALE_HI;
     end else if (pwm_busy) begin
       pwm_step <= pwm_step + 1'b1;
     end else begin
@@ -165,19 +178,27 @@ module lvr_pwm_channel (
     end
   end
 
-  // Cycles to the end of the period. The count holds while the request is
-  // in flight, and the request before it then sees its own last cycles.
+  // Length of the request's period, and the cycles left in the period at
+  // the guard. The count runs on for the request before while this one is
+  // in flight.
+  reg [LEN_W-1:0] pwm_len_held;
   reg [LEN_W-1:0] pwm_left_count;
 
-  assign pwm_left = pwm_busy ? {{(LEN_W - STEP_W) {1'b0}}, STEP_ISSUE - pwm_step} : pwm_left_count;
+  assign pwm_left = pwm_start_s5 ? pwm_len_held : pwm_left_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_len_held <= {LEN_W{1'b0}};
+    end else if (pwm_latch) begin
+      pwm_len_held <= pwm_len;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwm_left_count <= {LEN_W{1'b0}};
-    end else if (pwm_latch) begin
-      pwm_left_count <= pwm_len;
-    end else if (!pwm_busy && (pwm_left_count != {LEN_W{1'b0}})) begin
-      pwm_left_count <= pwm_left_count - 1'b1;
+    end else if (pwm_left != {LEN_W{1'b0}}) begin
+      pwm_left_count <= pwm_left - 1'b1;
     end
   end
 
@@ -195,51 +216,109 @@ module lvr_pwm_channel (
     end
   end
 
-  // Work register: sum, scaled on-time, dithered request, raised request
-  reg [SUM_W-1:0] pwm_work;
-  reg [LVR_SD_W-1:0] pwm_sd_acc;
-
+  // Sum with the trim, floored at zero
+  reg  [POS_W-1:0] pwm_pos;
   wire [SUM_W-1:0] pwm_sum;
-  wire [POS_W-1:0] pwm_pos;
-  // The low product bits are floored away
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SCALED_W-1:0] pwm_scaled;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [SCALED_W-LVR_SD_W-1:0] pwm_shifted;
-  wire [LVR_TON_W-1:0] pwm_clamped;
-  wire [LVR_SD_W:0] pwm_sd_sum;
-  wire [REQ_W-1:0] pwm_dithered;
-  wire [REQ_W-1:0] pwm_q;
-  wire [REQ_W-1:0] pwm_min_on_ext;
-  wire [REQ_W-1:0] pwm_raised;
 
   assign pwm_sum = {2'b00, pwm_ton} + {{(SUM_W - LVR_TRIM_W) {pwm_trim[LVR_TRIM_W-1]}}, pwm_trim};
-  assign pwm_pos = pwm_work[SUM_W-1] ? {POS_W{1'b0}} : pwm_work[POS_W-1:0];
-  assign pwm_scaled = pwm_pos * pwm_scale;
-  assign pwm_shifted = pwm_scaled[SCALED_W-1:LVR_SD_W];
-  assign pwm_clamped = (pwm_shifted > {2'b00, TON_MAX}) ? TON_MAX : pwm_shifted[LVR_TON_W-1:0];
 
-  // First-order sigma-delta on the four sub-LSB bits. It advances with
-  // every latched request, also one that the guard later drops.
-  assign pwm_sd_sum = {1'b0, pwm_work[LVR_SD_W-1:0]} + {1'b0, pwm_sd_acc};
-  assign pwm_dithered = {1'b0, pwm_work[LVR_TON_W-1:LVR_SD_W]} + pwm_sd_sum[LVR_SD_W];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_pos <= {POS_W{1'b0}};
+    end else if (pwm_latch) begin
+      pwm_pos <= pwm_sum[SUM_W-1] ? {POS_W{1'b0}} : pwm_sum[POS_W-1:0];
+    end
+  end
+
+  // Ramp scale in two adds, with the scale in base-4 digits d2 (0 to 2),
+  // d1 (-2 to 2) and d0 (-2 to 1): first 16 d2 T + 4 d1 T, then d0 T
+  wire [1:0] pwm_d2 = {1'b0, pwm_scale[4]} + {1'b0, pwm_scale[3]};
+  wire [SCALED_W-1:0] pwm_pos_one = {{(SCALED_W - POS_W) {1'b0}}, pwm_pos};
+  wire [SCALED_W-1:0] pwm_pos_two = {pwm_pos_one[SCALED_W-2:0], 1'b0};
+  reg [SCALED_W-1:0] pwm_add_a;
+  reg [SCALED_W-1:0] pwm_add_mag;
+  reg pwm_add_neg;
+  reg [SCALED_W-1:0] pwm_work;
+  wire [SCALED_W-1:0] pwm_add_sum;
+
+  // The extra low bit only carries
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SCALED_W:0] pwm_add_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    pwm_add_a   = pwm_work;
+    pwm_add_mag = {SCALED_W{1'b0}};
+    pwm_add_neg = 1'b0;
+    if (pwm_step == STEP_SCALE_HI) begin
+      case (pwm_d2)
+        2'd1: pwm_add_a = {pwm_pos_one[SCALED_W-5:0], 4'b0000};
+        2'd2: pwm_add_a = {pwm_pos_two[SCALED_W-5:0], 4'b0000};
+        default: pwm_add_a = {SCALED_W{1'b0}};
+      endcase
+      case (pwm_scale[3:1])
+        3'b001, 3'b010: pwm_add_mag = {pwm_pos_one[SCALED_W-3:0], 2'b00};
+        3'b011: pwm_add_mag = {pwm_pos_two[SCALED_W-3:0], 2'b00};
+        3'b100: begin
+          pwm_add_mag = {pwm_pos_two[SCALED_W-3:0], 2'b00};
+          pwm_add_neg = 1'b1;
+        end
+        3'b101, 3'b110: begin
+          pwm_add_mag = {pwm_pos_one[SCALED_W-3:0], 2'b00};
+          pwm_add_neg = 1'b1;
+        end
+        default: pwm_add_mag = {SCALED_W{1'b0}};
+      endcase
+    end else begin
+      case (pwm_scale[1:0])
+        2'b01:   pwm_add_mag = pwm_pos_one;
+        2'b10: begin
+          pwm_add_mag = pwm_pos_two;
+          pwm_add_neg = 1'b1;
+        end
+        2'b11: begin
+          pwm_add_mag = pwm_pos_one;
+          pwm_add_neg = 1'b1;
+        end
+        default: pwm_add_mag = {SCALED_W{1'b0}};
+      endcase
+    end
+  end
+
+  // One adder, with the carry of a negative operand on an extra low bit
+  assign pwm_add_wide = {pwm_add_a, 1'b1} + {pwm_add_mag ^ {SCALED_W{pwm_add_neg}}, pwm_add_neg};
+  assign pwm_add_sum  = pwm_add_wide[SCALED_W:1];
+
+  // Limit, then first-order sigma-delta on the four sub-LSB bits. It
+  // advances with every latched request, also one that the guard later
+  // drops.
+  reg  [ LVR_SD_W-1:0] pwm_sd_acc;
+  wire [LVR_TON_W-1:0] pwm_clamped;
+  wire [   LVR_SD_W:0] pwm_sd_sum;
+  wire [    REQ_W-1:0] pwm_dithered;
+  wire [    REQ_W-1:0] pwm_q;
+  wire [    REQ_W-1:0] pwm_min_on_ext;
+  wire [    REQ_W-1:0] pwm_raised;
+
+  assign pwm_clamped = (pwm_work[SCALED_W-1:LVR_TON_W+LVR_SD_W] != 2'b00) ? TON_MAX :
+                       pwm_work[LVR_TON_W+LVR_SD_W-1:LVR_SD_W];
+  assign pwm_sd_sum = {1'b0, pwm_clamped[LVR_SD_W-1:0]} + {1'b0, pwm_sd_acc};
+  assign pwm_dithered = {1'b0, pwm_clamped[LVR_TON_W-1:LVR_SD_W]} + pwm_sd_sum[LVR_SD_W];
 
   assign pwm_q = pwm_work[REQ_W-1:0];
-  assign pwm_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_min_on_s3};
+  assign pwm_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_min_on_s4};
   assign pwm_raised = (!pwm_req || (pwm_q == {REQ_W{1'b0}})) ? {REQ_W{1'b0}} :
                       (pwm_q < pwm_min_on_ext) ? pwm_min_on_ext : pwm_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwm_work <= {SUM_W{1'b0}};
-    end else if (pwm_latch) begin
-      pwm_work <= pwm_sum;
+      pwm_work <= {SCALED_W{1'b0}};
     end else begin
       case (pwm_step)
-        STEP_SCALE:  pwm_work <= {2'b00, pwm_clamped};
-        STEP_DITHER: pwm_work <= {{(SUM_W - REQ_W) {1'b0}}, pwm_dithered};
-        STEP_RAISE:  pwm_work <= {{(SUM_W - REQ_W) {1'b0}}, pwm_raised};
-        default:     pwm_work <= pwm_work;
+        STEP_SCALE_HI, STEP_SCALE_LO: pwm_work <= pwm_add_sum;
+        STEP_DITHER: pwm_work <= {{(SCALED_W - REQ_W) {1'b0}}, pwm_dithered};
+        STEP_RAISE: pwm_work <= {{(SCALED_W - REQ_W) {1'b0}}, pwm_raised};
+        default: pwm_work <= pwm_work;
       endcase
     end
   end
@@ -254,47 +333,52 @@ module lvr_pwm_channel (
 
   assign pwm_req_s5 = pwm_work[REQ_W-1:0];
 
-  // Duty limit floor(PWM_MAX_DUTY x L / 32) by shift-add, one base-4 digit
-  // of the maximum duty per cycle from the period start. The length is
-  // taken from the period start itself and then from the held count.
+  // Duty limit floor(PWM_MAX_DUTY x L / 32) by shift-add with the base-4
+  // digits of the maximum duty, most significant first, the top two in the
+  // first cycle after the period start
   reg  [PROD_W-1:0] pwm_prod;
-  wire [ LEN_W-1:0] pwm_mult_len;
-  wire [MULT_W-1:0] pwm_mult_one;
-  wire [MULT_W-1:0] pwm_mult_three;
+  wire [MULT_W-1:0] pwm_len_one;
+  wire [MULT_W-1:0] pwm_len_three;
+  // The top bits leave with each shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PROD_W-1:0] pwm_prod_a;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [MULT_W-1:0] pwm_mult_hi;
   reg  [MULT_W-1:0] pwm_mult;
   reg  [       1:0] pwm_digit;
 
-  assign pwm_mult_len   = pwm_latch ? pwm_len : pwm_left_count;
-  assign pwm_mult_one   = {2'b00, pwm_mult_len};
-  assign pwm_mult_three = {1'b0, pwm_mult_len, 1'b0} + {2'b00, pwm_mult_len};
+  assign pwm_len_one   = {2'b00, pwm_len_held};
+  assign pwm_len_three = {1'b0, pwm_len_held, 1'b0} + {2'b00, pwm_len_held};
 
   always @(*) begin
-    if (pwm_latch) begin
-      pwm_digit = pwm_dmax_digit[9:8];
-    end else begin
-      case (pwm_step)
-        STEP_SCALE:  pwm_digit = pwm_dmax_digit[7:6];
-        STEP_DITHER: pwm_digit = pwm_dmax_digit[5:4];
-        STEP_RAISE:  pwm_digit = pwm_dmax_digit[3:2];
-        STEP_HOLD:   pwm_digit = pwm_dmax_digit[1:0];
-        default:     pwm_digit = 2'd0;
-      endcase
-    end
+    case (pwm_dmax_digit[9:8])
+      2'd0: pwm_mult_hi = {MULT_W{1'b0}};
+      2'd1: pwm_mult_hi = pwm_len_one;
+      2'd2: pwm_mult_hi = {pwm_len_one[MULT_W-2:0], 1'b0};
+      default: pwm_mult_hi = pwm_len_three;
+    endcase
+    case (pwm_step)
+      STEP_SCALE_HI: pwm_digit = pwm_dmax_digit[7:6];
+      STEP_SCALE_LO: pwm_digit = pwm_dmax_digit[5:4];
+      STEP_DITHER:   pwm_digit = pwm_dmax_digit[3:2];
+      default:       pwm_digit = pwm_dmax_digit[1:0];
+    endcase
     case (pwm_digit)
       2'd0: pwm_mult = {MULT_W{1'b0}};
-      2'd1: pwm_mult = pwm_mult_one;
-      2'd2: pwm_mult = {pwm_mult_one[MULT_W-2:0], 1'b0};
-      default: pwm_mult = pwm_mult_three;
+      2'd1: pwm_mult = pwm_len_one;
+      2'd2: pwm_mult = {pwm_len_one[MULT_W-2:0], 1'b0};
+      default: pwm_mult = pwm_len_three;
     endcase
   end
+
+  assign pwm_prod_a = (pwm_step == STEP_SCALE_HI) ?
+                      {{(PROD_W - MULT_W) {1'b0}}, pwm_mult_hi} : pwm_prod;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwm_prod <= {PROD_W{1'b0}};
-    end else if (pwm_latch) begin
-      pwm_prod <= {{(PROD_W - MULT_W) {1'b0}}, pwm_mult};
     end else if (pwm_busy) begin
-      pwm_prod <= {pwm_prod[PROD_W-3:0], 2'b00} + {{(PROD_W - MULT_W) {1'b0}}, pwm_mult};
+      pwm_prod <= {pwm_prod_a[PROD_W-3:0], 2'b00} + {{(PROD_W - MULT_W) {1'b0}}, pwm_mult};
     end
   end
 

@@ -24,7 +24,7 @@ module lvr_pwm_rail (
     pwm_taken_last,
     pwm_ton,
     pwm_run,
-    pwm_min_on_s3,
+    pwm_min_on_s4,
     pwm_min_on_s5,
     pwm_min_off_s5,
     pwm_dmax_digit,
@@ -56,7 +56,7 @@ module lvr_pwm_rail (
   output reg [LVR_PER_W-1:0] pwm_taken_last;
   output reg [LVR_TON_W-1:0] pwm_ton;
   output reg pwm_run;
-  output wire [LVR_GUARD_W-1:0] pwm_min_on_s3;
+  output wire [LVR_GUARD_W-1:0] pwm_min_on_s4;
   output wire [LVR_GUARD_W-1:0] pwm_min_on_s5;
   output wire [LVR_GUARD_W-1:0] pwm_min_off_s5;
   output wire [LVR_DUTY_W-1:0] pwm_dmax_digit;
@@ -134,7 +134,7 @@ module lvr_pwm_rail (
 
   reg [HIST*LVR_GUARD_W-1:0] pwm_min_on_hist;
   reg [HIST*LVR_GUARD_W-1:0] pwm_min_off_hist;
-  reg [7:0] pwm_max_duty_d1;
+  reg [9:0] pwm_max_duty_d1;
   reg [5:0] pwm_max_duty_d2;
   reg [3:0] pwm_max_duty_d3;
   reg [1:0] pwm_max_duty_d4;
@@ -143,33 +143,30 @@ module lvr_pwm_rail (
     if (!rst_n) begin
       pwm_min_on_hist  <= {HIST{MIN_ON_RESET}};
       pwm_min_off_hist <= {HIST{MIN_OFF_RESET}};
-      pwm_max_duty_d1  <= MAX_DUTY_RESET[7:0];
+      pwm_max_duty_d1  <= MAX_DUTY_RESET;
       pwm_max_duty_d2  <= MAX_DUTY_RESET[5:0];
       pwm_max_duty_d3  <= MAX_DUTY_RESET[3:0];
       pwm_max_duty_d4  <= MAX_DUTY_RESET[1:0];
     end else begin
       pwm_min_on_hist  <= {pwm_min_on_hist[(HIST-1)*LVR_GUARD_W-1:0], pwm_min_on};
       pwm_min_off_hist <= {pwm_min_off_hist[(HIST-1)*LVR_GUARD_W-1:0], pwm_min_off};
-      pwm_max_duty_d1  <= pwm_max_duty[7:0];
+      pwm_max_duty_d1  <= pwm_max_duty;
       pwm_max_duty_d2  <= pwm_max_duty_d1[5:0];
       pwm_max_duty_d3  <= pwm_max_duty_d2[3:0];
       pwm_max_duty_d4  <= pwm_max_duty_d3[1:0];
     end
   end
 
-  assign pwm_min_on_s3 = pwm_min_on_hist[2*LVR_GUARD_W+:LVR_GUARD_W];
+  assign pwm_min_on_s4 = pwm_min_on_hist[3*LVR_GUARD_W+:LVR_GUARD_W];
   assign pwm_min_on_s5 = pwm_min_on_hist[4*LVR_GUARD_W+:LVR_GUARD_W];
   assign pwm_min_off_s5 = pwm_min_off_hist[4*LVR_GUARD_W+:LVR_GUARD_W];
 
-  // Maximum duty in base-4 digits, most significant first, one digit per
-  // cycle after a period start and each from the value of that start. Each
-  // older copy keeps only the bits still to be read.
+  // Maximum duty in base-4 digits, most significant first, the top two in
+  // the first cycle after a period start and one per cycle after that, each
+  // from the value of that start. Each older copy keeps only the bits still
+  // to be read.
   assign pwm_dmax_digit = {
-    pwm_max_duty[9:8],
-    pwm_max_duty_d1[7:6],
-    pwm_max_duty_d2[5:4],
-    pwm_max_duty_d3[3:2],
-    pwm_max_duty_d4
+    pwm_max_duty_d1[9:6], pwm_max_duty_d2[5:4], pwm_max_duty_d3[3:2], pwm_max_duty_d4
   };
 
   // Period counter

@@ -13,7 +13,7 @@ module lvr_pwm_slice (
     pwm_next_last,
     pwm_taken_last,
     pwm_ton,
-    pwm_min_on_s3,
+    pwm_min_on_s4,
     pwm_min_on_s5,
     pwm_min_off_s5,
     pwm_dmax_digit,
@@ -62,7 +62,7 @@ module lvr_pwm_slice (
   input wire [LVR_PER_W-1:0] pwm_next_last;
   input wire [LVR_PER_W-1:0] pwm_taken_last;
   input wire [LVR_TON_W-1:0] pwm_ton;
-  input wire [LVR_GUARD_W-1:0] pwm_min_on_s3;
+  input wire [LVR_GUARD_W-1:0] pwm_min_on_s4;
   input wire [LVR_GUARD_W-1:0] pwm_min_on_s5;
   input wire [LVR_GUARD_W-1:0] pwm_min_off_s5;
   input wire [LVR_DUTY_W-1:0] pwm_dmax_digit;
@@ -115,7 +115,7 @@ module lvr_pwm_slice (
       .pwm_trim      (pwm_trim),
       .pwm_ramping   (pwm_ramping),
       .pwm_ramp_scale(pwm_ramp_scale),
-      .pwm_min_on_s3 (pwm_min_on_s3),
+      .pwm_min_on_s4 (pwm_min_on_s4),
       .pwm_dmax_digit(pwm_dmax_digit),
       .pwm_ready     (pwm_ready),
       .pwm_start_s5  (pwm_start_s5),

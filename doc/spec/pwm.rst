@@ -324,15 +324,19 @@ and PWM_MAX_DUTY together with their values of the last five cycles, so a
 request reads the values of its own period start when it needs them instead
 of carrying them through the pipeline.
 
-After the period start the request has five cycles to reach the guard. One
-work register takes it through the sum with the trim (cycle M), the ramp
-scale (M + 1), the dither (M + 2) and the minimum on-time (M + 3), and holds
-it in M + 4. In the same cycles the duty limit is formed by shift-add, one
-base-4 digit of PWM_MAX_DUTY per cycle from the most significant one, each
-with L, 2L or 3L, so that ``PWM_MAX_DUTY x L`` is complete in cycle M + 5.
-The guard takes the smaller of the request and ``floor(PWM_MAX_DUTY x L /
-32)`` there. This sharing needs one request in flight at a time, which is
-why a period shorter than five cycles latches none.
+After the period start the request has five cycles to reach the guard. The
+sum with the trim, floored at zero, is taken in cycle M. The ramp scale
+follows in two adds with s written in base-4 digits, ``s = 16 d2 + 4 d1 +
+d0`` with d2 from 0 to 2 and d1, d0 from -2 to 2. Cycle M + 1 forms
+``16 d2 T + 4 d1 T`` and cycle M + 2 adds ``d0 T``, so no multiplier is
+needed. The limit to 2^20 - 1 and the dither follow in M + 3 and the
+minimum on-time in M + 4. In the same cycles the duty limit is formed by
+shift-add, with the base-4 digits of PWM_MAX_DUTY from the most significant
+one, the top two in M + 1 and one per cycle after that, each times L, 2L or
+3L. ``PWM_MAX_DUTY x L`` is complete in cycle M + 5, where the guard takes
+the smaller of the request and ``floor(PWM_MAX_DUTY x L / 32)``. This
+sharing needs one request in flight at a time, which is why a period
+shorter than five cycles latches none.
 
 Timing summary
 ^^^^^^^^^^^^^^

@@ -1188,6 +1188,30 @@ void test_oc_skip_min_off(uint32_t seed) {
   report(test_name("oc_skip_min_off"), b, e, fig);
 }
 
+// Ramp scale over its whole range: the applied on-time of every request
+// against the model's (T x s) >> 4 and the dither
+void test_ramp_scale(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 400;
+  sc.ton_lo = 60 * 512;
+  sc.ton_hi = 180 * 512;
+  sc.trim_range = 2047;
+  sc.cycles = 80000;
+  auto hook = [](Bench& b, Inputs& in, int n) {
+    if (n % 2000 != 0) return;
+    for (int p = 0; p < kPhases; ++p) {
+      in.ramping[p] = b.rng_() % 4 != 0;
+      in.scale[p] = in.ramping[p] ? 8 + static_cast<int>(b.rng_() % 24) : 16;
+    }
+  };
+  Result r = run(sc, seed, hook);
+  double worst = 0;
+  std::string e = dither_check(r, worst);
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "scales 8 to 31, mean dither error %.5f fine steps per pulse", worst);
+  report(test_name("ramp_scale"), r, e, fig);
+}
+
 // On-time at the rise and mode of every strobed pulse, with ramp-in, trim,
 // modes and re-spacing
 void test_strobe_outputs(uint32_t seed) {
@@ -1498,6 +1522,7 @@ int main(int argc, char** argv) {
   test_oc_skip(seed + 14);
   test_oc_skip_min_off(seed + 15);
   test_strobe_outputs(seed + 16);
+  test_ramp_scale(seed + 17);
 
   return 0;
 }

@@ -157,7 +157,6 @@ bool TestEnv::configure_rail(int rail, double setpoint, uint32_t ss_slew) {
     bool ok = true;
     ok &= rail_write(rail, LVR_R_REF_SETPOINT, setpoint_code(setpoint));
     ok &= rail_write(rail, LVR_R_REF_SS_SLEW, ss_slew);
-    ok &= rail_write(rail, LVR_R_PROT_VOUT, prot_vout);
     return ok && commit(rail);
 }
 

@@ -44,7 +44,6 @@ public:
     Coefficients coef[kRails];
     std::vector<TestResult> results;
     std::string prefix;
-    uint32_t prot_vout = LVR_RST_PROT_VOUT;  // committed by configure_rail
     double start_load = -1.0;                // load fraction during soft-start; negative picks by setpoint
 
     // register access through the header
@@ -68,9 +67,11 @@ public:
     bool configure_rail(int rail, double setpoint, uint32_t ss_slew = 0x800);
     bool enable_rail(int rail, bool on);
     bool wait_state(int rail, int state, uint64_t limit);
-    // start at no load, then ramp each rail's load at `amps_per_us`
+    // Start at a light load, then ramp each rail's load at `amps_per_us`.
+    // The linear loop follows 1 A/us inside the default protection window;
+    // faster load changes need the transient response of a later release.
     bool start_rails(double setpoint, double load_fraction, uint32_t ss_slew = 0x40,
-                     double amps_per_us = 5.0);
+                     double amps_per_us = 1.0);
     void set_load(int rail, double fraction, double amps_per_us = 0.0);
     double default_start_load(double setpoint) const;
     bool wait_load();

@@ -14,7 +14,6 @@ constexpr int kSoftStart = LVR_SEQ_SOFTSTART;
 constexpr int kOn = LVR_SEQ_ON;
 constexpr int kShutdown = LVR_SEQ_SHUTDOWN;
 constexpr int kWait = LVR_SEQ_WAIT;
-constexpr uint32_t kWideWindow = 0xFF14FF;
 
 std::string hex(uint32_t v) {
     char text[16];
@@ -65,7 +64,6 @@ bool all_rails(TestEnv& env, int state) {
 LVR_TEST(commit_mid_transient) {
     env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
     c.expect(env.start_rails(0.75, 0.2), "rails did not reach ON");
     env.h.run(40000);
@@ -104,7 +102,6 @@ LVR_TEST(commit_mid_transient) {
 LVR_TEST(vin_uv_during_softstart) {
     env.h.watchdog = env.h.cycle + 2000000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
     for (int r = 0; r < kRails; ++r) {
         env.rail_write(r, LVR_R_PROT_RESP, responses(LVR_FC_VIN_UV, LVR_RESP_RETRY));
@@ -141,27 +138,36 @@ LVR_TEST(vin_uv_during_softstart) {
     finish(env, "vin_uv_during_softstart", c);
 }
 
-// Vin falls until the duty ceiling clamps the integrator, then returns
+// Vin falls until the duty ceiling clamps the integrator, then returns. The
+// overshoot after the release may not exceed the overshoot of the same rail
+// for an unclamped reference step of the same size, measured afterwards.
 LVR_TEST(integrator_clamp_max_duty) {
-    env.h.watchdog = env.h.cycle + 2000000;
+    env.h.watchdog = env.h.cycle + 3000000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
+    const double volts = 1.2;
     for (int r = 0; r < kRails; ++r)
         env.rail_write(r, LVR_R_PROT_VIN, LVR_FIELD_SET(LVR_PROT_VIN_UV, 100) | LVR_FIELD_SET(LVR_PROT_VIN_REL, 150));
-    c.expect(env.start_rails(1.2, 0.2), "rails did not reach ON");
+    c.expect(env.start_rails(volts, 0.2), "rails did not reach ON");
     env.h.run(40000);
-    // 1.3 V in with 90% maximum duty caps the command near 1.17 V. Feed-forward
-    // saturates below 1.28 V (Vin code 256), so Vin stays above that.
-    while (env.h.plant.vin > 1.3) {
-        env.h.plant.vin = std::max(1.3, env.h.plant.vin - 0.1);
+    // Vin comes down until u clamps at the duty ceiling (90% of Vin at the
+    // reset PWM_MAX_DUTY), 10 mV at a time below 1.5 V so the output sags
+    // only as far as the clamp makes it. Feed-forward saturates below 1.28 V.
+    while (env.h.plant.vin > 1.5) {
+        env.h.plant.vin = std::max(1.5, env.h.plant.vin - 0.1);
         env.h.run(200);
+    }
+    while (!env.h.rail_now[0].clamp_hi && env.h.plant.vin > 1.3) {
+        env.h.plant.vin -= 0.01;
+        env.h.run(4000);
     }
     env.h.run(20000);
     bool clamped = env.h.rail_now[0].clamp_hi;
     uint32_t status = env.rail_read(0, LVR_R_RAIL_STATUS);
+    c.expect(env.h.rail_now[0].seq_state == kOn, "rail left ON during the clamp, STATUS " + hex(env.rail_read(0, LVR_R_STATUS)));
     c.expect(clamped && LVR_FIELD_GET(status, LVR_RAIL_STATUS_CLAMP_HI), "u not clamped high at maximum duty");
     double low = env.h.plant.rails[0].output;
+    const double vin_clamp = env.h.plant.vin;
     // Vin comes back at 50 mV/us, slow enough for feed-forward to follow
     env.h.plant.clear_extremes();
     while (env.h.plant.vin < 12.0) {
@@ -169,12 +175,31 @@ LVR_TEST(integrator_clamp_max_duty) {
         env.h.run(800);
     }
     env.h.run(120000);
-    double overshoot = (env.h.plant.rails[0].max_output - 1.2) * 1e3;
+    double overshoot = (env.h.plant.rails[0].max_output - volts) * 1e3;
     TestEnv::Window w = env.measure(0, 8000);
-    env.print_figure("integrator_clamp_max_duty", fmt("clamped_output_v %.4f overshoot_mv %.2f mean_error_mv %.3f",
-                                                      low, overshoot, (w.mean - 1.2) * 1e3));
-    c.expect(overshoot < 50.0, fmt("overshoot %.1f mV after the clamp released", overshoot));
-    c.expect(std::fabs(w.mean - 1.2) < 0.5e-3, "output did not settle after the release");
+    c.expect(std::fabs(w.mean - volts) < 0.5e-3, "output did not settle after the release");
+
+    // Reference step of the same size, from below, with the slew at its
+    // largest so the step lands in one sample
+    const uint32_t top = env.setpoint_code(volts);
+    const uint32_t depth = low < volts ? env.setpoint_code(volts - low) : 0;
+    const uint32_t bottom = top - depth;
+    commit_all(env, LVR_R_REF_SLEW, LVR_REF_SLEW_STEP_MASK);
+    commit_all(env, LVR_R_REF_SETPOINT, bottom);
+    env.h.run_until([&] { return env.h.dac(0) == bottom; }, 20000);
+    env.h.run(120000);
+    env.h.plant.clear_extremes();
+    commit_all(env, LVR_R_REF_SETPOINT, top);
+    env.h.run(120000);
+    double step_overshoot = (env.h.plant.rails[0].max_output - volts) * 1e3;
+    env.print_figure("integrator_clamp_max_duty",
+                     fmt("vin_v %.2f clamped_output_v %.4f overshoot_mv %.2f step_mv %.2f", vin_clamp, low, overshoot,
+                         depth * 0.25) +
+                         fmt(" step_overshoot_mv %.2f", step_overshoot) +
+                         fmt(" mean_error_mv %.3f", (w.mean - volts) * 1e3));
+    c.expect(overshoot <= step_overshoot,
+             fmt("overshoot %.2f mV after the clamp released, %.2f mV for a reference step of %.2f mV", overshoot,
+                 step_overshoot, depth * 0.25));
     for (int r = 0; r < kRails; ++r) c.expect(env.h.rail_now[r].seq_state == kOn, "rail left ON");
     finish(env, "integrator_clamp_max_duty", c);
 }
@@ -183,7 +208,6 @@ LVR_TEST(integrator_clamp_max_duty) {
 LVR_TEST(ramp_during_phase_add) {
     env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
     // rail 0 runs without its last two phases
     uint32_t all = LVR_PHASE_BITS;
@@ -225,7 +249,6 @@ LVR_TEST(ramp_during_phase_add) {
 LVR_TEST(commit_swap_arrival_phases) {
     env.h.watchdog = env.h.cycle + 3000000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
     c.expect(env.start_rails(0.75, 0.2), "rails did not reach ON");
     env.h.run(20000);
@@ -280,7 +303,6 @@ LVR_TEST(commit_swap_arrival_phases) {
 LVR_TEST(trim_sub_lsb) {
     env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
     for (int r = 0; r < kRails; ++r) env.rail_write(r, LVR_R_REF_TRIM, LVR_FIELD_SET(LVR_REF_TRIM_TRIM, 24) | LVR_RST_REF_TRIM);
     c.expect(env.start_rails(0.75, 0.5), "rails did not reach ON");
@@ -303,14 +325,12 @@ LVR_TEST(trim_sub_lsb) {
 LVR_TEST(downslew_light_load_de) {
     env.h.watchdog = env.h.cycle + 2000000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
     for (int r = 0; r < kRails; ++r)
         env.rail_write(r, LVR_R_PWM_CTRL, LVR_RST_PWM_CTRL | LVR_FIELD_SET(LVR_PWM_CTRL_DE, 1));
     env.start_load = 0.02;
     c.expect(env.start_rails(1.0, 0.02), "rails did not reach ON");
     env.h.run(40000);
-    commit_all(env, LVR_R_PROT_VOUT, LVR_RST_PROT_VOUT);
     // 10 mV/us is 0x19A in 1/256 DAC LSB per sample
     for (int r = 0; r < kRails; ++r) {
         env.rail_write(r, LVR_R_REF_SLEW, 0x19A);
@@ -343,7 +363,6 @@ LVR_TEST(ov_trip_release) {
         env.rail_write(r, LVR_R_PROT_RESP, responses(LVR_FC_OV, LVR_RESP_HICCUP));
         env.rail_write(r, LVR_R_PROT_RETRY, LVR_FIELD_SET(LVR_PROT_RETRY_WAIT, 4) | LVR_FIELD_SET(LVR_PROT_RETRY_COUNT, 3));
     }
-    env.prot_vout = kWideWindow;
     // The restart runs into this load in diode emulation; above a few percent
     // the harness loop cannot raise the output fast enough (see test plan).
     c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
@@ -374,12 +393,73 @@ LVR_TEST(ov_trip_release) {
     finish(env, "ov_trip_release", c);
 }
 
+// The error ADC stalls during an overvoltage hold: the hold ends after
+// PROT_OV_HOLD x 1024 cycles and the rail's phases are turned off
+LVR_TEST(ov_hold_stalled_stream) {
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    Checker c;
+    for (int r = 0; r < kRails; ++r) env.rail_write(r, LVR_R_PROT_RESP, responses(LVR_FC_OV, LVR_RESP_LATCH));
+    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    env.h.run(20000);
+    const uint64_t limit = static_cast<uint64_t>(LVR_RST_PROT_OV_HOLD) * 1024;
+    // pins follow prot_shutdown within the fault budget
+    const uint64_t pin_budget = 8;
+
+    env.h.plant.rails[0].injected = 2.0 * env.board[0].full_load;
+    bool held = env.h.run_until([&] { return env.h.rail_now[0].hold_low; }, 20000);
+    c.expect(held, "overvoltage did not hold the phases low");
+    env.h.eadc.rails[0].stall = true;
+
+    // the forced current stops 200 cycles into the hold
+    uint64_t hold_cycles = 1;
+    bool low_during_hold = true;
+    while (held && env.h.rail_now[0].hold_low && hold_cycles < limit + 1000) {
+        if (hold_cycles == 200) env.h.plant.rails[0].injected = 0.0;
+        env.h.step();
+        if (!env.h.rail_now[0].hold_low) break;
+        ++hold_cycles;
+        if (hold_cycles > 16)
+            for (int p = 0; p < kPhases; ++p)
+                if (env.h.phase_rail[p] == 0 && (!env.h.pin_drive(p) || env.h.pin_level(p))) low_during_hold = false;
+    }
+    uint64_t end = env.h.cycle;
+    bool shutdown_seen = env.h.rail_now[0].shutdown;
+    uint64_t off_after = 0;
+    bool off = env.h.run_until([&] {
+        for (int p = 0; p < kPhases; ++p)
+            if (env.h.phase_rail[p] == 0 && env.h.pin_drive(p)) return false;
+        return true;
+    }, 1000);
+    off_after = env.h.cycle - end;
+    bool latched = env.wait_state(0, LVR_SEQ_LATCHED, 100);
+    uint64_t rises_before = env.h.total_pulses();
+    env.h.run(20000);
+    bool quiet = true;
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == 0 && env.h.pin_drive(p)) quiet = false;
+    uint32_t status = env.rail_read(0, LVR_R_STATUS);
+    env.print_figure("ov_hold_stalled_stream", fmt("hold_cycles %.0f limit %.0f pins_off_after %.0f", static_cast<double>(hold_cycles),
+                                                   static_cast<double>(limit), static_cast<double>(off_after)) +
+                                                   fmt(" output_v %.4f", env.h.plant.rails[0].output) + " status " + hex(status));
+    c.expect(low_during_hold, "phases of rail 0 not low during the hold");
+    c.expect(hold_cycles == limit, fmt("prot_hold_low high for %.0f cycles, limit %.0f", static_cast<double>(hold_cycles),
+                                       static_cast<double>(limit)));
+    c.expect(shutdown_seen, "prot_shutdown not high when the hold ended");
+    c.expect(off && off_after <= pin_budget, fmt("phases off %.0f cycles after the hold ended", static_cast<double>(off_after)));
+    c.expect(latched, "rail not LATCHED after the hold ended (response latch)");
+    c.expect(quiet && env.h.total_pulses() == rises_before, "rail 0 switched after the hold ended");
+    c.expect(status & LVR_STATUS_FAULT(LVR_FC_OV), "OV status not set");
+    c.expect(!(status & LVR_STATUS_FAULT(LVR_FC_LOF)), "loss of feedback fired in SHUTDOWN");
+    for (int r = 1; r < kRails; ++r) c.expect(env.h.rail_now[r].seq_state == kOn, "other rail left ON");
+    finish(env, "ov_hold_stalled_stream", c);
+}
+
 // Error ADC stall while regulating and again during the restart: no pulse
 // on a stale command, and no switching until samples resume
 LVR_TEST(eadc_stall) {
     env.h.watchdog = env.h.cycle + 3000000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
     for (int r = 0; r < kRails; ++r) {
         env.rail_write(r, LVR_R_PROT_RESP, responses(LVR_FC_LOF, LVR_RESP_HICCUP));
@@ -422,7 +502,6 @@ LVR_TEST(eadc_stall) {
 LVR_TEST(phase_rampin_no_negative) {
     env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
     int last = env.board[0].phases - 1;
     env.write(LVR_A_PHASE_EN, LVR_PHASE_BITS & ~(1u << last));
@@ -480,7 +559,6 @@ LVR_TEST(vin_uv_no_false_uv) {
         env.rail_write(r, LVR_R_PROT_RESP, responses(LVR_FC_VIN_UV, LVR_RESP_RETRY, LVR_FC_UV, LVR_RESP_LATCH));
         env.rail_write(r, LVR_R_PROT_RETRY, LVR_FIELD_SET(LVR_PROT_RETRY_WAIT, 4) | LVR_FIELD_SET(LVR_PROT_RETRY_COUNT, 3));
     }
-    env.prot_vout = kWideWindow;
     c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
     env.h.run(20000);
     env.h.plant.vin = 7.0;
@@ -513,7 +591,6 @@ LVR_TEST(vin_uv_no_false_uv) {
 LVR_TEST(restart_into_prebias_load) {
     env.h.watchdog = env.h.cycle + 2000000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
     for (int r = 0; r < kRails; ++r) {
         env.rail_write(r, LVR_R_PROT_RESP, responses(LVR_FC_VIN_UV, LVR_RESP_HICCUP));
@@ -539,7 +616,6 @@ LVR_TEST(restart_into_prebias_load) {
 LVR_TEST(efe_outlier_filter) {
     env.h.watchdog = env.h.cycle + 2000000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
     c.expect(env.start_rails(0.75, 0.1), "rails did not reach ON");
     env.h.run(20000);
@@ -660,7 +736,6 @@ LVR_TEST(efe_outlier_filter) {
 static std::string softstop_forced(TestEnv& env, const std::string& name, bool de_en) {
     env.h.watchdog = env.h.cycle + 3000000;
     env.reset_all();
-    env.prot_vout = kWideWindow;
     Checker c;
     const int rail = 0;
     if (de_en)

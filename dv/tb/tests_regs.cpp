@@ -374,7 +374,6 @@ LVR_TEST(cvt_drop_count) {
 LVR_TEST(reset_mid_traffic) {
     env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all();
-    env.prot_vout = 0xFF14FF;
     std::string reason;
     auto expect = [&](bool cond, const std::string& what) {
         if (!cond && reason.empty()) reason = what;

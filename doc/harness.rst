@@ -38,7 +38,9 @@ Each rail is an output capacitor with its ESR. The load is an electronic load
 in constant-current mode that becomes resistive below 0.3 V, so a start from
 zero does not see the full current at once. The load can step or ramp at a
 programmed rate, and a current can be forced into the output from outside to
-push it up. The input source is ideal and can step or ramp.
+push it up. The input source is ideal and can step or ramp. The bring-up of
+the closed-loop tests ramps the load at 1 A/us, which the linear loop
+follows inside the reset protection window.
 
 The plant is integrated with explicit steps of at most 0.5 ns. A step always
 ends on a switching event, so the volt-seconds applied to every inductor are
@@ -67,7 +69,10 @@ Converters and delay line
 The error ADC converts each rail once every 16 cycles. The conversion starts
 ``latency`` cycles (8 by default, at most 16) before its sample is delivered
 in the rail's arrival cycle of the 16-cycle frame (5 for rail 0 and 13 for
-rail 1 by default). It takes the output voltage and the DAC code at its start
+rail 1 by default). A test can move a rail's arrival. The port carries one
+sample per cycle, so two rails never arrive in the same cycle, and a move
+made in the cycle before the next conversion start only delays that rail's
+next sample. It takes the output voltage and the DAC code at its start
 and returns ``round((0.25 mV x dac_code - vout) / 0.5 mV)`` plus an offset,
 saturated to -256 and +255. Optional Gaussian noise is off in every test. A
 rail's converter can stall, which stops its conversions until it is resumed.
@@ -134,7 +139,8 @@ The scoreboard feeds the same stimulus to the reference model and checks:
   duty ceiling), 11 cycles after the boundary, including the commit and swap
   flags;
 * every on-time record against ``FfRail``, 3 cycles after its compensator
-  record;
+  record, with the command filter fed by the records seen and filled with the
+  preset command of the model's start record;
 * the DAC code at every sample against ``RefModel``;
 * every APB response against ``RegModel``, and the read data of every
   register that the model owns (RW, SH, BK, CMD);
@@ -142,6 +148,9 @@ The scoreboard feeds the same stimulus to the reference model and checks:
   phase latched at its period start (see below).
 
 A record that is due and never arrives is an error at the end of the test.
+The monitor does not carry the loop-identification injection (``tel_inj``),
+so the scoreboard runs the compensator with an injection of zero, and a test
+that starts a measurement will see mismatches.
 
 The per-pulse check rebuilds each phase's period start from
 ``pwm_period_start`` and ``phm_offset``. It allows the command of any record

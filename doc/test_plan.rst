@@ -25,17 +25,17 @@ from it. The converters have no noise, so the closed-loop tests are directed.
 Test conditions
 ---------------
 
-Unless a test says otherwise, a rail starts at the reset value of SS_SLEW
-(0x40, 1.56 V/ms) with coefficients from the harness's coefficient file.
-Most closed-loop tests widen the output voltage window to 255 codes
-(PROT_VOUT 0xFF14FF) and start under a light load. After ON they wait 100 us
-and ramp the load to the test's value at 5 A/us. The reason is the hand-over
-from diode emulation to forced continuous conduction at the end of
-soft-start, which moves the output by up to about 100 mV with the harness
-plant. The start load keeps that step smallest: 3% on the small build up to
-0.8 V and 10% above it, 1% on the large build below 0.6 V and 3% above it.
-These values were found by running the target 1 points.
-``softstart_handover`` measures the step with the default 50 mV window.
+Every test runs with the registers' reset values, apart from the settings
+it is about. In particular the protection window stays at the reset value
+of PROT_VOUT (overvoltage and undervoltage at 100 codes, 50 mV, release at
+20 codes), so a test that moves the output further than that trips, and
+the trip is a finding. A rail starts at the reset value of SS_SLEW (0x40,
+1.56 V/ms) with coefficients from the harness's coefficient file, under a
+light start load: 3% on the small build up to 0.8 V and 10% above it, 1% on
+the large build below 0.6 V and 3% above it. After ON the tests wait
+100 us and ramp the load to their own value at 1 A/us. The linear loop
+follows that rate inside the window, and faster load changes are the job of
+the nonlinear transient response of a later release.
 
 Target 1
 --------
@@ -118,16 +118,15 @@ Sequencing and reference
 =========================  ====================================================
 test                       checks
 =========================  ====================================================
-soft_start_stop            soft-start lands the DAC on the setpoint; overshoot
-                           below 100 mV; soft-stop passes SOFTSTOP and ends in
-                           OFF with DAC 0 and every phase undriven
+soft_start_stop            soft-start at 20% load lands the DAC on the
+                           setpoint; the hand-over meets the bump limit below;
+                           soft-stop passes SOFTSTOP and ends in OFF with DAC
+                           0 and every phase undriven
 interleave_at_start        at a start every phase of the rail takes its target
                            offset ``(j P round(2^16/n)) >> 16`` at once, and
                            the first pulses do not rise together
-softstart_handover         at 0, 20 and 60% load with the default window, the
-                           rail stays ON through the hand-over; prints the over
-                           and undershoot after the reference reaches the
-                           setpoint
+softstart_handover         at 0, 20 and 60% load the rail stays ON through the
+                           hand-over and meets the bump limit below
 slew_exact_endpoint        up and down slews (0.9013, 0.6502, 0.75 V) end with
                            the DAC exactly on the setpoint code and the output
                            within 0.5 mV
@@ -138,7 +137,25 @@ prebias_start              start into 0.5 V with a 0.75 V setpoint and no load:
                            no discharge of the output below 0.49 V
 restart_into_prebias_load  a hiccup restart into a partly discharged output at
                            3% load reaches ON
+command_filter_lenL        small build, for FF_CTRL.FILT of 0 to 4 (L = 1, 2,
+                           4, 8, 16): a start into a 0.5 V pre-biased output,
+                           where the preset command is far from zero; the
+                           first 2L + 4 run records' on-times equal the
+                           filter of the specification filled with the preset
+                           command ``(d x 16777 + 2048) >> 12`` at the start
+                           record (the figure line also prints what a filter
+                           of zeros would give); then the length changes to
+                           16/L while the rail regulates and the rail stays
+                           ON
 =========================  ====================================================
+
+**Hand-over limit.** The end of soft-start must be bumpless in the sense
+the transient response uses for its handback: from the cycle in which the
+DAC code reaches the setpoint, the output never departs further from the
+setpoint than it was in that cycle, plus 1 mV. For example, an output
+17.9 mV below the setpoint when the reference arrives may later be 18.9 mV
+below or above it at most. The specification does not state a soft-start
+limit yet, so this one is the test plan's.
 
 Corner cases and design review
 ------------------------------
@@ -154,10 +171,16 @@ vin_uv_during_softstart        Vin at 7 V during soft-start with retry: the
                                rails wait while Vin is low and restart when it
                                returns; VIN_UV set with its capture below the
                                threshold, no UV, RETRY_COUNT counts
-integrator_clamp_max_duty      Vin ramps to 1.3 V under a 1.2 V setpoint until
-                               u clamps at the duty ceiling (RAIL_STATUS and
-                               ``comp_clamp_hi``), then returns at 50 mV/us:
-                               overshoot below 50 mV, settles within 0.5 mV
+integrator_clamp_max_duty      Vin falls under a 1.2 V setpoint at 20% load,
+                               10 mV at a time below 1.5 V, until u clamps at
+                               the duty ceiling (RAIL_STATUS and
+                               ``comp_clamp_hi``), then returns at 50 mV/us;
+                               the output settles within 0.5 mV. Then a
+                               reference step of the same size (setpoint
+                               lowered by the sag, then raised back at the
+                               largest REF_SLEW): the overshoot after the
+                               release must not exceed the step's overshoot,
+                               as the compensator's anti-windup rule states
 ramp_during_phase_add          two phases enabled during a 0.75 to 0.85 V
                                ramp: they ramp in without negative current, the
                                ramp lands on the code, the count is right and
@@ -186,6 +209,28 @@ eadc_stall                     rail 0's error stream stops while regulating: no
                                record; loss of feedback raised; the hiccup
                                restart does not switch while stalled; the rail
                                returns to ON once samples resume
+ov_hold_stalled_stream         OV (latch) on rail 0 from a forced current, and
+                               the error ADC stalls in the hold:
+                               ``prot_hold_low`` high for exactly PROT_OV_HOLD x
+                               1024 cycles (reset value, 102,400),
+                               ``prot_shutdown`` then, every phase of the rail
+                               off within 8 cycles, the rail LATCHED and quiet
+                               for 20,000 cycles, no loss of feedback
+period_change_running          PWM_PERIOD committed to 200, 600 and back to 400
+                               while the rails regulate at 30% load: each is
+                               taken, the period starts of each rail's first
+                               phase are that far apart, the rail stays ON and
+                               the mean output is within 0.5 mV
+relative_arrivals              rail 0's arrival in the 16-cycle frame steps
+                               through all 16 values and, on the large build,
+                               rail 1 follows it by 1 to 15 cycles (offset 0
+                               cannot occur on one port, so the last step
+                               repeats 1); each move only delays a sample. At
+                               each step a swap and a commit land one cycle
+                               before, at and after a boundary, and all 16
+                               swaps are taken per rail. Every on-time record
+                               comes at most 24 cycles after the
+                               ``eadc_valid`` of its sample
 phase_rampin_no_negative       a phase enabled at 5% load ramps in without
                                negative current and the ramp ends
 hs_short_startup               phase 0's high side shorted before the rail
@@ -222,27 +267,31 @@ checked by reading the logs. It is not yet collected as functional coverage.
 * a commit with the error stream stalled, at a boundary, one cycle before and
   after it, and at all 16 arrival phases of both rails;
 * a swap while pending, and a second swap request while pending;
-* every sequencer state (LATCHED only in the failing restart cases);
+* every sequencer state;
 * fault classes OV (tracking and absolute), UV, VIN_UV and loss of feedback,
   with latch, hiccup and retry responses;
 * the duty ceiling clamp and its release;
 * ramp-in of one and of two phases, during a ramp and at steady load;
 * stale command entry and exit;
-* a reset in the access phase and traffic in the first cycle after it.
+* a reset in the access phase and traffic in the first cycle after it;
+* a period change while the rails run, and every relative arrival of the
+  two rails' samples at the top of the large build;
+* every command filter length, a start into a pre-biased output at each,
+  and a length change while running;
+* the overvoltage hold ended by its time limit.
 
-Not covered yet: overtemperature, phase and total overcurrent (inputs are
-zero in this release), two or three fault classes in one cycle at the top,
-EFE_CAL at the top, a change of PWM_PERIOD, and load steps of hundreds of
-amps (they need the transient response of a later release).
+Not covered yet at the top by these tests: EFE_CAL, a nonzero
+loop-identification injection in the scoreboard (the monitor does not carry
+``tel_inj``, so the scoreboard assumes zero and a running measurement shows
+as mismatches), the command filter's fill port (tied off), and load steps of
+hundreds of amps (they need the transient response of a later release).
 
 Known failures
 --------------
 
-``downslew_light_load_de`` fails on both builds and stays in the suite. The
-cause and the fix it needs are in the known issues. The other failures of
-earlier runs (the interleave at start, the soft-start hand-over, the starts
-into a pre-biased load and the slow code wander at some target 1 points)
-were fixed in the design and now pass.
+Tests that fail on the design as it stands stay in the suite and are listed,
+each with its reason, in ``dv/tests/known_failures.txt`` and the known
+issues.
 
 Planned tests for later units
 -----------------------------

@@ -512,7 +512,7 @@ module lvr_reg_rail #(
   output reg [EV_NUM-1:0] event_status;
   output wire irq_pending;
 
-  reg [SH_W-1:0] reg_shadow;
+  wire [SH_W-1:0] reg_shadow;
   reg reg_commit_skip;
   reg [LVR_EV_W-1:0] reg_irq_mask;
   reg reg_stale_seen;
@@ -537,16 +537,33 @@ module lvr_reg_rail #(
   wire [2*LVR_NCLASS*DW-1:0] reg_cap_words;
   wire [CAP_SEL_W-1:0] reg_cap_sel;
 
-  // Shadow registers
+  // Shadow registers. Only the writable bits get a flop, because the flow
+  // keeps a flop whose input is tied to its own reset value.
   assign reg_sh_write = wr_en & (wr_word <= SH_LAST);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_shadow <= SH_INIT;
-    end else if (reg_sh_write) begin
-      reg_shadow[wr_word*DW+:DW] <= wr_data & SH_MASK[wr_word*DW+:DW];
+  genvar sh_bit;
+  generate
+    for (sh_bit = 0; sh_bit < SH_W; sh_bit = sh_bit + 1) begin : g_shadow
+      localparam [WORD_W-1:0] WORD = to_word(sh_bit / DW);
+      localparam integer FIELD_BIT = sh_bit % DW;
+
+      if (SH_MASK[sh_bit]) begin : g_flop
+        reg shadow_bit;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            shadow_bit <= SH_INIT[sh_bit];
+          end else if (reg_sh_write & (wr_word == WORD)) begin
+            shadow_bit <= wr_data[FIELD_BIT];
+          end
+        end
+
+        assign reg_shadow[sh_bit] = shadow_bit;
+      end else begin : g_zero
+        assign reg_shadow[sh_bit] = 1'b0;
+      end
     end
-  end
+  endgenerate
 
   // Commit: armed at COMMIT, applied at a boundary, then one boundary skipped
   assign reg_commit_request = wr_en & (wr_word == W_COMMIT) & wr_data[0];

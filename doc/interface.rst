@@ -516,7 +516,9 @@ replaces the value. The first run record of rail r that reaches lvr_ff
 after cycle C takes it. A record in cycle C itself does not.
 
 The filter's output is visible as ``ff_filt_u``, combinationally in the
-cycle of ``comp_valid``, so the filter adds no latency. Its group delay is
+cycle of ``comp_valid``, so the filter adds no latency. It needs the records
+of one rail at least two cycles apart, and lvr_comp sends them at least 12
+apart. Its group delay is
 (L - 1)/2 sample periods, 7.5 sample periods (300 ns) at the reset length,
 and the committed coefficients are designed with it.
 

@@ -1,10 +1,11 @@
 `default_nettype none
 
 // Command filter of lvr_ff: the rounded mean of a rail's last L commands,
-// L = 1, 2, 4, 8 or 16. We keep per rail the 15 newest run commands, their
-// windowed sum for the next record and, one cycle after each record, the
-// same sum without its oldest entry, so each record needs one add. A start,
-// a pending fill or a length change fills the history with one value.
+// L = 1, 2, 4, 8 or 16. We keep per rail the 15 newest run commands, the sum
+// of the newest L - 1 for the next record and, one cycle after each record,
+// the sum of the newest L - 2, so each record needs one add. A start, a
+// pending fill or a length change fills the history with one value. Records
+// of one rail must come at least two cycles apart, as lvr_comp sends them.
 module lvr_ff_filt #(
     parameter integer NUM_RAILS = 1
 ) (
@@ -81,12 +82,12 @@ module lvr_ff_filt #(
       wire filt_fill = comp_start || filt_pend_q || filt_refill_q || filt_len_change;
       wire [LVR_U_W-1:0] filt_fill_u = comp_start ? comp_preset : (filt_pend_q ? filt_pend_u_q : comp_u);
 
-      // (L - 1) V and (L - 2) V plus the rounding constant L / 2
+      // (L - 1) V and (L - 2) V, and the rounding constant L / 2
       wire [SUM_W-1:0] filt_v = {{(SUM_W - LVR_U_W) {1'b0}}, filt_fill_u};
       wire [SUM_W-1:0] filt_v_len = filt_v << filt_len;
       wire [SUM_W-1:0] filt_round = {{(SUM_W - 1) {1'b0}}, 1'b1} << filt_len >> 1;
-      wire [SUM_W-1:0] filt_fill_sum = filt_v_len - filt_v + filt_round;
-      wire [SUM_W-1:0] filt_fill_trim = filt_v_len - (filt_v << 1) + filt_round;
+      wire [SUM_W-1:0] filt_fill_sum = filt_v_len - filt_v;
+      wire [SUM_W-1:0] filt_fill_trim = filt_v_len - (filt_v << 1);
 
       // A length of 1 passes u through, and its sums are never read
       reg [SUM_W-1:0] filt_base;
@@ -97,7 +98,7 @@ module lvr_ff_filt #(
         else filt_base = filt_sum_q;
       end
 
-      wire [SUM_W-1:0] filt_total = filt_base + {{(SUM_W - LVR_U_W) {1'b0}}, comp_u};
+      wire [SUM_W-1:0] filt_total = filt_base + {{(SUM_W - LVR_U_W) {1'b0}}, comp_u} + filt_round;
       wire [SUM_W-1:0] filt_mean = filt_total >> filt_len;
       wire [SUM_W-LVR_U_W-1:0] filt_unused_mean = filt_mean[SUM_W-1:LVR_U_W];
 

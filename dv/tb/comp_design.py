@@ -28,6 +28,7 @@ RAILS = [
 SWITCH_R = 1e-3
 ADC_LATENCY = 8       # cycles, conversion start to delivery
 CHAIN_LATENCY = 22    # eadc_valid to on-time command
+FILTER_LENGTH = 16    # lvr_ff command filter at its reset length
 
 
 def plant(f, phases, inductance, dcr, cap, esr):
@@ -37,11 +38,16 @@ def plant(f, phases, inductance, dcr, cap, esr):
     return z_out / (z_out + z_series)
 
 
+def command_filter(z):
+    # Mean of the last FILTER_LENGTH commands
+    return sum(z ** -k for k in range(FILTER_LENGTH)) / FILTER_LENGTH
+
+
 def loop(f, coef, rail):
     _, phases, inductance, dcr, cap, esr, period = rail
     kp, ki, kd, pole = coef
     z = np.exp(2j * math.pi * f / SAMPLE)
-    c = kp + ki / (1 - 1 / z) + kd * (1 - 1 / z) / (1 - pole / z)
+    c = (kp + ki / (1 - 1 / z) + kd * (1 - 1 / z) / (1 - pole / z)) * command_filter(z)
     delay = (ADC_LATENCY + CHAIN_LATENCY + period / phases + 8) / CLOCK
     s = 2j * math.pi * f
     zoh = (1 - np.exp(-s / SAMPLE)) / (s / SAMPLE)
@@ -87,6 +93,7 @@ def closed_loop_poles(coef_vv, rail):
     a2 = np.array([1.0, -pole])
     c_den = np.convolve(a1, a2)
     c_num = kp * c_den + ki * np.pad(a2, (0, 1)) + kd * np.convolve(a1, a1)
+    c_num = np.convolve(c_num, np.ones(FILTER_LENGTH) / FILTER_LENGTH)
     loop_num = np.concatenate([np.zeros(delay), np.convolve(c_num, num)])
     loop_den = np.convolve(c_den, den)
     n = max(len(loop_num), len(loop_den))

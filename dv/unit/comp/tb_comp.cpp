@@ -59,6 +59,7 @@ struct Expected {
   bool commit = false;
   bool swap = false;
   uint32_t dac = 0;
+  int64_t inj = 0;
   bool de_request = false;
   int bank = 0;
   std::vector<int> counts;
@@ -104,6 +105,7 @@ class Tb {
   bool de_[kRails] = {};
   bool down_[kRails] = {};
   bool de_en_[kRails] = {};
+  int64_t inj_[kRails] = {};  // tel_inj, signed
   uint64_t pwm_other_[kRails] = {};  // PWM bus bits below DE_EN, ignored by lvr_comp
   bool efe_valid_ = false;
   int efe_rail_ = 0;
@@ -139,6 +141,7 @@ class Tb {
       de_[r] = false;
       down_[r] = false;
       de_en_[r] = false;
+      inj_[r] = 0;
       pwm_other_[r] = 0;
     }
     efe_valid_ = false;
@@ -250,6 +253,7 @@ class Tb {
       put_bits(top_->ref_down, r, 1, down_[r]);
       put_bits(top_->reg_cfg_pwm, r * kCfgPwmW, kDeEnBit, pwm_other_[r]);
       put_bits(top_->reg_cfg_pwm, r * kCfgPwmW + kDeEnBit, 1, de_en_[r]);
+      put_bits(top_->tel_inj, r * kErrW, kErrW, uint64_t(inj_[r]) & ((1u << kErrW) - 1));
     }
   }
 
@@ -371,6 +375,7 @@ class Tb {
     }
     x.hold = hold_[r];
     x.dac = dac_[r];
+    x.inj = inj_[r];
     x.de_request = comp_de_request(de_[r], down_[r], de_en_[r]);
     x.commit = commit_armed_[r];
     x.swap = swap_taken;
@@ -413,6 +418,8 @@ class Tb {
     const bool run = top_->comp_run;
     const bool commit = top_->comp_commit;
     const bool swap = top_->comp_swap;
+    const bool start = top_->comp_start;
+    const uint32_t preset_u = top_->comp_preset;
 
     std::set<uint32_t> ceilings;
     for (const auto& h : ceiling_hist_[r])
@@ -428,6 +435,7 @@ class Tb {
     ctx.swap = x.swap;
     ctx.start = x.taken.start;
     ctx.dac = x.dac;
+    ctx.inj = x.inj;
     ctx.de_request = x.de_request;
 
     std::vector<Hypothesis> next;
@@ -452,7 +460,8 @@ class Tb {
             fallback = h;
             have_fallback = true;
           }
-          if (h.rec.u == u && h.rec.run == run && h.rec.commit == commit && h.rec.swap == swap) {
+          if (h.rec.u == u && h.rec.run == run && h.rec.commit == commit && h.rec.swap == swap &&
+              h.rec.start == start && h.rec.preset_u == preset_u) {
             bool dup = false;
             for (const auto& o : next) dup = dup || (o.used == h.used && same_state(o.state, h.state));
             if (!dup && next.size() < 64) next.push_back(h);
@@ -466,10 +475,10 @@ class Tb {
       char text[400];
       std::snprintf(text, sizeof text,
                     "rail %d boundary %" PRIu64 " e=%" PRId64
-                    " bank=%d count=%d dac=%u request=%d preset=%d: expected u=%u run=%d commit=%d swap=%d, seen u=%u "
-                    "run=%d commit=%d swap=%d",
-                    r, x.boundary, ctx.e, x.bank, fallback.used, x.dac, x.de_request, e.preset, e.u, e.run, e.commit,
-                    e.swap, u, run, commit, swap);
+                    " inj=%" PRId64 " bank=%d count=%d dac=%u request=%d preset=%d: expected u=%u run=%d commit=%d "
+                    "swap=%d start=%d preset_u=%u, seen u=%u run=%d commit=%d swap=%d start=%d preset_u=%u",
+                    r, x.boundary, ctx.e, ctx.inj, x.bank, fallback.used, x.dac, x.de_request, e.preset, e.u, e.run,
+                    e.commit, e.swap, e.start, e.preset_u, u, run, commit, swap, start, preset_u);
       error(text);
       for (int b = 0; b < 2; b++)
         for (int count = 1; count <= kPhases; count++)
@@ -1099,6 +1108,7 @@ struct PresetStep {
   bool de = false, down = false, de_en = false;
   bool run = true;
   uint32_t ceiling = 0x3FFFF;
+  int64_t inj = 0;
   int stop_at = -1;
   int stop_length = 0;
 };
@@ -1113,11 +1123,16 @@ static int64_t clip(int64_t value, int64_t lo, int64_t hi) { return std::min(std
 static constexpr int64_t kAcc40 = int64_t(1) << 39;
 
 // Integrator and output of a sample with no derivative term and clear clamp
-// flags, straight from the arithmetic of the specification
-static int64_t spec_integrator(const Bank& bank, int64_t start, int64_t e) {
+// flags, straight from the arithmetic of the specification. The upper
+// integrator limit is the lower of INT_MAX and the output's upper clamp.
+static int64_t spec_integrator(const Bank& bank, int64_t start, int64_t e, uint32_t ceiling) {
   const int64_t i_c = clip(start + bank.ki * e, -kAcc40, kAcc40 - 1);
-  return clip(i_c, bank.int_min * 4096, bank.int_max * 4096);
+  const int64_t u_hi = std::min<int64_t>(bank.u_max, ceiling);
+  const int64_t hi = std::min<int64_t>(bank.int_max, u_hi) * 4096;
+  return std::min(std::max(i_c, bank.int_min * 4096), hi);
 }
+
+static int64_t spec_context_error(int64_t e, int64_t inj) { return clip(e + inj, -(1 << 17), (1 << 17) - 1); }
 
 static uint32_t spec_output(const Bank& bank, int64_t e, int64_t integ, uint32_t ceiling) {
   const int64_t pd = clip(bank.kp * e, -kAcc40, kAcc40 - 1);
@@ -1130,6 +1145,7 @@ static uint32_t spec_output(const Bank& bank, int64_t e, int64_t integ, uint32_t
 struct PresetFigures {
   unsigned checked = 0;  // records compared with the independent expectation
   unsigned presets = 0;  // samples where the schedule calls for a preset
+  unsigned restores = 0; // samples that return to diode emulation
   double worst_start_error = 0;  // largest |u - 4.096 d| of a start with e = 0
   unsigned starts_at_zero = 0;
 };
@@ -1161,6 +1177,7 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
         tb.down_[r] = step.down;
         tb.de_en_[r] = step.de_en;
         tb.ceiling_[r] = step.ceiling;
+        tb.inj_[r] = step.inj;
         tb.sample(r, step.e);
       }
       if (step.stop_at >= 0 && c == step.stop_at) tb.run_[r] = false;
@@ -1179,7 +1196,8 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
   }
   const bool flat_gains = bank.ki == 0 && bank.kd == 0;
   bool running = false, request_before = false;
-  int64_t integ = 0;
+  int64_t integ = 0, integ_de = 0;
+  uint32_t dac_before = 0;
   for (size_t k = 0; k < steps.size(); k++) {
     const PresetStep& step = steps[k];
     const size_t idx = base + k;
@@ -1195,20 +1213,29 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
     const bool request = step.de || (step.de_en && !step.down);
     const bool first = !running;
     const bool preset = first || (request_before && !request);
+    const bool restore = !first && !request_before && request;
+    const int64_t e = spec_context_error(step.e, step.inj);
     if (preset) fig.presets++;
+    if (restore) fig.restores++;
     if (model.preset != preset)
       tb.error(where + "model preset=" + std::to_string(model.preset) + ", schedule " + std::to_string(preset));
     if (!seen_run) tb.error(where + "run bit clear");
     const int64_t ip = int64_t(step.dac) * 16777;
-    if (first || (flat_gains && preset)) integ = spec_integrator(bank, ip, step.e);
+    if (preset) integ_de = first ? ip : integ;
+    int64_t start = integ;
+    if (preset) start = ip;
+    else if (restore) start = integ_de;
+    else if (!request) start = integ + (int64_t(step.dac) - int64_t(dac_before)) * 16777;
+    if (first || flat_gains) integ = spec_integrator(bank, start, e, step.ceiling);
+    dac_before = step.dac;
     if (first || flat_gains) {
-      const uint32_t expected = spec_output(bank, step.e, integ, step.ceiling);
+      const uint32_t expected = spec_output(bank, e, integ, step.ceiling);
       fig.checked++;
       if (seen != expected)
         tb.error(where + "dac=" + std::to_string(step.dac) + " e=" + std::to_string(step.e) + " request=" +
                  std::to_string(request) + (preset ? " preset" : "") + ": expected u=" + std::to_string(expected) +
                  ", seen u=" + std::to_string(seen));
-      if (first && step.e == 0 && step.dac != 0 && integ == ip) {
+      if (first && e == 0 && step.dac != 0 && integ == ip) {
         fig.starts_at_zero++;
         fig.worst_start_error = std::max(fig.worst_start_error, std::abs(double(seen) - 4.096 * step.dac));
       }
@@ -1222,7 +1249,8 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
 
 static std::string preset_figures(const PresetFigures& fig) {
   char text[200];
-  std::snprintf(text, sizeof text, "independent_checks=%u presets=%u", fig.checked, fig.presets);
+  std::snprintf(text, sizeof text, "independent_checks=%u presets=%u restores=%u", fig.checked, fig.presets,
+                fig.restores);
   std::string out = text;
   if (fig.starts_at_zero) {
     std::snprintf(text, sizeof text, " starts_at_zero_error=%u worst_abs_u_minus_4.096d=%.3f", fig.starts_at_zero,
@@ -1432,7 +1460,7 @@ static void test_preset_clears_clamp() {
       const size_t base = run_preset_schedule(tb, r, bank, steps, fig);
       if (tb.records_[r].size() > base + 6) {
         if (!tb.records_[r][base + 5].clamp_hi) tb.error("output before the hand-over was not clamped high");
-        const int64_t expected = spec_integrator(bank, 2500 * 16777, steps[6].e);
+        const int64_t expected = spec_integrator(bank, 2500 * 16777, steps[6].e, 0x3FFFF);
         const uint32_t u = spec_output(bank, steps[6].e, expected, 0x3FFFF);
         if (tb.rtl_u_[r][base + 6] != u)
           tb.error("hand-over after a clamp: expected u=" + std::to_string(u) + ", seen u=" +
@@ -1478,6 +1506,121 @@ static void test_stop_restart() {
   report("stop_restart", tb, preset_figures(fig) + " restarts=" + std::to_string(restarts));
 }
 
+// The DAC code moves every sample in forced conduction, up and down, then
+// stands still, then moves in diode emulation where nothing is fed forward
+static void test_slew_feedforward() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 4; variant++) {
+      PresetStep on;
+      on.dac = 3200;
+      std::vector<PresetStep> steps = steps_of(48, on);
+      steps[0].run = false;
+      int64_t dac = 3200;
+      for (size_t k = 2; k < steps.size(); k++) {
+        if (k < 16) dac -= rand_range(0, 40);
+        else if (k < 26) dac += rand_range(0, 25);
+        else if (k >= 32 && k < 40) dac += rand_range(-3, 3);
+        steps[k].dac = uint32_t(clip(dac, 0, 8191));
+        steps[k].e = rand_range(-600, 600);
+        steps[k].de = k >= 36;
+      }
+      // The last variant walks the code from the top of the range to zero
+      if (variant == 3)
+        for (size_t k = 1; k < steps.size(); k++) steps[k].dac = uint32_t(k < 20 ? 8191 - 400 * (k - 1) : 0);
+      run_preset_schedule(tb, r, variant == 0 ? flat_bank() : full_bank(), steps, fig);
+    }
+  tb.finish();
+  report("slew_feedforward", tb, preset_figures(fig));
+}
+
+// Forced conduction through ref_down with DE_EN set, then back to diode
+// emulation, which restores the integrator kept when the rail left it
+static void test_return_to_de() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 4; variant++) {
+      PresetStep on;
+      on.dac = 4000;
+      on.de_en = true;
+      std::vector<PresetStep> steps = steps_of(40, on);
+      steps[0].run = false;
+      steps[1].de = true;  // soft-start
+      for (size_t k = 1; k < steps.size(); k++) steps[k].e = rand_range(-900, 900);
+      // Two down-slews, the second one returning straight after one sample
+      for (size_t k = 8; k < 20; k++) {
+        steps[k].down = true;
+        steps[k].dac = uint32_t(4000 - 30 * (k - 7));
+      }
+      for (size_t k = 20; k < steps.size(); k++) steps[k].dac = 3640;
+      steps[28].down = true;
+      if (variant == 3) steps[20].ceiling = 1000;  // the restored value meets the ceiling
+      run_preset_schedule(tb, r, variant == 0 ? flat_bank() : full_bank(), steps, fig);
+    }
+  tb.finish();
+  if (fig.restores == 0) tb.error("no return to diode emulation was produced");
+  report("return_to_de", tb, preset_figures(fig));
+}
+
+// Injected error: small values, values that saturate the context error and
+// the same stream with zero injection
+static void test_injection() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  unsigned saturated = 0;
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 4; variant++) {
+      PresetStep on;
+      on.dac = 2400;
+      std::vector<PresetStep> steps = steps_of(30, on);
+      steps[0].run = false;
+      for (size_t k = 1; k < steps.size(); k++) {
+        steps[k].e = rand_range(-4000, 4000);
+        steps[k].inj = variant == 1 ? 0 : rand_range(-2000, 2000);
+        if (variant >= 2 && k % 5 == 0) {
+          steps[k].e = (k % 10 ? 1 : -1) * rand_range(90000, 131071);
+          steps[k].inj = (k % 10 ? 1 : -1) * rand_range(60000, 131071);
+          saturated++;
+        }
+      }
+      run_preset_schedule(tb, r, variant == 0 || variant == 2 ? flat_bank() : full_bank(), steps, fig);
+    }
+  tb.finish();
+  unsigned dsat = 0;
+  for (int r = 0; r < kRails; r++) dsat += tb.dsat_rtl_[r];
+  if (dsat < saturated) tb.error("fewer comp_dsat pulses than saturated context errors");
+  report("injection", tb, preset_figures(fig) + " saturated_sums=" + std::to_string(saturated));
+}
+
+// The integrator never rises above the output's upper clamp: a start preset
+// above the ceiling, and a ceiling that falls under a running integrator
+static void test_integrator_ceiling() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 4; variant++) {
+      Bank bank = variant < 2 ? flat_bank() : full_bank();
+      PresetStep on;
+      on.dac = 3000;  // preset 12288 u
+      std::vector<PresetStep> steps = steps_of(30, on);
+      steps[0].run = false;
+      for (size_t k = 1; k < steps.size(); k++) {
+        steps[k].e = rand_range(0, 1500);
+        steps[k].ceiling = k < 10 ? (variant % 2 ? 9000 : 0x3FFFF) : uint32_t(11000 - 200 * (k - 10));
+      }
+      if (variant % 2) bank.u_max = 10000;
+      run_preset_schedule(tb, r, bank, steps, fig);
+    }
+  tb.finish();
+  report("integrator_ceiling", tb, preset_figures(fig));
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::string trace = "comp_trace.txt";
@@ -1519,6 +1662,11 @@ int main(int argc, char** argv) {
     test_preset_clears_clamp();
   }
   if (want("stop_restart")) test_stop_restart();
+  rng.seed(seed + 30);
+  if (want("slew")) test_slew_feedforward();
+  if (want("return")) test_return_to_de();
+  if (want("injection")) test_injection();
+  if (want("integrator_ceiling")) test_integrator_ceiling();
 
   // Latency summary over every record of every test
   std::printf("  comp_%s_latency: records=%u boundary_wait=%d..%d record_delay=%d swap_ready_latency_max=%" PRIu64

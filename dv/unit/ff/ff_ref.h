@@ -1,6 +1,7 @@
 // Feed-forward arithmetic written from the interface specification
 #pragma once
 #include <cstdint>
+#include <vector>
 
 namespace ffref {
 
@@ -37,5 +38,51 @@ inline uint64_t ton(unsigned u, uint64_t s) { return usat((uint64_t(u) * s) >> 1
 inline uint64_t ceiling(unsigned vin, unsigned dmax) {
   return usat((uint64_t(vin) * dmax * 5243) >> 16, 18);
 }
+
+// Command filter of one rail: mean of the last 2^k run commands
+class Filter {
+ public:
+  void reset(unsigned filt) {
+    hist_.assign(15, 0);
+    k_ = length_log2(filt);
+    refill_ = pending_ = false;
+  }
+
+  // Fill port: the next run record after this cycle fills with v
+  void fill(uint64_t v) {
+    pending_ = true;
+    pending_u_ = v;
+  }
+
+  uint64_t step(uint64_t u, bool run, bool commit, unsigned bus_filt, bool start, uint64_t preset) {
+    if (commit) {
+      const unsigned k = length_log2(bus_filt);
+      if (k != k_) refill_ = true;
+      k_ = k;
+    }
+    if (!run) return 0;
+    const uint64_t len = uint64_t(1) << k_;
+    bool fill = true;
+    uint64_t v = 0;
+    if (start) v = preset;
+    else if (pending_) v = pending_u_;
+    else if (refill_) v = u;
+    else fill = false;
+    if (fill) hist_.assign(15, v);
+    uint64_t sum = u + (len >> 1);
+    for (uint64_t i = 0; i + 1 < len; i++) sum += hist_[i];
+    hist_.insert(hist_.begin(), u);
+    hist_.pop_back();
+    refill_ = pending_ = false;
+    return sum >> k_;
+  }
+
+ private:
+  static unsigned length_log2(unsigned filt) { return filt > 4 ? 4 : filt; }
+  std::vector<uint64_t> hist_ = std::vector<uint64_t>(15, 0);
+  unsigned k_ = 4;
+  bool refill_ = false, pending_ = false;
+  uint64_t pending_u_ = 0;
+};
 
 }  // namespace ffref

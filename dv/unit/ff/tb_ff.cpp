@@ -13,7 +13,7 @@
 namespace {
 
 const int kRails = 2;
-const int kCfgW = 45;
+const int kCfgW = 48;
 const int kRecordLatency = 3;
 const int kVinDelay = 16;
 const int kCommitDelay = 10;
@@ -25,6 +25,7 @@ struct Cfg {
   uint64_t recip = 0x6D3A0;
   unsigned period = 400;
   unsigned dmax = 922;
+  unsigned filt = 4;
 };
 
 struct Expect {
@@ -46,6 +47,7 @@ class Bench {
     step_clock();
     dut_.rst_n = 1;
     dut_.eval();
+    for (int r = 0; r < kRails; r++) filter_[r].reset(bus_[r].filt);
   }
 
   ~Bench() { dut_.final(); }
@@ -84,6 +86,7 @@ class Bench {
     expect_.clear();
     for (int r = 0; r < kRails; r++) {
       act_[r] = bus_[r];
+      filter_[r].reset(bus_[r].filt);
       vin_code_[r] = 0;
       vin_old_[r] = 0;
       vin_cycle_[r] = -100;
@@ -107,18 +110,34 @@ class Bench {
     vin_pending_ = true;
   }
 
+  // Fill port pulse for this cycle
+  void fill(int rail, unsigned value) {
+    dut_.nlt_fill |= 1u << rail;
+    put_u(rail, value);
+    fill_pending_[rail] = true;
+    fill_value_[rail] = value;
+  }
+
   // Queue a compensator record for this cycle with the expected on-time
-  void record(int rail, unsigned u, bool commit, bool swap, bool run) {
+  void record(int rail, unsigned u, bool commit, bool swap, bool run, bool start = false, unsigned preset = 0) {
     dut_.comp_valid = 1;
     dut_.comp_rail = rail;
     dut_.comp_u = u;
     dut_.comp_commit = commit;
     dut_.comp_swap = swap;
     dut_.comp_run = run;
+    dut_.comp_start = start;
+    dut_.comp_preset = preset;
+    // lvr_comp sends one rail's records at least 12 cycles apart; the
+    // command filter needs two
+    if (cycle_ - last_record_[rail] < 2) fail("bench error: records of one rail in consecutive cycles");
+    last_record_[rail] = cycle_;
     if (commit) act_[rail] = bus_[rail];
-    const uint64_t a = expected_ton(rail, u, vin_code_[rail]);
+    const uint64_t uf = filter_[rail].step(u, run, commit, act_[rail].filt, start, preset);
+    last_filt_u_ = uf;
+    const uint64_t a = expected_ton(rail, uf, vin_code_[rail]);
     uint64_t b = a;
-    if (cycle_ - vin_cycle_[rail] < kVinDelay) b = expected_ton(rail, u, vin_old_[rail]);
+    if (cycle_ - vin_cycle_[rail] < kVinDelay) b = expected_ton(rail, uf, vin_old_[rail]);
     expect_.push_back({cycle_, cycle_ + kRecordLatency - 1, unsigned(rail), commit, swap, run, a, b});
   }
 
@@ -130,7 +149,19 @@ class Bench {
 
   void tick() {
     apply_cfg();
+    dut_.eval();
+    if (dut_.comp_valid && dut_.ff_filt_u != last_filt_u_) {
+      char buf[120];
+      std::snprintf(buf, sizeof buf, "ff_filt_u %u, expected %llu at cycle %ld", unsigned(dut_.ff_filt_u),
+                    (unsigned long long)last_filt_u_, cycle_);
+      fail(buf);
+    }
     step_clock();
+    for (int r = 0; r < kRails; r++)
+      if (fill_pending_[r]) {
+        filter_[r].fill(fill_value_[r]);
+        fill_pending_[r] = false;
+      }
     if (vin_pending_) {
       vin_old_[vin_next_rail_] = vin_code_[vin_next_rail_];
       vin_code_[vin_next_rail_] = vin_next_code_;
@@ -189,6 +220,15 @@ class Bench {
       set_bits(base + 1, 23, bus_[r].recip);
       set_bits(base + 24, 11, bus_[r].period);
       set_bits(base + 35, 10, bus_[r].dmax);
+      set_bits(base + 45, 3, bus_[r].filt);
+    }
+  }
+
+  void put_u(int rail, unsigned value) {
+    for (int i = 0; i < 18; i++) {
+      const int bit = rail * 18 + i;
+      const uint64_t mask = uint64_t(1) << bit;
+      dut_.nlt_fill_u = ((value >> i) & 1) ? (dut_.nlt_fill_u | mask) : (dut_.nlt_fill_u & ~mask);
     }
   }
 
@@ -199,6 +239,10 @@ class Bench {
     dut_.comp_swap = 0;
     dut_.comp_run = 0;
     dut_.comp_u = 0;
+    dut_.comp_start = 0;
+    dut_.comp_preset = 0;
+    dut_.nlt_fill = 0;
+    dut_.nlt_fill_u = 0;
   }
 
   void step_clock() {
@@ -248,6 +292,11 @@ class Bench {
   unsigned vin_next_code_ = 0;
   std::deque<Expect> expect_;
   long measured_latency_ = -1;
+  ffref::Filter filter_[kRails];
+  bool fill_pending_[kRails] = {false, false};
+  unsigned fill_value_[kRails] = {0, 0};
+  uint64_t last_filt_u_ = 0;
+  long last_record_[kRails] = {-10, -10};
 };
 
 std::vector<unsigned> u_values(std::mt19937& rng) {
@@ -261,7 +310,7 @@ void commit(Bench& b, int rail, const Cfg& cfg, unsigned u) {
   b.set_cfg(rail, cfg);
   b.ticks(kCommitDelay);
   b.record(rail, u, true, false, true);
-  b.tick();
+  b.ticks(2);
 }
 
 void test_ceiling_before_vin(Bench& b) {
@@ -317,7 +366,7 @@ void test_ton_disabled(Bench& b) {
       commit(b, 0, c, b.draw() & 0x3FFFF);
       for (unsigned u : u_values(b.rng())) {
         b.record(0, u, false, false, true);
-        b.tick();
+        b.ticks(2);
       }
     }
   }
@@ -353,11 +402,11 @@ void test_commit_switch(Bench& b) {
       b.tick();
     }
     b.record(0, 123456, true, true, true);
-    b.tick();
+    b.ticks(2);
     // Scales still in flight for the old values must not land after the switch
     for (int i = 0; i < 4; i++) {
       b.record(0, 123456, false, false, true);
-      b.tick();
+      b.ticks(2);
     }
     b.record(1, 123456, false, false, true);
     b.tick();
@@ -395,7 +444,7 @@ void test_vin_update(Bench& b) {
     // Records in the settling window may see either value; later ones the new
     for (int i = 1; i < kVinDelay + 8; i++) {
       b.record(0, 150000, false, false, true);
-      b.tick();
+      b.ticks(2);
     }
   }
   // Vin samples every cycle for one rail, then a settled record
@@ -437,7 +486,7 @@ void test_reset_mid_traffic(Bench& b) {
   b.ticks(kVinDelay);
   for (unsigned u : {1000u, 100000u, 262143u}) {
     b.record(1, u, false, false, true);
-    b.tick();
+    b.ticks(2);
   }
   b.end();
 }
@@ -478,6 +527,138 @@ void test_ceiling(Bench& b) {
   std::printf("ff_ceiling: settled within %u cycles of the last Vin sample\n", worst_wait);
 }
 
+// Every length, with records of both rails interleaved and some that did
+// not run; the reserved codes 5 to 7 act as 16
+void test_filter_lengths(Bench& b) {
+  b.begin("ff_filter_lengths");
+  b.vin(0, 2400);
+  b.tick();
+  b.vin(1, 2300);
+  b.tick();
+  b.ticks(kVinDelay);
+  int records = 0;
+  for (unsigned filt = 0; filt < 8; filt++) {
+    for (int r = 0; r < kRails; r++) {
+      Cfg c;
+      c.filt = (filt + 3 * r) & 7;
+      commit(b, r, c, b.draw() & 0x3FFFF);
+    }
+    for (int i = 0; i < 40; i++) {
+      for (int r = 0; r < kRails; r++) {
+        const bool run = (b.draw() % 8) != 0;
+        unsigned u = 120000 + (b.draw() % 2000);
+        if (i % 13 == 0) u = b.draw() & 0x3FFFF;
+        b.record(r, u, false, false, run);
+        b.ticks(2);
+        records++;
+      }
+    }
+  }
+  b.end();
+  std::printf("ff_filter_lengths: %d records\n", records);
+}
+
+// A start record fills the history with the preset command; records that
+// did not run before it never enter
+void test_filter_start(Bench& b) {
+  b.begin("ff_filter_start");
+  Cfg c;
+  commit(b, 0, c, 50000);
+  commit(b, 1, c, 50000);
+  for (int round = 0; round < 6; round++) {
+    const int r = round % kRails;
+    for (int i = 0; i < 20; i++) {
+      b.record(r, 0, false, false, false);
+      b.ticks(2);
+    }
+    const unsigned preset = b.draw() % 33000;
+    b.record(r, preset + (b.draw() % 600), round == 3, false, true, true, preset);
+    b.ticks(2);
+    for (int i = 0; i < 20; i++) {
+      b.record(r, preset + (b.draw() % 900), false, false, true);
+      b.ticks(2);
+    }
+  }
+  b.end();
+}
+
+// The fill port: a pulse in the cycle of a record fills from the next one
+// on, a later pulse replaces the value, and a start wins over it
+void test_filter_fill_port(Bench& b) {
+  b.begin("ff_filter_fill_port");
+  for (int r = 0; r < kRails; r++) {
+    for (int i = 0; i < 20; i++) {
+      b.record(r, 80000 + (b.draw() % 500), false, false, true);
+      b.ticks(2);
+    }
+    b.fill(r, 150000);
+    b.tick();
+    b.record(r, 151000, false, false, true);
+    b.ticks(2);
+    b.fill(r, 40000);
+    b.record(r, 41000, false, false, true);
+    b.ticks(2);
+    b.record(r, 41000, false, false, true);
+    b.ticks(2);
+    b.fill(r, 10000);
+    b.tick();
+    b.fill(r, 20000);
+    b.tick();
+    b.record(r, 0, false, false, false);
+    b.ticks(2);
+    b.record(r, 21000, false, false, true);
+    b.ticks(2);
+    b.fill(r, 99999);
+    b.tick();
+    b.record(r, 30000, false, false, true, true, 30001);
+    b.ticks(2);
+    b.record(r, 30000, false, false, true);
+    b.ticks(2);
+  }
+  b.end();
+}
+
+// A length change on a record that did not run refills at the next run
+// record, and a change back before it still refills
+void test_filter_length_change(Bench& b) {
+  b.begin("ff_filter_length_change");
+  for (int r = 0; r < kRails; r++) {
+    Cfg c;
+    c.filt = 4;
+    commit(b, r, c, 100000);
+    for (int i = 0; i < 20; i++) {
+      b.record(r, 100000 + (b.draw() % 3000), false, false, true);
+      b.ticks(2);
+    }
+    c.filt = 2;
+    b.set_cfg(r, c);
+    b.ticks(kCommitDelay);
+    b.record(r, 0, true, false, false);
+    b.ticks(2);
+    b.record(r, 90000, false, false, true);
+    b.ticks(2);
+    for (int i = 0; i < 6; i++) {
+      b.record(r, 90000 + (b.draw() % 3000), false, false, true);
+      b.ticks(2);
+    }
+    c.filt = 3;
+    b.set_cfg(r, c);
+    b.ticks(kCommitDelay);
+    b.record(r, 0, true, false, false);
+    b.ticks(2);
+    c.filt = 2;
+    b.set_cfg(r, c);
+    b.ticks(kCommitDelay);
+    b.record(r, 0, true, false, false);
+    b.ticks(2);
+    b.record(r, 70000, false, false, true);
+    b.ticks(2);
+    b.record(r, 72000, false, false, true);
+    b.ticks(2);
+  }
+  b.end();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -492,5 +673,9 @@ int main(int argc, char** argv) {
   test_vin_update(bench);
   test_reset_mid_traffic(bench);
   test_ceiling(bench);
+  test_filter_lengths(bench);
+  test_filter_start(bench);
+  test_filter_fill_port(bench);
+  test_filter_length_change(bench);
   return 0;
 }

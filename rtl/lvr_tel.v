@@ -168,11 +168,24 @@ module lvr_tel #(
   wire tel_wr_status = tel_glb_wr && (tel_word[3:0] == G_STATUS);
   wire tel_wr_mask = tel_glb_wr && (tel_word[3:0] == G_MASK);
   wire tel_cmd_snap = tel_wr_cmd && reg_tel_wdata[0];
-  wire tel_cmd_start = tel_wr_cmd && reg_tel_wdata[1];
-  wire tel_cmd_abort = tel_wr_cmd && reg_tel_wdata[2];
+
+  // The start and abort commands act one cycle after their write, which keeps
+  // the APB address off the loop identification's state paths.
+  reg tel_cmd_start;
+  reg tel_cmd_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tel_cmd_start <= 1'b0;
+      tel_cmd_abort <= 1'b0;
+    end else begin
+      tel_cmd_start <= tel_wr_cmd && reg_tel_wdata[1];
+      tel_cmd_abort <= tel_wr_cmd && reg_tel_wdata[2];
+    end
+  end
 
   // Snapshot request, taken at the next frame start
-  reg tel_snap_pending;
+  reg  tel_snap_pending;
   wire tel_snap_take = tel_frame_start && tel_snap_pending;
 
   always @(posedge clk or negedge rst_n) begin

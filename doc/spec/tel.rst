@@ -1,11 +1,13 @@
 lvr_tel measures each rail's output voltage, output current, input voltage
 and the two powers, and identifies the loop gain of one rail at a time with a
-sine injection. All of its arithmetic runs on one time-shared datapath: an
-18x18 signed multiplier in two stages, followed by one 40-bit adder that
-accumulates into a small set of flop registers. A sequencer walks a fixed
-list of operations once per **frame** of 128 cycles, and loop-identification
-work, which must keep pace with the error samples, takes the datapath first
-whenever it has something to do.
+sine injection. The sums, products and the energy all run on one
+time-shared datapath: an 18x18 signed multiplier in two stages, followed by
+one 40-bit adder that accumulates into flop registers. A sequencer walks a
+fixed list of operations once per **frame** of 128 cycles, and
+loop-identification work, which must keep pace with the error samples, takes
+the datapath first whenever it has something to do. Only a few narrow
+operands have adders of their own: the Vout sample, 20 x Vin, the NCO's
+phase step and the compensator input ``c``.
 
 Telemetry
 ^^^^^^^^^
@@ -197,10 +199,11 @@ Measurement sequence
 """"""""""""""""""""
 
 Write LID_CFG, LID_FREQ and LID_AMP, then 1 to TEL_CMD.LID_START. The start
-is taken only in state IDLE. It latches LID_CFG.RAIL as the measured rail,
-sets ``ph`` and ``w`` to zero and enters ARM, and the datapath computes
-``inj(0)``. The first ``efe_valid`` of the rail in a cycle at least 8 cycles
-after the start's access phase is sample 0, and the state becomes RUN.
+acts in the cycle after its access phase and is taken only in state IDLE. It
+latches LID_CFG.RAIL as the measured rail, sets ``ph`` and ``w`` to zero and
+enters ARM, and the datapath computes ``inj(0)``. The first ``efe_valid`` of
+the rail in a cycle at least 9 cycles after the start's access phase is
+sample 0, and the state becomes RUN.
 
 In RUN, let ``ph_n`` and ``w_n`` be the NCO state for sample n. In the cycle
 of the sample's ``efe_valid``:
@@ -251,7 +254,8 @@ cause  name      condition
 2      STOP      ``prot_run[r]`` is low
 3      SWAP      ``comp_swap_taken[r]``: the rail took a bank swap
 4      NLT       ``nlt_hold[r]`` is high
-5      SOFTWARE  1 written to TEL_CMD.LID_ABORT
+5      SOFTWARE  1 written to TEL_CMD.LID_ABORT, in the cycle after the
+                 access phase
 6      LENGTH    the 2^22-th sample in RUN
 7      OVERRUN   an ``efe_valid`` of the rail before the injection for it is
                  ready (samples less than 6 cycles apart)

@@ -52,7 +52,14 @@ module lvr_tel_chk #(
   wire [1:0] nlt_all = 2'(nlt_hold);
   wire fault = |fault_all[lid_rail*7+:7];
   wire stop = !run_all[lid_rail];
-  wire sw_abort = reg_tel_wr && (reg_tel_addr[11:2] == 10'h010) && reg_tel_wdata[2];
+  logic sw_abort;
+
+  // A software abort acts in the cycle after its write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sw_abort <= 1'b0;
+    else sw_abort <= reg_tel_wr && (reg_tel_addr[11:2] == 10'h010) && reg_tel_wdata[2];
+  end
+
   wire any_abort = fault || stop || swap_all[lid_rail] || nlt_all[lid_rail] || sw_abort;
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail

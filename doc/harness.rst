@@ -203,14 +203,14 @@ and the per-pulse check rely on period starts rebuilt from the monitor, and
 the per-pulse check does not follow the sigma-delta accumulator.
 
 The loop model of the coefficient design counts the wait for the next
-period start but not the averaging of each phase's on-time over its own
-period, which adds about half a period of delay, nor the 16-sample command
-average ahead of feed-forward. With the average the committed sets keep
-their crossover but have 49 to 50 degrees of phase margin and 18 to 21 dB of
-gain margin. A set designed with the average in the model gave 52 to 54
-degrees, but the restart into a pre-biased, loaded output then failed on the
-large build, so the committed sets stay. With the harness
-coefficients the loop is slow next to diode-emulation start-up: a rail
-started into a load at the default soft-start slew falls behind its ramp.
-Undervoltage is not judged during soft-start, so the rail still reaches ON,
-and the integrator preset at the end of soft-start takes up the difference.
+period start and the command filter at its reset length of 16, but not the
+averaging of each phase's on-time over its own period, which adds about
+half a period of delay. The committed sets have 52 to 54 degrees of phase
+margin in that model. The model is of forced continuous conduction only. In
+diode emulation at light load the gain from on-time to output is different,
+and the loop there is slower and less damped than the margins suggest.
+With the harness coefficients the loop is slow next to diode-emulation
+start-up: a rail started into a load at the default soft-start slew falls
+behind its ramp. Undervoltage is not judged during soft-start, so the rail
+still reaches ON, and the integrator preset at the end of soft-start takes
+up the difference.

@@ -174,8 +174,10 @@ vin_uv_during_softstart        Vin at 7 V during soft-start with retry: the
 integrator_clamp_max_duty      Vin falls under a 1.2 V setpoint at 20% load,
                                10 mV at a time below 1.5 V, until u clamps at
                                the duty ceiling (RAIL_STATUS and
-                               ``comp_clamp_hi``), then returns at 50 mV/us;
-                               the output settles within 0.5 mV. Then a
+                               ``comp_clamp_hi``), then returns in 5 mV steps
+                               at 5 mV/us to 1.5 V, so that feed-forward's lag
+                               adds no line transient of its own, and later
+                               to 12 V; the output settles within 0.5 mV. Then a
                                reference step of the same size (setpoint
                                lowered by the sag, then raised back at the
                                largest REF_SLEW): the overshoot after the
@@ -256,6 +258,90 @@ softstop_forced_conduction     soft-stop from 0.75 V at no load, once with
                                and below 30 mV at the end
 =============================  ================================================
 
+Current path
+------------
+
+The current-path tests run every rail of the build, the large build with
+phases 0-11 on rail 0 and 12-15 on rail 1. A rail's per-phase full scale
+is its full load divided by its phase count (25, 50 and 40 A). The current
+limits come from the requirements: target 3's 2% of per-phase full scale in
+200 us, and target 4's 0.5% of full scale for every current the block
+reports, since the totals and ``isn_phase_i`` feed telemetry.
+
+=============================  ================================================
+test                           checks
+=============================  ================================================
+target3_pS_lLLL                plus and minus 10% DCR drawn per phase from
+                               seed S (11, 12, 13, both signs on every rail)
+                               at 10 and 100% load: with BAL_CTRL.EN clear
+                               the imbalance settles for 300 us, then EN is
+                               committed and the plant's period-average phase
+                               currents are taken every switching period for
+                               300 us. Every phase must be within 2% of
+                               per-phase full scale of its rail's mean from
+                               200 us on. Prints the imbalance before, the
+                               settling time and the worst deviation after
+                               200 us
+isn_shed_fault_readd           one phase per rail shed by PHASE_EN at 50%
+                               load, a step to 20%, phase overcurrent
+                               (hiccup) from a phase whose monitor reads full
+                               scale, restart, re-add and a step to 80%:
+                               after each, the 20 us means of the totals and
+                               of ``isn_phase_i`` against the plant, the
+                               count against the phases that switch, no
+                               current held by a phase that does not switch,
+                               and total and count zero while the rail waits
+isn_de_body_diode,             DE_EN at 2% load, 12 V to 0.75 V, with the
+isn_de_synchronous             0.6 V body diode and with VF = 0 against a
+                               plant with synchronous diode emulation: every
+                               diode-emulation record's ``isn_avg`` against
+                               the plant's average over that pulse's period,
+                               within 0.5% of per-phase full scale. Prints
+                               the error that d Vin / Vout alone would give
+oc_phase_2mhz_0v5,             PWM_PERIOD 200 at 0.5 V and 1333 at 0.75 V,
+oc_phase_300khz                50% load, one phase's current monitor reading
+                               full scale against the reset PROT_OC (60 A
+                               with the predicted ripple, count 3): every
+                               cut lands on the delay line's
+                               edges (a pulse in flight falls by edge K + 2
+                               or at MIN_ON, otherwise the phase does not
+                               rise for one period), a cut pulse reports the
+                               on-time the pins show, and the fault comes
+                               with the third event in a row and latches
+toc_latch, toc_hiccup,         PROT_TOC at half of rail 0's full load and a
+toc_retry                      ramp to 70%: capture above the limit,
+                               FIRST_FAULT total overcurrent alone; latch
+                               stays latched, hiccup keeps restarting and
+                               stays up once the load is under the limit,
+                               retry latches after three restarts
+ot_top                         one sensor one code over OT_TH latches the
+                               rail with its code and sensor captured and the
+                               totals empty; at the release code the rail
+                               does not start, one code below it does
+two_classes_oc_uv,             a current sample moved so that its phase
+two_classes_oc_ov              overcurrent (count 1) is decided in the same
+                               cycle as a saturated error sample (UV or OV):
+                               both STATUS bits, FIRST_FAULT both, both
+                               captures, latch wins over hiccup
+isn_err_unexpected             a sample of a phase that did not pulse, and a
+                               repeated sample: ISN_UNEXP once each, no
+                               record, W1C clears it
+isn_err_overrun                one strobe's sample dropped: one ISN_OVERRUN
+isn_err_temp_missing           one sensor without samples from reset, with
+                               TC = 64: ISN_TEMP on every sample of its
+                               phase, none once samples arrive
+isn_err_temp_range             a sensor at code 0: ISN_TEMP on every sample,
+                               none once back in range; at 1023 the rail
+                               latches by overtemperature
+=============================  ================================================
+
+The lvr_prot unit bench checks the overcurrent rules cycle by cycle against
+the model: the predicted peak at and around the limit (no inductance, Vin
+at or below Vout, a retirement, the widest products), the cut exactly 4
+cycles after the record, the consecutive count of the specification's
+example with a non-event and a start in between, and total overcurrent
+with the total and limit of the cycle after the pulse.
+
 Cover points
 ------------
 
@@ -278,7 +364,11 @@ checked by reading the logs. It is not yet collected as functional coverage.
   two rails' samples at the top of the large build;
 * every command filter length, a start into a pre-biased output at each,
   and a length change while running;
-* the overvoltage hold ended by its time limit.
+* the overvoltage hold ended by its time limit;
+* every lvr_isn error event, a retirement by shed, fault and rail stop,
+  diode-emulation samples with both freewheel paths, trims at the clamp-free
+  operating points of target 3, a cut in flight and a skip, and every
+  response of total overcurrent.
 
 Not covered yet at the top by these tests: EFE_CAL, a nonzero
 loop-identification injection in the scoreboard (the monitor does not carry
@@ -301,8 +391,7 @@ Planned tests for later units
   follow the plant's input power (2.34 W per phase at a 4.69 A mid-on-time
   sample) within target 4, which fails if Pin is computed from the current
   already scaled to a period average (1.56 W).
-* Shed and re-add across load steps: the rail totals and telemetry match
-  the plant, and no phase is added and shed in a loop.
-* Target 3 with plus and minus 10% DCR mismatch.
+* Shed and re-add by the phase manager itself: no phase is added and shed
+  in a loop.
 * A large-build load step from three active phases: every mapped phase
   joins the overlap at once.

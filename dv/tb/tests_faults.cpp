@@ -168,14 +168,22 @@ LVR_TEST(integrator_clamp_max_duty) {
     c.expect(clamped && LVR_FIELD_GET(status, LVR_RAIL_STATUS_CLAMP_HI), "u not clamped high at maximum duty");
     double low = env.h.plant.rails[0].output;
     const double vin_clamp = env.h.plant.vin;
-    // Vin comes back at 50 mV/us, slow enough for feed-forward to follow
+    // Vin comes back in one-code steps at 5 mV/us to 1.5 V, where the clamp
+    // has long released. Feed-forward lags Vin by up to a switching period,
+    // so a faster return near the duty limit adds a line transient of its
+    // own (about 20 mV at 50 mV/us) to what the integrator does.
     env.h.plant.clear_extremes();
+    while (env.h.plant.vin < 1.5) {
+        env.h.plant.vin += VinAdc::kLsb;
+        env.h.run(400);
+    }
+    env.h.run(120000);
+    double overshoot = (env.h.plant.rails[0].max_output - volts) * 1e3;
     while (env.h.plant.vin < 12.0) {
         env.h.plant.vin = std::min(12.0, env.h.plant.vin + 0.1);
         env.h.run(800);
     }
     env.h.run(120000);
-    double overshoot = (env.h.plant.rails[0].max_output - volts) * 1e3;
     TestEnv::Window w = env.measure(0, 8000);
     c.expect(std::fabs(w.mean - volts) < 0.5e-3, "output did not settle after the release");
 
@@ -433,9 +441,15 @@ LVR_TEST(ov_hold_stalled_stream) {
     }, 1000);
     off_after = env.h.cycle - end;
     bool latched = env.wait_state(0, LVR_SEQ_LATCHED, 100);
-    uint64_t rises_before = env.h.total_pulses();
+    auto rail0_pulses = [&] {
+        uint64_t n = 0;
+        for (int p = 0; p < kPhases; ++p)
+            if (env.h.phase_rail[p] == 0) n += env.h.pulse_count(p);
+        return n;
+    };
+    uint64_t rises_before = rail0_pulses();
     env.h.run(20000);
-    bool quiet = true;
+    bool quiet = rail0_pulses() == rises_before;
     for (int p = 0; p < kPhases; ++p)
         if (env.h.phase_rail[p] == 0 && env.h.pin_drive(p)) quiet = false;
     uint32_t status = env.rail_read(0, LVR_R_STATUS);
@@ -448,7 +462,7 @@ LVR_TEST(ov_hold_stalled_stream) {
     c.expect(shutdown_seen, "prot_shutdown not high when the hold ended");
     c.expect(off && off_after <= pin_budget, fmt("phases off %.0f cycles after the hold ended", static_cast<double>(off_after)));
     c.expect(latched, "rail not LATCHED after the hold ended (response latch)");
-    c.expect(quiet && env.h.total_pulses() == rises_before, "rail 0 switched after the hold ended");
+    c.expect(quiet, "rail 0 switched after the hold ended");
     c.expect(status & LVR_STATUS_FAULT(LVR_FC_OV), "OV status not set");
     c.expect(!(status & LVR_STATUS_FAULT(LVR_FC_LOF)), "loss of feedback fired in SHUTDOWN");
     for (int r = 1; r < kRails; ++r) c.expect(env.h.rail_now[r].seq_state == kOn, "other rail left ON");

@@ -1,13 +1,10 @@
 `default_nettype none
 
-// Protection and rail sequencing. The detectors put the fault classes of
-// every rail on a two-stage pipeline, so a class decides in the second cycle
-// after its input event; phase overcurrent needs two wide products and
-// decides in the fourth. In the decision cycle each rail's sequencer gates
-// the candidates by state and picks the response, and the rail's log updates
-// the status, captures, loss counts and first fault. Phase overcurrent also
-// cuts the phase's pulse on every event and latches the phase's fault bit
-// when the class fires.
+// Protection and rail sequencing. Every fault class of every rail decides in
+// the second cycle after its input event, except phase overcurrent, whose two
+// wide products put its decision in the fourth. In the decision cycle each
+// rail's sequencer gates the candidates by state and picks the response, and
+// the rail's log updates the status, captures, loss counts and first fault.
 module lvr_prot #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6

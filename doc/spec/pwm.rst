@@ -124,8 +124,9 @@ Pulse guard
 ^^^^^^^^^^^
 
 The request of the period started in cycle M is **pending** from cycle
-M + 5 until it rises, until cycle M' + 4, the last cycle before the next
-request takes its place, or until a cycle in which the phase is not ready.
+M + 5 until it rises, until cycle M' + 4 (M' being the phase's next period
+start, whether or not that period has a request), or until a cycle in which
+the phase is not ready.
 The pulse rises at edge n + 1 (``pwm_level`` high from cycle n + 1) when, in
 cycle n,
 

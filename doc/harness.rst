@@ -32,7 +32,18 @@ through the low-side body diode (0.6 V) and stops at zero, and a negative
 current returns through the high-side body diode, so the current never
 crosses zero while the stage is off. A stage whose enable is low is off. A
 shorted high-side switch is a 5 mOhm path from Vin to the switch node that is
-there in every state.
+there in every state. A test can give the stages synchronous diode
+emulation instead, and then a positive current freewheels through the
+low-side switch and stops at zero. Each phase's inductance and DCR can be
+set on its own, which is how the balance tests make a DCR mismatch.
+
+The plant keeps running integrals from reset: every phase's charge through
+its inductor and from Vin, and each rail's energy from Vin, out of its
+phases and into its load. A test takes two snapshots and divides by the
+time between them for true mean currents and powers (Pin, Pout). It also
+notes each phase's charge at every rising edge, so the true average over
+any one switching period (from a rise to the next) is known, which the
+diode-emulation tests compare sample by sample.
 
 Each rail is an output capacitor with its ESR. The load is an electronic load
 in constant-current mode that becomes resistive below 0.3 V, so a start from
@@ -79,10 +90,17 @@ rail's converter can stall, which stops its conversions until it is resumed.
 
 The current ADC samples a phase's inductor current at each ``istrobe`` and
 delivers ``64 + I / 62.5 mA`` four cycles later. Strobes that meet queue up,
-one sample per cycle. The Vin ADC delivers each rail's code (5 mV LSB) every
-32 cycles and the temperature ADC one phase every 4 cycles (50 degrees C by
-default). Every converter can inject samples with an out-of-range channel on
-cycles its own traffic leaves free.
+one sample per cycle. For the error cases of lvr_isn a test can drop the
+sample of a phase's next strobe, deliver it twice, move a queued sample to
+a later cycle with another code, or put a sample on the port that no strobe
+caused. A per-phase offset and gain model a current monitor that reads
+wrong (an injected overcurrent is a phase reading full scale).
+
+The Vin ADC delivers each rail's code (5 mV LSB) every 32 cycles and the
+temperature ADC one phase every 4 cycles (50 degrees C by default). A
+phase's sensor can be left out or held at a fixed code (0 for a shorted
+sensor, 1023 for an open one). Every converter can inject samples with an
+out-of-range channel on cycles its own traffic leaves free.
 
 The delay line places a change of ``pwm_level`` at the clock edge where it
 changes plus the ``fine_code`` of the cycle before that edge, times 78.125
@@ -146,6 +164,26 @@ The scoreboard feeds the same stimulus to the reference model and checks:
   register that the model owns (RW, SH, BK, CMD);
 * every applied on-time against the guarded request of the command that the
   phase latched at its period start (see below).
+
+The current path has its own part of the scoreboard. The monitor passes the
+lvr_isn inputs (``iadc``, ``tadc``, ``istrobe``, ``pwm_strobe_ton``,
+``pwm_strobe_de``), the record stream, the totals, ``bal_trim``,
+``prot_oc_cut`` and the configuration buses of lvr_isn, lvr_bal and the
+overcurrent fields of lvr_prot. A cycle model of lvr_isn predicts every
+record 10 cycles after its sample or retirement enters, field by field,
+and the three event pulses one cycle after their cause. While a rail's
+Vin, DAC code, period or VF has changed within the last 16 cycles, the
+duty and period average of either factor set are accepted. From the
+records it keeps ``isn_phase_i`` (one cycle later) and each rail's total
+and count (two cycles later), and compares them in every cycle. A cycle
+model of lvr_bal takes the record stream and the totals and predicts
+``bal_trim`` in every cycle. Every sample record is also judged by the
+phase overcurrent rule: an event must raise ``prot_oc_cut`` of its phase
+exactly 4 cycles later, and one that completes the programmed count on a
+running rail must show phase overcurrent in STATUS and the phase fault 5
+cycles later. The per-pulse check adds the phase's trim of the cycles
+around the period start to the command, and skips a pulse that an
+overcurrent cut may have shortened.
 
 A record that is due and never arrives is an error at the end of the test.
 The monitor does not carry the loop-identification injection (``tel_inj``),

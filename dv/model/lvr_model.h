@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <string>
 #include <vector>
 
@@ -507,7 +508,7 @@ int64_t bal_recip(uint32_t count);
 // Cycle model of lvr_bal; trim(p) after step(C) is bal_trim in C + 1
 class BalModel {
  public:
-  static constexpr int kDecide = 9;
+  static constexpr int kDecide = 8;
   static constexpr int kTrimWrite = 11;
   static constexpr uint64_t kFreezeCycles = 4096;
   BalModel(int rails, int phases);
@@ -526,6 +527,7 @@ class BalModel {
     int64_t avg;
     int64_t total = 0;
     uint32_t count = 0;
+    int64_t integ_sum = 0;  // the rail's integrators in cycle X - 2
     BalRailConfig cfg;
     int64_t new_trim = 0;
     bool write_trim = false, clear_trim = false;
@@ -533,6 +535,7 @@ class BalModel {
   int rails_n_, phases_n_;
   std::vector<Record> pipe_;
   std::vector<int64_t> integ_, trim_;
+  std::deque<std::vector<int64_t>> integ_sums_;  // per cycle, newest last: each rail's sum
   std::vector<uint64_t> last_change_;
   std::vector<bool> changed_once_, frozen_;
   uint32_t prev_active_ = 0, prev_map_ = 0;

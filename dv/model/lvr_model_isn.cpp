@@ -195,6 +195,7 @@ BalModel::BalModel(int rails, int phases) : rails_n_(rails), phases_n_(phases) {
 
 void BalModel::reset() {
   pipe_.clear();
+  integ_sums_.clear();
   integ_.assign(phases_n_, 0);
   trim_.assign(phases_n_, 0);
   last_change_.assign(rails_n_, 0);
@@ -234,6 +235,12 @@ void BalModel::step(uint64_t cycle, const BalInputs& in) {
     frozen_[r] = f;
   }
 
+  // Integrator sums of this cycle, before its writes
+  std::vector<int64_t> sums(rails_n_, 0);
+  for (int p = 0; p < phases_n_; p++) sums[rail_of(p)] += integ_[p];
+  integ_sums_.push_back(sums);
+  while (integ_sums_.size() > 8) integ_sums_.pop_front();
+
   // New record
   if (in.isn_valid) {
     Record rec;
@@ -257,11 +264,13 @@ void BalModel::step(uint64_t cycle, const BalInputs& in) {
       rec.total = in.total[rec.rail];
       rec.count = in.count[rec.rail];
       rec.cfg = in.cfg[rec.rail];
+      // sums of cycle X - 2, four cycles back from this one
+      if (integ_sums_.size() >= 5) rec.integ_sum = integ_sums_[integ_sums_.size() - 5][rec.rail];
     } else if (age == uint64_t(kDecide)) {
       if (rec.retire) {
         integ_[rec.phase] = 0;
         rec.clear_trim = true;
-      } else if (frozen_[rec.rail] || !rec.cfg.en || clear[rec.phase]) {
+      } else if (frozen_[rec.rail] || !in.run[rec.rail] || !in.cfg[rec.rail].en || clear[rec.phase]) {
         discarded++;
       } else {
         const int64_t m = std::min<uint32_t>(rec.cfg.limit, 2047);
@@ -271,10 +280,14 @@ void BalModel::step(uint64_t cycle, const BalInputs& in) {
         const int64_t i_new =
             std::min<int64_t>(std::max<int64_t>(integ_[rec.phase] + int64_t(rec.cfg.ki) * e, -2048 * m), 2048 * m);
         integ_[rec.phase] = i_new;
-        rec.new_trim = std::min<int64_t>(std::max<int64_t>(pterm + asr(i_new, 11), -m), m);
+        const int64_t common = asr(rec.integ_sum * bal_recip(rec.count) + 32768, 16);
+        rec.new_trim = std::min<int64_t>(std::max<int64_t>(pterm + asr(i_new - common, 11), -m), m);
         rec.write_trim = true;
         updates++;
       }
+    } else if (age > uint64_t(kDecide) && age < uint64_t(kTrimWrite)) {
+      // a clear in the cycles after the decision cancels the trim write
+      if (clear[rec.phase]) rec.write_trim = false;
     } else if (age == uint64_t(kTrimWrite)) {
       if (rec.clear_trim) trim_[rec.phase] = 0;
       else if (rec.write_trim) trim_[rec.phase] = rec.new_trim;

@@ -88,6 +88,10 @@ void CurrentAdc::strobe(uint64_t cycle, int phase, double current) {
     s.phase = phase;
     s.code = convert(phase, current);
     s.amps = current;
+    if (phase < static_cast<int>(drop_.size()) && drop_[phase]) {
+        drop_[phase] = false;
+        return;
+    }
     enqueue(s);
     if (phase < static_cast<int>(repeat_.size()) && repeat_[phase] >= 0) {
         s.cycle += static_cast<uint64_t>(repeat_[phase]);
@@ -95,6 +99,19 @@ void CurrentAdc::strobe(uint64_t cycle, int phase, double current) {
         enqueue(s);
         repeat_[phase] = -1;
     }
+}
+
+bool CurrentAdc::retime(int phase, uint64_t cycle, int code) {
+    for (auto it = queue_.begin(); it != queue_.end(); ++it) {
+        if (it->phase != phase || it->injected) continue;
+        CurrentSample s = *it;
+        queue_.erase(it);
+        s.cycle = cycle;
+        if (code >= 0) s.code = static_cast<uint32_t>(code) & 0x3FF;
+        enqueue(s);
+        return true;
+    }
+    return false;
 }
 
 void CurrentAdc::inject(uint64_t cycle, int phase, uint32_t code) {

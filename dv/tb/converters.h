@@ -72,6 +72,12 @@ public:
     // per-phase sensor error: code = zero + offset + gain * I / LSB
     std::vector<double> gain;
     std::vector<int> offset;
+    void set_error(int phase, int codes, double scale = 1.0) {
+        if (offset.size() <= static_cast<size_t>(phase)) offset.resize(phase + 1, 0);
+        if (gain.size() <= static_cast<size_t>(phase)) gain.resize(phase + 1, 1.0);
+        offset[phase] = codes;
+        gain[phase] = scale;
+    }
     void configure(int num_phases) {
         gain.assign(num_phases, 1.0);
         offset.assign(num_phases, 0);
@@ -85,7 +91,18 @@ public:
     // error cases: a sample with no strobe behind it, and a second copy of
     // a phase's next sample `gap` cycles after the first
     void inject(uint64_t cycle, int phase, uint32_t code);
-    void repeat_next(int phase, int gap) { repeat_[phase] = gap; }
+    void repeat_next(int phase, int gap) {
+        if (repeat_.size() <= static_cast<size_t>(phase)) repeat_.resize(phase + 1, -1);
+        repeat_[phase] = gap;
+    }
+    // the next strobe of the phase gets no sample
+    void drop_next(int phase) {
+        if (drop_.size() <= static_cast<size_t>(phase)) drop_.resize(phase + 1, false);
+        drop_[phase] = true;
+    }
+    // moves a queued sample of the phase to a later cycle, with a new code if
+    // code is not negative; false when none is queued
+    bool retime(int phase, uint64_t cycle, int code = -1);
     // the sample on the port in the latest tick, if any
     bool have_last = false;
     CurrentSample last;
@@ -94,6 +111,7 @@ private:
     void enqueue(const CurrentSample& s);
     std::deque<CurrentSample> queue_;
     std::vector<int> repeat_;
+    std::vector<bool> drop_;
 };
 
 class VinAdc {

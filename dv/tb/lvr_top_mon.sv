@@ -68,7 +68,40 @@ module lvr_top_mon #(
     input wire [    NUM_RAILS-1:0] reg_swap_pending,
     input wire [    NUM_RAILS-1:0] reg_commit_armed,
     input wire [    NUM_RAILS-1:0] reg_rail_en,
-    input wire [ NUM_RAILS*50-1:0] reg_cfg_pwm
+    input wire [ NUM_RAILS*50-1:0] reg_cfg_pwm,
+    input wire [              9:0] iadc_data,
+    input wire [              4:0] iadc_chan,
+    input wire [              9:0] tadc_data,
+    input wire [              4:0] tadc_chan,
+    input wire [   NUM_PHASES-1:0] istrobe,
+    input wire [NUM_PHASES*20-1:0] pwm_strobe_ton,
+    input wire [   NUM_PHASES-1:0] pwm_strobe_de,
+    input wire                     isn_valid,
+    input wire [              1:0] isn_rail,
+    input wire [              4:0] isn_phase,
+    input wire                     isn_retire,
+    input wire [             15:0] isn_mid,
+    input wire [             15:0] isn_avg,
+    input wire [             19:0] isn_ton,
+    input wire [             15:0] isn_duty,
+    input wire                     isn_de,
+    input wire [NUM_PHASES*16-1:0] isn_phase_i,
+    input wire [ NUM_RAILS*20-1:0] isn_total,
+    input wire [  NUM_RAILS*5-1:0] isn_count,
+    input wire [    NUM_RAILS-1:0] isn_total_valid,
+    input wire [    NUM_RAILS-1:0] isn_unexp,
+    input wire [    NUM_RAILS-1:0] isn_overrun,
+    input wire [    NUM_RAILS-1:0] isn_temp_err,
+    input wire [NUM_PHASES*12-1:0] bal_trim,
+    input wire [    NUM_RAILS-1:0] phm_respace,
+    input wire [    NUM_RAILS-1:0] nlt_hold,
+    input wire [   NUM_PHASES-1:0] prot_oc_cut,
+    input wire [   NUM_PHASES-1:0] reg_phase_map,
+    input wire [NUM_PHASES*21-1:0] reg_isn_cal,
+    input wire [NUM_PHASES*10-1:0] reg_ph_ind,
+    input wire [ NUM_RAILS*38-1:0] reg_cfg_isn,
+    input wire [ NUM_RAILS*29-1:0] reg_cfg_bal,
+    input wire [NUM_RAILS*190-1:0] reg_cfg_prot
 );
 
   `include "lvr_params.vh"
@@ -121,6 +154,42 @@ module lvr_top_mon #(
     input int offset,
     input int ramp_scale,
     input int ton
+  );
+
+  import "DPI-C" function void lvr_mon_cur_rail(
+    input int rail,
+    input int total,
+    input int count,
+    input int flags,
+    input int cfg_isn_lo,
+    input int cfg_isn_hi,
+    input int cfg_bal,
+    input int oc,
+    input int toc
+  );
+  import "DPI-C" function void lvr_mon_cur_phase(
+    input int phase,
+    input int flags,
+    input int strobe_ton,
+    input int phase_i,
+    input int trim,
+    input int cal,
+    input int ind
+  );
+  import "DPI-C" function void lvr_mon_isn(
+    input int rail,
+    input int phase,
+    input int retire,
+    input int mid,
+    input int avg,
+    input int ton,
+    input int duty,
+    input int de
+  );
+  import "DPI-C" function void lvr_mon_cur_inputs(
+    input int iadc,
+    input int tadc,
+    input int phase_map
   );
 
   integer r;
@@ -194,6 +263,35 @@ module lvr_top_mon #(
                     }, {21'd0, phm_offset[p*11+:11]}, {27'd0, phm_ramp_scale[p*5+:5]}, {
                     12'd0, pwm_ph_ton[p*20+:20]});
     end
+
+    // Current path, after the rail and phase levels of the same edge
+    for (r = 0; r < NUM_RAILS; r = r + 1) begin
+      lvr_mon_cur_rail(r, {{12{isn_total[r*20+19]}}, isn_total[r*20+:20]}, {27'd0, isn_count[r*5+:5]}, {
+                       26'd0,
+                       nlt_hold[r],
+                       phm_respace[r],
+                       isn_temp_err[r],
+                       isn_overrun[r],
+                       isn_unexp[r],
+                       isn_total_valid[r]
+                       }, reg_cfg_isn[r*38+:32], {26'd0, reg_cfg_isn[r*38+32+:6]}, {
+                       3'd0, reg_cfg_bal[r*29+:29]}, {13'd0, reg_cfg_prot[r*190+135+:19]}, {
+                       12'd0, reg_cfg_prot[r*190+154+:20]});
+    end
+    for (p = 0; p < NUM_PHASES; p = p + 1) begin
+      lvr_mon_cur_phase(p, {29'd0, prot_oc_cut[p], pwm_strobe_de[p], istrobe[p]}, {
+                        12'd0, pwm_strobe_ton[p*20+:20]}, {
+                        {16{isn_phase_i[p*16+15]}}, isn_phase_i[p*16+:16]}, {
+                        {20{bal_trim[p*12+11]}}, bal_trim[p*12+:12]}, {11'd0, reg_isn_cal[p*21+:21]}, {
+                        22'd0, reg_ph_ind[p*10+:10]});
+    end
+    if (isn_valid) begin
+      lvr_mon_isn({30'd0, isn_rail}, {27'd0, isn_phase}, {31'd0, isn_retire}, {
+                  {16{isn_mid[15]}}, isn_mid}, {{16{isn_avg[15]}}, isn_avg}, {12'd0, isn_ton}, {
+                  16'd0, isn_duty}, {31'd0, isn_de});
+    end
+    lvr_mon_cur_inputs({16'd0, iadc_ok, iadc_chan, iadc_data}, {16'd0, tadc_ok, tadc_chan, tadc_data}, {
+                       {(32 - NUM_PHASES) {1'b0}}, reg_phase_map});
   end
 
 endmodule
@@ -266,5 +364,38 @@ bind lvr_top lvr_top_mon #(
     .reg_swap_pending (reg_swap_pending),
     .reg_commit_armed (reg_commit_armed),
     .reg_rail_en      (reg_rail_en),
-    .reg_cfg_pwm      (reg_cfg_pwm)
+    .reg_cfg_pwm      (reg_cfg_pwm),
+    .iadc_data        (iadc_data),
+    .iadc_chan        (iadc_chan),
+    .tadc_data        (tadc_data),
+    .tadc_chan        (tadc_chan),
+    .istrobe          (istrobe),
+    .pwm_strobe_ton   (pwm_strobe_ton),
+    .pwm_strobe_de    (pwm_strobe_de),
+    .isn_valid        (isn_valid),
+    .isn_rail         (isn_rail),
+    .isn_phase        (isn_phase),
+    .isn_retire       (isn_retire),
+    .isn_mid          (isn_mid),
+    .isn_avg          (isn_avg),
+    .isn_ton          (isn_ton),
+    .isn_duty         (isn_duty),
+    .isn_de           (isn_de),
+    .isn_phase_i      (isn_phase_i),
+    .isn_total        (isn_total),
+    .isn_count        (isn_count),
+    .isn_total_valid  (isn_total_valid),
+    .isn_unexp        (isn_unexp),
+    .isn_overrun      (isn_overrun),
+    .isn_temp_err     (isn_temp_err),
+    .bal_trim         (bal_trim),
+    .phm_respace      (phm_respace),
+    .nlt_hold         (nlt_hold),
+    .prot_oc_cut      (prot_oc_cut),
+    .reg_phase_map    (reg_phase_map),
+    .reg_isn_cal      (reg_isn_cal),
+    .reg_ph_ind       (reg_ph_ind),
+    .reg_cfg_isn      (reg_cfg_isn),
+    .reg_cfg_bal      (reg_cfg_bal),
+    .reg_cfg_prot     (reg_cfg_prot)
 );

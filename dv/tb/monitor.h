@@ -70,3 +70,55 @@ public:
 // The harness points this at itself; the monitor's DPI calls land here.
 extern MonitorSink* g_monitor_sink;
 extern uint64_t g_monitor_cycle;
+
+// Current path: per-rail and per-phase levels, the isn record stream and
+// the converter inputs of lvr_isn
+struct CurrentRailLevels {
+    int64_t total = 0;
+    uint32_t count = 0;
+    bool total_valid = false, unexp = false, overrun = false, temp_err = false;
+    bool respace = false, nlt_hold = false;
+    uint32_t vf = 0, retire = 0, tc = 0, tref = 0;   // reg_cfg_isn
+    bool bal_en = false;
+    uint32_t kp = 0, ki = 0, bal_limit = 0;          // reg_cfg_bal
+    uint32_t oc_lim = 0, oc_cnt = 0, toc_lim = 0;     // reg_cfg_prot
+};
+
+struct CurrentPhaseLevels {
+    bool istrobe = false, strobe_de = false, oc_cut = false;
+    uint32_t strobe_ton = 0;
+    int64_t phase_i = 0;
+    int64_t trim = 0;
+    uint32_t cal_offset = 0, cal_gain = 0;
+    uint32_t ind = 0;
+};
+
+struct IsnRecordSeen {
+    uint64_t cycle;
+    int rail, phase;
+    bool retire;
+    int64_t mid, avg;
+    uint32_t ton, duty;
+    bool de;
+};
+
+struct CurrentInputs {
+    bool iadc_ok = false;
+    uint32_t iadc_data = 0, iadc_chan = 0;
+    bool tadc_ok = false;
+    uint32_t tadc_data = 0, tadc_chan = 0;
+    uint32_t phase_map = 0;
+};
+
+// The current-path monitor calls come after the rail and phase levels of
+// the same edge; on_current_cycle is the last call of each edge.
+class CurrentSink {
+public:
+    virtual ~CurrentSink() = default;
+    virtual void on_current_rail(int rail, const CurrentRailLevels& l) = 0;
+    virtual void on_current_phase(int phase, const CurrentPhaseLevels& l) = 0;
+    virtual void on_isn(const IsnRecordSeen& r) = 0;
+    virtual void on_current_cycle(uint64_t cycle, const CurrentInputs& in) = 0;
+};
+
+extern CurrentSink* g_current_sink;

@@ -4,6 +4,7 @@
 
 MonitorSink* g_monitor_sink = nullptr;
 uint64_t g_monitor_cycle = 0;
+CurrentSink* g_current_sink = nullptr;
 
 extern "C" void lvr_mon_cvt(int eadc, int iadc, int vadc, int tadc, int drop) {
     if (!g_monitor_sink) return;
@@ -87,4 +88,66 @@ extern "C" void lvr_mon_phase(int phase, int flags, int offset, int ramp_scale, 
     l.ramp_scale = static_cast<uint32_t>(ramp_scale);
     l.ton = static_cast<uint32_t>(ton);
     g_monitor_sink->on_phase(phase, l);
+}
+
+extern "C" void lvr_mon_cur_rail(int rail, int total, int count, int flags, int cfg_isn_lo, int cfg_isn_hi,
+                                 int cfg_bal, int oc, int toc) {
+    if (!g_current_sink) return;
+    CurrentRailLevels l;
+    l.total = total;
+    l.count = static_cast<uint32_t>(count);
+    l.total_valid = flags & 1;
+    l.unexp = (flags >> 1) & 1;
+    l.overrun = (flags >> 2) & 1;
+    l.temp_err = (flags >> 3) & 1;
+    l.respace = (flags >> 4) & 1;
+    l.nlt_hold = (flags >> 5) & 1;
+    uint64_t isn = static_cast<uint32_t>(cfg_isn_lo) | (static_cast<uint64_t>(static_cast<uint32_t>(cfg_isn_hi)) << 32);
+    l.vf = static_cast<uint32_t>(isn & 0xFFF);
+    l.retire = static_cast<uint32_t>((isn >> 12) & 0xF);
+    l.tc = static_cast<uint32_t>((isn >> 16) & 0xFFF);
+    l.tref = static_cast<uint32_t>((isn >> 28) & 0x3FF);
+    uint32_t bal = static_cast<uint32_t>(cfg_bal);
+    l.bal_en = bal & 1;
+    l.kp = (bal >> 1) & 0xFF;
+    l.ki = (bal >> 9) & 0xFF;
+    l.bal_limit = (bal >> 17) & 0xFFF;
+    l.oc_lim = static_cast<uint32_t>(oc) & 0x7FFF;
+    l.oc_cnt = (static_cast<uint32_t>(oc) >> 15) & 0xF;
+    l.toc_lim = static_cast<uint32_t>(toc) & 0xFFFFF;
+    g_current_sink->on_current_rail(rail, l);
+}
+
+extern "C" void lvr_mon_cur_phase(int phase, int flags, int strobe_ton, int phase_i, int trim, int cal, int ind) {
+    if (!g_current_sink) return;
+    CurrentPhaseLevels l;
+    l.istrobe = flags & 1;
+    l.strobe_de = (flags >> 1) & 1;
+    l.oc_cut = (flags >> 2) & 1;
+    l.strobe_ton = static_cast<uint32_t>(strobe_ton);
+    l.phase_i = phase_i;
+    l.trim = trim;
+    l.cal_offset = static_cast<uint32_t>(cal) & 0x3FF;
+    l.cal_gain = (static_cast<uint32_t>(cal) >> 10) & 0x7FF;
+    l.ind = static_cast<uint32_t>(ind);
+    g_current_sink->on_current_phase(phase, l);
+}
+
+extern "C" void lvr_mon_isn(int rail, int phase, int retire, int mid, int avg, int ton, int duty, int de) {
+    if (!g_current_sink) return;
+    g_current_sink->on_isn({g_monitor_cycle, rail, phase, retire != 0, mid, avg, static_cast<uint32_t>(ton),
+                            static_cast<uint32_t>(duty), de != 0});
+}
+
+extern "C" void lvr_mon_cur_inputs(int iadc, int tadc, int phase_map) {
+    if (!g_current_sink) return;
+    CurrentInputs in;
+    in.iadc_data = static_cast<uint32_t>(iadc) & 0x3FF;
+    in.iadc_chan = (static_cast<uint32_t>(iadc) >> 10) & 0x1F;
+    in.iadc_ok = (iadc >> 15) & 1;
+    in.tadc_data = static_cast<uint32_t>(tadc) & 0x3FF;
+    in.tadc_chan = (static_cast<uint32_t>(tadc) >> 10) & 0x1F;
+    in.tadc_ok = (tadc >> 15) & 1;
+    in.phase_map = static_cast<uint32_t>(phase_map);
+    g_current_sink->on_current_cycle(g_monitor_cycle, in);
 }

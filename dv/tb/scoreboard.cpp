@@ -1,5 +1,6 @@
 #include "scoreboard.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "lvr_regs.h"
@@ -9,7 +10,7 @@ constexpr int kEfeLatency = 3;
 constexpr int kFfLatency = 3;
 }  // namespace
 
-Scoreboard::Scoreboard(Harness& harness) : regs(kRails, kPhases), h_(harness) { reset(); }
+Scoreboard::Scoreboard(Harness& harness) : regs(kRails, kPhases), current(harness), h_(harness) { reset(); }
 
 void Scoreboard::clear_sums() {
     sum_applied.assign(kRails, 0.0);
@@ -19,6 +20,7 @@ void Scoreboard::clear_sums() {
 
 void Scoreboard::reset() {
     regs.reset();
+    current.reset();
     efe_.assign(kRails, lvr::EfeModel());
     for (auto& e : efe_) e.reset();
     comp_.assign(kRails, lvr::CompState());
@@ -344,15 +346,24 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     t.first = false;
     // A shutdown, hold or stale command may cut the pulse short.
     bool disturbed = last_disturbed_[rail] + 2 >= t.start_cycle;
+    // an overcurrent cut ends the pulse early or skips it
+    uint64_t cut = current.last_cut(phase);
+    disturbed = disturbed || (cut && cut + 2 >= t.start_cycle);
     if (t.latched && !t.ramping && !l.ramping && !first && !t.respaced && !disturbed) {
         uint32_t length = h_.rail_now[rail].period;
         bool matched = false;
         uint32_t nearest = ton_at(rail, t.start_cycle);
+        // the phase's balance trim joins the command at the period start
+        std::vector<int64_t> trims = current.trims(phase, t.start_cycle - 2, t.start_cycle + 2);
         for (int k = 0; k < 5 && !matched; ++k) {
             uint32_t command = ton_at(rail, t.start_cycle + static_cast<uint64_t>(k) - 2);
-            for (uint32_t carry = 0; carry < 2 && !matched; ++carry) {
-                uint32_t request = command == 0 ? 0 : (command >> 4) + carry;
-                matched = lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length) == on;
+            for (int64_t trim : trims) {
+                int64_t sum = std::min<int64_t>(std::max<int64_t>(int64_t(command) + trim, 0), 0xFFFFF);
+                uint32_t target = static_cast<uint32_t>(sum);
+                for (uint32_t carry = 0; carry < 2 && !matched; ++carry) {
+                    uint32_t request = target == 0 ? 0 : (target >> 4) + carry;
+                    matched = lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length) == on;
+                }
             }
         }
         ++counts.pulses_predicted;
@@ -361,7 +372,8 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
         ++sum_pulses[rail];
         if (!matched)
             fail("phase " + std::to_string(phase) + " applied on-time " + std::to_string(on) +
-                 " does not follow command " + std::to_string(nearest));
+                 " does not follow command " + std::to_string(nearest) + " with trim " +
+                 std::to_string(trims.back()));
     }
     t.latched = false;
     if ((l.ton & 0xF) != 0) fail("phase " + std::to_string(phase) + " applied on-time has a fraction");
@@ -372,6 +384,12 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
 
 void Scoreboard::finish() {
     uint64_t now = h_.cycle;
+    current.finish();
+    for (const auto& e : current.errors) {
+        ++counts.mismatches;
+        if (errors.size() < 40) errors.push_back(e);
+    }
+    current.errors.clear();
     auto late = [&](uint64_t due) { return due + 2 < now; };
     for (const auto& e : efe_due_)
         if (late(e.due)) {

@@ -9,6 +9,7 @@
 #include "harness.h"
 #include "lvr_model.h"
 #include "monitor.h"
+#include "scoreboard_current.h"
 
 struct ScoreCounts {
     uint64_t efe = 0, comp = 0, ff = 0, pulses = 0, apb = 0, dac = 0;
@@ -47,6 +48,7 @@ public:
     bool check_dac = true;
     bool check_pulses = true;
     lvr::RegModel regs;
+    CurrentBoard current;  // current sense, balance and overcurrent
 
 private:
     struct ExpectedEfe {

@@ -1,0 +1,98 @@
+// Current sense, balance and overcurrent streams against the reference model
+#pragma once
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "lvr_model.h"
+#include "monitor.h"
+
+struct CurrentCounts {
+    uint64_t samples = 0, retirements = 0, records_checked = 0;
+    uint64_t totals_checked = 0, trims_checked = 0, trim_updates = 0;
+    uint64_t oc_events = 0, oc_faults = 0;
+    uint64_t unexp = 0, overrun = 0, temp_err = 0;
+};
+
+class CurrentBoard : public CurrentSink {
+public:
+    explicit CurrentBoard(Harness& harness);
+    ~CurrentBoard() override;
+    void reset();
+    // end of test: every expected record must have been seen
+    void finish();
+
+    std::vector<std::string> errors;
+    uint64_t mismatches = 0;
+    CurrentCounts counts;
+
+    // levels of the latest edge and every record seen, for the tests
+    CurrentRailLevels rail[kRails];
+    CurrentPhaseLevels phase[kPhases];
+    std::vector<IsnRecordSeen> records;
+    std::vector<bool> record_events;  // per record: a phase overcurrent event
+    const lvr::BalModel& bal() const { return bal_; }
+    // bal_trim values of the phase in effect from cycle `from` to `to`
+    std::vector<int64_t> trims(int phase, uint64_t from, uint64_t to) const;
+    // latest cycle with prot_oc_cut of the phase high (0 if none)
+    uint64_t last_cut(int phase) const { return last_cut_[phase]; }
+
+    void on_current_rail(int rail, const CurrentRailLevels& l) override;
+    void on_current_phase(int phase, const CurrentPhaseLevels& l) override;
+    void on_isn(const IsnRecordSeen& r) override;
+    void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override;
+
+private:
+    struct Events {
+        uint64_t due = 0;
+        uint32_t unexp = 0, overrun = 0, temp = 0, temp_maybe = 0;
+    };
+    struct Update {
+        uint64_t due;
+        int index;  // phase for a phase value, rail for a total
+        int64_t value;
+        uint32_t count;
+    };
+    struct OcExpect {
+        uint64_t due;
+        int rail, phase;
+        int64_t value;
+    };
+
+    void fail(uint64_t cycle, const std::string& what);
+    void check_record(uint64_t cycle, const IsnRecordSeen* seen);
+    void check_totals(uint64_t cycle);
+    void check_trims(uint64_t cycle, const CurrentInputs& in);
+    void check_overcurrent(uint64_t cycle);
+
+    Harness& h_;
+    lvr::IsnModel isn_;
+    lvr::BalModel bal_;
+    std::deque<lvr::IsnEntry> due_;
+    std::deque<Events> events_;
+    std::vector<IsnRecordSeen> now_;  // records of the edge being processed
+
+    // totals as lvr_isn keeps them, and as they become visible
+    std::vector<int64_t> phase_value_;
+    std::vector<bool> in_total_;
+    std::vector<int> total_rail_;
+    std::vector<int64_t> total_;
+    std::vector<uint32_t> count_;
+    std::vector<int64_t> shown_phase_;
+    std::vector<int64_t> shown_total_;
+    std::vector<uint32_t> shown_count_;
+    std::deque<Update> phase_updates_, total_updates_;
+    std::deque<std::pair<uint64_t, int>> total_valid_due_;
+
+    // overcurrent
+    std::vector<uint32_t> oc_count_;
+    std::vector<uint64_t> last_cut_;
+    std::deque<std::pair<uint64_t, int>> cut_due_;
+    std::deque<OcExpect> fault_due_;
+    std::vector<int> prev_state_;
+    std::vector<std::deque<std::pair<uint64_t, int64_t>>> trim_history_;
+    bool started_ = false;
+    uint32_t phase_map_ = 0;
+};

@@ -424,7 +424,10 @@ light-load diode emulation get no feed-forward, because the gain from
 on-time to output differs in diode emulation, and the preset on leaving
 diode emulation takes its place. A sample that holds the integrator
 (``nlt_hold`` or a clamp flag) still adds F, since ``I_c = I0``. When the
-DAC code does not move, F is zero and nothing changes.
+DAC code does not move, F is zero and nothing changes. For example, a
+down-slew at 10 mV/us moves the DAC code by 1.6 codes per sample on
+average, so each sample takes about 27,000 accumulator units (6.6 u LSB)
+off I.
 
 **Anti-windup.** Step 5 stops integration in the direction of a clamped
 output, and step 6 keeps the integrator itself at or below the output's

@@ -120,7 +120,9 @@ once, for all rails and phases, at the start of the next frame, when every
 operation of the previous frame has finished. So the copy always holds
 complete windows and a whole 64-bit energy value. TEL_STATE.SNAP_PENDING is
 set from the write until the copy is made, at most 128 cycles later. The
-snapshot is zero after reset until the first copy.
+snapshot is zero after reset until the first copy. A window's averages are
+written during its last frame, so a copy at the start of the following frame
+holds them.
 
 TEL_CLEAR of a rail also waits for the next frame start, where it clears the
 rail's min, max and TEL_WINDOWS (MINMAX) or its energy (ENERGY). A snapshot

@@ -228,6 +228,8 @@ of the sample's ``efe_valid``:
 
 PERIODS of zero acts as one. The sums and LID_COUNT are cleared at sample 0,
 and they hold their values after the measurement until the next sample 0.
+They change while a measurement runs, so software reads them after
+LID_DONE.
 So the first SETTLE periods let the loop settle on the sine, and exactly
 PERIODS wraps of the NCO are correlated. The count is a whole number of
 periods when ``INC`` divides ``2^24``; otherwise the last period ends within

@@ -226,16 +226,16 @@ of the sample's ``efe_valid``:
 #. The NCO advances to ``ph_(n+1)``, ``w_(n+1)``, and ``inj_(n+1)`` is
    ``inj(ph_(n+1)[23:14])``, or zero when ``w_(n+1) = SETTLE + PERIODS``.
 
-PERIODS of zero acts as one. The sums and LID_COUNT are cleared at sample 0,
-and they hold their values after the measurement until the next sample 0.
-They change while a measurement runs, so software reads them after
-LID_DONE.
-So the first SETTLE periods let the loop settle on the sine, and exactly
-PERIODS wraps of the NCO are correlated. The count is a whole number of
-periods when ``INC`` divides ``2^24``; otherwise the last period ends within
-one sample of a wrap. Example: INC = 0x10000, SETTLE = 2 and PERIODS = 4
-correlate samples 512 to 1535, LID_COUNT is 1024, and the sine is removed
-at sample 1536.
+PERIODS of zero acts as one. The first SETTLE periods let the loop settle
+on the sine, and exactly PERIODS wraps of the NCO are correlated. The count
+is a whole number of periods when ``INC`` divides ``2^24``, otherwise the
+last period ends within one sample of a wrap. Example: INC = 0x10000,
+SETTLE = 2 and PERIODS = 4 correlate samples 512 to 1535, LID_COUNT is 1024,
+and the sine is removed at sample 1536.
+
+The sums and LID_COUNT are cleared at sample 0 and hold their values after
+the measurement until the next sample 0. They change while a measurement
+runs, so software reads them after LID_DONE.
 
 The sums are signed 40 bits and each term is below 2^17 in magnitude. A
 measurement ends with cause LENGTH when it reaches its 2^22-th sample in

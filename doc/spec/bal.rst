@@ -103,7 +103,7 @@ rail            L (nH)   R (mOhm)     tau (us)    G (current LSB   G Kp
                                                   per trim LSB)
 ==============  =======  ===========  ==========  ===============  ========
 small           150      1.5          100         10.0             5.0
-large, rail 0   120      1.3          92          11.6             5.8
+large, rail 0   120      1.3          92          11.5             5.8
 large, rail 1   150      1.5          100         10.0             5.0
 ==============  =======  ===========  ==========  ===============  ========
 
@@ -120,12 +120,11 @@ loop crosses over near 8 kHz, so the one or two periods that a trim takes
 to reach the pins cost under 6 degrees of phase.
 
 A phase with +10% DCR on the small rail at full load (25 A per phase)
-carries 3.4% of its full scale less than the mean before balancing. A
-discrete-time model of the plant with ideal voltage regulation, the
-current ADC's 62.5 mA steps and the reset gains brings every phase within
-0.2% of full scale of the mean 200 us after the freeze ends, on all three
-rails at 10% and 100% load. The trim needed is about 21 LSB, well inside
-the reset limit of 512 (0x200).
+carries about 3.4% of its full scale less than the mean before balancing,
+and the phase with -10% about as much more. The proportional term alone
+brings that to 0.6% within about 50 us, and the integrator removes the
+rest. Target 3 is measured by the top-level tests. The trim needed is about
+21 LSB, well inside the reset limit of 512 (0x200).
 
 Registers
 ^^^^^^^^^

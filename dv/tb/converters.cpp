@@ -108,7 +108,10 @@ bool CurrentAdc::retime(int phase, uint64_t cycle, int code) {
         queue_.erase(it);
         s.cycle = cycle;
         if (code >= 0) s.code = static_cast<uint32_t>(code) & 0x3FF;
-        enqueue(s);
+        // ahead of samples due in the same cycle, so it is delivered exactly then
+        auto at = queue_.begin();
+        while (at != queue_.end() && at->cycle < cycle) ++at;
+        queue_.insert(at, s);
         return true;
     }
     return false;

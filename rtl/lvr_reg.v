@@ -1,11 +1,12 @@
 `default_nettype none
 
 // APB4 register file: per-rail shadows committed at sample boundaries, two
-// coefficient banks per rail, status with write-one-to-clear, and read views
-// of the other units. A transfer is decoded in its setup phase and answered
-// from flops in its access phase. The read mux has two levels: every block
-// picks its own word from the low address bits in parallel, then a single
-// AND-OR over the block hits feeds the prdata flops.
+// coefficient banks per rail, status with write-one-to-clear, live phase
+// settings, and read views of the other units. A transfer is decoded in its
+// setup phase and answered from flops in its access phase. The read mux has
+// two levels: every block, lvr_tel's telemetry windows included, picks its
+// own word from the low address bits in parallel, then a single AND-OR over
+// the block hits feeds the prdata flops.
 module lvr_reg #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6

@@ -1152,6 +1152,46 @@ static void test_total_oc() {
   report("total_oc", tb, "");
 }
 
+// Random current records around the limit, with random counts, limits,
+// inductances, retirements, totals, enables and clears
+static void test_oc_random() {
+  Tb tb;
+  tb.reset();
+  tb.in_.phase_map = split_map();
+  random_responses(tb);
+  for (int r = 0; r < kRails; r++) {
+    tb.cfg_[r].wait = uint32_t(rand_range(0, 1));
+    tb.cfg_[r].retries = uint32_t(rand_range(0, 4));
+    tb.cfg_[r].oc_cnt = uint32_t(rand_range(0, 4));
+    tb.cfg_[r].toc_lim = uint32_t(rand_range(20000, 60000));
+  }
+  for (int p = 0; p < kPhases; p++) tb.in_.ph_ind[p] = uint32_t(rand_range(0, 3) ? rand_range(80, 200) : 0);
+  bring_up(tb);
+  for (int step = 0; step < 60000; step++) {
+    const int r = int(rand_range(0, kRails - 1));
+    if (rand_range(0, 3000) == 0) tb.in_.rail_en[r] = !tb.in_.rail_en[r];
+    if (rand_range(0, 40) == 0) {
+      std::vector<int> list;
+      for (int p = 0; p < kPhases; p++)
+        if ((kRails > 1 ? int((tb.in_.phase_map >> p) & 1) : 0) == r) list.push_back(p);
+      if (!list.empty()) {
+        const int p = list[size_t(rand_range(0, int64_t(list.size()) - 1))];
+        const int64_t mid = int64_t(tb.cfg_[r].oc_lim) + rand_range(-1200, 200);
+        tb.record(r, p, mid, uint32_t(rand_range(0, 40000)), rand_range(0, 15) == 0);
+      }
+    }
+    if (rand_range(0, 300) == 0) tb.total(r, rand_range(-1000, 70000));
+    if (rand_range(0, 800) == 0) tb.in_.fault_clr[r] = uint32_t(rand_range(1, 127));
+    if (rand_range(0, 2000) == 0) tb.cfg_[r].oc_cnt = uint32_t(rand_range(0, 4));
+    if (rand_range(0, 2000) == 0) tb.cfg_[r].oc_lim = uint32_t(rand_range(0x2000, 0x7FFF));
+    if (rand_range(0, 500) == 0) tb.in_.ff_vin[r] = uint32_t(rand_range(1800, 2600));
+    if (rand_range(0, 300) == 0) tb.in_.ref_dac[r] = uint32_t(rand_range(2000, 4000));
+    tb.tick();
+  }
+  if (tb.fired_[FC_PHASE_OC] < 5) tb.error("phase overcurrent fired only " + std::to_string(tb.fired_[FC_PHASE_OC]) + " times");
+  report("oc_random", tb, "");
+}
+
 static void test_random(uint64_t seed) {
   Tb tb;
   tb.reset();
@@ -1211,6 +1251,8 @@ int main(int argc, char** argv) {
   if (want("ocpeak")) test_oc_predicted_peak();
   if (want("occount")) test_oc_count();
   if (want("toc")) test_total_oc();
+  rng.seed(seed + 200);
+  if (want("ocrandom")) test_oc_random();
   for (uint64_t k = 0; k < 2; k++) {
     rng.seed(seed + 100 + k);
     if (want("random")) test_random(k);

@@ -144,9 +144,10 @@ command_filter_lenL        small build, for FF_CTRL.FILT of 0 to 4 (L = 1, 2,
                            filter of the specification filled with the preset
                            command ``(d x 16777 + 2048) >> 12`` at the start
                            record (the figure line also prints what a filter
-                           of zeros would give); then the length changes to
-                           16/L while the rail regulates and the rail stays
-                           ON
+                           of zeros would give); then FILT changes to
+                           (FILT + 2) mod 5 while the rail regulates, and the
+                           rail stays ON with the scoreboard checking every
+                           record of the refilled history
 =========================  ====================================================
 
 **Hand-over limit.** The end of soft-start must be bumpless in the sense

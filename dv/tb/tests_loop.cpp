@@ -603,7 +603,7 @@ void command_filter(TestEnv& env, const std::string& name, int log2) {
     // reach ON, then change the length while the rail regulates
     expect(env.wait_state(0, kOn, 600000), "rail did not reach ON");
     env.h.run(20000);
-    const uint32_t other = static_cast<uint32_t>(4 - log2);
+    const uint32_t other = static_cast<uint32_t>((log2 + 2) % 5);
     env.rail_write(0, LVR_R_FF_CTRL, LVR_FF_CTRL_EN_MASK | LVR_FIELD_SET(LVR_FF_CTRL_FILT, other));
     expect(env.commit(0), "length change not committed");
     env.h.run(40000);

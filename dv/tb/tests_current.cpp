@@ -756,9 +756,10 @@ LVR_TEST(isn_err_temp_missing) {
     uint64_t events = env.sb.current.counts.temp_err - before;
     env.print_figure(name, fmt("temp_events_in_10_periods %.0f", static_cast<double>(events)));
     c.expect(events >= 9, "ISN_TEMP not raised by every sample of the phase");
-    expect_event(env, c, name, LVR_STATUS_ISN_TEMP, "ISN_TEMP");
+    // the event must be set, and clear once the sensor reports again
     env.h.tadc.missing[phase] = false;
     env.h.run(2000);
+    expect_event(env, c, name, LVR_STATUS_ISN_TEMP, "ISN_TEMP");
     before = env.sb.current.counts.temp_err;
     env.h.run(4000);
     c.expect(env.sb.current.counts.temp_err == before, "ISN_TEMP after the temperature arrived");
@@ -783,9 +784,9 @@ LVR_TEST(isn_err_temp_range) {
     uint64_t events = env.sb.current.counts.temp_err - before;
     env.print_figure(name, fmt("code 0 temp_events_in_10_periods %.0f", static_cast<double>(events)));
     c.expect(events >= 9, "code 0 did not raise ISN_TEMP on every sample");
-    expect_event(env, c, name, LVR_STATUS_ISN_TEMP, "ISN_TEMP");
     env.h.tadc.forced_code[phase] = -1;
     env.h.run(2000);
+    expect_event(env, c, name, LVR_STATUS_ISN_TEMP, "ISN_TEMP");
     before = env.sb.current.counts.temp_err;
     env.h.run(4000);
     c.expect(env.sb.current.counts.temp_err == before, "ISN_TEMP after the sensor returned to range");

@@ -1,6 +1,7 @@
 // Loire-VRC transaction-level reference model
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -595,6 +596,114 @@ class RegModel {
   std::vector<bool> swap_pending_, swap_ready_, commit_pending_, commit_block_;
   std::vector<int> commit_block_count_;
   std::vector<bool> rail_off_;
+};
+
+// ---------------------------------------------------------------------------
+// Telemetry (lvr_tel)
+//
+// lvr_tel takes each sample in some cycle of its 128-cycle frame, so the
+// model carries a range per sample (the input's extremes over the frame)
+// and every sum, average, extreme and energy value becomes a range too.
+
+constexpr int kTelFrame = 128;
+constexpr int kTelQuantities = 5;
+enum TelQuantity { kTelVout = 0, kTelIout, kTelVin, kTelPout, kTelPin };
+
+struct TelRange {
+  int64_t lo = 0, hi = 0;
+  bool holds(int64_t v) const { return v >= lo && v <= hi; }
+  void widen(int64_t v) {
+    lo = std::min(lo, v);
+    hi = std::max(hi, v);
+  }
+};
+
+int64_t tel_vout(uint32_t dac, int64_t err);
+int64_t tel_pout(int64_t vout, int64_t iout);
+int64_t tel_prod(int64_t mid, uint32_t duty);
+int64_t tel_pin(uint32_t vin, int64_t s);
+int64_t tel_average(int64_t sum, int window);
+int64_t tel_window_start(int window);
+TelRange tel_pout_range(const TelRange& vout, const TelRange& iout);
+TelRange tel_pin_range(const TelRange& vin, const TelRange& s);
+
+struct TelRailView {
+  TelRange avg[kTelQuantities], min[kTelQuantities], max[kTelQuantities];
+  TelRange energy;
+  uint32_t windows = 0;
+  bool have_minmax = false;
+};
+
+struct TelView {
+  std::vector<TelRailView> rail;
+  std::vector<TelRange> phase_avg;
+  bool valid = false;
+};
+
+class TelModel {
+ public:
+  TelModel(int rails, int phases);
+  void reset();
+  // register writes, acting at the next frame start
+  void write_ctrl(int rail, uint32_t win);
+  void request_snapshot() { snap_pending_ = true; }
+  void request_clear(int rail, bool minmax, bool energy) {
+    rail_[rail].clear_minmax |= minmax;
+    rail_[rail].clear_energy |= energy;
+  }
+  // one frame: sample ranges per rail and quantity, per phase current
+  void frame(const std::vector<std::array<TelRange, kTelQuantities>>& rail_q, const std::vector<TelRange>& phase_i,
+             const std::vector<int>& phase_rail_now);
+  const TelView& snapshot() const { return snap_; }
+  const TelRailView& live(int rail) const { return rail_[rail].view; }
+  bool snapshot_pending() const { return snap_pending_; }
+  uint64_t frames() const { return frames_; }
+  int window(int rail) const { return rail_[rail].window; }
+
+ private:
+  struct Rail {
+    int window = 8, next_window = 8;
+    int64_t frames = 0;
+    TelRange sum[kTelQuantities];
+    TelRailView view;
+    bool restart_pending = false, clear_minmax = false, clear_energy = false;
+  };
+  void frame_start();
+  void restart(int rail);
+  int phase_rail(int phase) const;
+  int rails_n_, phases_n_;
+  std::vector<Rail> rail_;
+  std::vector<TelRange> phase_sum_, phase_avg_;
+  std::vector<int> phase_rail_;
+  TelView snap_;
+  bool snap_pending_ = false;
+  uint64_t frames_ = 0;
+};
+
+// Loop identification: NCO, sine table, injection and the four sums
+int64_t lid_sine(uint32_t k);
+int64_t lid_cosine(uint32_t k);
+int64_t lid_injection(uint32_t amp, uint32_t k);
+
+struct LidSums {
+  int64_t cs = 0, cc = 0, es = 0, ec = 0;
+  uint32_t count = 0;
+};
+
+class LidModel {
+ public:
+  // LID_CFG, LID_FREQ and LID_AMP at the start
+  void start(uint32_t cfg, uint32_t freq, uint32_t amp);
+  // one sample of the measured rail in RUN: returns the injection its
+  // boundary adds and correlates the sample
+  int64_t sample(int64_t err);
+  LidSums sums;
+  bool running = false, done = false;
+
+ private:
+  uint32_t periods_ = 1, settle_ = 0, inc_ = 0, amp_ = 0;
+  uint32_t ph_ = 0, wraps_ = 0;
+  int64_t inj_next_ = 0;
 };
 
 }  // namespace lvr

@@ -292,6 +292,7 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.rail = rail;
         ctx.boundary = cycle;
         ctx.e = taken.e;
+        ctx.inj = injection ? injection(rail, cycle) : 0;
         ctx.set = lvr::effective_set(bank(rail, index), static_cast<int>(l.count), index);
         ctx.hold = false;
         ctx.run = taken.run;

@@ -2,6 +2,7 @@
 // reference model
 #pragma once
 #include <cstdint>
+#include <functional>
 #include <deque>
 #include <string>
 #include <vector>
@@ -47,6 +48,8 @@ public:
     std::vector<std::string> errors;
     bool check_dac = true;
     bool check_pulses = true;
+    // loop-identification injection of the rail at a boundary, zero if unset
+    std::function<int64_t(int rail, uint64_t boundary)> injection;
     lvr::RegModel regs;
     CurrentBoard current;  // current sense, balance and overcurrent
 

@@ -1,0 +1,857 @@
+// Telemetry and loop identification on the closed loop
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include <unistd.h>
+
+#include "lvr_lid.h"
+#include "lvr_model.h"
+#include "lvr_regs.h"
+#include "testenv.h"
+
+namespace {
+
+constexpr double kAmpsPerLsb = 62.5e-3 / 16.0;
+constexpr double kVoutPerLsb = 31.25e-6;
+constexpr double kVinPerLsb = 0.25e-3;
+constexpr double kWattsPerLsb = 0.5e-3;
+constexpr double kJoulesPerLsb = 160e-12;
+constexpr double kCycleSeconds = 2.5e-9;
+constexpr double kLoadRamp = 1.0;
+// Target 4: current and power telemetry within 0.5% of full scale
+constexpr double kAccuracy = 0.005;
+// Full scale per phase: the current ADC's 60 A and 1.2 V x 60 A
+constexpr double kPhaseAmpsFs = 60.0;
+constexpr double kPhaseWattsFs = 72.0;
+// The frame start is known to a few cycles from the reset release, so each
+// frame's input range is taken over this many extra cycles either side.
+constexpr int64_t kFrameMargin = 6;
+
+std::string fmt(const char* format, double a, double b = 0, double c = 0, double d = 0, double e = 0,
+                double f = 0) {
+    char text[320];
+    std::snprintf(text, sizeof text, format, a, b, c, d, e, f);
+    return text;
+}
+
+struct Checker {
+    std::string reason;
+    void expect(bool cond, const std::string& what) {
+        if (!cond && reason.empty()) reason = what;
+    }
+};
+
+// ---------------------------------------------------------------------------
+// Tap on the current-path monitor calls: lvr_tel's inputs in every cycle,
+// folded into per-frame ranges for the telemetry model, and the
+// loop-identification model fed with the measured rail's samples
+
+class TelTap : public CurrentSink {
+public:
+    explicit TelTap(TestEnv& env) : env_(env), model(kRails, kPhases) {
+        next_ = g_current_sink;
+        g_current_sink = this;
+        env_.sb.injection = [this](int rail, uint64_t) { return rail_inj_[rail]; };
+        restart(0);
+    }
+    ~TelTap() override {
+        if (g_current_sink == this) g_current_sink = next_;
+        env_.sb.injection = nullptr;
+    }
+
+    // frames count from the first cycle after the reset release
+    void restart(uint64_t reset_release) {
+        t0_ = static_cast<int64_t>(reset_release);
+        model.reset();
+        open_.clear();
+        commands_.clear();
+        efe_seen_ = env_.h.efe_log.size();
+        for (int r = 0; r < kRails; ++r) {
+            dac_[r] = 0;
+            err_[r] = 0;
+            rail_inj_[r] = 0;
+        }
+        for (int p = 0; p < kPhases; ++p) {
+            mid_[p] = 0;
+            duty_[p] = 0;
+            ph_rail_[p] = 0;
+        }
+        lid = lvr::LidModel();
+        lid_state_ = LidIdle;
+    }
+
+    int64_t position() const { return static_cast<int64_t>(env_.h.cycle) - t0_; }
+
+    // step until the frame position is `offset`
+    void align(int64_t offset) {
+        while (((position() % lvr::kTelFrame) + lvr::kTelFrame) % lvr::kTelFrame != offset) env_.h.step();
+    }
+
+    // window boundary of 2^w frames from the reset release
+    void align_window(int w) {
+        int64_t len = lvr::kTelFrame << w;
+        while (position() % len != 0) env_.h.step();
+    }
+
+    // TEL_CMD, TEL_CTRL and TEL_CLEAR writes, placed well inside a frame
+    bool command(uint32_t addr, uint32_t value) {
+        align(40);
+        bool ok = env_.write(addr, value);
+        int64_t access = position() - 1;
+        int64_t frame = access / lvr::kTelFrame + 1;
+        commands_.push_back({frame, addr, value});
+        if (addr == LVR_A_TEL_CMD && (value & LVR_TEL_CMD_LID_START_MASK)) start_lid(access);
+        if (addr == LVR_A_TEL_CMD && (value & LVR_TEL_CMD_LID_ABORT_MASK)) abort_lid();
+        return ok;
+    }
+
+    // a new snapshot taken and copied into the model's view
+    bool snapshot() {
+        bool ok = command(LVR_A_TEL_CMD, LVR_TEL_CMD_SNAPSHOT_MASK);
+        env_.h.run(2 * lvr::kTelFrame + kFrameMargin + 8);
+        return ok;
+    }
+
+    lvr::TelModel model;
+    lvr::LidModel lid;
+    uint32_t lid_cfg = LVR_RST_LID_CFG, lid_freq = LVR_RST_LID_FREQ, lid_amp = LVR_RST_LID_AMP;
+    uint64_t lid_samples = 0;
+    bool lid_aborted = false;
+
+    void on_current_rail(int rail, const CurrentRailLevels& l) override {
+        if (next_) next_->on_current_rail(rail, l);
+    }
+    void on_current_phase(int phase, const CurrentPhaseLevels& l) override {
+        if (next_) next_->on_current_phase(phase, l);
+    }
+    void on_isn(const IsnRecordSeen& r) override {
+        if (next_) next_->on_isn(r);
+        pending_isn_.push_back(r);
+    }
+    void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
+        if (next_) next_->on_current_cycle(cycle, in);
+        sample(static_cast<int64_t>(cycle));
+    }
+
+private:
+    enum LidPhase { LidIdle, LidArm, LidRun, LidStop };
+    struct Command {
+        int64_t frame;
+        uint32_t addr, value;
+    };
+    struct FrameAcc {
+        bool any = false;
+        std::vector<std::array<lvr::TelRange, 4>> rail;  // vout, iout, vin, and S by phase sums below
+        std::vector<lvr::TelRange> iph, prod;
+        std::vector<int> ph_rail;
+    };
+
+    void start_lid(int64_t access) {
+        lid_arm_after_ = t0_ + access + 9;
+        lid_rail_ = static_cast<int>((lid_cfg & LVR_LID_CFG_RAIL_MASK) >> LVR_LID_CFG_RAIL_SHIFT);
+        lid_state_ = LidArm;
+        lid_samples = 0;
+        lid_aborted = false;
+    }
+    void abort_lid() {
+        if (lid_state_ == LidArm) lid_state_ = LidIdle;
+        else if (lid_state_ == LidRun) lid_state_ = LidStop;
+        else return;
+        lid_aborted = true;
+    }
+
+    void sample(int64_t cycle) {
+        const Harness& h = env_.h;
+        for (const IsnRecordSeen& r : pending_isn_) {
+            mid_[r.phase] = r.retire ? 0 : r.mid;
+            duty_[r.phase] = r.retire ? 0 : r.duty;
+            ph_rail_[r.phase] = kRails == 1 ? 0 : r.rail;
+        }
+        pending_isn_.clear();
+
+        // loop identification: abort conditions first, then this cycle's samples
+        if (lid_state_ == LidArm || lid_state_ == LidRun) {
+            if (lid_rail_ >= kRails) {
+                abort_lid();
+            } else {
+                const RailLevels& l = h.rail_now[lid_rail_];
+                if (l.fault_status != 0 || !l.run || l.swap_taken) abort_lid();
+            }
+        }
+        for (; efe_seen_ < h.efe_log.size(); ++efe_seen_) {
+            const EfeRecord& e = h.efe_log[efe_seen_];
+            dac_[e.rail] = h.rail_now[e.rail].dac;
+            err_[e.rail] = e.err;
+            if (e.rail != lid_rail_) continue;
+            if (lid_state_ == LidArm && static_cast<int64_t>(e.cycle) >= lid_arm_after_) {
+                lid.start(lid_cfg, lid_freq, lid_amp);
+                lid_state_ = LidRun;
+            }
+            if (lid_state_ == LidRun) {
+                rail_inj_[e.rail] = lid.sample(e.err);
+                ++lid_samples;
+                if (!lid.running) lid_state_ = LidIdle;
+            } else if (lid_state_ == LidStop) {
+                rail_inj_[e.rail] = 0;
+                lid_state_ = LidIdle;
+            }
+        }
+
+        int64_t pos = cycle - t0_;
+        if (pos < 0) return;
+        int64_t first = (pos - kFrameMargin) / lvr::kTelFrame;
+        int64_t last = (pos + kFrameMargin) / lvr::kTelFrame;
+        if (pos < kFrameMargin) first = 0;
+        for (int64_t f = first; f <= last; ++f) fold(open_[f]);
+        // frames whose extended range has passed
+        while (!open_.empty() && (open_.begin()->first + 1) * lvr::kTelFrame + kFrameMargin <= pos) {
+            close(open_.begin()->first, open_.begin()->second);
+            open_.erase(open_.begin());
+        }
+    }
+
+    void fold(FrameAcc& a) {
+        const Harness& h = env_.h;
+        const CurrentBoard& cb = env_.sb.current;
+        if (!a.any) {
+            a.rail.assign(kRails, {});
+            a.iph.assign(kPhases, {});
+            a.prod.assign(kPhases, {});
+        }
+        for (int r = 0; r < kRails; ++r) {
+            int64_t v[3] = {lvr::tel_vout(dac_[r], err_[r]), cb.rail[r].total,
+                            20 * static_cast<int64_t>(h.rail_now[r].vin)};
+            for (int q = 0; q < 3; ++q) {
+                if (!a.any) a.rail[r][q] = {v[q], v[q]};
+                else a.rail[r][q].widen(v[q]);
+            }
+        }
+        for (int p = 0; p < kPhases; ++p) {
+            int64_t iph = cb.phase[p].phase_i;
+            int64_t prod = lvr::tel_prod(mid_[p], duty_[p]);
+            if (!a.any) {
+                a.iph[p] = {iph, iph};
+                a.prod[p] = {prod, prod};
+            } else {
+                a.iph[p].widen(iph);
+                a.prod[p].widen(prod);
+            }
+        }
+        a.ph_rail.assign(ph_rail_, ph_rail_ + kPhases);
+        a.any = true;
+    }
+
+    void close(int64_t frame, const FrameAcc& a) {
+        for (auto it = commands_.begin(); it != commands_.end();) {
+            if (it->frame != frame) {
+                ++it;
+                continue;
+            }
+            apply(*it);
+            it = commands_.erase(it);
+        }
+        std::vector<std::array<lvr::TelRange, lvr::kTelQuantities>> q(kRails);
+        for (int r = 0; r < kRails; ++r) {
+            lvr::TelRange s = {32, 32};
+            for (int p = 0; p < kPhases; ++p)
+                if (a.ph_rail[p] == r) {
+                    s.lo += a.prod[p].lo;
+                    s.hi += a.prod[p].hi;
+                }
+            q[r][lvr::kTelVout] = a.rail[r][0];
+            q[r][lvr::kTelIout] = a.rail[r][1];
+            q[r][lvr::kTelVin] = a.rail[r][2];
+            q[r][lvr::kTelPout] = lvr::tel_pout_range(a.rail[r][0], a.rail[r][1]);
+            q[r][lvr::kTelPin] = lvr::tel_pin_range(a.rail[r][2], s);
+        }
+        model.frame(q, a.iph, a.ph_rail);
+    }
+
+    void apply(const Command& c) {
+        if (c.addr == LVR_A_TEL_CMD && (c.value & LVR_TEL_CMD_SNAPSHOT_MASK)) model.request_snapshot();
+        for (int r = 0; r < kRails; ++r) {
+            if (c.addr == LVR_TEL_RAIL_REG(r, LVR_T_CTRL)) model.write_ctrl(r, c.value);
+            if (c.addr == LVR_TEL_RAIL_REG(r, LVR_T_CLEAR))
+                model.request_clear(r, c.value & LVR_TEL_CLEAR_MINMAX_MASK, c.value & LVR_TEL_CLEAR_ENERGY_MASK);
+        }
+    }
+
+    TestEnv& env_;
+    CurrentSink* next_ = nullptr;
+    int64_t t0_ = 0;
+    std::map<int64_t, FrameAcc> open_;
+    std::vector<Command> commands_;
+    std::vector<IsnRecordSeen> pending_isn_;
+    size_t efe_seen_ = 0;
+    uint32_t dac_[kRails] = {};
+    int64_t err_[kRails] = {};
+    int64_t rail_inj_[kRails] = {};
+    int64_t mid_[kPhases] = {};
+    uint32_t duty_[kPhases] = {};
+    int ph_rail_[kPhases] = {};
+    LidPhase lid_state_ = LidIdle;
+    int lid_rail_ = 0;
+    int64_t lid_arm_after_ = 0;
+};
+
+// ---------------------------------------------------------------------------
+// Register reads of one rail's snapshot
+
+struct TelRead {
+    int64_t avg[lvr::kTelQuantities] = {}, min[lvr::kTelQuantities] = {}, max[lvr::kTelQuantities] = {};
+    int64_t energy = 0;
+    uint32_t windows = 0;
+    std::vector<int64_t> phase_avg;
+};
+
+int64_t value_of(uint32_t word, int q) {
+    return q == lvr::kTelVin ? static_cast<int64_t>(word) : static_cast<int64_t>(static_cast<int32_t>(word));
+}
+
+TelRead read_rail(TestEnv& env, int rail) {
+    TelRead t;
+    t.windows = env.read(LVR_TEL_RAIL_REG(rail, LVR_T_WINDOWS));
+    for (int q = 0; q < lvr::kTelQuantities; ++q) {
+        t.avg[q] = value_of(env.read(LVR_TEL_RAIL_REG(rail, LVR_T_AVG(q))), q);
+        t.min[q] = value_of(env.read(LVR_TEL_RAIL_REG(rail, LVR_T_MIN(q))), q);
+        t.max[q] = value_of(env.read(LVR_TEL_RAIL_REG(rail, LVR_T_MAX(q))), q);
+    }
+    uint32_t lo = env.read(LVR_TEL_RAIL_REG(rail, LVR_T_ENERGY_LO));
+    uint32_t hi = env.read(LVR_TEL_RAIL_REG(rail, LVR_T_ENERGY_HI));
+    t.energy = static_cast<int64_t>((static_cast<uint64_t>(hi) << 32) | lo);
+    t.phase_avg.assign(kPhases, 0);
+    for (int p = 0; p < kPhases; ++p)
+        t.phase_avg[p] = static_cast<int32_t>(env.read(LVR_TEL_PHASE_REG(p, LVR_TP_IAVG)));
+    return t;
+}
+
+const char* kQuantityName[lvr::kTelQuantities] = {"VOUT", "IOUT", "VIN", "POUT", "PIN"};
+
+// Every snapshot register of the rail inside the model's range
+int compare_model(TestEnv& env, TelTap& tap, const std::string& test, int rail, const TelRead& t, Checker& c) {
+    const lvr::TelView& v = tap.model.snapshot();
+    const lvr::TelRailView& m = v.rail[rail];
+    int checked = 0;
+    auto one = [&](const std::string& name, int64_t seen, const lvr::TelRange& range) {
+        ++checked;
+        if (!range.holds(seen))
+            c.expect(false, fmt("rail %.0f ", rail) + name + fmt(" reads %.0f, model %.0f to %.0f",
+                                                                  static_cast<double>(seen),
+                                                                  static_cast<double>(range.lo),
+                                                                  static_cast<double>(range.hi)));
+    };
+    c.expect(t.windows == m.windows, fmt("rail %.0f TEL_WINDOWS reads %.0f, model %.0f", rail, t.windows, m.windows));
+    ++checked;
+    for (int q = 0; q < lvr::kTelQuantities; ++q) {
+        one(std::string(kQuantityName[q]) + "_AVG", t.avg[q], m.avg[q]);
+        one(std::string(kQuantityName[q]) + "_MIN", t.min[q], m.min[q]);
+        one(std::string(kQuantityName[q]) + "_MAX", t.max[q], m.max[q]);
+    }
+    one("ENERGY", t.energy, m.energy);
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == rail) one(fmt("PH_IAVG %.0f", p), t.phase_avg[p], v.phase_avg[p]);
+    env.print_figure(test, fmt("model rail %.0f registers_checked %.0f iout_range %.0f pin_range %.0f energy_range %.0f",
+                               rail, checked, static_cast<double>(m.avg[1].hi - m.avg[1].lo),
+                               static_cast<double>(m.avg[4].hi - m.avg[4].lo),
+                               static_cast<double>(m.energy.hi - m.energy.lo)));
+    return checked;
+}
+
+void finish(TestEnv& env, const std::string& test, Checker& c) {
+    std::string inv;
+    if (!env.invariants_ok(inv) && c.reason.empty()) c.reason = inv;
+    env.report(test, c.reason.empty(), c.reason);
+}
+
+std::vector<int> phases_of(TestEnv& env, int rail) {
+    std::vector<int> list;
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == rail) list.push_back(p);
+    return list;
+}
+
+// ---------------------------------------------------------------------------
+// Target 4: one window's averages against the plant over the same window
+
+struct PointSetup {
+    double setpoint = 0.75;
+    double load = 0.5;
+    double vin = 12.0;
+    bool de = false;
+    bool synchronous = false;
+    double inductance = 0.0;  // 0 keeps the board's value
+    uint32_t period = 0;      // 0 keeps PWM_PERIOD at reset
+};
+
+uint64_t bring_up(TestEnv& env, TelTap& tap, const PointSetup& s, Checker& c) {
+    env.reset_all();
+    uint64_t release = env.h.cycle - 4;
+    tap.restart(release);
+    env.h.plant.vin = s.vin;
+    env.h.plant.synchronous_de = s.synchronous;
+    if (s.inductance > 0.0)
+        for (auto& ph : env.h.plant.phases) ph.inductance = s.inductance;
+    for (int r = 0; r < kRails; ++r) {
+        if (s.period) env.rail_write(r, LVR_R_PWM_PERIOD, s.period);
+        if (s.de) env.rail_write(r, LVR_R_PWM_CTRL, LVR_RST_PWM_CTRL | LVR_PWM_CTRL_DE_MASK);
+        if (s.synchronous) env.rail_write(r, LVR_R_ISN_CTRL, LVR_RST_ISN_CTRL & ~LVR_ISN_CTRL_VF_MASK);
+    }
+    c.expect(env.start_rails(s.setpoint, s.load, LVR_RST_REF_SS_SLEW, kLoadRamp), "rails did not reach ON");
+    env.h.run(40000);
+    return release;
+}
+
+struct Errors {
+    double worst = 0.0;
+};
+
+void judge(TestEnv& env, const std::string& test, const std::string& label, double seen, double truth, double fs,
+           Errors& e, Checker& c) {
+    double err = std::fabs(seen - truth) / fs;
+    e.worst = std::max(e.worst, err);
+    env.print_figure(test, label + fmt(" reported %.4f plant %.4f error_pct_fs %.3f limit_pct_fs %.3f full_scale %.1f",
+                                       seen, truth, err * 100.0, kAccuracy * 100.0, fs));
+    c.expect(err <= kAccuracy, label + fmt(" off the plant by %.3f%% of full scale", err * 100.0));
+}
+
+// One default window (TEL_CTRL at reset) against the plant's integrals
+void window_vs_plant(TestEnv& env, TelTap& tap, const std::string& test, const std::string& tag, Errors& e,
+                     Checker& c) {
+    const int w = static_cast<int>(LVR_RST_TEL_CTRL);
+    tap.align_window(w);
+    Plant::Snapshot a = env.h.plant.snapshot();
+    env.h.plant.clear_averages();
+    env.h.run(static_cast<uint64_t>(lvr::kTelFrame) << w);
+    Plant::Snapshot b = env.h.plant.snapshot();
+    std::vector<double> vout_mean(kRails);
+    for (int r = 0; r < kRails; ++r) vout_mean[r] = env.h.plant.average_output(r);
+    c.expect(tap.snapshot(), "TEL_CMD write refused");
+    for (int r = 0; r < kRails; ++r) {
+        TelRead t = read_rail(env, r);
+        compare_model(env, tap, test, r, t, c);
+        c.expect(env.h.rail_now[r].seq_state == LVR_SEQ_ON,
+                 fmt("rail %.0f not ON in the window (state %.0f, fault status 0x%02.0f, first fault 0x%02.0f)", r,
+                     env.h.rail_now[r].seq_state, env.h.rail_now[r].fault_status, env.h.rail_now[r].first_fault));
+        c.expect(std::fabs(env.h.plant.rails[r].load_current - env.h.plant.rails[r].load_target) < 1e-9 &&
+                     env.h.plant.rails[r].output > 0.9 * env.h.rail_now[r].dac * kVinPerLsb,
+                 fmt("rail %.0f output or load not at the point", r));
+        std::vector<int> list = phases_of(env, r);
+        double n = static_cast<double>(list.size());
+        double plant_iout = 0.0;
+        for (int p : list) plant_iout += Plant::mean_current(a, b, p);
+        std::string pre = tag + fmt(" rail %.0f", r);
+        judge(env, test, pre + " iout_a", t.avg[lvr::kTelIout] * kAmpsPerLsb, plant_iout, kPhaseAmpsFs * n, e, c);
+        judge(env, test, pre + " pout_w", t.avg[lvr::kTelPout] * kWattsPerLsb, Plant::mean_power_out(a, b, r),
+              kPhaseWattsFs * n, e, c);
+        judge(env, test, pre + " pin_w", t.avg[lvr::kTelPin] * kWattsPerLsb, Plant::mean_power_in(a, b, r),
+              kPhaseWattsFs * n, e, c);
+        double worst_phase = 0.0;
+        int worst_at = list.empty() ? 0 : list.front();
+        for (int p : list) {
+            double err = std::fabs(t.phase_avg[p] * kAmpsPerLsb - Plant::mean_current(a, b, p)) / kPhaseAmpsFs;
+            if (err >= worst_phase) {
+                worst_phase = err;
+                worst_at = p;
+            }
+        }
+        judge(env, test, pre + fmt(" worst_phase %.0f iph_a", worst_at), t.phase_avg[worst_at] * kAmpsPerLsb,
+              Plant::mean_current(a, b, worst_at), kPhaseAmpsFs, e, c);
+        env.print_figure(test, pre + fmt(" vout_v %.5f plant %.5f vin_v %.4f plant %.4f", t.avg[0] * kVoutPerLsb,
+                                         vout_mean[r], t.avg[2] * kVinPerLsb, env.h.plant.vin));
+    }
+}
+
+void target4(TestEnv& env, const std::string& test, const PointSetup& s) {
+    env.h.watchdog = env.h.cycle + 3000000;
+    TelTap tap(env);
+    Checker c;
+    bring_up(env, tap, s, c);
+    Errors e;
+    window_vs_plant(env, tap, test, "window", e, c);
+    env.print_figure(test, fmt("worst_error_pct_fs %.3f limit_pct_fs %.3f", e.worst * 100.0, kAccuracy * 100.0));
+    finish(env, test, c);
+}
+
+struct Target4Registrar {
+    Target4Registrar() {
+        struct Point {
+            const char* name;
+            PointSetup s;
+        };
+        static const Point points[] = {
+            {"tel_t4_v0750_l050", {0.75, 0.50, 12.0, false, false, 0.0, 0}},
+            {"tel_t4_v0750_l100", {0.75, 1.00, 12.0, false, false, 0.0, 0}},
+            {"tel_t4_v1000_l020", {1.00, 0.20, 12.0, false, false, 0.0, 0}},
+            {"tel_t4_v0500_l050", {0.50, 0.50, 12.0, false, false, 0.0, 0}},
+            {"tel_t4_v1200_l050", {1.20, 0.50, 12.0, false, false, 0.0, 0}},
+            {"tel_t4_vin10_v0750_l050", {0.75, 0.50, 10.0, false, false, 0.0, 0}},
+            {"tel_t4_vin14_v0750_l050", {0.75, 0.50, 14.0, false, false, 0.0, 0}},
+            {"tel_t4_de_v0750_l002", {0.75, 0.02, 12.0, true, false, 0.0, 0}},
+            {"tel_t4_de_v1000_l001", {1.00, 0.01, 12.0, true, false, 0.0, 0}},
+            {"tel_t4_de_sync_v0750_l002", {0.75, 0.02, 12.0, true, true, 0.0, 0}},
+        };
+        for (const Point& pt : points) {
+            std::string n = pt.name;
+            PointSetup s = pt.s;
+            test_registry()[n] = [n, s](TestEnv& env) { target4(env, n, s); };
+        }
+    }
+} target4_registrar;
+
+}  // namespace
+
+// ---------------------------------------------------------------------------
+// Diode emulation at 12 V to 0.75 V with 100 nH at 500 kHz: Pin and the
+// energy follow the plant's input power
+
+LVR_TEST(tel_de_pin_500khz) {
+    const std::string test = "tel_de_pin_500khz";
+    env.h.watchdog = env.h.cycle + 3000000;
+    TelTap tap(env);
+    Checker c;
+    PointSetup s;
+    s.load = 0.02;
+    s.de = true;
+    s.inductance = 100e-9;
+    s.period = 800;
+    bring_up(env, tap, s, c);
+    Errors e;
+    window_vs_plant(env, tap, test, "window", e, c);
+
+    // energy over four windows against the plant's input energy
+    c.expect(tap.snapshot(), "TEL_CMD write refused");
+    TelRead first = read_rail(env, 0);
+    Plant::Snapshot a = env.h.plant.snapshot();
+    uint64_t start = env.h.cycle;
+    env.h.run(4ull * (lvr::kTelFrame << LVR_RST_TEL_CTRL));
+    c.expect(tap.snapshot(), "TEL_CMD write refused");
+    Plant::Snapshot b = env.h.plant.snapshot();
+    TelRead second = read_rail(env, 0);
+    compare_model(env, tap, test, 0, second, c);
+    // both copies are made at frame starts, so the interval is whole frames
+    double seconds = (env.h.cycle - start) * kCycleSeconds;
+    double frames = std::round(seconds / (lvr::kTelFrame * kCycleSeconds));
+    double energy_w = (second.energy - first.energy) * kJoulesPerLsb / (frames * lvr::kTelFrame * kCycleSeconds);
+    double n = static_cast<double>(phases_of(env, 0).size());
+    judge(env, test, "energy_rate_w", energy_w, Plant::mean_power_in(a, b, 0), kPhaseWattsFs * n, e, c);
+    for (int r = 0; r < kRails; ++r) {
+        double de_pulses = 0;
+        for (int p : phases_of(env, r)) de_pulses += env.h.phase_now[p].de;
+        env.print_figure(test, fmt("rail %.0f phases_in_de %.0f", r, de_pulses));
+    }
+    finish(env, test, c);
+}
+
+// ---------------------------------------------------------------------------
+// Energy over a long run against the plant's integral
+
+LVR_TEST(tel_energy_long) {
+    const std::string test = "tel_energy_long";
+    env.h.watchdog = env.h.cycle + 4000000;
+    TelTap tap(env);
+    Checker c;
+    PointSetup s;
+    bring_up(env, tap, s, c);
+    // the energy since reset against the plant's input energy since reset
+    Plant::Snapshot a = env.h.plant.snapshot();
+    env.h.run(1000000);
+    c.expect(tap.snapshot(), "TEL_CMD write refused");
+    Plant::Snapshot b = env.h.plant.snapshot();
+    Errors e;
+    for (int r = 0; r < kRails; ++r) {
+        TelRead t = read_rail(env, r);
+        compare_model(env, tap, test, r, t, c);
+        double joules = t.energy * kJoulesPerLsb;
+        double truth = b.energy_in[r];
+        double seconds = b.time;
+        double n = static_cast<double>(phases_of(env, r).size());
+        env.print_figure(test, fmt("rail %.0f energy_j %.6e plant_j %.6e seconds %.6e", r, joules, truth, seconds));
+        // the frame alignment leaves at most one frame's energy at either end
+        judge(env, test, fmt("rail %.0f mean_power_since_reset_w", r), joules / seconds, truth / seconds,
+              kPhaseWattsFs * n, e, c);
+        (void)a;
+    }
+    finish(env, test, c);
+}
+
+// ---------------------------------------------------------------------------
+// Snapshot and min/max under register traffic
+
+LVR_TEST(tel_snapshot_traffic) {
+    const std::string test = "tel_snapshot_traffic";
+    env.h.watchdog = env.h.cycle + 3000000;
+    TelTap tap(env);
+    Checker c;
+    PointSetup s;
+    s.load = 0.3;
+    bring_up(env, tap, s, c);
+    c.expect(tap.snapshot(), "TEL_CMD write refused");
+
+    // every word of the copy read twice, with other accesses in between and
+    // a load step that moves the live sums; the copy must not move
+    TelRead first = read_rail(env, 0);
+    env.set_load(0, 0.6, kLoadRamp);
+    std::vector<uint32_t> other = {LVR_A_TEL_STATE, TestEnv::rail_addr(0, LVR_R_RAIL_STATUS), LVR_A_LID_COUNT,
+                                   LVR_TEL_RAIL_REG(0, LVR_T_CTRL), LVR_A_TEL_STATUS};
+    TelRead again;
+    again.phase_avg.assign(kPhases, 0);
+    for (int round = 0; round < 3; ++round) {
+        for (uint32_t addr : other) env.read(addr);
+        env.h.run(3000);
+        again = read_rail(env, 0);
+        for (int q = 0; q < lvr::kTelQuantities; ++q) {
+            c.expect(again.avg[q] == first.avg[q] && again.min[q] == first.min[q] && again.max[q] == first.max[q],
+                     std::string(kQuantityName[q]) + " snapshot word changed without a new snapshot");
+        }
+        c.expect(again.energy == first.energy && again.windows == first.windows,
+                 "energy or TEL_WINDOWS changed without a new snapshot");
+        for (int p = 0; p < kPhases; ++p)
+            c.expect(again.phase_avg[p] == first.phase_avg[p], "PH_IAVG changed without a new snapshot");
+    }
+    compare_model(env, tap, test, 0, first, c);
+    c.expect(env.wait_load(), "load did not settle");
+    env.h.run(80000);
+
+    // a snapshot taken while reads of other registers go on
+    c.expect(tap.command(LVR_A_TEL_CMD, LVR_TEL_CMD_SNAPSHOT_MASK), "TEL_CMD write refused");
+    uint32_t pending = env.read(LVR_A_TEL_STATE);
+    c.expect(pending & LVR_TEL_STATE_SNAP_PENDING_MASK, "SNAP_PENDING not set after the write");
+    uint64_t written = env.h.cycle;
+    for (size_t k = 0; env.h.cycle < written + lvr::kTelFrame; ++k) env.read(other[k % other.size()]);
+    uint32_t after = env.read(LVR_A_TEL_STATE);
+    c.expect(!(after & LVR_TEL_STATE_SNAP_PENDING_MASK), "SNAP_PENDING still set 128 cycles after the write");
+    env.h.run(lvr::kTelFrame);
+    TelRead moved = read_rail(env, 0);
+    compare_model(env, tap, test, 0, moved, c);
+    c.expect(moved.windows > first.windows, "TEL_WINDOWS did not advance with the new snapshot");
+    c.expect(moved.avg[lvr::kTelIout] > first.avg[lvr::kTelIout], "IOUT_AVG did not follow the load step");
+    c.expect(moved.max[lvr::kTelIout] >= moved.avg[lvr::kTelIout] && moved.min[lvr::kTelIout] <= first.avg[lvr::kTelIout],
+             "IOUT min/max do not bracket the averages before and after the step");
+
+    // min/max clear: the next copy holds only windows after it
+    c.expect(tap.command(LVR_TEL_RAIL_REG(0, LVR_T_CLEAR), LVR_TEL_CLEAR_MINMAX_MASK), "TEL_CLEAR refused");
+    env.h.run(static_cast<uint64_t>(lvr::kTelFrame) << (LVR_RST_TEL_CTRL + 1));
+    c.expect(tap.snapshot(), "TEL_CMD write refused");
+    TelRead cleared = read_rail(env, 0);
+    compare_model(env, tap, test, 0, cleared, c);
+    c.expect(cleared.windows >= 1 && cleared.windows <= 3, fmt("TEL_WINDOWS %.0f after a clear and two windows",
+                                                               cleared.windows));
+    c.expect(cleared.min[lvr::kTelIout] > first.avg[lvr::kTelIout], "IOUT_MIN kept a window from before the clear");
+    env.print_figure(test, fmt("iout_before_a %.3f iout_after_a %.3f windows_after_clear %.0f",
+                               first.avg[1] * kAmpsPerLsb, cleared.avg[1] * kAmpsPerLsb, cleared.windows));
+    finish(env, test, c);
+}
+
+// ---------------------------------------------------------------------------
+// Loop identification
+
+// The routine under test, compiled into the harness as software would use it
+#include "lvr_lid.c"
+
+namespace {
+
+struct LidPoint {
+    uint32_t inc = 0;
+    double frequency = 0.0;
+    lvr_lid_result_t result = {};
+    bool done = false;
+};
+
+uint32_t lid_state(TestEnv& env) { return env.read(LVR_A_TEL_STATE); }
+
+// Read the four sums and the count, check them against the model and solve
+LidPoint read_lid(TestEnv& env, TelTap& tap, const std::string& test, Checker& c) {
+    LidPoint pt;
+    lvr_lid_sums_t sums;
+    sums.c_sin = lvr_lid_sum40(env.read(LVR_A_LID_CS_LO), env.read(LVR_A_LID_CS_HI));
+    sums.c_cos = lvr_lid_sum40(env.read(LVR_A_LID_CC_LO), env.read(LVR_A_LID_CC_HI));
+    sums.e_sin = lvr_lid_sum40(env.read(LVR_A_LID_ES_LO), env.read(LVR_A_LID_ES_HI));
+    sums.e_cos = lvr_lid_sum40(env.read(LVR_A_LID_EC_LO), env.read(LVR_A_LID_EC_HI));
+    sums.count = env.read(LVR_A_LID_COUNT) & LVR_LID_COUNT_VALUE_MASK;
+    const lvr::LidSums& m = tap.lid.sums;
+    bool exact = sums.c_sin == m.cs && sums.c_cos == m.cc && sums.e_sin == m.es && sums.e_cos == m.ec &&
+                 sums.count == m.count;
+    env.print_figure(test, fmt("lid_sums cs %.0f cc %.0f es %.0f ec %.0f count %.0f", static_cast<double>(sums.c_sin),
+                               static_cast<double>(sums.c_cos), static_cast<double>(sums.e_sin),
+                               static_cast<double>(sums.e_cos), sums.count) +
+                               fmt(" model cs %.0f cc %.0f es %.0f ec %.0f count %.0f", static_cast<double>(m.cs),
+                                   static_cast<double>(m.cc), static_cast<double>(m.es), static_cast<double>(m.ec),
+                                   m.count));
+    c.expect(exact, "loop identification sums or count differ from the model");
+    pt.done = lvr_lid_solve(&sums, &pt.result) == 0;
+    c.expect(pt.done, "lvr_lid_solve refused the sums");
+    return pt;
+}
+
+// One measurement on `rail` at phase step `inc`, registers at reset otherwise
+LidPoint measure(TestEnv& env, TelTap& tap, const std::string& test, int rail, uint32_t inc, Checker& c) {
+    uint32_t cfg = LVR_RST_LID_CFG | (static_cast<uint32_t>(rail) << LVR_LID_CFG_RAIL_SHIFT);
+    if (cfg != tap.lid_cfg) c.expect(env.write(LVR_A_LID_CFG, cfg), "LID_CFG write refused");
+    c.expect(env.write(LVR_A_LID_FREQ, inc), "LID_FREQ write refused");
+    tap.lid_cfg = cfg;
+    tap.lid_freq = inc;
+    c.expect(tap.command(LVR_A_TEL_CMD, LVR_TEL_CMD_LID_START_MASK), "LID_START refused");
+    uint32_t periods = LVR_FIELD_GET(cfg, LVR_LID_CFG_PERIODS) + LVR_FIELD_GET(cfg, LVR_LID_CFG_SETTLE);
+    uint64_t samples = (static_cast<uint64_t>(periods) << 24) / inc + 2;
+    uint64_t limit = env.h.cycle + 16 * samples + 2000;
+    uint32_t status = 0;
+    while (env.h.cycle < limit) {
+        env.h.run(500);
+        status = env.read(LVR_A_TEL_STATUS);
+        if (status & (LVR_TEL_STATUS_LID_DONE | LVR_TEL_STATUS_LID_ABORT)) break;
+    }
+    c.expect(status == LVR_TEL_STATUS_LID_DONE, fmt("TEL_STATUS %.0f at the end of a measurement", status));
+    c.expect(tap.lid.done, "the model did not finish the measurement");
+    LidPoint pt = read_lid(env, tap, test, c);
+    pt.inc = inc;
+    pt.frequency = lvr_lid_frequency(inc, LVR_LID_SAMPLE_RATE_HZ);
+    env.write(LVR_A_TEL_STATUS, status);
+    env.print_figure(test, fmt("rail %.0f f_hz %.1f gain_db %.3f phase_deg %.2f c_amp %.1f e_amp %.1f", rail,
+                               pt.frequency, pt.result.gain_db, pt.result.phase_deg, pt.result.c_amp,
+                               pt.result.e_amp));
+    return pt;
+}
+
+// Theory and limits live in dv/py/loop_id.py; the harness runs it on the points
+bool check_theory(TestEnv& env, const std::string& test, const std::string& board, const std::vector<LidPoint>& pts,
+                  Checker& c) {
+    char path[] = "/tmp/lvr_lid_points_XXXXXX";
+    int fd = mkstemp(path);
+    if (fd < 0) {
+        c.expect(false, "cannot write the measured points");
+        return false;
+    }
+    std::string text;
+    for (const LidPoint& p : pts) text += fmt("%.6f %.9f %.6f\n", p.frequency, p.result.gain, p.result.phase_deg);
+    ssize_t written = ::write(fd, text.data(), text.size());
+    ::close(fd);
+    std::string cmd = "python3 dv/py/loop_id.py --rail " + board + " --points " + path + " 2>&1";
+    FILE* pipe = written == static_cast<ssize_t>(text.size()) ? popen(cmd.c_str(), "r") : nullptr;
+    if (!pipe) {
+        c.expect(false, "loop_id.py did not run");
+        std::remove(path);
+        return false;
+    }
+    char line[512];
+    while (std::fgets(line, sizeof line, pipe)) {
+        std::string s = line;
+        if (!s.empty() && s.back() == '\n') s.pop_back();
+        env.print_figure(test, "loop_id " + s);
+    }
+    int rc = pclose(pipe);
+    std::remove(path);
+    c.expect(rc == 0, "loop_id.py: measured loop outside the limits against theory, or the check did not run");
+    return rc == 0;
+}
+
+// Phase steps around the crossovers of the three boards (30.5 to 61 kHz)
+const uint32_t kLidSteps[] = {0x5000, 0x6000, 0x7000, 0x8000, 0xA000};
+
+void lid_loop(TestEnv& env, const std::string& test, int rail) {
+    env.h.watchdog = env.h.cycle + 4000000;
+    TelTap tap(env);
+    Checker c;
+    PointSetup s;
+    bring_up(env, tap, s, c);
+    std::vector<LidPoint> pts;
+    for (uint32_t inc : kLidSteps) pts.push_back(measure(env, tap, test, rail, inc, c));
+    std::string board = env.board[rail].coef_name;
+    check_theory(env, test, board, pts, c);
+    finish(env, test, c);
+}
+
+// Start a measurement at reset settings and abort it by `event`
+void lid_abort(TestEnv& env, const std::string& test, uint32_t cause, const std::function<void(TelTap&)>& event) {
+    env.h.watchdog = env.h.cycle + 3000000;
+    TelTap tap(env);
+    Checker c;
+    PointSetup s;
+    bring_up(env, tap, s, c);
+    // the longest measurement, so it outlasts a soft-stop
+    uint32_t cfg = (LVR_RST_LID_CFG & ~LVR_LID_CFG_PERIODS_MASK) | LVR_LID_CFG_PERIODS_MASK;
+    c.expect(env.write(LVR_A_LID_CFG, cfg), "LID_CFG write refused");
+    tap.lid_cfg = cfg;
+    c.expect(tap.command(LVR_A_TEL_CMD, LVR_TEL_CMD_LID_START_MASK), "LID_START refused");
+    env.h.run(20000);
+    uint32_t state = lid_state(env);
+    c.expect(LVR_FIELD_GET(state, LVR_TEL_STATE_LID) == LVR_LID_RUN, fmt("state %.0f before the event", state & 3));
+    uint64_t samples_before = tap.lid_samples;
+    event(tap);
+    env.h.run(200);
+    uint32_t status = env.read(LVR_A_TEL_STATUS);
+    state = lid_state(env);
+    env.print_figure(test, fmt("tel_status %.0f tel_state 0x%03.0f cause %.0f expected_cause %.0f samples %.0f", status,
+                               state, LVR_FIELD_GET(state, LVR_TEL_STATE_CAUSE), cause,
+                               static_cast<double>(samples_before)));
+    c.expect(status & LVR_TEL_STATUS_LID_ABORT, "LID_ABORT not set");
+    c.expect(!(status & LVR_TEL_STATUS_LID_DONE), "LID_DONE set on an aborted measurement");
+    c.expect(LVR_FIELD_GET(state, LVR_TEL_STATE_CAUSE) == cause, fmt("abort cause %.0f, expected %.0f",
+                                                                      LVR_FIELD_GET(state, LVR_TEL_STATE_CAUSE), cause));
+    c.expect(LVR_FIELD_GET(state, LVR_TEL_STATE_LID) == LVR_LID_IDLE || LVR_FIELD_GET(state, LVR_TEL_STATE_LID) ==
+             LVR_LID_STOP, "state not IDLE or STOP after the abort");
+    env.h.run(2000);
+    state = lid_state(env);
+    // a stopped rail has no more samples, so STOP may stay until it runs again
+    if (cause != LVR_LID_CAUSE_STOP)
+        c.expect(LVR_FIELD_GET(state, LVR_TEL_STATE_LID) == LVR_LID_IDLE, "not IDLE after the next sample");
+    env.write(LVR_A_TEL_STATUS, status);
+    finish(env, test, c);
+}
+
+}  // namespace
+
+LVR_TEST(tel_lid_loop) { lid_loop(env, "tel_lid_loop", 0); }
+LVR_TEST(tel_lid_loop_rail1) {
+    if (kRails > 1) {
+        lid_loop(env, "tel_lid_loop_rail1", 1);
+        return;
+    }
+    // rail 1 never runs in a one-rail build, so a start aborts at once
+    const std::string test = "tel_lid_loop_rail1";
+    TelTap tap(env);
+    Checker c;
+    PointSetup s;
+    bring_up(env, tap, s, c);
+    uint32_t cfg = LVR_RST_LID_CFG | LVR_LID_CFG_RAIL_MASK;
+    c.expect(env.write(LVR_A_LID_CFG, cfg), "LID_CFG write refused");
+    tap.lid_cfg = cfg;
+    c.expect(tap.command(LVR_A_TEL_CMD, LVR_TEL_CMD_LID_START_MASK), "LID_START refused");
+    env.h.run(10);
+    uint32_t status = env.read(LVR_A_TEL_STATUS);
+    uint32_t state = lid_state(env);
+    env.print_figure(test, fmt("tel_status %.0f cause %.0f", status, LVR_FIELD_GET(state, LVR_TEL_STATE_CAUSE)));
+    c.expect(status == LVR_TEL_STATUS_LID_ABORT, "a rail 1 start in a one-rail build did not abort");
+    c.expect(LVR_FIELD_GET(state, LVR_TEL_STATE_CAUSE) == LVR_LID_CAUSE_STOP, "cause is not STOP");
+    c.expect(LVR_FIELD_GET(state, LVR_TEL_STATE_LID) == LVR_LID_IDLE, "not IDLE after an abort in ARM");
+    finish(env, test, c);
+}
+
+// A protection event: Vin falls under the input undervoltage threshold
+LVR_TEST(tel_lid_abort_fault) {
+    lid_abort(env, "tel_lid_abort_fault", LVR_LID_CAUSE_FAULT, [&env](TelTap&) { env.h.plant.vin = 6.0; });
+}
+
+// A bank swap of the measured rail
+LVR_TEST(tel_lid_abort_swap) {
+    lid_abort(env, "tel_lid_abort_swap", LVR_LID_CAUSE_SWAP, [&env](TelTap&) { env.load_coefficients(0); });
+}
+
+// The measured rail is disabled and stops
+LVR_TEST(tel_lid_abort_stop) {
+    lid_abort(env, "tel_lid_abort_stop", LVR_LID_CAUSE_STOP, [&env](TelTap&) {
+        env.enable_rail(0, false);
+        env.wait_state(0, LVR_SEQ_OFF, 400000);
+    });
+}
+
+// Software abort
+LVR_TEST(tel_lid_abort_software) {
+    lid_abort(env, "tel_lid_abort_software", LVR_LID_CAUSE_SOFTWARE, [](TelTap& tap) { tap.command(LVR_A_TEL_CMD, LVR_TEL_CMD_LID_ABORT_MASK); });
+}

@@ -552,7 +552,11 @@ The **duty ceiling** sent to lvr_comp is
 maximum duty lets through at the measured Vin (DMAX is PWM_MAX_DUTY). It is
 zero until the first Vin sample, so a rail cannot switch before Vin is
 known. The ceiling uses the committed PWM_MAX_DUTY as soon as it is
-committed, and follows a Vin sample or a change of DMAX within 5 cycles.
+committed, and follows a Vin sample within 9 cycles of its ``vadc_valid``
+and a change of the committed DMAX within 9 cycles of the change. One
+multiplier computes both scales and the ceiling of every rail in turn, one
+of them per cycle, and it forms the ceiling as
+``(v * (DMAX * 5243)) >> 16``, which is the same number.
 Before the first Vin sample of a rail, R is zero.
 
 The load line is not built in this release. lvr_ref's droop input is zero.

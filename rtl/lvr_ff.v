@@ -2,12 +2,12 @@
 
 // Input-voltage feed-forward. Each compensator record's command is filtered
 // over the rail's last records and turned into an on-time t_on = u * S / 2^18,
-// where the scale S = 25 P R / 2^14 comes from
-// the period and the reciprocal of Vin. A small engine keeps two scales per
-// rail up to date in turn: one for the committed values that records use now,
-// and one for the values on the configuration bus, which the record carrying
-// a commit switches to. The duty ceiling for the compensator is kept the same
-// way from the latest Vin and the committed maximum duty.
+// where the scale S = 25 P R / 2^14 comes from the period and the reciprocal
+// of Vin. One background multiplier visits every rail in turn and keeps
+// three values up to date: the scale for the committed values that records
+// use now, the scale for the values on the configuration bus, which the
+// record carrying a commit switches to, and the duty ceiling for the
+// compensator, v * (DMAX * 5243) / 2^16.
 module lvr_ff #(
     parameter integer NUM_RAILS  = 1,
     /* verilator lint_off UNUSEDPARAM */
@@ -66,14 +66,16 @@ module lvr_ff #(
   localparam integer TSUM_W = TPP_HI_W + 1;
   localparam integer TSUM_SHIFT = LVR_SCALE_SHIFT - S_LO_W;
   localparam integer TVAL_W = TSUM_W - TSUM_SHIFT;
-  localparam integer VD_W = LVR_VIN_W + LVR_DUTY_W;
-  localparam integer CEIL_SHIFT = 16;
-  localparam integer CEIL_A_W = VD_W + 13;
-  localparam integer CEIL_B_W = VD_W + 5;
-  localparam integer CEIL_SUM_W = CEIL_A_W + 1;
-  localparam integer CEIL_VAL_W = CEIL_SUM_W - CEIL_SHIFT;
-  localparam [CEIL_A_W-1:0] CEIL_MUL_A = 5216;
-  localparam [CEIL_B_W-1:0] CEIL_MUL_B = 27;
+  localparam integer CEIL_SSUM_SHIFT = 16 - RECIP_LO_W;
+  localparam integer CEIL_VAL_W = SSUM_W - CEIL_SSUM_SHIFT;
+  localparam integer DMAX_K_W = LVR_RECIP_W;
+  localparam [DMAX_K_W-1:0] DMAX_SCALE = 5243;
+  localparam integer VIN_PAD_W = P25_W - LVR_VIN_W;
+
+  // Engine slot kinds
+  localparam [1:0] SLOT_ACT = 2'd0;
+  localparam [1:0] SLOT_BUS = 2'd1;
+  localparam [1:0] SLOT_CEIL = 2'd2;
   localparam integer LAST_RAIL_INT = NUM_RAILS - 1;
   localparam [LVR_RAIL_CH_W-1:0] LAST_RAIL = LAST_RAIL_INT[LVR_RAIL_CH_W-1:0];
 
@@ -240,17 +242,35 @@ module lvr_ff #(
       .ff_filt_u  (ff_filt_u)
   );
 
-  // Scale engine slot: rail, then committed set (0) or bus set (1)
+  // DMAX * 5243 per rail, for the ceiling slot
+  reg [NUM_RAILS*DMAX_K_W-1:0] ff_dmax_k_q;
+
+  generate
+    for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_dmax
+      wire [DMAX_K_W-1:0] ff_dmax = {
+        {(DMAX_K_W - LVR_DUTY_W) {1'b0}}, reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_DMAX+:LVR_DUTY_W]
+      };
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) ff_dmax_k_q[rail*DMAX_K_W+:DMAX_K_W] <= {DMAX_K_W{1'b0}};
+        else ff_dmax_k_q[rail*DMAX_K_W+:DMAX_K_W] <= ff_dmax * DMAX_SCALE;
+      end
+    end
+  endgenerate
+
+  // Engine slot: rail, then committed scale, bus scale and ceiling
   reg [LVR_RAIL_CH_W-1:0] ff_slot_rail_q;
-  reg ff_slot_bus_q;
+  reg [1:0] ff_slot_kind_q;
+  wire ff_slot_bus_q = ff_slot_kind_q == SLOT_BUS;
+  wire ff_slot_ceil_q = ff_slot_kind_q == SLOT_CEIL;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ff_slot_rail_q <= {LVR_RAIL_CH_W{1'b0}};
-      ff_slot_bus_q  <= 1'b0;
+      ff_slot_kind_q <= SLOT_ACT;
     end else begin
-      ff_slot_bus_q <= !ff_slot_bus_q;
-      if (ff_slot_bus_q) begin
+      ff_slot_kind_q <= ff_slot_ceil_q ? SLOT_ACT : ff_slot_kind_q + 1'b1;
+      if (ff_slot_ceil_q) begin
         ff_slot_rail_q <= (ff_slot_rail_q == LAST_RAIL) ? {LVR_RAIL_CH_W{1'b0}} : ff_slot_rail_q + 1'b1;
       end
     end
@@ -260,6 +280,8 @@ module lvr_ff #(
   reg [LVR_RECIP_W-1:0] ff_slot_cfg_recip_s0;
   reg [LVR_PER_W-1:0] ff_slot_period_s0;
   reg [LVR_RECIP_W-1:0] ff_slot_meas_recip_s0;
+  reg [LVR_VIN_W-1:0] ff_slot_vin_s0;
+  reg [DMAX_K_W-1:0] ff_slot_dmax_k_s0;
 
   always @(*) begin : read_slot_s0
     integer r;
@@ -267,9 +289,13 @@ module lvr_ff #(
     ff_slot_cfg_recip_s0 = {LVR_RECIP_W{1'b0}};
     ff_slot_period_s0 = {LVR_PER_W{1'b0}};
     ff_slot_meas_recip_s0 = {LVR_RECIP_W{1'b0}};
+    ff_slot_vin_s0 = {LVR_VIN_W{1'b0}};
+    ff_slot_dmax_k_s0 = {DMAX_K_W{1'b0}};
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       if (ff_slot_rail_q == r[LVR_RAIL_CH_W-1:0]) begin
         ff_slot_meas_recip_s0 = ff_meas_recip_q[r*LVR_RECIP_W+:LVR_RECIP_W];
+        ff_slot_vin_s0 = ff_vin[r*LVR_VIN_W+:LVR_VIN_W];
+        ff_slot_dmax_k_s0 = ff_dmax_k_q[r*DMAX_K_W+:DMAX_K_W];
         if (ff_slot_bus_q) begin
           ff_slot_en_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_EN];
           ff_slot_cfg_recip_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_RECIP+:LVR_RECIP_W];
@@ -289,38 +315,42 @@ module lvr_ff #(
       ff_slot_period_wide_s0;
   wire [LVR_RECIP_W-1:0] ff_recip_s0 = ff_slot_en_s0 ? ff_slot_meas_recip_s0 : ff_slot_cfg_recip_s0;
 
+  // Operands of the shared multiplier: P * 25 and R, or Vin and DMAX * 5243
+  wire [P25_W-1:0] ff_mul_a_s0 = ff_slot_ceil_q ? {{VIN_PAD_W{1'b0}}, ff_slot_vin_s0} : ff_p25_s0;
+  wire [LVR_RECIP_W-1:0] ff_mul_b_s0 = ff_slot_ceil_q ? ff_slot_dmax_k_s0 : ff_recip_s0;
+
   // A commit record makes the rail's committed-set scales in flight stale. We
   // drop them in the first two stages, and the copy of the bus scale wins
   // over the last one.
-  wire ff_kill_s0 = ff_commit_hit && (comp_rail == ff_slot_rail_q) && !ff_slot_bus_q;
+  wire ff_kill_s0 = ff_commit_hit && (comp_rail == ff_slot_rail_q) && (ff_slot_kind_q == SLOT_ACT);
 
   reg ff_scale_valid_s1;
   reg [LVR_RAIL_CH_W-1:0] ff_scale_rail_s1;
-  reg ff_scale_bus_s1;
+  reg [1:0] ff_scale_kind_s1;
   reg [P25_W-1:0] ff_p25_s1;
   reg [LVR_RECIP_W-1:0] ff_recip_s1;
-  wire ff_kill_s1 = ff_commit_hit && (comp_rail == ff_scale_rail_s1) && !ff_scale_bus_s1;
+  wire ff_kill_s1 = ff_commit_hit && (comp_rail == ff_scale_rail_s1) && (ff_scale_kind_s1 == SLOT_ACT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ff_scale_valid_s1 <= 1'b0;
       ff_scale_rail_s1  <= {LVR_RAIL_CH_W{1'b0}};
-      ff_scale_bus_s1   <= 1'b0;
+      ff_scale_kind_s1  <= SLOT_ACT;
       ff_p25_s1         <= {P25_W{1'b0}};
       ff_recip_s1       <= {LVR_RECIP_W{1'b0}};
     end else begin
       ff_scale_valid_s1 <= !ff_kill_s0;
       ff_scale_rail_s1  <= ff_slot_rail_q;
-      ff_scale_bus_s1   <= ff_slot_bus_q;
-      ff_p25_s1         <= ff_p25_s0;
-      ff_recip_s1       <= ff_recip_s0;
+      ff_scale_kind_s1  <= ff_slot_kind_q;
+      ff_p25_s1         <= ff_mul_a_s0;
+      ff_recip_s1       <= ff_mul_b_s0;
     end
   end
 
-  // P * 25 * R, partial products
+  // Shared multiplier, partial products
   reg ff_scale_valid_s2;
   reg [LVR_RAIL_CH_W-1:0] ff_scale_rail_s2;
-  reg ff_scale_bus_s2;
+  reg [1:0] ff_scale_kind_s2;
   reg [SPP_LO_W-1:0] ff_spp_lo_s2;
   reg [SPP_HI_W-1:0] ff_spp_hi_s2;
 
@@ -328,25 +358,31 @@ module lvr_ff #(
     if (!rst_n) begin
       ff_scale_valid_s2 <= 1'b0;
       ff_scale_rail_s2  <= {LVR_RAIL_CH_W{1'b0}};
-      ff_scale_bus_s2   <= 1'b0;
+      ff_scale_kind_s2  <= SLOT_ACT;
       ff_spp_lo_s2      <= {SPP_LO_W{1'b0}};
       ff_spp_hi_s2      <= {SPP_HI_W{1'b0}};
     end else begin
       ff_scale_valid_s2 <= ff_scale_valid_s1 && !ff_kill_s1;
       ff_scale_rail_s2  <= ff_scale_rail_s1;
-      ff_scale_bus_s2   <= ff_scale_bus_s1;
+      ff_scale_kind_s2  <= ff_scale_kind_s1;
       ff_spp_lo_s2      <= ff_p25_s1 * ff_recip_s1[RECIP_LO_W-1:0];
       ff_spp_hi_s2      <= ff_p25_s1 * ff_recip_s1[LVR_RECIP_W-1:RECIP_LO_W];
     end
   end
 
-  // Sum, shift by 14 and saturate to 24 bits
+  // Sum, then shift by 14 and saturate to 24 bits for a scale, or shift by
+  // 16 and saturate to 18 bits for a ceiling
   wire [SSUM_W-1:0] ff_ssum_s2 = {1'b0, ff_spp_hi_s2} +
       {{(SSUM_W - SPP_LO_W + RECIP_LO_W) {1'b0}}, ff_spp_lo_s2[SPP_LO_W-1:RECIP_LO_W]};
   wire [SVAL_W-1:0] ff_sval_s2 = ff_ssum_s2[SSUM_W-1:SSUM_SHIFT];
   wire [LVR_SCALE_W-1:0] ff_scale_s2 = (|ff_sval_s2[SVAL_W-1:LVR_SCALE_W]) ?
       {LVR_SCALE_W{1'b1}} : ff_sval_s2[LVR_SCALE_W-1:0];
-  wire ff_scale_write_s2 = ff_scale_valid_s2;
+  wire [CEIL_VAL_W-1:0] ff_ceil_val_s2 = ff_ssum_s2[SSUM_W-1:CEIL_SSUM_SHIFT];
+  wire [LVR_U_W-1:0] ff_ceiling_s2 = (|ff_ceil_val_s2[CEIL_VAL_W-1:LVR_U_W]) ?
+      {LVR_U_W{1'b1}} : ff_ceil_val_s2[LVR_U_W-1:0];
+  wire ff_scale_write_s2 = ff_scale_valid_s2 && (ff_scale_kind_s2 != SLOT_CEIL);
+  wire ff_ceil_write_s2 = ff_scale_kind_s2 == SLOT_CEIL;
+  wire ff_scale_bus_s2 = ff_scale_kind_s2 == SLOT_BUS;
   wire [RECIP_LO_W-1:0] ff_unused_spp_lo_s2 = ff_spp_lo_s2[RECIP_LO_W-1:0];
   wire [SSUM_SHIFT-1:0] ff_unused_ssum_s2 = ff_ssum_s2[SSUM_SHIFT-1:0];
 
@@ -481,74 +517,13 @@ module lvr_ff #(
     end
   end
 
-  // Duty ceiling, one rail per cycle in turn
-  reg [LVR_RAIL_CH_W-1:0] ff_ceil_rail_q;
-  reg [LVR_VIN_W-1:0] ff_ceil_vin_s0;
-  reg [LVR_DUTY_W-1:0] ff_ceil_dmax_s0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ff_ceil_rail_q <= {LVR_RAIL_CH_W{1'b0}};
-    end else begin
-      ff_ceil_rail_q <= (ff_ceil_rail_q == LAST_RAIL) ? {LVR_RAIL_CH_W{1'b0}} : ff_ceil_rail_q + 1'b1;
-    end
-  end
-
-  always @(*) begin : read_ceil_s0
-    integer r;
-    ff_ceil_vin_s0  = {LVR_VIN_W{1'b0}};
-    ff_ceil_dmax_s0 = {LVR_DUTY_W{1'b0}};
-    for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      if (ff_ceil_rail_q == r[LVR_RAIL_CH_W-1:0]) begin
-        ff_ceil_vin_s0  = ff_vin[r*LVR_VIN_W+:LVR_VIN_W];
-        ff_ceil_dmax_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_DMAX+:LVR_DUTY_W];
-      end
-    end
-  end
-
-  reg [LVR_RAIL_CH_W-1:0] ff_ceil_rail_s1;
-  reg [VD_W-1:0] ff_ceil_vd_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ff_ceil_rail_s1 <= {LVR_RAIL_CH_W{1'b0}};
-      ff_ceil_vd_s1   <= {VD_W{1'b0}};
-    end else begin
-      ff_ceil_rail_s1 <= ff_ceil_rail_q;
-      ff_ceil_vd_s1   <= ff_ceil_vin_s0 * ff_ceil_dmax_s0;
-    end
-  end
-
-  // 5243 = 5216 + 27, one partial product each
-  reg [LVR_RAIL_CH_W-1:0] ff_ceil_rail_s2;
-  reg [CEIL_A_W-1:0] ff_ceil_a_s2;
-  reg [CEIL_B_W-1:0] ff_ceil_b_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ff_ceil_rail_s2 <= {LVR_RAIL_CH_W{1'b0}};
-      ff_ceil_a_s2    <= {CEIL_A_W{1'b0}};
-      ff_ceil_b_s2    <= {CEIL_B_W{1'b0}};
-    end else begin
-      ff_ceil_rail_s2 <= ff_ceil_rail_s1;
-      ff_ceil_a_s2    <= {{(CEIL_A_W - VD_W) {1'b0}}, ff_ceil_vd_s1} * CEIL_MUL_A;
-      ff_ceil_b_s2    <= {{(CEIL_B_W - VD_W) {1'b0}}, ff_ceil_vd_s1} * CEIL_MUL_B;
-    end
-  end
-
-  wire [CEIL_SUM_W-1:0] ff_ceil_sum_s2 = {1'b0, ff_ceil_a_s2} +
-      {{(CEIL_SUM_W - CEIL_B_W) {1'b0}}, ff_ceil_b_s2};
-  wire [CEIL_VAL_W-1:0] ff_ceil_val_s2 = ff_ceil_sum_s2[CEIL_SUM_W-1:CEIL_SHIFT];
-  wire [LVR_U_W-1:0] ff_ceiling_s2 = (|ff_ceil_val_s2[CEIL_VAL_W-1:LVR_U_W]) ?
-      {LVR_U_W{1'b1}} : ff_ceil_val_s2[LVR_U_W-1:0];
-  wire [CEIL_SHIFT-1:0] ff_unused_ceil_sum_s2 = ff_ceil_sum_s2[CEIL_SHIFT-1:0];
-
+  // Duty ceiling
   generate
     for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_ceiling
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ff_ceiling[rail*LVR_U_W+:LVR_U_W] <= {LVR_U_W{1'b0}};
-        end else if (ff_ceil_rail_s2 == rail) begin
+        end else if (ff_ceil_write_s2 && (ff_scale_rail_s2 == rail)) begin
           ff_ceiling[rail*LVR_U_W+:LVR_U_W] <= ff_ceiling_s2;
         end
       end

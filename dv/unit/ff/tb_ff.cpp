@@ -17,6 +17,7 @@ const int kCfgW = 48;
 const int kRecordLatency = 3;
 const int kVinDelay = 16;
 const int kCommitDelay = 10;
+const unsigned kCeilingDelay = 9;  // a new Vin or DMAX reaches the ceiling within 9 cycles
 const unsigned kSeed = 1;
 const long kWatchdog = 200000;
 
@@ -507,7 +508,7 @@ void test_ceiling(Bench& b) {
       }
       unsigned wait = 0;
       bool ok = false;
-      while (wait < 32 && !ok) {
+      while (wait < kCeilingDelay && !ok) {
         b.tick();
         wait++;
         ok = true;

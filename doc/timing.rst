@@ -80,84 +80,78 @@ worst path of each register pair.
 Results
 -------
 
-The figures below were measured at commit cbd2317 with Yosys 0.69 and the
-OpenROAD flow scripts. Areas are in square micrometres and slacks in
-picoseconds.
+The figures below were measured with ``make synth`` at commit 796ce95, the
+first commit with the current sense, balance and telemetry units in the
+core, using Yosys 0.69 and the OpenROAD flow scripts. Areas are in square
+micrometres and slacks in picoseconds.
 
 =========  ===========  =======  ======  ==========  =========  ========  =======
 build      cells, flat  flops    area    synthesis   setup, WC  hold, BC  failing
 =========  ===========  =======  ======  ==========  =========  ========  =======
-lvr_small  67,138       8,395    9,244   230 s       +854.7     +26.9     0
-lvr_large  143,505      18,354   19,618  431 s       +766.3     +26.9     0
+lvr_small  116,354      13,901   16,014  1,326 s     +591.4     +26.9     0
 =========  ===========  =======  ======  ==========  =========  ========  =======
 
-The other two checks pass as well. Setup at BC has +1219.6 ps (small) and
-+1168.1 ps (large) of slack, and hold at WC has +35.9 ps in both builds. The
-resizer added about 5,000 buffers to the small build and 11,000 to the large
-one before timing. The large build synthesizes whole in about seven minutes,
-so there was no need to time it unit by unit.
+Timing passes with room to spare, but the area does not. The small build is
+more than twice its budget of 55,000 cells. lvr_isn, lvr_bal and lvr_tel
+together make up about 40% of the hierarchical count below. The other two checks pass as well: setup at BC has
++1064.5 ps of slack and hold at WC has +35.9 ps. The resizer added 9,496
+buffers before timing. The machine was shared with other jobs, so the
+synthesis time is longer than the earlier runs.
 
 The hierarchical netlist gives the size of each unit. It is larger than the
 flat one because no logic is shared or removed across a module boundary, but
-the proportions hold. lvr_ref has one instance per rail.
+the proportions hold.
 
-=========  =========  =========
-unit       lvr_small  lvr_large
-=========  =========  =========
-lvr_pwm    27,895     78,170
-lvr_reg    11,562     26,755
-lvr_phm    6,613      22,377
-lvr_comp   11,264     16,038
-lvr_ff     13,666     14,287
-lvr_prot   3,681      6,947
-lvr_ref    2,179      4,469
-lvr_efe    2,282      2,377
-others     22         18
-total      79,164     171,438
-=========  =========  =========
+=========  =========
+unit       lvr_small
+=========  =========
+lvr_pwm    23,391
+lvr_isn    23,036
+lvr_tel    18,799
+lvr_ff     16,621
+lvr_bal    13,363
+lvr_comp   13,272
+lvr_reg    13,184
+lvr_prot   8,643
+lvr_phm    4,446
+lvr_efe    2,282
+lvr_ref    1,967
+others     21
+total      139,026
+=========  =========
 
-Note that both builds are past the 40,000 cells up to which the layout runs
-the whole block, so the layout has to go unit by unit or at reduced sizes.
+One phase slice of lvr_pwm (``lvr_pwm_channel`` and ``lvr_pwm_guard``) is
+3,704 cells against a budget of 1,500. In lvr_reg, the shadow words now
+keep a flop only for their writable bits, which took lvr_reg from 15,497 to
+13,184 cells even with the new phase configuration block.
 
-The tightest register pairs at WC are listed below. None fails, and the
-closest leaves about 30% of the cycle.
+The tightest register pairs at WC in the small build are listed below. None
+fails, and the closest leaves about 24% of the cycle.
 
-=====  =======  ==================================  ==================================
-build  slack    start                               end
-=====  =======  ==================================  ==================================
-large  +766.3   ``u_comp.ctx_rail``                 ``u_comp.u_mac.mac_pp_lo_s1``
-large  +802.8   ``u_pwm.g_phase[6].u_guard.``       ``u_pwm.g_phase[6].u_guard.``
-                ``pwm_cycle``                       ``pwm_istrobe``
-large  +807.4   ``paddr``                           ``u_reg.prdata``
-large  +846.1   ``u_comp.u_mac.mac_prod``           ``u_comp.u_acc.acc_dstate``
-large  +853.1   ``tadc_data``                       ``u_prot.u_detect.prot_ot_hot``
-small  +854.7   ``u_pwm.g_phase[3].u_guard.``       ``u_pwm.g_phase[3].u_guard.``
-                ``pwm_cycle``                       ``pwm_istrobe``
-large  +922.6   ``g_ref[0].u_ref.ref_ramp_q``       ``g_ref[0].u_ref.ref_ramp_q``
-=====  =======  ==================================  ==================================
+=======  ==========================================  ==========================================
+slack    start                                       end
+=======  ==========================================  ==========================================
++591.4   ``paddr``                                   ``u_tel.u_lid.lid_run_cnt``
++616.6   ``u_comp.u_acc.comp_valid``                 ``u_ff.u_filt.g_rail[0].filt_sum_q``
++616.8   ``u_tel.op_kind_s4``                        ``u_tel.g_rail[0].u_rail.tel_energy``
++624.0   ``u_comp.u_acc.comp_valid``                 ``u_ff.ff_rec_u_s1``
++638.1   ``u_comp.win_pipe``                         ``u_comp.u_mac.mac_pp_hi_s1``
++649.0   ``u_pwm.g_phase[5].u_slice.u_guard.``       ``u_pwm.g_phase[5].u_slice.u_guard.``
+         ``pwm_cycle``                               ``pwm_strobe_ton``
++694.8   ``u_isn.u_path.isn_tag``                    ``u_isn.u_path.isn_dlo_s2``
+=======  ==========================================  ==========================================
 
-Three of these do more in one stage than the pipeline rule allows, and still
-pass. The strobe
-of the pulse guard (``pwm_istrobe``) is computed in one stage through an add,
-two compares with their muxes, a subtract, a third compare and an equality
-test, all on 12- to 17-bit values. The ramp of lvr_ref checks each bound with
-a three-operand add, then a zero test and the state mux. The path into the
-multiplier goes through the rail select of the derivative state and the pass
-select before the first half of the 18x18 multiply, which is two muxes where
-the rule allows one. The APB read (``paddr`` to ``prdata``) arrives 1000 ps
-late by constraint and still has 800 ps to spare after the decode and the
-read mux.
+The worst path starts at the APB address. lvr_tel decodes ``reg_tel_addr``
+(the APB address) combinationally, and its loop identification counters
+load in the access phase of a write, so the address arrives 1000 ps late by
+constraint and still passes through the decode and a 20-bit counter load.
+The worst hold slack is again on flops that drive a port directly
+(``prdata``, ``pslverr``, ``irq``).
 
-The worst hold slack is on flops that drive a port directly (``prdata``,
-``pslverr``, ``irq``), where the 20 ps hold time at the receiver is checked
-against the clock-to-output of the flop. Between flops the worst hold slack
-at BC is +28.3 ps.
-
-The generic ``abc`` pass was also tried, with an empty ``SYNTH_ARGS``. It
-gives a smaller netlist with about 5% fewer flops, and less slack on the
-small build. Both settings finish in about the same time, so we keep
-``-noabc``. This comparison ran a few commits earlier, where the ``-noabc``
-figures were the same as above.
+An earlier comparison at commit cbd2317, before the current-path and
+telemetry units, tried the generic ``abc`` pass with an empty
+``SYNTH_ARGS``. It gave a smaller netlist with about 5% fewer flops, and
+less slack on the small build, so we keep ``-noabc``.
 
 ==============  ===========  ======  =========  ===========  ======  =========
 ``SYNTH_ARGS``  small cells  flops   setup, WC  large cells  flops   setup, WC
@@ -175,8 +169,6 @@ reset pins were not checked. The figures say whether the RTL meets its
 pipeline rule. They do not sign off timing, which is the job of the layout
 run.
 
-After the command average was added between lvr_comp and lvr_ff, the small
-build was synthesized and timed again with ``make synth-small``: 70,324
-cells, worst setup slack +861.3 ps at WC and worst hold slack +26.9 ps at
-BC. Its add ends in lvr_ff's input register, and no path through it is
-among the worst. The large build was not run again.
+The large build was not measured at this commit. Its run had not finished
+when these figures were written down, so every figure above is for the
+small build.

@@ -186,9 +186,19 @@ around the period start to the command, and skips a pulse that an
 overcurrent cut may have shortened.
 
 A record that is due and never arrives is an error at the end of the test.
-The monitor does not carry the loop-identification injection (``tel_inj``),
-so the scoreboard runs the compensator with an injection of zero, and a test
-that starts a measurement will see mismatches.
+The monitor does not carry the loop-identification injection (``tel_inj``).
+The telemetry tests compute it instead: a tap on the current-path monitor
+calls feeds the loop identification model with the measured rail's error
+samples from the start, and the scoreboard asks it for the injection of
+every boundary. Other tests run the compensator with an injection of zero.
+
+The same tap keeps the telemetry model. In every cycle it takes lvr_tel's
+inputs (the latest error sample and DAC code, ``ff_vin``, the totals,
+``isn_phase_i`` and each phase's latest ``isn_mid`` and ``isn_duty``) and
+folds them into the lowest and highest value of each sample over the
+frame, counting frames from the reset release. The model carries these
+ranges through windows, min/max, energy and the snapshot, and a test reads
+the snapshot registers and requires each to lie inside its range.
 
 The per-pulse check rebuilds each phase's period start from
 ``pwm_period_start`` and ``phm_offset``. It allows the command of any record

@@ -343,6 +343,116 @@ cycles after the record, the consecutive count of the specification's
 example with a non-event and a start in between, and total overcurrent
 with the total and limit of the cycle after the pulse.
 
+Telemetry and loop identification
+---------------------------------
+
+The telemetry tests read every value over APB through the register header,
+always from a snapshot, and judge it twice. First against the reference
+model of lvr_tel, which the testbench feeds from the monitor in every
+cycle: the latest ``efe_err`` and ``ref_dac``, ``ff_vin``, the totals,
+``isn_phase_i`` and the latest ``isn_mid`` and ``isn_duty`` of every phase.
+lvr_tel takes each sample in a cycle of its frame that the specification
+leaves open, so the model cannot be exact while the inputs move. It keeps,
+per frame, the lowest and highest value that each sample can take over the
+frame (6 cycles wider on each side, because the frame start is known from
+the reset release only to a few cycles), and carries these ranges through
+the sums, averages, min/max and the energy. Every register must lie inside
+its range, and TEL_WINDOWS must be exact. In steady state the range of an
+average is a few LSB wide, and the test prints it. Commands that act at a
+frame start (snapshot, TEL_CTRL, TEL_CLEAR) are written 40 cycles into a
+frame, so the model knows which frame start takes them.
+
+Second, target 4 compares the averages of one whole window (TEL_CTRL at
+reset, 256 frames, 81.92 us, aligned to the reset release) with the plant's
+integrals over the same interval. The limit is 0.5% of full scale as the
+telemetry specification defines it: 60 A per phase, 60 A x n for Iout and
+72 W x n for Pout and Pin, n being the phases of the rail. Every test
+checks that the rail is ON and at its load in the window, so a rail that
+has fallen over cannot pass on zeros.
+
+=============================  ================================================
+test                           checks
+=============================  ================================================
+tel_t4_vVVVV_lLLL              continuous conduction at 12 V in: 0.5 V, 0.75 V
+                               (50 and 100%), 1.0 V (20%) and 1.2 V (50%).
+                               IOUT_AVG, POUT_AVG, PIN_AVG and the worst
+                               PH_IAVG against the plant within 0.5% of full
+                               scale, and every snapshot register against the
+                               model
+tel_t4_vin10_v0750_l050,       the same at 10 V and 14 V in
+tel_t4_vin14_v0750_l050
+tel_t4_de_v0750_l002,          diode emulation at 2% and 1% load with the
+tel_t4_de_v1000_l001,          0.6 V body diode, and at 2% with synchronous
+tel_t4_de_sync_v0750_l002      diode emulation (VF = 0)
+tel_de_pin_500khz              the review's case: diode emulation at 12 V in,
+                               0.75 V out, 100 nH and PWM_PERIOD 800, 2% load.
+                               PIN_AVG against the plant's input power, and
+                               the energy gained over four windows, as a mean
+                               power, against the same
+tel_energy_long                1 ms at 50% load after the start: the energy
+                               since reset against the plant's input energy
+                               since reset, as a mean power, within 0.5% of
+                               full scale, and against the model's range
+tel_snapshot_traffic           the copy does not move under reads of other
+                               registers and a load step (every word read
+                               three times); SNAP_PENDING is set after the
+                               write and clear 128 cycles later while reads
+                               go on; the next copy follows the step; after a
+                               min/max clear and two windows TEL_WINDOWS is
+                               1 to 3 and IOUT_MIN holds no window from
+                               before the step
+tel_window_lengths             TEL_CTRL at 0, 4 and 13 (acts as 12), each
+                               read back as written and compared with the
+                               model after a whole window; then TEL_CLEAR of
+                               min/max and energy and a snapshot in the same
+                               frame: CLEAR_PENDING is set, the copy holds
+                               the values from before the clear, and the next
+                               copy shows them cleared
+tel_lid_loop                   rail 0 at 50% load, LID_FREQ 0x5000, 0x6000,
+                               0x7000, 0x8000 and 0xA000 (30.5 to 61 kHz),
+                               the rest of the loop identification registers
+                               at reset (5 mV, 2 periods to settle, 4
+                               correlated): the four sums and LID_COUNT
+                               exactly as the model computes them from the
+                               error samples, gain and phase from
+                               ``lvr_lid_solve``, and ``dv/py/loop_id.py``
+                               against theory (see below)
+tel_lid_loop_rail1             the same on rail 1 of the large build. On the
+                               small build a start with RAIL = 1 aborts at
+                               once with cause STOP and the state is IDLE
+tel_lid_abort_fault,           a measurement with PERIODS 255 aborted in RUN
+tel_lid_abort_swap,            by input undervoltage (Vin to 6 V), a bank
+tel_lid_abort_stop,            swap, a rail disable and TEL_CMD.LID_ABORT:
+tel_lid_abort_software         LID_ABORT set and LID_DONE clear, the cause
+                               in TEL_STATE, IDLE after the rail's next
+                               sample
+=============================  ================================================
+
+While a measurement runs, the testbench's loop identification model
+computes the injection of every sample, and the scoreboard adds it to the
+error when it checks the compensator records, so the injection is checked
+at every boundary too. There is no abort test for NLT: lvr_nlt is not in
+this release and ``nlt_hold`` is tied to zero.
+
+The theory is the loop of the coefficient design: the compensator with the
+committed coefficients, the 16-sample command filter of lvr_ff at its reset
+length, a zero-order hold, the delays from the error ADC's conversion start
+to the middle of the pulses (8 + 22 cycles, the phase period divided by the
+phase count, and 8 more), and the plant's inductors, DCR, switches,
+capacitor and ESR. ``loop_id.py`` computes it with NumPy, finds the
+crossover with SciPy and fails the test when a point is off by more than
+1 dB in gain or 5 degrees in phase. The telemetry specification bounds the
+routine itself at 0.1% and 0.1 degree for sines of 1,000 LSB. The injected
+sines here are smaller (100 to 300 LSB), so the error's 16-LSB quantization
+adds a little. The limits are set by what the linear model leaves out: the
+command is sampled by each phase at its own period start, up to one phase
+period late (167 ns on the small board, about 3 degrees at 46 kHz), the
+on-time is quantized, and DCR and switch drops change with load.
+
+The crossover and phase margin are read from the measured points by
+interpolation in log frequency and printed with the theory's values on a
+``loop_id CROSSOVER`` figure line.
+
 Cover points
 ------------
 
@@ -371,10 +481,8 @@ checked by reading the logs. It is not yet collected as functional coverage.
   operating points of target 3, a cut in flight and a skip, and every
   response of total overcurrent.
 
-Not covered yet at the top by these tests: EFE_CAL, a nonzero
-loop-identification injection in the scoreboard (the monitor does not carry
-``tel_inj``, so the scoreboard assumes zero and a running measurement shows
-as mismatches), the command filter's fill port (tied off), and load steps of
+Not covered yet at the top by these tests: EFE_CAL, the command filter's
+fill port (tied off), and load steps of
 hundreds of amps (they need the transient response of a later release).
 
 Known failures
@@ -387,11 +495,6 @@ issues.
 Planned tests for later units
 -----------------------------
 
-* Telemetry in diode emulation: a phase at 12 V in, 0.75 V out, 100 nH and
-  500 kHz with an 83.3 ns on-time. Pin and the energy accumulator must
-  follow the plant's input power (2.34 W per phase at a 4.69 A mid-on-time
-  sample) within target 4, which fails if Pin is computed from the current
-  already scaled to a period average (1.56 W).
 * Shed and re-add by the phase manager itself: no phase is added and shed
   in a loop.
 * A large-build load step from three active phases: every mapped phase

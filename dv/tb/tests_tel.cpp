@@ -101,8 +101,8 @@ public:
     }
 
     // TEL_CMD, TEL_CTRL and TEL_CLEAR writes, placed well inside a frame
-    bool command(uint32_t addr, uint32_t value) {
-        align(40);
+    bool command(uint32_t addr, uint32_t value, bool aligned = false) {
+        if (!aligned) align(40);
         bool ok = env_.write(addr, value);
         int64_t access = position() - 1;
         int64_t frame = access / lvr::kTelFrame + 1;
@@ -646,6 +646,50 @@ LVR_TEST(tel_snapshot_traffic) {
     c.expect(cleared.min[lvr::kTelIout] > first.avg[lvr::kTelIout], "IOUT_MIN kept a window from before the clear");
     env.print_figure(test, fmt("iout_before_a %.3f iout_after_a %.3f windows_after_clear %.0f",
                                first.avg[1] * kAmpsPerLsb, cleared.avg[1] * kAmpsPerLsb, cleared.windows));
+    finish(env, test, c);
+}
+
+// ---------------------------------------------------------------------------
+// Window lengths, and a snapshot and a clear at the same frame start
+
+LVR_TEST(tel_window_lengths) {
+    const std::string test = "tel_window_lengths";
+    env.h.watchdog = env.h.cycle + 4000000;
+    TelTap tap(env);
+    Checker c;
+    PointSetup s;
+    bring_up(env, tap, s, c);
+    // 13 acts as 12, the longest window (1.31 ms)
+    for (uint32_t win : {0u, 4u, 13u}) {
+        c.expect(tap.command(LVR_TEL_RAIL_REG(0, LVR_T_CTRL), win), "TEL_CTRL write refused");
+        c.expect(env.read(LVR_TEL_RAIL_REG(0, LVR_T_CTRL)) == win, "TEL_CTRL does not read back as written");
+        uint32_t frames = 1u << std::min(win, 12u);
+        env.h.run(static_cast<uint64_t>(lvr::kTelFrame) * (frames + 2));
+        c.expect(tap.snapshot(), "TEL_CMD write refused");
+        TelRead t = read_rail(env, 0);
+        compare_model(env, tap, test, 0, t, c);
+        env.print_figure(test, fmt("win %.0f windows %.0f iout_a %.3f pin_w %.3f", win, t.windows,
+                                   t.avg[lvr::kTelIout] * kAmpsPerLsb, t.avg[lvr::kTelPin] * kWattsPerLsb));
+    }
+
+    // clear and snapshot in one frame: the copy holds the values before the clear
+    TelRead before = read_rail(env, 0);
+    c.expect(tap.command(LVR_TEL_RAIL_REG(0, LVR_T_CLEAR), LVR_TEL_CLEAR_MINMAX_MASK | LVR_TEL_CLEAR_ENERGY_MASK),
+             "TEL_CLEAR refused");
+    uint32_t state = env.read(LVR_A_TEL_STATE);
+    c.expect(state & LVR_TEL_STATE_CLEAR_PENDING_MASK, "CLEAR_PENDING not set after the write");
+    c.expect(tap.command(LVR_A_TEL_CMD, LVR_TEL_CMD_SNAPSHOT_MASK, true), "TEL_CMD write refused");
+    env.h.run(2 * lvr::kTelFrame + 20);
+    TelRead same = read_rail(env, 0);
+    compare_model(env, tap, test, 0, same, c);
+    c.expect(same.windows >= before.windows && same.energy > before.energy,
+             "a snapshot at the frame start of a clear holds cleared values");
+    c.expect(tap.snapshot(), "TEL_CMD write refused");
+    TelRead after = read_rail(env, 0);
+    compare_model(env, tap, test, 0, after, c);
+    c.expect(after.windows == 0, "TEL_WINDOWS not cleared");
+    env.print_figure(test, fmt("windows_before %.0f at_clear %.0f after %.0f energy_after %.0f", before.windows,
+                               same.windows, after.windows, static_cast<double>(after.energy)));
     finish(env, test, c);
 }
 

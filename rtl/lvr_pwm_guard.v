@@ -149,6 +149,7 @@ module lvr_pwm_guard (
 
   wire             pwm_cut;
   wire [LEN_W-1:0] pwm_strobe_at;
+  wire [LEN_W-1:0] pwm_strobe_rise;
   wire [REQ_W-1:0] pwm_soonest;
   wire [REQ_W-1:0] pwm_pulse_min_on_ext;
   wire [REQ_W-1:0] pwm_cut_to;
@@ -158,6 +159,19 @@ module lvr_pwm_guard (
   wire             pwm_level_next;
   wire [LEN_W-1:0] pwm_cycle_next;
   wire [LEN_W-1:0] pwm_strobe_next;
+
+  // Strobe cycle nearest the middle of an on-time, floor((on + 32) / 64).
+  // Below two cycles that would be the fall edge, so we take the rise cycle.
+  function [LEN_W-1:0] pwm_strobe_mid;
+    input [REQ_W-1:0] on;
+    begin
+      if (on[REQ_W-1:LVR_FINE_W+1] == {(REQ_W - LVR_FINE_W - 1) {1'b0}}) begin
+        pwm_strobe_mid = {LEN_W{1'b0}};
+      end else begin
+        pwm_strobe_mid = {1'b0, on[REQ_W-1:LVR_FINE_W+1]} + {{(LEN_W - 1) {1'b0}}, on[LVR_FINE_W]};
+      end
+    end
+  endfunction
 
   assign pwm_fall = pwm_level && (pwm_on_target[REQ_W-1:LVR_FINE_W] == pwm_cycle + 1'b1);
 
@@ -172,8 +186,9 @@ module lvr_pwm_guard (
   assign pwm_last_high = pwm_on_next[REQ_W-1:LVR_FINE_W] - 1'b1;
   assign pwm_level_next = pwm_level ? !pwm_fall : pwm_rise;
   assign pwm_cycle_next = pwm_level ? pwm_cycle + 1'b1 : {LEN_W{1'b0}};
-  assign pwm_strobe_at = {1'b0, pwm_rise_target[REQ_W-1:LVR_FINE_W+1]};
-  assign pwm_strobe_next = !pwm_level ? {1'b0, pwm_rise_on[REQ_W-1:LVR_FINE_W+1]} :
+  assign pwm_strobe_at = pwm_strobe_mid(pwm_rise_target);
+  assign pwm_strobe_rise = pwm_strobe_mid(pwm_rise_on);
+  assign pwm_strobe_next = !pwm_level ? pwm_strobe_rise :
                            (pwm_last_high < pwm_strobe_at) ? pwm_last_high : pwm_strobe_at;
 
   always @(posedge clk or negedge rst_n) begin

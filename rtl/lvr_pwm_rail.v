@@ -4,6 +4,8 @@
 // with a flagged record, the period counter and the stale-command timer.
 // A new period passes through a two-deep queue (taken, next, in use) so that
 // every phase knows the length of its own period when that period begins.
+// The commands go through the same queue by generation, because lvr_ff
+// scales them for the new period from the flagged record on.
 // The limits are also kept as they were one to five cycles ago, so that each
 // phase's request pipeline can use the values of its own period start
 // without carrying them.
@@ -101,11 +103,51 @@ module lvr_pwm_rail (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwm_ton <= {LVR_TON_W{1'b0}};
       pwm_run <= 1'b0;
     end else if (pwm_rec_valid) begin
-      pwm_ton <= pwm_rec_ton;
       pwm_run <= pwm_rec_run;
+    end
+  end
+
+  // Command generations. A flagged record with a different period opens a
+  // generation. A period start latches the newest command of the generation
+  // of the period in use, so until the new period is in use it keeps the
+  // newest command scaled for the old one. A wrap moves the queue first and
+  // a record in the same cycle then joins the moved queue.
+  reg  [LVR_TON_W-1:0] pwm_ton_next;
+  reg  [LVR_TON_W-1:0] pwm_ton_taken;
+  reg                  pwm_gen_next;
+  reg                  pwm_gen_taken;
+
+  wire                 pwm_gen_open;
+  wire [LVR_TON_W-1:0] pwm_ton_moved;
+  wire [LVR_TON_W-1:0] pwm_ton_next_moved;
+  wire                 pwm_gen_next_moved;
+  wire                 pwm_gen_taken_moved;
+
+  assign pwm_gen_open = pwm_take && (pwm_cfg_period_lim != pwm_period_taken);
+  assign pwm_ton_moved = pwm_wrap ? pwm_ton_next : pwm_ton;
+  assign pwm_ton_next_moved = pwm_wrap ? pwm_ton_taken : pwm_ton_next;
+  assign pwm_gen_next_moved = pwm_wrap ? pwm_gen_taken : pwm_gen_next;
+  assign pwm_gen_taken_moved = pwm_wrap ? 1'b0 : pwm_gen_taken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_ton <= {LVR_TON_W{1'b0}};
+      pwm_ton_next <= {LVR_TON_W{1'b0}};
+      pwm_ton_taken <= {LVR_TON_W{1'b0}};
+      pwm_gen_next <= 1'b0;
+      pwm_gen_taken <= 1'b0;
+    end else begin
+      pwm_ton <= pwm_ton_moved;
+      pwm_ton_next <= pwm_ton_next_moved;
+      pwm_ton_taken <= pwm_rec_valid ? pwm_rec_ton : pwm_ton_taken;
+      pwm_gen_next <= pwm_gen_next_moved;
+      pwm_gen_taken <= pwm_gen_taken_moved || pwm_gen_open;
+      if (pwm_rec_valid && !pwm_gen_open) begin
+        if (!pwm_gen_taken_moved) pwm_ton_next <= pwm_rec_ton;
+        if (!pwm_gen_taken_moved && !pwm_gen_next_moved) pwm_ton <= pwm_rec_ton;
+      end
     end
   end
 

@@ -26,6 +26,8 @@ period becomes the next period, both from the following cycle. A period
 taken with a flagged record (see Committed values) is therefore in use from
 the second wrap after the record. We hold the period one wrap ahead so that
 every phase knows the length of its own period when the period begins.
+The on-time commands follow their periods through the same queue (see
+Command generations).
 
 Each phase holds two offsets, one for the rail period now running and one
 for the next, both 0 after reset. A ready phase (see Activation) moves them
@@ -99,9 +101,9 @@ In cycle M the phase latches a request if it may switch in cycle M (see
 Switching permission) and L is at least 5. Otherwise the period has no
 request. The request is
 
-* ``T = ton + trim``, where ``ton`` is the rail's latest on-time record
-  received in cycle M - 1 or earlier (0 after reset) and ``trim`` is the
-  phase's ``bal_trim`` in cycle M, signed,
+* ``T = ton + trim``, where ``ton`` is the rail's command in cycle M (see
+  Command generations) and ``trim`` is the phase's ``bal_trim`` in cycle M,
+  signed,
 * set to 0 if negative,
 * scaled to ``(T x s) >> 4`` if ``phm_ramping`` is high in cycle M, with
   ``s = phm_ramp_scale`` in cycle M,
@@ -169,9 +171,17 @@ E + 5 with an off-time of 129.
 Strobe and applied on-time
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``istrobe`` is high in one cycle per pulse: cycle ``R + floor(on / 64)``, on
-being the on-time at the rise, or cycle E - 1 if a cut makes E - 1 earlier.
-The strobe is always inside the pulse.
+``istrobe`` is high in one cycle per pulse, the cycle nearest the middle of
+the pulse: cycle ``R + floor((on + 32) / 64)``, on being the on-time at the
+rise. It is never later than the last cycle of the pulse, E - 1. So a pulse
+shorter than two cycles (on below 64) has its strobe in cycle R, and a cut
+that makes E - 1 earlier moves the strobe to E - 1. The strobe is always
+inside the pulse.
+
+We round to the nearest cycle rather than down because the inductor current
+rises during the on-time. A strobe that is early on average reads every
+phase low, by up to half a cycle of current slope, and that error adds up
+in the rail total.
 
 The strobe outputs change in the strobe cycle and hold until the next
 strobe of the phase. From the cycle in which ``istrobe`` is high:
@@ -194,11 +204,13 @@ high and ``pwm_ph_ton`` shows the pulse's final on-time in 1/512 cycle,
 ``min(16 on, 2^20 - 1)``, after any cut. ``pwm_ph_ton`` holds the value until
 the next pulse falls. PH_TON shows it.
 
-Example: a pulse rises at edge R with an on-time of 6409 guard units (200
-cycles and 9/32), so its strobe is in cycle R + 100 and ``pwm_strobe_ton``
-becomes 102544 there. If the pulse is cut in cycle R + 50, it falls at edge
-R + 52. The strobe moves to cycle R + 51, ``pwm_strobe_ton`` still becomes
-102544, and in cycle R + 52 ``pwm_ph_ton`` shows 16 x 1664 = 26624.
+Example: a pulse rises at edge R with an on-time of 6441 guard units (201
+cycles and 9/32). Its middle is 100.6 cycles after the rise, so the strobe
+is in cycle R + floor(6473 / 64) = R + 101 and ``pwm_strobe_ton`` becomes
+103056 there. If the pulse is cut in cycle R + 50, it falls at edge R + 52.
+The strobe moves to cycle R + 51, ``pwm_strobe_ton`` still becomes 103056,
+and in cycle R + 52 ``pwm_ph_ton`` shows 16 x 1664 = 26624. A pulse of 40
+guard units has its strobe in cycle R and falls at edge R + 1.
 
 Overcurrent cut and skip
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -314,6 +326,46 @@ next period start. The period changes as described under Rail counter and
 period. A minimum on-time of one cycle is needed because a rise and a fall
 cannot use the same clock edge.
 
+Command generations
+^^^^^^^^^^^^^^^^^^^
+
+lvr_ff scales every on-time command for the period it takes with the
+flagged record, from that record on, while lvr_pwm uses that period only
+from the second wrap after the record. A phase must therefore never latch
+a command scaled for one period in a period of another length. We group the
+records of a rail into generations for this.
+
+* A flagged record whose period, after limiting, differs from the taken
+  period before it opens a new generation and belongs to it. Every other
+  record belongs to the generation of the record before it. The first
+  generation starts at reset.
+* Each of the three periods of a rail carries the generation of the record
+  that took it, and keeps it as it moves to next and in use. The reset
+  period belongs to the first generation.
+* The rail's **command** in cycle n is the newest record received in cycle
+  n - 1 or earlier that belongs to the generation of the period in use in
+  cycle n. It is 0 if that generation has no record, which can happen only
+  to the first generation (for example when the first record after reset
+  changes the period).
+
+Without a period change every record is of the generation in use, so the
+command is simply the latest record. After a change, period starts keep
+latching the newest command of the old generation until the new period is
+in use, and from the cycle after that wrap the newest command of the new
+generation. A flagged record that repeats the taken period keeps the
+generation, so a commit of other fields delays no command. A record in a
+wrap cycle joins the generations as they are after the wrap, like its
+period.
+
+Example: a rail runs at 200 cycles, and lvr_ff sends commands of about 50
+cycles (25% duty). PWM_PERIOD is committed as 600 with a record in cycle n
+between the wraps W1 and W2, and that record carries 150 cycles. The period
+of 600 becomes the next period at W2 and is in use from W3 + 1, W3 being
+the wrap after W2. Period starts up to cycle W3 latch the last command
+received before cycle n, about 50 cycles, even though newer records of
+about 150 cycles have arrived. From cycle W3 + 1 the phases latch the
+newest record, about 150 cycles in a period of 600.
+
 Phase slice
 ^^^^^^^^^^^
 
@@ -350,7 +402,9 @@ period start (counter meets the offset) in cycle M     rise at edge M + 6 at
 phase becomes active in cycle A                        first period start
                                                        from cycle A + 6
 on-time record in cycle n                              used by period starts
-                                                       from cycle n + 1
+                                                       from cycle n + 1, or
+                                                       once its period is in
+                                                       use
 flagged record in cycle n                              limits for period starts
                                                        from cycle n + 1
 shutdown, hold or phase fault high in cycle B          no rise from edge B + 1;

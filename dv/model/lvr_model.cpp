@@ -470,7 +470,7 @@ uint32_t pwm_guard_on(uint32_t request, uint32_t min_on, uint32_t dmax, uint32_t
   return std::min(on, pwm_max_on(dmax, length));
 }
 
-uint32_t pwm_strobe_offset(uint32_t on) { return on / 64; }
+uint32_t pwm_strobe_offset(uint32_t on) { return on < 64 ? 0 : (on + 32) / 64; }
 
 void PulseGuardChecker::configure(uint32_t min_on, uint32_t min_off, uint32_t dmax) {
   min_on_ = min_on;

@@ -25,7 +25,13 @@ module lvr_pwm_chk #(
     input logic [NUM_PHASES*11-1:0] phm_offset,
     input logic [ NUM_RAILS*11-1:0] rail_count,
     input logic [    NUM_RAILS-1:0] rail_wrap,
-    input logic [ NUM_RAILS*11-1:0] pwm_period
+    input logic [ NUM_RAILS*11-1:0] pwm_period,
+    input logic                     ff_valid,
+    input logic [              1:0] ff_rail,
+    input logic [             19:0] ff_ton,
+    input logic                     ff_commit,
+    input logic [ NUM_RAILS*50-1:0] reg_cfg_pwm,
+    input logic [ NUM_RAILS*20-1:0] rail_ton
 );
 
   localparam int FINE_W = 5;
@@ -43,9 +49,59 @@ module lvr_pwm_chk #(
     return (on * 16 > longint'({TON_W{1'b1}})) ? {TON_W{1'b1}} : TON_W'(on * 16);
   endfunction
 
+  // Strobe cycle after the rise for an on-time at the rise, before a cut
+  function automatic longint strobe_mid(longint on);
+    return (on < 64) ? 0 : (on + 32) / 64;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) now <= 0;
     else now <= now + 1;
+  end
+
+  // Command generations. A flagged record with a new period opens one, and
+  // a period start must see the newest command of the generation of the
+  // period in use, or zero if that generation has none.
+  localparam int CPWM_W = 50;
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    int gen_latest, gen_next, gen_use;
+    logic [PER_W-1:0] taken;
+    logic [TON_W-1:0] newest[int];
+    wire rec = ff_valid && ff_rail == 2'(r);
+    wire [PER_W-1:0] cfg_period = reg_cfg_pwm[r*CPWM_W+:PER_W];
+    wire [PER_W-1:0] cfg_lim = (cfg_period < 11'd200) ? 11'd200 :
+        (cfg_period > 11'd1333) ? 11'd1333 : cfg_period;
+
+    always @(posedge clk or negedge rst_n) begin
+      int gen;
+      logic [TON_W-1:0] want;
+      if (!rst_n) begin
+        gen_latest <= 0;
+        gen_next <= 0;
+        gen_use <= 0;
+        taken <= 11'd400;
+        newest.delete();
+      end else begin
+        want = newest.exists(gen_use) ? newest[gen_use] : '0;
+        assert (rail_ton[r*TON_W+:TON_W] == want)
+        else $error("rail %0d: command %0d, newest of the generation in use %0d", r,
+                    rail_ton[r*TON_W+:TON_W], want);
+
+        gen = gen_latest;
+        if (rail_wrap[r]) begin
+          gen_use  <= gen_next;
+          gen_next <= gen_latest;
+          newest.delete(gen_use - 1);
+        end
+        if (rec && ff_commit && cfg_lim != taken) begin
+          gen = gen_latest + 1;
+          gen_latest <= gen;
+          taken <= cfg_lim;
+        end
+        if (rec) newest[gen] = ff_ton;
+      end
+    end
   end
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
@@ -84,6 +140,8 @@ module lvr_pwm_chk #(
     longint cut_by;
     logic skip_window;
     logic [TON_W-1:0] strobe_value;
+    longint strobe_cycle;
+    longint strobe_want;
     wire [TON_W-1:0] ston = strobe_ton[p*TON_W+:TON_W];
 
     // Times of the edges in this cycle
@@ -98,6 +156,13 @@ module lvr_pwm_chk #(
     longint rise_here;
 
     assign rise_here = rise_now ? edge_t : rise_t;
+
+    // Nearest the middle of the uncut pulse, never after its last high cycle
+    longint strobe_mid_want, strobe_last_high;
+
+    assign strobe_mid_want = strobe_mid(longint'(strobe_value) / 16);
+    assign strobe_last_high = longint'(now) - 1 - rise_t / 32;
+    assign strobe_want = (strobe_mid_want < strobe_last_high) ? strobe_mid_want : strobe_last_high;
 
     // Limits of the period at the pins in this cycle
     assign min_on_now  = start_q ? pend_min_on : period_min_on;
@@ -126,6 +191,7 @@ module lvr_pwm_chk #(
         cut_by <= 0;
         skip_window <= 1'b0;
         strobe_value <= '0;
+        strobe_cycle <= 0;
       end else begin
         level_q <= pwm_level[p];
         code_q  <= code;
@@ -160,7 +226,10 @@ module lvr_pwm_chk #(
         end else if (rise_now) begin
           cut_by <= 0;
         end
-        if (istrobe[p]) strobe_value <= ston;
+        if (istrobe[p]) begin
+          strobe_value <= ston;
+          strobe_cycle <= longint'(now);
+        end
 
         // An overcurrent event with no pulse in flight opens a window without
         // rises that lasts to the next request at the guard
@@ -196,6 +265,14 @@ module lvr_pwm_chk #(
           else $error("phase %0d: overcurrent cut fell at %0d, due by %0d", p, fall_at, cut_by);
           assert (cut_seen || strobe_value == ton_code(fall_at - rise_t))
           else $error("phase %0d: strobe on-time %0d for a pulse of %0d", p, strobe_value, fall_at - rise_t);
+          assert (strobes != 1 || strobe_cycle - rise_t / 32 == strobe_want)
+          else
+            $error(
+                "phase %0d: strobe %0d cycles after the rise, expected %0d",
+                p,
+                strobe_cycle - rise_t / 32,
+                strobe_want
+            );
           if (!start_q) period_on <= period_on + fall_at - rise_t;
         end
       end
@@ -313,5 +390,11 @@ bind lvr_pwm lvr_pwm_chk #(
     .phm_offset      (phm_offset),
     .rail_count      (pwm_rail_count),
     .rail_wrap       (pwm_rail_wrap),
-    .pwm_period      (pwm_period)
+    .pwm_period      (pwm_period),
+    .ff_valid        (ff_valid),
+    .ff_rail         (ff_rail),
+    .ff_ton          (ff_ton),
+    .ff_commit       (ff_commit),
+    .reg_cfg_pwm     (reg_cfg_pwm),
+    .rail_ton        (pwm_rail_ton)
 );

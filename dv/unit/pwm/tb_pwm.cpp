@@ -8,6 +8,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <random>
 #include <string>
 #include <type_traits>
@@ -105,7 +106,11 @@ struct Pins {
 struct SpecRail {
   int count = 0, per_cur = 400, per_next = 400, per_taken = 400;
   Config taken;
-  uint32_t ton = 0;
+  uint32_t ton = 0;  // command latched by a period start: newest of the generation in use
+  // Generation of each queued period and the newest command of each
+  // generation. A commit with a different period opens a generation.
+  int gen_cur = 0, gen_next = 0, gen_latest = 0;
+  std::map<int, uint32_t> newest;
   bool rec_run = false;
   int stale_count = 0x7FFF;
   bool stale = true;
@@ -114,11 +119,16 @@ struct SpecRail {
 
 int clamp_period(int p) { return std::min(std::max(p, 200), 1333); }
 
+// Strobe cycle after the rise: the cycle nearest the middle of the pulse,
+// and the rise cycle for pulses shorter than two cycles
+int strobe_offset(int64_t on) { return on < 64 ? 0 : static_cast<int>((on + 32) / 64); }
+
 struct Request {
   int match;       // cycle of the period start at the counter
   uint32_t t;      // latched on-time, 1/512 cycle, after trim, scale and limits
   bool permitted;  // latched at the match
   int min_on, min_off, dmax;
+  int period;  // rail period in use at the match
 };
 
 struct PhaseLog {
@@ -293,7 +303,7 @@ class Bench {
         // A period shorter than five cycles latches no request
         int len = s.per_cur - off_cur[p] + off_next[p];
         Request q{cycle, static_cast<uint32_t>(t), permitted(in, p) && len >= 5, s.taken.min_on,
-                  s.taken.min_off, s.taken.dmax};
+                  s.taken.min_off, s.taken.dmax, s.per_cur};
         log[p].reqs.push_back(q);
       }
     }
@@ -323,6 +333,8 @@ class Bench {
         s.count = 0;
         s.per_cur = s.per_next;
         s.per_next = s.per_taken;
+        s.gen_cur = s.gen_next;
+        s.gen_next = s.gen_latest;
       } else {
         s.count++;
       }
@@ -340,16 +352,20 @@ class Bench {
       bool rec = in.rec_valid && in.rec_rail == r;
       int bound = s.taken.stale ? s.taken.stale * 16 : per_before * 16;
       if (rec) {
-        s.ton = in.rec_ton;
         s.rec_run = in.rec_run;
         s.last_rec = cycle;
         if (in.rec_commit) {
           s.taken = in.cfg[r];
           s.taken.period = clamp_period(in.cfg[r].period);
           s.taken.min_on = std::max(in.cfg[r].min_on, 32);
+          if (s.taken.period != s.per_taken) s.gen_latest++;
           s.per_taken = s.taken.period;
         }
+        s.newest[s.gen_latest] = in.rec_ton;
+        // generations no period of which can come back
+        while (!s.newest.empty() && s.newest.begin()->first < s.gen_cur) s.newest.erase(s.newest.begin());
       }
+      s.ton = s.newest.count(s.gen_cur) ? s.newest[s.gen_cur] : 0;
       s.stale_count = rec ? 0 : std::min(s.stale_count + 1, 0x7FFF);
       s.stale = s.stale_count >= bound;
     }
@@ -444,8 +460,8 @@ class Bench {
       if (strobes != 1) fail("phase %d pulse at cycle %d has %d strobes", p, u.rise_cycle, strobes);
       bool cut = false;
       for (int n = u.rise_cycle - 1; n < u.fall_edge; ++n) if (cuts(lg, n, u)) cut = true;
-      if (!cut && strobes == 1 && at != u.rise_cycle + static_cast<int>(on / 64))
-        fail("phase %d pulse at cycle %d strobe at %d, expected %d", p, u.rise_cycle, at, u.rise_cycle + static_cast<int>(on / 64));
+      if (!cut && strobes == 1 && at != u.rise_cycle + strobe_offset(on))
+        fail("phase %d pulse at cycle %d strobe at %d, expected %d", p, u.rise_cycle, at, u.rise_cycle + strobe_offset(on));
       if (strobes == 1 && at >= u.fall_edge) fail("phase %d strobe at %d after the fall edge %d", p, at, u.fall_edge);
 
       // On-time at the rise and mode, shown from the strobe. Without a cut the
@@ -726,7 +742,8 @@ std::string dither_check(const Result& r, double& worst) {
     size_t k = 0;
     int used = 0;
     for (const Request& q : rq) {
-      if (!q.permitted) continue;
+      // a zero command has no pulse
+      if (!q.permitted || q.t == 0) continue;
       int rise = q.match + kPipe;
       while (k < ps.size() && ps[k].rise_cycle < rise) k++;
       if (k >= ps.size()) break;
@@ -1084,7 +1101,7 @@ void test_oc_cut(uint32_t seed) {
     int at = -1;
     for (int n = u->rise_cycle; n < u->fall_edge; ++n)
       if (r.pins0[n].strobe) at = n;
-    int want_at = std::min(u->rise_cycle + static_cast<int>(uncut / 64), u->fall_edge - 1);
+    int want_at = std::min(u->rise_cycle + strobe_offset(uncut), u->fall_edge - 1);
     if (at != want_at) e = "cut " + std::to_string(i) + ": strobe at " + std::to_string(at) + ", expected " + std::to_string(want_at);
     else if (r.pins0[at].strobe_ton != uncut * 16)
       e = "cut " + std::to_string(i) + ": strobe on-time " + std::to_string(r.pins0[at].strobe_ton) + ", expected " +
@@ -1231,6 +1248,82 @@ void test_strobe_outputs(uint32_t seed) {
   char fig[160];
   std::snprintf(fig, sizeof fig, "%d strobes checked, %d in diode emulation", r.strobes_checked, r.strobes_de);
   report(test_name("strobe_outputs"), r, e, fig);
+}
+
+// Period commits while the phases run, 200 to 600 cycles and back. The
+// commands are 20% to 30% duty of the period they are scaled for, so a
+// command latched in a period of the other length shows up as a pulse of
+// the wrong size. Some commits land in a wrap cycle.
+constexpr int kChangeAt[] = {12000, 24000, 36000, 48000};
+
+bool change_in_wrap(int i) { return i % 2 == 1; }
+
+void test_period_change(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 200;
+  sc.ton_lo = 40 * 512;
+  sc.ton_hi = 60 * 512;
+  sc.cycles = 60000;
+  static int changes[kRails];
+  static int period_now[kRails];
+  for (int r = 0; r < kRails; ++r) {
+    changes[r] = 0;
+    period_now[r] = 200;
+  }
+  auto hook = [](Bench& b, Inputs& in, int n) {
+    // Commands of the latest taken period
+    if (in.rec_valid) {
+      int r = in.rec_rail;
+      uint32_t frac = (in.rec_ton - 40 * 512) % (20 * 512);
+      in.rec_ton = static_cast<uint32_t>(period_now[r] / 5 * 512) + frac * static_cast<uint32_t>(period_now[r]) / 200;
+    }
+    for (int r = 0; r < kRails; ++r) {
+      if (changes[r] >= 4 || n < kChangeAt[changes[r]] + 1000 * r) continue;
+      const SpecRail& s = b.rail[r];
+      if (change_in_wrap(changes[r]) && s.count != s.per_cur - 1) continue;
+      if (in.rec_valid && in.rec_rail != r) continue;
+      period_now[r] = period_now[r] == 200 ? 600 : 200;
+      in.cfg[r].period = period_now[r];
+      in.rec_valid = true;
+      in.rec_rail = r;
+      in.rec_commit = true;
+      in.rec_run = true;
+      in.rec_ton = static_cast<uint32_t>(period_now[r] / 4 * 512);
+      changes[r]++;
+    }
+  };
+  Result r = run(sc, seed, hook);
+  double worst = 0;
+  std::string e = dither_check(r, worst);
+
+  // Every pulse against the duty range of its own period
+  int checked = 0, near_change = 0;
+  for (int p = 0; p < kPhases && e.empty(); ++p) {
+    const std::vector<Request>& rq = r.reqs[p];
+    size_t k = 0;
+    for (const Pulse& u : r.pulses[p]) {
+      while (k + 1 < rq.size() && rq[k + 1].match + kPipe <= u.rise_cycle) k++;
+      if (k >= rq.size() || rq[k].match + kPipe > u.rise_cycle) continue;
+      int per = rq[k].period;
+      int64_t on = u.fall - u.rise;
+      int64_t lo = 32LL * per / 5, hi = 32LL * per * 3 / 10 + 1;
+      if (on < lo || on > hi) {
+        e = "phase " + std::to_string(p) + " pulse at cycle " + std::to_string(u.rise_cycle) + " of " +
+            std::to_string(on) + " fine steps in a period of " + std::to_string(per) + " cycles, expected " +
+            std::to_string(lo) + " to " + std::to_string(hi);
+        break;
+      }
+      checked++;
+      for (int i = 0; i < 4; ++i)
+        if (rq[k].match >= kChangeAt[i] && rq[k].match < kChangeAt[i] + 1000 * kRails + 2400) near_change++;
+    }
+  }
+  for (int q = 0; q < kRails; ++q)
+    if (e.empty() && changes[q] != 4) e = "rail " + std::to_string(q) + " saw " + std::to_string(changes[q]) + " of 4 changes";
+  if (e.empty() && near_change < 8 * kPhases) e = "only " + std::to_string(near_change) + " pulses near the changes";
+  char fig[200];
+  std::snprintf(fig, sizeof fig, "%d pulses in the range of their period, %d near a change", checked, near_change);
+  report(test_name("period_change"), r, e, fig);
 }
 
 }  // namespace
@@ -1523,6 +1616,7 @@ int main(int argc, char** argv) {
   test_oc_skip_min_off(seed + 15);
   test_strobe_outputs(seed + 16);
   test_ramp_scale(seed + 17);
+  test_period_change(seed + 18);
 
   return 0;
 }

@@ -200,10 +200,11 @@ def run_one(row, timeout, equivalent, passing):
     code = [line.split("//", 1)[0].strip() for line in lines]
     if index >= len(lines) or code[index] != old:
         # A line that moved is still the same fault; one that changed is gone
+        # Of several equal lines, the one nearest the recorded number is taken
         found = [i for i, text in enumerate(code) if text == old]
-        if len(found) != 1:
+        if not found:
             return ident, "line-gone", ""
-        index = found[0]
+        index = min(found, key=lambda i: abs(i - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     path.write_text("".join(lines))

@@ -89,62 +89,73 @@ micrometres and slacks in picoseconds.
 build      cells, flat  flops    area    synthesis   setup, WC  hold, BC  failing
 =========  ===========  =======  ======  ==========  =========  ========  =======
 lvr_small  116,354      13,901   16,014  1,326 s     +591.4     +26.9     0
+lvr_large  208,468      25,800   28,445  2,167 s     +362.9     +26.9     0
 =========  ===========  =======  ======  ==========  =========  ========  =======
 
 Timing passes with room to spare, but the area does not. The small build is
 more than twice its budget of 55,000 cells. lvr_isn, lvr_bal and lvr_tel
-together make up about 40% of the hierarchical count below. The other two checks pass as well: setup at BC has
-+1064.5 ps of slack and hold at WC has +35.9 ps. The resizer added 9,496
-buffers before timing. The machine was shared with other jobs, so the
+together make up about 40% of the hierarchical count below. The other two checks pass as well. Setup at BC has
++1064.5 ps (small) and +964.4 ps (large) of slack, and hold at WC has
++35.9 ps in both builds. The resizer added 9,496 buffers to the small build
+and 17,715 to the large one before timing. The machine was shared with other jobs, so the
 synthesis time is longer than the earlier runs.
 
 The hierarchical netlist gives the size of each unit. It is larger than the
 flat one because no logic is shared or removed across a module boundary, but
 the proportions hold.
 
-=========  =========
-unit       lvr_small
-=========  =========
-lvr_pwm    23,391
-lvr_isn    23,036
-lvr_tel    18,799
-lvr_ff     16,621
-lvr_bal    13,363
-lvr_comp   13,272
-lvr_reg    13,184
-lvr_prot   8,643
-lvr_phm    4,446
-lvr_efe    2,282
-lvr_ref    1,967
-others     21
-total      139,026
-=========  =========
+=========  =========  =========
+unit       lvr_small  lvr_large
+=========  =========  =========
+lvr_pwm    23,391     68,492
+lvr_isn    23,036     26,930
+lvr_tel    18,799     33,903
+lvr_ff     16,621     20,478
+lvr_bal    13,363     22,978
+lvr_comp   13,272     17,774
+lvr_reg    13,184     31,079
+lvr_prot   8,643      12,726
+lvr_phm    4,446      10,981
+lvr_efe    2,282      2,657
+lvr_ref    1,967      4,375
+others     21         17
+total      139,026    252,391
+=========  =========  =========
 
-One phase slice of lvr_pwm (``lvr_pwm_channel`` and ``lvr_pwm_guard``) is
+Both builds are also well past the roughly 60,000 cells that one layout run
+takes outside its macros. One phase slice of lvr_pwm (``lvr_pwm_channel`` and ``lvr_pwm_guard``) is
 3,704 cells against a budget of 1,500. In lvr_reg, the shadow words now
 keep a flop only for their writable bits, which took lvr_reg from 15,497 to
 13,184 cells even with the new phase configuration block.
 
-The tightest register pairs at WC in the small build are listed below. None
-fails, and the closest leaves about 24% of the cycle.
+The tightest register pairs at WC are listed below. None fails, and the
+closest leaves about 15% of the cycle.
 
-=======  ==========================================  ==========================================
-slack    start                                       end
-=======  ==========================================  ==========================================
-+591.4   ``paddr``                                   ``u_tel.u_lid.lid_run_cnt``
-+616.6   ``u_comp.u_acc.comp_valid``                 ``u_ff.u_filt.g_rail[0].filt_sum_q``
-+616.8   ``u_tel.op_kind_s4``                        ``u_tel.g_rail[0].u_rail.tel_energy``
-+624.0   ``u_comp.u_acc.comp_valid``                 ``u_ff.ff_rec_u_s1``
-+638.1   ``u_comp.win_pipe``                         ``u_comp.u_mac.mac_pp_hi_s1``
-+649.0   ``u_pwm.g_phase[5].u_slice.u_guard.``       ``u_pwm.g_phase[5].u_slice.u_guard.``
-         ``pwm_cycle``                               ``pwm_strobe_ton``
-+694.8   ``u_isn.u_path.isn_tag``                    ``u_isn.u_path.isn_dlo_s2``
-=======  ==========================================  ==========================================
+=====  =======  ==========================================  ==========================================
+build  slack    start                                       end
+=====  =======  ==========================================  ==========================================
+large  +362.9   ``paddr``                                   ``u_tel.u_lid.lid_count``
+large  +424.4   ``iadc_chan``                               ``u_isn.g_phase[9].isn_claim_rail_p``
+large  +439.9   ``iadc_chan``                               ``u_isn.isn_pending``
+large  +511.3   ``iadc_chan``                               ``u_isn.u_path.isn_tag``
+small  +591.4   ``paddr``                                   ``u_tel.u_lid.lid_run_cnt``
+small  +616.6   ``u_comp.u_acc.comp_valid``                 ``u_ff.u_filt.g_rail[0].filt_sum_q``
+small  +616.8   ``u_tel.op_kind_s4``                        ``u_tel.g_rail[0].u_rail.tel_energy``
+small  +624.0   ``u_comp.u_acc.comp_valid``                 ``u_ff.ff_rec_u_s1``
+small  +638.1   ``u_comp.win_pipe``                         ``u_comp.u_mac.mac_pp_hi_s1``
+small  +649.0   ``u_pwm.g_phase[5].u_slice.u_guard.``       ``u_pwm.g_phase[5].u_slice.u_guard.``
+                ``pwm_cycle``                               ``pwm_strobe_ton``
+small  +694.8   ``u_isn.u_path.isn_tag``                    ``u_isn.u_path.isn_dlo_s2``
+=====  =======  ==========================================  ==========================================
 
-The worst path starts at the APB address. lvr_tel decodes ``reg_tel_addr``
-(the APB address) combinationally, and its loop identification counters
-load in the access phase of a write, so the address arrives 1000 ps late by
-constraint and still passes through the decode and a 20-bit counter load.
+In both builds the worst path starts at the APB address. lvr_tel decodes
+``reg_tel_addr`` (the APB address) combinationally, and its loop
+identification counters load in the access phase of a write, so the address
+arrives 1000 ps late by constraint and still passes through the decode and
+a 20-bit counter load.
+In the large build the current ADC's channel comes next. It arrives 1000 ps
+late as well and goes through lvr_isn's match against the 16 phases before
+it is registered.
 The worst hold slack is again on flops that drive a port directly
 (``prdata``, ``pslverr``, ``irq``).
 
@@ -168,7 +179,3 @@ the reset tree are missing from the figures. Recovery and removal at the
 reset pins were not checked. The figures say whether the RTL meets its
 pipeline rule. They do not sign off timing, which is the job of the layout
 run.
-
-The large build was not measured at this commit. Its run had not finished
-when these figures were written down, so every figure above is for the
-small build.

@@ -92,13 +92,14 @@ lvr_small  116,354      13,901   16,014  1,326 s     +591.4     +26.9     0
 lvr_large  208,468      25,800   28,445  2,167 s     +362.9     +26.9     0
 =========  ===========  =======  ======  ==========  =========  ========  =======
 
-Timing passes with room to spare, but the area does not. The small build is
-more than twice its budget of 55,000 cells. lvr_isn, lvr_bal and lvr_tel
-together make up about 40% of the hierarchical count below. The other two checks pass as well. Setup at BC has
-+1064.5 ps (small) and +964.4 ps (large) of slack, and hold at WC has
-+35.9 ps in both builds. The resizer added 9,496 buffers to the small build
-and 17,715 to the large one before timing. The machine was shared with other jobs, so the
-synthesis time is longer than the earlier runs.
+Timing passes at both corners in both builds, but the area does not. The
+small build is more than twice its budget of 55,000 cells, and lvr_isn,
+lvr_bal and lvr_tel together make up about 40% of the hierarchical count
+below. Setup at BC has +1064.5 ps (small) and +964.4 ps (large) of slack,
+and hold at WC has +35.9 ps in both builds. The resizer added 9,496 buffers
+to the small build and 17,715 to the large one before timing. The machine
+was shared with other jobs, so the synthesis times are longer than in
+earlier runs.
 
 The hierarchical netlist gives the size of each unit. It is larger than the
 flat one because no logic is shared or removed across a module boundary, but
@@ -123,10 +124,11 @@ total      139,026    252,391
 =========  =========  =========
 
 Both builds are also well past the roughly 60,000 cells that one layout run
-takes outside its macros. One phase slice of lvr_pwm (``lvr_pwm_channel`` and ``lvr_pwm_guard``) is
-3,704 cells against a budget of 1,500. In lvr_reg, the shadow words now
-keep a flop only for their writable bits, which took lvr_reg from 15,497 to
-13,184 cells even with the new phase configuration block.
+takes outside its macros. One phase slice of lvr_pwm (``lvr_pwm_channel``
+and ``lvr_pwm_guard``) is 3,704 cells against a budget of 1,500. In
+lvr_reg, the shadow words now keep a flop only for their writable bits. In
+the small build that took lvr_reg from 15,497 cells, in a run just before
+the change, to 13,184, the new phase configuration block included.
 
 The tightest register pairs at WC are listed below. None fails, and the
 closest leaves about 15% of the cycle.

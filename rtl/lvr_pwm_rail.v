@@ -113,7 +113,8 @@ module lvr_pwm_rail (
   // generation. A period start latches the newest command of the generation
   // of the period in use, so until the new period is in use it keeps the
   // newest command scaled for the old one. A wrap moves the queue first and
-  // a record in the same cycle then joins the moved queue.
+  // a record in the same cycle then joins the moved queue. The two flags mark
+  // a next or taken period whose generation differs from the one ahead of it.
   reg  [LVR_TON_W-1:0] pwm_ton_next;
   reg  [LVR_TON_W-1:0] pwm_ton_taken;
   reg                  pwm_gen_next;

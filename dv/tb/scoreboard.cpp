@@ -39,6 +39,10 @@ void Scoreboard::reset() {
     dac_model_changed_.assign(kRails, 0);
     phase_.assign(kPhases, PhaseTrack());
     ton_history_.assign(kRails, std::deque<TonRecord>());
+    gen_period_.assign(kRails, LVR_RST_PWM_PERIOD);
+    gen_latest_.assign(kRails, 0);
+    gen_next_.assign(kRails, 0);
+    gen_use_.assign(kRails, 0);
     clear_sums();
     last_disturbed_.assign(kRails, 0);
     min_on_.assign(kRails, 128);
@@ -244,19 +248,33 @@ void Scoreboard::ff_seen(const FfRecordSeen& r) {
     if (r.commit) {
         min_on_[r.rail] = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MIN_ON), LVR_PWM_MIN_ON_TIME);
         dmax_[r.rail] = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MAX_DUTY), LVR_PWM_MAX_DUTY_DUTY);
+        uint32_t period = std::min(std::max(LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_PERIOD), LVR_PWM_PERIOD_CYCLES),
+                                            200u), 1333u);
+        if (period != gen_period_[r.rail]) ++gen_latest_[r.rail];
+        gen_period_[r.rail] = period;
     }
     auto& history = ton_history_[r.rail];
-    history.push_back({r.cycle, r.ton});
-    // long enough for a pulse that ends a whole 1333-cycle period later
-    if (history.size() > 128) history.pop_front();
+    history.push_back({r.cycle, r.ton, gen_latest_[r.rail]});
+    // long enough for a pulse that ends a whole 1333-cycle period later,
+    // after two more periods on the command of the previous generation
+    if (history.size() > 512) history.pop_front();
 }
 
-// The latest on-time command of the rail as of `cycle`, inclusive
-uint32_t Scoreboard::ton_at(int rail, uint64_t cycle) const {
+// The latest on-time command of generation `gen` of the rail as of
+// `cycle`, inclusive
+uint32_t Scoreboard::ton_at(int rail, uint64_t cycle, uint32_t gen) const {
     uint32_t ton = 0;
     for (const TonRecord& t : ton_history_[rail])
-        if (t.cycle <= cycle) ton = t.ton;
+        if (t.cycle <= cycle && t.gen == gen) ton = t.ton;
     return ton;
+}
+
+// Generation of the rail's latest record before `cycle`
+uint32_t Scoreboard::gen_before(int rail, uint64_t cycle) const {
+    uint32_t gen = 0;
+    for (const TonRecord& t : ton_history_[rail])
+        if (t.cycle < cycle) gen = t.gen;
+    return gen;
 }
 
 void Scoreboard::phase_start(uint64_t cycle, int phase) {
@@ -272,10 +290,17 @@ void Scoreboard::phase_start(uint64_t cycle, int phase) {
     t.latched = true;
     t.ramping = h_.phase_now[phase].ramping;
     t.start = cycle;
+    t.gen = gen_use_[rail];
 }
 
 void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
     regs.set_rail_off(rail, l.seq_state == lvr::RAIL_OFF);
+    // The wrap was the cycle before, and a record in the wrap cycle joins
+    // the queue after the move
+    if (l.period_start) {
+        gen_use_[rail] = gen_next_[rail];
+        gen_next_[rail] = gen_before(rail, cycle - 1);
+    }
     if (l.shutdown || l.hold_low || l.stale || !l.run) last_disturbed_[rail] = cycle;
     tracker_[rail].level(cycle, l.run && !l.prebias);
     if (l.start) comp_[rail] = lvr::CompState();
@@ -353,11 +378,11 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     if (t.latched && !t.ramping && !l.ramping && !first && !t.respaced && !disturbed) {
         uint32_t length = h_.rail_now[rail].period;
         bool matched = false;
-        uint32_t nearest = ton_at(rail, t.start_cycle);
+        uint32_t nearest = ton_at(rail, t.start_cycle, t.gen);
         // the phase's balance trim joins the command at the period start
         std::vector<int64_t> trims = current.trims(phase, t.start_cycle - 2, t.start_cycle + 2);
         for (int k = 0; k < 5 && !matched; ++k) {
-            uint32_t command = ton_at(rail, t.start_cycle + static_cast<uint64_t>(k) - 2);
+            uint32_t command = ton_at(rail, t.start_cycle + static_cast<uint64_t>(k) - 2, t.gen);
             for (int64_t trim : trims) {
                 int64_t sum = std::min<int64_t>(std::max<int64_t>(int64_t(command) + trim, 0), 0xFFFFF);
                 uint32_t target = static_cast<uint32_t>(sum);

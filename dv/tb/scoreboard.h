@@ -82,6 +82,7 @@ private:
         bool respaced = false;  // offset moved since the previous period start
         bool ramping = false;
         uint64_t start = 0;
+        uint32_t gen = 0;  // command generation of the period in use at the start
     };
 
     void fail(const std::string& what);
@@ -108,9 +109,14 @@ private:
     struct TonRecord {
         uint64_t cycle;
         uint32_t ton;
+        uint32_t gen;
     };
     std::vector<std::deque<TonRecord>> ton_history_;
+    // A commit with a new period opens a command generation, which the
+    // periods carry through taken, next and in use
+    std::vector<uint32_t> gen_period_, gen_latest_, gen_next_, gen_use_;
+    uint32_t gen_before(int rail, uint64_t cycle) const;
     std::vector<uint64_t> last_disturbed_;  // last cycle with shutdown, hold, stale or no run
-    uint32_t ton_at(int rail, uint64_t cycle) const;
+    uint32_t ton_at(int rail, uint64_t cycle, uint32_t gen) const;
     std::vector<uint32_t> min_on_, dmax_;
 };

@@ -403,7 +403,12 @@ uint64_t bring_up(TestEnv& env, TelTap& tap, const PointSetup& s, Checker& c) {
         if (s.de) env.rail_write(r, LVR_R_PWM_CTRL, LVR_RST_PWM_CTRL | LVR_PWM_CTRL_DE_MASK);
         if (s.synchronous) env.rail_write(r, LVR_R_ISN_CTRL, LVR_RST_ISN_CTRL & ~LVR_ISN_CTRL_VF_MASK);
     }
-    c.expect(env.start_rails(s.setpoint, s.load, LVR_RST_REF_SS_SLEW, kLoadRamp), "rails did not reach ON");
+    bool on = env.start_rails(s.setpoint, s.load, LVR_RST_REF_SS_SLEW, kLoadRamp);
+    for (int r = 0; r < kRails; ++r)
+        c.expect(env.h.rail_now[r].seq_state == LVR_SEQ_ON,
+                 fmt("rail %.0f did not reach ON or left it (state %.0f, fault status 0x%02.0f)", r,
+                     env.h.rail_now[r].seq_state, env.h.rail_now[r].fault_status));
+    c.expect(on, "rails did not reach ON");
     env.h.run(40000);
     return release;
 }

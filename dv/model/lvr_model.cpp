@@ -100,17 +100,23 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   const int64_t e = sat_s(e_sum, 18);
   const bool esat = e != e_sum;
 
+  // A preset keeps the integrator that a return to diode emulation takes
   bool preset = false;
+  bool restore = false;
   if (ctx.start || !st.started) {
     st = CompState();
     st.e_prev = e;
     st.dac_prev = ctx.dac;
     st.started = true;
+    st.integ_de = comp_preset(ctx.dac);
     preset = true;
     rec.start = true;
     rec.preset_u = comp_preset_command(ctx.dac);
   } else if (st.de_prev && !ctx.de_request) {
+    st.integ_de = st.integ;
     preset = true;
+  } else if (!st.de_prev && ctx.de_request) {
+    restore = true;
   }
 
   // Difference
@@ -136,11 +142,11 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   const int64_t q = c.ki * e;
   const int64_t feed =
       (preset || ctx.de_request) ? 0 : (int64_t(ctx.dac & 0x1FFF) - int64_t(st.dac_prev & 0x1FFF)) * kPresetPerCode;
-  const int64_t i_start = preset ? comp_preset(ctx.dac) : st.integ + feed;
+  const int64_t i_start = preset ? comp_preset(ctx.dac) : restore ? st.integ_de : st.integ + feed;
   nonlinear |= (i_start != st.integ);
   rec.feed = feed;
-  const bool was_hi = st.clamp_hi && !preset;
-  const bool was_lo = st.clamp_lo && !preset;
+  const bool was_hi = st.clamp_hi && !preset && !restore;
+  const bool was_lo = st.clamp_lo && !preset && !restore;
   const bool freeze = ctx.hold || (was_hi && q > 0) || (was_lo && q < 0);
   int64_t i_c = i_start;
   if (!freeze) {

@@ -86,6 +86,7 @@ struct CompState {
   bool started = false;  // a run sample has been taken since the start
   bool de_prev = false;  // diode-emulation request of the previous run sample
   uint32_t dac_prev = 0; // DAC code at the previous run sample's boundary
+  int64_t integ_de = 0;  // integrator kept for a return to diode emulation
 };
 
 // Integrator preset per DAC step, 4.096 * 4096 rounded

@@ -256,9 +256,9 @@ module lvr_pwm_guard (
     end
   end
 
-  // Output mode. The drive stays on for the cycle after a fall, because the
-  // fall lands up to 31/32 cycle after its edge and an earlier drive release
-  // would cut the pulse short.
+  // Output mode. The drive and the stage enable stay on for the cycle after
+  // a fall, because the fall lands up to 31/32 cycle after its edge and an
+  // earlier release would cut the pulse short.
   wire pwm_keep_low;
 
   assign pwm_keep_low = pwm_hold && pwm_stage_en && !pwm_fault;
@@ -269,7 +269,7 @@ module lvr_pwm_guard (
       pwm_stage_en <= 1'b0;
     end else begin
       pwm_drive <= pwm_level_next || pwm_fall || pwm_keep_low || (pwm_permit && !pwm_de);
-      pwm_stage_en <= pwm_active_run || pwm_keep_low;
+      pwm_stage_en <= pwm_active_run || pwm_keep_low || pwm_level_next || pwm_fall;
     end
   end
 

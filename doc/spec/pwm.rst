@@ -283,10 +283,14 @@ decisions of cycle n:
   the phase may switch and is not in diode emulation. Otherwise the phase is
   off.
 * ``stage_en`` in cycle n + 1 is high when ``phm_active`` and the rail's
-  ``prot_run`` are high, or when the hold applies.
+  ``prot_run`` are high, when the hold applies, when ``pwm_level`` is high
+  in cycle n + 1, or when the level falls at edge n + 1.
 
-The drive stays on in the cycle after every fall, because the fall lands up
-to 31/32 cycle after its edge and an earlier release would cut the pulse.
+The drive and the stage enable stay on in the cycle after every fall,
+because the fall lands up to 31/32 cycle after its edge and an earlier
+release would cut the pulse. So a rail that stops with a pulse in flight
+(a latched fault, say) keeps the stage enabled until the guard has ended
+the pulse at its minimum on-time.
 In diode emulation the phase is therefore low for that one cycle and then
 off. Under the hold a phase that was enabled stays enabled and low until the
 hold ends, and then follows the rules above.

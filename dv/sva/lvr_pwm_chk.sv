@@ -13,6 +13,7 @@ module lvr_pwm_chk #(
     input logic [   NUM_PHASES-1:0] permit,
     input logic [   NUM_PHASES-1:0] pwm_level,
     input logic [   NUM_PHASES-1:0] pwm_drive,
+    input logic [   NUM_PHASES-1:0] stage_en,
     input logic [ NUM_PHASES*5-1:0] fine_code,
     input logic [   NUM_PHASES-1:0] istrobe,
     input logic [NUM_PHASES*20-1:0] strobe_ton,
@@ -355,6 +356,10 @@ module lvr_pwm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) $fell(pwm_drive[p]) |-> !level_q)
     else $error("phase %0d: drive released during a pulse", p);
 
+    // The stage stays enabled through every pulse and the cycle of its fall
+    assert property (@(posedge clk) disable iff (!rst_n) pwm_level[p] || fall_now |-> stage_en[p])
+    else $error("phase %0d: stage disabled during a pulse", p);
+
     // No pulse starts on a faulted phase or a shut-down or held rail
     assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> $past(
         !prot_phase_fault[p] && !shut && !hold
@@ -378,6 +383,7 @@ bind lvr_pwm lvr_pwm_chk #(
     .permit          (pwm_ph_permit),
     .pwm_level       (pwm_level),
     .pwm_drive       (pwm_drive),
+    .stage_en        (stage_en),
     .fine_code       (fine_code),
     .istrobe         (istrobe),
     .strobe_ton      (pwm_strobe_ton),

@@ -179,6 +179,10 @@ def run_target(work, target, timeout):
             fields = text.split()
             if len(fields) >= 3 and fields[0] == "RESULT":
                 verdicts[fields[1]] = "FAIL" if verdicts.get(fields[1]) == "FAIL" else fields[2]
+            # A test stopped by the wall-clock limit (status 124) has not
+            # caught anything; only its own checks and watchdog count
+            elif len(fields) == 5 and fields[1:4] == ["exited", "with", "status"] and fields[4] == "124":
+                verdicts.setdefault(fields[0], "TIMEOUT")
     return verdicts, proc
 
 
@@ -265,7 +269,7 @@ def main():
     two = sub.add_parser("run")
     two.add_argument("units", nargs="*")
     two.add_argument("--jobs", type=int, default=4)
-    two.add_argument("--timeout", type=int, default=1200)
+    two.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

@@ -19,19 +19,31 @@ unit         job
 ===========  ===============================================================
 lvr_efe      offset and gain calibration, outlier rejection, saturation flags
 lvr_comp     parallel PID with a derivative pole on one shared 18x18 MAC
-lvr_cmd_avg  mean of the rail's last 16 commands, in the same cycle
-lvr_ff       scales the voltage command by the period and 1/Vin into an on-time
+lvr_ff       command filter (mean of the rail's last 1 to 16 commands), then
+             scaling by the period and 1/Vin into an on-time
 lvr_pwm      places every phase's pulse to 1/512 cycle, with the pulse guard
 ===========  ===============================================================
 
-The average matters because each phase latches one command per period. A
-proportional kick that lasts one sample is either taken for a whole period
-or missed, and averaging over 16 samples lets every period start see it.
+The command filter matters because each phase latches one command per
+period. A proportional kick that lasts one sample is either taken for a
+whole period or missed, and averaging over 16 samples lets every period
+start see it. At every start the filter is filled with the integrator's
+preset command, so the first commands are not diluted.
 
 Around the chain, lvr_ref ramps the reference and sets the DAC, lvr_phm
 decides which phases switch and where they sit in the period, and lvr_prot
 runs the rail sequencer and every fault detector. lvr_reg holds the shadow
 registers, the committed copies and both coefficient banks of every rail.
+
+The current path starts at the current ADC, which samples each phase at the
+middle of its on-time (``istrobe``). lvr_isn calibrates the sample, corrects
+it for the DCR temperature, scales a diode-emulation sample to the period
+average and keeps each rail's total and phase count. lvr_bal trims each
+phase's on-time towards the rail mean, and lvr_prot predicts each pulse's
+peak current for the cycle-by-cycle overcurrent check and compares the rail
+total with its limit. lvr_tel averages the rail's voltages, currents and
+powers, integrates the input energy, and injects a sine into one rail's
+compensator input to measure the loop gain.
 
 Take an example on the small build. A sample arrives on ``eadc_valid`` in
 cycle 0, leaves lvr_efe in cycle 3, waits at most five cycles for its MAC
@@ -61,10 +73,10 @@ gated at the top.
 
 Internal nets carry exactly the names of the unit interface table in the
 specification, because the testbench binds a monitor to ``lvr_top`` and
-reads them by name. The nets of units that belong to a later release
-(``ff_droop``, ``bal_trim``, ``nlt_hold``, ``isn_phase_oc`` and
-``isn_total_oc``) are driven with zero here, and the consuming units already
-have the inputs.
+reads them by name. The nets of the nonlinear transient response and the
+load line, which belong to a later release (``nlt_hold``, ``ff_droop`` and
+the command filter's fill port), are driven with zero here, and the
+consuming units already have the inputs.
 
 ``lvr_small`` and ``lvr_large`` only set NUM_RAILS and NUM_PHASES. A port
 that depends on them is a flat vector with rail ``r`` or phase ``p`` in the
@@ -76,7 +88,8 @@ Verification
 The closed-loop testbench in ``dv/tb`` holds the plant, the converters and
 the delay line in C++, and checks the block against the reference model in
 ``dv/model``. lvr_comp, lvr_ff, lvr_pwm and lvr_prot also have unit
-testbenches under ``dv/unit``. Every unit has a bound checker in ``dv/sva``.
+testbenches under ``dv/unit``, and the loop identification routine
+``sw/lvr_lid.c`` has a C test there. Every unit has a bound checker in ``dv/sva``.
 The one bound to ``lvr_top`` checks the outputs during reset, that every
 in-range error sample gets exactly one on-time record within 24 cycles, and
 that ``fine_code`` is zero in the cycle before every rising edge of

@@ -1,7 +1,7 @@
 lvr_phm decides which phases of each rail switch, counts them and spaces
-them evenly over the rail's period. In this release the active set follows
-PHASE_EN and the rail's run state. Automatic add and shed from the rail's
-current belong to a later release. Every output is a register, and the
+them evenly over the rail's period. The active set follows PHASE_EN and
+the rail's run state. Automatic add and shed from the rail's current belong
+to a later release. Every output is a register, and the
 timing conventions are those of lvr_pwm above.
 
 Active set

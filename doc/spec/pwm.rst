@@ -60,9 +60,9 @@ cannot rise, and the guard drops its pending request. The count holds while
 the level is high, so a pulse cut when the phase left its previous active
 set has ended before the first period of the new one starts.
 
-lvr_phm shows the target of a phase enabled before its rail starts from the
-cycle it becomes active, and the target of a joining phase five cycles
-later. In both cases the offsets that the phase holds when it becomes ready
+lvr_phm shows the target of a phase from the cycle it becomes active,
+whether it was enabled before its rail started or joins a running rail. In
+both cases the offsets that the phase holds when it becomes ready
 are its target, and its first pulse rises at that offset. With a phase that
 becomes active in cycle A and may switch from then on, the first rise is at
 edge M + 6, M being the first cycle from A + 6 in which the counter meets

@@ -150,13 +150,10 @@ command_filter_lenL        small build, for FF_CTRL.FILT of 0 to 4 (L = 1, 2,
                            record of the refilled history
 =========================  ====================================================
 
-**Hand-over limit.** The end of soft-start must be bumpless in the sense
-the transient response uses for its handback: from the cycle in which the
-DAC code reaches the setpoint, the output never departs further from the
-setpoint than it was in that cycle, plus 1 mV. For example, an output
-17.9 mV below the setpoint when the reference arrives may later be 18.9 mV
-below or above it at most. The specification does not state a soft-start
-limit yet, so this one is the test plan's.
+**Hand-over limit.** The limit is the reference generator's soft-start
+hand-over rule: from the cycle in which the DAC code reaches the setpoint,
+the output never departs further from the setpoint than it was in that
+cycle, plus 1 mV.
 
 Corner cases and design review
 ------------------------------

@@ -145,3 +145,11 @@ first RAMP sample.
 For this check the error ADC must deliver, as its second sample after a DAC
 change, a conversion made against the new code. The testbench's converter
 model has a conversion latency of at most 16 cycles.
+
+**Soft-start hand-over.** The end of soft-start must be bumpless in the
+sense that the transient response uses for its handback. From the cycle in
+which the DAC code reaches the setpoint, the output never departs further
+from the setpoint than it was in that cycle, plus 1 mV. So an output that
+is 17.9 mV below the setpoint when the ramp arrives may later be up to 18.9
+mV below or above it, but no further. The same bound limits the soft-start
+overshoot, because the reference never passes the setpoint during the ramp.

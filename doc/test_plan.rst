@@ -438,13 +438,10 @@ to the middle of the pulses (8 + 22 cycles, the phase period divided by the
 phase count, and 8 more), and the plant's inductors, DCR, switches,
 capacitor and ESR. ``loop_id.py`` computes it with NumPy, finds the
 crossover with SciPy and fails the test when a point is off by more than
-1 dB in gain or 5 degrees in phase. The telemetry specification bounds the
-routine itself at 0.1% and 0.1 degree for sines of 1,000 LSB. The injected
-sines here are smaller (100 to 300 LSB), so the error's 16-LSB quantization
-adds a little. The limits are set by what the linear model leaves out: the
-command is sampled by each phase at its own period start, up to one phase
-period late (167 ns on the small board, about 3 degrees at 46 kHz), the
-on-time is quantized, and DCR and switch drops change with load.
+the telemetry specification's 1 dB in gain or 5 degrees in phase. The
+specification bounds the routine itself at 0.1% and 0.1 degree for sines of
+1,000 LSB. The injected sines here are smaller (100 to 300 LSB), so the
+error's 16-LSB quantization adds a little.
 
 The crossover and phase margin are read from the measured points by
 interpolation in log frequency and printed with the theory's values on a

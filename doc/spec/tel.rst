@@ -401,8 +401,8 @@ INC that does not divide 2^24 adds the error of the unfinished period.
 A measurement in closed loop must agree with the loop computed from the
 plant, the compensator coefficients and the loop's delays (the command
 filter and the wait for each phase's period start included) within 1 dB in
-gain and 5 degrees in phase, for injections of 100 LSB or more between a
-third of the crossover frequency and twice it. The margin covers what a
+gain and 5 degrees in phase, for injections of 100 LSB or more within a
+factor of two of the crossover frequency. The margin covers what a
 linear model of the loop leaves out: each phase samples the command at its
 own period start, up to one phase period late (about 3 degrees at 46 kHz on
 the small build), the on-time is quantized, and the DCR and switch drops

@@ -44,9 +44,10 @@ First review
        sample, and the running total keeps its last current.
      - high
      - lvr_isn retires a phase that stops switching by pushing a zero through
-       its pipeline. The balance mean is over the phases in the total. Current
-       sensing belongs to a later release.
-     - not yet covered (unit not built)
+       its pipeline. The balance mean is over the phases in the total.
+     - ``isn_shed_fault_readd`` (top), the total and count checks of the
+       scoreboard and of the lvr_isn checker; automatic add and shed are not
+       built yet
    * - 4
      - At light load in diode emulation a down-slew cannot pull the output
        down, so the tracking OV check trips, and the OV response held the
@@ -81,24 +82,26 @@ First review
        cannot see a DCR mismatch.
      - high
      - Integrator plus proportional term. The current ADC reads the stage's
-       current monitor. Balancing belongs to a later release.
-     - not yet covered (unit not built)
+       current monitor.
+     - the ``target3_*`` tests (top, both builds)
    * - 8
      - In diode emulation the mid-on-time sample is half the peak, not the
        period average (about 3% of per-phase full scale).
      - medium
-     - Samples taken in diode emulation are scaled by min(1, d Vin / Vout)
-       for Iout and the totals. Later release.
-     - not yet covered (unit not built)
+     - Samples taken in diode emulation are scaled to the period average for
+       Iout and the totals (row 26 corrects the factor).
+     - ``isn_de_body_diode``, ``isn_de_synchronous`` and the diode-emulation
+       ``tel_t4_de_*`` points (top)
    * - 9
      - At 2 MHz and 0.5 V only 4.2 cycles of pulse remain after the strobe,
        less than the response and conversion time, so cycle-by-cycle phase
        overcurrent could not cut the pulse.
      - medium
      - Compare a predicted peak, cut the pulse if it is still on, else skip
-       the next one, and escalate after a count. The class framework is in
-       lvr_prot; detection comes with current sensing.
-     - not yet covered (detector not built)
+       the next one, and escalate after a count.
+     - ``oc_phase_2mhz_0v5`` and ``oc_phase_300khz`` (top),
+       ``prot_*_oc_predicted_peak`` and ``prot_*_oc_count`` (lvr_prot unit),
+       ``pwm_*_oc_cut`` and ``pwm_*_oc_skip`` (lvr_pwm unit)
    * - 10
      - The MAC budget did not close: a 40-bit derivative state needs three
        passes, the error difference needs 19 bits, the derivative state's
@@ -166,9 +169,8 @@ First review
        against 2.34 W at 12 V, 4.69 A mid-on-time, d = 0.0417).
      - medium
      - Telemetry computes Pin and energy from the calibrated mid-on-time
-       current before diode-emulation scaling. The rule is in the
-       specification; telemetry belongs to a later release.
-     - not yet covered (unit not built)
+       current before diode-emulation scaling.
+     - ``tel_de_pin_500khz`` and the ``tel_t4_de_*`` points (top)
    * - 18
      - Found during design: if the DAC returned to the ramp after the third
        PARK sample, the first RAMP sample could still have been converted
@@ -215,7 +217,8 @@ their own.
        0.4 to 0.5 LSB at several target 1 points.
      - high
      - Each compensator output is replaced by the mean of the rail's last
-       16 (``lvr_cmd_avg``).
+       16 (first as ``lvr_cmd_avg``, now the command filter of lvr_ff, see
+       row 30).
      - the ``target1_*`` points, ``trim_sub_lsb`` and
        ``slew_exact_endpoint`` (top)
    * - 21
@@ -226,3 +229,188 @@ their own.
      - Undervoltage is not judged during soft-start.
      - ``softstart_handover`` (top), ``prot_*_uv_softstart_blanked``
        (lvr_prot unit)
+
+Second review: the current path and the transient mechanisms
+-------------------------------------------------------------
+
+Before the current path, the nonlinear transient response, automatic phase
+management and telemetry were built, the plan was checked once more against
+the voltage loop as it had landed. Each row is a case worked through the
+design as it stood then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 22
+     - A fast add went through the ordinary join: ramp-in from 1/16 of the
+       on-time in diode emulation over 15 periods, and no pulse until the
+       phase had settled on its offset (up to P + 11 cycles, 3.4 us at 300
+       kHz). With large rail 0 running 4 of 12 phases, a 150 A to 600 A step
+       is carried by the 4 old phases for about 1.3 us and the output dips
+       about 64 mV, past the 50 mV undervoltage default.
+     - high
+     - A fast add skips ramp-in and diode emulation. Shed phases keep their
+       offsets tracked in lvr_pwm, so a fast add is a permission change and
+       the phase pulses within its current period.
+     - not yet covered (lvr_nlt and automatic phase management not built)
+   * - 23
+     - A commanded slew lags by the loop's velocity error (62 to 78 mV at the
+       reset slew rate with the earlier coefficients). A load-step detector
+       takes that lag for a step: on a down-slew it blanks every phase, the
+       error saturates and overvoltage shuts the rail down.
+     - high
+     - The reference's step per sample is fed forward into the integrator
+       during a slew, a commanded slew never starts a transient event, and a
+       down-slew keeps forced conduction until the output is back in the
+       window.
+     - the slew feed-forward: ``slew_exact_endpoint`` (top), ``comp_*_slew_feedforward`` (lvr_comp unit). That a slew never starts a transient event is not yet covered (lvr_nlt not built)
+   * - 24
+     - An overlap pulse can last up to the maximum duty (3 us at 300 kHz)
+       while its phase current passes the current ADC's full scale in 0.5
+       us. The only mid-on-time sample comes at 1.5 us, so cycle-by-cycle
+       overcurrent acts after the stage carries 100 to 150 A.
+     - high
+     - During an overlap each pulse is also capped at (I_lim - I_last) L /
+       (Vin - Vout) from the phase's last sample.
+     - not yet covered (lvr_nlt not built)
+   * - 25
+     - With the integrator simply held through a transient event, the command
+       at handback is the one from before the step. A 150 A to 600 A step on
+       large rail 0 needs 49 mV more command for the path drop, the output
+       sags 6 to 25 mV after handback, and the command history still holds
+       event-size records.
+     - high
+     - At handback the integrator is preset to the reference plus the rail's
+       total current times a path resistance register, and the command filter
+       of lvr_ff is filled with the handback command (lvr_ff has the fill
+       input).
+     - not yet covered (lvr_nlt not built)
+   * - 26
+     - Diode emulation tri-states both switches, so the current freewheels
+       through the body diode and falls at (Vout + 0.6 V) / L. Scaling the
+       mid-on-time sample by d Vin / Vout reads 71% high at 12 V to 0.75 V
+       (14.1 A against 8.2 A over six phases) and makes Pout equal Pin.
+     - high
+     - lvr_isn scales by min(1, d (Vin + VF) / (Vout + VF)) with VF a
+       committed per-rail register (ISN_CTRL.VF, 0 for synchronous diode
+       emulation).
+     - ``isn_de_body_diode`` and ``isn_de_synchronous`` (top; the large build fails for the light-load loop of row 27, see the known issues), ``tel_de_pin_500khz`` (top)
+
+Review of the voltage loop as built
+-----------------------------------
+
+A read of the landed voltage loop, its tests and its synthesis results found
+the rows below. Rows 34 to 36 were found by the tests written for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 27
+     - A 1.00 to 0.80 V down-slew at 10 mV/us and 2% load with diode
+       emulation enabled. When diode emulation returned after the slew, the
+       integrator still held the forced-conduction on-time (73 ns against
+       about 40 ns) and overvoltage tripped.
+     - high
+     - The reference's motion is fed forward into the integrator, forced
+       conduction holds after a down-slew until a sample is within 1 mV,
+       and a return to diode emulation restores the integrator kept when
+       the rail last left it.
+     - ``downslew_light_load_de`` (top) no longer trips, but still fails on
+       the diode-emulation loop at light load (known issues);
+       ``comp_*_slew_feedforward`` and ``comp_*_return_to_de`` (lvr_comp
+       unit)
+   * - 28
+     - About twenty top-level tests widened the output voltage window to
+       127.5 mV, which hid every trip in the 50 mV reset window.
+     - high
+     - Every test runs with the reset window unless it is about the window,
+       the bring-up load ramp is 1 A/us, and the soft-start hand-over limit
+       is stated in the reference generator's specification.
+     - every top-level test; the trips this exposed are rows 34 to 36 and
+       the known issues
+   * - 29
+     - An integrator clamped at maximum duty, then released, overshot a
+       1.2 V rail by 49.1 mV. The integration during the sag before the
+       clamp engaged was kept above the ceiling and released as overshoot.
+     - medium
+     - The integrator itself is limited to min(INT_MAX, U_MAX, ceiling).
+       The release may not overshoot more than an unclamped reference step
+       of the same size.
+     - ``integrator_clamp_max_duty`` (top; the small build still fails on
+       the feed-forward's lag behind the returning Vin, see the known
+       issues), ``comp_*_integrator_ceiling`` (lvr_comp unit)
+   * - 30
+     - The 16-record command average sat outside every unit, with no
+       registers and no mutants, its delay was misstated (7.5 sample periods,
+       not half of one), and after a start it averaged the preset command
+       with zeros.
+     - medium
+     - The command filter is part of lvr_ff with a programmable length
+       (FF_CTRL.FILT), filled with the preset command at every start, with a
+       fill port for the later handback. The coefficients were redesigned
+       with its delay (53.6, 53.4 and 52.0 degrees of phase margin).
+     - ``command_filter_len*`` and the ``target1_*`` points (top),
+       ``ff_filter_*`` (lvr_ff unit), ``tel_lid_loop*`` (measured margin)
+   * - 31
+     - With the error ADC stalled during an overvoltage hold, the phases
+       stayed low forever, because loss of feedback is not judged in
+       SHUTDOWN.
+     - medium
+     - The hold ends after PROT_OV_HOLD x 1024 cycles and the phases go off.
+     - ``ov_hold_stalled_stream`` (top), ``prot_*_ov_hold_limit`` (lvr_prot
+       unit)
+   * - 32
+     - lvr_pwm carried every rail setting through five stages per phase and
+       computed a duty product per phase; lvr_phm computed a 28 x 4 product
+       per phase every cycle; lvr_ff had five multipliers.
+     - medium
+     - Limits held per rail and the duty limit by shift-add in one phase
+       slice module; phase targets from one shared sweep; one background
+       multiplier in lvr_ff.
+     - ``make synth`` (doc/timing.rst); the area budgets are still missed,
+       see the known issues
+   * - 33
+     - The top level never changed the period while running and produced
+       only two relative arrivals of the rails' samples.
+     - low
+     - Tests added.
+     - ``period_change_running`` and ``relative_arrivals`` (top)
+   * - 34
+     - A PWM_PERIOD commit while running: lvr_ff scaled the on-time for the
+       new period from the flagged record, but lvr_pwm used the new period
+       only from the second wrap, so two periods ran three times the
+       on-time and overvoltage latched the rail.
+     - high
+     - A period start latches only a command of the generation of the
+       period in use (Command generations in the PWM specification).
+     - ``period_change_running`` (top; a scoreboard limit remains, see the
+       known issues), ``pwm_*_period_change`` (lvr_pwm unit)
+   * - 35
+     - The current sample strobe was at R + floor(on / 64), up to one cycle
+       before the middle of the pulse, so every mid-on-time sample read low
+       (0.15 A per phase at 25 A on the small build).
+     - medium
+     - The strobe is at the cycle nearest the middle.
+     - ``isn_shed_fault_readd`` and the ``tel_t4_*`` points (top),
+       ``pwm_*_strobe_outputs`` (lvr_pwm unit)
+   * - 36
+     - A rail that latched a fault with a pulse in flight dropped
+       ``stage_en`` at once, so the stage went off before the guard's fall
+       and the pulse at the pins was shorter than the minimum on-time.
+     - medium
+     - The stage enable stays on through the pulse and the cycle of its
+       fall, like the drive.
+     - ``isn_err_temp_range`` (top, large build), the stage-enable property
+       of the lvr_pwm checker

@@ -31,16 +31,21 @@ $(BUILD)/tb_small/Vtop $(BUILD)/tb_large/Vtop: $(BUILD)/tb_%/Vtop: top-force
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL)) > $(BUILD)/tb_$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb_$*/build.log; exit 1)
 
-# A failing or crashing test does not stop the others; the summary judges.
+# Tests run TOP_PAR at a time, each in its own process and log, and the logs
+# are joined in list order. A failing or crashing test does not stop the
+# others; the summary judges.
+TOP_PAR ?= $(JOBS)
+TOP_LIST = sed -n 's/^top_$*\.\([^ \#]*\).*/\1/p' dv/tb/tests.txt
+
 test-top-small test-top-large: test-top-%:
-	mkdir -p $(RESULTS)
-	@rm -f $(RESULTS)/top_$*.log
+	mkdir -p $(RESULTS)/top_$*
+	@rm -f $(RESULTS)/top_$*.log $(RESULTS)/top_$*/*.log
 	-$(MAKE) --no-print-directory $(BUILD)/tb_$*/Vtop
-	-@for t in $$(sed -n 's/^top_$*\.\([^ #]*\).*/\1/p' dv/tb/tests.txt); do \
-	  if [ -x $(BUILD)/tb_$*/Vtop ]; then \
-	    timeout $(TOP_TIMEOUT) $(BUILD)/tb_$*/Vtop --test $$t --seed $(TOP_SEED) \
-	      >> $(RESULTS)/top_$*.log 2>&1 \
-	      || echo "top_$*.$$t exited with status $$?" >> $(RESULTS)/top_$*.log; \
-	  else echo "top_$* harness did not build" >> $(RESULTS)/top_$*.log; break; fi; \
-	done
+	-@if [ -x $(BUILD)/tb_$*/Vtop ]; then \
+	  $(TOP_LIST) | xargs -P $(TOP_PAR) -I{} sh -c \
+	    'timeout $(TOP_TIMEOUT) $(BUILD)/tb_$*/Vtop --test {} --seed $(TOP_SEED) \
+	       > $(RESULTS)/top_$*/{}.log 2>&1 \
+	     || echo "top_$*.{} exited with status $$?" >> $(RESULTS)/top_$*/{}.log'; \
+	  for t in $$($(TOP_LIST)); do cat $(RESULTS)/top_$*/$$t.log >> $(RESULTS)/top_$*.log; done; \
+	else echo "top_$* harness did not build" >> $(RESULTS)/top_$*.log; fi
 	@grep -E '^(RESULT|FIGURE)' $(RESULTS)/top_$*.log || true

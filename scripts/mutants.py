@@ -171,8 +171,9 @@ def run_target(work, target, timeout):
     """Run a make target in a copy and return its verdict per test."""
     results = work / "build/results"
     results.mkdir(parents=True, exist_ok=True)
-    # Two tests at a time per mutant, so the parallel mutants share the cores
-    proc = subprocess.run(["make", "-C", str(work), target, f"RESULTS={results}", "TOP_PAR=2"],
+    # Two compiles and two tests at a time per mutant, so the parallel
+    # mutants share the cores
+    proc = subprocess.run(["make", "-C", str(work), target, f"RESULTS={results}", "TOP_PAR=2", "TOP_JOBS=2"],
                           capture_output=True, text=True, timeout=timeout)
     verdicts = {}
     for log in results.glob("*.log"):

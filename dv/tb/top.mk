@@ -2,7 +2,7 @@
 TEST_LISTS += dv/tb/tests.txt
 TEST_TARGETS += test-top-small test-top-large
 
-TOP_JOBS ?= 2
+TOP_JOBS ?= $(JOBS)
 TOP_REGS_DIR ?= sw
 TOP_SEED ?= 7
 TOP_TIMEOUT ?= 300

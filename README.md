@@ -8,18 +8,19 @@ for ASAP7 at a single 400 MHz clock, which is also the PWM counter clock.
 Configuration and status use an APB4 slave.
 
 ```
- APB4 <------> lvr_reg ------> irq
+ APB4 <------> lvr_reg <------> lvr_tel (telemetry, loop identification)
                   |   committed settings to every unit, status back
                   v
  eadc --> lvr_efe ---> lvr_comp ---> lvr_ff ---> lvr_pwm ---> pwm_level, pwm_drive,
-            |                          ^            ^         stage_en, fine_code,
-            |                        vadc           |         istrobe
-            |                                    lvr_phm
-            +--> lvr_ref ---> dac_code
-            |
-            +--> lvr_prot <--- tadc, Vin from lvr_ff
-                    |
-                    +--> run, shutdown and hold to lvr_ref, lvr_comp, lvr_pwm
+            |            ^             ^   ^        ^  ^      stage_en, fine_code,
+            |            |           vadc  |        |  |      istrobe
+            |         tel_inj              |     lvr_phm lvr_bal <--+
+            +--> lvr_ref ---> dac_code     |                        |
+            |                              |     iadc, tadc --> lvr_isn
+            +--> lvr_prot <----------------+------------------------+
+                    |       Vin, currents and totals
+                    +--> run, shutdown, hold and overcurrent cuts to
+                         lvr_ref, lvr_comp, lvr_pwm
 ```
 
 ## Builds
@@ -44,21 +45,38 @@ Each feature below is covered by checks or tests of `make lint elab test mutants
 * Error front end with calibration, outlier rejection and saturation flags.
 * Compensator on one shared MAC, bit-exact to the reference model, with
   anti-windup against the duty ceiling and gain scheduling by phase count.
-* Input-voltage feed-forward through a seeded reciprocal, fed with the
-  mean of the rail's last 16 commands.
+* Input-voltage feed-forward through a seeded reciprocal, after a command
+  filter of 1 to 16 records that is filled with the preset command at every
+  start.
 * Soft-start, soft-stop, margining and pre-bias start with the absolute
-  overvoltage check.
-* Interleaved PWM with sigma-delta dither and the pulse guard, phase ramp-in
-  in diode emulation.
-* Rail sequencing with overvoltage trip and release, input undervoltage,
-  loss of feedback and overtemperature, each with its own status, capture
-  and lost-event count.
-* Closed-loop regulation to target 1 at all 12 points on both builds (see
-  Measured results).
+  overvoltage check, and the reference's motion fed forward into the
+  integrator.
+* Interleaved PWM with sigma-delta dither and the pulse guard in one phase
+  slice module, phase ramp-in in diode emulation, and command generations
+  that keep a period change from mixing two periods.
+* Current sensing (lvr_isn): per-phase calibration, DCR temperature
+  compensation, diode-emulation scaling with the freewheel drop, per-rail
+  totals with retirement of phases that stop switching, and the error
+  events of the current and temperature ports.
+* Current balance (lvr_bal): per-phase proportional and integral trims
+  towards the rail mean, frozen during ramp-in, re-spacing and changes of
+  the active set.
+* Protection: phase overcurrent from a predicted peak with cut, skip and a
+  consecutive count, total overcurrent, output over- and undervoltage with a
+  bounded overvoltage hold, input undervoltage, loss of feedback and
+  overtemperature, each with its own status, capture and lost-event count.
+* Telemetry (lvr_tel): windowed averages, min/max and a snapshot of Vout,
+  Iout, Vin, Pout, Pin and every phase current, a 64-bit input energy
+  register, and loop identification by sine injection and four
+  correlators, with the C routine `sw/lvr_lid.c` that turns the sums into
+  gain and phase.
+* Closed-loop regulation to target 1 at all 12 points and target 3 on both
+  builds, and target 4 in continuous conduction on both builds and in diode
+  emulation on the small build (see Measured results).
 
-The load line, current sensing, current balance, nonlinear transient
-response, automatic phase add and shed, and telemetry belong to later
-releases.
+The nonlinear transient response (lvr_nlt), automatic phase add and shed
+and the load line belong to a later release. Known failures and the missed
+area budgets are listed in doc/known_issues.rst.
 
 ## Building and testing
 
@@ -99,14 +117,14 @@ the original unit.
 | dv/sva/ | SystemVerilog checkers bound to each unit, listed in `dv/sva/sva.f` |
 | dv/model/ | transaction-level C++ reference model |
 | dv/tb/ | closed-loop top-level testbench and its test list |
-| dv/unit/ | unit testbenches of lvr_comp, lvr_ff, lvr_pwm and lvr_prot |
-| dv/py/ | SciPy check of the compensator |
+| dv/unit/ | unit testbenches of lvr_comp, lvr_ff, lvr_pwm and lvr_prot, and a C test of the loop identification routine |
+| dv/py/ | SciPy checks of the compensator and of the measured loop response |
 | dv/mutants/ | mutant table and waivers |
 | dv/tests/ | test inputs written for the project (`cases/`) and taken from elsewhere (`fixtures/`), and the list of known failures |
 | doc/ | specification (`interface.rst` with `spec/`), design review, design overview and known issues |
-| syn/ | Yosys elaboration checks, and the OpenROAD flow configuration, constraints and timing reports of `make synth` |
-| sw/ | C register header `lvr_regs.h` |
-| scripts/ | test summary, mutant drawing and the reciprocal seed generator |
+| syn/ | Yosys elaboration checks, the OpenROAD flow configuration and constraints of `make synth`, and the flow configuration of the lvr_pwm phase slice (`syn/slice/`) |
+| sw/ | C register header `lvr_regs.h` and the loop identification routine `lvr_lid.c` |
+| scripts/ | test summary, mutant drawing, and the generators of the reciprocal seed and sine tables |
 
 ## Known issues
 
@@ -114,48 +132,86 @@ See doc/known_issues.rst.
 
 ## Measured results
 
-These figures come from one run of `.ci/run` (`make lint elab test mutants`,
-seed 7) on a clean clone. `make test` reported 194 passed and 0 failed, with
-two known failures listed in `dv/tests/known_failures.txt`: the
-`downslew_light_load_de` test of each build (see doc/known_issues.rst).
+These figures come from the commit that added them, with `make lint elab`,
+`make test-comp` and the two top-level suites `make test-top-small
+test-top-large` (seed 7) run on it. The top-level suites reported 157
+passed and 0 failed, with 20 known failures listed in
+`dv/tests/known_failures.txt` and explained in doc/known_issues.rst. Most of
+them are light-load starts and slews in diode emulation, where the loop
+trips overvoltage with the committed coefficients.
 
-**Target 1** (`make test`, the `target1_*` tests of `test-top-small` and
-`test-top-large`): at 12 V input all 12 points pass on both builds. The table
-gives the mean output error against the setpoint. In every run the error ADC
-held code 0 in steady state, and no off-harmonic spectral line of the code
-reached the limit-cycle threshold of 0.25 LSB.
+**Target 1** (the `target1_*` tests of `test-top-small` and
+`test-top-large`): at 12 V input all 12 points pass on both builds with the
+reset protection window. The table gives the mean output error against the
+setpoint. In every run the error ADC held code 0 in steady state, and no
+off-harmonic spectral line of the code reached the limit-cycle threshold of
+0.25 LSB.
 
 | setpoint (V) | load (%) | small (mV) | large rail 0 (mV) | large rail 1 (mV) |
 |---|---|---|---|---|
-| 0.50 | 10 | -0.135 | 0.104 | 0.140 |
-| 0.50 | 50 | -0.080 | 0.121 | -0.032 |
-| 0.50 | 100 | -0.079 | 0.082 | 0.105 |
-| 0.75 | 10 | -0.116 | -0.045 | 0.024 |
-| 0.75 | 50 | -0.061 | 0.086 | -0.040 |
-| 0.75 | 100 | -0.004 | 0.102 | 0.113 |
-| 1.00 | 10 | 0.021 | -0.023 | 0.036 |
-| 1.00 | 50 | -0.099 | 0.102 | -0.020 |
-| 1.00 | 100 | -0.041 | 0.121 | 0.077 |
-| 1.20 | 10 | 0.002 | 0.015 | -0.038 |
-| 1.20 | 50 | -0.061 | 0.088 | -0.051 |
-| 1.20 | 100 | -0.118 | 0.104 | 0.050 |
+| 0.50 | 10 | -0.043 | -0.027 | 0.144 |
+| 0.50 | 50 | -0.050 | -0.013 | 0.058 |
+| 0.50 | 100 | -0.051 | 0.009 | 0.069 |
+| 0.75 | 10 | 0.011 | 0.000 | 0.093 |
+| 0.75 | 50 | -0.086 | 0.005 | 0.141 |
+| 0.75 | 100 | -0.029 | -0.046 | 0.086 |
+| 1.00 | 10 | -0.001 | -0.058 | 0.116 |
+| 1.00 | 50 | -0.059 | -0.036 | 0.102 |
+| 1.00 | 100 | -0.059 | -0.087 | 0.106 |
+| 1.20 | 10 | -0.076 | -0.073 | 0.115 |
+| 1.20 | 50 | -0.087 | -0.056 | 0.082 |
+| 1.20 | 100 | -0.076 | -0.099 | 0.147 |
 
 **Target 2** (`make test-comp`): lvr_comp matches the C++ reference model
 bit for bit in every test, and the worst deviation from a double-precision
 SciPy model of the same coefficients, unsaturated and with the pole at its
 limit, is 0.506 output LSB against the 1 LSB of the target.
 
-Targets 3 and 4 need units of a later release and were not measured.
+**Target 3** (the `target3_*` tests): with +10% and -10% DCR on the phases
+in three fixed patterns per build, at 10% and 100% load, every phase current
+is within 2% of per-phase full scale of the rail mean well inside 200 us.
+The table gives the imbalance before balancing, the time to get inside 2%
+once balancing runs, and the worst deviation from 200 us on, in percent of
+per-phase full scale.
 
-**Mutants** (`make mutants`): 24 of the 30 rows are drawn. 19 are caught by
-the tests of their target and 5 are proved equivalent to the original unit
-by eqy. The other 6 rows wait for units that are not built yet.
+| build, rail | load (%) | before | settled | worst after 200 us |
+|---|---|---|---|---|
+| small | 10 | up to 0.58 | at once | 0.051 |
+| small | 100 | up to 5.42 | 15 to 18 us | 0.218 |
+| large, rail 0 | 10 | up to 0.38 | at once | 0.022 |
+| large, rail 0 | 100 | up to 3.68 | 6 to 10 us | 0.116 |
+| large, rail 1 | 10 | up to 0.48 | at once | 0.095 |
+| large, rail 1 | 100 | up to 4.84 | 11 to 18 us | 0.334 |
 
-**Timing** (`make synth`, outside CI, before placement): see
-doc/timing.rst. No path fails at either corner. The worst setup slack at
-the slow corner is +766.3 ps on the large build (143,505 cells) and +861.3 ps
-on the small one (70,324 cells).
+**Target 4** (the `tel_t4_*` tests): current and power telemetry against
+the plant's true values, in percent of the full scale that the telemetry
+specification defines. In continuous conduction every point passes on both
+builds (0.5, 0.75, 1.0 and 1.2 V, 20 to 100% load, 10, 12 and 14 V input):
+the worst error is 0.137% on the small build and 0.220% on the large one,
+against 0.5%. In diode emulation at 2% load the small build passes with
+and without the body diode (worst 0.032%). On the large build rail 1
+latches on overvoltage at that load before the window (a known failure),
+while rail 0's telemetry was within 0.075%.
+
+**Loop identification** (`tel_lid_loop` and `tel_lid_loop_rail1`, measured
+at five frequencies around crossover and checked with SciPy against the
+loop computed from the plant, the coefficients and the loop's delays):
+
+| rail | crossover, measured | crossover, theory | phase margin, measured | phase margin, theory |
+|---|---|---|---|---|
+| small | 45.97 kHz | 46.52 kHz | 56.4 degrees | 53.6 degrees |
+| large rail 0 | 41.27 kHz | 42.07 kHz | 55.0 degrees | 53.3 degrees |
+| large rail 1 | 31.08 kHz | 31.42 kHz | 54.7 degrees | 52.0 degrees |
+
+**Mutants** (`make mutants`): 28 of the 30 rows are drawn. The two rows of
+lvr_nlt wait for that unit.
+
+**Timing and area** (`make synth`, outside CI, before placement): see
+doc/timing.rst. No path fails at either corner: the worst setup slack at the
+slow corner is +591.4 ps on the small build and +362.9 ps on the large one.
+The area budgets are missed: 116,354 cells on the small build against
+55,000, and a phase slice of lvr_pwm at 3,425 cells against 1,500.
 
 The worst latency from an error sample to its on-time record, measured by
-the top-level checker over the whole suite, is 22 cycles against the budget
-of 24.
+the top-level checker, is 22 cycles against the budget of 24, at every
+relative arrival of the two rails' samples (`relative_arrivals`).

@@ -5,10 +5,11 @@ The top-level tests run on the closed-loop harness (see the harness
 document) for both builds, so every test below exists twice, as
 ``top_small.<name>`` and ``top_large.<name>``. ``make test`` builds both
 harnesses, runs every test of ``dv/tb/tests.txt`` in its own process with a
-timeout, and writes ``top_small.log`` and ``top_large.log`` to the results
-directory. Each test prints one ``RESULT`` line and its measured figures on
-``FIGURE`` lines. The whole top-level suite takes about three minutes,
-builds included.
+timeout, as many at a time as the machine has cores (``TOP_PAR``), and joins
+their logs in list order into ``top_small.log`` and ``top_large.log`` in the
+results directory. Each test prints one ``RESULT`` line and its measured
+figures on ``FIGURE`` lines. On eight cores the small build's suite takes
+about three minutes and the large build's about eight, builds included.
 
 Every test has a cycle watchdog. Every test also ends with the same checks,
 and fails on any of them:

@@ -205,8 +205,14 @@ loop computed from the plant, the coefficients and the loop's delays):
 | large rail 0 | 41.27 kHz | 42.07 kHz | 55.0 degrees | 53.3 degrees |
 | large rail 1 | 31.08 kHz | 31.42 kHz | 54.7 degrees | 52.0 degrees |
 
-**Mutants** (`make mutants`): 28 of the 30 rows are drawn. The two rows of
-lvr_nlt wait for that unit.
+**Mutants** (`make mutants`): 28 of the 30 rows are drawn, and the two rows
+of lvr_nlt wait for that unit. In a run on this release, M01 to M22 were
+killed by their tests or proved equivalent by eqy (M04, M14), and the eqy
+proofs of M23, M24 and M25 pass when run alone. The rows of lvr_isn, lvr_bal
+and lvr_tel (M26 to M29) had not finished when these figures were taken.
+The run takes a little over an hour on eight cores, most of it in the
+top-level suite that each mutant of a unit without its own testbench
+reruns.
 
 **Timing and area** (`make synth`, outside CI, before placement): see
 doc/timing.rst. No path fails at either corner: the worst setup slack at the

@@ -60,6 +60,8 @@ module lvr_reg #(
     phm_active,
     phm_offset,
     phm_ramping,
+    phm_count,
+    phm_fast,
     pwm_ph_ton_valid,
     pwm_ph_ton,
     pwm_de,
@@ -83,6 +85,9 @@ module lvr_reg #(
     isn_overrun,
     isn_temp_err,
     bal_trim,
+    nlt_overlap,
+    nlt_blank,
+    nlt_event,
     tel_rdata,
     tel_map,
     tel_wable,
@@ -95,6 +100,7 @@ module lvr_reg #(
     reg_cfg_prot,
     reg_cfg_isn,
     reg_cfg_bal,
+    reg_cfg_nlt,
     reg_isn_cal,
     reg_ph_ind,
     reg_bank,
@@ -183,6 +189,8 @@ module lvr_reg #(
   input wire [N-1:0] phm_active;
   input wire [N*LVR_PER_W-1:0] phm_offset;
   input wire [N-1:0] phm_ramping;
+  input wire [R*LVR_CNT_W-1:0] phm_count;
+  input wire [R-1:0] phm_fast;
   input wire [N-1:0] pwm_ph_ton_valid;
   input wire [N*LVR_TON_W-1:0] pwm_ph_ton;
   input wire [N-1:0] pwm_de;
@@ -211,6 +219,11 @@ module lvr_reg #(
   input wire [R-1:0] isn_temp_err;
   input wire [N*LVR_TRIM_W-1:0] bal_trim;
 
+  // Nonlinear transient response
+  input wire [R-1:0] nlt_overlap;
+  input wire [R-1:0] nlt_blank;
+  input wire [R-1:0] nlt_event;
+
   // Telemetry registers, decoded by lvr_tel
   input wire [LVR_APB_DW-1:0] tel_rdata;
   input wire tel_map;
@@ -226,6 +239,7 @@ module lvr_reg #(
   output wire [R*LVR_CPROT_W-1:0] reg_cfg_prot;
   output wire [R*LVR_CISN_W-1:0] reg_cfg_isn;
   output wire [R*LVR_CBAL_W-1:0] reg_cfg_bal;
+  output wire [R*LVR_CNLT_W-1:0] reg_cfg_nlt;
   output wire [N*LVR_ISN_CAL_W-1:0] reg_isn_cal;
   output wire [N*LVR_IND_W-1:0] reg_ph_ind;
   output wire [2*R*LVR_BANK_W-1:0] reg_bank;
@@ -258,6 +272,12 @@ module lvr_reg #(
   localparam integer LOST_W = LVR_NCLASS * LVR_LOST_W;
   localparam integer PAGE_LSB = 8;
   localparam integer BANK_PAGE_LSB = 7;
+  localparam integer TRANS_PAGE_LSB = 6;
+  localparam integer TRANS_WORD_W = 4;
+  localparam integer FF_BASE_W = LVR_CFF_LL_R;
+  localparam integer FF_LL_W = LVR_CFF_W - LVR_CFF_LL_R;
+  localparam integer PHM_BASE_W = LVR_CPHM_AUTO_EN;
+  localparam integer PHM_AUTO_W = LVR_CPHM_W - LVR_CPHM_AUTO_EN;
 
   // Global words
   localparam [GLB_WORD_W-1:0] W_ID = LVR_A_ID[7:2];
@@ -320,6 +340,10 @@ module lvr_reg #(
   wire [R*DW-1:0] reg_rail_rdata_s1;
   wire [R-1:0] reg_rail_mapped_s1;
   wire [R-1:0] reg_rail_ro_s1;
+  wire [R-1:0] reg_trans_hit_s1;
+  wire [R*DW-1:0] reg_trans_rdata_s1;
+  wire [R-1:0] reg_trans_mapped_s1;
+  wire [R-1:0] reg_trans_ro_s1;
   wire [2*R-1:0] reg_bank_hit_s1;
   wire [2*R*DW-1:0] reg_bank_rdata_s1;
   wire [2*R-1:0] reg_bank_mapped_s1;
@@ -496,14 +520,21 @@ module lvr_reg #(
       localparam [AW-1:0] RAIL_ADDR = block_addr(LVR_A_RAIL_BASE, LVR_A_RAIL_STRIDE, r);
       localparam [AW-1:0] BANK_ADDR = block_addr(LVR_A_BANK_BASE, LVR_A_RAIL_STRIDE, r);
       localparam [AW-1:0] TEL_ADDR = block_addr(LVR_A_TEL_RAIL_BASE, LVR_A_RAIL_STRIDE, r);
+      localparam [AW-1:0] TRANS_ADDR = block_addr(LVR_A_TRANS_BASE, LVR_A_TRANS_STRIDE, r);
 
       wire rail_wr;
+      wire trans_wr;
+      wire commit_apply;
+      wire nlt_clear;
 
       assign reg_rail_busy[r] = reg_rail_en[r] |
           (prot_state[r*LVR_RAIL_ST_W+:LVR_RAIL_ST_W] != LVR_RAIL_OFF);
       assign reg_rail_hit_s1[r] = paddr[AW-1:PAGE_LSB] == RAIL_ADDR[AW-1:PAGE_LSB];
       assign reg_tel_rail_hit_s1[r] = paddr[AW-1:PAGE_LSB] == TEL_ADDR[AW-1:PAGE_LSB];
       assign rail_wr = reg_wr_s2 & (reg_waddr_s2[WADDR_W-1:PAGE_LSB-2] == RAIL_ADDR[AW-1:PAGE_LSB]);
+      assign reg_trans_hit_s1[r] = paddr[AW-1:TRANS_PAGE_LSB] == TRANS_ADDR[AW-1:TRANS_PAGE_LSB];
+      assign trans_wr = reg_wr_s2 &
+          (reg_waddr_s2[WADDR_W-1:TRANS_PAGE_LSB-2] == TRANS_ADDR[AW-1:TRANS_PAGE_LSB]);
 
       lvr_reg_rail #(
           .RAIL(r)
@@ -555,11 +586,13 @@ module lvr_reg #(
           .isn_unexp(isn_unexp[r]),
           .isn_overrun(isn_overrun[r]),
           .isn_temp_err(isn_temp_err[r]),
+          .nlt_event(nlt_event[r]),
+          .phm_fast(phm_fast[r]),
           .cfg_ref(reg_cfg_ref[r*LVR_CREF_W+:LVR_CREF_W]),
           .cfg_efe(reg_cfg_efe[r*LVR_CEFE_W+:LVR_CEFE_W]),
-          .cfg_ff(reg_cfg_ff[r*LVR_CFF_W+:LVR_CFF_W]),
+          .cfg_ff(reg_cfg_ff[r*LVR_CFF_W+:FF_BASE_W]),
           .cfg_pwm(reg_cfg_pwm[r*LVR_CPWM_W+:LVR_CPWM_W]),
-          .cfg_phm(reg_cfg_phm[r*LVR_CPHM_W+:LVR_CPHM_W]),
+          .cfg_phm(reg_cfg_phm[r*LVR_CPHM_W+:PHM_BASE_W]),
           .cfg_prot(reg_cfg_prot[r*LVR_CPROT_W+:LVR_CPROT_W]),
           .cfg_isn(reg_cfg_isn[r*LVR_CISN_W+:LVR_CISN_W]),
           .cfg_bal(reg_cfg_bal[r*LVR_CBAL_W+:LVR_CBAL_W]),
@@ -567,11 +600,34 @@ module lvr_reg #(
           .swap_pending(reg_swap_pending[r]),
           .commit_pending(reg_commit_pending[r]),
           .commit_armed(reg_commit_armed[r]),
+          .commit_apply(commit_apply),
           .rail_en(reg_rail_en[r]),
           .fault_clr(reg_fault_clr[r*LVR_NCLASS+:LVR_NCLASS]),
           .events(reg_events[r*EV_NUM+:EV_NUM]),
           .event_status(reg_event_status[r*EV_NUM+:EV_NUM]),
+          .nlt_clear(nlt_clear),
           .irq_pending(reg_rail_irq[r])
+      );
+
+      lvr_reg_trans u_trans (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rd_word(paddr[TRANS_PAGE_LSB-1:2]),
+          .rd_data(reg_trans_rdata_s1[r*DW+:DW]),
+          .rd_mapped(reg_trans_mapped_s1[r]),
+          .rd_ro(reg_trans_ro_s1[r]),
+          .wr_en(trans_wr),
+          .wr_word(reg_waddr_s2[TRANS_WORD_W-1:0]),
+          .wr_data(reg_wdata_s2),
+          .commit_apply(commit_apply),
+          .event_clear(nlt_clear),
+          .nlt_overlap(nlt_overlap[r]),
+          .nlt_blank(nlt_blank[r]),
+          .nlt_event(nlt_event[r]),
+          .phm_count(phm_count[r*LVR_CNT_W+:LVR_CNT_W]),
+          .cfg_nlt(reg_cfg_nlt[r*LVR_CNLT_W+:LVR_CNLT_W]),
+          .cfg_ll(reg_cfg_ff[r*LVR_CFF_W+FF_BASE_W+:FF_LL_W]),
+          .cfg_phm_auto(reg_cfg_phm[r*LVR_CPHM_W+PHM_BASE_W+:PHM_AUTO_W])
       );
 
       for (b = 0; b < 2; b = b + 1) begin : g_bank
@@ -631,6 +687,13 @@ module lvr_reg #(
         reg_rdata_s1 = reg_rdata_s1 | reg_rail_rdata_s1[i*DW+:DW];
         reg_mapped_s1 = reg_mapped_s1 | reg_rail_mapped_s1[i];
         reg_ro_s1 = reg_ro_s1 | reg_rail_ro_s1[i];
+      end
+    end
+    for (i = 0; i < R; i = i + 1) begin
+      if (reg_trans_hit_s1[i]) begin
+        reg_rdata_s1 = reg_rdata_s1 | reg_trans_rdata_s1[i*DW+:DW];
+        reg_mapped_s1 = reg_mapped_s1 | reg_trans_mapped_s1[i];
+        reg_ro_s1 = reg_ro_s1 | reg_trans_ro_s1[i];
       end
     end
     for (i = 0; i < 2 * R; i = i + 1) begin

@@ -55,6 +55,8 @@ module lvr_reg_rail #(
     isn_unexp,
     isn_overrun,
     isn_temp_err,
+    nlt_event,
+    phm_fast,
     cfg_ref,
     cfg_efe,
     cfg_ff,
@@ -67,10 +69,12 @@ module lvr_reg_rail #(
     swap_pending,
     commit_pending,
     commit_armed,
+    commit_apply,
     rail_en,
     fault_clr,
     events,
     event_status,
+    nlt_clear,
     irq_pending
 );
 
@@ -90,6 +94,8 @@ module lvr_reg_rail #(
   localparam integer LOST_W = LVR_NCLASS * LVR_LOST_W;
   localparam integer EV_NUM = LVR_EV_W - LVR_EV_EFE_SAT;
   localparam integer RESP_W = LVR_NCLASS * LVR_RESP_W;
+  localparam integer FF_BASE_W = LVR_CFF_LL_R;
+  localparam integer PHM_BASE_W = LVR_CPHM_AUTO_EN;
   localparam [LVR_RAIL_CH_W-1:0] RAIL_ID = RAIL[LVR_RAIL_CH_W-1:0];
 
   // Helper and field functions read only part of their arguments
@@ -213,6 +219,8 @@ module lvr_reg_rail #(
   localparam integer E_ISN_UNEXP = LVR_EV_ISN_UNEXP - LVR_EV_EFE_SAT;
   localparam integer E_ISN_OVERRUN = LVR_EV_ISN_OVERRUN - LVR_EV_EFE_SAT;
   localparam integer E_ISN_TEMP = LVR_EV_ISN_TEMP - LVR_EV_EFE_SAT;
+  localparam integer E_NLT_EVENT = LVR_EV_NLT_EVENT - LVR_EV_EFE_SAT;
+  localparam integer E_PHM_FAST = LVR_EV_PHM_FAST - LVR_EV_EFE_SAT;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function [DW-1:0] field_mask;
@@ -347,10 +355,10 @@ module lvr_reg_rail #(
     end
   endfunction
 
-  function [LVR_CFF_W-1:0] ff_fields;
+  function [FF_BASE_W-1:0] ff_fields;
     input [SH_W-1:0] sh;
     begin
-      ff_fields = {LVR_CFF_W{1'b0}};
+      ff_fields = {FF_BASE_W{1'b0}};
       ff_fields[LVR_CFF_EN] = sh[W_FF_CTRL*DW];
       ff_fields[LVR_CFF_RECIP+:LVR_RECIP_W] = sh[W_FF_RECIP*DW+:LVR_RECIP_W];
       ff_fields[LVR_CFF_PERIOD+:LVR_PER_W] = sh[W_PWM_PERIOD*DW+:LVR_PER_W];
@@ -372,10 +380,10 @@ module lvr_reg_rail #(
     end
   endfunction
 
-  function [LVR_CPHM_W-1:0] phm_fields;
+  function [PHM_BASE_W-1:0] phm_fields;
     input [SH_W-1:0] sh;
     begin
-      phm_fields = {LVR_CPHM_W{1'b0}};
+      phm_fields = {PHM_BASE_W{1'b0}};
       phm_fields[LVR_CPHM_STEP+:LVR_STEP_W] = sh[W_PHM_CTRL*DW+:LVR_STEP_W];
       phm_fields[LVR_CPHM_RLEN+:LVR_RLEN_W] = sh[W_PHM_CTRL*DW+F_RLEN+:LVR_RLEN_W];
     end
@@ -430,9 +438,9 @@ module lvr_reg_rail #(
 
   localparam [LVR_CREF_W-1:0] REF_INIT = ref_fields(SH_INIT);
   localparam [LVR_CEFE_W-1:0] EFE_INIT = efe_fields(SH_INIT);
-  localparam [LVR_CFF_W-1:0] FF_INIT = ff_fields(SH_INIT);
+  localparam [FF_BASE_W-1:0] FF_INIT = ff_fields(SH_INIT);
   localparam [LVR_CPWM_W-1:0] PWM_INIT = pwm_fields(SH_INIT);
-  localparam [LVR_CPHM_W-1:0] PHM_INIT = phm_fields(SH_INIT);
+  localparam [PHM_BASE_W-1:0] PHM_INIT = phm_fields(SH_INIT);
   localparam [LVR_CPROT_W-1:0] PROT_INIT = prot_fields(SH_INIT);
   localparam [LVR_CISN_W-1:0] ISN_INIT = isn_fields(SH_INIT);
   localparam [LVR_CBAL_W-1:0] BAL_INIT = bal_fields(SH_INIT);
@@ -492,13 +500,16 @@ module lvr_reg_rail #(
   input wire isn_unexp;
   input wire isn_overrun;
   input wire isn_temp_err;
+  input wire nlt_event;
+  input wire phm_fast;
 
-  // Committed copies and controls
+  // Committed copies and controls; the transient block adds the upper
+  // fields of the feed-forward and phase manager buses
   output reg [LVR_CREF_W-1:0] cfg_ref;
   output reg [LVR_CEFE_W-1:0] cfg_efe;
-  output reg [LVR_CFF_W-1:0] cfg_ff;
+  output reg [FF_BASE_W-1:0] cfg_ff;
   output reg [LVR_CPWM_W-1:0] cfg_pwm;
-  output reg [LVR_CPHM_W-1:0] cfg_phm;
+  output reg [PHM_BASE_W-1:0] cfg_phm;
   output reg [LVR_CPROT_W-1:0] cfg_prot;
   output reg [LVR_CISN_W-1:0] cfg_isn;
   output reg [LVR_CBAL_W-1:0] cfg_bal;
@@ -506,10 +517,12 @@ module lvr_reg_rail #(
   output reg swap_pending;
   output reg commit_pending;
   output reg commit_armed;
+  output wire commit_apply;
   output reg rail_en;
   output wire [LVR_NCLASS-1:0] fault_clr;
   output wire [EV_NUM-1:0] events;
   output reg [EV_NUM-1:0] event_status;
+  output wire nlt_clear;
   output wire irq_pending;
 
   wire [SH_W-1:0] reg_shadow;
@@ -522,7 +535,6 @@ module lvr_reg_rail #(
   reg [LVR_TON_W-1:0] reg_last_ton;
 
   wire reg_sh_write;
-  wire reg_commit_apply;
   wire reg_commit_request;
   wire reg_commit_pending_next;
   wire reg_commit_skip_next;
@@ -567,9 +579,9 @@ module lvr_reg_rail #(
 
   // Commit: armed at COMMIT, applied at a boundary, then one boundary skipped
   assign reg_commit_request = wr_en & (wr_word == W_COMMIT) & wr_data[0];
-  assign reg_commit_apply = boundary & commit_armed;
-  assign reg_commit_pending_next = reg_commit_request | (commit_pending & ~reg_commit_apply);
-  assign reg_commit_skip_next = reg_commit_apply | (reg_commit_skip & ~boundary);
+  assign commit_apply = boundary & commit_armed;
+  assign reg_commit_pending_next = reg_commit_request | (commit_pending & ~commit_apply);
+  assign reg_commit_skip_next = commit_apply | (reg_commit_skip & ~boundary);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -593,7 +605,7 @@ module lvr_reg_rail #(
       cfg_prot <= PROT_INIT;
       cfg_isn  <= ISN_INIT;
       cfg_bal  <= BAL_INIT;
-    end else if (reg_commit_apply) begin
+    end else if (commit_apply) begin
       cfg_ref  <= ref_fields(reg_shadow);
       cfg_efe  <= efe_fields(reg_shadow);
       cfg_ff   <= ff_fields(reg_shadow);
@@ -639,10 +651,13 @@ module lvr_reg_rail #(
   assign events[E_ISN_UNEXP] = isn_unexp;
   assign events[E_ISN_OVERRUN] = isn_overrun;
   assign events[E_ISN_TEMP] = isn_temp_err;
+  assign events[E_NLT_EVENT] = nlt_event;
+  assign events[E_PHM_FAST] = phm_fast;
 
   assign reg_status_write = wr_en & (wr_word == W_STATUS);
   assign reg_event_clear = reg_status_write ? wr_data[LVR_EV_EFE_SAT+:EV_NUM] : {EV_NUM{1'b0}};
   assign fault_clr = reg_status_write ? wr_data[LVR_NCLASS-1:0] : {LVR_NCLASS{1'b0}};
+  assign nlt_clear = reg_event_clear[E_NLT_EVENT];
 
   // A new event wins over a clear in the same cycle. The PWM reports a rail
   // stale from reset until its first record, and that is no event.

@@ -185,6 +185,7 @@ module lvr_top #(
   wire [               LVR_TS_W-1:0] reg_timestamp;
   wire [   NUM_RAILS*LVR_CISN_W-1:0] reg_cfg_isn;
   wire [   NUM_RAILS*LVR_CBAL_W-1:0] reg_cfg_bal;
+  wire [   NUM_RAILS*LVR_CNLT_W-1:0] reg_cfg_nlt;
   wire [              CAL_ALL_W-1:0] reg_isn_cal;
   wire [   NUM_PHASES*LVR_IND_W-1:0] reg_ph_ind;
   wire [             LVR_APB_AW-1:0] reg_tel_addr;
@@ -207,6 +208,7 @@ module lvr_top #(
   wire [              NUM_RAILS-1:0] ref_ss_done;
   wire [              NUM_RAILS-1:0] ref_stop_done;
   wire [              NUM_RAILS-1:0] ref_abs_check;
+  wire [              NUM_RAILS-1:0] ref_slew;
 
   // Compensator outputs
   wire [              NUM_RAILS-1:0] comp_boundary;
@@ -239,6 +241,7 @@ module lvr_top #(
   wire [      NUM_RAILS*LVR_U_W-1:0] ff_ceiling;
   wire [    NUM_RAILS*LVR_VIN_W-1:0] ff_vin;
   wire [              NUM_RAILS-1:0] ff_vin_valid;
+  wire [   NUM_RAILS*LVR_DACX_W-1:0] ff_droop;
   // Filtered command of the record on comp_valid, read by the testbench
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                LVR_U_W-1:0] ff_filt_u;
@@ -251,6 +254,8 @@ module lvr_top #(
   wire [             NUM_PHASES-1:0] phm_ramping;
   wire [  NUM_PHASES*LVR_RAMP_W-1:0] phm_ramp_scale;
   wire [              NUM_RAILS-1:0] phm_respace;
+  wire [             NUM_PHASES-1:0] phm_track;
+  wire [              NUM_RAILS-1:0] phm_fast;
 
   // PWM outputs
   wire [              NUM_RAILS-1:0] pwm_period_start;
@@ -305,17 +310,35 @@ module lvr_top #(
   wire                               tel_wable;
   wire                               tel_irq;
 
-  // Units of a later release, held at zero
-  wire [   NUM_RAILS*LVR_DACX_W-1:0] ff_droop;
+  // Nonlinear transient response outputs
+  wire [              NUM_RAILS-1:0] nlt_overlap;
+  wire [              NUM_RAILS-1:0] nlt_blank;
   wire [              NUM_RAILS-1:0] nlt_hold;
+  wire [              NUM_RAILS-1:0] nlt_fast_add;
+  wire [              NUM_RAILS-1:0] nlt_event;
+  wire [              NUM_RAILS-1:0] nlt_fill;
+  wire [      NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
+  wire [   NUM_PHASES*LVR_CAP_W-1:0] nlt_cap;
 
+  // Not yet driven
   assign ff_droop = {NUM_RAILS * LVR_DACX_W{1'b0}};
+  assign ref_slew = {NUM_RAILS{1'b0}};
+  assign phm_track = {NUM_PHASES{1'b0}};
+  assign phm_fast = {NUM_RAILS{1'b0}};
+  assign nlt_overlap = {NUM_RAILS{1'b0}};
+  assign nlt_blank = {NUM_RAILS{1'b0}};
   assign nlt_hold = {NUM_RAILS{1'b0}};
+  assign nlt_fast_add = {NUM_RAILS{1'b0}};
+  assign nlt_event = {NUM_RAILS{1'b0}};
+  assign nlt_fill = {NUM_RAILS{1'b0}};
+  assign nlt_fill_u = {NUM_RAILS * LVR_U_W{1'b0}};
+  assign nlt_cap = {NUM_PHASES * LVR_CAP_W{1'b0}};
 
-  // No unit takes the mode of the sampled pulse yet
+  // Nets without a reader yet; isn_de is the mode of the sampled pulse,
+  // which no unit takes
   wire unused_ok;
 
-  assign unused_ok = &{1'b0, isn_de};
+  assign unused_ok = &{1'b0, ref_slew, phm_track, nlt_fast_add, nlt_cap, reg_cfg_nlt, isn_de};
 
   assign dac_code  = ref_dac;
 
@@ -373,6 +396,8 @@ module lvr_top #(
       .phm_active       (phm_active),
       .phm_ramping      (phm_ramping),
       .phm_offset       (phm_offset),
+      .phm_count        (phm_count),
+      .phm_fast         (phm_fast),
       .pwm_ph_ton_valid (pwm_ph_ton_valid),
       .pwm_ph_ton       (pwm_ph_ton),
       .pwm_de           (pwm_de),
@@ -396,6 +421,9 @@ module lvr_top #(
       .isn_overrun      (isn_overrun),
       .isn_temp_err     (isn_temp_err),
       .bal_trim         (bal_trim),
+      .nlt_overlap      (nlt_overlap),
+      .nlt_blank        (nlt_blank),
+      .nlt_event        (nlt_event),
       .tel_rdata        (tel_rdata),
       .tel_map          (tel_map),
       .tel_wable        (tel_wable),
@@ -408,6 +436,7 @@ module lvr_top #(
       .reg_cfg_prot     (reg_cfg_prot),
       .reg_cfg_isn      (reg_cfg_isn),
       .reg_cfg_bal      (reg_cfg_bal),
+      .reg_cfg_nlt      (reg_cfg_nlt),
       .reg_isn_cal      (reg_isn_cal),
       .reg_ph_ind       (reg_ph_ind),
       .reg_bank         (reg_bank),
@@ -532,9 +561,8 @@ module lvr_top #(
       .comp_run    (comp_run),
       .comp_start  (comp_start),
       .comp_preset (comp_preset),
-      // Handback fill of lvr_nlt, a unit of a later release
-      .nlt_fill    ({NUM_RAILS{1'b0}}),
-      .nlt_fill_u  ({NUM_RAILS * LVR_U_W{1'b0}}),
+      .nlt_fill    (nlt_fill),
+      .nlt_fill_u  (nlt_fill_u),
       .reg_cfg_ff  (reg_cfg_ff),
       .ff_valid    (ff_valid),
       .ff_rail     (ff_rail),

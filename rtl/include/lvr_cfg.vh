@@ -33,7 +33,9 @@ localparam integer LVR_CFF_RECIP = 1;
 localparam integer LVR_CFF_PERIOD = 24;
 localparam integer LVR_CFF_DMAX = 35;
 localparam integer LVR_CFF_FILT = 45;
-localparam integer LVR_CFF_W = 48;
+localparam integer LVR_CFF_LL_R = 48;
+localparam integer LVR_CFF_LL_FILT = 64;
+localparam integer LVR_CFF_W = 68;
 
 // PWM (committed, taken by lvr_pwm with the flagged on-time command)
 localparam integer LVR_CPWM_PERIOD = 0;
@@ -47,7 +49,27 @@ localparam integer LVR_CPWM_W = 50;
 // Phase manager (committed)
 localparam integer LVR_CPHM_STEP = 0;
 localparam integer LVR_CPHM_RLEN = 8;
-localparam integer LVR_CPHM_W = 16;
+localparam integer LVR_CPHM_AUTO_EN = 16;
+localparam integer LVR_CPHM_MIN = 17;
+localparam integer LVR_CPHM_MAX = 22;
+localparam integer LVR_CPHM_DWELL = 27;
+localparam integer LVR_CPHM_ADD = 39;
+localparam integer LVR_CPHM_SHED = 55;
+localparam integer LVR_CPHM_CAP = 71;
+localparam integer LVR_CPHM_FILT = 87;
+localparam integer LVR_CPHM_W = 91;
+
+// Nonlinear transient response (committed)
+localparam integer LVR_CNLT_EN = 0;
+localparam integer LVR_CNLT_K = 1;
+localparam integer LVR_CNLT_MAXDUR = 4;
+localparam integer LVR_CNLT_EXIT = 12;
+localparam integer LVR_CNLT_UMAG = 20;
+localparam integer LVR_CNLT_USLOPE = 29;
+localparam integer LVR_CNLT_OMAG = 38;
+localparam integer LVR_CNLT_OSLOPE = 47;
+localparam integer LVR_CNLT_RPATH = 56;
+localparam integer LVR_CNLT_W = 72;
 
 // Protection (committed)
 localparam integer LVR_CPROT_OV_TH = 0;

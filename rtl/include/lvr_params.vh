@@ -58,6 +58,19 @@ localparam integer LVR_RAMP_W = 5;
 localparam integer LVR_CNT_W = 5;
 localparam integer LVR_STEP_W = 8;
 localparam integer LVR_RLEN_W = 8;
+localparam integer LVR_PHM_DWELL_W = 12;
+localparam integer LVR_PHM_TH_W = 16;
+localparam integer LVR_PHM_FILT_W = 4;
+
+// Nonlinear transient response and load line
+localparam integer LVR_NLT_K_W = 3;
+localparam integer LVR_NLT_DUR_W = 8;
+localparam integer LVR_NLT_EXIT_W = 8;
+localparam integer LVR_NLT_TH_W = 9;
+localparam integer LVR_RPATH_W = 16;
+localparam integer LVR_LL_R_W = 16;
+localparam integer LVR_LL_FILT_W = 4;
+localparam integer LVR_CAP_W = 16;
 
 // Protection
 localparam integer LVR_NCLASS = 7;

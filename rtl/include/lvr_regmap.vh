@@ -72,6 +72,20 @@ localparam [7:0] LVR_R_CAP_STRIDE = 8'h08;
 localparam [7:0] LVR_R_CAP_VALUE = 8'h00;
 localparam [7:0] LVR_R_CAP_TIME = 8'h04;
 
+// Rail transient blocks: rail r at
+// LVR_A_TRANS_BASE + r * LVR_A_TRANS_STRIDE
+localparam [11:0] LVR_A_TRANS_BASE = 12'h300;
+localparam [11:0] LVR_A_TRANS_STRIDE = 12'h040;
+localparam [5:0] LVR_T_NLT_CTRL = 6'h00;
+localparam [5:0] LVR_T_NLT_UNDER = 6'h04;
+localparam [5:0] LVR_T_NLT_OVER = 6'h08;
+localparam [5:0] LVR_T_NLT_RPATH = 6'h0C;
+localparam [5:0] LVR_T_LL_CTRL = 6'h10;
+localparam [5:0] LVR_T_PHM_AUTO = 6'h14;
+localparam [5:0] LVR_T_PHM_THR = 6'h18;
+localparam [5:0] LVR_T_PHM_CAP = 6'h1C;
+localparam [5:0] LVR_T_NLT_STATUS = 6'h20;
+
 // Coefficient banks: bank b of rail r at
 // LVR_A_BANK_BASE + r * LVR_A_RAIL_STRIDE + b * LVR_A_BANK_STRIDE
 localparam [11:0] LVR_A_BANK_BASE = 12'h400;

@@ -19,6 +19,12 @@ localparam [2:0] LVR_REF_REG = 3'd3;
 localparam [2:0] LVR_REF_STOP = 3'd4;
 localparam [2:0] LVR_REF_HOLD = 3'd5;
 
+// Nonlinear transient event (lvr_nlt)
+localparam integer LVR_NLT_ST_W = 2;
+localparam [1:0] LVR_NLT_NONE = 2'd0;
+localparam [1:0] LVR_NLT_OVERLAP = 2'd1;
+localparam [1:0] LVR_NLT_BLANK = 2'd2;
+
 // Fault classes, bit positions in status, mask and first-fault registers
 localparam integer LVR_FC_PHASE_OC = 0;
 localparam integer LVR_FC_TOTAL_OC = 1;
@@ -36,7 +42,9 @@ localparam integer LVR_EV_STALE = 11;
 localparam integer LVR_EV_ISN_UNEXP = 12;
 localparam integer LVR_EV_ISN_OVERRUN = 13;
 localparam integer LVR_EV_ISN_TEMP = 14;
-localparam integer LVR_EV_W = 15;
+localparam integer LVR_EV_NLT_EVENT = 15;
+localparam integer LVR_EV_PHM_FAST = 16;
+localparam integer LVR_EV_W = 17;
 
 // Fault responses
 localparam integer LVR_RESP_W = 2;

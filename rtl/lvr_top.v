@@ -323,22 +323,12 @@ module lvr_top #(
   // Not yet driven
   assign ff_droop = {NUM_RAILS * LVR_DACX_W{1'b0}};
   assign ref_slew = {NUM_RAILS{1'b0}};
-  assign phm_track = {NUM_PHASES{1'b0}};
-  assign phm_fast = {NUM_RAILS{1'b0}};
-  assign nlt_overlap = {NUM_RAILS{1'b0}};
-  assign nlt_blank = {NUM_RAILS{1'b0}};
-  assign nlt_hold = {NUM_RAILS{1'b0}};
-  assign nlt_fast_add = {NUM_RAILS{1'b0}};
-  assign nlt_event = {NUM_RAILS{1'b0}};
-  assign nlt_fill = {NUM_RAILS{1'b0}};
-  assign nlt_fill_u = {NUM_RAILS * LVR_U_W{1'b0}};
-  assign nlt_cap = {NUM_PHASES * LVR_CAP_W{1'b0}};
 
   // Nets without a reader yet; isn_de is the mode of the sampled pulse,
   // which no unit takes
   wire unused_ok;
 
-  assign unused_ok = &{1'b0, ref_slew, phm_track, nlt_fast_add, nlt_cap, reg_cfg_nlt, isn_de};
+  assign unused_ok = &{1'b0, ref_slew, nlt_fast_add, isn_de};
 
   assign dac_code  = ref_dac;
 
@@ -595,6 +585,10 @@ module lvr_top #(
       .phm_offset      (phm_offset),
       .phm_ramping     (phm_ramping),
       .phm_ramp_scale  (phm_ramp_scale),
+      .phm_track       (phm_track),
+      .nlt_overlap     (nlt_overlap),
+      .nlt_blank       (nlt_blank),
+      .nlt_cap         (nlt_cap),
       .ref_de          (ref_de),
       .ref_down        (ref_down),
       .ref_prebias     (ref_prebias),
@@ -631,12 +625,56 @@ module lvr_top #(
       .pwm_period      (pwm_period),
       .pwm_period_start(pwm_period_start),
       .prot_run        (prot_run),
+      .prot_state      (prot_state),
+      .isn_total       (isn_total),
+      .isn_total_valid (isn_total_valid),
+      .nlt_fast_add    (nlt_fast_add),
       .phm_active      (phm_active),
       .phm_count       (phm_count),
       .phm_offset      (phm_offset),
       .phm_ramping     (phm_ramping),
       .phm_ramp_scale  (phm_ramp_scale),
-      .phm_respace     (phm_respace)
+      .phm_respace     (phm_respace),
+      .phm_track       (phm_track),
+      .phm_fast        (phm_fast)
+  );
+
+  // Nonlinear transient response
+  lvr_nlt #(
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_PHASES(NUM_PHASES)
+  ) u_nlt (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .efe_valid    (efe_valid),
+      .efe_rail     (efe_rail),
+      .efe_err      (efe_err),
+      .efe_sat      (efe_sat),
+      .ref_dac      (ref_dac),
+      .ref_state    (ref_state),
+      .ref_slew     (ref_slew),
+      .ref_down     (ref_down),
+      .ref_prebias  (ref_prebias),
+      .prot_state   (prot_state),
+      .prot_run     (prot_run),
+      .prot_shutdown(prot_shutdown),
+      .prot_hold_low(prot_hold_low),
+      .reg_cfg_nlt  (reg_cfg_nlt),
+      .reg_cfg_prot (reg_cfg_prot),
+      .reg_phase_map(reg_phase_map),
+      .reg_ph_ind   (reg_ph_ind),
+      .isn_phase_i  (isn_phase_i),
+      .isn_total    (isn_total),
+      .ff_vin       (ff_vin),
+      .ff_vin_valid (ff_vin_valid),
+      .nlt_overlap  (nlt_overlap),
+      .nlt_blank    (nlt_blank),
+      .nlt_hold     (nlt_hold),
+      .nlt_fast_add (nlt_fast_add),
+      .nlt_event    (nlt_event),
+      .nlt_fill     (nlt_fill),
+      .nlt_fill_u   (nlt_fill_u),
+      .nlt_cap      (nlt_cap)
   );
 
   // Protection and rail sequencing

@@ -1,0 +1,2 @@
+rtl/lvr_nlt_cap.v
+rtl/lvr_nlt.v

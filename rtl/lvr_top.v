@@ -323,12 +323,14 @@ module lvr_top #(
   // Not yet driven
   assign ff_droop = {NUM_RAILS * LVR_DACX_W{1'b0}};
   assign ref_slew = {NUM_RAILS{1'b0}};
+  assign phm_track = {NUM_PHASES{1'b0}};
+  assign phm_fast = {NUM_RAILS{1'b0}};
 
   // Nets without a reader yet; isn_de is the mode of the sampled pulse,
   // which no unit takes
   wire unused_ok;
 
-  assign unused_ok = &{1'b0, ref_slew, nlt_fast_add, isn_de};
+  assign unused_ok = &{1'b0, ref_slew, phm_track, nlt_fast_add, nlt_cap, isn_de};
 
   assign dac_code  = ref_dac;
 
@@ -585,10 +587,6 @@ module lvr_top #(
       .phm_offset      (phm_offset),
       .phm_ramping     (phm_ramping),
       .phm_ramp_scale  (phm_ramp_scale),
-      .phm_track       (phm_track),
-      .nlt_overlap     (nlt_overlap),
-      .nlt_blank       (nlt_blank),
-      .nlt_cap         (nlt_cap),
       .ref_de          (ref_de),
       .ref_down        (ref_down),
       .ref_prebias     (ref_prebias),
@@ -625,18 +623,12 @@ module lvr_top #(
       .pwm_period      (pwm_period),
       .pwm_period_start(pwm_period_start),
       .prot_run        (prot_run),
-      .prot_state      (prot_state),
-      .isn_total       (isn_total),
-      .isn_total_valid (isn_total_valid),
-      .nlt_fast_add    (nlt_fast_add),
       .phm_active      (phm_active),
       .phm_count       (phm_count),
       .phm_offset      (phm_offset),
       .phm_ramping     (phm_ramping),
       .phm_ramp_scale  (phm_ramp_scale),
-      .phm_respace     (phm_respace),
-      .phm_track       (phm_track),
-      .phm_fast        (phm_fast)
+      .phm_respace     (phm_respace)
   );
 
   // Nonlinear transient response

@@ -1,0 +1,235 @@
+lvr_nlt answers a load step faster than the linear loop can. Each rail
+watches its calibrated error. A large positive error that is still rising
+means the output is sagging under a load step, so we start an **overlap**:
+every phase of the rail turns on within its pulse guard and the phase
+manager adds every mapped phase at once. A large negative error that is
+still falling means the load was released, so we start a **blank**: no
+phase of the rail switches. While an event runs, the compensator's
+integrator and the balance loop are held. When the error is back and has
+turned, or the event has lasted its longest time, we hand back to the loop
+with the command that the new load needs, so linear control starts from
+the new operating point. Alongside, lvr_nlt keeps an on-time cap for every
+phase, which limits each overlap pulse to the time its current needs to
+reach the overcurrent limit.
+
+Every output is a register. Everything is off at reset (NLT_CTRL.EN = 0),
+and then the unit never starts an event.
+
+Error history and triggers
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A **sample** of rail r is a cycle with ``efe_valid`` high and ``efe_rail`` =
+r. The unit uses the sample's value
+
+* ``e = max(efe_err, 4096)`` when ``efe_sat`` is set and ``efe_err`` is not
+  negative,
+* ``e = min(efe_err, -4096)`` when ``efe_sat`` is set and ``efe_err`` is
+  negative,
+* ``e = efe_err`` otherwise,
+
+so a saturated sample counts as at least full scale (256 codes) in its
+direction. Every sample of the rail, whatever the state, enters a history
+of the rail's last seven values, which are zero after reset. Below, e[n] is
+the sample's own value and e[n-K] the value K samples earlier.
+
+The committed fields of NLT_CTRL, NLT_UNDER and NLT_OVER are in ADC codes,
+and the unit compares them in calibrated-error units (1/16 code), so each
+is multiplied by 16. K and MAX_DUR of 0 act as 1. With UMAG, USLOPE, OMAG,
+OSLOPE and EXIT so scaled, a sample is an
+
+* **undershoot** when ``e[n] >= UMAG`` and ``e[n] - e[n-K] >= USLOPE``,
+* **overshoot** when ``e[n] <= -OMAG`` and ``e[n] - e[n-K] <= -OSLOPE``,
+
+all in exact signed arithmetic. When both hold (only possible with zero
+thresholds), the sample is an undershoot. The unit needs the samples of one
+rail at least two cycles apart, which the error ADC's 16-cycle period
+gives.
+
+Starting an event
+^^^^^^^^^^^^^^^^^
+
+Rail r is **steady** in a cycle when all of these hold in that cycle:
+NLT_CTRL.EN is set, ``prot_run`` is high and ``prot_state`` is ON,
+``prot_shutdown`` and ``prot_hold_low`` are low, ``ref_state`` is REG, and
+``ref_prebias``, ``ref_slew`` and ``ref_down`` are low.
+
+A quiet count Q per rail (0 to 16) keeps the residue of a slew, a start or
+an earlier event from starting an event:
+
+1. In a cycle where the rail is not steady, Q becomes 0.
+2. Otherwise, in the cycle of a sample that starts an event, Q becomes 0.
+3. Otherwise, in the cycle of a sample that ends an event with a handback,
+   Q becomes 15 - K.
+4. Otherwise, a sample while no event runs adds one to Q, up to 16.
+
+A sample in cycle V starts an event when the rail is steady in cycle V, no
+event runs, Q is 16 in cycle V (before that sample is counted) and the
+sample is an undershoot (overlap) or an overshoot (blank). So after the
+rail becomes steady, 16 samples are counted and the 17th is the first that
+can start an event. We chose 16 because it is the longest command filter,
+so the records of a slew have left the filter by then. After a handback,
+the K + 1 samples that follow are counted and the (K + 2)-th can start the
+next event, so its slope e[n] - e[n-K] is taken only from samples after the
+handback. That keeps an overlap and a blank from feeding each other.
+
+During an event
+^^^^^^^^^^^^^^^
+
+For a sample in cycle V that starts an event, ``nlt_overlap`` (undershoot)
+or ``nlt_blank`` (overshoot) and ``nlt_hold`` are high from cycle V + 1.
+``nlt_event`` is high in cycle V + 1 only, and so is ``nlt_fast_add`` when
+the event is an overlap. At most one of ``nlt_overlap`` and ``nlt_blank`` is
+high, and ``nlt_hold`` is high exactly when one of them is.
+
+=============  ====  ==========================================================
+signal         per   meaning
+=============  ====  ==========================================================
+nlt_overlap    rail  an overlap runs
+nlt_blank      rail  a blank runs
+nlt_hold       rail  an event runs: integrator hold and balance freeze
+nlt_fast_add   rail  pulse: an overlap starts (lvr_phm adds every mapped phase)
+nlt_event      rail  pulse: an event starts (STATUS.NLT_EVENT)
+nlt_fill       rail  pulse: handback
+nlt_fill_u     rail  handback command, 18 bits, u LSB
+nlt_cap        phase overlap on-time cap, 16 bits, 1/32 cycle
+=============  ====  ==========================================================
+
+End of an event
+^^^^^^^^^^^^^^^
+
+A sample in cycle V ends an event with a **handback** when the event is
+not aborted in cycle V and either
+
+* it is the MAX_DUR-th sample after the starting one, or
+* the error is back and has turned: for an overlap ``e[n] <= EXIT`` and
+  ``e[n] <= e[n-K]``, for a blank ``e[n] >= -EXIT`` and ``e[n] >= e[n-K]``.
+
+The band test of an overlap has no lower edge, so an error that has gone
+past the band to the negative side ends it too, because the output is then
+above the reference and more overlap would only push it further (and the
+mirror for a blank). At a handback
+``nlt_fill`` is high in cycle V + 1 and ``nlt_overlap``, ``nlt_blank`` and
+``nlt_hold`` are low from cycle V + 1, so ``nlt_hold`` is low in the cycle
+of the ``nlt_fill`` pulse.
+
+An event is **aborted** in any cycle in which NLT_CTRL.EN is clear,
+``prot_run`` is low, ``prot_state`` is not ON, or ``prot_shutdown`` or
+``prot_hold_low`` is high. The outputs are low from the next cycle and
+there is no ``nlt_fill``, so protection always wins. An abort comes before
+everything else in its cycle. A commanded slew, a margin change or pre-bias
+during an event does not end it, since those conditions only gate a start.
+
+Handback command
+^^^^^^^^^^^^^^^^
+
+At handback the compensator presets its integrator to ``nlt_fill_u << 12``
+and lvr_ff fills its command filter with ``nlt_fill_u`` (see their
+sections). The command is the reference plus the drop across the rail's
+path resistance at its present current:
+
+* ``u_ref = (d * 16777 + 2048) >> 12``, the preset of a start,
+* ``drop = (I * RPATH + 2^15) >>> 16``, signed,
+* ``nlt_fill_u = usat_18(u_ref + drop)``,
+
+with d the rail's ``ref_dac``, I its ``isn_total`` and RPATH the committed
+NLT_RPATH, all as they are in cycle P - 5 for a pulse in cycle P. The unit
+computes the command every cycle in a five-cycle pipeline and loads the
+output with the ``nlt_fill`` pulse, so ``nlt_fill_u`` holds the last
+handback's command between pulses and is zero after reset. A negative total
+gives a negative drop, and the sum is then clamped at 0. For example, with
+d = 3000 (0.75 V), I = 25600 (100 A) and the reset RPATH of 2048 (0.488
+mOhm), ``u_ref = 12288``, ``drop = 800`` (48.8 mV) and ``nlt_fill_u =
+13088``.
+
+Commits
+^^^^^^^
+
+The NLT fields are committed like the other rail settings. A commit that
+applies at the rail's boundary B changes them from cycle B + 1, which is at
+least ten cycles before the rail's next sample, so every sample uses the
+fields committed at or before the boundary of the rail's previous sample.
+A commit during an event does not restart it. New thresholds, EXIT and K
+apply from the next sample. A new MAX_DUR that is at or below the number of
+samples already counted ends the event with a handback at the next sample.
+Clearing EN aborts the event in cycle B + 1 (outputs low from B + 2), and
+setting EN starts the quiet count from zero. NLT_RPATH reaches
+``nlt_fill_u`` five cycles after it changes, as any input does.
+
+Overlap on-time cap
+^^^^^^^^^^^^^^^^^^^
+
+The cap of phase p is the time its current needs to rise from its last
+sample to the overcurrent limit with the whole input voltage across the
+inductor less the output, rounded down:
+
+``t = (I_lim - i) * l * 200 / v`` in guard units (1/32 cycle),
+
+with I_lim the committed PROT_OC limit of the phase's rail, i the phase's
+``isn_phase_i``, l its PH_IND (nH) and ``v = 20 * ff_vin - ref_dac`` of its
+rail in 0.25 mV. The rail is the phase's PHASE_MAP bit, or rail 0 in the
+one-rail build. The factor 200 is 3.90625 mA x 1 nH / 0.25 mV in units of
+78.125 ps. The rules, in this order, are:
+
+1. ``I_lim - i <= 0`` gives 0, so a phase at its limit gets no overlap
+   pulse at all.
+2. ``v <= 0`` or ``l = 0`` gives 65535 (no cap).
+3. Otherwise the cap is the result of the steps below, saturated at 65535.
+
+We divide through the feed-forward reciprocal, so the steps round every
+quantity towards a smaller cap:
+
+1. ``N = (I_lim - i) * (200 * l)``, exact (below 2^34).
+2. b is the position of the leading one of v (0 to 16). When b >= 11,
+   ``x = b - 11``, ``m = v >> x``, plus one if any of the x bits shifted
+   out is one, and ``m = 4096`` becomes ``m = 2048`` with x one higher.
+   When b < 11, ``x = b - 11`` (negative) and ``m = v << (11 - b)``. So
+   ``v <= m * 2^x`` and 2048 <= m <= 4095.
+3. ``R = (y0 * (2^31 - m * y0)) >> 30`` with ``y0 = SEED[m[10:5]]``, the
+   reciprocal of the feed-forward section for a code already in 2048 to
+   4095. Then ``R' = R >> 2``.
+4. B is the position of the leading one of N, ``q = max(0, B - 17)`` and
+   ``n = N >> q``, which keeps 18 bits.
+5. ``t_cap = (n * R') >> (28 + x - q)``, and the cap is ``min(t_cap,
+   65535)``. The shift is between 1 and 34.
+
+**Error bound.** The cap is never above the exact value: ``cap <= t``.
+The round-up of m costs at most 2^-11, the reciprocal at most 2^-14, R'
+and n at most 2^-16 and 2^-17, and the final shift less than one unit, so
+``cap > 0.9994 * min(t, 65535) - 1``. For example, I_lim = 15360 (60 A), i = 512 (2 A),
+l = 150 and v = 45000 (ff_vin = 2400, ref_dac = 3000) give the exact
+value 9898.67, and the steps give b = 15, x = 4, m = 2813, R = 381698, R'
+= 95424, N = 445440000, q = 11, n = 217500 and a cap of 9896 (309 cycles,
+0.77 us).
+
+**Refresh.** One pipeline serves every phase. A pointer is 0 in the first
+cycle after reset and moves to the next phase every cycle, wrapping after
+phase N - 1, so phase p is taken in every cycle C with ``C mod N = p``
+(counting from that first cycle). The inputs of cycle C (``isn_phase_i``,
+PH_IND, PHASE_MAP, PROT_OC, ``ff_vin`` and ``ref_dac``) give the cap that
+``nlt_cap`` shows from cycle C + 15 until the phase's next result. A change
+of any input therefore shows within N + 15 cycles (21 in the small build, 31
+in the large one). The caps are zero after reset until their first result.
+
+Reset
+^^^^^
+
+Reset clears every event, the histories, the quiet counts, the handback
+pipeline and ``nlt_fill_u``, and sets every cap to zero. All outputs are
+low in the first cycle after reset.
+
+Example
+^^^^^^^
+
+Take rail 0 with NLT_CTRL.EN set and every other field at its reset value
+(K = 2, MAX_DUR = 64, EXIT = 6, UMAG = OMAG = 40, USLOPE = OSLOPE = 20
+codes). The rail has been ON and in REG for well over 16 samples, with e = 0.
+A load step then gives samples of 10, 30 and 50 codes. The sample of 50
+codes is an undershoot, because 50 >= 40 and 50 - 10 >= 20, so
+``nlt_overlap``, ``nlt_hold``, ``nlt_fast_add`` and ``nlt_event`` are high in
+the next cycle. The following samples are 70, 40, 10 and 5 codes. At 5
+codes the error is inside the band and below the value two samples before
+(40), so the next cycle has ``nlt_fill`` high and ``nlt_overlap`` and
+``nlt_hold`` low. The quiet count is now 15 - 2 = 13. If the output then
+overshoots with samples of -50, -60, -70 and -80 codes, the first three
+bring Q to 16, and -80 is an overshoot (-80 - (-60) = -20 <= -20), which
+starts a blank four samples after the handback.

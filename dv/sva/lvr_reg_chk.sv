@@ -19,12 +19,16 @@ module lvr_reg_chk #(
     input logic [                NUM_RAILS-1:0] comp_swap_taken,
     input logic [             NUM_RAILS*96-1:0] reg_cfg_ref,
     input logic [             NUM_RAILS*33-1:0] reg_cfg_efe,
-    input logic [             NUM_RAILS*48-1:0] reg_cfg_ff,
+    input logic [             NUM_RAILS*68-1:0] reg_cfg_ff,
     input logic [             NUM_RAILS*50-1:0] reg_cfg_pwm,
-    input logic [             NUM_RAILS*16-1:0] reg_cfg_phm,
+    input logic [             NUM_RAILS*91-1:0] reg_cfg_phm,
     input logic [            NUM_RAILS*190-1:0] reg_cfg_prot,
     input logic [             NUM_RAILS*38-1:0] reg_cfg_isn,
     input logic [             NUM_RAILS*29-1:0] reg_cfg_bal,
+    input logic [             NUM_RAILS*72-1:0] reg_cfg_nlt,
+    input logic [                NUM_RAILS-1:0] nlt_event,
+    input logic [                NUM_RAILS-1:0] nlt_overlap,
+    input logic [                NUM_RAILS-1:0] nlt_blank,
     input logic [            NUM_PHASES*21-1:0] reg_isn_cal,
     input logic [            NUM_PHASES*10-1:0] reg_ph_ind,
     input logic [                         11:0] reg_tel_addr,
@@ -38,15 +42,15 @@ module lvr_reg_chk #(
     input logic [                NUM_RAILS-1:0] reg_commit_armed,
     input logic [                NUM_RAILS-1:0] reg_commit_pending,
     input logic [              NUM_RAILS*7-1:0] reg_fault_clr,
-    input logic [              NUM_RAILS*7-1:0] reg_events,
-    input logic [              NUM_RAILS*7-1:0] reg_event_status,
+    input logic [              NUM_RAILS*9-1:0] reg_events,
+    input logic [              NUM_RAILS*9-1:0] reg_event_status,
     input logic [                          3:0] reg_cvt_status,
     input logic [                         31:0] reg_irq_summary
 );
 
   localparam int R = NUM_RAILS;
   localparam int N = NUM_PHASES;
-  localparam int CFG_W = 96 + 33 + 48 + 50 + 16 + 190 + 38 + 29;
+  localparam int CFG_W = 96 + 33 + 68 + 50 + 91 + 190 + 38 + 29 + 72;
   localparam int BANK_W = 148 + N * 12;
 
   // One edge of history is needed before the checks below mean anything
@@ -106,7 +110,7 @@ module lvr_reg_chk #(
           $past(psel && penable && pwrite && !pslverr && paddr[11:8] == 4'h9));
 
   // Events win over a clear in the same cycle
-  logic [R*7-1:0] events_q;
+  logic [R*9-1:0] events_q;
   logic [3:0] drop_q;
   logic irq_expect;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -136,16 +140,31 @@ module lvr_reg_chk #(
   a_irq_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !irq);
 
+  // Transient blocks: 0x300 + 0x40 r, NLT_STATUS read-only at 0x20, and
+  // nothing mapped past the last rail or the first nine words
+  function automatic logic trans_unmapped(input logic [11:0] addr);
+    return (addr[11:8] == 4'h3) && ((addr[7:6] >= R) || (addr[5:2] > 4'h8));
+  endfunction
+
+  a_trans_unmapped_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && penable && trans_unmapped(paddr)) |-> pslverr);
+
+  a_nlt_status_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && penable && pwrite && paddr[11:8] == 4'h3 && paddr[5:0] == 6'h20) |-> pslverr);
+
   for (genvar r = 0; r < R; r++) begin : g_rail
     wire [CFG_W-1:0] cfg = {
       reg_cfg_ref[r*96+:96],
       reg_cfg_efe[r*33+:33],
-      reg_cfg_ff[r*48+:48],
+      reg_cfg_ff[r*68+:68],
       reg_cfg_pwm[r*50+:50],
-      reg_cfg_phm[r*16+:16],
+      reg_cfg_phm[r*91+:91],
       reg_cfg_prot[r*190+:190],
       reg_cfg_isn[r*38+:38],
-      reg_cfg_bal[r*29+:29]
+      reg_cfg_bal[r*29+:29],
+      reg_cfg_nlt[r*72+:72]
     };
     wire [BANK_W-1:0] bank0 = {reg_bank[(2*r)*148+:148], reg_bank_gs[(2*r)*N*12+:N*12]};
     wire [BANK_W-1:0] bank1 = {reg_bank[(2*r+1)*148+:148], reg_bank_gs[(2*r+1)*N*12+:N*12]};
@@ -188,6 +207,15 @@ module lvr_reg_chk #(
     a_armed_means_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
         reg_commit_armed[r] |-> reg_commit_pending[r]);
+
+    // Transient status and events of the rail
+    a_nlt_event_bit :
+    assert property (@(posedge clk) disable iff (!rst_n) reg_events[r*9+7] == nlt_event[r]);
+
+    a_nlt_status_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (started && psel && penable && !pwrite && !pslverr && paddr == 12'h320 + 12'h040 * r) |->
+            (prdata[1:0] == $past({nlt_blank[r], nlt_overlap[r] && !nlt_blank[r]})));
 
     a_no_back_to_back_commit :
     assert property (@(posedge clk) disable iff (!rst_n) apply_q |-> !reg_commit_armed[r]);
@@ -238,6 +266,10 @@ bind lvr_reg lvr_reg_chk #(
     .reg_cfg_prot(reg_cfg_prot),
     .reg_cfg_isn(reg_cfg_isn),
     .reg_cfg_bal(reg_cfg_bal),
+    .reg_cfg_nlt(reg_cfg_nlt),
+    .nlt_event(nlt_event),
+    .nlt_overlap(nlt_overlap),
+    .nlt_blank(nlt_blank),
     .reg_isn_cal(reg_isn_cal),
     .reg_ph_ind(reg_ph_ind),
     .reg_tel_addr(reg_tel_addr),

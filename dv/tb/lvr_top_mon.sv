@@ -101,7 +101,18 @@ module lvr_top_mon #(
     input wire [NUM_PHASES*10-1:0] reg_ph_ind,
     input wire [ NUM_RAILS*38-1:0] reg_cfg_isn,
     input wire [ NUM_RAILS*29-1:0] reg_cfg_bal,
-    input wire [NUM_RAILS*190-1:0] reg_cfg_prot
+    input wire [NUM_RAILS*190-1:0] reg_cfg_prot,
+    input wire [    NUM_RAILS-1:0] nlt_overlap,
+    input wire [    NUM_RAILS-1:0] nlt_blank,
+    input wire [    NUM_RAILS-1:0] nlt_fast_add,
+    input wire [    NUM_RAILS-1:0] nlt_event,
+    input wire [    NUM_RAILS-1:0] nlt_fill,
+    input wire [ NUM_RAILS*18-1:0] nlt_fill_u,
+    input wire [NUM_PHASES*16-1:0] nlt_cap,
+    input wire [   NUM_PHASES-1:0] phm_track,
+    input wire [    NUM_RAILS-1:0] phm_fast,
+    input wire [ NUM_RAILS*18-1:0] ff_droop,
+    input wire [    NUM_RAILS-1:0] ref_slew
 );
 
   `include "lvr_params.vh"
@@ -190,6 +201,18 @@ module lvr_top_mon #(
     input int iadc,
     input int tadc,
     input int phase_map
+  );
+
+  import "DPI-C" function void lvr_mon_trans_rail(
+    input int rail,
+    input int flags,
+    input int fill_u,
+    input int droop
+  );
+  import "DPI-C" function void lvr_mon_trans_phase(
+    input int phase,
+    input int track,
+    input int cap
   );
 
   integer r;
@@ -292,6 +315,25 @@ module lvr_top_mon #(
     end
     lvr_mon_cur_inputs({16'd0, iadc_ok, iadc_chan, iadc_data}, {16'd0, tadc_ok, tadc_chan, tadc_data}, {
                        {(32 - NUM_PHASES) {1'b0}}, reg_phase_map});
+
+    // Transient response, tracking and load line
+    for (r = 0; r < NUM_RAILS; r = r + 1) begin
+      lvr_mon_trans_rail(r, {
+                         24'd0,
+                         phm_fast[r],
+                         ref_slew[r],
+                         nlt_fill[r],
+                         nlt_event[r],
+                         nlt_fast_add[r],
+                         nlt_hold[r],
+                         nlt_blank[r],
+                         nlt_overlap[r]
+                         }, {14'd0, nlt_fill_u[r*18+:18]}, {
+                         {14{ff_droop[r*18+17]}}, ff_droop[r*18+:18]});
+    end
+    for (p = 0; p < NUM_PHASES; p = p + 1) begin
+      lvr_mon_trans_phase(p, {31'd0, phm_track[p]}, {16'd0, nlt_cap[p*16+:16]});
+    end
   end
 
 endmodule
@@ -397,5 +439,16 @@ bind lvr_top lvr_top_mon #(
     .reg_ph_ind       (reg_ph_ind),
     .reg_cfg_isn      (reg_cfg_isn),
     .reg_cfg_bal      (reg_cfg_bal),
-    .reg_cfg_prot     (reg_cfg_prot)
+    .reg_cfg_prot     (reg_cfg_prot),
+    .nlt_overlap      (nlt_overlap),
+    .nlt_blank        (nlt_blank),
+    .nlt_fast_add     (nlt_fast_add),
+    .nlt_event        (nlt_event),
+    .nlt_fill         (nlt_fill),
+    .nlt_fill_u       (nlt_fill_u),
+    .nlt_cap          (nlt_cap),
+    .phm_track        (phm_track),
+    .phm_fast         (phm_fast),
+    .ff_droop         (ff_droop),
+    .ref_slew         (ref_slew)
 );

@@ -122,3 +122,26 @@ public:
 };
 
 extern CurrentSink* g_current_sink;
+
+// Transient response, phase tracking and load line: per-rail and per-phase
+// levels, called after the current path of the same edge
+struct TransientRailLevels {
+    bool overlap = false, blank = false, hold = false, fast_add = false, event = false,
+         fill = false, ref_slew = false, phm_fast = false;
+    uint32_t fill_u = 0;
+    int64_t droop = 0;   // ff_droop, 1/16 DAC LSB, signed
+};
+
+struct TransientPhaseLevels {
+    bool track = false;
+    uint32_t cap = 0;   // nlt_cap, guard units
+};
+
+class TransientSink {
+public:
+    virtual ~TransientSink() = default;
+    virtual void on_transient_rail(int rail, const TransientRailLevels& l) = 0;
+    virtual void on_transient_phase(int phase, const TransientPhaseLevels& l) = 0;
+};
+
+extern TransientSink* g_transient_sink;

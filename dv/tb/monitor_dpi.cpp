@@ -5,6 +5,7 @@
 MonitorSink* g_monitor_sink = nullptr;
 uint64_t g_monitor_cycle = 0;
 CurrentSink* g_current_sink = nullptr;
+TransientSink* g_transient_sink = nullptr;
 
 extern "C" void lvr_mon_cvt(int eadc, int iadc, int vadc, int tadc, int drop) {
     if (!g_monitor_sink) return;
@@ -150,4 +151,28 @@ extern "C" void lvr_mon_cur_inputs(int iadc, int tadc, int phase_map) {
     in.tadc_ok = (tadc >> 15) & 1;
     in.phase_map = static_cast<uint32_t>(phase_map);
     g_current_sink->on_current_cycle(g_monitor_cycle, in);
+}
+
+extern "C" void lvr_mon_trans_rail(int rail, int flags, int fill_u, int droop) {
+    if (!g_transient_sink) return;
+    TransientRailLevels l;
+    l.overlap = flags & 1;
+    l.blank = (flags >> 1) & 1;
+    l.hold = (flags >> 2) & 1;
+    l.fast_add = (flags >> 3) & 1;
+    l.event = (flags >> 4) & 1;
+    l.fill = (flags >> 5) & 1;
+    l.ref_slew = (flags >> 6) & 1;
+    l.phm_fast = (flags >> 7) & 1;
+    l.fill_u = static_cast<uint32_t>(fill_u);
+    l.droop = droop;
+    g_transient_sink->on_transient_rail(rail, l);
+}
+
+extern "C" void lvr_mon_trans_phase(int phase, int track, int cap) {
+    if (!g_transient_sink) return;
+    TransientPhaseLevels l;
+    l.track = track != 0;
+    l.cap = static_cast<uint32_t>(cap);
+    g_transient_sink->on_transient_phase(phase, l);
 }

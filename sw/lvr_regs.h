@@ -29,6 +29,8 @@
 /* Block addresses */
 #define LVR_A_RAIL_BASE   0x100u
 #define LVR_A_RAIL_STRIDE 0x100u
+#define LVR_A_TRANS_BASE  0x300u
+#define LVR_A_TRANS_STRIDE 0x040u
 #define LVR_A_BANK_BASE   0x400u
 #define LVR_A_BANK_STRIDE 0x080u
 #define LVR_A_PHASE_BASE  0x800u
@@ -36,6 +38,7 @@
 #define LVR_A_PHCFG_BASE  0x900u
 
 #define LVR_RAIL_REG(r, off) (LVR_A_RAIL_BASE + LVR_A_RAIL_STRIDE * (uint32_t)(r) + (off))
+#define LVR_TRANS_REG(r, off) (LVR_A_TRANS_BASE + LVR_A_TRANS_STRIDE * (uint32_t)(r) + (off))
 #define LVR_BANK_REG(r, b, off) \
   (LVR_A_BANK_BASE + LVR_A_RAIL_STRIDE * (uint32_t)(r) + LVR_A_BANK_STRIDE * (uint32_t)(b) + (off))
 #define LVR_PHASE_REG(p, off) (LVR_A_PHASE_BASE + LVR_A_PHASE_STRIDE * (uint32_t)(p) + (off))
@@ -322,10 +325,12 @@
 #define LVR_STATUS_ISN_UNEXP       (1u << 12)
 #define LVR_STATUS_ISN_OVERRUN     (1u << 13)
 #define LVR_STATUS_ISN_TEMP        (1u << 14)
+#define LVR_STATUS_NLT_EVENT       (1u << 15)
+#define LVR_STATUS_PHM_FAST        (1u << 16)
 #define LVR_STATUS_EVENT_SHIFT     8u
-#define LVR_STATUS_EVENT_MASK      LVR_FIELD_MASK(8u, 7u)
+#define LVR_STATUS_EVENT_MASK      LVR_FIELD_MASK(8u, 9u)
 #define LVR_STATUS_ALL             (LVR_STATUS_FAULT_MASK | LVR_STATUS_EVENT_MASK)
-#define LVR_IRQ_MASK_ALL           LVR_FIELD_MASK(0u, 15u)
+#define LVR_IRQ_MASK_ALL           LVR_FIELD_MASK(0u, 17u)
 
 #define LVR_FIRST_FAULT_CLASS(c)   (1u << (c))
 #define LVR_FIRST_FAULT_SHIFT      0u
@@ -391,6 +396,78 @@
 #define LVR_MARGIN_NONE 0u
 #define LVR_MARGIN_HIGH 1u
 #define LVR_MARGIN_LOW  2u
+
+/* ------------------------------------------------------------------------ */
+/* Rail transient registers, offsets within a transient block                */
+
+#define LVR_T_NLT_CTRL   0x00u
+#define LVR_T_NLT_UNDER  0x04u
+#define LVR_T_NLT_OVER   0x08u
+#define LVR_T_NLT_RPATH  0x0Cu
+#define LVR_T_LL_CTRL    0x10u
+#define LVR_T_PHM_AUTO   0x14u
+#define LVR_T_PHM_THR    0x18u
+#define LVR_T_PHM_CAP    0x1Cu
+#define LVR_T_NLT_STATUS 0x20u
+
+#define LVR_RST_NLT_CTRL  0x64004u
+#define LVR_RST_NLT_UNDER 0x140028u
+#define LVR_RST_NLT_OVER  0x140028u
+#define LVR_RST_NLT_RPATH 0x800u
+#define LVR_RST_LL_CTRL   0x40000u
+#define LVR_RST_PHM_AUTO  0x4010010u
+#define LVR_RST_PHM_THR   0x14001E00u
+#define LVR_RST_PHM_CAP   0x63000u
+
+#define LVR_NLT_CTRL_EN_SHIFT       0u
+#define LVR_NLT_CTRL_EN_MASK        LVR_FIELD_MASK(0u, 1u)
+#define LVR_NLT_CTRL_K_SHIFT        1u
+#define LVR_NLT_CTRL_K_MASK         LVR_FIELD_MASK(1u, 3u)
+#define LVR_NLT_CTRL_MAX_DUR_SHIFT  8u
+#define LVR_NLT_CTRL_MAX_DUR_MASK   LVR_FIELD_MASK(8u, 8u)
+#define LVR_NLT_CTRL_EXIT_SHIFT     16u
+#define LVR_NLT_CTRL_EXIT_MASK      LVR_FIELD_MASK(16u, 8u)
+#define LVR_NLT_UNDER_MAG_SHIFT     0u
+#define LVR_NLT_UNDER_MAG_MASK      LVR_FIELD_MASK(0u, 9u)
+#define LVR_NLT_UNDER_SLOPE_SHIFT   16u
+#define LVR_NLT_UNDER_SLOPE_MASK    LVR_FIELD_MASK(16u, 9u)
+#define LVR_NLT_OVER_MAG_SHIFT      0u
+#define LVR_NLT_OVER_MAG_MASK       LVR_FIELD_MASK(0u, 9u)
+#define LVR_NLT_OVER_SLOPE_SHIFT    16u
+#define LVR_NLT_OVER_SLOPE_MASK     LVR_FIELD_MASK(16u, 9u)
+#define LVR_NLT_RPATH_VALUE_SHIFT   0u
+#define LVR_NLT_RPATH_VALUE_MASK    LVR_FIELD_MASK(0u, 16u)
+#define LVR_LL_CTRL_R_SHIFT         0u
+#define LVR_LL_CTRL_R_MASK          LVR_FIELD_MASK(0u, 16u)
+#define LVR_LL_CTRL_FILT_SHIFT      16u
+#define LVR_LL_CTRL_FILT_MASK       LVR_FIELD_MASK(16u, 4u)
+#define LVR_PHM_AUTO_EN_SHIFT       0u
+#define LVR_PHM_AUTO_EN_MASK        LVR_FIELD_MASK(0u, 1u)
+#define LVR_PHM_AUTO_MIN_SHIFT      4u
+#define LVR_PHM_AUTO_MIN_MASK       LVR_FIELD_MASK(4u, 5u)
+#define LVR_PHM_AUTO_MAX_SHIFT      12u
+#define LVR_PHM_AUTO_MAX_MASK       LVR_FIELD_MASK(12u, 5u)
+#define LVR_PHM_AUTO_DWELL_SHIFT    20u
+#define LVR_PHM_AUTO_DWELL_MASK     LVR_FIELD_MASK(20u, 12u)
+#define LVR_PHM_THR_ADD_SHIFT       0u
+#define LVR_PHM_THR_ADD_MASK        LVR_FIELD_MASK(0u, 16u)
+#define LVR_PHM_THR_SHED_SHIFT      16u
+#define LVR_PHM_THR_SHED_MASK       LVR_FIELD_MASK(16u, 16u)
+#define LVR_PHM_CAP_CAP_SHIFT       0u
+#define LVR_PHM_CAP_CAP_MASK        LVR_FIELD_MASK(0u, 16u)
+#define LVR_PHM_CAP_FILT_SHIFT      16u
+#define LVR_PHM_CAP_FILT_MASK       LVR_FIELD_MASK(16u, 4u)
+#define LVR_NLT_STATUS_STATE_SHIFT  0u
+#define LVR_NLT_STATUS_STATE_MASK   LVR_FIELD_MASK(0u, 2u)
+#define LVR_NLT_STATUS_EVENTS_SHIFT 8u
+#define LVR_NLT_STATUS_EVENTS_MASK  LVR_FIELD_MASK(8u, 8u)
+#define LVR_NLT_STATUS_COUNT_SHIFT  16u
+#define LVR_NLT_STATUS_COUNT_MASK   LVR_FIELD_MASK(16u, 5u)
+
+/* NLT_STATUS event states */
+#define LVR_NLT_NONE    0u
+#define LVR_NLT_OVERLAP 1u
+#define LVR_NLT_BLANK   2u
 
 /* ------------------------------------------------------------------------ */
 /* Coefficient banks, offsets within a bank block                            */
@@ -601,6 +678,28 @@ static const lvr_reg_desc_t lvr_rail_regs[] = {
     {"CAP_TIME5", LVR_R_CAP_TIME(5), 0u, LVR_LIVE_RO},
     {"CAP_VALUE6", LVR_R_CAP_VALUE(6), 0u, LVR_LIVE_RO},
     {"CAP_TIME6", LVR_R_CAP_TIME(6), 0u, LVR_LIVE_RO},
+};
+
+static const lvr_reg_desc_t lvr_trans_regs[] = {
+    {"NLT_CTRL", LVR_T_NLT_CTRL, LVR_RST_NLT_CTRL, LVR_ACC_SH,
+     LVR_NLT_CTRL_EN_MASK | LVR_NLT_CTRL_K_MASK | LVR_NLT_CTRL_MAX_DUR_MASK | LVR_NLT_CTRL_EXIT_MASK,
+     LVR_FLAG_SHADOWED},
+    {"NLT_UNDER", LVR_T_NLT_UNDER, LVR_RST_NLT_UNDER, LVR_ACC_SH,
+     LVR_NLT_UNDER_MAG_MASK | LVR_NLT_UNDER_SLOPE_MASK, LVR_FLAG_SHADOWED},
+    {"NLT_OVER", LVR_T_NLT_OVER, LVR_RST_NLT_OVER, LVR_ACC_SH,
+     LVR_NLT_OVER_MAG_MASK | LVR_NLT_OVER_SLOPE_MASK, LVR_FLAG_SHADOWED},
+    {"NLT_RPATH", LVR_T_NLT_RPATH, LVR_RST_NLT_RPATH, LVR_ACC_SH, LVR_NLT_RPATH_VALUE_MASK,
+     LVR_FLAG_SHADOWED},
+    {"LL_CTRL", LVR_T_LL_CTRL, LVR_RST_LL_CTRL, LVR_ACC_SH, LVR_LL_CTRL_R_MASK | LVR_LL_CTRL_FILT_MASK,
+     LVR_FLAG_SHADOWED},
+    {"PHM_AUTO", LVR_T_PHM_AUTO, LVR_RST_PHM_AUTO, LVR_ACC_SH,
+     LVR_PHM_AUTO_EN_MASK | LVR_PHM_AUTO_MIN_MASK | LVR_PHM_AUTO_MAX_MASK | LVR_PHM_AUTO_DWELL_MASK,
+     LVR_FLAG_SHADOWED},
+    {"PHM_THR", LVR_T_PHM_THR, LVR_RST_PHM_THR, LVR_ACC_SH, LVR_PHM_THR_ADD_MASK | LVR_PHM_THR_SHED_MASK,
+     LVR_FLAG_SHADOWED},
+    {"PHM_CAP", LVR_T_PHM_CAP, LVR_RST_PHM_CAP, LVR_ACC_SH, LVR_PHM_CAP_CAP_MASK | LVR_PHM_CAP_FILT_MASK,
+     LVR_FLAG_SHADOWED},
+    {"NLT_STATUS", LVR_T_NLT_STATUS, 0u, LVR_LIVE_RO},
 };
 
 static const lvr_reg_desc_t lvr_bank_regs[] = {

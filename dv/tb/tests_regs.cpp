@@ -33,6 +33,11 @@ std::vector<RegEntry> header_map() {
             map.push_back({"RAIL" + std::to_string(r) + "." + d.name, LVR_RAIL_REG(r, d.offset),
                            d.reset, d.access, d.wmask, d.flags, r, -1});
         }
+        for (size_t k = 0; k < LVR_TABLE_LEN(lvr_trans_regs); ++k) {
+            const lvr_reg_desc_t& d = lvr_trans_regs[k];
+            map.push_back({"TRANS" + std::to_string(r) + "." + d.name, LVR_TRANS_REG(r, d.offset),
+                           d.reset, d.access, d.wmask, d.flags, r, -1});
+        }
         for (int b = 0; b < 2; ++b) {
             for (size_t k = 0; k < LVR_TABLE_LEN(lvr_bank_regs); ++k) {
                 const lvr_reg_desc_t& d = lvr_bank_regs[k];

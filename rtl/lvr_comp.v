@@ -23,6 +23,8 @@ module lvr_comp #(
     reg_commit_armed,
     phm_count,
     nlt_hold,
+    nlt_fill,
+    nlt_fill_u,
     ff_ceiling,
     prot_run,
     ref_prebias,
@@ -103,6 +105,8 @@ module lvr_comp #(
   input wire [NUM_RAILS-1:0] reg_commit_armed;
   input wire [NUM_RAILS*LVR_CNT_W-1:0] phm_count;
   input wire [NUM_RAILS-1:0] nlt_hold;
+  input wire [NUM_RAILS-1:0] nlt_fill;
+  input wire [NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
   input wire [NUM_RAILS*LVR_U_W-1:0] ff_ceiling;
   input wire [NUM_RAILS-1:0] prot_run;
   input wire [NUM_RAILS-1:0] ref_prebias;
@@ -171,6 +175,11 @@ module lvr_comp #(
   wire        [                NUM_RAILS-1:0] rail_de_req;
   reg         [                NUM_RAILS-1:0] rail_de_last;
   reg         [      NUM_RAILS*LVR_DAC_W-1:0] rail_dac_last;
+  reg         [                NUM_RAILS-1:0] rail_fill;
+  reg         [        NUM_RAILS*LVR_U_W-1:0] rail_fill_u;
+  reg                                         bnd_fill_pend;
+  reg         [                  LVR_U_W-1:0] bnd_fill_u;
+  wire                                        bnd_fill;
 
   // Injected error
   reg signed  [                LVR_INJ_W-1:0] bnd_inj;
@@ -203,6 +212,8 @@ module lvr_comp #(
   reg                                         ctx_preset;
   reg                                         ctx_restore;
   reg signed  [                   STEP_W-1:0] ctx_step;
+  reg                                         ctx_fill;
+  reg         [                  LVR_U_W-1:0] ctx_fill_u;
 
   // Preset or feed-forward shift-add, valid from boundary + 4 to the last pass
   wire signed [                 PRESET_W-1:0] pre_step;
@@ -297,6 +308,8 @@ module lvr_comp #(
     bnd_inj = {LVR_INJ_W{1'b0}};
     bnd_de_req = 1'b0;
     bnd_de_last = 1'b0;
+    bnd_fill_pend = 1'b0;
+    bnd_fill_u = {LVR_U_W{1'b0}};
     bnd_swap = |comp_swap_taken;
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
@@ -320,6 +333,8 @@ module lvr_comp #(
         bnd_inj = bnd_inj | tel_inj[r*LVR_INJ_W+:LVR_INJ_W];
         bnd_de_req = bnd_de_req | rail_de_req[r];
         bnd_de_last = bnd_de_last | rail_de_last[r];
+        bnd_fill_pend = bnd_fill_pend | rail_fill[r];
+        bnd_fill_u = bnd_fill_u | rail_fill_u[r*LVR_U_W+:LVR_U_W];
       end
     end
   end
@@ -380,6 +395,30 @@ module lvr_comp #(
     end
   endgenerate
 
+  // Hand-back fill from lvr_nlt, kept until the rail's next run sample. A
+  // pulse in a boundary cycle is left for the sample after, and a rail that
+  // stops drops it, since its next sample is a start anyway.
+  generate
+    for (g = 0; g < NUM_RAILS; g = g + 1) begin : g_fill
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rail_fill[g] <= 1'b0;
+          rail_fill_u[g*LVR_U_W+:LVR_U_W] <= {LVR_U_W{1'b0}};
+        end else if (!comp_running[g]) begin
+          rail_fill[g] <= 1'b0;
+        end else if (nlt_fill[g]) begin
+          rail_fill[g] <= 1'b1;
+          rail_fill_u[g*LVR_U_W+:LVR_U_W] <= nlt_fill_u[g*LVR_U_W+:LVR_U_W];
+        end else if (sched_go[g] && sched_run) begin
+          rail_fill[g] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // A start preset wins over a fill
+  assign bnd_fill = bnd_fill_pend && !bnd_first;
+
   // Only the diode-emulation enable of each PWM slice is read here
   wire unused_cfg_pwm = ^reg_cfg_pwm;
 
@@ -423,6 +462,8 @@ module lvr_comp #(
       ctx_preset <= 1'b0;
       ctx_restore <= 1'b0;
       ctx_step <= {STEP_W{1'b0}};
+      ctx_fill <= 1'b0;
+      ctx_fill_u <= {LVR_U_W{1'b0}};
     end else if (|sched_go) begin
       ctx_rail <= sched_rail;
       ctx_run <= sched_run;
@@ -446,6 +487,8 @@ module lvr_comp #(
       ctx_preset <= bnd_preset;
       ctx_restore <= bnd_restore;
       ctx_step <= bnd_step;
+      ctx_fill <= bnd_fill;
+      ctx_fill_u <= bnd_fill_u;
     end
   end
 
@@ -550,6 +593,8 @@ module lvr_comp #(
       .ctx_preset   (ctx_preset),
       .ctx_restore  (ctx_restore),
       .ctx_pre_value(pre_value),
+      .ctx_fill     (ctx_fill),
+      .ctx_fill_u   (ctx_fill_u),
       .ctx_commit   (ctx_commit),
       .ctx_swap     (ctx_swap),
       .ctx_hold     (ctx_hold),

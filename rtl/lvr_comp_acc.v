@@ -5,8 +5,8 @@
 // derivative state, the integrator and the output sum, which is then rounded
 // and clamped. The window's context moves to the tail registers with the
 // last pass, together with the integrator's start value (the preset, the
-// integrator kept from diode emulation, or the rail's integrator plus the
-// slew feed-forward), so the next window can start while this one finishes.
+// integrator kept from diode emulation, the hand-back fill, or the rail's
+// integrator plus the slew feed-forward), so the next window can start while this one finishes.
 module lvr_comp_acc #(
     parameter integer NUM_RAILS = 1
 ) (
@@ -29,6 +29,8 @@ module lvr_comp_acc #(
     ctx_preset,
     ctx_restore,
     ctx_pre_value,
+    ctx_fill,
+    ctx_fill_u,
     ctx_commit,
     ctx_swap,
     ctx_hold,
@@ -69,6 +71,7 @@ module lvr_comp_acc #(
   localparam [LVR_ACC_W-1:0] ACC_MIN = {1'b1, {(LVR_ACC_W - 1) {1'b0}}};
   localparam integer DSUM_TOP = LVR_DST_W - 1;
   localparam integer UHI_PAD_W = LVR_ILIM_W - LVR_U_W;
+  localparam integer FILL_PAD_W = LVR_ACC_W - LVR_U_W - LVR_ACC_FRAC;
 
   input wire clk;
   input wire rst_n;
@@ -90,6 +93,8 @@ module lvr_comp_acc #(
   input wire ctx_preset;
   input wire ctx_restore;
   input wire [LVR_ACC_W-1:0] ctx_pre_value;
+  input wire ctx_fill;
+  input wire [LVR_U_W-1:0] ctx_fill_u;
   input wire ctx_commit;
   input wire ctx_swap;
   input wire ctx_hold;
@@ -125,6 +130,7 @@ module lvr_comp_acc #(
   reg                                   tail_first;
   reg                                   tail_preset;
   reg                                   tail_restore;
+  reg                                   tail_fill;
   reg         [          LVR_ACC_W-1:0] tail_i0;
   reg                                   tail_commit;
   reg                                   tail_swap;
@@ -202,6 +208,7 @@ module lvr_comp_acc #(
       tail_first <= 1'b0;
       tail_preset <= 1'b0;
       tail_restore <= 1'b0;
+      tail_fill <= 1'b0;
       tail_i0 <= {LVR_ACC_W{1'b0}};
       tail_commit <= 1'b0;
       tail_swap <= 1'b0;
@@ -218,6 +225,7 @@ module lvr_comp_acc #(
       tail_first <= ctx_first;
       tail_preset <= ctx_preset;
       tail_restore <= ctx_restore;
+      tail_fill <= ctx_fill;
       tail_i0 <= acc_i0;
       tail_commit <= ctx_commit;
       tail_swap <= ctx_swap;
@@ -265,8 +273,10 @@ module lvr_comp_acc #(
     end
   end
 
+  // A hand-back fill takes the place of whatever start value the sample had
   always @(*) begin
-    if (ctx_preset) acc_i0 = ctx_pre_value;
+    if (ctx_fill) acc_i0 = {{FILL_PAD_W{1'b0}}, ctx_fill_u, {LVR_ACC_FRAC{1'b0}}};
+    else if (ctx_preset) acc_i0 = ctx_pre_value;
     else if (ctx_restore) acc_i0 = acc_i_de;
     else acc_i0 = acc_i_rail + ctx_pre_value;
   end
@@ -284,7 +294,7 @@ module lvr_comp_acc #(
     acc_prev_hi = 1'b0;
     acc_prev_lo = 1'b0;
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      if (tail_sel[r] && !tail_preset && !tail_restore) begin
+      if (tail_sel[r] && !tail_preset && !tail_restore && !tail_fill) begin
         acc_prev_hi = acc_prev_hi | st_hi[r];
         acc_prev_lo = acc_prev_lo | st_lo[r];
       end

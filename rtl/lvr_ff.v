@@ -7,7 +7,8 @@
 // three values up to date: the scale for the committed values that records
 // use now, the scale for the values on the configuration bus, which the
 // record carrying a commit switches to, and the duty ceiling for the
-// compensator, v * (DMAX * 5243) / 2^16.
+// compensator, v * (DMAX * 5243) / 2^16. The load line's droop comes from
+// its own filter and shift-add multiplier (lvr_ff_ll).
 module lvr_ff #(
     parameter integer NUM_RAILS  = 1,
     /* verilator lint_off UNUSEDPARAM */
@@ -29,6 +30,8 @@ module lvr_ff #(
     comp_preset,
     nlt_fill,
     nlt_fill_u,
+    isn_total,
+    isn_total_valid,
     reg_cfg_ff,
     ff_valid,
     ff_rail,
@@ -39,7 +42,8 @@ module lvr_ff #(
     ff_ceiling,
     ff_vin,
     ff_vin_valid,
-    ff_filt_u
+    ff_filt_u,
+    ff_droop
 );
 
   // The shared includes carry constants for every unit
@@ -96,6 +100,8 @@ module lvr_ff #(
   input wire [LVR_U_W-1:0] comp_preset;
   input wire [NUM_RAILS-1:0] nlt_fill;
   input wire [NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
+  input wire [NUM_RAILS*LVR_ITOT_W-1:0] isn_total;
+  input wire [NUM_RAILS-1:0] isn_total_valid;
 
   input wire [NUM_RAILS*LVR_CFF_W-1:0] reg_cfg_ff;
 
@@ -109,6 +115,7 @@ module lvr_ff #(
   output reg [NUM_RAILS*LVR_VIN_W-1:0] ff_vin;
   output reg [NUM_RAILS-1:0] ff_vin_valid;
   output wire [LVR_U_W-1:0] ff_filt_u;
+  output wire [NUM_RAILS*LVR_DACX_W-1:0] ff_droop;
 
   genvar rail;
 
@@ -240,6 +247,35 @@ module lvr_ff #(
       .filt_bus   (ff_filt_bus),
       .filt_load  (!ff_act_loaded_q),
       .ff_filt_u  (ff_filt_u)
+  );
+
+  // Load line, with the same commit timing
+  wire [NUM_RAILS*LVR_LL_R_W-1:0] ff_ll_r_bus;
+  wire [NUM_RAILS*LVR_LL_FILT_W-1:0] ff_ll_filt_bus;
+
+  generate
+    for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_ll_bus
+      assign ff_ll_r_bus[rail*LVR_LL_R_W+:LVR_LL_R_W] = reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_LL_R+:LVR_LL_R_W];
+      assign ff_ll_filt_bus[rail*LVR_LL_FILT_W+:LVR_LL_FILT_W] =
+          reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_LL_FILT+:LVR_LL_FILT_W];
+    end
+  endgenerate
+
+  lvr_ff_ll #(
+      .NUM_RAILS(NUM_RAILS)
+  ) u_ll (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .isn_total      (isn_total),
+      .isn_total_valid(isn_total_valid),
+      .comp_valid     (comp_valid),
+      .comp_rail      (comp_rail),
+      .comp_commit    (comp_commit),
+      .comp_run       (comp_run),
+      .ll_bus_r       (ff_ll_r_bus),
+      .ll_bus_filt    (ff_ll_filt_bus),
+      .ll_load        (!ff_act_loaded_q),
+      .ff_droop       (ff_droop)
   );
 
   // DMAX * 5243 per rail, for the ceiling slot

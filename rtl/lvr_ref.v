@@ -7,7 +7,9 @@
 // Two stages after each sample add the trim, subtract the droop and round to
 // the DAC grid with hysteresis, so the DAC moves three cycles after a sample.
 // After a down-slew we keep forced conduction until a sample finds the
-// output within 1 mV of the reference.
+// output within 1 mV of the reference, and after any move of the ramp or
+// the trim in REG we flag a slew until the output is back or 64 samples
+// have passed.
 module lvr_ref #(
     parameter integer RAIL = 0
 ) (
@@ -26,6 +28,7 @@ module lvr_ref #(
     ref_prebias,
     ref_de,
     ref_down,
+    ref_slew,
     ref_ss_done,
     ref_stop_done,
     ref_abs_check
@@ -55,6 +58,8 @@ module lvr_ref #(
   localparam integer HYST_MAX = 7;
   localparam integer RAMP_TO_X = RAMP_FRAC - LVR_DAC_FRAC;
   localparam signed [LVR_ERR_W-1:0] BACK_BAND = 32;
+  localparam integer SETTLE_CNT_W = 6;
+  localparam [SETTLE_CNT_W-1:0] SETTLE_LAST = {SETTLE_CNT_W{1'b1}};
 
   localparam integer RAIL_INT = RAIL;
   localparam [LVR_RAIL_CH_W-1:0] RAIL_ID = RAIL_INT[LVR_RAIL_CH_W-1:0];
@@ -92,6 +97,7 @@ module lvr_ref #(
   output reg ref_prebias;
   output reg ref_de;
   output reg ref_down;
+  output reg ref_slew;
   output wire ref_ss_done;
   output wire ref_stop_done;
   output reg ref_abs_check;
@@ -333,6 +339,51 @@ module lvr_ref #(
       ref_down <= 1'b0;
     end else begin
       ref_down <= (ref_state_q == LVR_REF_STOP) || (ref_in_reg && (ref_above_target || ref_down_hold_q));
+    end
+  end
+
+  // Slew flag for lvr_nlt: set by ramp motion, a trim change or the entry
+  // into REG, cleared by a sample at the target with the output in the band
+  // or by the 64th sample at the target
+  reg ref_slew_hold_q;
+  reg [SETTLE_CNT_W-1:0] ref_settle_count_q;
+  reg [TRIM_W-1:0] ref_trim_last_q;
+
+  wire ref_at_target = !ref_above_target && !ref_below_target;
+  wire ref_enter_reg = (ref_state_next == LVR_REF_REG) && !ref_in_reg;
+  wire ref_trim_moved = ref_cfg_trim != ref_trim_last_q;
+  wire ref_slew_set = (ref_in_reg && (!ref_at_target || ref_trim_moved)) || ref_enter_reg;
+  wire ref_settle_sample = ref_step && ref_in_reg && ref_at_target;
+  wire ref_settled = ref_settle_sample && (ref_err_in_band || (ref_settle_count_q == SETTLE_LAST));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_trim_last_q <= {TRIM_W{1'b0}};
+    end else begin
+      ref_trim_last_q <= ref_cfg_trim;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_slew_hold_q <= 1'b0;
+      ref_settle_count_q <= {SETTLE_CNT_W{1'b0}};
+    end else if (ref_slew_set) begin
+      ref_slew_hold_q <= 1'b1;
+      ref_settle_count_q <= {SETTLE_CNT_W{1'b0}};
+    end else if (!ref_in_reg || prot_start || ref_go_idle || ref_go_hold || ref_go_stop || ref_settled) begin
+      ref_slew_hold_q <= 1'b0;
+      ref_settle_count_q <= {SETTLE_CNT_W{1'b0}};
+    end else if (ref_settle_sample && ref_slew_hold_q) begin
+      ref_settle_count_q <= ref_settle_count_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_slew <= 1'b0;
+    end else begin
+      ref_slew <= ref_in_reg && (!ref_at_target || ref_slew_hold_q);
     end
   end
 

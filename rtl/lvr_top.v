@@ -321,8 +321,6 @@ module lvr_top #(
   wire [   NUM_PHASES*LVR_CAP_W-1:0] nlt_cap;
 
   // Not yet driven
-  assign ff_droop = {NUM_RAILS * LVR_DACX_W{1'b0}};
-  assign ref_slew = {NUM_RAILS{1'b0}};
   assign phm_track = {NUM_PHASES{1'b0}};
   assign phm_fast = {NUM_RAILS{1'b0}};
 
@@ -486,6 +484,7 @@ module lvr_top #(
           .ref_prebias  (ref_prebias[rail]),
           .ref_de       (ref_de[rail]),
           .ref_down     (ref_down[rail]),
+          .ref_slew     (ref_slew[rail]),
           .ref_ss_done  (ref_ss_done[rail]),
           .ref_stop_done(ref_stop_done[rail]),
           .ref_abs_check(ref_abs_check[rail])
@@ -510,6 +509,8 @@ module lvr_top #(
       .reg_commit_armed(reg_commit_armed),
       .phm_count       (phm_count),
       .nlt_hold        (nlt_hold),
+      .nlt_fill        (nlt_fill),
+      .nlt_fill_u      (nlt_fill_u),
       .ff_ceiling      (ff_ceiling),
       .prot_run        (prot_run),
       .ref_prebias     (ref_prebias),
@@ -540,32 +541,35 @@ module lvr_top #(
       .NUM_RAILS (NUM_RAILS),
       .NUM_PHASES(NUM_PHASES)
   ) u_ff (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .vadc_ok     (vadc_ok),
-      .vadc_data   (vadc_data),
-      .vadc_chan   (vadc_chan),
-      .comp_valid  (comp_valid),
-      .comp_rail   (comp_rail),
-      .comp_u      (comp_u),
-      .comp_commit (comp_commit),
-      .comp_swap   (comp_swap),
-      .comp_run    (comp_run),
-      .comp_start  (comp_start),
-      .comp_preset (comp_preset),
-      .nlt_fill    (nlt_fill),
-      .nlt_fill_u  (nlt_fill_u),
-      .reg_cfg_ff  (reg_cfg_ff),
-      .ff_valid    (ff_valid),
-      .ff_rail     (ff_rail),
-      .ff_ton      (ff_ton),
-      .ff_commit   (ff_commit),
-      .ff_swap     (ff_swap),
-      .ff_run      (ff_run),
-      .ff_ceiling  (ff_ceiling),
-      .ff_vin      (ff_vin),
-      .ff_vin_valid(ff_vin_valid),
-      .ff_filt_u   (ff_filt_u)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .vadc_ok        (vadc_ok),
+      .vadc_data      (vadc_data),
+      .vadc_chan      (vadc_chan),
+      .comp_valid     (comp_valid),
+      .comp_rail      (comp_rail),
+      .comp_u         (comp_u),
+      .comp_commit    (comp_commit),
+      .comp_swap      (comp_swap),
+      .comp_run       (comp_run),
+      .comp_start     (comp_start),
+      .comp_preset    (comp_preset),
+      .nlt_fill       (nlt_fill),
+      .nlt_fill_u     (nlt_fill_u),
+      .isn_total      (isn_total),
+      .isn_total_valid(isn_total_valid),
+      .reg_cfg_ff     (reg_cfg_ff),
+      .ff_valid       (ff_valid),
+      .ff_rail        (ff_rail),
+      .ff_ton         (ff_ton),
+      .ff_commit      (ff_commit),
+      .ff_swap        (ff_swap),
+      .ff_run         (ff_run),
+      .ff_ceiling     (ff_ceiling),
+      .ff_vin         (ff_vin),
+      .ff_vin_valid   (ff_vin_valid),
+      .ff_filt_u      (ff_filt_u),
+      .ff_droop       (ff_droop)
   );
 
   // PWM and pulse guard

@@ -1,5 +1,5 @@
 // Compensator checks: windows, record timing, one coefficient set per sample,
-// the integrator preset and the slew feed-forward
+// the integrator preset, the hand-back fill and the slew feed-forward
 module lvr_comp_chk #(
     parameter int NUM_RAILS = 1
 ) (
@@ -42,7 +42,11 @@ module lvr_comp_chk #(
     input logic [                13:0] ctx_step,
     input logic [                17:0] ctx_u_hi,
     input logic [                39:0] pre_value,
-    input logic [    NUM_RAILS*40-1:0] st_integ
+    input logic [    NUM_RAILS*40-1:0] st_integ,
+    input logic [       NUM_RAILS-1:0] nlt_fill,
+    input logic [    NUM_RAILS*18-1:0] nlt_fill_u,
+    input logic                        ctx_fill,
+    input logic [                17:0] ctx_fill_u
 );
 
   localparam int LATENCY = 11;
@@ -319,7 +323,8 @@ module lvr_comp_chk #(
       win_pass[PASSES-1] |-> longint'($signed(pre_value)) == longint'($signed(ctx_step)) * PRESET_SCALE)
   else $error("shift-add %0d for DAC step %0d", $signed(pre_value), $signed(ctx_step));
 
-  // A preset sample's integrator is the preset plus its own Ki term, clamped.
+  // A preset or fill sample's integrator is its start value plus its own Ki
+  // term, clamped.
   // The clamp flags count as clear there, so only hold drops the Ki term.
   logic [INT_WRITE-1:0] last_pass_hist;
   logic [1:0] snap_rail;
@@ -331,6 +336,7 @@ module lvr_comp_chk #(
 
   always_comb begin
     preset_sum = ACC_W'(longint'($signed(ctx_step)) * PRESET_SCALE);
+    if (ctx_fill) preset_sum = ACC_W'({ctx_fill_u, 12'b0});
     if (!ctx_hold) preset_sum = preset_sum + ACC_W'($signed(ctx_ki) * $signed(ctx_err));
     int_hi = ACC_W'($signed(ctx_int_max)) <<< ACC_FRAC;
     if ($signed(ctx_int_max) > $signed({2'b00, ctx_u_hi})) int_hi = ACC_W'({2'b00, ctx_u_hi}) <<< ACC_FRAC;
@@ -347,7 +353,7 @@ module lvr_comp_chk #(
       last_pass_hist <= {last_pass_hist[INT_WRITE-2:0], win_pass[PASSES-1]};
       if (win_pass[PASSES-1]) begin
         snap_rail  <= ctx_rail;
-        snap_check <= ctx_run && ctx_preset;
+        snap_check <= ctx_run && (ctx_preset || ctx_fill);
         if (preset_sum > int_hi || int_lo > int_hi) snap_expect <= int_hi;
         else if (preset_sum < int_lo) snap_expect <= int_lo;
         else snap_expect <= preset_sum;
@@ -366,7 +372,51 @@ module lvr_comp_chk #(
         "rail %0d: integrator %0d after a preset, expected %0d", snap_rail, integ_now, snap_expect
     );
 
+  // Hand-back fill: kept from the pulse until the next run sample, which
+  // takes it unless it is a start, and dropped while the rail does not run
+  logic [NUM_RAILS-1:0] fill_pend;
+  logic [17:0] fill_pend_u[NUM_RAILS];
+  logic expect_fill;
+  logic [17:0] expect_fill_u;
+
+  always_comb begin
+    expect_fill = 1'b0;
+    expect_fill_u = '0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      if (comp_boundary[rail]) begin
+        expect_fill = fill_pend[rail] && !fresh[rail];
+        expect_fill_u = fill_pend_u[rail];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_pend <= '0;
+      for (int rail = 0; rail < NUM_RAILS; rail++) fill_pend_u[rail] <= '0;
+    end else begin
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (!prot_run[rail] || ref_prebias[rail]) fill_pend[rail] <= 1'b0;
+        else if (nlt_fill[rail]) begin
+          fill_pend[rail]   <= 1'b1;
+          fill_pend_u[rail] <= nlt_fill_u[rail*18+:18];
+        end else if (comp_boundary[rail] && sched_run) fill_pend[rail] <= 1'b0;
+      end
+    end
+  end
+
+  a_fill_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) win_pass[0] && ctx_run |-> ctx_fill == $past(
+      expect_fill
+  ) && (!ctx_fill || ctx_fill_u == $past(
+      expect_fill_u
+  )))
+  else $error("fill %0b with %0d against the pending fill", ctx_fill, ctx_fill_u);
+
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_preset
+    c_fill :
+    cover property (@(posedge clk) disable iff (!rst_n) comp_boundary[rail] && sched_run && fill_pend[rail]);
+
     c_preset_de_exit :
     cover property (@(posedge clk) disable iff (!rst_n)
         comp_boundary[rail] && sched_run && !fresh[rail] && de_last[rail] && !de_req[rail]);
@@ -418,5 +468,9 @@ bind lvr_comp lvr_comp_chk #(
     .ctx_step        (ctx_step),
     .ctx_u_hi        (ctx_u_hi),
     .pre_value       (pre_value),
-    .st_integ        (u_acc.st_integ)
+    .st_integ        (u_acc.st_integ),
+    .nlt_fill        (nlt_fill),
+    .nlt_fill_u      (nlt_fill_u),
+    .ctx_fill        (ctx_fill),
+    .ctx_fill_u      (ctx_fill_u)
 );

@@ -14,7 +14,7 @@ module lvr_ff_chk #(
     input logic                    comp_commit,
     input logic                    comp_swap,
     input logic                    comp_run,
-    input logic [NUM_RAILS*48-1:0] reg_cfg_ff,
+    input logic [NUM_RAILS*68-1:0] reg_cfg_ff,
     input logic                    ff_valid,
     input logic [             1:0] ff_rail,
     input logic [            19:0] ff_ton,
@@ -24,7 +24,8 @@ module lvr_ff_chk #(
     input logic [NUM_RAILS*18-1:0] ff_ceiling,
     input logic [NUM_RAILS*12-1:0] ff_vin,
     input logic [   NUM_RAILS-1:0] ff_vin_valid,
-    input logic [            17:0] ff_filt_u
+    input logic [            17:0] ff_filt_u,
+    input logic [NUM_RAILS*18-1:0] ff_droop
 );
 
   localparam int LATENCY = 3;
@@ -96,6 +97,13 @@ module lvr_ff_chk #(
       a_ceiling_zero_before_vin :
       assert property (@(posedge clk) disable iff (!rst_n)
         !vin_seen[r] |-> ff_ceiling[r*18+:18] == '0);
+
+      // The load line only ever lowers the reference
+      a_droop_not_negative :
+      assert property (@(posedge clk) disable iff (!rst_n) !ff_droop[r*18+17]);
+
+      c_droop :
+      cover property (@(posedge clk) disable iff (!rst_n) ff_droop[r*18+:18] != '0);
     end
   endgenerate
 
@@ -131,5 +139,6 @@ bind lvr_ff lvr_ff_chk #(
     .ff_ceiling  (ff_ceiling),
     .ff_vin      (ff_vin),
     .ff_vin_valid(ff_vin_valid),
-    .ff_filt_u   (ff_filt_u)
+    .ff_filt_u   (ff_filt_u),
+    .ff_droop    (ff_droop)
 );

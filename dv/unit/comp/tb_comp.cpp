@@ -64,6 +64,8 @@ struct Expected {
   int bank = 0;
   std::vector<int> counts;
   int count_now = 0;
+  bool fill = false;  // the sample takes a pending hand-back fill
+  uint32_t fill_u = 0;
 };
 
 struct TraceRecord {
@@ -106,6 +108,8 @@ class Tb {
   bool down_[kRails] = {};
   bool de_en_[kRails] = {};
   int64_t inj_[kRails] = {};  // tel_inj, signed
+  bool fill_pulse_[kRails] = {};  // nlt_fill for the next cycle only
+  uint32_t fill_u_[kRails] = {};
   uint64_t pwm_other_[kRails] = {};  // PWM bus bits below DE_EN, ignored by lvr_comp
   bool efe_valid_ = false;
   int efe_rail_ = 0;
@@ -116,6 +120,10 @@ class Tb {
   std::vector<CompRecord> records_[kRails];  // model records that matched or were expected
   std::vector<uint32_t> rtl_u_[kRails];
   std::vector<bool> rtl_run_[kRails];
+  // The record's sample takes a fill by the rule of the specification, and
+  // its value, from the bench's own tracking of the fill pulses
+  std::vector<bool> expect_fill_[kRails];
+  std::vector<uint32_t> expect_fill_u_[kRails];
   std::vector<uint64_t> boundaries_[kRails];
   std::vector<uint64_t> swap_taken_at_[kRails];
   unsigned dsat_rtl_[kRails] = {}, dsat_model_[kRails] = {};
@@ -143,6 +151,8 @@ class Tb {
       de_en_[r] = false;
       inj_[r] = 0;
       pwm_other_[r] = 0;
+      fill_pulse_[r] = false;
+      fill_u_[r] = 0;
     }
     efe_valid_ = false;
   }
@@ -166,6 +176,8 @@ class Tb {
       swap_request_at_[r] = 0;
       flag_check_at_[r] = 0;
       ceiling_hist_[r].clear();
+      fill_pend_[r] = false;
+      fill_pend_u_[r] = 0;
     }
     expected_.clear();
     last_boundary_any_ = 0;
@@ -193,6 +205,7 @@ class Tb {
     top_->eval();
     cycle_++;
     efe_valid_ = false;
+    for (int r = 0; r < kRails; r++) fill_pulse_[r] = false;
   }
 
   void finish() {
@@ -254,6 +267,8 @@ class Tb {
       put_bits(top_->reg_cfg_pwm, r * kCfgPwmW, kDeEnBit, pwm_other_[r]);
       put_bits(top_->reg_cfg_pwm, r * kCfgPwmW + kDeEnBit, 1, de_en_[r]);
       put_bits(top_->tel_inj, r * kErrW, kErrW, uint64_t(inj_[r]) & ((1u << kErrW) - 1));
+      put_bits(top_->nlt_fill, r, 1, fill_pulse_[r]);
+      put_bits(top_->nlt_fill_u, r * kUW, kUW, fill_u_[r]);
     }
   }
 
@@ -278,6 +293,7 @@ class Tb {
     const uint64_t boundary = get_bits(top_->comp_boundary, 0, kRails);
     const uint64_t ready = get_bits(top_->comp_swap_ready, 0, kRails);
     const uint64_t taken = get_bits(top_->comp_swap_taken, 0, kRails);
+    for (int r = 0; r < kRails; r++) took_run_[r] = false;
     for (int r = 0; r < kRails; r++) {
       const bool b = (boundary >> r) & 1;
       const bool rdy = (ready >> r) & 1;
@@ -294,6 +310,19 @@ class Tb {
       ready_prev_[r] = rdy;
 
       if (b) on_boundary(r, t, tk);
+    }
+
+    // Pending hand-back fills: a pulse counts for boundaries after its
+    // cycle, a run sample takes it, and a rail that does not run drops it
+    for (int r = 0; r < kRails; r++) {
+      if (!(run_[r] && !prebias_[r])) {
+        fill_pend_[r] = false;
+      } else if (fill_pulse_[r]) {
+        fill_pend_[r] = true;
+        fill_pend_u_[r] = fill_u_[r];
+      } else if (took_run_[r]) {
+        fill_pend_[r] = false;
+      }
     }
 
     // Records
@@ -379,6 +408,9 @@ class Tb {
     x.de_request = comp_de_request(de_[r], down_[r], de_en_[r]);
     x.commit = commit_armed_[r];
     x.swap = swap_taken;
+    took_run_[r] = x.taken.have && x.taken.run;
+    x.fill = fill_pend_[r] && took_run_[r] && !x.taken.start;
+    x.fill_u = fill_pend_u_[r];
     x.bank = swap_taken ? (active_[r] ^ 1) : active_[r];
 
     // Phase counts the effective set may have been scaled for: the count now
@@ -455,7 +487,7 @@ class Tb {
           Hypothesis h;
           h.state = hyp.state;
           h.used = count;
-          h.rec = comp_step(h.state, ctx);
+          h.rec = x.fill ? fill_step(h.state, ctx, x.fill_u) : comp_step(h.state, ctx);
           if (!have_fallback) {
             fallback = h;
             have_fallback = true;
@@ -501,12 +533,35 @@ class Tb {
     records_[r].push_back(chosen);
     rtl_u_[r].push_back(u);
     rtl_run_[r].push_back(run);
+    expect_fill_[r].push_back(x.fill);
+    expect_fill_u_[r].push_back(x.fill_u);
     flag_hi_[r] = chosen.clamp_hi;
     flag_lo_[r] = chosen.clamp_lo;
     flag_check_at_[r] = t + 1;
     if (segment_[r] && chosen.run) {
       segment_[r]->records.push_back({ctx.e, u, !chosen.nonlinear && !ctx.hold});
     }
+  }
+
+  // A sample that takes a hand-back fill starts its integrator from
+  // fill_u << 12 in place of the preset, the kept integrator or I + F, with
+  // the previous clamp flags counting as clear. Leaving diode emulation still
+  // keeps I as I_de. The model's step runs unchanged on a state arranged so
+  // that its ordinary path starts from that value.
+  static CompRecord fill_step(CompState& state, const CompContext& ctx, uint32_t fill_u) {
+    const int64_t before = state.integ;
+    const bool leaving = state.de_prev && !ctx.de_request;
+    const int64_t feed =
+        ctx.de_request ? 0 : (int64_t(ctx.dac & 0x1FFF) - int64_t(state.dac_prev & 0x1FFF)) * kPresetPerCode;
+    state.de_prev = ctx.de_request;
+    state.integ = (int64_t(fill_u) << 12) - feed;
+    state.clamp_hi = state.clamp_lo = false;
+    CompRecord rec = comp_step(state, ctx);
+    if (leaving) {
+      state.integ_de = before;
+      rec.preset = true;
+    }
+    return rec;
   }
 
   VerilatedContext context_;
@@ -518,6 +573,9 @@ class Tb {
   std::vector<Hypothesis> hyps_[kRails];
   std::vector<std::pair<uint64_t, int>> count_seen_[kRails];
   std::deque<std::pair<uint64_t, uint32_t>> ceiling_hist_[kRails];
+  bool fill_pend_[kRails] = {};
+  uint32_t fill_pend_u_[kRails] = {};
+  bool took_run_[kRails] = {};
   bool ready_prev_[kRails] = {};
   uint64_t swap_request_at_[kRails] = {};
   uint64_t flag_check_at_[kRails] = {};
@@ -1111,6 +1169,9 @@ struct PresetStep {
   int64_t inj = 0;
   int stop_at = -1;
   int stop_length = 0;
+  int fill_at = -1;  // nlt_fill pulse this many cycles after the sample arrives
+  uint32_t fill_u = 0;
+  bool hold = false;
 };
 
 static int64_t floor_div_pow2(int64_t value, int shift) {
@@ -1125,8 +1186,8 @@ static constexpr int64_t kAcc40 = int64_t(1) << 39;
 // Integrator and output of a sample with no derivative term and clear clamp
 // flags, straight from the arithmetic of the specification. The upper
 // integrator limit is the lower of INT_MAX and the output's upper clamp.
-static int64_t spec_integrator(const Bank& bank, int64_t start, int64_t e, uint32_t ceiling) {
-  const int64_t i_c = clip(start + bank.ki * e, -kAcc40, kAcc40 - 1);
+static int64_t spec_integrator(const Bank& bank, int64_t start, int64_t e, uint32_t ceiling, bool hold = false) {
+  const int64_t i_c = hold ? start : clip(start + bank.ki * e, -kAcc40, kAcc40 - 1);
   const int64_t u_hi = std::min<int64_t>(bank.u_max, ceiling);
   const int64_t hi = std::min<int64_t>(bank.int_max, u_hi) * 4096;
   return std::min(std::max(i_c, bank.int_min * 4096), hi);
@@ -1146,6 +1207,7 @@ struct PresetFigures {
   unsigned checked = 0;  // records compared with the independent expectation
   unsigned presets = 0;  // samples where the schedule calls for a preset
   unsigned restores = 0; // samples that return to diode emulation
+  unsigned fills = 0;    // samples that started from a hand-back fill
   double worst_start_error = 0;  // largest |u - 4.096 d| of a start with e = 0
   unsigned starts_at_zero = 0;
 };
@@ -1178,7 +1240,12 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
         tb.de_en_[r] = step.de_en;
         tb.ceiling_[r] = step.ceiling;
         tb.inj_[r] = step.inj;
+        tb.hold_[r] = step.hold;
         tb.sample(r, step.e);
+      }
+      if (c == step.fill_at) {
+        tb.fill_pulse_[r] = true;
+        tb.fill_u_[r] = step.fill_u;
       }
       if (step.stop_at >= 0 && c == step.stop_at) tb.run_[r] = false;
       if (step.stop_at >= 0 && c == step.stop_at + step.stop_length) tb.run_[r] = true;
@@ -1187,6 +1254,7 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
     }
   }
   tb.run_[r] = false;
+  tb.hold_[r] = false;
   for (int i = 0; i < 2 * kSamplePeriod; i++) tb.tick();
 
   if (tb.rtl_u_[r].size() < base + steps.size()) {
@@ -1198,6 +1266,10 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
   bool running = false, request_before = false;
   int64_t integ = 0, integ_de = 0;
   uint32_t dac_before = 0;
+  // Fill pending from a pulse well clear of the boundary (the bench's own
+  // tracking also covers pulses near it)
+  bool fill_pending = false;
+  uint32_t fill_value = 0;
   for (size_t k = 0; k < steps.size(); k++) {
     const PresetStep& step = steps[k];
     const size_t idx = base + k;
@@ -1208,6 +1280,7 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
     if (!step.run) {
       if (seen != 0 || seen_run) tb.error(where + "record of a stopped rail has u=" + std::to_string(seen));
       running = false;
+      fill_pending = false;
       continue;
     }
     const bool request = step.de || (step.de_en && !step.down);
@@ -1226,7 +1299,19 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
     if (preset) start = ip;
     else if (restore) start = integ_de;
     else if (!request) start = integ + (int64_t(step.dac) - int64_t(dac_before)) * 16777;
-    if (first || flat_gains) integ = spec_integrator(bank, start, e, step.ceiling);
+    const bool fill = tb.expect_fill_[r][idx];
+    if (first) fill_pending = false;
+    auto near_boundary = [&](size_t j) { return steps[j].fill_at >= 0 && steps[j].fill_at < 6; };
+    const bool clear_of_boundary =
+        !near_boundary(k) && !(k >= 1 && near_boundary(k - 1)) && !(k >= 2 && near_boundary(k - 2));
+    if (clear_of_boundary && (fill != fill_pending || (fill && tb.expect_fill_u_[r][idx] != fill_value)))
+      tb.error(where + "fill taken " + std::to_string(fill) + ", schedule " + std::to_string(fill_pending));
+    if (fill) {
+      start = int64_t(tb.expect_fill_u_[r][idx]) << 12;
+      fig.fills++;
+    }
+    fill_pending = false;
+    if (first || flat_gains) integ = spec_integrator(bank, start, e, step.ceiling, step.hold);
     dac_before = step.dac;
     if (first || flat_gains) {
       const uint32_t expected = spec_output(bank, e, integ, step.ceiling);
@@ -1243,14 +1328,19 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
     running = true;
     request_before = request;
     if (step.stop_at >= 0) running = false;
+    if (step.fill_at >= 0 && (step.stop_at < 0 || step.fill_at < step.stop_at)) {
+      fill_pending = true;
+      fill_value = step.fill_u;
+    }
+    if (step.stop_at >= 0) fill_pending = false;
   }
   return base;
 }
 
 static std::string preset_figures(const PresetFigures& fig) {
   char text[200];
-  std::snprintf(text, sizeof text, "independent_checks=%u presets=%u restores=%u", fig.checked, fig.presets,
-                fig.restores);
+  std::snprintf(text, sizeof text, "independent_checks=%u presets=%u restores=%u fills=%u", fig.checked,
+                fig.presets, fig.restores, fig.fills);
   std::string out = text;
   if (fig.starts_at_zero) {
     std::snprintf(text, sizeof text, " starts_at_zero_error=%u worst_abs_u_minus_4.096d=%.3f", fig.starts_at_zero,
@@ -1621,6 +1711,106 @@ static void test_integrator_ceiling() {
   report("integrator_ceiling", tb, preset_figures(fig));
 }
 
+// Hand-back fill from lvr_nlt: the next run sample starts its integrator
+// from fill_u << 12, held or not, with every bank kind and moving DAC codes
+static void test_fill_handback() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 4; variant++) {
+      PresetStep on;
+      on.dac = 3000;
+      std::vector<PresetStep> steps = steps_of(40, on);
+      steps[0].run = false;
+      for (size_t k = 1; k < steps.size(); k++) {
+        steps[k].e = rand_range(-1200, 1200);
+        steps[k].dac = uint32_t(3000 + (variant == 3 ? 2 * int(k) : 0));
+        if (k % 6 == 2) {
+          steps[k].fill_at = int(rand_range(6, 14));
+          steps[k].fill_u = uint32_t(rand_range(9000, 16000));
+        }
+        // Held through the event, released in the fill's own sample
+        steps[k].hold = variant == 2 && (k % 6 == 0 || k % 6 == 1 || k % 6 == 2);
+      }
+      run_preset_schedule(tb, r, variant == 0 ? flat_bank() : full_bank(), steps, fig);
+    }
+  tb.finish();
+  if (fig.fills == 0) tb.error("no fill was taken");
+  report("fill_handback", tb, preset_figures(fig));
+}
+
+// Fill pulses against the rules around them: before and at the boundary, a
+// second pulse that replaces the first, a start that wins, a stop that drops
+// it, leaving and returning to diode emulation, and clamps after a fill
+static void test_fill_edges() {
+  Tb tb;
+  tb.reset();
+  PresetFigures fig;
+  unsigned near = 0;
+  for (int r = 0; r < kRails; r++)
+    for (int variant = 0; variant < 3; variant++) {
+      Bank bank = variant == 0 ? flat_bank() : full_bank();
+      if (variant == 2) {
+        bank.int_max = 11000;
+        bank.u_max = 11100;
+        bank.ki = rand_range(200, 400);
+        bank.kp = rand_range(1000, 3000);
+      }
+      PresetStep on;
+      on.dac = 3000;
+      on.de_en = true;
+      on.down = true;
+      std::vector<PresetStep> steps = steps_of(44, on);
+      steps[0].run = false;
+      for (size_t k = 1; k < steps.size(); k++) steps[k].e = rand_range(-900, 900);
+      // Pulses near the boundary: the arrival cycle and the cycles after it
+      for (int c = 0; c < 6; c++) {
+        steps[2 + 2 * c].fill_at = c;
+        steps[2 + 2 * c].fill_u = uint32_t(10000 + 500 * c);
+        near++;
+      }
+      // The second of two pulses wins
+      steps[15].fill_at = 8;
+      steps[15].fill_u = 9000;
+      steps[16].fill_at = 0;
+      steps[16].fill_u = 14000;
+      // A fill before a stop is dropped, and the restart is a start
+      steps[19].fill_at = 7;
+      steps[19].fill_u = 15000;
+      steps[19].stop_at = 9;
+      steps[19].stop_length = 4;
+      // A fill meets a start after a stopped sample, and a pulse after the
+      // run level rises waits for the start, which wins
+      steps[22].fill_at = 8;
+      steps[22].fill_u = 15500;
+      steps[23].run = false;
+      steps[23].fill_at = 13;
+      steps[23].fill_u = 16500;
+      // A fill on the return to diode emulation and on leaving it again
+      for (size_t k = 26; k < 32; k++) steps[k].down = false;
+      steps[25].fill_at = 9;
+      steps[25].fill_u = 12500;
+      steps[31].fill_at = 9;
+      steps[31].fill_u = 13500;
+      // Fills above the clamps, and a fill right after a clamped output with
+      // the error still pushing up, where the old clamp flag must not count
+      steps[34].fill_at = 10;
+      steps[34].fill_u = 200000;
+      steps[35].fill_at = 10;
+      steps[35].fill_u = 8000;
+      for (size_t k = 33; k < 37; k++) steps[k].e = 3000;
+      steps[36].fill_at = 10;
+      steps[36].fill_u = 0;
+      steps[38].fill_at = 10;
+      steps[38].fill_u = 262143;
+      run_preset_schedule(tb, r, bank, steps, fig);
+    }
+  tb.finish();
+  if (fig.fills < 8) tb.error("fewer fills taken than the schedule calls for");
+  report("fill_edges", tb, preset_figures(fig) + " pulses_near_boundary=" + std::to_string(near));
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::string trace = "comp_trace.txt";
@@ -1667,6 +1857,11 @@ int main(int argc, char** argv) {
   if (want("return")) test_return_to_de();
   if (want("injection")) test_injection();
   if (want("integrator_ceiling")) test_integrator_ceiling();
+  rng.seed(seed + 40);
+  if (want("fill")) {
+    test_fill_handback();
+    test_fill_edges();
+  }
 
   // Latency summary over every record of every test
   std::printf("  comp_%s_latency: records=%u boundary_wait=%d..%d record_delay=%d swap_ready_latency_max=%" PRIu64

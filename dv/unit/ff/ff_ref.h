@@ -85,4 +85,25 @@ class Filter {
   uint64_t pending_u_ = 0;
 };
 
+// Load line of one rail: I_ll with 16 fraction bits, droop in 1/16 DAC LSB
+class LoadLine {
+ public:
+  static int64_t floor_shift(int64_t x, unsigned k) {
+    const int64_t d = int64_t(1) << k;
+    return x >= 0 ? x / d : -((-x + d - 1) / d);
+  }
+
+  void clear() { acc_ = 0; }
+  void take(int64_t total, unsigned filt) { acc_ += floor_shift(total * 65536 - acc_, filt); }
+  int64_t current() const { return floor_shift(acc_ + 32768, 16); }
+
+  static int64_t droop(int64_t current, unsigned r_ll) {
+    const int64_t d = floor_shift(current * int64_t(r_ll) + 32768, 16);
+    return d < 0 ? 0 : (d > 131071 ? 131071 : d);
+  }
+
+ private:
+  int64_t acc_ = 0;
+};
+
 }  // namespace ffref

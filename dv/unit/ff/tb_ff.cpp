@@ -13,11 +13,12 @@
 namespace {
 
 const int kRails = 2;
-const int kCfgW = 48;
+const int kCfgW = 68;
 const int kRecordLatency = 3;
 const int kVinDelay = 16;
 const int kCommitDelay = 10;
 const unsigned kCeilingDelay = 9;  // a new Vin or DMAX reaches the ceiling within 9 cycles
+const int kDroopDelay = 18 * (kRails + 1);  // a filter change reaches ff_droop within this
 const unsigned kSeed = 1;
 const long kWatchdog = 200000;
 
@@ -27,6 +28,8 @@ struct Cfg {
   unsigned period = 400;
   unsigned dmax = 922;
   unsigned filt = 4;
+  unsigned ll_r = 0;
+  unsigned ll_filt = 4;
 };
 
 struct Expect {
@@ -48,7 +51,10 @@ class Bench {
     step_clock();
     dut_.rst_n = 1;
     dut_.eval();
-    for (int r = 0; r < kRails; r++) filter_[r].reset(bus_[r].filt);
+    for (int r = 0; r < kRails; r++) {
+      filter_[r].reset(bus_[r].filt);
+      act_[r] = bus_[r];
+    }
   }
 
   ~Bench() { dut_.final(); }
@@ -92,6 +98,9 @@ class Bench {
       vin_old_[r] = 0;
       vin_cycle_[r] = -100;
       vin_seen_[r] = false;
+      ll_[r].clear();
+      ll_run_[r] = false;
+      total_[r] = 0;
     }
   }
 
@@ -119,6 +128,18 @@ class Bench {
     fill_value_[rail] = value;
   }
 
+  // Rail total from lvr_isn: the pulse is in this cycle and the value shows
+  // from the next one, when the filter takes it
+  void total(int rail, int64_t value) {
+    dut_.isn_total_valid |= 1u << rail;
+    total_next_[rail] = value;
+    total_pending_[rail] = true;
+  }
+
+  uint64_t droop(int rail) const { return wide_bits(dut_.ff_droop, rail * 18, 18); }
+  int64_t expected_droop(int rail) const { return ffref::LoadLine::droop(ll_[rail].current(), act_[rail].ll_r); }
+  int64_t filtered_current(int rail) const { return ll_[rail].current(); }
+
   // Queue a compensator record for this cycle with the expected on-time
   void record(int rail, unsigned u, bool commit, bool swap, bool run, bool start = false, unsigned preset = 0) {
     dut_.comp_valid = 1;
@@ -134,6 +155,8 @@ class Bench {
     if (cycle_ - last_record_[rail] < 2) fail("bench error: records of one rail in consecutive cycles");
     last_record_[rail] = cycle_;
     if (commit) act_[rail] = bus_[rail];
+    ll_run_next_[rail] = run;
+    ll_hit_[rail] = true;
     const uint64_t uf = filter_[rail].step(u, run, commit, act_[rail].filt, start, preset);
     last_filt_u_ = uf;
     const uint64_t a = expected_ton(rail, uf, vin_code_[rail]);
@@ -158,6 +181,20 @@ class Bench {
       fail(buf);
     }
     step_clock();
+    for (int r = 0; r < kRails; r++) {
+      // Filter step at the edge that ends the cycle after the pulse
+      if (ll_take_[r] && ll_run_[r]) ll_[r].take(total_[r], ll_filt_[r]);
+      if (!ll_run_[r]) ll_[r].clear();
+      ll_take_[r] = false;
+      if (total_pending_[r]) {
+        ll_take_[r] = true;
+        total_[r] = total_next_[r];
+        total_pending_[r] = false;
+      }
+      ll_filt_[r] = act_[r].ll_filt;
+      if (ll_hit_[r]) ll_run_[r] = ll_run_next_[r];
+      ll_hit_[r] = false;
+    }
     for (int r = 0; r < kRails; r++)
       if (fill_pending_[r]) {
         filter_[r].fill(fill_value_[r]);
@@ -222,7 +259,12 @@ class Bench {
       set_bits(base + 24, 11, bus_[r].period);
       set_bits(base + 35, 10, bus_[r].dmax);
       set_bits(base + 45, 3, bus_[r].filt);
+      set_bits(base + 48, 16, bus_[r].ll_r);
+      set_bits(base + 64, 4, bus_[r].ll_filt);
     }
+    uint64_t totals = 0;
+    for (int r = 0; r < kRails; r++) totals |= (uint64_t(total_[r]) & 0xFFFFF) << (20 * r);
+    dut_.isn_total = totals;
   }
 
   void put_u(int rail, unsigned value) {
@@ -244,6 +286,7 @@ class Bench {
     dut_.comp_preset = 0;
     dut_.nlt_fill = 0;
     dut_.nlt_fill_u = 0;
+    dut_.isn_total_valid = 0;
   }
 
   void step_clock() {
@@ -298,6 +341,15 @@ class Bench {
   unsigned fill_value_[kRails] = {0, 0};
   uint64_t last_filt_u_ = 0;
   long last_record_[kRails] = {-10, -10};
+  ffref::LoadLine ll_[kRails];
+  bool ll_run_[kRails] = {false, false};
+  bool ll_run_next_[kRails] = {false, false};
+  bool ll_hit_[kRails] = {false, false};
+  bool ll_take_[kRails] = {false, false};
+  unsigned ll_filt_[kRails] = {4, 4};
+  int64_t total_[kRails] = {0, 0};
+  int64_t total_next_[kRails] = {0, 0};
+  bool total_pending_[kRails] = {false, false};
 };
 
 std::vector<unsigned> u_values(std::mt19937& rng) {
@@ -660,6 +712,134 @@ void test_filter_length_change(Bench& b) {
   b.end();
 }
 
+// Load line: check every rail's droop once the filter has had time to reach
+// ff_droop
+void check_droop(Bench& b, const char* where) {
+  b.ticks(kDroopDelay);
+  for (int r = 0; r < kRails; r++) {
+    const int64_t want = b.expected_droop(r);
+    if (int64_t(b.droop(r)) != want) {
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "%s: rail %d droop %llu, expected %lld (I_ll %lld) at cycle %ld", where, r,
+                    (unsigned long long)b.droop(r), (long long)want, (long long)b.filtered_current(r), b.cycle());
+      b.fail(buf);
+    }
+  }
+}
+
+void commit_load_line(Bench& b, int rail, unsigned r_ll, unsigned filt) {
+  Cfg c = b.active(rail);
+  c.ll_r = r_ll;
+  c.ll_filt = filt;
+  commit(b, rail, c, 100000);
+}
+
+// Bursts of totals, some in consecutive cycles, at several filter shifts
+// and resistances; the droop must match after every burst
+void test_load_line_filter(Bench& b) {
+  b.begin("ff_load_line_filter");
+  const unsigned filts[] = {0, 1, 4, 7, 15};
+  const unsigned resistances[] = {1, 1638, 3000, 40000, 65535};
+  int bursts = 0;
+  for (unsigned f : filts)
+    for (unsigned rl : resistances) {
+      for (int r = 0; r < kRails; r++) commit_load_line(b, r, rl > 60000 ? rl - 7 * r : rl + 7 * r, (f + r) & 15);
+      for (int burst = 0; burst < 6; burst++) {
+        const int64_t level = int64_t(b.draw() % 120000) - 8000;
+        for (int i = 0; i < 24; i++) {
+          const int r = b.draw() % kRails;
+          b.total(r, level + int64_t(b.draw() % 4000) - 2000);
+          if (b.draw() % 3) b.tick();
+          else b.ticks(1 + b.draw() % 20);
+        }
+        check_droop(b, "burst");
+        bursts++;
+      }
+      // A steady total is reached exactly
+      for (int i = 0; i < 400; i++) {
+        b.total(i % kRails, 51200 + 100 * (i % kRails));
+        b.tick();
+      }
+      check_droop(b, "steady");
+    }
+  b.end();
+  std::printf("ff_load_line_filter: %d bursts, droop checked %d cycles after the last total\n", bursts,
+              kDroopDelay);
+}
+
+// R_LL = 0 is exactly no droop, a negative filtered current gives none, and
+// a large one saturates at the top of the 18-bit signed range
+void test_load_line_limits(Bench& b) {
+  b.begin("ff_load_line_limits");
+  for (int r = 0; r < kRails; r++) commit_load_line(b, r, 0, 0);
+  for (int64_t t : {int64_t(524287), int64_t(-524288), int64_t(80307), int64_t(1)}) {
+    for (int r = 0; r < kRails; r++) b.total(r, t), b.tick();
+    check_droop(b, "R_LL zero");
+    for (int r = 0; r < kRails; r++)
+      if (b.droop(r) != 0) b.fail("droop with R_LL = 0");
+  }
+  for (int r = 0; r < kRails; r++) commit_load_line(b, r, 65535, 0);
+  for (int64_t t : {int64_t(524287), int64_t(-524288), int64_t(-1), int64_t(130000), int64_t(131073)}) {
+    for (int r = 0; r < kRails; r++) b.total(r, t), b.tick();
+    check_droop(b, "limits");
+  }
+  b.end();
+}
+
+// A record that did not run clears the filter, and it stays at zero until a
+// run record; a start builds up again from zero
+void test_load_line_run(Bench& b) {
+  b.begin("ff_load_line_run");
+  for (int r = 0; r < kRails; r++) commit_load_line(b, r, 1638, 3);
+  for (int i = 0; i < 64; i++) b.total(i % kRails, 70000), b.tick();
+  check_droop(b, "running");
+  b.record(0, 0, false, false, false);
+  b.ticks(2);
+  for (int i = 0; i < 16; i++) b.total(0, 70000), b.ticks(2);
+  check_droop(b, "stopped");
+  if (b.droop(0) != 0) b.fail("droop of a stopped rail");
+  b.record(0, 30000, false, false, true, true, 30000);
+  b.ticks(2);
+  for (int i = 0; i < 5; i++) b.total(0, 70000), b.ticks(3);
+  check_droop(b, "restarted");
+  b.end();
+}
+
+// New load-line fields on the bus take effect only with the commit record
+void test_load_line_commit(Bench& b) {
+  b.begin("ff_load_line_commit");
+  for (int r = 0; r < kRails; r++) commit_load_line(b, r, 2000, 2);
+  for (int i = 0; i < 64; i++) b.total(i % kRails, 40000 + 1000 * (i % kRails)), b.tick();
+  check_droop(b, "before");
+  Cfg c = b.active(0);
+  c.ll_r = 9000;
+  c.ll_filt = 9;
+  b.set_cfg(0, c);
+  check_droop(b, "bus only");
+  b.record(0, 100000, true, false, true);
+  b.ticks(2);
+  check_droop(b, "committed");
+  for (int i = 0; i < 8; i++) b.total(0, 90000), b.ticks(2);
+  check_droop(b, "new shift");
+  b.end();
+}
+
+// The design review's case: 313.7 A at 0.1 mOhm (R_LL 1638) is 31.37 mV
+void test_load_line_review(Bench& b) {
+  b.begin("ff_load_line_review");
+  const int64_t total = 80307;  // 313.7 A in 3.90625 mA steps
+  for (int r = 0; r < kRails; r++) commit_load_line(b, r, 1638, 4);
+  for (int i = 0; i < 600; i++) b.total(i % kRails, total), b.tick();
+  check_droop(b, "review");
+  const int64_t expected = (total * 1638 + 32768) >> 16;
+  for (int r = 0; r < kRails; r++)
+    if (int64_t(b.droop(r)) != expected) b.fail("review case droop differs from (I x R_LL + 2^15) >> 16");
+  b.end();
+  std::printf("ff_load_line_review: droop %llu / 16 DAC LSB = %.4f mV, %.4f mV past a 0.5 mV step\n",
+              (unsigned long long)b.droop(0), b.droop(0) * 0.015625,
+              b.droop(0) * 0.015625 - 0.5 * int(b.droop(0) * 0.015625 / 0.5));
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -678,5 +858,10 @@ int main(int argc, char** argv) {
   test_filter_start(bench);
   test_filter_fill_port(bench);
   test_filter_length_change(bench);
+  test_load_line_filter(bench);
+  test_load_line_limits(bench);
+  test_load_line_run(bench);
+  test_load_line_commit(bench);
+  test_load_line_review(bench);
   return 0;
 }

@@ -571,6 +571,11 @@ Phase manager (lvr_phm)
 
 .. include:: spec/phm.rst
 
+Nonlinear transient response (lvr_nlt)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. include:: spec/nlt.rst
+
 Reference generator (lvr_ref)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -614,15 +619,36 @@ offending sample to pins off or low                     at most 8, plus the
 An assertion in the lvr_comp checker enforces the 24-cycle bound for every
 sample of both rails.
 
-Rules for units of a later release
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Transient response, phase count and load line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The load line and the nonlinear transient response (lvr_nlt) are not in
-this release. Their signals into the units above, ``ff_droop`` and
-``nlt_hold``, are zero (see Unit interfaces). lvr_bal and lvr_comp already
-take ``nlt_hold``, and the rule below binds lvr_nlt when it lands: on an
-undershoot it adds every phase mapped to the rail at once and holds the
-integrator and the balance loop through ``nlt_hold``.
+Three mechanisms work beside the linear loop of a rail, and all three are
+off at reset. lvr_nlt watches every calibrated error sample. On an
+undershoot it raises ``nlt_overlap``, which lets every active phase of the
+rail fire at once within its guard and its ``nlt_cap``, and it pulses
+``nlt_fast_add``, which makes lvr_phm activate every enabled phase of the
+rail in the next cycle with no ramp-in. On an overshoot it raises
+``nlt_blank`` instead, and no phase of the rail rises until the blank ends.
+Through an event of either kind ``nlt_hold`` holds lvr_comp's integrator
+and lvr_bal's trims. An event that ends normally pulses ``nlt_fill`` with
+the hand-back command in ``nlt_fill_u``. lvr_comp presets its integrator
+from it and lvr_ff fills its command filter with it, so the loop resumes
+from the command the new load needs rather than from the one it had before
+the step.
+
+Protection always wins. When ``prot_run`` falls or ``prot_shutdown`` or
+``prot_hold_low`` rises, an event ends in that cycle without a fill, and
+lvr_pwm's shutdown and hold-low rules act as they would without lvr_nlt.
+An event never starts while the rail is not ON, holds a pre-bias, is in
+soft-start or moves its reference (``ref_slew`` or ``ref_down``).
+
+The automatic phase count adds and sheds one phase at a time from the
+filtered rail total, and a fast add overrides it. lvr_pwm keeps the
+periods of an enabled phase running while it is shed (``phm_track``), so a
+fast add only changes which phases may switch. The load line lowers the
+rail's target by ``ff_droop``, which lvr_ff computes from the filtered
+total, and lvr_ref subtracts it before its rounding with hysteresis, so the
+DAC code moves as it would for a trim.
 
 Register map
 ------------
@@ -668,6 +694,24 @@ read-only                                                   strobe
 PH_ISN_CAL written while the phase's samples flow           a sample uses the
                                                             word of the cycle it
                                                             enters lvr_isn
+write to NLT_STATUS, or access to offsets 0x24 to 0x3F of   PSLVERR, read data
+a transient block                                           zero, no effect
+access to 0x340 to 0x37F in the small build                 PSLVERR, read data
+                                                            zero, no effect
+NLT_EVENT cleared in the cycle an event starts              set wins, the event
+                                                            count restarts at
+                                                            one
+transient event running when protection shuts the rail      the event ends at
+down or holds it low                                        once without a fill,
+                                                            protection acts
+fast add in the cycle of an ordinary add or shed            the fast add wins,
+                                                            every enabled phase
+                                                            is active next cycle
+commit of NLT, LL or PHM fields while an event runs         applies at the
+                                                            boundary as any
+                                                            commit; lvr_nlt and
+                                                            lvr_phm state what
+                                                            the event does
 ==========================================================  ===================
 
 Invariants

@@ -13,8 +13,8 @@ W1C     each bit is cleared by writing 1 to it; writing 0 has no effect
 CMD     writing 1 to a bit starts an action; reads return zero
 ======  =======================================================================
 
-An address that is not listed is unmapped. Rail blocks exist for rails 0 to
-R-1, bank blocks for rails 0 to R-1, gain-table entries for 0 to N-1, and
+An address that is not listed is unmapped. Rail blocks, rail transient
+blocks and bank blocks exist for rails 0 to R-1, gain-table entries for 0 to N-1, and
 phase blocks and phase configuration blocks for phases 0 to N-1. Every other
 address in those ranges is unmapped. The telemetry windows are the exception
 (see Telemetry windows), because lvr_tel decides which of their addresses
@@ -137,8 +137,9 @@ offset   name          type  reset      fields
 0x90     STATUS        W1C   0          [6:0] fault classes, [8] EFE_SAT, [9]
                                         EFE_OUTLIER, [10] COMP_OVERRUN, [11]
                                         STALE, [12] ISN_UNEXP, [13]
-                                        ISN_OVERRUN, [14] ISN_TEMP
-0x94     IRQ_MASK      RW    0          [14:0] interrupt enables for STATUS
+                                        ISN_OVERRUN, [14] ISN_TEMP, [15]
+                                        NLT_EVENT, [16] PHM_FAST
+0x94     IRQ_MASK      RW    0          [16:0] interrupt enables for STATUS
 0x98     FIRST_FAULT   RO    0          [6:0] classes of the first faulting
                                         cycle
 0x9C     REF_STATUS    RO    0          [12:0] DAC code now
@@ -171,7 +172,7 @@ switching permitted (sequencer running, pre-bias clear and command not
 stale), [15] on-time command stale.
 
 STATUS[6:0] shows lvr_prot's fault class bits, and writing 1 to one of them
-sends lvr_prot a clear for that class. The event bits [14:8] are kept in
+sends lvr_prot a clear for that class. The event bits [16:8] are kept in
 lvr_reg and set as follows:
 
 ============  ================================================================
@@ -188,13 +189,16 @@ ISN_UNEXP     a current sample for a phase of the rail that did not pulse
 ISN_OVERRUN   a current sample of the rail that lvr_isn could not take
 ISN_TEMP      a sample of the rail compensated with no valid temperature, or
               with one out of range
+NLT_EVENT     the start of a transient event of the rail (overlap or blank);
+              the event count in NLT_STATUS increments too
+PHM_FAST      a fast add of every enabled phase of the rail
 ============  ================================================================
 
 The three ISN events come from one-cycle pulses of lvr_isn, whose
 specification says exactly when each one fires.
 
 Clearing COMP_OVERRUN or EFE_OUTLIER in STATUS also clears its count in
-COUNTS. When an event meets the clear of its bit in one cycle, the bit stays
+COUNTS, and clearing NLT_EVENT clears the event count in NLT_STATUS. When an event meets the clear of its bit in one cycle, the bit stays
 set and its count restarts at one. LAST_U holds the u of the rail's latest
 compensator record with the run bit set, and LAST_TON the on-time of its
 latest on-time record with the run bit set. BANK_CTRL.SWAP has no effect if a
@@ -202,6 +206,61 @@ swap is pending in the cycle of its access phase. Clearing a fault class bit cle
 count. FIRST_FAULT is loaded in the first cycle in which any class fires
 while it is zero, and returns to zero when every fault class bit of STATUS
 is clear.
+
+Rail transient registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rail r's transient block is at 0x300 + 0x40 r and holds the settings of the
+nonlinear transient response (lvr_nlt), the load line (lvr_ff) and the
+automatic phase count (lvr_phm). The small build has one rail, so only
+0x300 to 0x323 are mapped there. Every setting is off at reset (NLT_CTRL.EN,
+LL_CTRL.R and PHM_AUTO.EN are zero), so a rail behaves as in the previous
+release until software turns them on.
+
+=======  ============  ====  ==========  =======================================
+offset   name          type  reset       fields
+=======  ============  ====  ==========  =======================================
+0x00     NLT_CTRL      SH    0x64004     [0] EN; [3:1] K, slope distance in
+                                         samples; [15:8] MAX_DUR, longest event
+                                         in samples; [23:16] EXIT, exit band in
+                                         ADC codes
+0x04     NLT_UNDER     SH    0x140028    [8:0] MAG, undershoot threshold in ADC
+                                         codes (40 is 20 mV); [24:16] SLOPE,
+                                         threshold of e[n] - e[n-K], ADC codes
+0x08     NLT_OVER      SH    0x140028    as NLT_UNDER, for overshoot
+0x0C     NLT_RPATH     SH    0x800       [15:0] path resistance for the
+                                         hand-back command, 2^-16 x 15.625 mOhm
+                                         (0x800 is 0.488 mOhm)
+0x10     LL_CTRL       SH    0x40000     [15:0] R_LL, load-line resistance,
+                                         2^-16 x 4 mOhm (1638 is 0.1 mOhm, 0
+                                         turns the load line off); [19:16]
+                                         FILT, load-line filter shift
+0x14     PHM_AUTO      SH    0x4010010   [0] EN; [8:4] MIN phase count; [16:12]
+                                         MAX phase count; [31:20] DWELL, 256
+                                         cycles
+0x18     PHM_THR       SH    0x14001E00  [15:0] ADD, per phase, current LSB
+                                         (0x1E00 is 30 A); [31:16] SHED, per
+                                         phase (0x1400 is 20 A)
+0x1C     PHM_CAP       SH    0x63000     [15:0] CAP, per phase, current LSB
+                                         (0x3000 is 48 A); [19:16] FILT,
+                                         phase-manager filter shift
+0x20     NLT_STATUS    RO    0           [1:0] event now: 0 none, 1 overlap, 2
+                                         blank; [15:8] events since NLT_EVENT
+                                         was last cleared (saturating); [20:16]
+                                         active phase count
+=======  ============  ====  ==========  =======================================
+
+K, MAX_DUR, MIN and MAX act as 1 when they are 0. The shadows of this block
+are committed by the COMMIT register of the rail's own block, together with
+its other shadows and at the same sample boundary, so one COMMIT moves the
+whole set. A unit never sees a half-written group of transient settings.
+
+NLT_STATUS is live. Its event field is the rail's ``nlt_overlap`` and
+``nlt_blank`` in the cycle of the read (blank wins if both were ever high),
+and its phase count is ``phm_count``. The event count follows the same rule
+as COUNTS, so an event that meets a clear of NLT_EVENT restarts it at one.
+A write to NLT_STATUS is refused, and so is an access to offsets 0x24 to
+0x3F of the block.
 
 Coefficient banks
 ~~~~~~~~~~~~~~~~~

@@ -23,6 +23,8 @@ ref_ss_done, ref_stop_done        R, R    lvr_ref        soft-start reached the 
                                                          zero (levels)
 ref_abs_check                     R       lvr_ref        the DAC sits at PROT_OV_ABS and samples now measure
                                                          against it
+ref_slew                          R       lvr_ref        the reference moves towards a new target in REG
+                                                         (commanded slew, margin or trim change)
 comp_boundary                     R       lvr_comp       the rail's sample boundary (pulse)
 comp_swap_ready                   R       lvr_comp       the other bank's effective set is prepared
 comp_swap_taken                   R       lvr_comp       pulse in the boundary that took a swap
@@ -41,6 +43,8 @@ ff_commit, ff_swap, ff_run        20,1,                  flags and run bit passe
                                   1,1
 ff_ceiling                        R*18    lvr_ff         duty ceiling in u LSB
 ff_vin, ff_vin_valid              R*12,R  lvr_ff         latest Vin code per rail and its update pulse
+ff_droop                          R*18    lvr_ff         load-line droop, 1/16 DAC LSB, never negative;
+                                                         lvr_ref subtracts it before rounding
 phm_active                        N       lvr_phm        phase is switching (ramping phases included)
 phm_count                         R*5     lvr_phm        active phase count per rail
 phm_offset                        N*11    lvr_phm        interleave offset from the rail's period start
@@ -57,6 +61,22 @@ pwm_strobe_de                     N       lvr_pwm        per phase, the pulse of
                                                          diode emulation; updated and held the same way
 phm_respace                       R       lvr_phm        some active phase of the rail has an offset that
                                                          differs from its target (level)
+phm_track                         N       lvr_phm        phase enabled in PHASE_EN on a running rail;
+                                                         lvr_pwm keeps its period starts and offset
+                                                         running while phm_active is low
+phm_fast                          R       lvr_phm        pulse: every enabled phase of the rail became
+                                                         active at once (STATUS.PHM_FAST)
+nlt_overlap, nlt_blank            R, R    lvr_nlt        the rail is in an overlap or a blanking event
+                                                         (registered)
+nlt_hold                          R       lvr_nlt        integrator hold and balance freeze, high through
+                                                         an event and low in the nlt_fill cycle
+nlt_fast_add                      R       lvr_nlt        pulse at the start of an undershoot event
+nlt_event                         R       lvr_nlt        pulse at the start of any event
+                                                         (STATUS.NLT_EVENT)
+nlt_fill, nlt_fill_u              R,R*18  lvr_nlt        pulse at hand-back (never at an abort by
+                                                         protection) and the hand-back command, u LSB
+nlt_cap                           N*16    lvr_nlt        per phase, overlap on-time cap, 1/32 cycle,
+                                                         saturating at 65535
 prot_state                        R*3     lvr_prot       rail sequencer state
 prot_start                        R       lvr_prot       start pulse (enable, hiccup or retry)
 prot_run                          R       lvr_prot       sequencer in SOFTSTART, ON or SOFTSTOP
@@ -96,7 +116,8 @@ tel_irq                           1       lvr_tel        level: an unmasked tele
 reg_cfg_ref, reg_cfg_efe,         R*W     lvr_reg        committed configuration per unit
 reg_cfg_ff, reg_cfg_pwm,
 reg_cfg_phm, reg_cfg_prot,
-reg_cfg_isn, reg_cfg_bal
+reg_cfg_isn, reg_cfg_bal,
+reg_cfg_nlt
 reg_isn_cal, reg_ph_ind           N*21,   lvr_reg        PH_ISN_CAL (offset at [p*21 +: 10], gain at
                                   N*10                   [p*21+10 +: 11]) and PH_IND, live
 reg_bank                          2R*148  lvr_reg        bank storage, fixed part
@@ -114,18 +135,10 @@ reg_tel_wr, reg_tel_wdata         1, 32   lvr_reg        write strobe in the acc
                                                          data
 ================================  ======  =============  ====================================================
 
-Signals of units that belong to a later release are driven with zero in
-``lvr_top``:
-
-================  ======  =============  ======================================
-signal            width   future source  meaning
-================  ======  =============  ======================================
-ff_droop          R*18    lvr_ff         load-line droop, 1/16 DAC LSB
-nlt_hold          R       lvr_nlt        integrator hold
-nlt_fill,         R,      lvr_nlt        fill of lvr_ff's command filter at
-nlt_fill_u        R*18                   handback, tied to zero at lvr_ff's
-                                         instance
-================  ======  =============  ======================================
+The transient block's settings reach the units in three buses:
+``reg_cfg_nlt`` (new), and the load-line and automatic phase-count fields
+at the top of ``reg_cfg_ff`` and ``reg_cfg_phm``. A net whose driving unit
+is not yet connected is driven with zero in ``lvr_top``.
 
 Each unit has the parameters NUM_RAILS and NUM_PHASES (lvr_ref has RAIL
 instead and is instantiated once per rail), the ports ``clk`` and ``rst_n``,
@@ -139,17 +152,24 @@ lvr_ref    efe_valid, efe_rail, efe_err, efe_sat, reg_cfg_ref (the rail's
            slice), prot_state (slice), prot_start (bit), ff_droop (slice)
 lvr_comp   efe_valid, efe_rail, efe_err, reg_bank, reg_bank_gs,
            reg_active_bank, reg_swap_pending, reg_commit_armed, phm_count,
-           nlt_hold, ff_ceiling, prot_run, ref_prebias, ref_dac, ref_de,
-           ref_down, reg_cfg_pwm, tel_inj
+           nlt_hold, nlt_fill, nlt_fill_u, ff_ceiling, prot_run,
+           ref_prebias, ref_dac, ref_de, ref_down, reg_cfg_pwm, tel_inj
 lvr_ff     vadc_ok, vadc_data, vadc_chan, comp_valid, comp_rail, comp_u,
            comp_commit, comp_swap, comp_run, comp_start, comp_preset,
-           nlt_fill, nlt_fill_u, reg_cfg_ff
+           nlt_fill, nlt_fill_u, isn_total, isn_total_valid, reg_cfg_ff
 lvr_pwm    ff_valid, ff_rail, ff_ton, ff_commit, ff_run, reg_cfg_pwm,
            reg_phase_map, bal_trim, phm_active, phm_offset, phm_ramping,
-           phm_ramp_scale, ref_de, ref_down, ref_prebias, prot_run,
-           prot_shutdown, prot_hold_low, prot_phase_fault, prot_oc_cut
+           phm_ramp_scale, phm_track, nlt_overlap, nlt_blank, nlt_cap,
+           ref_de, ref_down, ref_prebias, prot_run, prot_shutdown,
+           prot_hold_low, prot_phase_fault, prot_oc_cut
 lvr_phm    reg_phase_map, reg_phase_en, reg_cfg_phm, pwm_period,
-           pwm_period_start, prot_run
+           pwm_period_start, prot_run, prot_state, isn_total,
+           isn_total_valid, nlt_fast_add
+lvr_nlt    efe_valid, efe_rail, efe_err, efe_sat, ref_dac, ref_state,
+           ref_slew, ref_down, ref_prebias, prot_state, prot_run,
+           prot_shutdown, prot_hold_low, reg_cfg_nlt, reg_cfg_prot (for the
+           phase overcurrent limit), reg_phase_map, reg_ph_ind, isn_phase_i,
+           isn_total, ff_vin, ff_vin_valid
 lvr_prot   efe_valid, efe_rail, efe_err, efe_sat, ref_dac, ref_prebias,
            ref_abs_check, ref_ss_done, ref_stop_done, ff_vin, ff_vin_valid,
            tadc_ok, tadc_data, tadc_chan, reg_phase_map, reg_cfg_prot,
@@ -173,7 +193,8 @@ lvr_reg    the APB ports, and every status signal of the table above that
            iadc_chan, tadc_ok, tadc_data, tadc_chan and cvt_drop; from
            lvr_isn it takes isn_valid, isn_phase and isn_mid for
            PH_CURRENT[31:16], and tel_rdata, tel_map, tel_wable and tel_irq
-           from lvr_tel
+           from lvr_tel; nlt_overlap, nlt_blank, nlt_event, phm_fast and
+           phm_count feed STATUS and NLT_STATUS
 =========  ====================================================================
 
 lvr_ff carries PWM_MAX_DUTY in its own configuration bus (field DMAX), so it

@@ -239,8 +239,8 @@ both rails have a sample waiting, the older arrival goes first. At the boundary 
 * the effective coefficient set and its bank index,
 * the active phase count, the integrator hold (``nlt_hold``), the duty
   ceiling (``ff_ceiling``), the injection (``tel_inj``), the DAC code
-  (``ref_dac``), the diode-emulation request and the run state, all as they
-  are in the boundary cycle,
+  (``ref_dac``), the diode-emulation request, the run state and the pending
+  hand-back fill, all as they are in the boundary cycle,
 * the commit flag (the rail's COMMIT armed) and the swap flag (the rail's
   swap ready).
 
@@ -339,11 +339,13 @@ set (Kp', Ki', Kd', p', limits):
    sample after a start or the rail has just left diode emulation, the kept
    integrator ``I_de`` when the rail has just returned to diode emulation
    (see Return to diode emulation below), and otherwise ``I + F`` with the
-   slew feed-forward F (see Slew feed-forward below). The integrator holds
+   slew feed-forward F (see Slew feed-forward below). A pending hand-back
+   fill replaces all three except the start preset (see Hand-back fill
+   below). The integrator holds
    (``I_c = I0``) when the hold input is set, or the previous output was
    clamped high and ``q > 0``, or it was clamped low and ``q < 0``.
-   Otherwise ``I_c = sat_40(I0 + q)``. After a preset or a return the clamp
-   flags of the previous output count as clear.
+   Otherwise ``I_c = sat_40(I0 + q)``. After a preset, a return or a fill
+   the clamp flags of the previous output count as clear.
 6. ``I_hi = min(INT_MAX, u_hi) * 4096`` with ``u_hi`` of step 9, and
    ``I_new = min(max(I_c, INT_MIN * 4096), I_hi)``. When the limits cross,
    I_new is I_hi.
@@ -429,6 +431,28 @@ down-slew at 10 mV/us moves the DAC code by 1.6 codes per sample on
 average, so each sample takes about 27,000 accumulator units (6.6 u LSB)
 off I.
 
+**Hand-back fill.** When lvr_nlt ends a transient event it hands the rail
+back with the command that the load after the step needs, so the integrator
+does not have to wind up from the command it held through the event. A
+pulse of ``nlt_fill[r]`` in cycle C makes ``nlt_fill_u[r*18 +: 18]`` (u
+LSB) the rail's pending fill, and a later pulse replaces the value. The
+first run sample of the rail whose boundary comes after C takes it and
+starts from ``I0 = nlt_fill_u << 12``, in place of the preset on leaving
+diode emulation, the kept integrator ``I_de`` or ``I + F``. F is not added
+to a fill, and the clamps of step 6 apply to it as to a preset. A pulse in
+the boundary cycle itself is left for the next sample.
+
+A start wins over a fill. The first run sample after a start presets from
+its DAC code, and a rail that does not run (``prot_run`` low or
+``ref_prebias`` high) in some cycle drops its pending fill in that cycle.
+Everything else about the fill sample follows the usual rules: it sets
+d_prev to its DAC code, and when it leaves diode emulation, I_de still
+takes the integrator from before the fill. lvr_nlt keeps ``nlt_hold`` low
+in the pulse cycle. If a new event raises the hold again before the
+boundary, the sample holds at the fill value (``I_c = I0``). For example, a
+fill of 13107 (0.8 V of command) gives ``I0 = 53,686,272``, and with
+``e = 0`` and a zero derivative state the sample's u is 13107.
+
 **Anti-windup.** Step 5 stops integration in the direction of a clamped
 output, and step 6 keeps the integrator itself at or below the output's
 upper clamp. The second part matters when the ceiling falls under the
@@ -511,9 +535,9 @@ like the period and the enable, so it changes exactly with the record that
 carries the commit flag (run or not). At reset the history holds zeros and
 the first run record of a rail, which is always a start record, fills it.
 
-The **fill port** (``nlt_fill``, ``nlt_fill_u``) is for the nonlinear
-transient response's handback, which is not built in this release, so
-``lvr_top`` ties it to zero. A pulse of ``nlt_fill[r]`` in cycle C makes
+The **fill port** (``nlt_fill``, ``nlt_fill_u``) is driven by lvr_nlt at
+the hand-back of a transient event, with the same pulse that presets
+lvr_comp's integrator. A pulse of ``nlt_fill[r]`` in cycle C makes
 ``nlt_fill_u[r*18 +: 18]`` the pending fill of rail r. A later pulse
 replaces the value. The first run record of rail r that reaches lvr_ff
 after cycle C takes it. A record in cycle C itself does not.
@@ -559,7 +583,42 @@ of them per cycle, and it forms the ceiling as
 ``(v * (DMAX * 5243)) >> 16``, which is the same number.
 Before the first Vin sample of a rail, R is zero.
 
-The load line is not built in this release. lvr_ref's droop input is zero.
+**Load line.** The load line lowers a rail's reference in proportion to its
+output current (adaptive voltage positioning), so the output sits low at
+heavy load and has room to rise on a load release. lvr_ff filters the rail
+total from lvr_isn and multiplies it by the committed resistance R_LL
+(LL_CTRL, 2^-16 x 4 mOhm per LSB) into ``ff_droop``, which lvr_ref
+subtracts from its DAC value before the rounding with hysteresis (see the
+reference generator). R_LL = 0, the reset value, gives a droop of exactly
+zero.
+
+The filter state ``a`` of rail r is a signed 36-bit value, the current in
+units of 2^-16 of the current LSB (3.90625 mA), 0 after reset. With
+``k = LL_CTRL.FILT`` and x the rail's ``isn_total``:
+
+* in the cycle after each pulse of ``isn_total_valid[r]``, when x shows the
+  new total, ``a = a + (((x << 16) - a) >>> k)``, which is exact,
+* while the rail's latest compensator record did not run (its run bit was
+  0), ``a`` is held at zero from the cycle after that record, and totals
+  are not taken, so the load line starts from zero at every start and
+  gives no droop while the rail is off,
+* ``I_ll = (a + 2^15) >>> 16``. We round here because the filter settles
+  onto a steady total exactly when it comes from above but up to
+  2^k - 1 units below it when it comes from below.
+
+The droop is ``max(0, (I_ll * R_LL + 2^15) >>> 16)``, limited to 131071,
+in 1/16 DAC LSB (15.625 uV). For example, 313.7 A (x = 80307) at R_LL =
+1638 (0.1 mOhm) gives 2007, 31.36 mV. One shift-add multiplier serves the
+rails in turn. It takes a snapshot of I_ll and R_LL of rail 0 in the first
+cycle after reset and of the next rail every 18 cycles after that, in rail
+order, and writes that rail's ``ff_droop`` 17 cycles after its snapshot,
+visible from the cycle after. So a change of the filter reaches
+``ff_droop`` within 18 (R + 1) cycles (36 on the small build, 54 on the
+large build). R_LL and FILT are committed values of lvr_ff, taken
+with the record that carries the commit flag like the period and the filter
+length. A shift of k gives the filter a time constant of about 2^k total
+updates; with the reset value 4 and six phases at 1 MHz that is about 2.7
+us.
 
 PWM and the pulse guard (lvr_pwm)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

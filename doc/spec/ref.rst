@@ -54,8 +54,9 @@ high in REG and STOP.
 event. ``ref_ss_done`` and ``ref_stop_done`` are decoded from the state and
 ramp registers, so they change at the same time. ``ref_down`` is a register
 loaded in every cycle with "state is STOP, or state is REG and (ramp >
-target or the down hold is set)", so it follows one cycle later. For a sample with ``efe_valid`` in
-cycle T:
+target or the down hold is set)", so it follows one cycle later, and
+``ref_slew`` the same way from the slew hold (see Slew flag). For a sample
+with ``efe_valid`` in cycle T:
 
 ==============================================  ===========
 what                                            cycle
@@ -90,17 +91,54 @@ the output still away from it. For example, after a down-slew from 1.0 V to
 0.8 V the hold ends at the first sample after the ramp's last step whose
 error is within 1 mV.
 
+**Slew flag.** lvr_nlt must not take the reference's own motion for a
+load step, so ``ref_slew`` tells it when the reference is moving or has
+just moved. It is a register loaded in every cycle with "state is REG and
+(ramp differs from target or the slew hold is set)". The slew hold is a
+register of lvr_ref with a settle count:
+
+* it is set, and the count cleared, in every cycle in which the state is
+  REG and the ramp differs from the target, in every cycle in which the
+  state is REG and the committed TRIM differs from its value in the cycle
+  before, and in the cycle in which the state enters REG,
+* each sample that steps the state in REG with ramp = target (before the
+  step) while the hold is set counts one,
+* it is cleared by such a sample with ``efe_sat`` low and
+  ``-32 <= efe_err <= 32`` (the band of the down hold), or by the 64th
+  such sample since it was last set, whichever comes first,
+* it is cleared in every cycle in which the state is not REG and by the
+  sequencer events. Setting wins over clearing in the same cycle.
+
+So a commanded slew, a margin change (which moves the target), a trim
+change (which steps the DAC code without a ramp) and the end of soft-start
+all raise ``ref_slew``, and it falls two cycles after the first sample at
+the target that finds the output within 1 mV, or after at most 64 samples
+(2.56 us). The droop moves neither the ramp nor the target, so a change of
+the load line never raises ``ref_slew``. For example, an up-slew from 0.75
+V to 0.80 V at a SLEW of 256 (one DAC LSB per sample) keeps ``ref_slew``
+high for the 200 samples of the ramp and then until the output has caught
+up.
+
 **Output.** The value sent to the DAC, in 1/16 DAC LSB, is
 ``x = (ramp >> 4) + TRIM - droop``, limited to 0 and 8191 x 16. TRIM is the
-signed 12-bit REF_TRIM field and droop is ``ff_droop``, a signed 18-bit value
-in 1/16 DAC LSB. The load line comes with current sensing, so droop is zero
-in this release, but it is subtracted as written. After a sample in RAMP,
+signed 12-bit REF_TRIM field and droop is ``ff_droop``, the load line's
+signed 18-bit value in 1/16 DAC LSB (zero while LL_CTRL.R_LL is zero).
+After a sample in RAMP,
 REG or STOP, the DAC code changes only when ``|x - 16 code| > 8 + H`` and
 then becomes ``(x + 8) >> 4``, where H is the REF_TRIM hysteresis limited
 to 7. So a value that settles keeps its code, and a ramp that stops on a
 code lands on it exactly. For example, with H = 2 and code 3000, x may
 wander from 47990 to 48010 without a change, and x = 48011 gives code 3001.
 Samples in IDLE and HOLD leave the code alone.
+
+The droop is rounded together with the ramp and the trim, so the error
+path never sees the part of it that falls between two DAC codes. For
+example, at a setpoint of 3000 (0.75 V), trim 0 and the reset hysteresis
+of 4, a droop of 2007 (313.7 A at 0.1 mOhm, 31.36 mV, so 0.36 mV past a
+0.5 mV step) gives x = 45993 and the code 2875, which is 7/16 LSB (0.11 mV)
+above x and inside the 0.125 mV of DAC rounding. The code then holds while
+the droop stays within 1988 to 2012, which is 0.78 A of current noise up
+or 3 A down.
 
 Two events move the DAC without a sample. ``prot_start`` sets it to
 PROT_OV_ABS in the next cycle, and entering IDLE sets it to 0 in the next

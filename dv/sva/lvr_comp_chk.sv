@@ -380,11 +380,11 @@ module lvr_comp_chk #(
   logic [17:0] expect_fill_u;
 
   always_comb begin
-    expect_fill = 1'b0;
+    expect_fill   = 1'b0;
     expect_fill_u = '0;
     for (int rail = 0; rail < NUM_RAILS; rail++) begin
       if (comp_boundary[rail]) begin
-        expect_fill = fill_pend[rail] && !fresh[rail];
+        expect_fill   = fill_pend[rail] && !fresh[rail];
         expect_fill_u = fill_pend_u[rail];
       end
     end

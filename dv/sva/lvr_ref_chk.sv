@@ -14,6 +14,7 @@ module lvr_ref_chk #(
     input logic        ref_prebias,
     input logic        ref_de,
     input logic        ref_down,
+    input logic        ref_slew,
     input logic        ref_ss_done,
     input logic        ref_stop_done,
     input logic        ref_abs_check
@@ -97,6 +98,14 @@ module lvr_ref_chk #(
   ) |-> sample_hist[0] || start_q || seq_event_q)
   else $error("reference state changed with no sample or sequencer event");
 
+  // The slew flag follows the state one cycle late, like ref_down
+  a_slew_only_in_reg :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_slew |-> $past(ref_state) == REG)
+  else $error("ref_slew high outside REG");
+
+  c_slew :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_slew && ref_state == REG);
+
   c_park :
   cover property (@(posedge clk) disable iff (!rst_n) ref_abs_check);
   c_down :
@@ -121,6 +130,7 @@ bind lvr_ref lvr_ref_chk #(
     .ref_prebias  (ref_prebias),
     .ref_de       (ref_de),
     .ref_down     (ref_down),
+    .ref_slew     (ref_slew),
     .ref_ss_done  (ref_ss_done),
     .ref_stop_done(ref_stop_done),
     .ref_abs_check(ref_abs_check)

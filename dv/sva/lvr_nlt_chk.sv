@@ -1,0 +1,257 @@
+// Nonlinear transient response checks
+module lvr_nlt_chk #(
+    parameter int NUM_RAILS  = 1,
+    parameter int NUM_PHASES = 6
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     efe_valid,
+    input logic [              1:0] efe_rail,
+    input logic [ NUM_RAILS*13-1:0] ref_dac,
+    input logic [  NUM_RAILS*3-1:0] ref_state,
+    input logic [    NUM_RAILS-1:0] ref_slew,
+    input logic [    NUM_RAILS-1:0] ref_down,
+    input logic [    NUM_RAILS-1:0] ref_prebias,
+    input logic [  NUM_RAILS*3-1:0] prot_state,
+    input logic [    NUM_RAILS-1:0] prot_run,
+    input logic [    NUM_RAILS-1:0] prot_shutdown,
+    input logic [    NUM_RAILS-1:0] prot_hold_low,
+    input logic [ NUM_RAILS*72-1:0] reg_cfg_nlt,
+    input logic [NUM_RAILS*190-1:0] reg_cfg_prot,
+    input logic [   NUM_PHASES-1:0] reg_phase_map,
+    input logic [NUM_PHASES*10-1:0] reg_ph_ind,
+    input logic [NUM_PHASES*16-1:0] isn_phase_i,
+    input logic [ NUM_RAILS*12-1:0] ff_vin,
+    input logic [    NUM_RAILS-1:0] nlt_overlap,
+    input logic [    NUM_RAILS-1:0] nlt_blank,
+    input logic [    NUM_RAILS-1:0] nlt_hold,
+    input logic [    NUM_RAILS-1:0] nlt_fast_add,
+    input logic [    NUM_RAILS-1:0] nlt_event,
+    input logic [    NUM_RAILS-1:0] nlt_fill,
+    input logic [NUM_PHASES*16-1:0] nlt_cap
+);
+
+  localparam int CFG_W = 72;
+  localparam int K_LSB = 1;
+  localparam int PROT_W = 190;
+  localparam int OC_LSB = 135;
+  localparam int OC_W = 15;
+  localparam int RAIL_ON = 2;
+  localparam int REF_REG = 3;
+  localparam int SETTLE = 16;
+  localparam int CAP_DELAY = 15;
+  localparam longint CAP_OPEN = 65535;
+
+  // Start conditions and the quiet count, rebuilt from the ports
+  logic [NUM_RAILS-1:0] steady;
+  logic [NUM_RAILS-1:0] abort;
+  logic [NUM_RAILS-1:0] sample;
+  logic [NUM_RAILS-1:0][4:0] quiet;
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    wire en = reg_cfg_nlt[r*CFG_W];
+    wire [2:0] k_field = reg_cfg_nlt[r*CFG_W+K_LSB+:3];
+    wire [4:0] k = (k_field == 3'd0) ? 5'd1 : {2'b0, k_field};
+
+    assign sample[r] = efe_valid && efe_rail == r;
+    assign abort[r] = !en || !prot_run[r] || prot_state[r*3+:3] != RAIL_ON ||
+        prot_shutdown[r] || prot_hold_low[r];
+    assign steady[r] = !abort[r] && ref_state[r*3+:3] == REF_REG && !ref_prebias[r] &&
+        !ref_slew[r] && !ref_down[r];
+
+    // The unit moves the count in the cycle of the sample that starts or
+    // ends an event; we see the outcome one cycle later and follow then,
+    // which is exact because samples of a rail are never in adjacent cycles
+    logic steady_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quiet[r] <= '0;
+        steady_q <= 1'b0;
+      end else begin
+        steady_q <= steady[r];
+        if (!steady[r]) quiet[r] <= '0;
+        else if (nlt_event[r]) quiet[r] <= '0;
+        else if (nlt_fill[r]) quiet[r] <= steady_q ? 5'(SETTLE - 1) - k : '0;
+        else if (sample[r] && !nlt_hold[r] && quiet[r] != SETTLE) quiet[r] <= quiet[r] + 1'b1;
+      end
+    end
+
+    // Overlap and blank exclude each other, and the hold is exactly an event
+    assert property (@(posedge clk) disable iff (!rst_n) !(nlt_overlap[r] && nlt_blank[r]))
+    else $error("rail %0d: overlap and blank together", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nlt_hold[r] == (nlt_overlap[r] || nlt_blank[r]))
+    else $error("rail %0d: hold %0b differs from the event state", r, nlt_hold[r]);
+
+    // An event starts on a sample of its rail, with the start conditions met
+    // and 16 quiet samples counted
+    assert property (@(posedge clk) disable iff (!rst_n) nlt_event[r] |-> $past(
+        sample[r]
+    ) && $past(
+        steady[r]
+    ) && $past(
+        !nlt_hold[r]
+    ) && $past(
+        quiet[r]
+    ) == SETTLE && nlt_hold[r])
+    else $error("rail %0d: event started against the start conditions", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(nlt_hold[r]) |-> nlt_event[r])
+    else $error("rail %0d: hold rose without an event pulse", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nlt_fast_add[r] |-> nlt_event[r] && nlt_overlap[r])
+    else $error("rail %0d: fast add outside the start of an overlap", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nlt_event[r] && nlt_overlap[r] |-> nlt_fast_add[r])
+    else $error("rail %0d: overlap started without a fast add", r);
+
+    // A fill only ends an event, on a sample, and never after an abort
+    assert property (@(posedge clk) disable iff (!rst_n) nlt_fill[r] |-> $past(
+        nlt_hold[r]
+    ) && !nlt_hold[r] && $past(
+        sample[r]
+    ) && !$past(
+        abort[r]
+    ))
+    else $error("rail %0d: fill outside an event end", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        nlt_hold[r]
+    ) && !$past(
+        abort[r]
+    ) |-> nlt_fill[r])
+    else $error("rail %0d: event ended without a fill or an abort", r);
+
+    // Protection wins at once
+    assert property (@(posedge clk) disable iff (!rst_n) $past(abort[r]) |-> !nlt_hold[r])
+    else $error("rail %0d: event runs through an abort", r);
+
+    // The state moves only on a sample of the rail, or at an abort
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        nlt_hold[r]
+    ) || $changed(
+        nlt_overlap[r]
+    ) |-> $past(
+        sample[r]
+    ) || $past(
+        abort[r]
+    ))
+    else $error("rail %0d: event state changed between samples", r);
+  end
+
+  // Cap of each phase against its exact value, from the inputs of the cycle
+  // the pointer named the phase 15 cycles earlier
+  typedef struct packed {
+    logic        valid;
+    logic [4:0]  phase;
+    logic [1:0]  kind;
+    logic [33:0] num;
+    logic [17:0] volt;
+  } cap_case_t;
+
+  localparam logic [1:0] CASE_FULL = 2'd0;
+  localparam logic [1:0] CASE_OPEN = 2'd1;
+  localparam logic [1:0] CASE_CAP = 2'd2;
+
+  int pointer;
+  cap_case_t cap_pipe[CAP_DELAY];
+  cap_case_t cap_now;
+
+  always_comb begin
+    int rail;
+    longint lim, cur, ind, volt;
+    rail = (NUM_RAILS > 1) ? int'(reg_phase_map[pointer]) : 0;
+    lim = longint'(reg_cfg_prot[rail*PROT_W+OC_LSB+:OC_W]);
+    cur = longint'($signed(isn_phase_i[pointer*16+:16]));
+    ind = longint'(reg_ph_ind[pointer*10+:10]);
+    volt = 20 * longint'(ff_vin[rail*12+:12]) - longint'(ref_dac[rail*13+:13]);
+    cap_now = '0;
+    cap_now.valid = 1'b1;
+    cap_now.phase = 5'(pointer);
+    if (lim - cur <= 0) cap_now.kind = CASE_FULL;
+    else if (volt <= 0 || ind == 0) cap_now.kind = CASE_OPEN;
+    else begin
+      cap_now.kind = CASE_CAP;
+      cap_now.num  = 34'((lim - cur) * ind * 200);
+      cap_now.volt = 18'(volt);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer <= 0;
+      for (int s = 0; s < CAP_DELAY; s++) cap_pipe[s] <= '0;
+    end else begin
+      pointer <= (pointer == NUM_PHASES - 1) ? 0 : pointer + 1;
+      cap_pipe[0] <= cap_now;
+      for (int s = 1; s < CAP_DELAY; s++) cap_pipe[s] <= cap_pipe[s-1];
+    end
+  end
+
+  // The pipe's last entry is the case whose cap shows in this cycle
+  cap_case_t cap_due;
+  logic [15:0] cap_seen;
+  longint cap_value, cap_num, cap_volt;
+
+  assign cap_due   = cap_pipe[CAP_DELAY-1];
+  assign cap_seen  = nlt_cap[cap_due.phase*16+:16];
+  assign cap_value = longint'(cap_seen);
+  assign cap_num   = longint'(cap_due.num);
+  assign cap_volt  = longint'(cap_due.volt);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_due.valid && cap_due.kind == CASE_FULL |-> cap_seen == '0)
+  else $error("phase %0d: cap %0d not zero at the current limit", cap_due.phase, cap_seen);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_due.valid && cap_due.kind == CASE_OPEN |-> cap_value == CAP_OPEN)
+  else
+    $error("phase %0d: cap %0d not open without a voltage or inductance", cap_due.phase, cap_seen);
+
+  // Never above the exact value; below it by at most 0.06 % and one unit
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_due.valid && cap_due.kind == CASE_CAP |-> cap_value * cap_volt <= cap_num)
+  else $error("phase %0d: cap %0d above the exact value", cap_due.phase, cap_seen);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_due.valid && cap_due.kind == CASE_CAP |->
+      cap_value == CAP_OPEN || (cap_value + 1) * cap_volt * 10000 > cap_num * 9994)
+  else $error("phase %0d: cap %0d below the bound", cap_due.phase, cap_seen);
+
+endmodule
+
+bind lvr_nlt lvr_nlt_chk #(
+    .NUM_RAILS (NUM_RAILS),
+    .NUM_PHASES(NUM_PHASES)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .efe_valid    (efe_valid),
+    .efe_rail     (efe_rail),
+    .ref_dac      (ref_dac),
+    .ref_state    (ref_state),
+    .ref_slew     (ref_slew),
+    .ref_down     (ref_down),
+    .ref_prebias  (ref_prebias),
+    .prot_state   (prot_state),
+    .prot_run     (prot_run),
+    .prot_shutdown(prot_shutdown),
+    .prot_hold_low(prot_hold_low),
+    .reg_cfg_nlt  (reg_cfg_nlt),
+    .reg_cfg_prot (reg_cfg_prot),
+    .reg_phase_map(reg_phase_map),
+    .reg_ph_ind   (reg_ph_ind),
+    .isn_phase_i  (isn_phase_i),
+    .ff_vin       (ff_vin),
+    .nlt_overlap  (nlt_overlap),
+    .nlt_blank    (nlt_blank),
+    .nlt_hold     (nlt_hold),
+    .nlt_fast_add (nlt_fast_add),
+    .nlt_event    (nlt_event),
+    .nlt_fill     (nlt_fill),
+    .nlt_cap      (nlt_cap)
+);

@@ -203,7 +203,7 @@ module lvr_bal #(
   reg [LVR_ICNT_W-1:0] bal_sel_count;
   reg [LVR_CBAL_W-1:0] bal_sel_cfg;
   reg [ISUM_ALL_W-1:0] bal_sel_isum;
-  reg [RECIP_W-1:0] bal_recip;
+  wire [RECIP_W-1:0] bal_recip;
   wire [R*ISUM_ALL_W-1:0] bal_rail_isum;
   integer q;
 
@@ -223,27 +223,10 @@ module lvr_bal #(
   end
 
   // Reciprocal of the count, round(2^16 / n)
-  always @(*) begin
-    case (bal_sel_count)
-      5'd1: bal_recip = 17'd65536;
-      5'd2: bal_recip = 17'd32768;
-      5'd3: bal_recip = 17'd21845;
-      5'd4: bal_recip = 17'd16384;
-      5'd5: bal_recip = 17'd13107;
-      5'd6: bal_recip = 17'd10923;
-      5'd7: bal_recip = 17'd9362;
-      5'd8: bal_recip = 17'd8192;
-      5'd9: bal_recip = 17'd7282;
-      5'd10: bal_recip = 17'd6554;
-      5'd11: bal_recip = 17'd5958;
-      5'd12: bal_recip = 17'd5461;
-      5'd13: bal_recip = 17'd5041;
-      5'd14: bal_recip = 17'd4681;
-      5'd15: bal_recip = 17'd4369;
-      5'd16: bal_recip = 17'd4096;
-      default: bal_recip = {RECIP_W{1'b0}};
-    endcase
-  end
+  lvr_recip_tab u_recip (
+      .count(bal_sel_count),
+      .recip(bal_recip)
+  );
 
   // EN acts in the decision cycle, not here
   wire bal_unused_en = bal_sel_cfg[LVR_CBAL_EN];

@@ -1,11 +1,12 @@
 `default_nettype none
 
-// Phase manager. It keeps each phase's active and ramp-in state, counts the
-// active phases per rail and spaces the enabled phases evenly over the
-// period. Targets change only with the enabled set, the map or a period, so
-// one sweep recomputes them then, a phase per cycle, and a phase joins a
+// Phase manager. It keeps each phase's tracked, active and ramp-in state,
+// counts the active phases per rail and spaces the wanted phases evenly over
+// the period. Targets change only with the wanted set, the map or a period,
+// so one sweep recomputes them then, a phase per cycle, and a phase joins a
 // running rail once the targets count it. A single step unit visits the
-// phases in turn and moves each active one towards its target once a period.
+// phases in turn and moves each active one towards its target once a period,
+// and lvr_phm_auto decides the automatic adds, sheds and fast adds.
 module lvr_phm #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -18,12 +19,18 @@ module lvr_phm #(
     pwm_period,
     pwm_period_start,
     prot_run,
+    prot_state,
+    isn_total,
+    isn_total_valid,
+    nlt_fast_add,
     phm_active,
     phm_count,
     phm_offset,
     phm_ramping,
     phm_ramp_scale,
-    phm_respace
+    phm_respace,
+    phm_track,
+    phm_fast
 );
 
   // Shared include files define more names than one unit uses
@@ -31,6 +38,7 @@ module lvr_phm #(
   /* verilator lint_off WIDTHEXPAND */
   `include "lvr_params.vh"
   `include "lvr_cfg.vh"
+  `include "lvr_states.vh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDPARAM */
 
@@ -63,12 +71,18 @@ module lvr_phm #(
   input wire [R*LVR_PER_W-1:0] pwm_period;
   input wire [R-1:0] pwm_period_start;
   input wire [R-1:0] prot_run;
+  input wire [R*LVR_RAIL_ST_W-1:0] prot_state;
+  input wire [R*LVR_ITOT_W-1:0] isn_total;
+  input wire [R-1:0] isn_total_valid;
+  input wire [R-1:0] nlt_fast_add;
   output reg [N-1:0] phm_active;
   output reg [R*LVR_CNT_W-1:0] phm_count;
   output reg [N*LVR_PER_W-1:0] phm_offset;
   output reg [N-1:0] phm_ramping;
   output reg [N*LVR_RAMP_W-1:0] phm_ramp_scale;
   output reg [R-1:0] phm_respace;
+  output reg [N-1:0] phm_track;
+  output wire [R-1:0] phm_fast;
 
   // Rail of each phase
   wire [N-1:0] phm_rail;
@@ -99,9 +113,23 @@ module lvr_phm #(
     end
   end
 
-  // Active set and ramp-in. A phase joins a running rail only once the
-  // targets in use were computed with it enabled.
+  // Automatic count requests and the phases they pick
+  wire [R-1:0] auto_add;
+  wire [R-1:0] auto_shed;
+  wire [R-1:0] auto_fast;
+  reg [N-1:0] phm_add_pick;
+  reg [N-1:0] phm_shed_pick;
+  reg [R*LVR_CNT_W-1:0] phm_tracked;
+  reg [R-1:0] phm_spare;
+  reg [R-1:0] phm_pending;
+  reg [N-1:0] phm_want;
+
+  // Tracked and active sets and ramp-in. A phase is tracked on a running
+  // rail once the targets in use were computed with it enabled, and it joins
+  // the active set once they were computed with it wanted.
   reg [N-1:0] phm_counted;
+  reg [N-1:0] phm_seen;
+  wire [N-1:0] phm_track_next;
   wire [N-1:0] phm_active_next;
   wire [N-1:0] phm_join;
   reg [N*RAMP_CNT_W-1:0] phm_ramp_cnt;
@@ -117,25 +145,39 @@ module lvr_phm #(
       wire [RAMP_CNT_W-1:0] phm_cnt = phm_ramp_cnt[p*RAMP_CNT_W+:RAMP_CNT_W];
       wire [LVR_RAMP_W-1:0] phm_scale = phm_ramp_scale[p*LVR_RAMP_W+:LVR_RAMP_W];
       wire                  phm_tick;
+      wire                  phm_auto = reg_cfg_phm[phm_sel*LVR_CPHM_W+LVR_CPHM_AUTO_EN];
+      wire                  phm_fast_now = auto_fast[phm_sel];
+      wire                  phm_gate = !phm_auto || phm_want[p];
 
       // Ramp length in periods over 16 steps, at least one period a step
       assign phm_rlen_hi = reg_cfg_phm[phm_sel*LVR_CPHM_W+LVR_CPHM_RLEN+LVR_RLEN_W-RAMP_CNT_W+:RAMP_CNT_W];
       assign phm_interval = (phm_rlen_hi == {RAMP_CNT_W{1'b0}}) ?
                             {{(RAMP_CNT_W - 1) {1'b0}}, 1'b1} : phm_rlen_hi;
-      assign phm_active_next[p] = phm_run && reg_phase_en[p] &&
-          (phm_active[p] || phm_started || phm_counted[p]);
-      assign phm_join[p] = phm_active_next[p] && !phm_started && !phm_active[p];
+      assign phm_track_next[p] = phm_run && reg_phase_en[p] &&
+          (phm_track[p] || phm_started || phm_seen[p]);
+      assign phm_active_next[p] = phm_track_next[p] && !phm_shed_pick[p] &&
+          (phm_active[p] || phm_started || phm_fast_now || (phm_counted[p] && phm_gate));
+      assign phm_join[p] = phm_active_next[p] && !phm_started && !phm_active[p] && !phm_fast_now;
       assign phm_tick = pwm_period_start[phm_sel] && (phm_cnt + 1'b1 >= {1'b0, phm_interval});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          phm_track[p] <= 1'b0;
+          phm_want[p] <= 1'b0;
           phm_active[p] <= 1'b0;
           phm_ramping[p] <= 1'b0;
           phm_ramp_scale[p*LVR_RAMP_W+:LVR_RAMP_W] <= SCALE_FULL;
           phm_ramp_cnt[p*RAMP_CNT_W+:RAMP_CNT_W] <= {RAMP_CNT_W{1'b0}};
         end else begin
+          phm_track[p]  <= phm_track_next[p];
           phm_active[p] <= phm_active_next[p];
-          if (!phm_active_next[p]) begin
+          if (!phm_run || !phm_auto) begin
+            phm_want[p] <= reg_phase_en[p];
+          end else begin
+            phm_want[p] <= reg_phase_en[p] && !phm_shed_pick[p] &&
+                (phm_want[p] || phm_fast_now || phm_add_pick[p]);
+          end
+          if (!phm_active_next[p] || phm_fast_now) begin
             phm_ramping[p] <= 1'b0;
             phm_ramp_scale[p*LVR_RAMP_W+:LVR_RAMP_W] <= SCALE_FULL;
             phm_ramp_cnt[p*RAMP_CNT_W+:RAMP_CNT_W] <= {RAMP_CNT_W{1'b0}};
@@ -181,8 +223,67 @@ module lvr_phm #(
     end
   endgenerate
 
-  // Sweep inputs: the enabled set, the map and the periods. Any change
-  // restarts the sweep from the new values.
+  // Rail status for the automatic count, and the phase each request picks:
+  // the lowest tracked phase that is neither active nor wanted for an add,
+  // the highest active phase for a shed
+  always @(*) begin : b_pick
+    integer k;
+    integer q;
+    reg found_add;
+    reg found_shed;
+    phm_tracked = {R * LVR_CNT_W{1'b0}};
+    phm_spare = {R{1'b0}};
+    phm_pending = {R{1'b0}};
+    phm_add_pick = {N{1'b0}};
+    phm_shed_pick = {N{1'b0}};
+    for (k = 0; k < R; k = k + 1) begin
+      found_add  = 1'b0;
+      found_shed = 1'b0;
+      for (q = 0; q < N; q = q + 1) begin
+        if (phm_rail[q] == k[0]) begin
+          phm_tracked[k*LVR_CNT_W+:LVR_CNT_W] = phm_tracked[k*LVR_CNT_W+:LVR_CNT_W] +
+              {{(LVR_CNT_W - 1) {1'b0}}, phm_track[q]};
+          if (phm_track[q] && (!phm_active[q] || phm_ramping[q])) phm_spare[k] = 1'b1;
+          if (phm_track[q] && phm_want[q] && !phm_active[q]) phm_pending[k] = 1'b1;
+          if (phm_track[q] && !phm_active[q] && !phm_want[q] && !found_add) begin
+            phm_add_pick[q] = auto_add[k];
+            found_add = 1'b1;
+          end
+        end
+      end
+      for (q = N - 1; q >= 0; q = q - 1) begin
+        if (phm_rail[q] == k[0] && phm_active[q] && !found_shed) begin
+          phm_shed_pick[q] = auto_shed[k];
+          found_shed = 1'b1;
+        end
+      end
+    end
+  end
+
+  lvr_phm_auto #(
+      .NUM_RAILS(NUM_RAILS)
+  ) u_auto (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_cfg_phm    (reg_cfg_phm),
+      .isn_total      (isn_total),
+      .isn_total_valid(isn_total_valid),
+      .nlt_fast_add   (nlt_fast_add),
+      .prot_state     (prot_state),
+      .prot_run       (prot_run),
+      .phm_count      (phm_count),
+      .phm_tracked    (phm_tracked),
+      .phm_spare      (phm_spare),
+      .phm_pending    (phm_pending),
+      .auto_add       (auto_add),
+      .auto_shed      (auto_shed),
+      .auto_fast      (auto_fast),
+      .phm_fast       (phm_fast)
+  );
+
+  // Sweep inputs: the enabled and wanted sets, the map and the periods. Any
+  // change restarts the sweep from the new values.
+  reg [N-1:0] phm_snap_want;
   reg [N-1:0] phm_snap_en;
   reg [N-1:0] phm_snap_rail;
   reg [R*LVR_PER_W-1:0] phm_snap_per;
@@ -191,11 +292,12 @@ module lvr_phm #(
   reg [SWEEP_W-1:0] phm_sweep_cnt;
 
   wire phm_change = phm_sweep_pend || (phm_enabled_q != phm_snap_en) ||
-      (phm_rail != phm_snap_rail) || (pwm_period != phm_snap_per);
+      (phm_want != phm_snap_want) || (phm_rail != phm_snap_rail) || (pwm_period != phm_snap_per);
   wire phm_sweep_done = phm_sweep_busy && (phm_sweep_cnt == SWEEP_LAST) && !phm_change;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      phm_snap_want <= {N{1'b0}};
       phm_snap_en <= {N{1'b0}};
       phm_snap_rail <= {N{1'b0}};
       phm_snap_per <= {R * LVR_PER_W{1'b0}};
@@ -203,6 +305,7 @@ module lvr_phm #(
       phm_sweep_pend <= 1'b1;
       phm_sweep_cnt <= {SWEEP_W{1'b0}};
     end else begin
+      phm_snap_want <= phm_want;
       phm_snap_en <= phm_enabled_q;
       phm_snap_rail <= phm_rail;
       phm_snap_per <= pwm_period;
@@ -217,44 +320,27 @@ module lvr_phm #(
     end
   end
 
-  // Sweep step 0: reciprocal of each rail's enabled count, round(2^16 / n)
+  // Sweep step 0: reciprocal of each rail's wanted count, round(2^16 / n)
   reg [R*RECIP_W-1:0] phm_recip;
 
   generate
     for (r = 0; r < R; r = r + 1) begin : g_recip
-      reg [LVR_CNT_W-1:0] phm_enabled_sum;
-      reg [RECIP_W-1:0] phm_rcp_next;
+      reg [LVR_CNT_W-1:0] phm_wanted_sum;
+      wire [RECIP_W-1:0] phm_rcp_next;
       integer q;
 
       always @(*) begin
-        phm_enabled_sum = {LVR_CNT_W{1'b0}};
+        phm_wanted_sum = {LVR_CNT_W{1'b0}};
         for (q = 0; q < N; q = q + 1) begin
-          phm_enabled_sum = phm_enabled_sum +
-              {{(LVR_CNT_W - 1) {1'b0}}, phm_snap_en[q] && (phm_snap_rail[q] == r)};
+          phm_wanted_sum = phm_wanted_sum +
+              {{(LVR_CNT_W - 1) {1'b0}}, phm_snap_want[q] && (phm_snap_rail[q] == r)};
         end
       end
 
-      always @(*) begin
-        case (phm_enabled_sum)
-          5'd1: phm_rcp_next = 17'd65536;
-          5'd2: phm_rcp_next = 17'd32768;
-          5'd3: phm_rcp_next = 17'd21845;
-          5'd4: phm_rcp_next = 17'd16384;
-          5'd5: phm_rcp_next = 17'd13107;
-          5'd6: phm_rcp_next = 17'd10923;
-          5'd7: phm_rcp_next = 17'd9362;
-          5'd8: phm_rcp_next = 17'd8192;
-          5'd9: phm_rcp_next = 17'd7282;
-          5'd10: phm_rcp_next = 17'd6554;
-          5'd11: phm_rcp_next = 17'd5958;
-          5'd12: phm_rcp_next = 17'd5461;
-          5'd13: phm_rcp_next = 17'd5041;
-          5'd14: phm_rcp_next = 17'd4681;
-          5'd15: phm_rcp_next = 17'd4369;
-          5'd16: phm_rcp_next = 17'd4096;
-          default: phm_rcp_next = {RECIP_W{1'b0}};
-        endcase
-      end
+      lvr_recip_tab u_recip (
+          .count(phm_wanted_sum),
+          .recip(phm_rcp_next)
+      );
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -297,7 +383,7 @@ module lvr_phm #(
   endgenerate
 
   // Sweep steps 3 to N + 2: phase q = step - 3 takes its rail's running sum
-  // of P / n, and the sum grows by P / n if q is enabled
+  // of P / n, and the sum grows by P / n if q is wanted
   reg [R*BASE_W-1:0] phm_acc;
   reg [N*LVR_PER_W-1:0] phm_shadow;
   reg [N*LVR_PER_W-1:0] phm_target;
@@ -321,7 +407,7 @@ module lvr_phm #(
     for (q = 0; q < N; q = q + 1) begin
       phm_sweep_hit[q] = phm_sweeping && (phm_sweep_phase == q[SWEEP_W-1:0]);
       if (phm_sweep_hit[q]) begin
-        phm_sweep_en   = phm_snap_en[q];
+        phm_sweep_en   = phm_snap_want[q];
         phm_sweep_rail = phm_snap_rail[q];
       end
     end
@@ -336,6 +422,7 @@ module lvr_phm #(
       phm_shadow <= {N * LVR_PER_W{1'b0}};
       phm_target <= {N * LVR_PER_W{1'b0}};
       phm_counted <= {N{1'b0}};
+      phm_seen <= {N{1'b0}};
     end else begin
       if (phm_sweep_busy && phm_sweep_cnt == SWEEP_BASE) begin
         phm_acc <= {R * BASE_W{1'b0}};
@@ -349,13 +436,18 @@ module lvr_phm #(
               phm_slot : phm_shadow[q*LVR_PER_W+:LVR_PER_W];
         end
       end
-      if (phm_sweep_done) phm_counted <= phm_snap_en;
+      if (phm_sweep_done) begin
+        phm_counted <= phm_snap_want;
+        phm_seen <= phm_snap_en;
+      end
     end
   end
 
-  // Offsets: a phase takes its target as it becomes active. An active phase
-  // steps towards its target once per rail period, and one step unit serves
-  // every phase in turn, because a step is needed only by the next wrap.
+  // Offsets: a phase takes its target as it becomes tracked. An active phase
+  // that the targets count steps towards its target once per rail period,
+  // and one step unit serves every phase in turn, because a step is needed
+  // only by the next wrap. A tracked phase that is not active holds its
+  // offset, so lvr_pwm can keep its periods running.
   reg [PTR_W-1:0] phm_visit;
   reg [N-1:0] phm_due;
   reg [N-1:0] phm_apart;
@@ -419,14 +511,14 @@ module lvr_phm #(
       assign phm_due_now[p] = phm_due[p] || pwm_period_start[phm_rail[p]];
 
       always @(*) begin
-        if (!phm_active[p]) begin
-          phm_new = phm_active_next[p] ? phm_tgt_p : {LVR_PER_W{1'b0}};
-        end else if (phm_visit_hit[p] && phm_due_now[p]) begin
+        if (!phm_track[p]) begin
+          phm_new = phm_track_next[p] ? phm_tgt_p : {LVR_PER_W{1'b0}};
+        end else if (phm_active[p] && phm_counted[p] && phm_visit_hit[p] && phm_due_now[p]) begin
           phm_new = phm_moved;
         end else begin
           phm_new = phm_off_p;
         end
-        phm_apart[p] = phm_active[p] && (phm_off_p != phm_tgt_p);
+        phm_apart[p] = phm_active[p] && phm_counted[p] && (phm_off_p != phm_tgt_p);
       end
 
       always @(posedge clk or negedge rst_n) begin

@@ -320,10 +320,6 @@ module lvr_top #(
   wire [      NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
   wire [   NUM_PHASES*LVR_CAP_W-1:0] nlt_cap;
 
-  // Not yet driven
-  assign phm_track = {NUM_PHASES{1'b0}};
-  assign phm_fast = {NUM_RAILS{1'b0}};
-
   // Nets without a reader yet; isn_de is the mode of the sampled pulse,
   // which no unit takes
   wire unused_ok;
@@ -627,12 +623,18 @@ module lvr_top #(
       .pwm_period      (pwm_period),
       .pwm_period_start(pwm_period_start),
       .prot_run        (prot_run),
+      .prot_state      (prot_state),
+      .isn_total       (isn_total),
+      .isn_total_valid (isn_total_valid),
+      .nlt_fast_add    (nlt_fast_add),
       .phm_active      (phm_active),
       .phm_count       (phm_count),
       .phm_offset      (phm_offset),
       .phm_ramping     (phm_ramping),
       .phm_ramp_scale  (phm_ramp_scale),
-      .phm_respace     (phm_respace)
+      .phm_respace     (phm_respace),
+      .phm_track       (phm_track),
+      .phm_fast        (phm_fast)
   );
 
   // Nonlinear transient response

@@ -34,6 +34,28 @@ bool running_state(int s) { return s == 1 || s == 2 || s == 3; }
 
 }  // namespace
 
+void TransientTap::install() {
+    if (installed_) return;
+    next_ = g_transient_sink;
+    g_transient_sink = this;
+    installed_ = true;
+}
+
+TransientTap::~TransientTap() {
+    if (installed_ && g_transient_sink == this) g_transient_sink = next_;
+}
+
+void TransientTap::on_transient_rail(int r, const TransientRailLevels& l) {
+    seen = true;
+    rail[r] = l;
+    if (next_) next_->on_transient_rail(r, l);
+}
+
+void TransientTap::on_transient_phase(int p, const TransientPhaseLevels& l) {
+    phase[p] = l;
+    if (next_) next_->on_transient_phase(p, l);
+}
+
 Harness::Harness(uint32_t seed) : context_(new VerilatedContext), top_(new Vtop(context_.get())) {
     plant.configure(kRails, kPhases);
     eadc.configure(kRails, seed);
@@ -77,6 +99,9 @@ void Harness::clear_pulse_records() {
         pulses[p].clear();
         phase_starts[p].clear();
     }
+    rises_checked = 0;
+    falls_checked = 0;
+    duty_windows_checked = 0;
 }
 
 uint64_t Harness::total_pulses() const {
@@ -170,6 +195,8 @@ void Harness::step() {
     sample_pre_edge();
 
     plant.advance(static_cast<double>((cycle + 1) * kCycleFs) * kFsToS, events_);
+    if (record_output)
+        for (int r = 0; r < kRails; ++r) output_trace[r].push_back(static_cast<float>(plant.rails[r].output));
 
     g_monitor_cycle = cycle;
     top_->clk = 1;
@@ -207,6 +234,7 @@ void Harness::after_edge() {
                 rise_fs_[p] = t;
                 rise_cycle_[p] = cycle;
                 last_rise_[phase_rail[p]] = cycle;
+                ++rises_checked;
                 if (have_fall_[p] &&
                     t - last_fall_fs_[p] < static_cast<int64_t>(limits.min_off) * kFineFs)
                     violation("phase " + std::to_string(p) + " off time " +
@@ -218,6 +246,7 @@ void Harness::after_edge() {
                 }
             } else if (!high && high_[p]) {
                 int64_t on = t - rise_fs_[p];
+                ++falls_checked;
                 if (on < static_cast<int64_t>(limits.min_on) * kFineFs)
                     violation("phase " + std::to_string(p) + " on time " +
                               std::to_string(on / 1000) + " ps");
@@ -344,6 +373,7 @@ void Harness::check_duty_windows() {
             int64_t on = 0;
             for (size_t j = k; j < list.size() && list[j].rise_fs < hi; ++j)
                 on += std::min(hi, list[j].fall_fs) - std::max(lo, list[j].rise_fs);
+            ++duty_windows_checked;
             if (on > limit)
                 violation("phase " + std::to_string(p) + " on " + std::to_string(on / 1000) +
                           " ps in a period of " + std::to_string(length) + " cycles");

@@ -50,6 +50,23 @@ struct GuardLimits {
     uint32_t max_duty = 922;
 };
 
+// Keeps the transient levels of the latest edge and passes every call on to
+// the sink that was installed before it
+class TransientTap : public TransientSink {
+public:
+    TransientRailLevels rail[LVR_NUM_RAILS];
+    TransientPhaseLevels phase[LVR_NUM_PHASES];
+    bool seen = false;
+    void install();
+    ~TransientTap() override;
+    void on_transient_rail(int r, const TransientRailLevels& l) override;
+    void on_transient_phase(int p, const TransientPhaseLevels& l) override;
+
+private:
+    TransientSink* next_ = nullptr;
+    bool installed_ = false;
+};
+
 class Harness : public MonitorSink {
 public:
     explicit Harness(uint32_t seed);
@@ -117,6 +134,16 @@ public:
     std::vector<uint64_t> phase_starts[kPhases];
     std::vector<std::string> violations;
     uint64_t rises_blocked = 0;   // rises on a phase that may not start
+    // how many edges and duty windows the pin checks judged
+    uint64_t rises_checked = 0;
+    uint64_t falls_checked = 0;
+    uint64_t duty_windows_checked = 0;
+    // transient response levels after the latest edge
+    TransientTap transient;
+    const TransientRailLevels* trans_now = transient.rail;
+    // plant output of every rail, one value per cycle while enabled
+    bool record_output = false;
+    std::vector<float> output_trace[kRails];
     uint64_t pulse_count(int phase) const { return pulses[phase].size(); }
     uint64_t total_pulses() const;
     uint64_t last_rise_cycle(int rail) const;

@@ -62,11 +62,22 @@ void Plant::clear_extremes() {
     for (auto& p : phases) {
         p.min_current = p.current;
         p.max_current = p.current;
+        p.max_current_time = time;
     }
     for (auto& r : rails) {
         r.min_output = r.output;
         r.max_output = r.output;
     }
+}
+
+double Plant::peak_phase_current(int rail, int* phase) const {
+    double peak = -1e9;
+    for (size_t k = 0; k < phases.size(); ++k) {
+        if (phases[k].rail != rail || phases[k].max_current <= peak) continue;
+        peak = phases[k].max_current;
+        if (phase) *phase = static_cast<int>(k);
+    }
+    return peak;
 }
 
 void Plant::integrate(double dt) {
@@ -108,7 +119,10 @@ void Plant::integrate(double dt) {
         }
         p.current = i1;
         p.min_current = std::min(p.min_current, i1);
-        p.max_current = std::max(p.max_current, i1);
+        if (i1 > p.max_current) {
+            p.max_current = i1;
+            p.max_current_time = time + dt;
+        }
         double i_mean = 0.5 * (i0 + i1);
         inflow[p.rail] += i_mean;
         p.charge += i_mean * dt;

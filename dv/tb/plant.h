@@ -13,6 +13,7 @@ struct PlantPhase {
     double current = 0.0;
     double min_current = 0.0;
     double max_current = 0.0;
+    double max_current_time = 0.0;   // when max_current was reached, s
     bool high_side_short = false;
     StageMode mode = StageMode::Off;
     // integrals since reset: charge through the inductor and from Vin, C
@@ -76,6 +77,8 @@ public:
     void clear_averages();
     double average_output(int rail) const;
     void clear_extremes();
+    // peak inductor current of the rail's phases since clear_extremes
+    double peak_phase_current(int rail, int* phase = nullptr) const;
 
     // Period averages: charge at each rise of each phase, newest last
     std::vector<std::vector<PlantRise>> rises;

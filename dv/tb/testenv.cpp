@@ -19,6 +19,8 @@ std::map<std::string, TestFunction>& test_registry() {
 TestEnv::TestEnv(const std::string& build_name, uint32_t seed_value, const std::string& coef_file)
     : h(seed_value), sb(h), build(build_name), seed(seed_value) {
     h.scoreboard = &sb;
+    // after the scoreboard, which may install its own transient sink
+    h.transient.install();
 
     // boards: a memory rail on the small build, core and auxiliary rails on the large one
     if (kRails == 1) {
@@ -278,6 +280,50 @@ TestEnv::Window TestEnv::measure(int rail, uint64_t cycles) {
         w.mean_applied = sb.sum_applied[rail] / n;
     }
     return w;
+}
+
+TestEnv::StepFigures TestEnv::step_figures(const std::vector<float>& trace, size_t step,
+                                           size_t before_cycles, size_t final_cycles,
+                                           const std::vector<size_t>& handbacks) {
+    StepFigures f;
+    if (trace.size() < step + final_cycles || step < before_cycles || final_cycles == 0) {
+        f.bumpless = false;
+        return f;
+    }
+    double sum = 0.0;
+    for (size_t k = step - before_cycles; k < step; ++k) sum += trace[k];
+    f.before = before_cycles ? sum / static_cast<double>(before_cycles) : trace[step];
+    sum = 0.0;
+    for (size_t k = trace.size() - final_cycles; k < trace.size(); ++k) sum += trace[k];
+    f.final = sum / static_cast<double>(final_cycles);
+
+    size_t last_out = step;
+    for (size_t k = step; k < trace.size(); ++k) {
+        f.peak_deviation = std::max(f.peak_deviation, std::fabs(trace[k] - f.before));
+        if (std::fabs(trace[k] - f.final) > 1e-3) last_out = k;
+    }
+    f.recovery_us = static_cast<double>(last_out - step) * 2.5e-3;
+
+    // suffix maximum of the distance from the final value
+    std::vector<float> suffix(trace.size() + 1, 0.0f);
+    for (size_t k = trace.size(); k-- > step;)
+        suffix[k] = std::max(suffix[k + 1], static_cast<float>(std::fabs(trace[k] - f.final)));
+    f.margin_mv = 1e9;
+    for (size_t h : handbacks) {
+        if (h < step || h >= trace.size()) continue;
+        ++f.handbacks;
+        double at = std::fabs(trace[h] - f.final);
+        double after = suffix[h];
+        double margin = (at + 1e-3 - after) * 1e3;
+        if (margin < f.margin_mv) {
+            f.margin_mv = margin;
+            f.handback_mv = at * 1e3;
+            f.after_mv = after * 1e3;
+        }
+        if (after > at + 1e-3) f.bumpless = false;
+    }
+    if (!f.handbacks) f.margin_mv = 0.0;
+    return f;
 }
 
 bool TestEnv::invariants_ok(std::string& reason) {

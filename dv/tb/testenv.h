@@ -92,6 +92,24 @@ public:
     };
     Window measure(int rail, uint64_t cycles);
 
+    // Figures of one rail's output around a load step, from the harness's
+    // output trace. Indices count cycles from the start of the trace.
+    struct StepFigures {
+        double before = 0.0;          // mean output over the window before the step, V
+        double final = 0.0;           // settled mean at the end of the trace, V
+        double peak_deviation = 0.0;  // largest |v - before| after the step, V
+        double recovery_us = -1.0;    // step to the last exit from final +/- 1 mV
+        double handback_mv = 0.0;     // |v - final| at the hand-back with the least margin
+        double after_mv = 0.0;        // largest |v - final| after that hand-back
+        double margin_mv = 0.0;       // least (handback + 1 mV) - after over the hand-backs
+        int handbacks = 0;
+        bool bumpless = true;
+    };
+    // The bumpless criterion: after each hand-back the output never departs
+    // further from its final value than it was at the hand-back, plus 1 mV.
+    static StepFigures step_figures(const std::vector<float>& trace, size_t step, size_t before_cycles,
+                                    size_t final_cycles, const std::vector<size_t>& handbacks);
+
     // verdicts
     void report(const std::string& test, bool pass, const std::string& reason);
     bool invariants_ok(std::string& reason);

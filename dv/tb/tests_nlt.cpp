@@ -1,0 +1,600 @@
+// Load steps, transient response and its hand-back on the closed loop
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "lvr_regs.h"
+#include "testenv.h"
+
+namespace {
+
+constexpr int kOn = LVR_SEQ_ON;
+constexpr double kEdgeUs = 0.5;           // load step edge
+constexpr uint64_t kRecord = 160000;      // 400 us after each step
+constexpr size_t kBefore = 4000;          // mean before the step, 10 us
+constexpr size_t kFinal = 16000;          // settled mean, the last 40 us
+constexpr double kCurrentLsb = 3.90625e-3;
+
+std::string fmt(const char* format, double a, double b = 0, double c = 0, double d = 0) {
+    char text[256];
+    std::snprintf(text, sizeof text, format, a, b, c, d);
+    return text;
+}
+
+struct Checker {
+    std::string reason;
+    void expect(bool cond, const std::string& what) {
+        if (!cond && reason.empty()) reason = what;
+    }
+};
+
+bool trans_write(TestEnv& env, int rail, uint32_t offset, uint32_t value) {
+    return env.write(LVR_TRANS_REG(rail, offset), value);
+}
+
+// Path from the command to the output: switch and DCR of every mapped
+// phase in parallel, in 2^-16 x 15.625 mOhm
+uint32_t path_resistance(const TestEnv& env, int rail) {
+    double ohms = (env.h.plant.switch_resistance + env.board[rail].dcr) / env.board[rail].phases;
+    return static_cast<uint32_t>(std::lround(ohms / (15.625e-3 / 65536.0)));
+}
+
+double oc_limit_amps() { return LVR_FIELD_GET(LVR_RST_PROT_OC, LVR_PROT_OC_LIMIT) * kCurrentLsb; }
+
+// NLT_CTRL at its reset value with EN set or cleared, and NLT_RPATH for the plant
+bool set_nlt(TestEnv& env, int rail, bool on) {
+    uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_EN_MASK) | (on ? LVR_NLT_CTRL_EN_MASK : 0u);
+    bool ok = trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
+    ok &= trans_write(env, rail, LVR_T_NLT_RPATH, path_resistance(env, rail));
+    return ok;
+}
+
+// Automatic count held between min and max phases
+bool set_phm_auto(TestEnv& env, int rail, uint32_t min, uint32_t max) {
+    uint32_t value = (LVR_RST_PHM_AUTO & ~(LVR_PHM_AUTO_MIN_MASK | LVR_PHM_AUTO_MAX_MASK)) |
+                     LVR_PHM_AUTO_EN_MASK | LVR_FIELD_SET(LVR_PHM_AUTO_MIN, min) |
+                     LVR_FIELD_SET(LVR_PHM_AUTO_MAX, max);
+    return trans_write(env, rail, LVR_T_PHM_AUTO, value);
+}
+
+double step_slew(const TestEnv& env, int rail, double from, double to) {
+    return std::fabs(to - from) * env.board[rail].full_load / kEdgeUs;
+}
+
+// One recorded load step of a rail
+struct Capture {
+    std::vector<size_t> fills, events;             // trace indices
+    std::vector<std::pair<uint64_t, uint64_t>> overlaps, blanks;  // cycle intervals
+    uint64_t start_cycle = 0;
+    uint64_t first_event = 0;
+    bool any_event = false, fast = false;
+    bool left_on = false;
+    uint32_t faults = 0;
+    uint32_t count_before = 0, count_max = 0;
+    double vmin = 1e9, vmax = -1e9;
+    TestEnv::StepFigures fig;
+};
+
+// Per-cycle watcher of the transient levels of one rail
+struct Watch {
+    int rail;
+    bool overlap = false, blank = false;
+    uint64_t since = 0;
+    void cycle(TestEnv& env, Capture& c, size_t index) {
+        const TransientRailLevels& t = env.h.trans_now[rail];
+        const RailLevels& l = env.h.rail_now[rail];
+        if (t.fill) c.fills.push_back(index);
+        if (t.event) {
+            if (!c.any_event) c.first_event = env.h.cycle;
+            c.any_event = true;
+            c.events.push_back(index);
+        }
+        c.fast = c.fast || t.phm_fast;
+        if (t.overlap && !overlap) since = env.h.cycle;
+        if (!t.overlap && overlap) c.overlaps.push_back({since, env.h.cycle});
+        if (t.blank && !blank) since = env.h.cycle;
+        if (!t.blank && blank) c.blanks.push_back({since, env.h.cycle});
+        overlap = t.overlap;
+        blank = t.blank;
+        if (l.seq_state != kOn) c.left_on = true;
+        c.faults |= l.fault_status;
+        c.count_max = std::max(c.count_max, l.count);
+        double v = env.h.plant.rails[rail].output;
+        c.vmin = std::min(c.vmin, v);
+        c.vmax = std::max(c.vmax, v);
+    }
+    void close(TestEnv& env, Capture& c) {
+        if (overlap) c.overlaps.push_back({since, env.h.cycle});
+        if (blank) c.blanks.push_back({since, env.h.cycle});
+        overlap = blank = false;
+    }
+};
+
+// Steps the rail's load to `to` (fraction of full load) with an edge of
+// kEdgeUs and records `cycles` after it. `each` runs after every cycle.
+template <typename F>
+Capture capture_step(TestEnv& env, int rail, double from, double to, uint64_t cycles, F each) {
+    Capture c;
+    for (int r = 0; r < kRails; ++r) env.h.output_trace[r].clear();
+    env.h.record_output = true;
+    env.h.run(kBefore);
+    c.count_before = env.h.rail_now[rail].count;
+    c.start_cycle = env.h.cycle;
+    env.set_load(rail, to, step_slew(env, rail, from, to));
+    Watch w{rail};
+    for (uint64_t k = 0; k < cycles; ++k) {
+        env.h.step();
+        w.cycle(env, c, env.h.output_trace[rail].size() - 1);
+        each();
+    }
+    w.close(env, c);
+    env.h.record_output = false;
+    c.fig = TestEnv::step_figures(env.h.output_trace[rail], kBefore, kBefore, kFinal, c.fills);
+    return c;
+}
+
+Capture capture_step(TestEnv& env, int rail, double from, double to, uint64_t cycles = kRecord) {
+    return capture_step(env, rail, from, to, cycles, [] {});
+}
+
+std::string step_text(const Capture& c) {
+    const TestEnv::StepFigures& f = c.fig;
+    return fmt("peak_dev_mv %.2f recovery_us %.1f vmin %.4f vmax %.4f", f.peak_deviation * 1e3, f.recovery_us,
+               c.vmin, c.vmax) +
+           fmt(" events %.0f handbacks %.0f overlaps %.0f blanks %.0f", static_cast<double>(c.events.size()),
+               f.handbacks, static_cast<double>(c.overlaps.size()), static_cast<double>(c.blanks.size())) +
+           fmt(" handback_mv %.2f after_mv %.2f bump_margin_mv %.2f final_v %.4f", f.handback_mv, f.after_mv,
+               f.margin_mv, f.final) +
+           fmt(" faults %.0f left_on %.0f count %.0f->%.0f", c.faults, c.left_on, c.count_before, c.count_max);
+}
+
+// The hand-back criterion and a fault-free event on one capture
+void judge_event(Checker& chk, const Capture& c, const std::string& what) {
+    chk.expect(c.any_event, what + ": no transient event started");
+    chk.expect(c.fig.handbacks > 0, what + ": no hand-back");
+    chk.expect(c.fig.bumpless,
+               what + fmt(": not bumpless, %.2f mV from the final value at hand-back, %.2f mV after",
+                          c.fig.handback_mv, c.fig.after_mv));
+    chk.expect(!c.left_on && c.faults == 0, what + fmt(": rail left ON, fault status %.0f", c.faults));
+}
+
+// Pin checks inside the event windows: edges judged there, and the totals
+struct EdgeCount {
+    uint64_t rises = 0, falls = 0;
+};
+
+EdgeCount edges_in(const TestEnv& env, int rail, const std::vector<std::pair<uint64_t, uint64_t>>& spans) {
+    EdgeCount n;
+    for (int p = 0; p < kPhases; ++p) {
+        if (env.h.phase_rail[p] != rail) continue;
+        for (const Pulse& pulse : env.h.pulses[p]) {
+            uint64_t rise = static_cast<uint64_t>(pulse.rise_fs / kCycleFs);
+            uint64_t fall = static_cast<uint64_t>(pulse.fall_fs / kCycleFs);
+            for (const auto& s : spans) {
+                if (rise >= s.first && rise <= s.second) ++n.rises;
+                if (fall >= s.first && fall <= s.second) ++n.falls;
+            }
+        }
+    }
+    return n;
+}
+
+void finish(TestEnv& env, const std::string& test, Checker& chk, const std::vector<const Capture*>& captures) {
+    std::string inv;
+    bool inv_ok = env.invariants_ok(inv);
+    std::vector<std::pair<uint64_t, uint64_t>> overlaps, blanks;
+    for (const Capture* c : captures) {
+        overlaps.insert(overlaps.end(), c->overlaps.begin(), c->overlaps.end());
+        blanks.insert(blanks.end(), c->blanks.begin(), c->blanks.end());
+    }
+    EdgeCount in_overlap, in_blank;
+    for (int r = 0; r < kRails; ++r) {
+        EdgeCount a = edges_in(env, r, overlaps), b = edges_in(env, r, blanks);
+        in_overlap.rises += a.rises;
+        in_overlap.falls += a.falls;
+        in_blank.rises += b.rises;
+        in_blank.falls += b.falls;
+    }
+    env.print_figure(test, fmt("pin_checks rises %.0f falls %.0f duty_windows %.0f",
+                               static_cast<double>(env.h.rises_checked), static_cast<double>(env.h.falls_checked),
+                               static_cast<double>(env.h.duty_windows_checked)) +
+                               fmt(" overlap_rises %.0f overlap_falls %.0f blank_edges %.0f",
+                                   static_cast<double>(in_overlap.rises), static_cast<double>(in_overlap.falls),
+                                   static_cast<double>(in_blank.rises + in_blank.falls)));
+    chk.expect(env.h.transient.seen, "the monitor delivered no transient levels");
+    chk.expect(env.h.rises_checked > 0 && env.h.falls_checked > 0 && env.h.duty_windows_checked > 0,
+               "pin checks judged no edge");
+    chk.expect(overlaps.empty() || in_overlap.falls > 0, "no pulse edge inside any overlap was checked");
+    if (!inv_ok) chk.expect(false, inv);
+    env.report(test, chk.reason.empty(), chk.reason);
+}
+
+// A rail that tripped on the way up starts again at full load, so that the
+// step down still has something to measure
+template <typename F> void restart_heavy(TestEnv& env, Checker& chk, double volts, F settings) {
+    env.reset_all();
+    chk.expect(env.start_rails(volts, 1.0), "rails did not reach ON at full load");
+    chk.expect(settings() && env.commit(0), "settings not committed after the restart");
+    env.h.run(40000);
+}
+
+// Light and heavy step levels of the board's rail 0
+double light_level() { return kRails == 1 ? 0.10 : 0.25; }
+
+// Steps up and down at one setpoint, with the transient response off and
+// then on; the response must cut the deviation in both directions
+void step_test(TestEnv& env, const std::string& name, double volts) {
+    env.h.watchdog = env.h.cycle + 4000000;
+    Checker chk;
+    const int rail = 0;
+    const double lo = light_level(), hi = 1.0;
+    Capture up[2], down[2];
+    for (int on = 0; on < 2; ++on) {
+        env.reset_all();
+        chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
+        chk.expect(set_nlt(env, rail, on != 0) && env.commit(rail), "NLT settings not committed");
+        env.h.run(40000);
+        up[on] = capture_step(env, rail, lo, hi);
+        if (up[on].left_on || env.h.rail_now[rail].seq_state != kOn)
+            restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, on != 0); });
+        down[on] = capture_step(env, rail, hi, lo);
+        const char* label = on ? "nlt_on" : "nlt_off";
+        env.print_figure(name, std::string(label) + " up " + step_text(up[on]));
+        env.print_figure(name, std::string(label) + " down " + step_text(down[on]));
+    }
+    judge_event(chk, up[1], "step up");
+    judge_event(chk, down[1], "step down");
+    chk.expect(up[1].fig.peak_deviation < up[0].fig.peak_deviation,
+               fmt("step up: deviation %.2f mV with NLT against %.2f mV without", up[1].fig.peak_deviation * 1e3,
+                   up[0].fig.peak_deviation * 1e3));
+    chk.expect(down[1].fig.peak_deviation < down[0].fig.peak_deviation,
+               fmt("step down: deviation %.2f mV with NLT against %.2f mV without",
+                   down[1].fig.peak_deviation * 1e3, down[0].fig.peak_deviation * 1e3));
+    finish(env, name, chk, {&up[1], &down[1]});
+}
+
+struct StepRegistrar {
+    StepRegistrar() {
+        for (double v : {0.6, 0.75, 1.0}) {
+            char name[64];
+            std::snprintf(name, sizeof name, "nlt_step_v%04d", static_cast<int>(std::lround(v * 1000)));
+            std::string n = name;
+            test_registry()[n] = [n, v](TestEnv& env) { step_test(env, n, v); };
+        }
+    }
+} step_registrar;
+
+// Brings rail 0 to `phases` active phases under the automatic count at light
+// load, then loads it to `amps`
+bool start_with_count(TestEnv& env, Checker& chk, uint32_t phases, double amps) {
+    const int rail = 0;
+    env.reset_all();
+    chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    bool ok = set_nlt(env, rail, true) && set_phm_auto(env, rail, phases, phases) && env.commit(rail);
+    chk.expect(ok, "NLT and PHM_AUTO not committed");
+    bool shed = env.h.run_until([&] { return env.h.rail_now[rail].count == phases; }, 400000);
+    chk.expect(shed, fmt("automatic count did not reach %.0f phases", phases));
+    env.set_load(rail, amps / env.board[rail].full_load, 1.0);
+    chk.expect(env.wait_load(), "load ramp did not end");
+    env.h.run(40000);
+    chk.expect(env.h.rail_now[rail].count == phases,
+               fmt("count %.0f at the step instead of %.0f", env.h.rail_now[rail].count, phases));
+    chk.expect(env.h.rail_now[rail].seq_state == kOn, "rail left ON before the step");
+    return chk.reason.empty();
+}
+
+int mapped_phases(const TestEnv& env, int rail) {
+    int n = 0;
+    for (int p = 0; p < kPhases; ++p) n += env.h.phase_rail[p] == rail;
+    return n;
+}
+
+}  // namespace
+
+// Review case: 150 A to 650 A with rail 0 of the large build on 3 phases.
+// The capacity limit is raised to 52 A per phase, so that the 150 A before
+// the step does not already add every phase.
+LVR_TEST(nlt_fast_add_three_phases) {
+    const std::string name = "nlt_fast_add_three_phases";
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    if (kRails == 1) {
+        env.report(name, false, "needs the large build");
+        return;
+    }
+    uint32_t cap = (LVR_RST_PHM_CAP & ~LVR_PHM_CAP_CAP_MASK) |
+                   LVR_FIELD_SET(LVR_PHM_CAP_CAP, static_cast<uint32_t>(std::lround(52.0 / kCurrentLsb)));
+    chk.expect(trans_write(env, rail, LVR_T_PHM_CAP, cap), "PHM_CAP write refused");
+    Capture c;
+    if (start_with_count(env, chk, 3, 150.0)) {
+        c = capture_step(env, rail, 0.25, 650.0 / env.board[rail].full_load);
+        env.print_figure(name, "up " + step_text(c));
+        judge_event(chk, c, "150 A to 650 A");
+        chk.expect(c.fast, "no fast add");
+        chk.expect(static_cast<int>(c.count_max) == mapped_phases(env, rail),
+                   fmt("count reached %.0f of %.0f mapped phases", c.count_max, mapped_phases(env, rail)));
+    }
+    finish(env, name, chk, {&c});
+}
+
+// Review case: 150 A to 600 A from 4 of the 12 phases of large rail 0.
+// Every mapped phase pulses within one period of the event start, and the
+// default undervoltage window does not trip.
+LVR_TEST(nlt_fast_add_four_phases) {
+    const std::string name = "nlt_fast_add_four_phases";
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    if (kRails == 1) {
+        env.report(name, false, "needs the large build");
+        return;
+    }
+    Capture c;
+    if (start_with_count(env, chk, 4, 150.0)) {
+        c = capture_step(env, rail, 0.25, 1.0);
+        env.print_figure(name, "up " + step_text(c));
+        judge_event(chk, c, "150 A to 600 A");
+        chk.expect(c.fast, "no fast add");
+        chk.expect(!(c.faults & LVR_STATUS_FAULT(LVR_FC_UV)), "undervoltage tripped");
+        // first rise of every mapped phase after the event start
+        const uint64_t period = LVR_RST_PWM_PERIOD;
+        uint64_t worst = 0;
+        int late = 0;
+        for (int p = 0; c.any_event && p < kPhases; ++p) {
+            if (env.h.phase_rail[p] != rail) continue;
+            uint64_t first = UINT64_MAX;
+            for (const Pulse& pulse : env.h.pulses[p]) {
+                uint64_t rise = static_cast<uint64_t>(pulse.rise_fs / kCycleFs);
+                if (rise >= c.first_event) {
+                    first = rise;
+                    break;
+                }
+            }
+            uint64_t delay = first == UINT64_MAX ? UINT64_MAX : first - c.first_event;
+            worst = std::max(worst, delay);
+            // one period plus the 8 cycles from a trigger to the pins
+            if (delay > period + 8) ++late;
+            bool joined = false;
+            for (const auto& s : c.overlaps)
+                for (const Pulse& pulse : env.h.pulses[p]) {
+                    uint64_t rise = static_cast<uint64_t>(pulse.rise_fs / kCycleFs);
+                    joined = joined || (rise >= s.first && rise <= s.second);
+                }
+            chk.expect(joined, fmt("phase %.0f never pulsed in an overlap", p));
+        }
+        env.print_figure(name, fmt("worst_first_pulse_cycles %.0f late_phases %.0f period %.0f",
+                                   static_cast<double>(worst), late, static_cast<double>(period)));
+        chk.expect(c.any_event && late == 0,
+                   fmt("%.0f phases first pulsed later than one period after the event start", late));
+    }
+    finish(env, name, chk, {&c});
+}
+
+namespace {
+
+// Overlap from light load at a switching period: no plant phase current
+// passes the PROT_OC limit while it carries an overlap pulse
+void overlap_cap_test(TestEnv& env, const std::string& name, uint32_t period) {
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    env.reset_all();
+    for (int r = 0; r < kRails; ++r) chk.expect(env.rail_write(r, LVR_R_PWM_PERIOD, period), "PWM_PERIOD refused");
+    chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    env.h.run(40000);
+
+    // peak of each phase over the cycles in which it carries an overlap pulse
+    std::vector<double> peak(kPhases, 0.0);
+    std::vector<bool> carrying(kPhases, false);
+    uint64_t overlap_cycles = 0;
+    Capture c = capture_step(env, rail, 0.03, 1.0, kRecord, [&] {
+        bool overlap = env.h.trans_now[rail].overlap;
+        overlap_cycles += overlap;
+        for (int p = 0; p < kPhases; ++p) {
+            PlantPhase& pp = env.h.plant.phases[p];
+            if (env.h.phase_rail[p] != rail) continue;
+            bool high = pp.mode == StageMode::High;
+            if (carrying[p]) peak[p] = std::max(peak[p], pp.max_current);
+            carrying[p] = overlap || (carrying[p] && high);
+            pp.max_current = pp.current;
+        }
+    });
+    double limit = oc_limit_amps();
+    double worst = 0.0;
+    int worst_phase = -1;
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == rail && peak[p] > worst) {
+            worst = peak[p];
+            worst_phase = p;
+        }
+    env.print_figure(name, "up " + step_text(c));
+    env.print_figure(name, fmt("period %.0f overlap_cycles %.0f peak_phase_a %.2f limit_a %.2f", period,
+                               static_cast<double>(overlap_cycles), worst, limit) +
+                               fmt(" phase %.0f", worst_phase));
+    chk.expect(c.any_event && overlap_cycles > 0, "no overlap");
+    chk.expect(worst < limit, fmt("phase %.0f reached %.2f A against the %.2f A limit", worst_phase, worst, limit));
+    chk.expect(!(c.faults & LVR_STATUS_FAULT(LVR_FC_PHASE_OC)), "phase overcurrent fault");
+    finish(env, name, chk, {&c});
+}
+
+}  // namespace
+
+LVR_TEST(nlt_overlap_cap_300khz) { overlap_cap_test(env, "nlt_overlap_cap_300khz", 1333); }
+LVR_TEST(nlt_overlap_cap_1mhz) { overlap_cap_test(env, "nlt_overlap_cap_1mhz", LVR_RST_PWM_PERIOD); }
+
+namespace {
+
+// The specification names no highest slew rate, so the slews run at the
+// reset SLEW, where the review measured the lag that looked like a load step
+constexpr uint32_t kSlew = LVR_RST_REF_SLEW;
+
+// Review case: commanded slews never start an event
+void slew_test(TestEnv& env, const std::string& name, double load) {
+    env.h.watchdog = env.h.cycle + 4000000;
+    Checker chk;
+    const int rail = 0;
+    env.reset_all();
+    chk.expect(env.start_rails(0.75, load), "rails did not reach ON");
+    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    env.h.run(40000);
+    env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL | LVR_STATUS_NLT_EVENT | LVR_STATUS_PHM_FAST);
+    uint64_t events = 0;
+    uint32_t faults = 0;
+    bool left_on = false;
+    for (double v : {1.0, 0.75}) {
+        chk.expect(env.rail_write(rail, LVR_R_REF_SLEW, kSlew) &&
+                       env.rail_write(rail, LVR_R_REF_SETPOINT, env.setpoint_code(v)) && env.commit(rail),
+                   "slew not committed");
+        uint32_t code = env.setpoint_code(v);
+        double lag = 0.0;
+        uint64_t t0 = env.h.cycle;
+        bool landed = env.h.run_until([&] {
+            lag = std::max(lag, std::fabs(env.h.dac(rail) * 0.25e-3 - env.h.plant.rails[rail].output));
+            events += env.h.trans_now[rail].event;
+            faults |= env.h.rail_now[rail].fault_status;
+            left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
+            return env.h.dac(rail) == code;
+        }, 400000);
+        uint64_t slew_cycles = env.h.cycle - t0;
+        // and the settling after the ramp stops
+        for (int k = 0; k < 80000; ++k) {
+            env.h.step();
+            lag = std::max(lag, std::fabs(env.h.dac(rail) * 0.25e-3 - env.h.plant.rails[rail].output));
+            events += env.h.trans_now[rail].event;
+            faults |= env.h.rail_now[rail].fault_status;
+            left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
+        }
+        env.print_figure(name, fmt("to_v %.3f slew_cycles %.0f lag_mv %.2f events %.0f", v,
+                                   static_cast<double>(slew_cycles), lag * 1e3, static_cast<double>(events)) +
+                                   fmt(" faults %.0f", faults));
+        chk.expect(landed, fmt("reference did not reach %.3f V", v));
+    }
+    uint32_t status = env.rail_read(rail, LVR_R_STATUS);
+    uint32_t count = LVR_FIELD_GET(env.read(LVR_TRANS_REG(rail, LVR_T_NLT_STATUS)), LVR_NLT_STATUS_EVENTS);
+    env.print_figure(name, fmt("status %.0f nlt_status_events %.0f", status, count));
+    chk.expect(events == 0, fmt("%.0f transient events during the slews", static_cast<double>(events)));
+    chk.expect(!(status & LVR_STATUS_NLT_EVENT) && count == 0, "STATUS or NLT_STATUS shows an event");
+    chk.expect(faults == 0 && !left_on, fmt("fault status %.0f during the slews", faults));
+    finish(env, name, chk, {});
+}
+
+}  // namespace
+
+LVR_TEST(nlt_slew_no_event_light) { slew_test(env, "nlt_slew_no_event_light", 0.03); }
+LVR_TEST(nlt_slew_no_event_heavy) { slew_test(env, "nlt_slew_no_event_heavy", 1.0); }
+
+// Review case: hand-back without a bump, load line off and on
+LVR_TEST(nlt_bumpless_load_line) {
+    const std::string name = "nlt_bumpless_load_line";
+    env.h.watchdog = env.h.cycle + 4000000;
+    Checker chk;
+    const int rail = 0;
+    const double lo = light_level(), hi = 1.0;
+    // 0.1 mOhm of load line
+    const uint32_t r_ll = 1638;
+    Capture up[2], down[2];
+    for (int ll = 0; ll < 2; ++ll) {
+        env.reset_all();
+        chk.expect(env.start_rails(0.75, lo), "rails did not reach ON");
+        uint32_t ctrl = (LVR_RST_LL_CTRL & ~LVR_LL_CTRL_R_MASK) | LVR_FIELD_SET(LVR_LL_CTRL_R, ll ? r_ll : 0u);
+        chk.expect(set_nlt(env, rail, true) && trans_write(env, rail, LVR_T_LL_CTRL, ctrl) && env.commit(rail),
+                   "NLT and LL_CTRL not committed");
+        env.h.run(40000);
+        up[ll] = capture_step(env, rail, lo, hi);
+        if (up[ll].left_on || env.h.rail_now[rail].seq_state != kOn)
+            restart_heavy(env, chk, 0.75, [&] {
+                return set_nlt(env, rail, true) && trans_write(env, rail, LVR_T_LL_CTRL, ctrl);
+            });
+        down[ll] = capture_step(env, rail, hi, lo);
+        const char* label = ll ? "ll_on" : "ll_off";
+        env.print_figure(name, std::string(label) + " up " + step_text(up[ll]));
+        env.print_figure(name, std::string(label) + " down " + step_text(down[ll]));
+        judge_event(chk, up[ll], std::string(label) + " step up");
+        judge_event(chk, down[ll], std::string(label) + " step down");
+    }
+    finish(env, name, chk, {&up[0], &down[0], &up[1], &down[1]});
+}
+
+// Load release with blanking: the rail total in ISN_TOTAL comes back to the
+// plant's current, within target 4's 0.5% of full scale
+LVR_TEST(nlt_release_totals) {
+    const std::string name = "nlt_release_totals";
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    const double lo = light_level(), hi = 1.0;
+    env.reset_all();
+    chk.expect(env.start_rails(0.75, lo), "rails did not reach ON");
+    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    env.h.run(40000);
+    Capture up = capture_step(env, rail, lo, hi);
+    const double tolerance = 0.005 * env.board[rail].full_load;
+    Capture down = capture_step(env, rail, hi, lo);
+    env.print_figure(name, "up " + step_text(up));
+    env.print_figure(name, "down " + step_text(down));
+    chk.expect(!down.blanks.empty(), "the release started no blanking");
+    judge_event(chk, down, "release");
+
+    // settled: the register against the plant's mean over 20 periods
+    Plant::Snapshot a = env.h.plant.snapshot();
+    env.h.run(20 * LVR_RST_PWM_PERIOD);
+    Plant::Snapshot b = env.h.plant.snapshot();
+    double plant = 0.0;
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == rail) plant += Plant::mean_current(a, b, p);
+    int32_t code = static_cast<int32_t>(LVR_FIELD_GET(env.rail_read(rail, LVR_R_ISN_TOTAL), LVR_ISN_TOTAL_CURRENT));
+    if (code & 0x80000) code -= 0x100000;
+    double total = code * kCurrentLsb;
+    env.print_figure(name, fmt("isn_total_a %.3f plant_a %.3f tolerance_a %.3f", total, plant, tolerance));
+    chk.expect(std::fabs(total - plant) <= tolerance,
+               fmt("ISN_TOTAL %.3f A against the plant's %.3f A", total, plant));
+    finish(env, name, chk, {&up, &down});
+}
+
+// Bank swap and commit while an overlap runs
+LVR_TEST(nlt_commit_mid_transient) {
+    const std::string name = "nlt_commit_mid_transient";
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    const double lo = light_level(), hi = 1.0;
+    env.reset_all();
+    chk.expect(env.start_rails(0.75, lo), "rails did not reach ON");
+    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    env.h.run(40000);
+    // second bank: the same loop with the proportional gain 10% lower
+    int active = static_cast<int>(LVR_FIELD_GET(env.rail_read(rail, LVR_R_RAIL_STATUS), LVR_RAIL_STATUS_ACTIVE_BANK));
+    const Coefficients& k = env.coef[rail];
+    env.write(LVR_BANK_REG(rail, active ^ 1, LVR_B_KP), static_cast<uint32_t>(k.kp * 9 / 10) & LVR_COEF_MASK);
+    env.write(LVR_BANK_REG(rail, active ^ 1, LVR_B_KI), static_cast<uint32_t>(k.ki) & LVR_COEF_MASK);
+    env.write(LVR_BANK_REG(rail, active ^ 1, LVR_B_KD), static_cast<uint32_t>(k.kd) & LVR_COEF_MASK);
+    env.write(LVR_BANK_REG(rail, active ^ 1, LVR_B_POLE), k.pole);
+    size_t swaps_before = env.h.swap_taken_log[rail].size();
+    bool issued = false, in_event = false;
+    uint64_t issued_cycle = 0;
+    Capture c = capture_step(env, rail, lo, hi, kRecord, [&] {
+        if (issued || !env.h.trans_now[rail].overlap) return;
+        issued = true;
+        in_event = true;
+        issued_cycle = env.h.cycle;
+        env.rail_write(rail, LVR_R_BANK_CTRL, LVR_BANK_CTRL_SWAP_MASK);
+        env.rail_write(rail, LVR_R_REF_SETPOINT, env.setpoint_code(0.76));
+        env.rail_write(rail, LVR_R_COMMIT, LVR_COMMIT_GO_MASK);
+        in_event = env.h.trans_now[rail].overlap;
+    });
+    env.h.run(80000);
+    TestEnv::Window w = env.measure(rail, 8000);
+    env.print_figure(name, "up " + step_text(c));
+    env.print_figure(name, fmt("issued_cycle %.0f writes_inside_overlap %.0f mean_error_mv %.3f",
+                               static_cast<double>(issued_cycle), in_event, (w.mean - 0.76) * 1e3));
+    chk.expect(issued, "no overlap to commit into");
+    chk.expect(env.h.swap_taken_log[rail].size() > swaps_before, "swap not taken");
+    chk.expect(std::fabs(w.mean - 0.76) < 0.5e-3, fmt("settled %.3f mV off 0.76 V", (w.mean - 0.76) * 1e3));
+    chk.expect(!c.left_on && c.faults == 0 && env.h.rail_now[rail].seq_state == kOn,
+               fmt("rail left ON, fault status %.0f", c.faults));
+    finish(env, name, chk, {&c});
+}

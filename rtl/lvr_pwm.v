@@ -4,7 +4,7 @@
 // latest on-time record and committed limits; each phase is one slice with a
 // request pipeline from its own period start and a pulse guard in front of
 // the pins. Everything a phase needs from its rail is selected here by
-// PHASE_MAP.
+// PHASE_MAP, including the rail's overlap and blanking from lvr_nlt.
 module lvr_pwm #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -23,6 +23,10 @@ module lvr_pwm #(
     phm_offset,
     phm_ramping,
     phm_ramp_scale,
+    phm_track,
+    nlt_overlap,
+    nlt_blank,
+    nlt_cap,
     ref_de,
     ref_down,
     ref_prebias,
@@ -76,6 +80,12 @@ module lvr_pwm #(
   input wire [N*LVR_PER_W-1:0] phm_offset;
   input wire [N-1:0] phm_ramping;
   input wire [N*LVR_RAMP_W-1:0] phm_ramp_scale;
+  input wire [N-1:0] phm_track;
+
+  // Transient response
+  input wire [R-1:0] nlt_overlap;
+  input wire [R-1:0] nlt_blank;
+  input wire [N*LVR_CAP_W-1:0] nlt_cap;
 
   // Reference and protection
   input wire [R-1:0] ref_de;
@@ -148,7 +158,8 @@ module lvr_pwm #(
       );
 
       assign pwm_rail_permit[r] = prot_run[r] && !ref_prebias[r] && !prot_shutdown[r] &&
-                                  !prot_hold_low[r] && pwm_rail_run[r] && !pwm_stale[r];
+                                  !prot_hold_low[r] && pwm_rail_run[r] && !pwm_stale[r] &&
+                                  !nlt_blank[r];
     end
   endgenerate
 
@@ -182,8 +193,9 @@ module lvr_pwm #(
       wire pwm_sel = pwm_ph_rail[p];
 
       assign pwm_ph_permit[p] = pwm_rail_permit[pwm_sel] && phm_active[p] && !prot_phase_fault[p];
-      assign pwm_ph_de[p] = ref_de[pwm_sel] || phm_ramping[p] ||
-                            (pwm_rail_de_en[pwm_sel] && !ref_down[pwm_sel]);
+      // An overlap runs in forced conduction
+      assign pwm_ph_de[p] = !nlt_overlap[pwm_sel] && (ref_de[pwm_sel] || phm_ramping[p] ||
+                            (pwm_rail_de_en[pwm_sel] && !ref_down[pwm_sel]));
       assign pwm_ph_min_on_s5[p*LVR_GUARD_W+:LVR_GUARD_W] =
           pwm_rail_min_on_s5[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W];
       assign pwm_ph_min_off_s5[p*LVR_GUARD_W+:LVR_GUARD_W] =
@@ -205,6 +217,10 @@ module lvr_pwm #(
           .pwm_dmax_digit(pwm_rail_dmax_digit[pwm_sel*LVR_DUTY_W+:LVR_DUTY_W]),
           .pwm_offset_in (phm_offset[p*LVR_PER_W+:LVR_PER_W]),
           .pwm_active    (phm_active[p]),
+          .pwm_track     (phm_track[p]),
+          .pwm_overlap   (nlt_overlap[pwm_sel]),
+          .pwm_blank     (nlt_blank[pwm_sel]),
+          .pwm_cap       (nlt_cap[p*LVR_CAP_W+:LVR_CAP_W]),
           .pwm_trim      (bal_trim[p*LVR_TRIM_W+:LVR_TRIM_W]),
           .pwm_ramping   (phm_ramping[p]),
           .pwm_ramp_scale(phm_ramp_scale[p*LVR_RAMP_W+:LVR_RAMP_W]),

@@ -6,9 +6,12 @@
 // on-time while a shift-add forms the period's duty limit, so that the guard
 // gets the request five cycles later. A period shorter than that latches no
 // request, which keeps one request in flight at a time.
-// A phase that has just become active first settles: for a few cycles its
-// offsets follow the phase manager directly and it has no period start, so
-// that its first pulse sits at the offset of its own active set.
+// A phase that has just become active or tracked first settles: for a few
+// cycles its offsets follow the phase manager directly and it has no period
+// start, so that its first pulse sits at the offset of its own active set.
+// A tracked phase that is not active keeps its period starts and runs the
+// pipeline without a request, so the guard always knows the period's length
+// and duty limit.
 module lvr_pwm_channel (
     clk,
     rst_n,
@@ -20,6 +23,7 @@ module lvr_pwm_channel (
     pwm_taken_last,
     pwm_offset_in,
     pwm_active,
+    pwm_track,
     pwm_level,
     pwm_permit,
     pwm_ton,
@@ -29,6 +33,7 @@ module lvr_pwm_channel (
     pwm_min_on_s4,
     pwm_dmax_digit,
     pwm_ready,
+    pwm_settled,
     pwm_start_s5,
     pwm_req_s5,
     pwm_lim_s5,
@@ -78,6 +83,7 @@ module lvr_pwm_channel (
   input wire [LVR_PER_W-1:0] pwm_taken_last;
   input wire [LVR_PER_W-1:0] pwm_offset_in;
   input wire pwm_active;
+  input wire pwm_track;
   input wire pwm_level;
   input wire pwm_permit;
   input wire [LVR_TON_W-1:0] pwm_ton;
@@ -87,6 +93,7 @@ module lvr_pwm_channel (
   input wire [LVR_GUARD_W-1:0] pwm_min_on_s4;
   input wire [LVR_DUTY_W-1:0] pwm_dmax_digit;
   output wire pwm_ready;
+  output wire pwm_settled;
   output wire pwm_start_s5;
   output wire [REQ_W-1:0] pwm_req_s5;
   output wire [REQ_W-1:0] pwm_lim_s5;
@@ -96,13 +103,16 @@ module lvr_pwm_channel (
   // low, so that a pulse cut at deactivation has ended before the phase
   // starts a period at its new offset.
   reg [SETTLE_W-1:0] pwm_settle;
+  wire pwm_kept;
 
-  assign pwm_ready = pwm_active && (pwm_settle == SETTLE_CYCLES);
+  assign pwm_kept = pwm_active || pwm_track;
+  assign pwm_settled = pwm_kept && (pwm_settle == SETTLE_CYCLES);
+  assign pwm_ready = pwm_active && pwm_settled;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwm_settle <= {SETTLE_W{1'b0}};
-    end else if (!pwm_active) begin
+    end else if (!pwm_kept) begin
       pwm_settle <= {SETTLE_W{1'b0}};
     end else if ((pwm_settle != SETTLE_CYCLES) && !pwm_level) begin
       pwm_settle <= pwm_settle + 1'b1;
@@ -110,7 +120,7 @@ module lvr_pwm_channel (
   end
 
   // Offsets of this period and the next. They follow the phase manager while
-  // the phase settles and move along at each wrap once it is ready. In a
+  // the phase settles and move along at each wrap once it has settled. In a
   // wrap the next bound is the taken period, so one limit serves both cases.
   reg  [LVR_PER_W-1:0] pwm_offset_cur;
   reg  [LVR_PER_W-1:0] pwm_offset_next;
@@ -128,7 +138,7 @@ module lvr_pwm_channel (
     if (!rst_n) begin
       pwm_offset_cur  <= {LVR_PER_W{1'b0}};
       pwm_offset_next <= {LVR_PER_W{1'b0}};
-    end else if (!pwm_ready) begin
+    end else if (!pwm_settled) begin
       pwm_offset_cur  <= pwm_cur_track;
       pwm_offset_next <= pwm_next_track;
     end else if (pwm_wrap) begin
@@ -143,7 +153,7 @@ module lvr_pwm_channel (
   wire pwm_latch;
   wire [LEN_W-1:0] pwm_len;
 
-  assign pwm_match = pwm_ready && (pwm_count == pwm_offset_cur);
+  assign pwm_match = pwm_settled && (pwm_count == pwm_offset_cur);
   assign pwm_len   = {1'b0, pwm_period} - {1'b0, pwm_offset_cur} + {1'b0, pwm_offset_next};
   assign pwm_latch = pwm_match && !(pwm_short && (pwm_count != {LVR_PER_W{1'b0}}));
 

@@ -8,6 +8,9 @@
 // permission ends the pulse at the first moment the minimum on-time allows.
 // An overcurrent event cuts a pulse in flight the same way, and otherwise
 // drops the phase's next pulse at the edge where it would rise.
+// During an overlap the phase may add one pulse per period at any cycle, as
+// long as the duty limit left in the period and the overlap cap allow, and a
+// normal pulse in flight is stretched to that on-time.
 module lvr_pwm_guard (
     clk,
     rst_n,
@@ -18,6 +21,10 @@ module lvr_pwm_guard (
     pwm_min_on_s5,
     pwm_min_off_s5,
     pwm_ready,
+    pwm_settled,
+    pwm_overlap,
+    pwm_blank,
+    pwm_cap,
     pwm_permit,
     pwm_active_run,
     pwm_hold,
@@ -59,6 +66,10 @@ module lvr_pwm_guard (
   input wire [LVR_GUARD_W-1:0] pwm_min_on_s5;
   input wire [LVR_GUARD_W-1:0] pwm_min_off_s5;
   input wire pwm_ready;
+  input wire pwm_settled;
+  input wire pwm_overlap;
+  input wire pwm_blank;
+  input wire [LVR_CAP_W-1:0] pwm_cap;
   input wire pwm_permit;
   input wire pwm_active_run;
   input wire pwm_hold;
@@ -76,12 +87,14 @@ module lvr_pwm_guard (
   output reg pwm_strobe_de;
 
   // Waiting request, replaced at every period start and cut there to the
-  // period's duty limit
+  // period's duty limit. Blanking drops it, so that normal pulses come back
+  // only with a period that starts after the blank.
   reg  [      REQ_W-1:0] pwm_pend_on;
   reg  [LVR_GUARD_W-1:0] pwm_pend_min_on;
   reg  [LVR_GUARD_W-1:0] pwm_pend_min_off;
 
   wire [      REQ_W-1:0] pwm_planned;
+  wire [      REQ_W-1:0] pwm_normal_on;
   wire [      REQ_W-1:0] pwm_want_on;
   wire [LVR_GUARD_W-1:0] pwm_want_min_on;
   wire [LVR_GUARD_W-1:0] pwm_want_min_off;
@@ -91,8 +104,29 @@ module lvr_pwm_guard (
   wire                   pwm_rise_ok;
   wire                   pwm_rise;
 
-  assign pwm_planned = (pwm_req_s5 > pwm_lim_s5) ? pwm_lim_s5 : pwm_req_s5;
-  assign pwm_want_on = pwm_start_s5 ? pwm_planned : pwm_pend_on;
+  assign pwm_planned   = (pwm_req_s5 > pwm_lim_s5) ? pwm_lim_s5 : pwm_req_s5;
+  assign pwm_normal_on = pwm_start_s5 ? pwm_planned : pwm_pend_on;
+
+  // Overlap on-time before the room check, min(D - used, max(normal, cap)).
+  // While a normal request waits nothing has been used in the period, so
+  // this is the larger of the normal on-time and min(D - used, cap). The
+  // three comparisons run side by side to keep the rise decision short.
+  reg  [REQ_W-1:0] pwm_budget;
+  reg              pwm_ov_used;
+  wire [REQ_W-1:0] pwm_duty_left;
+  wire [REQ_W-1:0] pwm_ov_normal;
+  wire [REQ_W-1:0] pwm_cap_ext;
+  wire [REQ_W-1:0] pwm_ov_on;
+  wire             pwm_ov_now;
+
+  assign pwm_duty_left = pwm_start_s5 ? pwm_lim_s5 : pwm_budget;
+  assign pwm_ov_normal = pwm_start_s5 ? pwm_req_s5 : pwm_pend_on;
+  assign pwm_cap_ext = {{(REQ_W - LVR_CAP_W) {1'b0}}, pwm_cap};
+  assign pwm_ov_on = (pwm_ov_normal >= pwm_cap_ext) ?
+                     ((pwm_ov_normal > pwm_duty_left) ? pwm_duty_left : pwm_ov_normal) :
+                     ((pwm_cap_ext > pwm_duty_left) ? pwm_duty_left : pwm_cap_ext);
+  assign pwm_ov_now = pwm_overlap && (pwm_start_s5 || !pwm_ov_used);
+  assign pwm_want_on = pwm_ov_now ? pwm_ov_on : pwm_normal_on;
   assign pwm_want_min_on = pwm_start_s5 ? pwm_min_on_s5 : pwm_pend_min_on;
   assign pwm_want_min_off = pwm_start_s5 ? pwm_min_off_s5 : pwm_pend_min_off;
   assign pwm_want_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_want_min_on};
@@ -132,10 +166,10 @@ module lvr_pwm_guard (
     end else begin
       pwm_pend_min_on  <= pwm_want_min_on;
       pwm_pend_min_off <= pwm_want_min_off;
-      if (pwm_rise_ok || (pwm_left <= 1) || !pwm_ready) begin
+      if (pwm_rise_ok || (pwm_left <= 1) || !pwm_ready || pwm_blank) begin
         pwm_pend_on <= {REQ_W{1'b0}};
       end else begin
-        pwm_pend_on <= pwm_want_on;
+        pwm_pend_on <= pwm_normal_on;
       end
     end
   end
@@ -147,7 +181,13 @@ module lvr_pwm_guard (
   reg  [REQ_W-1:0] pwm_rise_target;
   reg  [LEN_W-1:0] pwm_cycle;
 
+  reg  [REQ_W-1:0] pwm_pulse_lim;
+  reg              pwm_pulse_fixed;
+
   wire             pwm_cut;
+  wire             pwm_extend;
+  wire [REQ_W-1:0] pwm_extend_to;
+  wire [REQ_W-1:0] pwm_on_new;
   wire [LEN_W-1:0] pwm_strobe_at;
   wire [LEN_W-1:0] pwm_strobe_rise;
   wire [REQ_W-1:0] pwm_soonest;
@@ -183,6 +223,14 @@ module lvr_pwm_guard (
   assign pwm_cut_to = (pwm_soonest < pwm_pulse_min_on_ext) ? pwm_pulse_min_on_ext : pwm_soonest;
   assign pwm_on_next = (pwm_cut && (pwm_cut_to < pwm_on_target)) ? pwm_cut_to : pwm_on_target;
 
+  // A normal pulse in flight when an overlap starts is stretched once to
+  // min(D, cap, room at its rise). It only grows, so the strobe stays where
+  // the rise put it, and a cut or an overlap rise fixes the pulse.
+  assign pwm_extend = pwm_level && pwm_overlap && !pwm_pulse_fixed && !pwm_cut && !pwm_fall &&
+                      (pwm_cap_ext > pwm_on_target) && (pwm_pulse_lim > pwm_on_target);
+  assign pwm_extend_to = (pwm_cap_ext < pwm_pulse_lim) ? pwm_cap_ext : pwm_pulse_lim;
+  assign pwm_on_new = pwm_extend ? pwm_extend_to : pwm_on_next;
+
   assign pwm_last_high = pwm_on_next[REQ_W-1:LVR_FINE_W] - 1'b1;
   assign pwm_level_next = pwm_level ? !pwm_fall : pwm_rise;
   assign pwm_cycle_next = pwm_level ? pwm_cycle + 1'b1 : {LEN_W{1'b0}};
@@ -204,13 +252,47 @@ module lvr_pwm_guard (
       pwm_cycle   <= pwm_cycle_next;
       pwm_istrobe <= pwm_level_next && (pwm_cycle_next == pwm_strobe_next);
       if (pwm_level) begin
-        pwm_on_target <= pwm_on_next;
-        pwm_fine_code <= pwm_fall ? {LVR_FINE_W{1'b0}} : pwm_on_next[LVR_FINE_W-1:0];
+        pwm_on_target <= pwm_on_new;
+        pwm_fine_code <= pwm_fall ? {LVR_FINE_W{1'b0}} : pwm_on_new[LVR_FINE_W-1:0];
       end else if (pwm_rise) begin
         pwm_on_target   <= pwm_rise_on;
         pwm_rise_target <= pwm_rise_on;
         pwm_fine_code   <= pwm_rise_on[LVR_FINE_W-1:0];
       end
+    end
+  end
+
+  // Room and duty limit of the pulse at its rise, for a stretch
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_pulse_lim   <= {REQ_W{1'b0}};
+      pwm_pulse_fixed <= 1'b0;
+    end else if (!pwm_level) begin
+      if (pwm_rise) begin
+        pwm_pulse_lim   <= (pwm_duty_left < pwm_room) ? pwm_duty_left : pwm_room;
+        pwm_pulse_fixed <= pwm_ov_now;
+      end
+    end else if (pwm_cut || pwm_extend) begin
+      pwm_pulse_fixed <= 1'b1;
+    end
+  end
+
+  // Duty limit left in the period at the guard. A fall in the cycle of a
+  // period start belongs to the period before. A phase that is not settled
+  // has no period, so it has no room for an overlap pulse either.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_budget  <= {REQ_W{1'b0}};
+      pwm_ov_used <= 1'b0;
+    end else begin
+      if (!pwm_settled) begin
+        pwm_budget <= {REQ_W{1'b0}};
+      end else if (pwm_start_s5) begin
+        pwm_budget <= pwm_lim_s5;
+      end else if (pwm_fall) begin
+        pwm_budget <= pwm_budget - pwm_on_target;
+      end
+      pwm_ov_used <= (pwm_ov_used && !pwm_start_s5) || (pwm_ov_now && pwm_rise_ok) || pwm_extend;
     end
   end
 

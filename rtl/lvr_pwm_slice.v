@@ -19,6 +19,10 @@ module lvr_pwm_slice (
     pwm_dmax_digit,
     pwm_offset_in,
     pwm_active,
+    pwm_track,
+    pwm_overlap,
+    pwm_blank,
+    pwm_cap,
     pwm_trim,
     pwm_ramping,
     pwm_ramp_scale,
@@ -70,6 +74,10 @@ module lvr_pwm_slice (
   // Phase
   input wire [LVR_PER_W-1:0] pwm_offset_in;
   input wire pwm_active;
+  input wire pwm_track;
+  input wire pwm_overlap;
+  input wire pwm_blank;
+  input wire [LVR_CAP_W-1:0] pwm_cap;
   input wire [LVR_TRIM_W-1:0] pwm_trim;
   input wire pwm_ramping;
   input wire [LVR_RAMP_W-1:0] pwm_ramp_scale;
@@ -95,6 +103,7 @@ module lvr_pwm_slice (
   output wire [REQ_W-1:0] pwm_lim_s5;
 
   wire pwm_ready;
+  wire pwm_settled;
   wire [REQ_W-1:0] pwm_req_s5;
   wire [LEN_W-1:0] pwm_left;
 
@@ -109,6 +118,7 @@ module lvr_pwm_slice (
       .pwm_taken_last(pwm_taken_last),
       .pwm_offset_in (pwm_offset_in),
       .pwm_active    (pwm_active),
+      .pwm_track     (pwm_track),
       .pwm_level     (pwm_level),
       .pwm_permit    (pwm_permit),
       .pwm_ton       (pwm_ton),
@@ -118,6 +128,7 @@ module lvr_pwm_slice (
       .pwm_min_on_s4 (pwm_min_on_s4),
       .pwm_dmax_digit(pwm_dmax_digit),
       .pwm_ready     (pwm_ready),
+      .pwm_settled   (pwm_settled),
       .pwm_start_s5  (pwm_start_s5),
       .pwm_req_s5    (pwm_req_s5),
       .pwm_lim_s5    (pwm_lim_s5),
@@ -134,6 +145,10 @@ module lvr_pwm_slice (
       .pwm_min_on_s5 (pwm_min_on_s5),
       .pwm_min_off_s5(pwm_min_off_s5),
       .pwm_ready     (pwm_ready),
+      .pwm_settled   (pwm_settled),
+      .pwm_overlap   (pwm_overlap),
+      .pwm_blank     (pwm_blank),
+      .pwm_cap       (pwm_cap),
       .pwm_permit    (pwm_permit),
       .pwm_active_run(pwm_active_run),
       .pwm_hold      (pwm_hold),

@@ -324,7 +324,7 @@ module lvr_top #(
   // which no unit takes
   wire unused_ok;
 
-  assign unused_ok = &{1'b0, ref_slew, phm_track, nlt_fast_add, nlt_cap, isn_de};
+  assign unused_ok = &{1'b0, ref_slew, nlt_fast_add, isn_de};
 
   assign dac_code  = ref_dac;
 
@@ -587,6 +587,10 @@ module lvr_top #(
       .phm_offset      (phm_offset),
       .phm_ramping     (phm_ramping),
       .phm_ramp_scale  (phm_ramp_scale),
+      .phm_track       (phm_track),
+      .nlt_overlap     (nlt_overlap),
+      .nlt_blank       (nlt_blank),
+      .nlt_cap         (nlt_cap),
       .ref_de          (ref_de),
       .ref_down        (ref_down),
       .ref_prebias     (ref_prebias),

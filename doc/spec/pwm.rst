@@ -4,6 +4,8 @@ meets the phase's offset. There it latches the rail's on-time command, the
 request goes through the dither and the limits, and the guard places the
 pulse at the pins six cycles later. The guard is the only path to the pins,
 so every invariant of the pulse train is enforced there.
+lvr_nlt can add overlap pulses to a rail's phases or blank them, and the
+guard applies those too.
 
 All times below are in cycles of ``clk``. "Cycle n" is the cycle that ends
 with the rising edge n + 1, and "edge n" is the rising edge that starts
@@ -30,15 +32,15 @@ The on-time commands follow their periods through the same queue (see
 Command generations).
 
 Each phase holds two offsets, one for the rail period now running and one
-for the next, both 0 after reset. A ready phase (see Activation) moves them
-only in its rail's wrap cycle. There it moves the next offset into the
+for the next, both 0 after reset. A settled phase (see Activation) moves
+them only in its rail's wrap cycle. There it moves the next offset into the
 current one and loads the next offset with ``min(phm_offset, T - 1)``, where
 ``phm_offset`` is sampled in the wrap cycle and T is the taken period in that
 cycle. So an offset presented by lvr_phm to a running phase is used from the
 second rail period after it appears, and it is always below the period it
 is used with.
 
-A phase that is not ready follows ``phm_offset`` in every cycle instead. It
+A phase that is not settled follows ``phm_offset`` in every cycle instead. It
 loads the current offset with ``min(phm_offset, P' - 1)`` and the next offset
 with ``min(phm_offset, P'' - 1)``, where P' and P'' are the period in use and
 the next period of the following cycle. In a wrap cycle P' is therefore the
@@ -48,17 +50,31 @@ Activation
 ^^^^^^^^^^
 
 A phase that becomes active first settles, so that its first period starts
-at the offset that lvr_phm gives it for its new active set. Each phase
-counts settle cycles, and the count is 0 after reset. The count is 0 in the
-cycle after a cycle in which ``phm_active`` is low. It grows by one after an
-active cycle in which it is below 6 and ``pwm_level`` is low, and otherwise
-holds. The phase is **ready** in cycle n when ``phm_active`` is high and the
-count is 6 in cycle n.
+at the offset that lvr_phm gives it for its new active set. A phase is
+**kept** in a cycle in which ``phm_active`` or ``phm_track`` is high. Each
+phase counts settle cycles, and the count is 0 after reset. The count is 0
+in the cycle after a cycle in which the phase is not kept. It grows by one
+after a kept cycle in which it is below 6 and ``pwm_level`` is low, and
+otherwise holds. The phase is **settled** in cycle n when it is kept and the
+count is 6 in cycle n, and it is **ready** when it is settled and
+``phm_active`` is high.
 
-A phase that is not ready has no period start, so it latches no request and
-cannot rise, and the guard drops its pending request. The count holds while
-the level is high, so a pulse cut when the phase left its previous active
-set has ended before the first period of the new one starts.
+A phase that is not settled has no period start, so it latches no request
+and cannot rise. A phase that is not ready cannot rise either, and the guard
+drops its pending request. The count holds while the level is high, so a
+pulse cut when the phase left its previous active set has ended before the
+first period of the new one starts.
+
+``phm_track`` lets a shed phase keep its place. lvr_phm raises it for every
+enabled phase of a running rail, so a phase that is tracked but not active
+stays settled, has its period starts at its offsets (which lvr_phm keeps
+while the phase is shed) and moves them at the wraps as an active phase
+does. Its period starts latch no request, because it may not switch, so its
+dither does not advance. When ``phm_active`` rises in cycle n on a settled
+phase, the phase is ready in cycle n and can rise at edge n + 1 with no new
+settle. This is what makes a fast add a change of permission only. A phase
+that is neither tracked nor active behaves as before, and with automatic
+phase management off lvr_phm tracks exactly the active phases.
 
 lvr_phm shows the target of a phase from the cycle it becomes active,
 whether it was enabled before its rail started or joins a running rail. In
@@ -78,7 +94,7 @@ Phase periods
 ^^^^^^^^^^^^^
 
 Phase p of rail r has a **period start** in every cycle M in which it is
-ready and the rail's counter equals the phase's current offset. A ready
+settled and the rail's counter equals the phase's current offset. A settled
 phase has one per rail period.
 The phase's own period at the pins runs from edge M + 6 to edge M' + 6,
 where M' is its next period start, and its length is
@@ -128,7 +144,7 @@ Pulse guard
 The request of the period started in cycle M is **pending** from cycle
 M + 5 until it rises, until cycle M' + 4 (M' being the phase's next period
 start, whether or not that period has a request), or until a cycle in which
-the phase is not ready.
+the phase is not ready or its rail is blanked.
 The pulse rises at edge n + 1 (``pwm_level`` high from cycle n + 1) when, in
 cycle n,
 
@@ -266,13 +282,18 @@ build.
 The permission is checked at the period start, at the rise and in every
 cycle of a pulse. A phase with a latched fault therefore never starts a
 pulse, and a pulse in flight when the fault latches is cut as above.
+``nlt_blank`` of the rail also takes the permission away (see Overlap and
+blanking).
 
 Output modes
 ^^^^^^^^^^^^
 
-A phase runs in **diode emulation** in cycle n when its rail's ``ref_de`` is
-high, when ``phm_ramping`` is high, or when the taken DE_EN bit of PWM_CTRL
-is set and ``ref_down`` is low. ``pwm_de`` shows this one cycle later.
+A phase runs in **diode emulation** in cycle n when its rail's
+``nlt_overlap`` is low and its rail's ``ref_de`` is high, ``phm_ramping`` is
+high, or the taken DE_EN bit of PWM_CTRL is set and ``ref_down`` is low.
+``pwm_de`` shows this one cycle later. An overlap therefore always runs in
+forced conduction, because the low side must carry the current that the
+overlap pulses build up.
 
 The **hold** applies in cycle n when the rail's ``prot_hold_low`` is high,
 the phase's ``stage_en`` is high and ``prot_phase_fault`` is low. From the
@@ -294,6 +315,104 @@ the pulse at its minimum on-time.
 In diode emulation the phase is therefore low for that one cycle and then
 off. Under the hold a phase that was enabled stays enabled and low until the
 hold ends, and then follows the rules above.
+
+Overlap and blanking
+^^^^^^^^^^^^^^^^^^^^
+
+lvr_nlt raises ``nlt_overlap`` of a rail for an undershoot and ``nlt_blank``
+for an overshoot, never both. While a rail is in overlap, every ready phase
+of the rail that may switch adds one pulse to its own period as early as
+the minimum off-time allows, with on-time
+
+    w = min(D - used, C, time to the end of the period)
+
+where ``used`` is the on-time that the phase's pulses of this period have
+had so far and C is the phase's ``nlt_cap`` (1/32 cycle). The cap is the
+time the phase current needs to reach the overcurrent limit, so the one
+mid-pulse current sample of a long overlap pulse does not come too late.
+The pulse guard applies the overlap exactly as it applies a normal request,
+so minimum on-time, minimum off-time, maximum duty and the permission hold
+as before. The rules in detail follow.
+
+**Guard period.** Every period start M with L of at least 5 opens a guard
+period from cycle M + 5 to cycle M' + 4, whether or not it latched a
+request. The guard keeps the duty left in it, B. B is D in cycle M + 5, and
+it drops by the on-time of each pulse of the period when that pulse falls.
+A pulse of the period before that falls at edge M + 6 does not count. B is
+0 in a cycle in which the phase is not settled and stays 0 until the next
+guard period opens, so a phase that was not settled at M + 5 has no overlap
+pulse in that period. A period shorter than 5 cycles has no guard period
+and no overlap pulse, just as it has no request.
+
+**Overlap rise.** In a cycle n in which the rail's ``nlt_overlap`` is high
+and the guard period has had no overlap pulse yet (always true in cycle
+M + 5), the guard uses the overlap on-time
+
+    w = max(P, min(B, C))
+
+in place of the pending request's on-time, with P the planned on-time of
+the pending request (0 if none) and C the phase's ``nlt_cap`` in cycle n.
+Every condition under Pulse guard then applies unchanged with ``planned``
+replaced by w: the phase may switch and is ready, the level is low, the
+off-time and ``on = min(w, 32 x (M + 6 + L - (n + 1)))`` are at least the
+period's MIN_OFF and MIN_ON, and w is not 0. The pulse rises at edge n + 1.
+A pending normal request is taken by the overlap pulse, which is never
+shorter than the request would have been. Because nothing has been used
+while a request is pending, w never exceeds D - used.
+
+That rise is the period's overlap pulse, and the guard period has no other.
+A pulse that reaches the duty limit therefore waits for the next guard
+period. An overcurrent skip drops an overlap rise like a normal one, and the
+dropped rise counts as the period's overlap pulse.
+
+**Pulse in flight.** A normal pulse that rose at edge R is stretched in the
+first cycle n of the pulse in which
+
+* the rail's ``nlt_overlap`` is high,
+* the phase may switch and has no ``prot_oc_cut``,
+* the pulse does not fall at edge n + 1,
+* C in cycle n and X are both larger than the pulse's on-time, with
+  X = min(B, 32 x (M + 6 + L - R)) taken at its rise.
+
+The on-time becomes min(C, X), and the new fine code is shown from cycle
+n + 1. The stretch counts as the period's overlap pulse. A pulse is
+stretched at most once, and never after a cut or if it rose as an overlap
+pulse. A cut after the stretch works as usual.
+
+**End of an overlap.** A pulse in flight when ``nlt_overlap`` falls keeps its
+on-time, overlap pulse or not. A normal request that is still pending rises
+as a normal pulse with its own planned on-time.
+
+**Dither and requests.** An overlap does not change the request pipeline. A
+period start in overlap latches its request as usual and the dither
+advances with it. If that request rises as or inside an overlap pulse, the
+rounding it carried is lost for that period only. The overlap pulse itself
+has no sub-step part.
+
+**Strobe and on-time reports.** An overlap pulse has its strobe in the
+cycle nearest its middle, ``pwm_strobe_ton`` shows its on-time at the rise
+and ``pwm_ph_ton`` its final on-time, as for every pulse. A stretch does not
+move the strobe. The strobe stays where the rise put it and
+``pwm_strobe_ton`` shows the on-time at the rise, while ``pwm_ph_ton`` shows
+the stretched on-time after the fall.
+
+**Blanking.** While the rail's ``nlt_blank`` is high its phases may not
+switch. No phase of the rail rises, a pulse in flight is cut as on any loss
+of permission, and a pending request is dropped. A period start in a blanked
+cycle latches no request, so its dither does not advance. After the blank
+the first pulse of a phase comes from its first period start in which it may
+switch. The drive is off from the cycle after a blanked cycle unless the
+hold applies or a pulse is still ending, and ``stage_en`` follows its usual
+rule, so the stages stay enabled.
+
+Example: a rail of 400 cycles with MIN_OFF 128 and PWM_MAX_DUTY 922 runs at
+25% duty, so D is 11525 and every normal pulse has 3200 guard units. A
+phase's normal pulse rises at its period start edge S and falls at edge
+S + 100. ``nlt_overlap`` rises in cycle S + 150 with a cap of 4000. The
+phase rises at edge S + 151 with min(11525 - 3200, 4000, 32 x 249) = 4000
+guard units and falls at edge S + 276. It has no further pulse in this
+period. Had the overlap started in cycle S + 40, the normal pulse would
+have been stretched to 4000 and fallen at edge S + 125.
 
 Stale command
 ^^^^^^^^^^^^^
@@ -421,6 +540,13 @@ shutdown or fault in cycle B, no pulse in flight       ``pwm_drive`` low from
 ``prot_oc_cut`` in cycle B, no pulse in flight         next pulse dropped, no
                                                        rise from edge B + 1
                                                        until then
+``nlt_overlap`` high in cycle n                        overlap rise at edge
+                                                       n + 1 at the earliest
+``nlt_blank`` high in cycle n                          no rise from edge n + 1;
+                                                       a pulse falls by edge
+                                                       n + 2 or at MIN_ON
+``phm_active`` rises in cycle n on a settled phase     rise at edge n + 1 at
+                                                       the earliest
 =====================================================  ========================
 
 During reset ``pwm_level``, ``pwm_drive``, ``stage_en``, ``istrobe`` and

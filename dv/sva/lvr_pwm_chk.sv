@@ -8,6 +8,10 @@ module lvr_pwm_chk #(
     input logic [   NUM_PHASES-1:0] reg_phase_map,
     input logic [    NUM_RAILS-1:0] prot_shutdown,
     input logic [    NUM_RAILS-1:0] prot_hold_low,
+    input logic [    NUM_RAILS-1:0] prot_run,
+    input logic [    NUM_RAILS-1:0] nlt_overlap,
+    input logic [    NUM_RAILS-1:0] nlt_blank,
+    input logic [   NUM_PHASES-1:0] phm_track,
     input logic [   NUM_PHASES-1:0] prot_phase_fault,
     input logic [   NUM_PHASES-1:0] prot_oc_cut,
     input logic [   NUM_PHASES-1:0] permit,
@@ -60,6 +64,12 @@ module lvr_pwm_chk #(
     else now <= now + 1;
   end
 
+  // A rail is never in overlap and blanking at once
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_nlt
+    assert property (@(posedge clk) disable iff (!rst_n) !(nlt_overlap[r] && nlt_blank[r]))
+    else $error("rail %0d: overlap and blanking together", r);
+  end
+
   // Command generations. A flagged record with a new period opens one, and
   // a period start must see the newest command of the generation of the
   // period in use, or zero if that generation has none.
@@ -106,18 +116,24 @@ module lvr_pwm_chk #(
   end
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
-    logic shut, hold, wrap;
+    logic shut, hold, wrap, ovl, blank, run;
     logic [PER_W-1:0] count, period;
 
     if (NUM_RAILS > 1) begin : g_map
       assign shut   = prot_shutdown[reg_phase_map[p]];
       assign hold   = prot_hold_low[reg_phase_map[p]];
+      assign ovl    = nlt_overlap[reg_phase_map[p]];
+      assign blank  = nlt_blank[reg_phase_map[p]];
+      assign run    = prot_run[reg_phase_map[p]];
       assign wrap   = rail_wrap[reg_phase_map[p]];
       assign count  = rail_count[reg_phase_map[p]*PER_W+:PER_W];
       assign period = pwm_period[reg_phase_map[p]*PER_W+:PER_W];
     end else begin : g_one
       assign shut   = prot_shutdown[0];
       assign hold   = prot_hold_low[0];
+      assign ovl    = nlt_overlap[0];
+      assign blank  = nlt_blank[0];
+      assign run    = prot_run[0];
       assign wrap   = rail_wrap[0];
       assign count  = rail_count[PER_W-1:0];
       assign period = pwm_period[PER_W-1:0];
@@ -135,6 +151,8 @@ module lvr_pwm_chk #(
     logic [GUARD_W-1:0] min_on_now, min_off_now;
     int strobes;
     logic cut_seen;
+    logic ovl_seen;
+    logic ovl_q;
     logic permit_q;
     logic [TON_W-1:0] ston_q;
     logic sde_q;
@@ -186,17 +204,19 @@ module lvr_pwm_chk #(
         pend_min_off <= '0;
         strobes <= 0;
         cut_seen <= 1'b0;
+        ovl_seen <= 1'b0;
+        ovl_q <= 1'b0;
         permit_q <= 1'b0;
         ston_q <= '0;
         sde_q <= 1'b0;
         cut_by <= 0;
-        skip_window <= 1'b0;
         strobe_value <= '0;
         strobe_cycle <= 0;
       end else begin
         level_q <= pwm_level[p];
         code_q  <= code;
         permit_q <= permit[p];
+        ovl_q <= ovl;
         ston_q <= ston;
         sde_q <= strobe_de[p];
         start_q <= start_s5[p];
@@ -220,6 +240,10 @@ module lvr_pwm_chk #(
         if (rise_now) cut_seen <= !permit_q || !permit[p] || prot_oc_cut[p];
         else if (pwm_level[p] && (!permit[p] || prot_oc_cut[p])) cut_seen <= 1'b1;
 
+        // An overlap during a pulse may stretch it after its strobe
+        if (rise_now) ovl_seen <= ovl_q || ovl;
+        else if (pwm_level[p] && ovl) ovl_seen <= 1'b1;
+
         // The first overcurrent event in flight sets the latest fall
         if (pwm_level[p] && prot_oc_cut[p] && (rise_now || cut_by == 0)) begin
           cut_by <= (edge_t + 64 > rise_here + 64'(min_on_now)) ? edge_t + 64 :
@@ -232,10 +256,6 @@ module lvr_pwm_chk #(
           strobe_cycle <= longint'(now);
         end
 
-        // An overcurrent event with no pulse in flight opens a window without
-        // rises that lasts to the next request at the guard
-        if (prot_oc_cut[p] && !pwm_level[p]) skip_window <= 1'b1;
-        else if (start_s5[p]) skip_window <= 1'b0;
 
         if (rise_now) begin
           rise_t  <= edge_t;
@@ -264,7 +284,8 @@ module lvr_pwm_chk #(
           else $error("phase %0d: %0d strobes in the pulse", p, strobes);
           assert (cut_by == 0 || fall_at <= cut_by)
           else $error("phase %0d: overcurrent cut fell at %0d, due by %0d", p, fall_at, cut_by);
-          assert (cut_seen || strobe_value == ton_code(fall_at - rise_t))
+          assert (cut_seen || (ovl_seen ? strobe_value <= ton_code(fall_at - rise_t) :
+                                          strobe_value == ton_code(fall_at - rise_t)))
           else $error("phase %0d: strobe on-time %0d for a pulse of %0d", p, strobe_value, fall_at - rise_t);
           assert (strobes != 1 || strobe_cycle - rise_t / 32 == strobe_want)
           else
@@ -279,19 +300,21 @@ module lvr_pwm_chk #(
       end
     end
 
-    // Offset of the first periods after activation. A phase is ready after
-    // six active cycles with the level low. Until its second wrap after that,
-    // every period start must sit at the offset shown in its last cycle
-    // before ready, or at the end of the period if that is shorter.
+    // Offset of the first periods after activation. A phase settles after
+    // six active or tracked cycles with the level low. Until its second wrap
+    // after that, every period start must sit at the offset shown in its
+    // last cycle before it settled, or at the end of the period if that is
+    // shorter.
     logic [2:0] settle;
     logic [PER_W-1:0] fresh_offset;
     logic [1:0] wraps;
     logic [PIPE-1:0] ready_hist;
     logic [PIPE-1:0] at_offset_hist;
     logic period_ready, period_at_offset;
-    wire ready = phm_active[p] && settle == 3'(SETTLE);
+    wire kept = phm_active[p] || phm_track[p];
+    wire settled = kept && settle == 3'(SETTLE);
     wire [PER_W-1:0] expect_offset = (fresh_offset < period) ? fresh_offset : period - 1'b1;
-    wire at_offset = !ready || wraps == 2'd2 || count == expect_offset;
+    wire at_offset = !settled || wraps == 2'd2 || count == expect_offset;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -303,31 +326,45 @@ module lvr_pwm_chk #(
         period_ready <= 1'b0;
         period_at_offset <= 1'b0;
       end else begin
-        if (!phm_active[p]) settle <= '0;
+        if (!kept) settle <= '0;
         else if (settle != 3'(SETTLE) && !pwm_level[p]) settle <= settle + 1'b1;
-        if (!ready) begin
+        if (!settled) begin
           fresh_offset <= phm_offset[p*PER_W+:PER_W];
           wraps <= '0;
         end else if (wrap && wraps != 2'd2) begin
           wraps <= wraps + 1'b1;
         end
-        ready_hist <= {ready_hist[PIPE-2:0], ready};
+        ready_hist <= {ready_hist[PIPE-2:0], settled};
         at_offset_hist <= {at_offset_hist[PIPE-2:0], at_offset};
 
         // The period seen at the guard started five cycles earlier
         if (start_s5[p]) begin
-          period_ready <= &{ready_hist[PIPE-1:0], ready};
+          period_ready <= &{ready_hist[PIPE-1:0], settled};
           period_at_offset <= at_offset_hist[PIPE-1];
-        end else if (!ready) begin
+        end else if (!settled) begin
           period_ready <= 1'b0;
         end
       end
+    end
+
+    // An overcurrent event with no pulse in flight opens a window without
+    // rises that lasts to the next request at the guard, or to a cycle in
+    // which the phase is not ready, which clears the skip
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) skip_window <= 1'b0;
+      else if (!(settled && phm_active[p])) skip_window <= 1'b0;
+      else if (prot_oc_cut[p] && !pwm_level[p]) skip_window <= 1'b1;
+      else if (start_s5[p]) skip_window <= 1'b0;
     end
 
     // Every rise belongs to a period started in the current activation, and
     // early on at the phase manager's offset for that activation
     assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> period_ready && period_at_offset)
     else $error("phase %0d: rise in a period of an earlier activation or at a stale offset", p);
+
+    // Only an active phase rises
+    assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> $past(phm_active[p]))
+    else $error("phase %0d: rise while not active", p);
 
     // No pulse reaches into the next period
     assert property (@(posedge clk) disable iff (!rst_n) start_q && level_q |-> !pwm_level[p] && code_q == '0)
@@ -360,11 +397,20 @@ module lvr_pwm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) pwm_level[p] || fall_now |-> stage_en[p])
     else $error("phase %0d: stage disabled during a pulse", p);
 
-    // No pulse starts on a faulted phase or a shut-down or held rail
+    // No pulse starts on a faulted phase or a shut-down, held or blanked rail
     assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> $past(
-        !prot_phase_fault[p] && !shut && !hold
+        !prot_phase_fault[p] && !shut && !hold && !blank
     ))
     else $error("phase %0d: pulse started while not permitted", p);
+
+    // Blanking turns the phase off once its pulse has ended, unless the hold
+    // keeps it low, and leaves the stage enabled on a running rail
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(blank && !hold && !pwm_level[p]) && !pwm_level[p] |-> !pwm_drive[p])
+    else $error("phase %0d: driven while blanked", p);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(blank && phm_active[p] && run) |-> stage_en[p])
+    else $error("phase %0d: stage disabled while blanked", p);
   end
 
 endmodule
@@ -378,6 +424,10 @@ bind lvr_pwm lvr_pwm_chk #(
     .reg_phase_map   (reg_phase_map),
     .prot_shutdown   (prot_shutdown),
     .prot_hold_low   (prot_hold_low),
+    .prot_run        (prot_run),
+    .nlt_overlap     (nlt_overlap),
+    .nlt_blank       (nlt_blank),
+    .phm_track       (phm_track),
     .prot_phase_fault(prot_phase_fault),
     .prot_oc_cut     (prot_oc_cut),
     .permit          (pwm_ph_permit),

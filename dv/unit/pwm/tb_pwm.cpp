@@ -36,6 +36,7 @@ constexpr int kPerW = 11;
 constexpr int kFineW = 5;
 constexpr int kTrimW = 12;
 constexpr int kRampW = 5;
+constexpr int kCapW = 16;
 constexpr int kCfgW = 50;
 constexpr int kPipe = 6;  // period start at the pins, cycles after the match
 constexpr int kSettle = 6;  // active cycles with the level low before the first period start
@@ -91,6 +92,10 @@ struct Inputs {
   bool hold[kRails] = {};
   bool fault[kPhases] = {};
   bool oc_cut[kPhases] = {};
+  bool track[kPhases] = {};
+  bool overlap[kRails] = {};
+  bool blank[kRails] = {};
+  int cap[kPhases] = {};
 };
 
 // Pins of one cycle
@@ -129,6 +134,7 @@ struct Request {
   bool permitted;  // latched at the match
   int min_on, min_off, dmax;
   int period;  // rail period in use at the match
+  int len;     // length of the phase's own period
 };
 
 struct PhaseLog {
@@ -138,6 +144,11 @@ struct PhaseLog {
   std::vector<uint8_t> hold;
   std::vector<uint8_t> oc_cut;  // overcurrent event per cycle
   std::vector<uint8_t> de;      // diode emulation per cycle, from the inputs
+  std::vector<uint8_t> ready;    // settled and active
+  std::vector<uint8_t> settled;  // active or tracked, and settled
+  std::vector<uint8_t> ovl;      // rail in overlap
+  std::vector<uint8_t> blank;    // rail blanked
+  std::vector<int> cap;          // overlap cap, 1/32 cycle
 };
 
 struct Pulse {
@@ -185,6 +196,8 @@ class Bench {
       put_bits(dut.prot_run, r, 1, in.run[r]);
       put_bits(dut.prot_shutdown, r, 1, in.shutdown[r]);
       put_bits(dut.prot_hold_low, r, 1, in.hold[r]);
+      put_bits(dut.nlt_overlap, r, 1, in.overlap[r]);
+      put_bits(dut.nlt_blank, r, 1, in.blank[r]);
     }
     for (int p = 0; p < kPhases; ++p) {
       put_bits(dut.reg_phase_map, p, 1, kRails > 1 ? in.map[p] : 0);
@@ -195,6 +208,8 @@ class Bench {
       put_bits(dut.phm_ramp_scale, p * kRampW, kRampW, in.scale[p]);
       put_bits(dut.prot_phase_fault, p, 1, in.fault[p]);
       put_bits(dut.prot_oc_cut, p, 1, in.oc_cut[p]);
+      put_bits(dut.phm_track, p, 1, in.track[p]);
+      put_bits(dut.nlt_cap, p * kCapW, kCapW, static_cast<uint64_t>(in.cap[p]));
     }
   }
 
@@ -250,13 +265,14 @@ class Bench {
 
   int rail_of(const Inputs& in, int p) const { return kRails > 1 ? in.map[p] : 0; }
 
-  bool ready(const Inputs& in, int p) const { return in.active[p] && settle[p] == kSettle; }
+  bool settled(const Inputs& in, int p) const { return (in.active[p] || in.track[p]) && settle[p] == kSettle; }
+  bool ready(const Inputs& in, int p) const { return in.active[p] && settled(in, p); }
 
   bool permitted(const Inputs& in, int p) const {
     int r = rail_of(in, p);
     const SpecRail& s = rail[r];
     return in.run[r] && !in.prebias[r] && in.active[p] && !in.shutdown[r] && !in.hold[r] &&
-           !in.fault[p] && s.rec_run && !s.stale;
+           !in.fault[p] && s.rec_run && !s.stale && !in.blank[r];
   }
 
   // One cycle: record the pins of this cycle, apply the inputs, clock
@@ -277,7 +293,12 @@ class Bench {
       log[p].hold.push_back(in.hold[rail_of(in, p)] && !in.fault[p]);
       log[p].oc_cut.push_back(in.oc_cut[p]);
       int r = rail_of(in, p);
-      log[p].de.push_back(in.de[r] || in.ramping[p] || (rail[r].taken.de_en && !in.down[r]));
+      log[p].de.push_back(!in.overlap[r] && (in.de[r] || in.ramping[p] || (rail[r].taken.de_en && !in.down[r])));
+      log[p].ready.push_back(ready(in, p));
+      log[p].settled.push_back(settled(in, p));
+      log[p].ovl.push_back(in.overlap[r]);
+      log[p].blank.push_back(in.blank[r]);
+      log[p].cap.push_back(in.cap[p]);
     }
 
     // Model: period starts and latched requests in this cycle
@@ -295,7 +316,7 @@ class Bench {
     for (int p = 0; p < kPhases; ++p) {
       int r = rail_of(in, p);
       const SpecRail& s = rail[r];
-      if (ready(in, p) && s.count == off_cur[p]) {
+      if (settled(in, p) && s.count == off_cur[p]) {
         int64_t t = static_cast<int64_t>(s.ton) + in.trim[p];
         if (t < 0) t = 0;
         if (in.ramping[p]) t = (t * in.scale[p]) >> 4;
@@ -303,7 +324,7 @@ class Bench {
         // A period shorter than five cycles latches no request
         int len = s.per_cur - off_cur[p] + off_next[p];
         Request q{cycle, static_cast<uint32_t>(t), permitted(in, p) && len >= 5, s.taken.min_on,
-                  s.taken.min_off, s.taken.dmax, s.per_cur};
+                  s.taken.min_off, s.taken.dmax, s.per_cur, len};
         log[p].reqs.push_back(q);
       }
     }
@@ -316,11 +337,11 @@ class Bench {
     dut.eval();
 
     // Model: advance to the next cycle
-    bool ready_before[kPhases];
+    bool settled_before[kPhases];
     for (int p = 0; p < kPhases; ++p) {
-      ready_before[p] = ready(in, p);
+      settled_before[p] = settled(in, p);
       bool low = !log[p].pins.back().level;
-      if (!in.active[p]) settle[p] = 0;
+      if (!in.active[p] && !in.track[p]) settle[p] = 0;
       else if (settle[p] < kSettle && low) settle[p]++;
     }
     for (int r = 0; r < kRails; ++r) {
@@ -340,7 +361,7 @@ class Bench {
       }
       for (int p = 0; p < kPhases; ++p) {
         if (rail_of(in, p) != r) continue;
-        if (!ready_before[p]) {
+        if (!settled_before[p]) {
           // A settling phase follows the offset, bounded by the periods it will be used with
           off_cur[p] = std::min(in.offset[p], (wrap ? next_before : per_before) - 1);
           off_next[p] = std::min(in.offset[p], (wrap ? taken_before : next_before) - 1);
@@ -409,6 +430,125 @@ class Bench {
     return out;
   }
 
+  // Pulses of one phase as the specification places them, from the logged
+  // period starts and inputs: dither, limits, pending request, off-time,
+  // cuts, skips, overlap pulses, stretches and blanking
+  std::vector<Pulse> model_pulses(int p) {
+    const PhaseLog& lg = log[p];
+    const int cycles = static_cast<int>(lg.pins.size());
+    std::vector<Pulse> out;
+    std::map<int, const Request*> starts;  // guard cycle of each period start with L >= 5
+    for (const Request& q : lg.reqs)
+      if (q.len >= 5) starts[q.match + kPipe - 1] = &q;
+    int acc = 0;
+    bool level = false, fixed = false, skip = false, ov_used = false;
+    int64_t on = 0, limit = 0, pend = 0, budget = 0, tf = -1;
+    int rise = 0, left = 0, min_on = 0, min_off = 0, pulse_min_on = 0;
+    for (int n = 0; n < cycles; ++n) {
+      bool start = starts.count(n) > 0;
+      int64_t normal = pend, duty_left = budget;
+      if (start) {
+        const Request& q = *starts[n];
+        int64_t raised = 0;
+        if (q.permitted) {
+          int x = static_cast<int>(q.t & 15) + acc;
+          acc = x & 15;
+          int64_t qq = (q.t >> 4) + (x >= 16 ? 1 : 0);
+          if (qq) raised = std::max<int64_t>(qq, q.min_on);
+        }
+        int64_t d = (static_cast<int64_t>(q.dmax) * q.len) >> 5;
+        normal = std::min(raised, d);
+        duty_left = d;
+        left = q.len;
+        min_on = q.min_on;
+        min_off = q.min_off;
+      } else {
+        left = std::max(left - 1, 0);
+      }
+      const int64_t room = 32LL * left;
+      const int64_t cap = lg.cap[n];
+      const bool ready_n = lg.ready[n], permit = lg.permit[n], oc = lg.oc_cut[n];
+      const bool ov_now = lg.ovl[n] && (start || !ov_used);
+      const int64_t want = ov_now ? std::max(normal, std::min(duty_left, cap)) : normal;
+      const int64_t rise_on = std::min(want, room);
+      const bool off_ok = tf < 0 || 32LL * (n + 1) - tf >= min_off;
+      const bool rise_ok = permit && ready_n && !level && want != 0 && off_ok && rise_on >= min_on;
+      const bool skip_now = skip || (oc && !level);
+      const bool rises = rise_ok && !skip_now;
+
+      bool fall = false, extend = false;
+      if (level) {
+        fall = (on >> 5) == (n - rise) + 1;
+        const bool cut = !permit || oc;
+        if (cut) {
+          int64_t cut_to = std::max<int64_t>(32LL * (n + 2 - rise), pulse_min_on);
+          if (cut_to < on) on = cut_to;
+          fixed = true;
+        } else if (lg.ovl[n] && !fixed && !fall && cap > on && limit > on) {
+          on = std::min(cap, limit);
+          fixed = true;
+          extend = true;
+        }
+      }
+      if (fall) {
+        Pulse u;
+        u.rise = 32LL * rise;
+        u.fall = 32LL * (n + 1) + (on & 31);
+        u.rise_cycle = rise;
+        u.fall_edge = n + 1;
+        out.push_back(u);
+        tf = u.fall;
+        level = false;
+      }
+
+      // State for the next cycle
+      if (!lg.settled[n]) budget = 0;
+      else if (start) budget = duty_left;
+      else if (fall) budget -= on;
+      ov_used = (ov_used && !start) || (ov_now && rise_ok) || extend;
+      pend = (rise_ok || left <= 1 || !ready_n || lg.blank[n]) ? 0 : normal;
+      skip = skip_now && ready_n && !rise_ok;
+      if (rises) {
+        level = true;
+        rise = n + 1;
+        on = rise_on;
+        limit = std::min(duty_left, room);
+        fixed = ov_now;
+        pulse_min_on = min_on;
+      }
+    }
+    return out;
+  }
+
+  // Inputs and pins of one phase around a cycle
+  void trace(int p, int at) {
+    const PhaseLog& lg = log[p];
+    for (const Request& q : lg.reqs)
+      if (q.match > at - 3000 && q.match < at + 50)
+        std::printf("    req match %d len %d t %u permitted %d\n", q.match, q.len, q.t, q.permitted);
+    for (int n = std::max(0, at - 40); n < at + 5 && n < static_cast<int>(lg.pins.size()); ++n)
+      std::printf("    %d ready %d settled %d permit %d ovl %d blank %d cap %d oc %d level %d drive %d\n", n, lg.ready[n],
+                  lg.settled[n], lg.permit[n], lg.ovl[n], lg.blank[n], lg.cap[n], lg.oc_cut[n], lg.pins[n].level,
+                  lg.pins[n].drive);
+  }
+
+  // Observed pulses against the model's, both lists in full
+  void compare_model(int p, const std::vector<Pulse>& got) {
+    std::vector<Pulse> want = model_pulses(p);
+    size_t n = std::min(got.size(), want.size());
+    for (size_t i = 0; i < n; ++i) {
+      if (got[i].rise != want[i].rise || got[i].fall != want[i].fall) {
+        fail("phase %d pulse %zu: rise %" PRId64 " fall %" PRId64 ", model rise %" PRId64 " fall %" PRId64, p, i,
+             got[i].rise, got[i].fall, want[i].rise, want[i].fall);
+        if (std::getenv("PWM_TB_TRACE")) trace(p, static_cast<int>(std::min(got[i].rise, want[i].rise) / 32));
+        return;
+      }
+    }
+    // A pulse still high at the end is in neither list
+    if (got.size() != want.size())
+      fail("phase %d: %zu pulses, model %zu", p, got.size(), want.size());
+  }
+
   // A cut in cycle n of a pulse: the permission is lost, or an overcurrent
   // event arrives while the level is high
   static bool cuts(const PhaseLog& lg, int n, const Pulse& u) {
@@ -442,9 +582,13 @@ class Bench {
       if (on < min_on) fail("phase %d pulse at cycle %d on %.1f ps < min %.1f ps", p, u.rise_cycle, on * kFinePs, min_on * kFinePs);
       if (u.rise - prev_fall < min_off)
         fail("phase %d rise at cycle %d off %.1f ps < min %.1f ps", p, u.rise_cycle, (u.rise - prev_fall) * kFinePs, min_off * kFinePs);
-      // A late rise takes the first edge that meets the minimum off-time
+      // A late rise takes the first edge that meets the minimum off-time.
+      // An overlap may add a pulse anywhere in the period.
       int start = q->match + kPipe;
-      if (u.rise_cycle > start && i > 0) {
+      bool overlap_seen = false;
+      for (int n = std::max(0, start - 1); n < u.fall_edge && n < static_cast<int>(lg.ovl.size()); ++n)
+        if (lg.ovl[n]) overlap_seen = true;
+      if (u.rise_cycle > start && i > 0 && !overlap_seen) {
         bool held = true;
         for (int n = start - 1; n < u.rise_cycle; ++n) if (!lg.permit[n]) held = false;
         if (held && u.rise - prev_fall - 32 >= min_off)
@@ -460,15 +604,18 @@ class Bench {
       if (strobes != 1) fail("phase %d pulse at cycle %d has %d strobes", p, u.rise_cycle, strobes);
       bool cut = false;
       for (int n = u.rise_cycle - 1; n < u.fall_edge; ++n) if (cuts(lg, n, u)) cut = true;
-      if (!cut && strobes == 1 && at != u.rise_cycle + strobe_offset(on))
-        fail("phase %d pulse at cycle %d strobe at %d, expected %d", p, u.rise_cycle, at, u.rise_cycle + strobe_offset(on));
+      // A stretch in an overlap leaves the strobe where the rise put it
+      int64_t on_at_rise = on;
+      if (overlap_seen && strobes == 1) on_at_rise = std::min<int64_t>(on, lg.pins[at].strobe_ton / 16);
+      if (!cut && strobes == 1 && at != u.rise_cycle + strobe_offset(on_at_rise))
+        fail("phase %d pulse at cycle %d strobe at %d, expected %d", p, u.rise_cycle, at, u.rise_cycle + strobe_offset(on_at_rise));
       if (strobes == 1 && at >= u.fall_edge) fail("phase %d strobe at %d after the fall edge %d", p, at, u.fall_edge);
 
       // On-time at the rise and mode, shown from the strobe. Without a cut the
       // on-time at the rise is the pulse's own.
       if (strobes == 1) {
         const Pins& sp = lg.pins[at];
-        uint32_t want = static_cast<uint32_t>(std::min<int64_t>(on * 16, (1 << kTonW) - 1));
+        uint32_t want = static_cast<uint32_t>(std::min<int64_t>(on_at_rise * 16, (1 << kTonW) - 1));
         if (!cut && sp.strobe_ton != want)
           fail("phase %d pulse at cycle %d strobe on-time %u, expected %u", p, u.rise_cycle, sp.strobe_ton, want);
         if (sp.strobe_de != static_cast<bool>(lg.de[at - 1]))
@@ -512,6 +659,9 @@ class Bench {
       for (const Request& q : rq)
         if (q.match + kPipe - 1 >= n + 1) { until = q.match + kPipe - 1; break; }
       if (until < 0) until = static_cast<int>(lg.pins.size()) - 1;
+      // A cycle in which the phase is not ready clears the skip
+      for (int c = n; c < until; ++c)
+        if (!lg.ready[c]) { until = c; break; }
       for (const Pulse& u : ps)
         if (u.rise_cycle >= n + 1 && u.rise_cycle <= until)
           fail("phase %d rose at cycle %d after an overcurrent skip at cycle %d", p, u.rise_cycle, n);
@@ -565,6 +715,7 @@ struct Scenario {
   bool ramp = false;
   int single_phase = -1;
   bool de_toggle = false;
+  bool model = false;  // compare every pulse with the guard model
 };
 
 struct Result {
@@ -579,6 +730,7 @@ struct Result {
   int strobes_checked = 0;
   int strobes_de = 0;
   std::vector<Pins> pins0;  // pins of phase 0 per cycle
+  std::vector<PhaseLog> logs;
 };
 
 Inputs base_inputs(const Scenario& sc) {
@@ -656,7 +808,7 @@ Result run(const Scenario& sc, uint32_t seed,
         int d = tgt - offsets[p];
         if (d > sc.step) d = sc.step;
         if (d < -sc.step) d = -sc.step;
-        offsets[p] = std::min(offsets[p] + d, per - 1);
+        offsets[p] = std::max(0, std::min(offsets[p] + d, per - 1));
       }
     }
     for (int p = 0; p < kPhases; ++p) in.offset[p] = offsets[p];
@@ -699,6 +851,7 @@ Result run(const Scenario& sc, uint32_t seed,
   Result res;
   for (int p = 0; p < kPhases; ++p) {
     res.pulses.push_back(b.check_phase(p));
+    if (sc.model) b.compare_model(p, res.pulses.back());
     res.reqs.push_back(b.log[p].reqs);
     res.pulses_total += static_cast<int>(res.pulses.back().size());
     const std::vector<Request>& rq = b.log[p].reqs;
@@ -708,6 +861,7 @@ Result run(const Scenario& sc, uint32_t seed,
   res.errors = b.errors;
   res.strobes_checked = b.strobes_checked_;
   res.pins0 = b.log[0].pins;
+  res.logs.assign(b.log, b.log + kPhases);
   res.strobes_de = b.strobes_de_;
   res.sva_errors = Verilated::threadContextp()->errorCount() - sva_before;
   if (res.sva_errors) res.errors.insert(res.errors.begin(), "bound checker reported " + std::to_string(res.sva_errors) + " assertion failures");
@@ -1326,6 +1480,390 @@ void test_period_change(uint32_t seed) {
   report(test_name("period_change"), r, e, fig);
 }
 
+
+// Transient overlap and blanking. Every test compares each pulse with the
+// guard model, and most also check the figures of the specification's
+// rules by hand.
+
+// Guard period of a phase that contains guard cycle n: its period start
+const Request* guard_period(const std::vector<Request>& rq, int n) {
+  const Request* best = nullptr;
+  for (const Request& q : rq)
+    if (q.len >= 5 && q.match + kPipe - 1 <= n) best = &q;
+  return best;
+}
+
+int64_t duty_of(const Request& q) { return (static_cast<int64_t>(q.dmax) * q.len) >> 5; }
+
+const Pulse* pulse_rising(const std::vector<Pulse>& ps, int edge) {
+  for (const Pulse& u : ps)
+    if (u.rise_cycle == edge) return &u;
+  return nullptr;
+}
+
+// The example of the specification: an overlap after a normal pulse adds one
+// pulse of the cap, and an overlap during a normal pulse stretches it
+void test_overlap_example(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 400;
+  sc.ton_lo = sc.ton_hi = 100 * 512;
+  sc.single_phase = 0;
+  sc.cycles = 8000;
+  sc.model = true;
+  static int s1, s2;
+  s1 = s2 = -1;
+  auto hook = [](Bench& b, Inputs& in, int n) {
+    const std::vector<Pins>& v = b.log[0].pins;
+    bool rose = v.size() > 1 && v.back().level && !v[v.size() - 2].level;
+    if (rose && n - 1 > 3000 && s1 < 0) s1 = n - 1;
+    if (rose && s1 >= 0 && n - 1 > s1 + 1000 && s2 < 0) s2 = n - 1;
+    in.overlap[0] = (s1 >= 0 && n >= s1 + 150 && n < s1 + 160) || (s2 >= 0 && n >= s2 + 40 && n < s2 + 50);
+    in.cap[0] = 4000;
+  };
+  Result r = run(sc, seed, hook);
+  std::string e;
+  const std::vector<Pulse>& ps = r.pulses[0];
+  const Pulse* a = pulse_rising(ps, s1);
+  const Pulse* extra = pulse_rising(ps, s1 + 151);
+  const Pulse* b2 = pulse_rising(ps, s2);
+  if (!a || a->fall != 32LL * (s1 + 100)) e = "normal pulse before the overlap is not 3200";
+  else if (!extra) e = "no overlap pulse at edge S + 151";
+  else if (extra->fall - extra->rise != 4000) e = "overlap pulse of " + std::to_string(extra->fall - extra->rise) + ", expected 4000";
+  else if (!b2 || b2->fall - b2->rise != 4000) e = "pulse in flight not stretched to 4000";
+  for (const Pulse& u : ps)
+    if (e.empty() && u.rise_cycle > s1 + 151 && u.rise_cycle < s1 + 400)
+      e = "second overlap pulse at cycle " + std::to_string(u.rise_cycle);
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "overlap pulse %" PRId64 " and stretched pulse %" PRId64 " guard units",
+                extra ? extra->fall - extra->rise : -1, b2 ? b2->fall - b2->rise : -1);
+  report(test_name("overlap_example"), r, e, fig);
+}
+
+// A long overlap with an open cap: every period carries exactly its duty
+// limit, as one pulse at the period start, and nothing rises after it
+void test_overlap_duty_limit(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 300;
+  sc.ton_lo = 80 * 512;
+  sc.ton_hi = 100 * 512;
+  sc.cycles = 16000;
+  sc.model = true;
+  auto hook = [](Bench&, Inputs& in, int n) {
+    for (int r = 0; r < kRails; ++r) in.overlap[r] = n >= 8000 && n < 12000;
+    for (int p = 0; p < kPhases; ++p) in.cap[p] = 65535;
+  };
+  Result r = run(sc, seed, hook);
+  std::string e;
+  int full = 0;
+  for (int p = 0; p < kPhases && e.empty(); ++p) {
+    const std::vector<Request>& rq = r.reqs[p];
+    for (size_t i = 1; i + 1 < rq.size() && e.empty(); ++i) {
+      int g0 = rq[i].match + kPipe, g1 = rq[i + 1].match + kPipe;
+      // The period before may end with an overlap pulse late in it
+      if (rq[i - 1].match + kPipe - 1 < 8000 || g1 > 12000) continue;
+      int64_t sum = 0;
+      for (const Pulse& u : r.pulses[p]) {
+        if (u.rise_cycle < g0 || u.rise_cycle >= g1) continue;
+        if (u.rise_cycle != g0) e = "phase " + std::to_string(p) + " rose at cycle " + std::to_string(u.rise_cycle) + " after its period start " + std::to_string(g0);
+        sum += u.fall - u.rise;
+      }
+      if (e.empty() && sum != duty_of(rq[i]))
+        e = "phase " + std::to_string(p) + " period at " + std::to_string(g0) + " on " + std::to_string(sum) + ", limit " + std::to_string(duty_of(rq[i]));
+      full++;
+    }
+  }
+  if (e.empty() && full < 10 * kPhases) e = "only " + std::to_string(full) + " periods inside the overlap";
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "%d periods at exactly the duty limit", full);
+  report(test_name("overlap_duty_limit"), r, e, fig);
+}
+
+// A cap below the duty limit: one pulse per period of the larger of the
+// cap and the normal on-time. Phase 1 has a cap below its normal on-time.
+void test_overlap_cap(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 400;
+  sc.ton_lo = sc.ton_hi = 80 * 512;
+  sc.cycles = 16000;
+  sc.model = true;
+  auto hook = [](Bench&, Inputs& in, int n) {
+    for (int r = 0; r < kRails; ++r) in.overlap[r] = n >= 8000 && n < 12000;
+    for (int p = 0; p < kPhases; ++p) in.cap[p] = p == 1 ? 1000 : 3000 + 97 * p;
+  };
+  Result r = run(sc, seed, hook);
+  std::string e;
+  int checked = 0;
+  for (int p = 0; p < kPhases && e.empty(); ++p) {
+    const std::vector<Request>& rq = r.reqs[p];
+    int64_t want = std::max<int64_t>(80 * 32, p == 1 ? 1000 : 3000 + 97 * p);
+    for (size_t i = 1; i + 1 < rq.size() && e.empty(); ++i) {
+      int g0 = rq[i].match + kPipe, g1 = rq[i + 1].match + kPipe;
+      if (rq[i - 1].match + kPipe - 1 < 8000 || g1 > 12000) continue;
+      int count = 0;
+      for (const Pulse& u : r.pulses[p]) {
+        if (u.rise_cycle < g0 || u.rise_cycle >= g1) continue;
+        count++;
+        if (u.rise_cycle != g0 || u.fall - u.rise != want)
+          e = "phase " + std::to_string(p) + " pulse at cycle " + std::to_string(u.rise_cycle) + " of " + std::to_string(u.fall - u.rise) + ", expected " + std::to_string(want) + " at " + std::to_string(g0);
+      }
+      if (e.empty() && count != 1) e = "phase " + std::to_string(p) + " has " + std::to_string(count) + " pulses in the period at " + std::to_string(g0);
+      checked++;
+    }
+  }
+  if (e.empty() && checked < 8 * kPhases) e = "only " + std::to_string(checked) + " periods checked";
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "%d periods with one pulse of the cap", checked);
+  report(test_name("overlap_cap"), r, e, fig);
+}
+
+// An overlap that starts while normal pulses are in flight: each is
+// stretched to min(cap, D, room at its rise), and a phase whose pulse has
+// ended adds one
+void test_overlap_stretch(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 400;
+  sc.ton_lo = sc.ton_hi = 90 * 512 + 16 * 5;
+  sc.cycles = 9000;
+  sc.model = true;
+  static const int kAt = 6000;
+  auto hook = [](Bench&, Inputs& in, int n) {
+    for (int r = 0; r < kRails; ++r) in.overlap[r] = n >= kAt && n < kAt + 40;
+    for (int p = 0; p < kPhases; ++p) in.cap[p] = 5000 + 13 * p;
+  };
+  Result r = run(sc, seed, hook);
+  std::string e;
+  int stretched = 0, added = 0;
+  for (int p = 0; p < kPhases && e.empty(); ++p) {
+    for (const Pulse& u : r.pulses[p]) {
+      if (u.rise_cycle <= kAt && u.fall_edge > kAt + 1) {
+        const Request* q = guard_period(r.reqs[p], u.rise_cycle - 1);
+        int64_t room = 32LL * (q->match + kPipe + q->len - u.rise_cycle);
+        int64_t want = std::min<int64_t>(5000 + 13 * p, std::min(duty_of(*q), room));
+        if (u.fall - u.rise != want)
+          e = "phase " + std::to_string(p) + " pulse in flight of " + std::to_string(u.fall - u.rise) + ", expected " + std::to_string(want);
+        stretched++;
+      } else if (u.rise_cycle > kAt && u.rise_cycle <= kAt + 40) {
+        added++;
+      }
+    }
+  }
+  if (e.empty() && (!stretched || !added)) e = "no stretched or no added pulse";
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "%d pulses stretched, %d added", stretched, added);
+  report(test_name("overlap_stretch"), r, e, fig);
+}
+
+// Blanking during pulses: cut as a lost permission, drive off, stage
+// enabled, normal pulses back from the first period start after the blank
+void test_blank(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 400;
+  sc.cfg.min_on = 40 * 32;
+  sc.ton_lo = sc.ton_hi = 150 * 512 + 16 * 9;
+  sc.cycles = 9000;
+  sc.model = true;
+  static const int kFrom = 6000, kTo = 6300;
+  auto hook = [](Bench&, Inputs& in, int n) {
+    for (int r = 0; r < kRails; ++r) in.blank[r] = n >= kFrom && n < kTo;
+  };
+  Result r = run(sc, seed, hook);
+  std::string e;
+  int cuts = 0;
+  for (int p = 0; p < kPhases && e.empty(); ++p) {
+    const std::vector<Pulse>& ps = r.pulses[p];
+    for (const Pulse& u : ps) {
+      if (u.rise_cycle <= kFrom && u.fall_edge > kFrom + 1) {
+        int64_t want = std::min<int64_t>(u.rise + 4809, std::max<int64_t>(32LL * (kFrom + 2), u.rise + 40 * 32));
+        if (u.fall != want)
+          e = "phase " + std::to_string(p) + " cut pulse falls at " + std::to_string(u.fall) + ", expected " + std::to_string(want);
+        cuts++;
+      }
+      if (u.rise_cycle > kFrom && u.rise_cycle <= kTo)
+        e = "phase " + std::to_string(p) + " rose at cycle " + std::to_string(u.rise_cycle) + " while blanked";
+    }
+    // First rise after the blank: the first period start from kTo, plus the pipeline
+    int want_rise = -1;
+    for (const Request& q : r.reqs[p])
+      if (q.match >= kTo) { want_rise = q.match + kPipe; break; }
+    int got = first_rise(ps, kTo);
+    if (e.empty() && got != want_rise)
+      e = "phase " + std::to_string(p) + " first rise after the blank at " + std::to_string(got) + ", expected " + std::to_string(want_rise);
+    const PhaseLog& lg = r.logs[p];
+    for (int n = kFrom + 2; n <= kTo && e.empty(); ++n) {
+      if (!lg.pins[n].stage) e = "phase " + std::to_string(p) + " stage disabled in cycle " + std::to_string(n);
+      if (lg.pins[n].drive && !lg.pins[n].level && !lg.pins[n - 1].level)
+        e = "phase " + std::to_string(p) + " driven in cycle " + std::to_string(n) + " while blanked";
+    }
+  }
+  if (e.empty() && !cuts) e = "no pulse in flight at the blank";
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "%d pulses cut by the blank", cuts);
+  report(test_name("blank"), r, e, fig);
+}
+
+// Blanking with the hold: the hold keeps every enabled phase driven low
+void test_blank_hold(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 400;
+  sc.ton_lo = sc.ton_hi = 120 * 512;
+  sc.cycles = 8000;
+  sc.model = true;
+  static const int kFrom = 5000, kTo = 5600;
+  auto hook = [](Bench&, Inputs& in, int n) {
+    for (int r = 0; r < kRails; ++r) {
+      in.blank[r] = n >= kFrom && n < kTo;
+      in.hold[r] = n >= kFrom + 100 && n < kTo - 100;
+    }
+  };
+  Result r = run(sc, seed, hook);
+  std::string e;
+  for (int p = 0; p < kPhases && e.empty(); ++p) {
+    const PhaseLog& lg = r.logs[p];
+    for (int n = kFrom + 101; n <= kTo - 100 && e.empty(); ++n)
+      if (!lg.pins[n].drive || lg.pins[n].level || !lg.pins[n].stage)
+        e = "phase " + std::to_string(p) + " not held low in cycle " + std::to_string(n);
+    for (int n = kFrom + 2; n <= kFrom + 100 && e.empty(); ++n)
+      if (lg.pins[n].drive && !lg.pins[n].level && !lg.pins[n - 1].level)
+        e = "phase " + std::to_string(p) + " driven in cycle " + std::to_string(n) + " while blanked without the hold";
+  }
+  report(test_name("blank_hold"), r, e, "hold over blanking on every phase");
+}
+
+// A phase fault during an overlap: the phase never rises while faulted,
+// the others keep their overlap pulses
+void test_overlap_fault(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 300;
+  sc.ton_lo = sc.ton_hi = 70 * 512;
+  sc.cycles = 10000;
+  sc.model = true;
+  static const int kFrom = 6000, kTo = 7500, kFault = 6400;
+  auto hook = [](Bench&, Inputs& in, int n) {
+    for (int r = 0; r < kRails; ++r) in.overlap[r] = n >= kFrom && n < kTo;
+    for (int p = 0; p < kPhases; ++p) in.cap[p] = 9000;
+    in.fault[1] = n >= kFault;
+  };
+  Result r = run(sc, seed, hook);
+  std::string e;
+  for (const Pulse& u : r.pulses[1])
+    if (u.rise_cycle > kFault) e = "faulted phase 1 rose at cycle " + std::to_string(u.rise_cycle);
+  int others = 0;
+  for (const Pulse& u : r.pulses[0])
+    if (u.rise_cycle > kFault && u.rise_cycle < kTo) others++;
+  if (e.empty() && others < 3) e = "phase 0 had only " + std::to_string(others) + " pulses in the overlap";
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "phase 0 pulsed %d times in the overlap after the fault", others);
+  report(test_name("overlap_fault"), r, e, fig);
+}
+
+// Tracking and fast add. The last phase of each rail is tracked and
+// inactive: it keeps its period starts at its offset without a pulse. It is
+// made active in an overlap and rises at the next edge. Phase 0 is shed and
+// added back outside an overlap, and pulses at its first period start from
+// the add, without a settle.
+void test_track_fast_add(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 400;
+  sc.ton_lo = sc.ton_hi = 60 * 512;
+  sc.cycles = 12000;
+  sc.model = true;
+  static int last[kRails];
+  static int add_at, shed0, back0;
+  for (int r = 0; r < kRails; ++r) last[r] = -1;
+  for (int p = 0; p < kPhases; ++p) last[kRails > 1 ? (p % 3 == 2 ? 1 : 0) : 0] = p;
+  add_at = 7013;
+  shed0 = 5000;
+  back0 = -1;
+  auto hook = [](Bench& b, Inputs& in, int n) {
+    for (int p = 0; p < kPhases; ++p) {
+      in.track[p] = true;
+      in.cap[p] = 3000;
+      for (int r = 0; r < kRails; ++r)
+        if (p == last[r]) in.active[p] = n >= add_at;
+    }
+    for (int r = 0; r < kRails; ++r) in.overlap[r] = n >= add_at - 3 && n < add_at + 200;
+    // Phase 0 back in a cycle two before one of its period starts
+    int r0 = kRails > 1 ? in.map[0] : 0;
+    const SpecRail& s0 = b.rail[r0];
+    if (back0 < 0 && n > shed0 + 500 && (s0.count + 2) % s0.per_cur == b.off_cur[0]) back0 = n;
+    in.active[0] = n < shed0 || (back0 >= 0 && n >= back0);
+  };
+  Result r = run(sc, seed, hook);
+  std::string e;
+  int rose_fast = 0;
+  for (int rr = 0; rr < kRails && e.empty(); ++rr) {
+    int p = last[rr];
+    const std::vector<Pulse>& ps = r.pulses[p];
+    for (const Pulse& u : ps)
+      if (u.rise_cycle <= add_at) e = "tracked inactive phase " + std::to_string(p) + " rose at cycle " + std::to_string(u.rise_cycle);
+    int starts = 0;
+    for (const Request& q : r.reqs[p]) if (q.match < add_at) starts++;
+    if (e.empty() && starts < 10) e = "tracked phase " + std::to_string(p) + " has only " + std::to_string(starts) + " period starts";
+    const Request* q = guard_period(r.reqs[p], add_at);
+    if (e.empty() && q) {
+      int64_t room = 32LL * (q->match + kPipe + q->len - (add_at + 1));
+      int64_t want = std::min<int64_t>(3000, std::min(duty_of(*q), room));
+      const Pulse* u = pulse_rising(ps, add_at + 1);
+      if (!u) e = "phase " + std::to_string(p) + " did not rise at edge " + std::to_string(add_at + 1);
+      else if (u->fall - u->rise != want)
+        e = "phase " + std::to_string(p) + " fast-add pulse of " + std::to_string(u->fall - u->rise) + ", expected " + std::to_string(want);
+      else rose_fast++;
+    }
+  }
+  if (e.empty()) {
+    int want = -1;
+    for (const Request& q : r.reqs[0]) if (q.match >= back0) { want = q.match + kPipe; break; }
+    int got = first_rise(r.pulses[0], back0);
+    if (back0 < 0 || got != want || want - kPipe != back0 + 2)
+      e = "phase 0 back at cycle " + std::to_string(back0) + " first rise " + std::to_string(got) + ", expected " + std::to_string(want);
+    for (const Pulse& u : r.pulses[0])
+      if (e.empty() && u.rise_cycle > shed0 + 2 && u.rise_cycle < back0)
+        e = "shed phase 0 rose at cycle " + std::to_string(u.rise_cycle);
+  }
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "%d tracked phases rose one edge after the add, phase 0 back at %d", rose_fast, back0);
+  report(test_name("track_fast_add"), r, e, fig);
+}
+
+// Random overlap, blanking, caps, tracking and activity on top of the
+// random protection stream, every pulse against the model
+void test_overlap_random(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 300;
+  sc.cfg.min_on = 100;
+  sc.cfg.min_off = 150;
+  sc.ton_lo = 0;
+  sc.ton_hi = 250 * 512;
+  sc.trim_range = 2047;
+  sc.respace = true;
+  sc.step = 40;
+  sc.faults = sc.shutdowns = sc.holds = sc.ramp = sc.de_toggle = true;
+  sc.cycles = 120000;
+  sc.model = true;
+  static int events;
+  events = 0;
+  auto hook = [](Bench& b, Inputs& in, int n) {
+    std::mt19937& g = b.rng_;
+    for (int r = 0; r < kRails; ++r) {
+      if (!in.overlap[r] && !in.blank[r]) {
+        if (g() % 900 == 0) { in.overlap[r] = true; events++; }
+        else if (g() % 1500 == 0) { in.blank[r] = true; events++; }
+      } else if (g() % 120 == 0) {
+        in.overlap[r] = in.blank[r] = false;
+      }
+    }
+    for (int p = 0; p < kPhases; ++p) {
+      if (g() % 50 == 0) in.cap[p] = static_cast<int>(g() % 12000);
+      in.track[p] = p % 2 == 0 || (n / 7000) % 2 == 1;
+      if (g() % 3000 == 0) in.active[p] = !in.active[p];
+      if (g() % 4000 == 0) in.oc_cut[p] = true; else in.oc_cut[p] = false;
+    }
+  };
+  Result r = run(sc, seed, hook);
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "%d overlap and blanking events", events);
+  report(test_name("overlap_random"), r, events > 50 ? "" : "too few events", fig);
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1617,6 +2155,17 @@ int main(int argc, char** argv) {
   test_strobe_outputs(seed + 16);
   test_ramp_scale(seed + 17);
   test_period_change(seed + 18);
+
+  // Transient overlap and blanking, tracking and fast add
+  test_overlap_example(seed + 19);
+  test_overlap_duty_limit(seed + 20);
+  test_overlap_cap(seed + 21);
+  test_overlap_stretch(seed + 22);
+  test_blank(seed + 23);
+  test_blank_hold(seed + 24);
+  test_overlap_fault(seed + 25);
+  test_track_fast_add(seed + 26);
+  test_overlap_random(seed + 27);
 
   return 0;
 }

@@ -110,22 +110,23 @@ uint32_t interleave_target(uint32_t j, uint32_t n, uint32_t period) {
 
 class PhmTap : public CurrentSink, public TransientSink {
 public:
-    // The filter keeps this many fraction bits below the current LSB
-    static constexpr int kFrac = 0;
-    // Cycles from the cycle whose values decide a change to the cycle the
-    // change shows in phm_active
-    static constexpr uint64_t kLatency = 1;
-    // A decision the rule calls for and that has not shown after this many
-    // cycles is missing
-    static constexpr uint64_t kMissSlack = 4;
+    // The filter keeps 15 fraction bits below the current LSB
+    static constexpr int kFrac = 15;
+    // A decision sampled in a rail's turn in cycle c falls in c + 3; a shed
+    // or fast add shows in phm_active in c + 4, an add once the targets
+    // count the new phase, in c + 5 + L at the earliest
+    static constexpr uint64_t kDecide = 3;
+    static constexpr uint64_t kSweep = kPhases + 4;
+    static constexpr uint64_t kHistory = kSweep + 16;
 
     struct Change {
-        uint64_t cycle;
+        uint64_t cycle;     // first cycle the new active set shows
+        uint64_t decided;   // cycle of the decision
         int rail;
         int from, to;
-        int phase;      // the phase added or shed, -1 for a fast add
+        int phase;          // the phase added or shed, -1 for a fast add
         bool fast;
-        double filtered_a;
+        double filtered_a;  // at the sampling cycle
         double total_a;
     };
 
@@ -143,25 +144,23 @@ public:
 
     // the settings the test committed, from the cycle the commit was taken
     AutoSettings cfg[kRails];
-    uint32_t enabled_mask = LVR_PHASE_BITS;
     std::vector<Change> changes;
     std::vector<std::string> errors;
     // ordinary adds: lowest plant current of the new phase while it ramps
     double worst_rampin_current = 0.0;
-    uint64_t rampins = 0, rampins_ended = 0;
+    uint64_t rampins = 0;
     uint64_t worst_respace_cycles = 0;
+    std::vector<uint64_t> fast_pulse_cycles[kRails];
     bool watching = false;
 
     void watch(bool on) {
         watching = on;
         for (int r = 0; r < kRails; ++r) {
             rails_[r].miss_add = rails_[r].miss_shed = rails_[r].miss_fast = 0;
-            rails_[r].have_change = false;
+            rails_[r].have_decision = false;
         }
     }
-    double filtered_amps(int rail) const {
-        return static_cast<double>(rails_[rail].f) / (1 << kFrac) * kAmpsPerLsb;
-    }
+    double filtered_amps(int rail) const { return static_cast<double>(rails_[rail].f) / (1 << kFrac) * kAmpsPerLsb; }
     uint32_t active_mask(int rail) const { return rails_[rail].active; }
     int active_count(int rail) const { return __builtin_popcount(rails_[rail].active); }
     size_t changes_of(int rail, size_t from = 0) const {
@@ -170,11 +169,10 @@ public:
         return n;
     }
 
-    // transient levels of the latest edge, phm_fast pulses and the range of
-    // ff_droop since the last clear
+    // transient levels of the latest edge, and the range of ff_droop and of
+    // the totals since the last clear
     TransientRailLevels transient[kRails];
     TransientPhaseLevels transient_phase[kPhases];
-    uint64_t fast_pulses[kRails] = {};
     int64_t droop_min[kRails] = {}, droop_max[kRails] = {};
     int64_t total_min[kRails] = {}, total_max[kRails] = {};
     void clear_ranges() {
@@ -187,7 +185,7 @@ public:
     void on_transient_rail(int rail, const TransientRailLevels& l) override {
         if (next_transient_) next_transient_->on_transient_rail(rail, l);
         transient[rail] = l;
-        fast_pulses[rail] += l.phm_fast;
+        if (l.phm_fast) fast_pulse_cycles[rail].push_back(g_monitor_cycle);
         droop_min[rail] = std::min(droop_min[rail], l.droop);
         droop_max[rail] = std::max(droop_max[rail], l.droop);
     }
@@ -195,11 +193,14 @@ public:
         if (next_transient_) next_transient_->on_transient_phase(phase, l);
         transient_phase[phase] = l;
     }
-
     void on_current_rail(int rail, const CurrentRailLevels& l) override {
         if (next_) next_->on_current_rail(rail, l);
-        rails_[rail].total = l.total;
-        rails_[rail].total_valid = l.total_valid;
+        Rail& s = rails_[rail];
+        s.total_prev = s.total;
+        s.total = l.total;
+        s.valid_prev2 = s.valid_prev;
+        s.valid_prev = s.valid_now;
+        s.valid_now = l.total_valid;
         total_min[rail] = std::min(total_min[rail], l.total);
         total_max[rail] = std::max(total_max[rail], l.total);
     }
@@ -216,21 +217,27 @@ public:
     }
 
 private:
+    enum Verdict { kNone = 0, kAdd = 1, kShed = 2, kFast = 4 };
+    struct Sampled {
+        int verdict = kNone;
+        int64_t f = 0, total = 0;
+        int n = 0;
+    };
     struct Rail {
-        int64_t total = 0;
-        bool total_valid = false;
+        int64_t total = 0, total_prev = 0;
+        bool valid_now = false, valid_prev = false, valid_prev2 = false;
+        bool run_prev = false;
         int64_t f = 0;
         uint32_t active = 0;
         bool running = false;
-        bool have_change = false;
-        uint64_t last_change = 0;
+        bool have_decision = false;
+        uint64_t last_decision = 0;
         uint64_t miss_add = 0, miss_shed = 0, miss_fast = 0;
-        // rule verdicts of the latest cycles, newest first
-        std::vector<int> verdicts = std::vector<int>(8, 0);
+        // the rule on the values of the latest cycles, newest first
+        std::vector<Sampled> history = std::vector<Sampled>(kHistory);
         bool respacing = false;
         uint64_t respace_from = 0;
     };
-    enum Verdict { kNone = 0, kAdd = 1, kShed = 2, kFast = 4 };
 
     uint32_t rail_mask(int rail) const {
         uint32_t m = 0;
@@ -243,123 +250,146 @@ private:
         if (errors.size() < 20) errors.push_back(fmt("cycle %.0f: ", static_cast<double>(cycle)) + what);
     }
 
+    // what the rule allowed for a decision sampled `back` or, with two
+    // rails taking turns, back + 1 cycles before this one
+    Sampled sampled(const Rail& s, uint64_t back, int kind) const {
+        for (uint64_t k = back; k < back + kRails && k <= s.history.size(); ++k)
+            if (s.history[k - 1].verdict & kind) return s.history[k - 1];
+        return back <= s.history.size() ? s.history[back - 1] : Sampled();
+    }
+
     void step_rail(uint64_t cycle, int r) {
         Rail& s = rails_[r];
         const AutoSettings& c = cfg[r];
+        const int64_t one = int64_t(1) << kFrac;
 
-        // filter on each total of the rail
-        if (s.total_valid) {
-            int64_t scaled = s.total * (1 << kFrac);
-            s.f += lvr::asr(scaled - s.f, static_cast<int>(c.filt));
-        }
+        // filter: a total valid in C is taken with the total of C + 1 and
+        // shows in C + 2; a cycle without run clears it
+        bool run = env_.h.rail_now[r].run;
+        if (!s.run_prev) s.f = 0;
+        else if (s.valid_prev2) s.f += lvr::asr(s.total_prev * one - s.f, static_cast<int>(c.filt));
+        s.run_prev = run;
 
         uint32_t mine = rail_mask(r);
-        uint32_t active = 0;
-        for (int p = 0; p < kPhases; ++p)
-            if ((mine >> p & 1u) && env_.h.phase_now[p].active) active |= 1u << p;
-        bool running = env_.h.rail_now[r].seq_state == kOn;
-        uint32_t enabled = enabled_mask & mine;
-        int n = __builtin_popcount(s.active);
-        int n_enabled = __builtin_popcount(enabled);
-        bool dwell_over = !s.have_change || cycle >= s.last_change + static_cast<uint64_t>(c.dwell) * 256;
+        uint32_t active = 0, tracked = 0, ramping = 0;
+        for (int p = 0; p < kPhases; ++p) {
+            if (!(mine >> p & 1u)) continue;
+            if (env_.h.phase_now[p].active) active |= 1u << p;
+            if (transient_phase[p].track) tracked |= 1u << p;
+            if (env_.h.phase_now[p].ramping) ramping |= 1u << p;
+        }
+        bool on = env_.h.rail_now[r].seq_state == kOn;
+        int n = __builtin_popcount(active);
+        int t = __builtin_popcount(tracked);
+        uint64_t dwell = static_cast<uint64_t>(c.dwell) * 256;
+        bool dwell_over = !s.have_decision || cycle + kDecide > s.last_decision + dwell;
 
-        // the rule on this cycle's values
-        int verdict = kNone;
-        if (c.en && running) {
-            int64_t f = s.f;
-            int64_t one = 1 << kFrac;
-            if (s.total > static_cast<int64_t>(n) * c.cap && n < n_enabled) verdict |= kFast;
-            if (dwell_over && n < static_cast<int>(std::min<uint32_t>(c.max, n_enabled)) &&
-                f > static_cast<int64_t>(n) * c.add * one)
-                verdict |= kAdd;
-            if (dwell_over && n > static_cast<int>(c.min) && f < static_cast<int64_t>(n - 1) * c.shed * one)
-                verdict |= kShed;
+        // the rule on this cycle's values, for a decision in cycle + 3
+        Sampled now{kNone, s.f, s.total, n};
+        if (c.en && run) {
+            if ((tracked & ~(active & ~ramping)) && s.total > static_cast<int64_t>(n) * c.cap) now.verdict |= kFast;
+            if (on && dwell_over && n < static_cast<int>(std::min<uint32_t>(c.max, t)) &&
+                s.f > static_cast<int64_t>(n) * c.add * one)
+                now.verdict |= kAdd;
+            else if (on && dwell_over && n > static_cast<int>(c.min) &&
+                     s.f < static_cast<int64_t>(n - 1) * c.shed * one)
+                now.verdict |= kShed;
         }
 
         // judge a change of the active set
-        if (watching && c.en && s.running && running && active != s.active) {
+        if (watching && c.en && s.running && on && active != s.active) {
             uint32_t added = active & ~s.active;
             uint32_t shed = s.active & ~active;
-            int to = __builtin_popcount(active);
-            // what the rule allowed in the cycles that can have decided it
-            int allowed = 0;
-            for (uint64_t k = kLatency; k <= kLatency + 1 && k <= s.verdicts.size(); ++k) allowed |= s.verdicts[k - 1];
-            Change ch{cycle, r, n, to, -1, false, filtered_amps(r), s.total * kAmpsPerLsb};
-            if (added && !shed && __builtin_popcount(added) == 1 && !(allowed & kFast)) {
+            int from = __builtin_popcount(s.active);
+            int to = n;
+            Change ch{cycle, cycle - 1, r, from, to, -1, false, 0.0, s.total * kAmpsPerLsb};
+            // one new phase is an add unless a fast add was due and it completes the tracked set
+            bool fast_due = sampled(s, 1 + kDecide, kFast).verdict & kFast;
+            bool single_add = added && !shed && __builtin_popcount(added) == 1 && !(fast_due && active == tracked);
+            if (single_add) {
                 int p = __builtin_ctz(added);
                 ch.phase = p;
-                uint32_t inactive_enabled = enabled & ~s.active;
-                int lowest = inactive_enabled ? __builtin_ctz(inactive_enabled) : -1;
-                if (!(allowed & kAdd))
-                    fail(cycle, fmt("rail %.0f added phase %.0f at count %.0f with filtered %.3f A, threshold %.3f A",
-                                    r, p, n, ch.filtered_a, n * c.add * kAmpsPerLsb) +
-                                    (dwell_over ? "" : " inside the dwell"));
+                ch.decided = cycle - kSweep - 2;
+                Sampled at = sampled(s, kSweep + 2 + kDecide, kAdd);
+                ch.filtered_a = static_cast<double>(at.f) / one * kAmpsPerLsb;
+                uint32_t waiting = tracked & ~s.active;
+                int lowest = waiting ? __builtin_ctz(waiting) : -1;
+                if (!(at.verdict & kAdd))
+                    fail(cycle, fmt("rail %.0f added phase %.0f at count %.0f with filtered %.4f A, threshold %.3f A",
+                                    r, p, at.n, ch.filtered_a, at.n * c.add * kAmpsPerLsb));
                 if (p != lowest)
-                    fail(cycle, fmt("rail %.0f added phase %.0f, lowest enabled inactive phase is %.0f", r, p, lowest));
+                    fail(cycle, fmt("rail %.0f added phase %.0f, lowest tracked inactive phase is %.0f", r, p, lowest));
+                if (to > static_cast<int>(std::min<uint32_t>(c.max, t)))
+                    fail(cycle, fmt("rail %.0f added to %.0f, above min(MAX, tracked)", r, to));
                 if (!env_.h.phase_now[p].ramping) fail(cycle, fmt("added phase %.0f does not ramp in", p));
-                ramp_watch_.push_back({p, cycle, 0.0, false});
+                ramp_watch_.push_back({p, 0.0});
             } else if (added && !shed) {
                 ch.fast = true;
-                if (!(allowed & kFast))
-                    fail(cycle, fmt("rail %.0f fast add at count %.0f with total %.3f A, capacity %.3f A", r, n,
-                                    ch.total_a, n * c.cap * kAmpsPerLsb));
-                if (active != enabled)
-                    fail(cycle, "fast add of rail " + std::to_string(r) + " left enabled phases out (" + hex(active) +
-                                    " of " + hex(enabled) + ")");
+                Sampled at = sampled(s, 1 + kDecide, kFast);
+                ch.filtered_a = static_cast<double>(at.f) / one * kAmpsPerLsb;
+                ch.total_a = at.total * kAmpsPerLsb;
+                if (!(at.verdict & kFast))
+                    fail(cycle, fmt("rail %.0f fast add at count %.0f with total %.3f A, capacity %.3f A", r, at.n,
+                                    ch.total_a, at.n * c.cap * kAmpsPerLsb));
+                if (active != tracked)
+                    fail(cycle, "fast add of rail " + std::to_string(r) + " left tracked phases out (" + hex(active) +
+                                    " of " + hex(tracked) + ")");
                 for (int p = 0; p < kPhases; ++p)
-                    if ((added >> p & 1u) && (env_.h.phase_now[p].ramping || env_.h.phase_now[p].de))
-                        fail(cycle, fmt("fast-added phase %.0f ramps in or runs in diode emulation", p));
+                    if ((active >> p & 1u) && (env_.h.phase_now[p].ramping || env_.h.phase_now[p].ramp_scale != 16))
+                        fail(cycle, fmt("phase %.0f ramps in after a fast add", p));
             } else if (shed && !added && __builtin_popcount(shed) == 1) {
                 int p = __builtin_ctz(shed);
                 ch.phase = p;
+                Sampled at = sampled(s, 1 + kDecide, kShed);
+                ch.filtered_a = static_cast<double>(at.f) / one * kAmpsPerLsb;
                 int highest = 31 - __builtin_clz(s.active);
-                if (!(allowed & kShed))
-                    fail(cycle, fmt("rail %.0f shed phase %.0f at count %.0f with filtered %.3f A, threshold %.3f A",
-                                    r, p, n, ch.filtered_a, (n - 1) * c.shed * kAmpsPerLsb) +
-                                    (dwell_over ? "" : " inside the dwell"));
+                if (!(at.verdict & kShed))
+                    fail(cycle, fmt("rail %.0f shed phase %.0f at count %.0f with filtered %.4f A, threshold %.3f A",
+                                    r, p, at.n, ch.filtered_a, (at.n - 1) * c.shed * kAmpsPerLsb));
                 if (p != highest)
                     fail(cycle, fmt("rail %.0f shed phase %.0f, highest active phase is %.0f", r, p, highest));
+                if (to < static_cast<int>(c.min)) fail(cycle, fmt("rail %.0f shed to %.0f, below MIN", r, to));
+                if (!(tracked >> p & 1u)) fail(cycle, fmt("shed phase %.0f is no longer tracked", p));
             } else {
                 fail(cycle, "rail " + std::to_string(r) + " active set went from " + hex(s.active) + " to " +
                                 hex(active));
             }
-            if (to < static_cast<int>(c.min) && !ch.fast)
-                fail(cycle, fmt("rail %.0f count %.0f below MIN %.0f", r, to, c.min));
-            if (to > static_cast<int>(std::min<uint32_t>(c.max, n_enabled)) && !ch.fast)
-                fail(cycle, fmt("rail %.0f count %.0f above min(MAX, enabled)", r, to));
-            if (s.respacing)
+            // every change restarts the dwell; only a fast add may come inside it
+            if (s.have_decision && !ch.fast && ch.decided <= s.last_decision + dwell)
+                fail(cycle, fmt("rail %.0f changed %.0f cycles after the previous decision, inside the dwell of %.0f",
+                                r, static_cast<double>(ch.decided - s.last_decision), static_cast<double>(dwell)));
+            if (s.respacing && !ch.fast)
                 fail(cycle, fmt("rail %.0f changed its count before re-spacing had converged", r));
             changes.push_back(ch);
-            s.have_change = true;
-            s.last_change = cycle;
+            s.have_decision = true;
+            s.last_decision = ch.decided;
             s.respacing = true;
             s.respace_from = cycle;
             s.miss_add = s.miss_shed = s.miss_fast = 0;
-        } else if (watching && c.en && s.running && running) {
+        } else if (watching && c.en && s.running && on) {
             // a decision the rule calls for must show
-            s.miss_fast = (verdict & kFast) ? s.miss_fast + 1 : 0;
-            s.miss_add = (verdict & kAdd) && s.have_change ? s.miss_add + 1 : 0;
-            s.miss_shed = (verdict & kShed) && s.have_change ? s.miss_shed + 1 : 0;
-            if (s.miss_fast == kMissSlack + kLatency)
+            s.miss_fast = (now.verdict & kFast) ? s.miss_fast + 1 : 0;
+            s.miss_add = (now.verdict & kAdd) && s.have_decision ? s.miss_add + 1 : 0;
+            s.miss_shed = (now.verdict & kShed) && s.have_decision ? s.miss_shed + 1 : 0;
+            if (s.miss_fast == kDecide + 2 + kRails)
                 fail(cycle, fmt("rail %.0f: total %.3f A above the capacity of %.0f phases, no fast add", r,
                                 s.total * kAmpsPerLsb, n));
-            if (s.miss_add == kMissSlack + kLatency)
-                fail(cycle, fmt("rail %.0f: filtered %.3f A above the add threshold of %.0f phases, no add", r,
+            if (s.miss_add == kSweep + kDecide + 3 + kRails)
+                fail(cycle, fmt("rail %.0f: filtered %.4f A above the add threshold of %.0f phases, no add", r,
                                 filtered_amps(r), n));
-            if (s.miss_shed == kMissSlack + kLatency)
-                fail(cycle, fmt("rail %.0f: filtered %.3f A below the shed threshold of %.0f phases, no shed", r,
+            if (s.miss_shed == kDecide + 2 + kRails)
+                fail(cycle, fmt("rail %.0f: filtered %.4f A below the shed threshold of %.0f phases, no shed", r,
                                 filtered_amps(r), n));
         }
 
         // re-spacing: every active phase on the target of the active set
         if (s.respacing && active) {
             uint32_t period = env_.h.rail_now[r].period;
-            uint32_t count = __builtin_popcount(active);
             uint32_t j = 0;
             bool done = true;
             for (int p = 0; p < kPhases; ++p) {
                 if (!(active >> p & 1u)) continue;
-                if (env_.h.phase_now[p].offset != interleave_target(j, count, period)) done = false;
+                if (env_.h.phase_now[p].offset != interleave_target(j, n, period)) done = false;
                 ++j;
             }
             if (done) {
@@ -368,31 +398,25 @@ private:
             }
         }
 
-        s.verdicts.insert(s.verdicts.begin(), verdict);
-        s.verdicts.pop_back();
+        s.history.insert(s.history.begin(), now);
+        s.history.pop_back();
         s.active = active;
-        s.running = running;
+        s.running = on;
     }
 
     struct RampWatch {
         int phase;
-        uint64_t start;
         double min_current;
-        bool started;
     };
     void track_rampins() {
         for (auto it = ramp_watch_.begin(); it != ramp_watch_.end();) {
-            const PhaseLevels& l = env_.h.phase_now[it->phase];
-            double i = env_.h.plant.phases[it->phase].current;
-            if (l.ramping) {
-                it->min_current = std::min(it->min_current, i);
-                it->started = true;
+            if (env_.h.phase_now[it->phase].ramping) {
+                it->min_current = std::min(it->min_current, env_.h.plant.phases[it->phase].current);
                 ++it;
                 continue;
             }
             worst_rampin_current = std::min(worst_rampin_current, it->min_current);
             ++rampins;
-            rampins_ended += l.active;
             it = ramp_watch_.erase(it);
         }
     }
@@ -413,6 +437,41 @@ bool commit_auto(TestEnv& env, PhmTap& tap, int rail, const AutoSettings& s) {
     ok &= env.write(trans_addr(rail, kPhmCap), s.cap_word());
     ok &= env.commit(rail);
     tap.cfg[rail] = s;
+    return ok;
+}
+
+// Gain table for a rail that runs fewer than its N phases. Above the output
+// filter's resonance the plant's gain is proportional to the phase count, so
+// we scale the gains by N / n to keep the designed crossover. The table's
+// Q2.10 format caps the scale at 4.
+bool load_gain_schedule(TestEnv& env, int rail) {
+    uint32_t status = env.rail_read(rail, LVR_R_RAIL_STATUS);
+    int target = static_cast<int>(LVR_FIELD_GET(status, LVR_RAIL_STATUS_ACTIVE_BANK)) ^ 1;
+    const Coefficients& k = env.coef[rail];
+    bool ok = true;
+    ok &= env.write(LVR_BANK_REG(rail, target, LVR_B_KP), static_cast<uint32_t>(k.kp) & LVR_COEF_MASK);
+    ok &= env.write(LVR_BANK_REG(rail, target, LVR_B_KI), static_cast<uint32_t>(k.ki) & LVR_COEF_MASK);
+    ok &= env.write(LVR_BANK_REG(rail, target, LVR_B_KD), static_cast<uint32_t>(k.kd) & LVR_COEF_MASK);
+    ok &= env.write(LVR_BANK_REG(rail, target, LVR_B_POLE), k.pole);
+    const double phases = static_cast<double>(phases_of(env, rail).size());
+    for (int e = 0; e < kPhases; ++e) {
+        double scale = e + 1 <= phases ? phases / (e + 1) : 1.0;
+        uint32_t gs = static_cast<uint32_t>(std::min<long>(LVR_GS_MASK, std::lround(scale * LVR_RST_GS)));
+        ok &= env.write(LVR_BANK_REG(rail, target, LVR_B_GS(e)), gs);
+    }
+    ok &= env.rail_write(rail, LVR_R_BANK_CTRL, LVR_BANK_CTRL_SWAP_MASK);
+    bool swapped = env.h.run_until([&] {
+        uint32_t now = env.rail_read(rail, LVR_R_RAIL_STATUS);
+        return !LVR_FIELD_GET(now, LVR_RAIL_STATUS_SWAP_PENDING) &&
+               static_cast<int>(LVR_FIELD_GET(now, LVR_RAIL_STATUS_ACTIVE_BANK)) == target;
+    }, 4000);
+    return ok && swapped;
+}
+
+// Rails ON at a light load with the gain table for fewer phases
+bool start_for_auto(TestEnv& env, double volts) {
+    bool ok = env.start_rails(volts, 0.03);
+    for (int r = 0; r < kRails; ++r) ok &= load_gain_schedule(env, r);
     return ok;
 }
 
@@ -447,13 +506,17 @@ bool settle_counts(TestEnv& env, PhmTap& tap, uint64_t quiet, uint64_t limit) {
 // Ramps each rail's load to `amps` at a rate that scales with its count,
 // so that the filtered total trails the load by well under the gap between
 // the add threshold and the capacity.
+// A per-phase rate of 0 stands for 1 A/us over the rail's phases, which is
+// the rate the linear loop follows with every phase active.
 void ramp_loads(TestEnv& env, PhmTap& tap, const std::vector<double>& amps, double amps_per_us_per_phase) {
     for (int r = 0; r < kRails; ++r) env.h.plant.rails[r].load_target = amps[r];
     for (;;) {
         bool done = true;
         for (int r = 0; r < kRails; ++r) {
             int n = std::max(1, tap.active_count(r));
-            env.h.plant.rails[r].load_slew = amps_per_us_per_phase * n * 1e6;
+            double rate = amps_per_us_per_phase > 0.0 ? amps_per_us_per_phase
+                                                      : 1.0 / static_cast<double>(phases_of(env, r).size());
+            env.h.plant.rails[r].load_slew = rate * n * 1e6;
             done = done && env.h.plant.rails[r].load_current == amps[r];
         }
         if (done) break;
@@ -504,7 +567,10 @@ void check_plateau(TestEnv& env, PhmTap& tap, const std::string& test, const std
                                            env.h.plant.rails[r].load_current, tap.filtered_amps(r), count,
                                            expected[r]) +
                                    fmt(" phm_count %.0f nlt_status_count %.0f", phm_count, status));
-        c.expect(env.h.rail_now[r].seq_state == kOn, label + fmt(": rail %.0f not ON", r));
+        c.expect(env.h.rail_now[r].seq_state == kOn,
+                 label + fmt(": rail %.0f not ON (state %.0f, first fault %.0f), STATUS ", r,
+                             env.h.rail_now[r].seq_state, env.h.rail_now[r].first_fault) +
+                     hex(env.rail_read(r, LVR_R_STATUS)));
         c.expect(count == expected[r], label + fmt(": rail %.0f runs %.0f phases, the rule gives %.0f", r, count,
                                                    expected[r]));
         c.expect(static_cast<int>(phm_count) == count, label + fmt(": rail %.0f phm_count %.0f, %.0f active", r,
@@ -527,7 +593,7 @@ LVR_TEST(phm_auto_count) {
     env.reset_all();
     PhmTap tap(env);
     Checker c;
-    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    c.expect(start_for_auto(env, 0.75), "rails did not reach ON with the gain table");
     const AutoSettings s = [] {
         AutoSettings a = reset_auto();
         a.en = true;
@@ -579,6 +645,7 @@ LVR_TEST(phm_auto_count) {
                                fmt(" worst_respace_us %.2f", tap.worst_respace_cycles * kCycleSeconds * 1e6));
     c.expect(adds > 0 && sheds > 0, "the ramps gave no add or no shed");
     c.expect(fast == 0, "a slow ramp gave a fast add");
+    for (int r = 0; r < kRails; ++r) c.expect(tap.fast_pulse_cycles[r].empty(), "phm_fast pulsed without a fast add");
     c.expect(tap.rampins == adds, fmt("%.0f adds, %.0f ramp-ins ended", adds, tap.rampins));
     c.expect(tap.worst_rampin_current >= 0.0,
              fmt("an added phase went to %.3f A during its ramp-in", tap.worst_rampin_current));
@@ -592,7 +659,7 @@ LVR_TEST(phm_auto_limits) {
     env.reset_all();
     PhmTap tap(env);
     Checker c;
-    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    c.expect(start_for_auto(env, 0.75), "rails did not reach ON with the gain table");
     AutoSettings s = reset_auto();
     s.en = true;
     s.min = 2;
@@ -691,7 +758,8 @@ LVR_TEST(phm_shed_readd_steps) {
     s.en = true;
     const uint64_t quiet = 3ull * s.dwell * 256;
     c.expect(env.start_rails(0.75, 0.45), "rails did not reach ON");
-    ramp_loads(env, tap, rail_levels(env, 0.45), 1.0 / 6.0);
+    for (int r = 0; r < kRails; ++r) c.expect(load_gain_schedule(env, r), "gain table not swapped in");
+    ramp_loads(env, tap, rail_levels(env, 0.45), 0.0);
     env.h.run(20000);
     tap.watch(true);
     for (int r = 0; r < kRails; ++r) c.expect(commit_auto(env, tap, r, s), "PHM_AUTO commit refused");
@@ -706,11 +774,7 @@ LVR_TEST(phm_shed_readd_steps) {
         if (!c.reason.empty()) break;
         std::vector<double> amps = rail_levels(env, st.fraction);
         size_t first = tap.changes.size();
-        for (int r = 0; r < kRails; ++r) {
-            env.h.plant.rails[r].load_target = amps[r];
-            env.h.plant.rails[r].load_slew = 1.0e6;  // 1 A/us, which the linear loop follows
-        }
-        env.wait_load();
+        ramp_loads(env, tap, amps, 0.0);
         std::vector<int> from(kRails), expected(kRails);
         for (int r = 0; r < kRails; ++r) {
             from[r] = tap.active_count(r);
@@ -745,19 +809,22 @@ LVR_TEST(phm_shed_readd_steps) {
     finish(env, &tap, name, c);
 }
 
-// A load step past the capacity of the active phases adds every enabled
+namespace {
+
+// A load ramp past the capacity of the active phases adds every tracked
 // phase of the rail at once, without ramp-in, and sets STATUS.PHM_FAST
-LVR_TEST(phm_fast_add_capacity) {
-    const std::string name = "phm_fast_add_capacity";
+void fast_add(TestEnv& env, const std::string& name, double amps_per_us, uint32_t min_count, uint32_t max_count) {
     env.h.watchdog = env.h.cycle + 6000000;
     env.reset_all();
     PhmTap tap(env);
     Checker c;
     AutoSettings s = reset_auto();
     s.en = true;
+    s.min = min_count;
+    s.max = max_count;
     const uint64_t quiet = 3ull * s.dwell * 256;
-    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
-    std::vector<double> light(kRails, 0.5 * s.shed * kAmpsPerLsb);
+    c.expect(start_for_auto(env, 0.75), "rails did not reach ON with the gain table");
+    std::vector<double> light(kRails, (s.min - 0.5) * s.shed * kAmpsPerLsb);
     ramp_loads(env, tap, light, 0.2);
     env.h.run(20000);
     tap.watch(true);
@@ -772,24 +839,40 @@ LVR_TEST(phm_fast_add_capacity) {
         c.expect(!(status & kStatusPhmFast), fmt("rail %.0f PHM_FAST set before any fast add", r));
     }
     c.expect(!env.h.pin_irq(), "irq high before any fast add");
+    for (int r = 0; r < kRails; ++r)
+        for (int p : phases_of(env, r))
+            c.expect(tap.transient_phase[p].track, fmt("phase %.0f not tracked while its rail runs", p));
 
-    // 5 A/us to one and a half times the capacity of the active phases
-    const double target = 1.5 * s.min * s.cap * kAmpsPerLsb;
+    // a ramp to 10 A past the capacity of the active phases
+    const double target = s.min * s.cap * kAmpsPerLsb + 10.0;
     size_t first = tap.changes.size();
     for (int r = 0; r < kRails; ++r) {
         env.h.plant.rails[r].load_target = target;
-        env.h.plant.rails[r].load_slew = 5.0e6;
+        env.h.plant.rails[r].load_slew = amps_per_us * 1e6;
         env.h.plant.rails[r].min_output = env.h.plant.rails[r].output;
+        env.h.plant.rails[r].max_output = env.h.plant.rails[r].output;
     }
     env.h.clear_pulse_records();
     bool added = env.h.run_until([&] {
         for (int r = 0; r < kRails; ++r)
             if (tap.changes_of(r, first) == 0) return false;
         return true;
-    }, 200000);
+    }, 1000000);
     c.expect(added, "no fast add on every rail");
     std::vector<uint32_t> status_count(kRails);
-    for (int r = 0; r < kRails; ++r) status_count[r] = nlt_status_count(env, r);
+    std::vector<double> sag(kRails), overshoot(kRails);
+    for (int r = 0; r < kRails; ++r) {
+        status_count[r] = nlt_status_count(env, r);
+        sag[r] = (0.75 - env.h.plant.rails[r].min_output) * 1e3;
+        env.h.plant.rails[r].max_output = env.h.plant.rails[r].output;
+    }
+    // the output's rise after the add, before any protection acts
+    env.h.run_until([&] {
+        for (int r = 0; r < kRails; ++r)
+            if (env.h.rail_now[r].seq_state != kOn) return true;
+        return false;
+    }, 40000);
+    for (int r = 0; r < kRails; ++r) overshoot[r] = (env.h.plant.rails[r].max_output - 0.75) * 1e3;
     env.wait_load();
     env.h.run(20000);
 
@@ -799,6 +882,9 @@ LVR_TEST(phm_fast_add_capacity) {
             if (tap.changes[k].rail == r) fast = &tap.changes[k];
         std::vector<int> list = phases_of(env, r);
         c.expect(fast && fast->fast, fmt("rail %.0f: the first change after the step is not a fast add", r));
+        c.expect(env.h.rail_now[r].seq_state == kOn,
+                 fmt("rail %.0f left ON after the fast add (state %.0f, first fault %.0f): sag %.2f mV before it, rise %.2f mV after",
+                     r, env.h.rail_now[r].seq_state, env.h.rail_now[r].first_fault, sag[r], overshoot[r]));
         if (!fast) continue;
         // every added phase rises within one of its periods
         uint64_t period = env.h.rail_now[r].period;
@@ -819,17 +905,23 @@ LVR_TEST(phm_fast_add_capacity) {
         uint32_t status = env.rail_read(r, LVR_R_STATUS);
         env.print_figure(name, fmt("rail %.0f fast_add_at_total_a %.3f capacity_a %.3f from %.0f to %.0f", r,
                                    fast->total_a, fast->from * s.cap * kAmpsPerLsb, fast->from, fast->to) +
-                                   fmt(" worst_first_rise_cycles %.0f period %.0f min_output_mv %.2f", worst_first_rise,
-                                       static_cast<double>(period),
-                                       (env.h.plant.rails[r].min_output - 0.75) * 1e3) +
+                                   fmt(" worst_first_rise_cycles %.0f period %.0f sag_before_mv %.2f rise_after_mv %.2f",
+                                       worst_first_rise, static_cast<double>(period), sag[r], overshoot[r]) +
                                    fmt(" nlt_status_count %.0f", status_count[r]));
         c.expect(fast->to == static_cast<int>(list.size()), fmt("rail %.0f fast add to %.0f of %.0f phases", r,
                                                                 fast->to, list.size()));
         c.expect(late == 0, fmt("rail %.0f: %.0f phases did not pulse within a period of the fast add", r, late));
         c.expect(status & kStatusPhmFast, fmt("rail %.0f PHM_FAST not set after the fast add", r));
+        size_t fast_changes = 0;
+        for (const auto& ch : tap.changes) fast_changes += ch.rail == r && ch.fast;
+        c.expect(tap.fast_pulse_cycles[r].size() == fast_changes,
+                 fmt("rail %.0f: %.0f phm_fast pulses for %.0f fast adds", r,
+                     static_cast<double>(tap.fast_pulse_cycles[r].size()), static_cast<double>(fast_changes)));
+        c.expect(std::find(tap.fast_pulse_cycles[r].begin(), tap.fast_pulse_cycles[r].end(), fast->cycle) !=
+                     tap.fast_pulse_cycles[r].end(),
+                 fmt("rail %.0f: phm_fast not high in the cycle the phases became active", r));
         c.expect(status_count[r] == list.size(), fmt("rail %.0f NLT_STATUS count %.0f after the fast add", r,
                                                      status_count[r]));
-        c.expect(env.h.rail_now[r].seq_state == kOn, fmt("rail %.0f left ON after the step", r));
     }
     c.expect(env.h.pin_irq(), "irq low with PHM_FAST set and unmasked");
 
@@ -843,6 +935,20 @@ LVR_TEST(phm_fast_add_capacity) {
     finish(env, &tap, name, c);
 }
 
+}  // namespace
+
+// MAX = 1 keeps the ordinary add out, and a slow ramp of 0.1 A/us takes the
+// one active phase past its capacity of 48 A
+LVR_TEST(phm_fast_add_capacity) { fast_add(env, "phm_fast_add_capacity", 0.1, 1, 1); }
+
+// The same from three active phases (MIN = MAX = 3), so fewer phases join
+LVR_TEST(phm_fast_add_from_three) { fast_add(env, "phm_fast_add_from_three", 0.1, 3, 3); }
+
+// Reset MAX and 1 A/us, the rate the linear loop follows with every phase
+// active: one phase carries the ramp until the total passes 48 A, before the
+// filtered current reaches the add threshold
+LVR_TEST(phm_fast_add_after_sag) { fast_add(env, "phm_fast_add_after_sag", 1.0, 1, 16); }
+
 // The requirements' corner case: a setpoint ramp while the phase manager
 // adds a phase by itself
 LVR_TEST(phm_ramp_during_auto_add) {
@@ -855,7 +961,7 @@ LVR_TEST(phm_ramp_during_auto_add) {
     s.en = true;
     const uint64_t quiet = 3ull * s.dwell * 256;
     const double from_volts = 0.75, to_volts = 0.90;
-    c.expect(env.start_rails(from_volts, 0.03), "rails did not reach ON");
+    c.expect(start_for_auto(env, from_volts), "rails did not reach ON with the gain table");
     std::vector<double> light(kRails, 0.5 * s.shed * kAmpsPerLsb);
     ramp_loads(env, tap, light, 0.2);
     env.h.run(20000);

@@ -494,3 +494,69 @@ Planned tests for later units
   in a loop.
 * A large-build load step from three active phases: every mapped phase
   joins the overlap at once.
+
+Transient response
+------------------
+
+The load-step tests step the load of rail 0 with a 0.5 us edge and keep
+the plant's output of every cycle from 10 us before the step to 400 us
+after it. The mean of the last 40 us is the final value. Each step prints
+the peak deviation from the output before the step, the recovery time
+(the last time the output leaves the final value plus or minus 1 mV) and,
+for every hand-back (``nlt_fill``), how far the output was from the final
+value then and the largest distance after it. A hand-back is bumpless
+when the second is at most the first plus 1 mV, the criterion of the
+architecture. The light and heavy loads are 25% and 100% on large rail 0
+(150 and 600 A) and 10% and 100% on the small rail (15 and 150 A).
+NLT_RPATH is the plant's path, the switch and DCR of every mapped phase in
+parallel (454 on large rail 0, 1049 on the small rail), and every other
+field keeps its reset value.
+
+=============================  ================================================
+test                           checks
+=============================  ================================================
+nlt_step_v0600,                light to heavy and back at 0.6, 0.75 and 1.0
+nlt_step_v0750,                V, once with NLT_CTRL.EN clear and once set.
+nlt_step_v1000                 With EN set: an event in each direction, every
+                               hand-back bumpless, no fault. The peak
+                               deviation must be smaller than with EN clear
+                               in both directions. A rail that trips without
+                               the transient response restarts at full load
+                               for its step down
+nlt_fast_add_three_phases      large only: the automatic count held at 3
+                               (MIN = MAX = 3) from light load, PHM_CAP
+                               raised to 52 A so that 150 A alone adds
+                               nothing, then 150 to 650 A: a fast add to
+                               every mapped phase, bumpless, no fault
+nlt_fast_add_four_phases       large only: the count held at 4, then 150 to
+                               600 A: every mapped phase rises within one
+                               period plus 8 cycles of the event start and
+                               pulses inside the overlap, no undervoltage
+                               trip with the default window
+nlt_overlap_cap_300khz,        PWM_PERIOD 1333 and 400, 3% to 100%: no
+nlt_overlap_cap_1mhz           plant phase current reaches the PROT_OC limit
+                               (60 A) in any cycle in which it carries an
+                               overlap pulse, and no phase overcurrent
+nlt_slew_no_event_light,       0.75 to 1.0 V and back at 3% and 100% load:
+nlt_slew_no_event_heavy        no ``nlt_event``, STATUS.NLT_EVENT and the
+                               NLT_STATUS count clear, no fault. Prints the
+                               largest lag of the output behind the DAC
+nlt_bumpless_load_line         the step of nlt_step_v0750 with LL_CTRL.R_LL
+                               of 0 and of 1638 (0.1 mOhm): every hand-back
+                               bumpless, no fault
+nlt_release_totals             the same steps, and the release must blank.
+                               After the record, ISN_TOTAL against the
+                               plant's mean rail current over 20 periods,
+                               within target 4's 0.5% of full load
+nlt_commit_mid_transient       a bank swap (Kp 10% lower) and a setpoint
+                               commit to 0.76 V written as the overlap
+                               starts: the swap is taken, the output settles
+                               within 0.5 mV of 0.76 V, no fault, and the
+                               scoreboard sees no sample with two banks
+=============================  ================================================
+
+The specification gives no highest slew rate, so the slew tests run at the
+reset SLEW (6.25 mV/us), where the review measured the lag that looks like
+a load step. Every test here also prints how many rises, falls and duty
+windows the pin checks judged and how many edges fell inside overlaps and
+blanks, and fails when the checks judged none or no edge inside an overlap.

@@ -53,6 +53,12 @@ push it up. The input source is ideal and can step or ramp. The bring-up of
 the closed-loop tests ramps the load at 1 A/us, which the linear loop
 follows inside the reset protection window.
 
+For the load-step tests the plant also keeps the time of each phase's
+peak current since the extremes were last cleared, and the harness can
+record every rail's output once per cycle. ``TestEnv::step_figures`` turns
+such a record into the figures of a step: the peak deviation, the recovery
+time and the bumpless criterion at each hand-back (see the test plan).
+
 The plant is integrated with explicit steps of at most 0.5 ns. A step always
 ends on a switching event, so the volt-seconds applied to every inductor are
 exact to the delay line's 78.125 ps grid.
@@ -127,7 +133,9 @@ interval in which the stage is high.
   The four-cycle allowance covers the PWM's own pipeline.
 
 Tests keep the limits they commit in the harness, so the checks follow a
-change of PWM_MIN_ON, PWM_MIN_OFF or PWM_MAX_DUTY.
+change of PWM_MIN_ON, PWM_MIN_OFF or PWM_MAX_DUTY. The harness counts the
+rises, falls and duty windows it has judged, so a test can show that the
+checks ran through the interval it is about.
 
 Register access
 ---------------

@@ -65,40 +65,69 @@ module lvr_phm_auto #(
   output reg [R-1:0] auto_fast;
   output reg [R-1:0] phm_fast;
 
-  // Filter: f += (I - f) >>> FILT with 15 fraction bits. I is a multiple of
-  // 2^15 and FILT is at most 15, so the floor of the difference splits into
-  // (I >> FILT) - floor(f >> FILT) - (low FILT bits of f nonzero), and the
-  // update is one three-input add.
-  reg [R-1:0] filt_valid_f1;
+  // Filter: f += (I - f) >>> FILT with 15 fraction bits, one rail a cycle.
+  // I is a multiple of 2^15 and FILT is at most 15, so the floor of the
+  // difference splits into (I >> FILT) - floor(f >> FILT) - (low FILT bits
+  // of f nonzero), and the update is one three-input add.
+  reg filt_valid_f1;
+  reg [PTR_W-1:0] filt_rail_f1;
   reg [R*FILT_W-1:0] phm_filt;
+  reg [PTR_W-1:0] filt_pick;
+
+  always @(*) begin : b_filt_pick
+    integer k;
+    filt_pick = {PTR_W{1'b0}};
+    for (k = R - 1; k >= 0; k = k - 1) begin
+      if (isn_total_valid[k]) filt_pick = k[PTR_W-1:0];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      filt_valid_f1 <= {R{1'b0}};
+      filt_valid_f1 <= 1'b0;
+      filt_rail_f1  <= {PTR_W{1'b0}};
     end else begin
-      filt_valid_f1 <= isn_total_valid;
+      filt_valid_f1 <= |isn_total_valid;
+      filt_rail_f1  <= filt_pick;
     end
   end
+
+  reg [LVR_PHM_FILT_W-1:0] filt_shift;
+  reg [LVR_ITOT_W-1:0] filt_total;
+  reg [FILT_W-1:0] filt_old;
+
+  always @(*) begin : b_filt_sel
+    integer k;
+    filt_shift = {LVR_PHM_FILT_W{1'b0}};
+    filt_total = {LVR_ITOT_W{1'b0}};
+    filt_old   = {FILT_W{1'b0}};
+    for (k = 0; k < R; k = k + 1) begin
+      if (filt_rail_f1 == k[PTR_W-1:0]) begin
+        filt_shift = reg_cfg_phm[k*LVR_CPHM_W+LVR_CPHM_FILT+:LVR_PHM_FILT_W];
+        filt_total = isn_total[k*LVR_ITOT_W+:LVR_ITOT_W];
+        filt_old   = phm_filt[k*FILT_W+:FILT_W];
+      end
+    end
+  end
+
+  wire signed [FILT_W-1:0] filt_scaled = {filt_total[LVR_ITOT_W-1], filt_total, {FRAC{1'b0}}};
+  wire signed [FILT_W-1:0] filt_in = filt_scaled >>> filt_shift;
+  wire signed [FILT_W-1:0] filt_high = $signed(filt_old) >>> filt_shift;
+  wire [FILT_W-1:0] filt_low_mask = ~({FILT_W{1'b1}} << filt_shift);
+  wire filt_exact = (filt_old & filt_low_mask) == {FILT_W{1'b0}};
+  wire [FILT_W-1:0] filt_new = filt_old + filt_in + ~filt_high + {{(FILT_W - 1) {1'b0}}, filt_exact};
 
   genvar r;
   generate
     for (r = 0; r < R; r = r + 1) begin : g_filt
-      wire [LVR_PHM_FILT_W-1:0] filt_shift = reg_cfg_phm[r*LVR_CPHM_W+LVR_CPHM_FILT+:LVR_PHM_FILT_W];
-      wire signed [LVR_ITOT_W-1:0] filt_total = isn_total[r*LVR_ITOT_W+:LVR_ITOT_W];
-      wire signed [FILT_W-1:0] filt_old = phm_filt[r*FILT_W+:FILT_W];
-      wire signed [FILT_W-1:0] filt_scaled = {filt_total[LVR_ITOT_W-1], filt_total, {FRAC{1'b0}}};
-      wire signed [FILT_W-1:0] filt_in = filt_scaled >>> filt_shift;
-      wire signed [FILT_W-1:0] filt_high = filt_old >>> filt_shift;
-      wire [FILT_W-1:0] filt_low_mask = ~({FILT_W{1'b1}} << filt_shift);
-      wire filt_exact = (filt_old & filt_low_mask) == {FILT_W{1'b0}};
-      wire [FILT_W-1:0] filt_new = filt_old + filt_in + ~filt_high + {{(FILT_W - 1) {1'b0}}, filt_exact};
+      localparam [PTR_W-1:0] RAIL_ID = r;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           phm_filt[r*FILT_W+:FILT_W] <= {FILT_W{1'b0}};
         end else if (!prot_run[r]) begin
           phm_filt[r*FILT_W+:FILT_W] <= {FILT_W{1'b0}};
-        end else if (filt_valid_f1[r]) begin
+        end else if (filt_valid_f1 && (filt_rail_f1 == RAIL_ID)) begin
           phm_filt[r*FILT_W+:FILT_W] <= filt_new;
         end
       end

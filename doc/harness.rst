@@ -208,6 +208,18 @@ frame, counting frames from the reset release. The model carries these
 ranges through windows, min/max, energy and the snapshot, and a test reads
 the snapshot registers and requires each to lie inside its range.
 
+The phase count tests keep a tap of their own in ``dv/tb/tests_phm.cpp``,
+chained into the current-path and transient monitor calls like the
+telemetry tap. In every cycle it reads each rail's ``isn_total`` and
+``isn_total_valid``, ``prot_run``, the sequencer state, ``phm_track``,
+``phm_fast``, ``ff_droop`` and each phase's ``phm_active``,
+``phm_ramping``, ramp scale and offset. From these it keeps the phase
+manager's filter as the specification states it and judges every change of
+the active set (see the test plan). The same tap records the lowest plant
+current of each added phase while it ramps in, and the range of
+``ff_droop`` and of the totals over a measurement window for the load-line
+points.
+
 The per-pulse check rebuilds each phase's period start from
 ``pwm_period_start`` and ``phm_offset``. It allows the command of any record
 from two cycles before to two cycles after that start, and a dither carry of
@@ -265,6 +277,14 @@ half a period of delay. The committed sets have 52 to 54 degrees of phase
 margin in that model. The model is of forced continuous conduction only. In
 diode emulation at light load the gain from on-time to output is different,
 and the loop there is slower and less damped than the margins suggest.
+The coefficients are designed for every phase of a rail switching. With
+fewer phases the output filter's inductance is higher and the plant's gain
+above its resonance drops in proportion, so the phase count tests add a
+gain table of N/n (see the test plan). Its Q2.10 format stops at 4.0, so a
+rail of more than four phases down to one phase runs below its designed
+crossover, and every phase count adds the wait for the next period start
+of P/n to the loop's delay.
+
 With the harness coefficients the loop is slow next to diode-emulation
 start-up: a rail started into a load at the default soft-start slew falls
 behind its ramp. Undervoltage is not judged during soft-start, so the rail

@@ -448,6 +448,131 @@ The crossover and phase margin are read from the measured points by
 interpolation in log frequency and printed with the theory's values on a
 ``loop_id CROSSOVER`` figure line.
 
+Phase manager and load line
+---------------------------
+
+The phase count tests turn PHM_AUTO.EN on for every rail of the build once
+the rails are ON, with the reset thresholds (add above 30 A per active
+phase, shed below 20 A per active phase less one, capacity 48 A per phase,
+a dwell of 16,384 cycles and a filter shift of 6) unless a test says
+otherwise. Before that they swap in a bank with the harness coefficients
+and a gain table for fewer phases. Above the output filter's resonance the
+plant's gain is proportional to the number of phases that switch, so
+``GS[n - 1]`` is N/n in Q2.10 for a rail of N phases, capped at the
+table's 4.0 (one phase of the small rail gets 4.0 instead of 6.0, and one
+of large rail 0 gets 4.0 instead of 12.0). With the reset table of 1.0 the
+small rail oscillates once it is down to one or two phases and trips
+overvoltage.
+
+A tap on the current-path monitor calls (see the harness document) checks
+every change of the active set against the phase manager specification
+while a test runs. It keeps its own copy of the filter from ``isn_total``
+and ``isn_total_valid`` and evaluates the add, shed and fast-add rules in
+every cycle. A shed or a fast add must have been called for by the values
+of 4 cycles before the new set shows (5 on the large build, whose rails
+take turns), and an add by those of N + 9 cycles before, because the added
+phase waits for the new targets. An add must bring in the lowest-index
+tracked inactive phase with ``phm_ramping`` high, a shed must take out the
+highest-index active phase, which stays tracked, and a fast add must make
+every tracked phase active with a ramp scale of 16 and ``phm_fast``
+high in the same cycle. No decision may fall inside the dwell of the one
+before it, except a fast add. A decision that the rule calls for and that
+has not shown by the latest cycle it can show in is an error too. After
+every change the offsets of the active phases must reach
+``(j P RECIP[n]) >> 16`` of the active set before the next change.
+
+The plateaus are placed 5 A from every threshold, so a current-sense error
+within target 4 cannot move a decision, and the count expected at each is
+the rule applied to the plant's load current. At each plateau the test
+also requires ``phm_count``, NLT_STATUS[20:16] and the active set to agree,
+and every inactive phase to show zero in ``isn_phase_i``.
+
+=============================  ================================================
+test                           checks
+=============================  ================================================
+phm_auto_count                 from 10 A the load ramps, at 0.2 A/us per
+                               active phase, to (k - 0.5) x 30 A with k half
+                               the rail's phases, to (N - 0.5) x 30 A, down to
+                               (k - 0.5) x 20 A and back to 10 A: the count
+                               at each plateau, at least one add and one
+                               shed, no fast add and no ``phm_fast``, every
+                               add ramped in with no plant current below zero
+                               on the new phase. Prints the adds, sheds, the
+                               lowest ramp-in current and the longest
+                               re-spacing
+phm_auto_limits                MIN = 2 and MAX = 3: 2 phases at 10 A, 3 at
+                               3.5 x 30 A (over the add threshold of 3 and
+                               below their capacity), 2 again at 10 A
+phm_shed_readd_steps           load steps at 1 A/us scaled by the active
+                               count over the rail's phases (the rate the
+                               linear loop follows with every phase), 45%,
+                               8%, 85% and 45% of full load rounded to 5 A
+                               from a threshold: after each the count, the
+                               20 us means of the totals and ISN_TOTAL (and
+                               its phase count) against the plant within
+                               0.5% of full load, IOUT_AVG of a snapshot
+                               against the plant within 0.5% of 60 A per
+                               phase, no plateau with both adds and sheds
+                               unless a fast add came first, and no change
+                               while the load holds for three dwells
+phm_fast_add_capacity          MAX = 1 and a ramp of 0.1 A/us from 10 A to
+                               58 A: a fast add when the total passes 48 A,
+                               every phase pulsing within one period plus 8
+                               cycles, PHM_FAST in STATUS with irq (masked
+                               in) and cleared by W1C, NLT_STATUS count 6,
+                               one ``phm_fast`` pulse, the rail ON. Prints
+                               the sag before and the rise after the add
+phm_fast_add_from_three        the same from three phases (MIN = MAX = 3),
+                               ramping to 154 A on the small build
+phm_fast_add_after_sag         reset MIN and MAX and a ramp of 1 A/us from
+                               10 A to 58 A
+phm_ramp_during_auto_add       the requirements' corner case: at 26 A on one
+                               phase a slew from 0.75 to 0.90 V (REF_SLEW
+                               0x40) starts, and the load rises to 36 A at
+                               1 A/us; the add must come before the DAC
+                               reaches the new code, the new phase ramps in
+                               without negative current, the DAC lands
+                               exactly, the count is 2 and the output
+                               settles within 0.5 mV
+=============================  ================================================
+
+The load-line points run target 1 with LL_CTRL.R_LL set, 3000 (0.183 mOhm)
+on the small rail and large rail 1 and 1500 (0.092 mOhm) on large rail 0,
+so that the droop of most points falls between two DAC codes. The rails
+start at 10% load and ramp to the point at 1 A/us. The measurement is that
+of the target 1 points, with the expected mean the setpoint less R_LL
+times the plant's mean current over the window. The test also checks
+``ff_droop`` against the load-line rule of lvr_ff applied to the lowest
+and highest total of the window, one LSB of filter rounding either side.
+
+=============================  ================================================
+test                           checks
+=============================  ================================================
+ll_target1_vVVVV_lLLL          every rail at 0.5, 0.75, 1.0 or 1.2 V and 10,
+                               50 or 100% load: mean output within 0.5 mV of
+                               the setpoint less the droop, every code -1, 0
+                               or +1, no line above 0.25 LSB, the DAC code
+                               still, ``ff_droop`` inside the rule's range
+ll_review_case                 the review's case at 0.75 V, R_LL = 1638 (0.1
+                               mOhm): 313.7 A on large rail 0, 113.7 A on
+                               the small rail, droop 31.36 and 11.37 mV, both
+                               0.37 mV past a multiple of the error ADC's
+                               0.5 mV. Same checks; large rail 1 runs at 50%
+                               with the load line off
+reg_transient_block            for every rail: the nine registers of the
+                               transient block read their specified reset
+                               values, the eight SH registers keep exactly
+                               their fields for four patterns, every partial
+                               strobe is refused without effect, a write to
+                               NLT_STATUS is refused, offsets 0x24 to 0x3C
+                               and the blocks of rails the build lacks (up
+                               to 0x3FC) refuse reads and writes with zero
+                               data; the header's table, block address and
+                               STATUS bits agree with the specification;
+                               STATUS bits 15 and 16 read zero and a write of
+                               ones leaves them clear; IRQ_MASK keeps both
+=============================  ================================================
+
 Cover points
 ------------
 
@@ -490,8 +615,6 @@ issues.
 Planned tests for later units
 -----------------------------
 
-* Shed and re-add by the phase manager itself: no phase is added and shed
-  in a loop.
 * A large-build load step from three active phases: every mapped phase
   joins the overlap at once.
 

@@ -1030,9 +1030,10 @@ namespace {
 // LL_CTRL.R_LL in 2^-16 x 4 mOhm
 double ll_ohms(uint32_t r_ll) { return static_cast<double>(r_ll) * 4e-3 / 65536.0; }
 
-// A load line that droops a few tens of mV at full load: 0.25 mOhm on the
-// memory and auxiliary rails, 0.1 mOhm on the core rail
-uint32_t default_r_ll(TestEnv& env, int rail) { return env.board[rail].full_load > 200.0 ? 1638u : 4096u; }
+// A load line that droops a few tens of mV at full load, 0.183 mOhm on the
+// memory and auxiliary rails and 0.092 mOhm on the core rail. These values
+// put the droop of most points between two DAC codes.
+uint32_t default_r_ll(TestEnv& env, int rail) { return env.board[rail].full_load > 200.0 ? 1500u : 3000u; }
 
 // Target 1 with the load line: the mean output against the setpoint minus
 // R_LL times the plant's current, the code within -1..+1 with no limit

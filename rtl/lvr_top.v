@@ -2,8 +2,8 @@
 
 // Core of the controller for one or two rails. Each error sample runs
 // through the front end, compensator, feed-forward and PWM of its rail, while
-// the reference generator, phase manager and protection steer that chain and
-// the register block holds every committed setting. Apart from the reset
+// the reference generator, phase manager, transient response and protection
+// steer that chain and the register block holds every committed setting. Apart from the reset
 // synchronizer and the converter channel checks, this module only wires the
 // units together.
 module lvr_top #(
@@ -320,11 +320,10 @@ module lvr_top #(
   wire [      NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
   wire [   NUM_PHASES*LVR_CAP_W-1:0] nlt_cap;
 
-  // Nets without a reader yet; isn_de is the mode of the sampled pulse,
-  // which no unit takes
+  // No unit takes the mode of the sampled pulse yet
   wire unused_ok;
 
-  assign unused_ok = &{1'b0, ref_slew, nlt_fast_add, isn_de};
+  assign unused_ok = &{1'b0, isn_de};
 
   assign dac_code  = ref_dac;
 

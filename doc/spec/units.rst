@@ -137,8 +137,7 @@ reg_tel_wr, reg_tel_wdata         1, 32   lvr_reg        write strobe in the acc
 
 The transient block's settings reach the units in three buses:
 ``reg_cfg_nlt`` (new), and the load-line and automatic phase-count fields
-at the top of ``reg_cfg_ff`` and ``reg_cfg_phm``. A net whose driving unit
-is not yet connected is driven with zero in ``lvr_top``.
+at the top of ``reg_cfg_ff`` and ``reg_cfg_phm``.
 
 Each unit has the parameters NUM_RAILS and NUM_PHASES (lvr_ref has RAIL
 instead and is instantiated once per rail), the ports ``clk`` and ``rst_n``,

@@ -504,44 +504,75 @@ module lvr_phm_auto_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) auto_fast[r] |-> cfg[AUTO_EN] && prot_run[r])
     else $error("rail %0d: fast add without the automatic count or a running rail", r);
 
-    assert property (@(posedge clk) disable iff (!rst_n) phm_fast[r] == $past(auto_fast[r]))
+    // Each request against the count, filter and total of its sample. The
+    // samples are delayed here by hand: $past of a generate-local net reads
+    // the first rail's copy in this simulator.
+    logic [DECIDE-1:0][4:0] count_h, min_h, max_h, tracked_h;
+    logic [DECIDE-1:0][15:0] add_h, shed_h, cap_h;
+    longint f_h[DECIDE];
+    longint total_h[DECIDE];
+    logic fast_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_h <= '0;
+        min_h <= '0;
+        max_h <= '0;
+        tracked_h <= '0;
+        add_h <= '0;
+        shed_h <= '0;
+        cap_h <= '0;
+        for (int k = 0; k < DECIDE; k++) begin
+          f_h[k] <= 0;
+          total_h[k] <= 0;
+        end
+        fast_q <= 1'b0;
+      end else begin
+        count_h[0] <= count;
+        min_h[0] <= min_eff;
+        max_h[0] <= max_eff;
+        tracked_h[0] <= tracked;
+        add_h[0] <= cfg[ADD_LSB+:16];
+        shed_h[0] <= cfg[SHED_LSB+:16];
+        cap_h[0] <= cfg[CAP_LSB+:16];
+        f_h[0] <= f_model;
+        total_h[0] <= longint'(total);
+        for (int k = 1; k < DECIDE; k++) begin
+          count_h[k] <= count_h[k-1];
+          min_h[k] <= min_h[k-1];
+          max_h[k] <= max_h[k-1];
+          tracked_h[k] <= tracked_h[k-1];
+          add_h[k] <= add_h[k-1];
+          shed_h[k] <= shed_h[k-1];
+          cap_h[k] <= cap_h[k-1];
+          f_h[k] <= f_h[k-1];
+          total_h[k] <= total_h[k-1];
+        end
+        fast_q <= auto_fast[r];
+      end
+    end
+
+    wire [4:0] n_s = count_h[DECIDE-1];
+
+    assert property (@(posedge clk) disable iff (!rst_n) phm_fast[r] == fast_q)
     else $error("rail %0d: phm_fast does not follow the fast add", r);
 
-    // Each request against the count, filter and total of its sample
     a_add_rule :
-    assert property (@(posedge clk) disable iff (!rst_n) auto_add[r] |-> $past(
-        count, DECIDE
-    ) == count && count < $past(
-        max_eff, DECIDE
-    ) && count < $past(
-        tracked, DECIDE
-    ) && $past(
-        f_model, DECIDE
-    ) > (longint'(count) * longint'($past(
-        cfg[ADD_LSB+:16], DECIDE
-    ))) <<< 15)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        auto_add[r] |-> n_s == count && count < max_h[DECIDE-1] && count < tracked_h[DECIDE-1] &&
+        f_h[DECIDE-1] > (longint'(count) * longint'(add_h[DECIDE-1])) <<< 15)
     else $error("rail %0d: add against its rule", r);
 
     a_shed_rule :
-    assert property (@(posedge clk) disable iff (!rst_n) auto_shed[r] |-> $past(
-        count, DECIDE
-    ) == count && count > $past(
-        min_eff, DECIDE
-    ) && $past(
-        f_model, DECIDE
-    ) < (longint'(count - 1) * longint'($past(
-        cfg[SHED_LSB+:16], DECIDE
-    ))) <<< 15)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        auto_shed[r] |-> n_s == count && count > min_h[DECIDE-1] &&
+        f_h[DECIDE-1] < (longint'(count) - 1) * longint'(shed_h[DECIDE-1]) * 32768)
     else $error("rail %0d: shed against its rule", r);
 
     a_fast_rule :
-    assert property (@(posedge clk) disable iff (!rst_n) auto_fast[r] |-> nlt_fast_add[r] || ($past(
-        count, DECIDE
-    ) == count && longint'($past(
-        total, DECIDE
-    )) > longint'(count) * longint'($past(
-        cfg[CAP_LSB+:16], DECIDE
-    ))))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        auto_fast[r] |-> nlt_fast_add[r] ||
+        (n_s == count && total_h[DECIDE-1] > longint'(count) * longint'(cap_h[DECIDE-1])))
     else $error("rail %0d: fast add without a trigger", r);
   end
 

@@ -98,8 +98,7 @@ module lvr_phm #(
     end
   endgenerate
 
-  // Rail start detect and the enabled set. While a rail runs, its enabled
-  // phases are exactly its active ones.
+  // Rail start detect and the enabled set
   reg [R-1:0] phm_run_q;
   reg [N-1:0] phm_enabled_q;
 

@@ -226,11 +226,12 @@ joins, with ramp-in and in diode emulation as any join, once the targets
 count it, which is in cycle d + 2 + L at the earliest. A shed makes the
 highest-index active phase of the rail inactive and not wanted in cycle
 d + 1. It stays tracked with its offset. A fast add makes every tracked
-phase of the rail active and wanted in cycle d + 1, with no ramp-in,
-``phm_ramp_scale`` 16 and ``phm_fast`` high in that cycle. lvr_pwm keeps
-tracked phases on their period starts, so they can switch at once, and
-lvr_nlt's overlap covers them. An ``nlt_fast_add`` pulse in cycle V + 1 for
-a sample in cycle V therefore gives the extra active phases in cycle V + 2.
+phase of the rail active, and every enabled one wanted, in cycle d + 1,
+with no ramp-in, ``phm_ramp_scale`` 16 and ``phm_fast`` high in that cycle.
+lvr_pwm keeps tracked phases on their period starts, so they can switch at
+once, and lvr_nlt's overlap covers them. An ``nlt_fast_add`` pulse in cycle
+V + 1 for a sample in cycle V therefore gives the extra active phases in
+cycle V + 2.
 
 **Dwell.** Every add, shed and fast add restarts the rail's dwell: after one
 in cycle d the dwell runs in cycles d + 1 to d + DWELL x 256, with DWELL

@@ -43,10 +43,22 @@ uint32_t path_resistance(const TestEnv& env, int rail) {
 
 double oc_limit_amps() { return LVR_FIELD_GET(LVR_RST_PROT_OC, LVR_PROT_OC_LIMIT) * kCurrentLsb; }
 
-// NLT_CTRL at its reset value with EN set or cleared, and NLT_RPATH for the plant
+// Slope threshold for these boards, in ADC codes over K samples. The reset
+// value of 20 codes (10 mV in two samples, 125 mV/us) is steeper than the
+// output ever falls here: a full step of large rail 0 discharges its 6 mF
+// at 75 mV/us at most, and the small rail's 1.5 mF at 90 mV/us. 5 codes
+// (31 mV/us) is met by a step of a third of either rail's full load.
+constexpr uint32_t kSlope = 5;
+
+// NLT_CTRL at its reset value with EN set or cleared, NLT_RPATH for the
+// plant and the slope threshold of the board
 bool set_nlt(TestEnv& env, int rail, bool on) {
     uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_EN_MASK) | (on ? LVR_NLT_CTRL_EN_MASK : 0u);
+    uint32_t under = (LVR_RST_NLT_UNDER & ~LVR_NLT_UNDER_SLOPE_MASK) | LVR_FIELD_SET(LVR_NLT_UNDER_SLOPE, kSlope);
+    uint32_t over = (LVR_RST_NLT_OVER & ~LVR_NLT_OVER_SLOPE_MASK) | LVR_FIELD_SET(LVR_NLT_OVER_SLOPE, kSlope);
     bool ok = trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
+    ok &= trans_write(env, rail, LVR_T_NLT_UNDER, under);
+    ok &= trans_write(env, rail, LVR_T_NLT_OVER, over);
     ok &= trans_write(env, rail, LVR_T_NLT_RPATH, path_resistance(env, rail));
     return ok;
 }
@@ -268,11 +280,12 @@ struct StepRegistrar {
 
 // Brings rail 0 to `phases` active phases under the automatic count at light
 // load, then loads it to `amps`
-bool start_with_count(TestEnv& env, Checker& chk, uint32_t phases, double amps) {
+bool start_with_count(TestEnv& env, Checker& chk, uint32_t phases, double amps, uint32_t cap = LVR_RST_PHM_CAP) {
     const int rail = 0;
     env.reset_all();
     chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
-    bool ok = set_nlt(env, rail, true) && set_phm_auto(env, rail, phases, phases) && env.commit(rail);
+    bool ok = set_nlt(env, rail, true) && set_phm_auto(env, rail, phases, phases) &&
+              trans_write(env, rail, LVR_T_PHM_CAP, cap) && env.commit(rail);
     chk.expect(ok, "NLT and PHM_AUTO not committed");
     bool shed = env.h.run_until([&] { return env.h.rail_now[rail].count == phases; }, 400000);
     chk.expect(shed, fmt("automatic count did not reach %.0f phases", phases));
@@ -307,9 +320,8 @@ LVR_TEST(nlt_fast_add_three_phases) {
     }
     uint32_t cap = (LVR_RST_PHM_CAP & ~LVR_PHM_CAP_CAP_MASK) |
                    LVR_FIELD_SET(LVR_PHM_CAP_CAP, static_cast<uint32_t>(std::lround(52.0 / kCurrentLsb)));
-    chk.expect(trans_write(env, rail, LVR_T_PHM_CAP, cap), "PHM_CAP write refused");
     Capture c;
-    if (start_with_count(env, chk, 3, 150.0)) {
+    if (start_with_count(env, chk, 3, 150.0, cap)) {
         c = capture_step(env, rail, 0.25, 650.0 / env.board[rail].full_load);
         env.print_figure(name, "up " + step_text(c));
         judge_event(chk, c, "150 A to 650 A");
@@ -532,6 +544,8 @@ LVR_TEST(nlt_release_totals) {
     chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
     env.h.run(40000);
     Capture up = capture_step(env, rail, lo, hi);
+    if (up.left_on || env.h.rail_now[rail].seq_state != kOn)
+        restart_heavy(env, chk, 0.75, [&] { return set_nlt(env, rail, true); });
     const double tolerance = 0.005 * env.board[rail].full_load;
     Capture down = capture_step(env, rail, hi, lo);
     env.print_figure(name, "up " + step_text(up));

@@ -542,8 +542,10 @@ so that the droop of most points falls between two DAC codes. The rails
 start at 10% load and ramp to the point at 1 A/us. The measurement is that
 of the target 1 points, with the expected mean the setpoint less R_LL
 times the plant's mean current over the window. The test also checks
-``ff_droop`` against the load-line rule of lvr_ff applied to the lowest
-and highest total of the window, one LSB of filter rounding either side.
+``ff_droop`` in the window against the load-line rule of lvr_ff applied to
+the lowest and highest total of the window and the 8,000 cycles before it
+(five time constants of the filter at its reset shift), one LSB of filter
+rounding either side.
 
 =============================  ================================================
 test                           checks
@@ -632,8 +634,11 @@ when the second is at most the first plus 1 mV, the criterion of the
 architecture. The light and heavy loads are 25% and 100% on large rail 0
 (150 and 600 A) and 10% and 100% on the small rail (15 and 150 A).
 NLT_RPATH is the plant's path, the switch and DCR of every mapped phase in
-parallel (454 on large rail 0, 1049 on the small rail), and every other
-field keeps its reset value.
+parallel (454 on large rail 0, 1049 on the small rail). The slope
+thresholds of NLT_UNDER and NLT_OVER are 5 codes, because the reset 20
+codes over two samples (125 mV/us) is steeper than either board's output
+can fall: a full step discharges large rail 0's 6 mF at 75 mV/us and the
+small rail's 1.5 mF at 90 mV/us. Every other field keeps its reset value.
 
 =============================  ================================================
 test                           checks

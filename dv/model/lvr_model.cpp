@@ -103,6 +103,7 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   // A preset keeps the integrator that a return to diode emulation takes
   bool preset = false;
   bool restore = false;
+  int64_t preset_value = comp_preset(ctx.dac);
   if (ctx.start || !st.started) {
     st = CompState();
     st.e_prev = e;
@@ -112,6 +113,11 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
     preset = true;
     rec.start = true;
     rec.preset_u = comp_preset_command(ctx.dac);
+  } else if (st.fill_pending) {
+    // handback of a transient event; leaving diode emulation still keeps I_de
+    if (st.de_prev && !ctx.de_request) st.integ_de = st.integ;
+    preset_value = int64_t(st.fill_u) << 12;
+    preset = true;
   } else if (st.de_prev && !ctx.de_request) {
     st.integ_de = st.integ;
     preset = true;
@@ -142,7 +148,8 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   const int64_t q = c.ki * e;
   const int64_t feed =
       (preset || ctx.de_request) ? 0 : (int64_t(ctx.dac & 0x1FFF) - int64_t(st.dac_prev & 0x1FFF)) * kPresetPerCode;
-  const int64_t i_start = preset ? comp_preset(ctx.dac) : restore ? st.integ_de : st.integ + feed;
+  const int64_t i_start = preset ? preset_value : restore ? st.integ_de : st.integ + feed;
+  st.fill_pending = false;
   nonlinear |= (i_start != st.integ);
   rec.feed = feed;
   const bool was_hi = st.clamp_hi && !preset && !restore;
@@ -337,6 +344,7 @@ void RefModel::reset() { *this = RefModel(); }
 
 void RefModel::start() {
   ramp_ = 0;
+  dac_mode_ = DAC_NONE;
   out_.prebias = true;
   out_.de = true;
   out_.abs_check = false;
@@ -364,11 +372,20 @@ void RefModel::update_flags(const RefConfig& cfg) {
 
 void RefModel::update_dac(const RefConfig& cfg, bool hysteresis) {
   const int64_t trim = sext(uint64_t(cfg.trim), kTrimW);
-  const int64_t x = std::min<int64_t>(std::max<int64_t>((ramp_ >> 4) + trim, 0), int64_t(kDacMax) * 16);
+  const int64_t x = std::min<int64_t>(std::max<int64_t>((ramp_ >> 4) + trim - cfg.droop, 0), int64_t(kDacMax) * 16);
   const int64_t h = std::min<uint32_t>(cfg.hyst, 7);
   const int64_t diff = x - 16 * int64_t(out_.dac);
   if (!hysteresis || (diff < 0 ? -diff : diff) > 8 + h)
     out_.dac = uint32_t(std::min<int64_t>((x + 8) >> 4, kDacMax));
+}
+
+bool RefModel::apply_dac(const RefConfig& cfg) {
+  const int mode = dac_mode_;
+  dac_mode_ = DAC_NONE;
+  if (mode == DAC_HYST) update_dac(cfg, true);
+  else if (mode == DAC_DIRECT) update_dac(cfg, false);
+  else if (mode == DAC_OV_ABS) out_.dac = cfg.ov_abs & kDacMax;
+  return mode != DAC_NONE;
 }
 
 bool RefModel::sequencer(int rail_state, bool start_pulse, const RefConfig& cfg) {
@@ -379,6 +396,7 @@ bool RefModel::sequencer(int rail_state, bool start_pulse, const RefConfig& cfg)
   } else if ((rail_state == RAIL_OFF || rail_state == RAIL_LATCHED) && out_.state != REF_IDLE) {
     out_ = RefOut();
     ramp_ = 0;
+    dac_mode_ = DAC_NONE;
     applied = true;
   } else if ((rail_state == RAIL_SHUTDOWN || rail_state == RAIL_WAIT) && out_.state != REF_HOLD) {
     out_.state = REF_HOLD;
@@ -406,7 +424,7 @@ RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const Ref
         out_.abs_check = true;
       } else if (park_count_ == 2) {
         out_.abs_check = false;
-        update_dac(cfg, false);
+        dac_mode_ = DAC_DIRECT;
       } else {
         out_.state = REF_RAMP;
         park_count_ = 0;
@@ -430,9 +448,9 @@ RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const Ref
         out_.state = REF_PARK;
         park_count_ = 0;
         ramp_samples_ = 0;
-        out_.dac = cfg.ov_abs & kDacMax;
+        dac_mode_ = DAC_OV_ABS;
       } else {
-        update_dac(cfg, true);
+        dac_mode_ = DAC_HYST;
       }
       break;
     }
@@ -445,12 +463,12 @@ RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const Ref
         ramp_ = uint32_t(std::min<int64_t>(r + cfg.slew, target));
       else if (r > target)
         ramp_ = uint32_t(std::max<int64_t>(r - cfg.slew, target));
-      update_dac(cfg, true);
+      dac_mode_ = DAC_HYST;
       break;
     }
     case REF_STOP:
       ramp_ = uint32_t(std::max<int64_t>(int64_t(ramp_) - cfg.ss_slew, 0));
-      update_dac(cfg, true);
+      dac_mode_ = DAC_HYST;
       break;
     default:
       break;

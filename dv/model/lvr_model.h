@@ -87,6 +87,8 @@ struct CompState {
   bool de_prev = false;  // diode-emulation request of the previous run sample
   uint32_t dac_prev = 0; // DAC code at the previous run sample's boundary
   int64_t integ_de = 0;  // integrator kept for a return to diode emulation
+  bool fill_pending = false;  // handback preset waiting for the next run sample
+  uint32_t fill_u = 0;
 };
 
 // Integrator preset per DAC step, 4.096 * 4096 rounded
@@ -228,6 +230,7 @@ struct RefConfig {
   uint32_t hyst = 4;
   uint32_t margin_sel = 0;
   uint32_t ov_abs = 6000;
+  int64_t droop = 0;  // ff_droop, 1/16 DAC LSB
 };
 
 struct RefOut {
@@ -252,10 +255,16 @@ class RefModel {
   RefOut sample(int64_t efe_err, bool efe_sat, int rail_state, const RefConfig& cfg);
   const RefOut& out() const { return out_; }
   uint32_t ramp() const { return ramp_; }
+  // The DAC update of a sample takes TRIM and the droop of the next cycle:
+  // apply_dac() in that cycle, before its sequencer events
+  bool dac_pending() const { return dac_mode_ != DAC_NONE; }
+  bool apply_dac(const RefConfig& cfg);
 
  private:
+  enum DacMode { DAC_NONE, DAC_HYST, DAC_DIRECT, DAC_OV_ABS };
   void update_flags(const RefConfig& cfg);
   void update_dac(const RefConfig& cfg, bool hysteresis);
+  int dac_mode_ = DAC_NONE;
   uint32_t ramp_ = 0;
   RefOut out_;
   int park_count_ = 0;

@@ -22,6 +22,8 @@ static constexpr uint32_t kBankCtrl = LVR_R_BANK_CTRL;
 static constexpr uint32_t kRailCtrl = LVR_R_RAIL_CTRL;
 static constexpr uint32_t kPhaseMap = LVR_A_PHASE_MAP;
 static constexpr uint32_t kStatus = LVR_R_STATUS;
+static constexpr uint32_t kTransBase = LVR_A_TRANS_BASE;
+static constexpr uint32_t kTransStride = LVR_A_TRANS_STRIDE;
 
 RegModel::RegModel(int rails, int phases) : rails_n_(rails), phases_n_(phases) {
   auto add = [this](uint32_t addr, const std::string& name, const lvr_reg_desc_t& desc) {
@@ -61,6 +63,9 @@ RegModel::RegModel(int rails, int phases) : rails_n_(rails), phases_n_(phases) {
         for (const auto& desc : lvr_bank_gs_regs)
           add(LVR_BANK_REG(r, b, LVR_B_GS(k)), pre + desc.name + std::to_string(k), desc);
     }
+  for (int r = 0; r < rails; r++)
+    for (const auto& desc : lvr_trans_regs)
+      add(LVR_TRANS_REG(r, desc.offset), "TRANS" + std::to_string(r) + "." + desc.name, desc);
   for (int p = 0; p < phases; p++)
     for (const auto& desc : lvr_phase_regs)
       add(LVR_PHASE_REG(p, desc.offset), "PHASE" + std::to_string(p) + "." + desc.name, desc);
@@ -190,8 +195,12 @@ bool RegModel::boundary(int rail) {
   }
   if (!commit_pending_[rail]) return false;
   const uint32_t lo = kRailBase + kRailStride * rail;
-  for (size_t i = 0; i < map_.size(); i++)
-    if (map_[i].access == ACC_SH && map_[i].addr >= lo && map_[i].addr < lo + kRailStride) committed_[i] = value_[i];
+  const uint32_t trans = kTransBase + kTransStride * rail;
+  for (size_t i = 0; i < map_.size(); i++) {
+    const uint32_t a = map_[i].addr;
+    if (map_[i].access == ACC_SH && ((a >= lo && a < lo + kRailStride) || (a >= trans && a < trans + kTransStride)))
+      committed_[i] = value_[i];
+  }
   commit_pending_[rail] = false;
   commit_block_count_[rail] = 1;
   return true;

@@ -10,7 +10,20 @@ constexpr int kEfeLatency = 3;
 constexpr int kFfLatency = 3;
 }  // namespace
 
-Scoreboard::Scoreboard(Harness& harness) : regs(kRails, kPhases), current(harness), h_(harness) { reset(); }
+Scoreboard::Scoreboard(Harness& harness)
+    : regs(kRails, kPhases), current(harness), transient(harness, current), h_(harness) {
+    transient.reg = [this](int rail, uint32_t offset) {
+        return regs.committed(LVR_TRANS_REG(rail, offset));
+    };
+    // a handback presets the next run sample's integrator and fills the command filter
+    transient.on_fill = [this](int rail, uint32_t fill_u) {
+        comp_[rail].fill_pending = true;
+        comp_[rail].fill_u = fill_u;
+        ff_[rail].fill(fill_u);
+    };
+    droop = [this](int rail, uint64_t cycle) { return transient.droop(rail, cycle); };
+    reset();
+}
 
 void Scoreboard::clear_sums() {
     sum_applied.assign(kRails, 0.0);
@@ -21,6 +34,7 @@ void Scoreboard::clear_sums() {
 void Scoreboard::reset() {
     regs.reset();
     current.reset();
+    transient.reset();
     efe_.assign(kRails, lvr::EfeModel());
     for (auto& e : efe_) e.reset();
     comp_.assign(kRails, lvr::CompState());
@@ -45,6 +59,7 @@ void Scoreboard::reset() {
     gen_use_.assign(kRails, 0);
     clear_sums();
     last_disturbed_.assign(kRails, 0);
+    ref_sample_cycle_.assign(kRails, 0);
     min_on_.assign(kRails, 128);
     dmax_.assign(kRails, 922);
 }
@@ -170,6 +185,7 @@ void Scoreboard::efe_seen(const EfeRecord& r) {
         }
     }
     tracker_[r.rail].sample(r.cycle, r.err);
+    transient.efe(r);
 
     // The DAC must hold the code that the reference chose before this sample.
     // A model change within the last two cycles may not have reached the pin.
@@ -183,7 +199,7 @@ void Scoreboard::efe_seen(const EfeRecord& r) {
         }
     }
     ref_[r.rail].sample(r.err, r.sat, h_.rail_now[r.rail].seq_state, ref_config(r.rail));
-    note_dac(r.rail, r.cycle);
+    ref_sample_cycle_[r.rail] = r.cycle;
 }
 
 void Scoreboard::comp_seen(const CompRecordSeen& r) {
@@ -216,6 +232,7 @@ void Scoreboard::comp_seen(const CompRecordSeen& r) {
 
     // the record reaches lvr_ff in this cycle
     if (r.commit) ff_[r.rail].commit(ff_config(r.rail));
+    transient.comp_record(r.rail, r.cycle, r.run, r.commit);
     ExpectedFf f;
     f.due = r.cycle + kFfLatency;
     f.rail = r.rail;
@@ -302,6 +319,13 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         gen_next_[rail] = gen_before(rail, cycle - 1);
     }
     if (l.shutdown || l.hold_low || l.stale || !l.run) last_disturbed_[rail] = cycle;
+    // a sample's DAC update takes TRIM and the droop of the next cycle
+    if (ref_[rail].dac_pending() && ref_sample_cycle_[rail] < cycle) {
+        lvr::RefConfig c = ref_config(rail);
+        c.droop = droop ? droop(rail, cycle) : 0;
+        ref_[rail].apply_dac(c);
+        note_dac(rail, cycle);
+    }
     tracker_[rail].level(cycle, l.run && !l.prebias);
     if (l.start) comp_[rail] = lvr::CompState();
     if (ref_[rail].sequencer(l.seq_state, l.start, ref_config(rail))) note_dac(rail, cycle);
@@ -319,7 +343,7 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.e = taken.e;
         ctx.inj = injection ? injection(rail, cycle) : 0;
         ctx.set = lvr::effective_set(bank(rail, index), static_cast<int>(l.count), index);
-        ctx.hold = false;
+        ctx.hold = transient.hold(rail);
         ctx.run = taken.run;
         ctx.start = taken.start;
         ctx.dac = l.dac;
@@ -375,6 +399,37 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     // an overcurrent cut ends the pulse early or skips it
     uint64_t cut = current.last_cut(phase);
     disturbed = disturbed || (cut && cut + 2 >= t.start_cycle);
+    // A pulse of a period that met an overlap or a blank of its rail is held
+    // to the rules of the pulse guard instead: no longer than the latched
+    // request allows, or in an overlap than min(D, cap), and never past D.
+    const uint64_t window = t.start_cycle > 2 ? t.start_cycle - 2 : 0;
+    const unsigned events = transient.events_in(rail, window, cycle);
+    if (events) {
+        uint32_t length = h_.rail_now[rail].period;
+        uint32_t duty = lvr::pwm_max_on(dmax_[rail], length);
+        uint32_t normal = 0;
+        std::vector<int64_t> trims = current.trims(phase, window, t.start_cycle + 2);
+        for (int k = 0; k < 5; ++k) {
+            uint32_t command = ton_at(rail, t.start_cycle + static_cast<uint64_t>(k) - 2, t.gen);
+            for (int64_t trim : trims) {
+                int64_t sum = std::min<int64_t>(std::max<int64_t>(int64_t(command) + trim, 0), 0xFFFFF);
+                uint32_t target = static_cast<uint32_t>(sum);
+                uint32_t request = target == 0 ? 0 : (target >> 4) + 1;
+                normal = std::max(normal, lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length));
+            }
+        }
+        uint32_t bound = normal;
+        if (events & 1) bound = std::max(bound, std::min(duty, transient.cap_max(phase, window, cycle)));
+        ++counts.pulses_rules;
+        if (on > bound || on > duty)
+            fail("phase " + std::to_string(phase) + " on-time " + std::to_string(on) + " in a period with " +
+                 ((events & 1) ? "overlap" : "blank") + " above its bound " + std::to_string(std::min(bound, duty)));
+        t.latched = false;
+        if ((l.ton & 0xF) != 0) fail("phase " + std::to_string(phase) + " applied on-time has a fraction");
+        if (on != 0 && on < min_on_[rail])
+            fail("phase " + std::to_string(phase) + " applied on-time " + std::to_string(on) + " below the minimum");
+        return;
+    }
     if (t.latched && !t.ramping && !l.ramping && !first && !t.respaced && !disturbed) {
         uint32_t length = h_.rail_now[rail].period;
         bool matched = false;
@@ -416,6 +471,12 @@ void Scoreboard::finish() {
         if (errors.size() < 40) errors.push_back(e);
     }
     current.errors.clear();
+    transient.finish();
+    for (const auto& e : transient.errors) {
+        ++counts.mismatches;
+        if (errors.size() < 40) errors.push_back(e);
+    }
+    transient.errors.clear();
     auto late = [&](uint64_t due) { return due + 2 < now; };
     for (const auto& e : efe_due_)
         if (late(e.due)) {

@@ -11,10 +11,12 @@
 #include "lvr_model.h"
 #include "monitor.h"
 #include "scoreboard_current.h"
+#include "scoreboard_nlt.h"
 
 struct ScoreCounts {
     uint64_t efe = 0, comp = 0, ff = 0, pulses = 0, apb = 0, dac = 0;
     uint64_t pulses_predicted = 0;
+    uint64_t pulses_rules = 0;  // pulses of periods in overlap or blank, checked against the guard's rules
     uint64_t mismatches = 0;
 };
 
@@ -50,8 +52,11 @@ public:
     bool check_pulses = true;
     // loop-identification injection of the rail at a boundary, zero if unset
     std::function<int64_t(int rail, uint64_t boundary)> injection;
+    // model droop of the rail in a cycle, zero if unset
+    std::function<int64_t(int rail, uint64_t cycle)> droop;
     lvr::RegModel regs;
     CurrentBoard current;  // current sense, balance and overcurrent
+    TransientBoard transient;  // load line, transient response, cap and phase count
 
 private:
     struct ExpectedEfe {
@@ -119,4 +124,5 @@ private:
     std::vector<uint64_t> last_disturbed_;  // last cycle with shutdown, hold, stale or no run
     uint32_t ton_at(int rail, uint64_t cycle, uint32_t gen) const;
     std::vector<uint32_t> min_on_, dmax_;
+    std::vector<uint64_t> ref_sample_cycle_;
 };

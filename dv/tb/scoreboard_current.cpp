@@ -47,6 +47,7 @@ void CurrentBoard::reset() {
     trim_history_.assign(kPhases, std::deque<std::pair<uint64_t, int64_t>>());
     counts = CurrentCounts();
     started_ = false;
+    valid_now_ = 0;
 }
 
 void CurrentBoard::fail(uint64_t cycle, const std::string& what) {
@@ -246,6 +247,7 @@ void CurrentBoard::check_totals(uint64_t cycle) {
         if (total_valid_due_.front().first == cycle) valid |= 1u << total_valid_due_.front().second;
         total_valid_due_.pop_front();
     }
+    valid_now_ = valid;
     for (int p = 0; p < kPhases; ++p)
         if (phase[p].phase_i != shown_phase_[p])
             fail(cycle, "isn_phase_i[" + std::to_string(p) + "] " + std::to_string(phase[p].phase_i) + ", model " +

@@ -38,6 +38,11 @@ public:
     std::vector<int64_t> trims(int phase, uint64_t from, uint64_t to) const;
     // latest cycle with prot_oc_cut of the phase high (0 if none)
     uint64_t last_cut(int phase) const { return last_cut_[phase]; }
+    // the model's totals, phase currents and total_valid pulses as shown in the latest cycle
+    int64_t model_total(int r) const { return shown_total_[r]; }
+    int64_t model_phase_i(int p) const { return shown_phase_[p]; }
+    bool model_total_valid(int r) const { return (valid_now_ >> r) & 1; }
+    uint32_t phase_map() const { return phase_map_; }
 
     void on_current_rail(int rail, const CurrentRailLevels& l) override;
     void on_current_phase(int phase, const CurrentPhaseLevels& l) override;
@@ -95,4 +100,5 @@ private:
     std::vector<std::deque<std::pair<uint64_t, int64_t>>> trim_history_;
     bool started_ = false;
     uint32_t phase_map_ = 0;
+    uint32_t valid_now_ = 0;
 };

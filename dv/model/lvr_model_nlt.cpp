@@ -1,0 +1,175 @@
+// Loire-VRC reference model: load line, transient response and phase count
+#include "lvr_model_nlt.h"
+
+#include <algorithm>
+
+namespace lvr {
+
+// ---------------------------------------------------------------------------
+// Load line
+
+int64_t ll_droop(int64_t i_ll, uint32_t r) {
+  const int64_t d = asr(i_ll * int64_t(r & 0xFFFF) + (int64_t(1) << 15), 16);
+  return std::min<int64_t>(std::max<int64_t>(d, 0), 131071);
+}
+
+void LoadLineModel::total(int64_t x, uint32_t filt) { a_ += asr((x << 16) - a_, int(filt & 0xF)); }
+
+int64_t LoadLineModel::current() const { return asr(a_ + (int64_t(1) << 15), 16); }
+
+// ---------------------------------------------------------------------------
+// Transient response
+
+int64_t nlt_drop(int64_t total, uint32_t rpath) {
+  return asr(total * int64_t(rpath & 0xFFFF) + (int64_t(1) << 15), 16);
+}
+
+uint32_t nlt_fill_command(uint32_t dac, int64_t total, uint32_t rpath) {
+  const int64_t u = ((int64_t(dac & 0x1FFF) * kPresetPerCode + 2048) >> 12) + nlt_drop(total, rpath);
+  return uint32_t(sat_u(u, 18));
+}
+
+void NltModel::reset() { *this = NltModel(); }
+
+NltStep NltModel::step(const NltLevels& l, const NltConfig& cfg, bool sample, int64_t err, bool sat) {
+  NltStep out;
+  const bool allowed = cfg.en && l.run && l.on && !l.shutdown && !l.hold_low;
+  const bool steady = allowed && l.reg && !l.prebias && !l.slew && !l.down;
+
+  // an abort comes first and hands nothing back
+  if (!allowed && state_ != NLT_NONE) {
+    state_ = NLT_NONE;
+    counted_ = 0;
+    out.abort = true;
+  }
+
+  int64_t e = err;
+  if (sat) e = err >= 0 ? std::max<int64_t>(err, 4096) : std::min<int64_t>(err, -4096);
+  const uint32_t k = std::max<uint32_t>(cfg.k & 7, 1);
+  const int64_t slope = e - (sample ? history_[k - 1] : 0);
+  const uint32_t quiet_before = quiet_;
+
+  if (!steady) quiet_ = 0;
+
+  if (sample) {
+    if (state_ == NLT_NONE) {
+      const bool under = e >= int64_t(cfg.umag & 0x1FF) * 16 && slope >= int64_t(cfg.uslope & 0x1FF) * 16;
+      const bool over = e <= -int64_t(cfg.omag & 0x1FF) * 16 && slope <= -int64_t(cfg.oslope & 0x1FF) * 16;
+      if (steady && quiet_before == kQuiet && (under || over)) {
+        state_ = under ? NLT_OVERLAP : NLT_BLANK;
+        out.event = true;
+        out.fast_add = under;
+        counted_ = 0;
+        quiet_ = 0;
+      } else if (steady) {
+        quiet_ = std::min(quiet_ + 1, kQuiet);
+      }
+    } else {
+      ++counted_;
+      const int64_t band = int64_t(cfg.exit & 0xFF) * 16;
+      const int64_t before = history_[k - 1];
+      const bool back = state_ == NLT_OVERLAP ? (e <= band && e <= before) : (e >= -band && e >= before);
+      const uint32_t longest = std::max<uint32_t>(cfg.max_dur & 0xFF, 1);
+      if (back || counted_ >= longest) {
+        state_ = NLT_NONE;
+        counted_ = 0;
+        out.fill = true;
+        if (steady) quiet_ = 15 - k;
+      }
+    }
+    for (int j = kHistory - 1; j > 0; --j) history_[j] = history_[j - 1];
+    history_[0] = e;
+  }
+  return out;
+}
+
+uint32_t nlt_cap_exact(const NltCapInputs& in) {
+  const int64_t v = 20 * int64_t(in.vin & 0xFFF) - int64_t(in.dac & 0x1FFF);
+  if (in.i >= int64_t(in.limit)) return 0;
+  if (v <= 0 || in.ind == 0) return 0xFFFF;
+  const int64_t t = (int64_t(in.limit) - in.i) * int64_t(in.ind) * 200 / v;
+  return uint32_t(std::min<int64_t>(t, 0xFFFF));
+}
+
+uint32_t nlt_cap(const NltCapInputs& in) {
+  const int64_t v = 20 * int64_t(in.vin & 0xFFF) - int64_t(in.dac & 0x1FFF);
+  const int64_t headroom = int64_t(in.limit) - in.i;
+  if (headroom <= 0) return 0;
+  if (v <= 0 || in.ind == 0) return 0xFFFF;
+
+  const uint64_t n_full = uint64_t(headroom) * (200ull * in.ind);
+  int b = 0;
+  while ((v >> (b + 1)) != 0) ++b;
+  int x = b - 11;
+  int64_t m = 0;
+  if (b >= 11) {
+    m = v >> x;
+    if (v & ((int64_t(1) << x) - 1)) ++m;
+    if (m == 4096) {
+      m = 2048;
+      ++x;
+    }
+  } else {
+    m = v << (11 - b);
+  }
+  const int64_t y0 = ff_seed(unsigned((m >> 5) & 0x3F));
+  const int64_t r = (y0 * ((int64_t(1) << 31) - m * y0)) >> 30;
+  const uint64_t r4 = uint64_t(r) >> 2;
+  int top = 0;
+  while ((n_full >> (top + 1)) != 0) ++top;
+  const int q = std::max(0, top - 17);
+  const uint64_t n = n_full >> q;
+  const int shift = 28 + x - q;
+  const uint64_t t = (n * r4) >> shift;
+  return uint32_t(std::min<uint64_t>(t, 0xFFFF));
+}
+
+uint32_t nlt_cap_lowest(const NltCapInputs& in) {
+  const int64_t v = 20 * int64_t(in.vin & 0xFFF) - int64_t(in.dac & 0x1FFF);
+  const int64_t headroom = int64_t(in.limit) - in.i;
+  if (headroom <= 0) return 0;
+  if (v <= 0 || in.ind == 0) return 0xFFFF;
+  // cap > 0.9994 min(t, 65535) - 1, with t exact
+  const double t = double(headroom) * double(in.ind) * 200.0 / double(v);
+  const double low = 0.9994 * std::min(t, 65535.0) - 1.0;
+  return low <= 0 ? 0 : uint32_t(low) + 1;
+}
+
+// ---------------------------------------------------------------------------
+// Automatic phase count
+
+void PhmAutoModel::reset() { *this = PhmAutoModel(); }
+
+void PhmAutoModel::filter(int64_t total, uint32_t filt) {
+  const int64_t x = total * (int64_t(1) << kFrac);
+  f_ += asr(x - f_, int(filt & 0xF));
+}
+
+int64_t PhmAutoModel::filtered() const { return asr(f_, kFrac); }
+
+PhmDecision PhmAutoModel::decide(bool on, uint32_t active, uint32_t enabled, int64_t latest_total,
+                                 bool fast_request, const PhmAutoConfig& cfg) {
+  PhmDecision d;
+  if (dwell_ > 0) --dwell_;
+  if (!cfg.en || !on) return d;
+  const int64_t n = active;
+  const bool room = active < enabled;
+  if (room && (fast_request || latest_total > n * int64_t(cfg.cap))) {
+    d.fast = true;
+    restart_dwell(cfg);
+    return d;
+  }
+  if (dwell_ > 0) return d;
+  const uint32_t hi = std::min<uint32_t>(std::max<uint32_t>(cfg.max, 1), enabled);
+  const uint32_t lo = std::max<uint32_t>(cfg.min, 1);
+  const int64_t f = filtered();
+  if (active < hi && f > n * int64_t(cfg.add)) {
+    d.change = 1;
+  } else if (active > lo && f < (n - 1) * int64_t(cfg.shed)) {
+    d.change = -1;
+  }
+  if (d.change) restart_dwell(cfg);
+  return d;
+}
+
+}  // namespace lvr

@@ -1,0 +1,133 @@
+// Loire-VRC reference model: load line, transient response and phase count
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "lvr_model.h"
+
+namespace lvr {
+
+// ---------------------------------------------------------------------------
+// Load line (lvr_ff)
+
+struct LlConfig {
+  uint32_t r = 0;     // LL_CTRL.R_LL, 2^-16 x 4 mOhm
+  uint32_t filt = 4;  // LL_CTRL.FILT
+};
+
+// Droop in 1/16 DAC LSB from the filtered current
+int64_t ll_droop(int64_t i_ll, uint32_t r);
+
+// Per rail filter: a in 2^-16 current LSB
+class LoadLineModel {
+ public:
+  void reset() { a_ = 0; }
+  void clear() { a_ = 0; }
+  void total(int64_t x, uint32_t filt);
+  int64_t current() const;  // I_ll, current LSB
+  int64_t state() const { return a_; }
+
+ private:
+  int64_t a_ = 0;
+};
+
+// ---------------------------------------------------------------------------
+// Nonlinear transient response (lvr_nlt)
+
+enum NltState { NLT_NONE = 0, NLT_OVERLAP = 1, NLT_BLANK = 2 };
+
+struct NltConfig {
+  bool en = false;
+  uint32_t k = 2, max_dur = 0x40, exit = 6;
+  uint32_t umag = 0x28, uslope = 0x14;
+  uint32_t omag = 0x28, oslope = 0x14;
+  uint32_t rpath = 0x800;
+};
+
+// Path drop in u LSB and the handback command
+int64_t nlt_drop(int64_t total, uint32_t rpath);
+uint32_t nlt_fill_command(uint32_t dac, int64_t total, uint32_t rpath);
+
+// Levels of one cycle that decide whether a rail is steady
+struct NltLevels {
+  bool run = false, on = false, shutdown = false, hold_low = false;
+  bool reg = false, prebias = false, slew = false, down = false;
+};
+
+struct NltStep {
+  bool event = false, fast_add = false, fill = false, abort = false;
+};
+
+// One rail's event machine, stepped once per cycle. state() after step()
+// is the state the unit shows in the next cycle.
+class NltModel {
+ public:
+  static constexpr int kHistory = 7;
+  static constexpr uint32_t kQuiet = 16;
+  void reset();
+  // sample: a calibrated error sample of the rail in this cycle
+  NltStep step(const NltLevels& l, const NltConfig& cfg, bool sample, int64_t err, bool sat);
+  int state() const { return state_; }
+  bool hold() const { return state_ != NLT_NONE; }
+  uint32_t quiet() const { return quiet_; }
+  uint32_t counted() const { return counted_; }
+
+ private:
+  int state_ = NLT_NONE;
+  uint32_t counted_ = 0;  // samples since the starting one
+  uint32_t quiet_ = 0;
+  int64_t history_[kHistory] = {};  // newest first
+};
+
+// Overlap cap: exact value in guard units (rounded down) and the unit's
+// result as the specification bounds it
+struct NltCapInputs {
+  uint32_t limit = 0;  // PROT_OC limit, current LSB
+  int64_t i = 0;       // isn_phase_i
+  uint32_t ind = 0;    // PH_IND, nH
+  uint32_t vin = 0;    // ff_vin code, 5 mV
+  uint32_t dac = 0;    // ref_dac, 0.25 mV
+};
+// Exact value (I_lim - i) x l x 200 / v rounded down, 0 when i >= I_lim,
+// 65535 when v <= 0 or l = 0, and saturated at 65535
+uint32_t nlt_cap_exact(const NltCapInputs& in);
+// The cap through the reciprocal steps of the specification
+uint32_t nlt_cap(const NltCapInputs& in);
+// Lowest value the stated error bound allows
+uint32_t nlt_cap_lowest(const NltCapInputs& in);
+
+// ---------------------------------------------------------------------------
+// Automatic phase count (lvr_phm)
+
+struct PhmAutoConfig {
+  bool en = false;
+  uint32_t min = 1, max = 4, dwell = 0x040;
+  uint32_t add = 0x1E00, shed = 0x1400, cap = 0x3000, filt = 6;
+};
+
+struct PhmDecision {
+  int change = 0;  // +1 add, -1 shed
+  bool fast = false;
+};
+
+// One rail's count decision. filter() steps on each isn_total_valid;
+// decide() runs every cycle with the rail's active and enabled counts.
+class PhmAutoModel {
+ public:
+  static constexpr int kFrac = 0;
+  void reset();
+  void filter(int64_t total, uint32_t filt);
+  int64_t filtered() const;
+  PhmDecision decide(bool on, uint32_t active, uint32_t enabled, int64_t latest_total, bool fast_request,
+                     const PhmAutoConfig& cfg);
+  uint64_t dwell_left() const { return dwell_; }
+  void restart_dwell(const PhmAutoConfig& cfg) { dwell_ = uint64_t(cfg.dwell) * 256; }
+
+ private:
+  int64_t f_ = 0;
+  uint64_t dwell_ = 0;
+};
+
+}  // namespace lvr

@@ -1,0 +1,346 @@
+#include "scoreboard_nlt.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "lvr_regs.h"
+#include "scoreboard_current.h"
+
+namespace {
+// droop multiplier slot per rail
+constexpr uint64_t kDroopSlot = 18;
+// nlt_cap shows the inputs of cycle C from C + 15
+constexpr uint64_t kCapLatency = 15;
+
+uint32_t bits(uint32_t value, int lsb, int width) { return (value >> lsb) & ((1u << width) - 1); }
+}  // namespace
+
+TransientBoard::TransientBoard(Harness& harness, CurrentBoard& current) : h_(harness), current_(current) {
+    g_transient_sink = this;
+    reset();
+}
+
+TransientBoard::~TransientBoard() {
+    if (g_transient_sink == this) g_transient_sink = nullptr;
+}
+
+void TransientBoard::on_transient_rail(int r, const TransientRailLevels& l) { rail[r] = l; }
+
+void TransientBoard::on_transient_phase(int p, const TransientPhaseLevels& l) {
+    phase[p] = l;
+    if (p == kPhases - 1) end_of_cycle(g_monitor_cycle);
+}
+
+void TransientBoard::reset() {
+    nlt_.assign(kRails, lvr::NltModel());
+    expect_.assign(kRails, Expect());
+    ll_.assign(kRails, lvr::LoadLineModel());
+    droop_due_.assign(kRails, {});
+    droop_now_.assign(kRails, 0);
+    ll_now_.assign(kRails, LlSetting());
+    ll_changes_.assign(kRails, {});
+    valid_before_.assign(kRails, false);
+    phm_.assign(kRails, lvr::PhmAutoModel());
+    efe_.clear();
+    cfg_.assign(kRails, lvr::NltConfig());
+    fill_pipe_.assign(kRails, {});
+    cap_shown_.assign(kPhases, 0);
+    cap_due_.clear();
+    first_cycle_ = 0;
+    counts = TransientCounts();
+    kind_count_.assign(K_COUNT, 0);
+    event_history_.assign(kRails, {});
+    cap_history_.assign(kPhases, {});
+    blank_before_.assign(kRails, 0);
+    hold_before_.assign(kRails, 0);
+    level_now_.assign(kPhases, false);
+    level_before_.assign(kPhases, false);
+    started_ = false;
+}
+
+// Each kind of comparison reports its first mismatch and counts the rest
+void TransientBoard::fail(uint64_t cycle, Kind kind, const std::string& what) {
+    ++mismatches;
+    ++kind_count_[kind];
+    if (kind_count_[kind] == 1) errors.push_back("cycle " + std::to_string(cycle) + ": " + what);
+}
+
+lvr::NltConfig TransientBoard::nlt_config(int r) const {
+    lvr::NltConfig c;
+    if (!reg) return c;
+    const uint32_t ctrl = reg(r, LVR_T_NLT_CTRL);
+    const uint32_t under = reg(r, LVR_T_NLT_UNDER);
+    const uint32_t over = reg(r, LVR_T_NLT_OVER);
+    c.en = bits(ctrl, 0, 1);
+    c.k = bits(ctrl, 1, 3);
+    c.max_dur = bits(ctrl, 8, 8);
+    c.exit = bits(ctrl, 16, 8);
+    c.umag = bits(under, 0, 9);
+    c.uslope = bits(under, 16, 9);
+    c.omag = bits(over, 0, 9);
+    c.oslope = bits(over, 16, 9);
+    c.rpath = bits(reg(r, LVR_T_NLT_RPATH), 0, 16);
+    return c;
+}
+
+lvr::PhmAutoConfig TransientBoard::phm_config(int r) const {
+    lvr::PhmAutoConfig c;
+    if (!reg) return c;
+    const uint32_t a = reg(r, LVR_T_PHM_AUTO);
+    const uint32_t t = reg(r, LVR_T_PHM_THR);
+    const uint32_t cap = reg(r, LVR_T_PHM_CAP);
+    c.en = bits(a, 0, 1);
+    c.min = bits(a, 4, 5);
+    c.max = bits(a, 12, 5);
+    c.dwell = bits(a, 20, 12);
+    c.add = bits(t, 0, 16);
+    c.shed = bits(t, 16, 16);
+    c.cap = bits(cap, 0, 16);
+    c.filt = bits(cap, 16, 4);
+    return c;
+}
+
+uint32_t TransientBoard::ll_r(int r) const { return reg ? bits(reg(r, LVR_T_LL_CTRL), 0, 16) : 0; }
+uint32_t TransientBoard::ll_filt(int r) const { return reg ? bits(reg(r, LVR_T_LL_CTRL), 16, 4) : 4; }
+
+int64_t TransientBoard::droop(int r, uint64_t cycle) const {
+    int64_t value = droop_now_[r];
+    for (const auto& d : droop_due_[r])
+        if (d.first <= cycle) value = d.second;
+    return value;
+}
+
+void TransientBoard::efe(const EfeRecord& r) { efe_.push_back(r); }
+
+void TransientBoard::end_of_cycle(uint64_t cycle) {
+    if (h_.in_reset()) {
+        reset();
+        return;
+    }
+    // the internal reset is released two edges after rst_n rises
+    if (!started_) {
+        first_cycle_ = cycle + 2;
+        started_ = true;
+    }
+    if (cycle < first_cycle_) return;
+    ++counts.cycles;
+    for (int r = 0; r < kRails; ++r) {
+        check_nlt(cycle, r);
+        check_droop(cycle, r);
+        step_nlt(cycle, r);
+        step_load_line(cycle, r);
+    }
+    check_caps(cycle);
+    check_blank_pins(cycle);
+    while (!efe_.empty() && efe_.front().cycle <= cycle) efe_.pop_front();
+    // the committed fields of this cycle are those the units use in the next
+    for (int r = 0; r < kRails; ++r) cfg_[r] = nlt_config(r);
+}
+
+// nlt outputs of this cycle against the model's expectation from the last
+void TransientBoard::check_nlt(uint64_t cycle, int r) {
+    const TransientRailLevels& s = rail[r];
+    const Expect& e = expect_[r];
+    const bool overlap = e.state == lvr::NLT_OVERLAP;
+    const bool blank = e.state == lvr::NLT_BLANK;
+    if (s.overlap != overlap || s.blank != blank || s.hold != e.hold || s.fast_add != e.fast_add ||
+        s.event != e.event || s.fill != e.fill) {
+        char text[220];
+        std::snprintf(text, sizeof text,
+                      "rail %d nlt overlap %d blank %d hold %d fast_add %d event %d fill %d; model %d %d %d %d %d %d",
+                      r, s.overlap, s.blank, s.hold, s.fast_add, s.event, s.fill, overlap, blank, e.hold,
+                      e.fast_add, e.event, e.fill);
+        fail(cycle, K_NLT, text);
+    }
+    if (s.fill_u != e.fill_u)
+        fail(cycle, K_FILL_U, "rail " + std::to_string(r) + " nlt_fill_u " + std::to_string(s.fill_u) + ", model " +
+                        std::to_string(e.fill_u));
+}
+
+void TransientBoard::step_nlt(uint64_t cycle, int r) {
+    Expect& e = expect_[r];
+    // the handback presets the next run sample and fills the command filter
+    if (e.fill && on_fill) on_fill(r, e.fill_u);
+
+    // handback command of this cycle, loaded by a pulse five cycles later
+    auto& pipe = fill_pipe_[r];
+    pipe.push_back(lvr::nlt_fill_command(h_.rail_now[r].dac, current_.model_total(r), cfg_[r].rpath));
+    while (pipe.size() > kFillDepth) pipe.pop_front();
+
+    const RailLevels& l = h_.rail_now[r];
+    lvr::NltLevels x;
+    x.run = l.run;
+    x.on = l.seq_state == lvr::RAIL_ON;
+    x.shutdown = l.shutdown;
+    x.hold_low = l.hold_low;
+    x.reg = l.ref_state == lvr::REF_REG;
+    x.prebias = l.prebias;
+    x.slew = rail[r].ref_slew;
+    x.down = l.down;
+    bool sample = false;
+    int64_t err = 0;
+    bool sat = false;
+    for (const EfeRecord& q : efe_)
+        if (q.cycle == cycle && q.rail == r) {
+            sample = true;
+            err = q.err;
+            sat = q.sat;
+        }
+    const lvr::NltStep st = nlt_[r].step(x, cfg_[r], sample, err, sat);
+    e.fast_add = st.fast_add;
+    e.event = st.event;
+    e.fill = st.fill;
+    // the pulse comes in the next cycle P and loads the command of cycle P - 5
+    if (st.fill) e.fill_u = pipe.size() >= kFillDepth ? pipe[pipe.size() - kFillDepth] : 0;
+    e.state = nlt_[r].state();
+    e.hold = nlt_[r].hold();
+    if (st.event) {
+        ++counts.events;
+        if (st.fast_add) ++counts.overlaps;
+        else ++counts.blanks;
+    }
+    if (st.fill) ++counts.fills;
+    if (st.abort) ++counts.aborts;
+
+}
+
+// The load-line filter takes the new total in the cycle after each
+// isn_total_valid and is held at zero while the latest compensator record
+// of the rail did not run. One multiplier snapshots the rails in turn, every
+// 18 cycles, and shows the droop 18 cycles after its snapshot.
+void TransientBoard::step_load_line(uint64_t cycle, int r) {
+    while (!ll_changes_[r].empty() && ll_changes_[r].front().from <= cycle) {
+        ll_now_[r] = ll_changes_[r].front();
+        ll_changes_[r].pop_front();
+    }
+    const uint64_t age = cycle - first_cycle_;
+    if (age % kDroopSlot == 0 && static_cast<int>((age / kDroopSlot) % kRails) == r) {
+        const int64_t d = lvr::ll_droop(ll_[r].current(), ll_now_[r].r);
+        droop_due_[r].push_back({cycle + kDroopSlot, d});
+    }
+    if (!ll_now_[r].run)
+        ll_[r].clear();
+    else if (valid_before_[r])
+        ll_[r].total(current_.model_total(r), ll_now_[r].filt);
+    valid_before_[r] = current_.model_total_valid(r);
+}
+
+void TransientBoard::comp_record(int r, uint64_t cycle, bool run, bool commit) {
+    LlSetting s = ll_changes_[r].empty() ? ll_now_[r] : ll_changes_[r].back();
+    s.from = cycle + 1;
+    s.run = run;
+    if (commit) {
+        s.r = ll_r(r);
+        s.filt = ll_filt(r);
+    }
+    ll_changes_[r].push_back(s);
+}
+
+void TransientBoard::check_droop(uint64_t cycle, int r) {
+    while (!droop_due_[r].empty() && droop_due_[r].front().first <= cycle) {
+        droop_now_[r] = droop_due_[r].front().second;
+        droop_due_[r].pop_front();
+    }
+    ++counts.droop;
+    const int64_t model = droop(r, cycle);
+    if (rail[r].droop != model)
+        fail(cycle, K_DROOP, "rail " + std::to_string(r) + " ff_droop " + std::to_string(rail[r].droop) + ", model " +
+                        std::to_string(model));
+}
+
+// One pipeline takes phase p in every cycle C with C mod N = p and shows the
+// result from C + 15; the caps are zero until then
+void TransientBoard::check_caps(uint64_t cycle) {
+    for (int p = 0; p < kPhases; ++p) {
+        ++counts.caps_exact;
+        if (phase[p].cap != cap_shown_[p]) {
+            char text[160];
+            std::snprintf(text, sizeof text, "phase %d nlt_cap %u, model %u", p, phase[p].cap, cap_shown_[p]);
+            fail(cycle, K_CAP, text);
+        }
+    }
+    while (!cap_due_.empty() && cap_due_.front().due <= cycle + 1) {
+        cap_shown_[cap_due_.front().phase] = cap_due_.front().cap;
+        cap_due_.pop_front();
+    }
+    const int p = static_cast<int>((cycle - first_cycle_) % kPhases);
+    const int r = kRails > 1 ? static_cast<int>((current_.phase_map() >> p) & 1) : 0;
+    lvr::NltCapInputs in;
+    in.limit = current_.rail[r].oc_lim;
+    in.i = current_.model_phase_i(p);
+    in.ind = current_.phase[p].ind;
+    in.vin = h_.rail_now[r].vin;
+    in.dac = h_.rail_now[r].dac;
+    const uint32_t cap = lvr::nlt_cap(in);
+    // the model's own steps against the stated bound
+    if (cap > lvr::nlt_cap_exact(in) || cap < lvr::nlt_cap_lowest(in)) {
+        char text[160];
+        std::snprintf(text, sizeof text, "model cap %u of phase %d outside its bound [%u, %u]", cap, p,
+                      lvr::nlt_cap_lowest(in), lvr::nlt_cap_exact(in));
+        fail(cycle, K_CAP_BOUND, text);
+    }
+    cap_due_.push_back({cycle + kCapLatency, p, cap});
+}
+
+unsigned TransientBoard::events_in(int r, uint64_t from, uint64_t to) const {
+    unsigned bits_seen = 0;
+    unsigned before = 0;
+    for (const auto& e : event_history_[r]) {
+        if (e.first <= from) before = e.second;
+        else if (e.first <= to) bits_seen |= e.second;
+    }
+    return bits_seen | before;
+}
+
+uint32_t TransientBoard::cap_max(int p, uint64_t from, uint64_t to) const {
+    uint32_t most = 0;
+    uint32_t before = 0;
+    for (const auto& c : cap_history_[p]) {
+        if (c.first <= from) before = c.second;
+        else if (c.first <= to) most = std::max(most, c.second);
+    }
+    return std::max(most, before);
+}
+
+// While a rail is blanked no phase rises, and a phase that is low stays off
+// unless the hold applies. Pins read after the edge are those of the next cycle.
+void TransientBoard::check_blank_pins(uint64_t cycle) {
+    for (int r = 0; r < kRails; ++r) {
+        const unsigned bits_now = (rail[r].overlap ? 1u : 0u) | (rail[r].blank ? 2u : 0u);
+        auto& history = event_history_[r];
+        if (history.empty() || history.back().second != bits_now) history.push_back({cycle, bits_now});
+        while (history.size() > 256) history.pop_front();
+    }
+    for (int p = 0; p < kPhases; ++p) {
+        auto& history = cap_history_[p];
+        if (history.empty() || history.back().second != phase[p].cap) history.push_back({cycle, phase[p].cap});
+        while (history.size() > 2048) history.pop_front();
+
+        const int r = h_.phase_rail[p];
+        const bool next = h_.pin_level(p);
+        if (rail[r].blank) ++counts.blank_checks;
+        if (rail[r].blank && !level_now_[p] && next) {
+            fail(cycle, K_PULSE, "phase " + std::to_string(p) + " rose at edge " + std::to_string(cycle + 1) +
+                                     " while its rail was blanked");
+        }
+        const bool low_throughout = !level_before_[p] && !level_now_[p] && !next;
+        const bool hold = h_.rail_now[r].hold_low || hold_before_[r];
+        if (rail[r].blank && blank_before_[r] && low_throughout && !hold && h_.pin_drive(p))
+            fail(cycle, K_PULSE, "phase " + std::to_string(p) + " driven in cycle " + std::to_string(cycle + 1) +
+                                     " while its rail was blanked");
+        level_before_[p] = level_now_[p];
+        level_now_[p] = next;
+    }
+    for (int r = 0; r < kRails; ++r) {
+        blank_before_[r] = rail[r].blank;
+        hold_before_[r] = h_.rail_now[r].hold_low;
+    }
+}
+
+void TransientBoard::finish() {
+    static const char* const names[K_COUNT] = {"nlt state and pulses", "nlt_fill_u", "ff_droop", "nlt_cap",
+                                               "model cap bound", "phm_fast", "phm_count", "overlap and blank pulses"};
+    for (int k = 0; k < K_COUNT; ++k)
+        if (kind_count_[k] > 1)
+            errors.push_back(std::to_string(kind_count_[k]) + " mismatches of " + names[k] + " in all");
+}

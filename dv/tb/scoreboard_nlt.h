@@ -1,0 +1,113 @@
+// Load line, transient response, overlap cap and automatic phase count
+// against the reference model
+#pragma once
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "lvr_model.h"
+#include "lvr_model_nlt.h"
+#include "monitor.h"
+
+class CurrentBoard;
+
+struct TransientCounts {
+    uint64_t cycles = 0, droop = 0, events = 0, overlaps = 0, blanks = 0, fills = 0, aborts = 0;
+    uint64_t caps_exact = 0, caps_bounded = 0;
+    uint64_t phm_adds = 0, phm_sheds = 0, phm_fast = 0, phm_checked = 0;
+    uint64_t blank_checks = 0;  // phase cycles checked for no rise and no drive while blanked
+};
+
+class TransientBoard : public TransientSink {
+public:
+    TransientBoard(Harness& harness, CurrentBoard& current);
+    ~TransientBoard() override;
+    void reset();
+    void finish();
+
+    // taps of the latest edge; the last phase call of an edge ends it
+    TransientRailLevels rail[kRails];
+    TransientPhaseLevels phase[kPhases];
+    void on_transient_rail(int rail, const TransientRailLevels& l) override;
+    void on_transient_phase(int phase, const TransientPhaseLevels& l) override;
+
+    void efe(const EfeRecord& r);
+    // a compensator record reaches lvr_ff: its run bit and commit flag
+    void comp_record(int rail, uint64_t cycle, bool run, bool commit);
+    void end_of_cycle(uint64_t cycle);
+
+    // committed registers of the rail transient block (from the register model)
+    std::function<uint32_t(int rail, uint32_t offset)> reg;
+    // the scoreboard's compensator and command filter take each handback
+    std::function<void(int rail, uint32_t fill_u)> on_fill;
+
+    // model values for the scoreboard
+    bool hold(int r) const { return expect_[r].hold; }
+    // events seen on the rail from cycle `from` to `to`: bit 0 overlap, bit 1 blank
+    unsigned events_in(int r, uint64_t from, uint64_t to) const;
+    // largest nlt_cap of the phase from cycle `from` to `to`
+    uint32_t cap_max(int p, uint64_t from, uint64_t to) const;
+    int64_t droop(int r, uint64_t cycle) const;
+
+    std::vector<std::string> errors;
+    uint64_t mismatches = 0;
+    TransientCounts counts;
+
+private:
+    struct Expect {
+        int state = 0;
+        bool hold = false, fast_add = false, event = false, fill = false;
+        uint32_t fill_u = 0;  // held between handbacks
+    };
+    struct CapDue {
+        uint64_t due;
+        int phase;
+        uint32_t cap;
+    };
+    static constexpr size_t kFillDepth = 5;
+    struct LlSetting {
+        uint64_t from = 0;
+        bool run = false;
+        uint32_t r = 0, filt = 4;
+    };
+    enum Kind { K_NLT, K_FILL_U, K_DROOP, K_CAP, K_CAP_BOUND, K_PHM_FAST, K_PHM_COUNT, K_PULSE, K_COUNT };
+    void fail(uint64_t cycle, Kind kind, const std::string& what);
+    std::vector<uint64_t> kind_count_;
+    lvr::NltConfig nlt_config(int r) const;
+    lvr::PhmAutoConfig phm_config(int r) const;
+    uint32_t ll_r(int r) const;
+    uint32_t ll_filt(int r) const;
+    void check_nlt(uint64_t cycle, int r);
+    void step_nlt(uint64_t cycle, int r);
+    void check_droop(uint64_t cycle, int r);
+    void step_load_line(uint64_t cycle, int r);
+    void check_caps(uint64_t cycle);
+    void check_blank_pins(uint64_t cycle);
+
+    Harness& h_;
+    CurrentBoard& current_;
+    std::vector<lvr::NltModel> nlt_;
+    std::vector<Expect> expect_;
+    std::vector<lvr::LoadLineModel> ll_;
+    std::vector<std::deque<std::pair<uint64_t, int64_t>>> droop_due_;  // (from cycle, value)
+    std::vector<int64_t> droop_now_;
+    std::vector<LlSetting> ll_now_;
+    std::vector<std::deque<LlSetting>> ll_changes_;
+    std::vector<bool> valid_before_;
+    std::vector<lvr::PhmAutoModel> phm_;
+    std::deque<EfeRecord> efe_;
+    std::vector<lvr::NltConfig> cfg_;  // committed fields in use this cycle
+    std::vector<std::deque<uint32_t>> fill_pipe_;  // handback command per cycle, newest last
+    std::vector<uint32_t> cap_shown_;
+    std::deque<CapDue> cap_due_;
+    uint64_t first_cycle_ = 0;
+    bool started_ = false;
+    // seen levels by cycle, newest last
+    std::vector<std::deque<std::pair<uint64_t, unsigned>>> event_history_;  // (from, bits)
+    std::vector<std::deque<std::pair<uint64_t, uint32_t>>> cap_history_;
+    std::vector<unsigned> blank_before_, hold_before_;
+    std::vector<bool> level_now_, level_before_;
+};

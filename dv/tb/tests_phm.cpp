@@ -176,10 +176,11 @@ public:
     int64_t droop_min[kRails] = {}, droop_max[kRails] = {};
     int64_t total_min[kRails] = {}, total_max[kRails] = {};
     void clear_ranges() {
-        for (int r = 0; r < kRails; ++r) {
-            droop_min[r] = droop_max[r] = transient[r].droop;
-            total_min[r] = total_max[r] = rails_[r].total;
-        }
+        clear_droop_range();
+        for (int r = 0; r < kRails; ++r) total_min[r] = total_max[r] = rails_[r].total;
+    }
+    void clear_droop_range() {
+        for (int r = 0; r < kRails; ++r) droop_min[r] = droop_max[r] = transient[r].droop;
     }
 
     void on_transient_rail(int rail, const TransientRailLevels& l) override {
@@ -1058,7 +1059,10 @@ void ll_target1(TestEnv& env, const std::string& name, double volts, const std::
         env.h.run(80000);
     }
     for (int r = 0; ok && r < kRails; ++r) {
+        // the totals from five filter time constants before the window on
         tap.clear_ranges();
+        env.h.run(8000);
+        tap.clear_droop_range();
         Plant::Snapshot a = env.h.plant.snapshot();
         TestEnv::Window w = env.measure(r, 16400);
         Plant::Snapshot b = env.h.plant.snapshot();

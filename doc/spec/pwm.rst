@@ -321,15 +321,17 @@ Overlap and blanking
 
 lvr_nlt raises ``nlt_overlap`` of a rail for an undershoot and ``nlt_blank``
 for an overshoot, never both. While a rail is in overlap, every ready phase
-of the rail that may switch adds one pulse to its own period as early as
-the minimum off-time allows, with on-time
+of the rail that may switch gets one overlap pulse in each of its own
+periods, as early as the minimum off-time allows, with on-time
 
     w = min(D - used, C, time to the end of the period)
 
 where ``used`` is the on-time that the phase's pulses of this period have
-had so far and C is the phase's ``nlt_cap`` (1/32 cycle). The cap is the
-time the phase current needs to reach the overcurrent limit, so the one
-mid-pulse current sample of a long overlap pulse does not come too late.
+had so far and C is the phase's ``nlt_cap`` (1/32 cycle). A normal pulse of
+the period that has not risen yet becomes the overlap pulse, and one in
+flight is stretched instead. The cap is the time the phase current needs to
+reach the overcurrent limit, so the one mid-pulse current sample of a long
+overlap pulse does not come too late.
 The pulse guard applies the overlap exactly as it applies a normal request,
 so minimum on-time, minimum off-time, maximum duty and the permission hold
 as before. The rules in detail follow.
@@ -338,11 +340,12 @@ as before. The rules in detail follow.
 period from cycle M + 5 to cycle M' + 4, whether or not it latched a
 request. The guard keeps the duty left in it, B. B is D in cycle M + 5, and
 it drops by the on-time of each pulse of the period when that pulse falls.
-A pulse of the period before that falls at edge M + 6 does not count. B is
-0 in a cycle in which the phase is not settled and stays 0 until the next
-guard period opens, so a phase that was not settled at M + 5 has no overlap
-pulse in that period. A period shorter than 5 cycles has no guard period
-and no overlap pulse, just as it has no request.
+A pulse of the period before that falls at edge M + 6 does not count. B
+becomes 0 after a cycle in which the phase is not settled and stays 0 until
+a guard period opens in a cycle in which the phase is settled, so a phase
+that was not settled at M + 5 has no overlap pulse in that period. A period
+shorter than 5 cycles has no guard period and no overlap pulse, just as it
+has no request.
 
 **Overlap rise.** In a cycle n in which the rail's ``nlt_overlap`` is high
 and the guard period has had no overlap pulse yet (always true in cycle
@@ -372,12 +375,14 @@ first cycle n of the pulse in which
 * the phase may switch and has no ``prot_oc_cut``,
 * the pulse does not fall at edge n + 1,
 * C in cycle n and X are both larger than the pulse's on-time, with
-  X = min(B, 32 x (M + 6 + L - R)) taken at its rise.
+  X = min(B, 32 x (M + 6 + L - R)) taken in the cycle that decided its
+  rise.
 
 The on-time becomes min(C, X), and the new fine code is shown from cycle
 n + 1. The stretch counts as the period's overlap pulse. A pulse is
-stretched at most once, and never after a cut or if it rose as an overlap
-pulse. A cut after the stretch works as usual.
+stretched at most once. It is never stretched if it rose as an overlap
+pulse, or after a cycle of the pulse in which the phase could not switch or
+had ``prot_oc_cut``. A cut after the stretch works as usual.
 
 **End of an overlap.** A pulse in flight when ``nlt_overlap`` falls keeps its
 on-time, overlap pulse or not. A normal request that is still pending rises
@@ -400,10 +405,11 @@ the stretched on-time after the fall.
 switch. No phase of the rail rises, a pulse in flight is cut as on any loss
 of permission, and a pending request is dropped. A period start in a blanked
 cycle latches no request, so its dither does not advance. After the blank
-the first pulse of a phase comes from its first period start in which it may
-switch. The drive is off from the cycle after a blanked cycle unless the
-hold applies or a pulse is still ending, and ``stage_en`` follows its usual
-rule, so the stages stay enabled.
+the first pulse of a phase comes from the first period start M that latched
+a request and whose request reaches the guard (cycle M + 5) after the last
+blanked cycle. The drive is off from the cycle after a blanked cycle unless
+the hold applies or a pulse is still ending, and ``stage_en`` follows its
+usual rule, so the stages stay enabled.
 
 Example: a rail of 400 cycles with MIN_OFF 128 and PWM_MAX_DUTY 922 runs at
 25% duty, so D is 11525 and every normal pulse has 3200 guard units. A
@@ -513,6 +519,14 @@ one, the top two in M + 1 and one per cycle after that, each times L, 2L or
 the smaller of the request and ``floor(PWM_MAX_DUTY x L / 32)``. This
 sharing needs one request in flight at a time, which is why a period
 shorter than five cycles latches none.
+
+The overlap adds to each guard the duty left in its period, the room of
+the pulse in flight and the comparisons against the cap, while the rail's
+overlap and blanking are selected per phase outside the slice. The cap
+enters the rise decision in the cycle it arrives, so the path from
+``nlt_cap`` through the rise decision is the longest one of the slice. We
+compare the cap with the duty left and with the pending on-time side by side
+for that reason.
 
 Timing summary
 ^^^^^^^^^^^^^^

@@ -362,6 +362,18 @@ module lvr_pwm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> period_ready && period_at_offset)
     else $error("phase %0d: rise in a period of an earlier activation or at a stale offset", p);
 
+    // A period has its normal pulse and at most one overlap pulse
+    logic [1:0] rises_in_period;
+    wire  [1:0] rises_before = start_q ? 2'd0 : rises_in_period;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) rises_in_period <= '0;
+      else rises_in_period <= rises_before + {1'b0, rise_now && rises_before != 2'd3};
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> rises_before < 2'd2)
+    else $error("phase %0d: third pulse in one period", p);
+
     // Only an active phase rises
     assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> $past(phm_active[p]))
     else $error("phase %0d: rise while not active", p);

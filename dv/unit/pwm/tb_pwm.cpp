@@ -1860,9 +1860,25 @@ void test_overlap_random(uint32_t seed) {
     }
   };
   Result r = run(sc, seed, hook);
+  // Overlap rises, and pulses stretched after their strobe
+  int ov_rises = 0, stretched = 0;
+  for (int p = 0; p < kPhases; ++p) {
+    const PhaseLog& lg = r.logs[p];
+    for (const Pulse& u : r.pulses[p]) {
+      if (lg.ovl[u.rise_cycle - 1]) ov_rises++;
+      for (int n = u.rise_cycle; n < u.fall_edge; ++n)
+        if (lg.pins[n].strobe && static_cast<int64_t>(lg.pins[n].strobe_ton / 16) < u.fall - u.rise) {
+          stretched++;
+          break;
+        }
+    }
+  }
+  std::string e;
+  if (events < 50 || ov_rises < 50 || stretched < 5) e = "too few events, overlap rises or stretches";
   char fig[160];
-  std::snprintf(fig, sizeof fig, "%d overlap and blanking events", events);
-  report(test_name("overlap_random"), r, events > 50 ? "" : "too few events", fig);
+  std::snprintf(fig, sizeof fig, "%d overlap and blanking events, %d overlap rises, %d stretched pulses", events,
+                ov_rises, stretched);
+  report(test_name("overlap_random"), r, e, fig);
 }
 }  // namespace
 

@@ -57,6 +57,7 @@ public:
     TransientRailLevels rail[LVR_NUM_RAILS];
     TransientPhaseLevels phase[LVR_NUM_PHASES];
     bool seen = false;
+    std::FILE* const* trace = nullptr;   // the harness's record trace
     void install();
     ~TransientTap() override;
     void on_transient_rail(int r, const TransientRailLevels& l) override;

@@ -100,6 +100,7 @@ void TestEnv::reset_all(double initial_output) {
     h.clear_logs();
     h.clear_pulse_records();
     h.violations.clear();
+    reset_cycle = h.cycle;
 }
 
 void TestEnv::map_phases() {

@@ -45,6 +45,7 @@ public:
     std::vector<TestResult> results;
     std::string prefix;
     double start_load = -1.0;                // load fraction during soft-start; negative picks by setpoint
+    uint64_t reset_cycle = 0;                // end of the latest reset_all; pulse records start here
 
     // register access through the header
     uint32_t read(uint32_t addr);

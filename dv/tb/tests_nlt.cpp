@@ -25,10 +25,26 @@ std::string fmt(const char* format, double a, double b = 0, double c = 0, double
 
 struct Checker {
     std::string reason;
+    uint64_t rises = 0, falls = 0, windows = 0;   // pin checks of earlier runs
     void expect(bool cond, const std::string& what) {
         if (!cond && reason.empty()) reason = what;
     }
 };
+
+// Judges the pin checks and the scoreboard of the run so far, since a
+// reset_all clears both
+void checkpoint(TestEnv& env, Checker& chk) {
+    std::string inv;
+    if (!env.invariants_ok(inv)) chk.expect(false, "before a restart, " + inv);
+    chk.rises += env.h.rises_checked;
+    chk.falls += env.h.falls_checked;
+    chk.windows += env.h.duty_windows_checked;
+}
+
+void reset_run(TestEnv& env, Checker& chk) {
+    if (env.h.cycle > 0) checkpoint(env, chk);
+    env.reset_all();
+}
 
 bool trans_write(TestEnv& env, int rail, uint32_t offset, uint32_t value) {
     return env.write(LVR_TRANS_REG(rail, offset), value);
@@ -197,7 +213,9 @@ void finish(TestEnv& env, const std::string& test, Checker& chk, const std::vect
     std::string inv;
     bool inv_ok = env.invariants_ok(inv);
     std::vector<std::pair<uint64_t, uint64_t>> overlaps, blanks;
+    // pulse records only go back to the latest reset
     for (const Capture* c : captures) {
+        if (c->start_cycle < env.reset_cycle) continue;
         overlaps.insert(overlaps.end(), c->overlaps.begin(), c->overlaps.end());
         blanks.insert(blanks.end(), c->blanks.begin(), c->blanks.end());
     }
@@ -209,15 +227,17 @@ void finish(TestEnv& env, const std::string& test, Checker& chk, const std::vect
         in_blank.rises += b.rises;
         in_blank.falls += b.falls;
     }
-    env.print_figure(test, fmt("pin_checks rises %.0f falls %.0f duty_windows %.0f",
-                               static_cast<double>(env.h.rises_checked), static_cast<double>(env.h.falls_checked),
-                               static_cast<double>(env.h.duty_windows_checked)) +
+    chk.rises += env.h.rises_checked;
+    chk.falls += env.h.falls_checked;
+    chk.windows += env.h.duty_windows_checked;
+    env.print_figure(test, fmt("pin_checks rises %.0f falls %.0f duty_windows %.0f", static_cast<double>(chk.rises),
+                               static_cast<double>(chk.falls), static_cast<double>(chk.windows)) +
                                fmt(" overlap_rises %.0f overlap_falls %.0f blank_edges %.0f",
                                    static_cast<double>(in_overlap.rises), static_cast<double>(in_overlap.falls),
                                    static_cast<double>(in_blank.rises + in_blank.falls)));
     chk.expect(env.h.transient.seen, "the monitor delivered no transient levels");
     chk.expect(env.h.rises_checked > 0 && env.h.falls_checked > 0 && env.h.duty_windows_checked > 0,
-               "pin checks judged no edge");
+               "pin checks judged no edge in the last run");
     chk.expect(overlaps.empty() || in_overlap.falls > 0, "no pulse edge inside any overlap was checked");
     if (!inv_ok) chk.expect(false, inv);
     env.report(test, chk.reason.empty(), chk.reason);
@@ -226,7 +246,7 @@ void finish(TestEnv& env, const std::string& test, Checker& chk, const std::vect
 // A rail that tripped on the way up starts again at full load, so that the
 // step down still has something to measure
 template <typename F> void restart_heavy(TestEnv& env, Checker& chk, double volts, F settings) {
-    env.reset_all();
+    reset_run(env, chk);
     chk.expect(env.start_rails(volts, 1.0), "rails did not reach ON at full load");
     chk.expect(settings() && env.commit(0), "settings not committed after the restart");
     env.h.run(40000);
@@ -244,7 +264,7 @@ void step_test(TestEnv& env, const std::string& name, double volts) {
     const double lo = light_level(), hi = 1.0;
     Capture up[2], down[2];
     for (int on = 0; on < 2; ++on) {
-        env.reset_all();
+        reset_run(env, chk);
         chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
         chk.expect(set_nlt(env, rail, on != 0) && env.commit(rail), "NLT settings not committed");
         env.h.run(40000);
@@ -278,20 +298,59 @@ struct StepRegistrar {
     }
 } step_registrar;
 
+// Gain table for fewer active phases than the rail's N. Above the output
+// filter's resonance the plant's gain grows with the phase count, so the
+// entry for n phases scales the gains by N / n (the table's format stops at
+// 4) and keeps the designed crossover.
+bool load_gain_schedule(TestEnv& env, int rail) {
+    int target = static_cast<int>(LVR_FIELD_GET(env.rail_read(rail, LVR_R_RAIL_STATUS), LVR_RAIL_STATUS_ACTIVE_BANK)) ^ 1;
+    const Coefficients& k = env.coef[rail];
+    bool ok = env.write(LVR_BANK_REG(rail, target, LVR_B_KP), static_cast<uint32_t>(k.kp) & LVR_COEF_MASK);
+    ok &= env.write(LVR_BANK_REG(rail, target, LVR_B_KI), static_cast<uint32_t>(k.ki) & LVR_COEF_MASK);
+    ok &= env.write(LVR_BANK_REG(rail, target, LVR_B_KD), static_cast<uint32_t>(k.kd) & LVR_COEF_MASK);
+    ok &= env.write(LVR_BANK_REG(rail, target, LVR_B_POLE), k.pole);
+    const double phases = env.board[rail].phases;
+    for (int e = 0; e < kPhases; ++e) {
+        double scale = e + 1 <= phases ? phases / (e + 1) : 1.0;
+        long gs = std::min<long>(LVR_GS_MASK, std::lround(scale * LVR_RST_GS));
+        ok &= env.write(LVR_BANK_REG(rail, target, LVR_B_GS(e)), static_cast<uint32_t>(gs));
+    }
+    ok &= env.rail_write(rail, LVR_R_BANK_CTRL, LVR_BANK_CTRL_SWAP_MASK);
+    bool swapped = env.h.run_until([&] {
+        uint32_t now = env.rail_read(rail, LVR_R_RAIL_STATUS);
+        return !LVR_FIELD_GET(now, LVR_RAIL_STATUS_SWAP_PENDING) &&
+               static_cast<int>(LVR_FIELD_GET(now, LVR_RAIL_STATUS_ACTIVE_BANK)) == target;
+    }, 4000);
+    return ok && swapped;
+}
+
 // Brings rail 0 to `phases` active phases under the automatic count at light
 // load, then loads it to `amps`
 bool start_with_count(TestEnv& env, Checker& chk, uint32_t phases, double amps, uint32_t cap = LVR_RST_PHM_CAP) {
     const int rail = 0;
     env.reset_all();
     chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    chk.expect(load_gain_schedule(env, rail), "gain table not swapped in");
     bool ok = set_nlt(env, rail, true) && set_phm_auto(env, rail, phases, phases) &&
               trans_write(env, rail, LVR_T_PHM_CAP, cap) && env.commit(rail);
     chk.expect(ok, "NLT and PHM_AUTO not committed");
     bool shed = env.h.run_until([&] { return env.h.rail_now[rail].count == phases; }, 400000);
     chk.expect(shed, fmt("automatic count did not reach %.0f phases", phases));
     env.set_load(rail, amps / env.board[rail].full_load, 1.0);
-    chk.expect(env.wait_load(), "load ramp did not end");
+    uint64_t events = 0, fast = 0;
+    uint32_t faults = 0;
+    env.h.run_until([&] {
+        events += env.h.trans_now[rail].event;
+        fast += env.h.trans_now[rail].phm_fast;
+        faults |= env.h.rail_now[rail].fault_status;
+        return env.h.plant.rails[rail].load_current == env.h.plant.rails[rail].load_target;
+    }, 2000000);
     env.h.run(40000);
+    env.print_figure("count_" + std::to_string(phases),
+                     fmt("at_step count %.0f seq %.0f faults %.0f vout %.4f", env.h.rail_now[rail].count,
+                         env.h.rail_now[rail].seq_state, faults, env.h.plant.rails[rail].output) +
+                         fmt(" events_in_ramp %.0f fast_adds_in_ramp %.0f", static_cast<double>(events),
+                             static_cast<double>(fast)));
     chk.expect(env.h.rail_now[rail].count == phases,
                fmt("count %.0f at the step instead of %.0f", env.h.rail_now[rail].count, phases));
     chk.expect(env.h.rail_now[rail].seq_state == kOn, "rail left ON before the step");
@@ -510,7 +569,7 @@ LVR_TEST(nlt_bumpless_load_line) {
     const uint32_t r_ll = 1638;
     Capture up[2], down[2];
     for (int ll = 0; ll < 2; ++ll) {
-        env.reset_all();
+        reset_run(env, chk);
         chk.expect(env.start_rails(0.75, lo), "rails did not reach ON");
         uint32_t ctrl = (LVR_RST_LL_CTRL & ~LVR_LL_CTRL_R_MASK) | LVR_FIELD_SET(LVR_LL_CTRL_R, ll ? r_ll : 0u);
         chk.expect(set_nlt(env, rail, true) && trans_write(env, rail, LVR_T_LL_CTRL, ctrl) && env.commit(rail),

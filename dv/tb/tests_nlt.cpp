@@ -180,12 +180,19 @@ std::string step_text(const Capture& c) {
 
 // The hand-back criterion and a fault-free event on one capture
 void judge_event(Checker& chk, const Capture& c, const std::string& what) {
+    chk.expect(!c.left_on && c.faults == 0, what + fmt(": rail left ON, fault status %.0f", c.faults));
     chk.expect(c.any_event, what + ": no transient event started");
     chk.expect(c.fig.handbacks > 0, what + ": no hand-back");
     chk.expect(c.fig.bumpless,
                what + fmt(": not bumpless, %.2f mV from the final value at hand-back, %.2f mV after",
                           c.fig.handback_mv, c.fig.after_mv));
-    chk.expect(!c.left_on && c.faults == 0, what + fmt(": rail left ON, fault status %.0f", c.faults));
+}
+
+// Least overshoot of a release that any controller leaves: the stored
+// inductor energy at the phases' fastest fall, L / N x dI^2 / (2 C Vout)
+double release_floor(const TestEnv& env, int rail, double amps, double volts) {
+    const RailBoard& b = env.board[rail];
+    return b.inductance / b.phases * amps * amps / (2.0 * b.capacitance * volts);
 }
 
 // Pin checks inside the event windows: edges judged there, and the totals
@@ -276,6 +283,7 @@ void step_test(TestEnv& env, const std::string& name, double volts) {
         env.print_figure(name, std::string(label) + " up " + step_text(up[on]));
         env.print_figure(name, std::string(label) + " down " + step_text(down[on]));
     }
+    env.print_figure(name, fmt("release_floor_mv %.1f", 1e3 * release_floor(env, rail, (hi - lo) * env.board[rail].full_load, volts)));
     judge_event(chk, up[1], "step up");
     judge_event(chk, down[1], "step down");
     chk.expect(up[1].fig.peak_deviation < up[0].fig.peak_deviation,

@@ -432,12 +432,14 @@ private:
 // ---------------------------------------------------------------------------
 // Bring-up and settings
 
+// The tap judges with the new settings from the COMMIT write on, since the
+// commit may be taken before the polling read sees it
 bool commit_auto(TestEnv& env, PhmTap& tap, int rail, const AutoSettings& s) {
     bool ok = env.write(trans_addr(rail, kPhmAuto), s.auto_word());
     ok &= env.write(trans_addr(rail, kPhmThr), s.thr_word());
     ok &= env.write(trans_addr(rail, kPhmCap), s.cap_word());
-    ok &= env.commit(rail);
     tap.cfg[rail] = s;
+    ok &= env.commit(rail);
     return ok;
 }
 
@@ -854,19 +856,24 @@ void fast_add(TestEnv& env, const std::string& name, double amps_per_us, uint32_
         env.h.plant.rails[r].max_output = env.h.plant.rails[r].output;
     }
     env.h.clear_pulse_records();
+    std::vector<double> sag(kRails), overshoot(kRails);
+    std::vector<bool> seen(kRails, false);
     bool added = env.h.run_until([&] {
-        for (int r = 0; r < kRails; ++r)
-            if (tap.changes_of(r, first) == 0) return false;
-        return true;
+        bool all = true;
+        for (int r = 0; r < kRails; ++r) {
+            if (!seen[r] && tap.changes_of(r, first) > 0) {
+                // the sag up to this rail's add, then its rise from there
+                seen[r] = true;
+                sag[r] = (0.75 - env.h.plant.rails[r].min_output) * 1e3;
+                env.h.plant.rails[r].max_output = env.h.plant.rails[r].output;
+            }
+            all = all && seen[r];
+        }
+        return all;
     }, 1000000);
     c.expect(added, "no fast add on every rail");
     std::vector<uint32_t> status_count(kRails);
-    std::vector<double> sag(kRails), overshoot(kRails);
-    for (int r = 0; r < kRails; ++r) {
-        status_count[r] = nlt_status_count(env, r);
-        sag[r] = (0.75 - env.h.plant.rails[r].min_output) * 1e3;
-        env.h.plant.rails[r].max_output = env.h.plant.rails[r].output;
-    }
+    for (int r = 0; r < kRails; ++r) status_count[r] = nlt_status_count(env, r);
     // the output's rise after the add, before any protection acts
     env.h.run_until([&] {
         for (int r = 0; r < kRails; ++r)

@@ -648,15 +648,19 @@ nlt_step_v0750,                V, once with NLT_CTRL.EN clear and once set.
 nlt_step_v1000                 With EN set: an event in each direction, every
                                hand-back bumpless, no fault. The peak
                                deviation must be smaller than with EN clear
-                               in both directions. A rail that trips without
-                               the transient response restarts at full load
-                               for its step down
+                               in both directions. A rail that trips on the
+                               way up restarts at full load for its step
+                               down, and the pin checks and scoreboard of
+                               the run before are judged first
 nlt_fast_add_three_phases      large only: the automatic count held at 3
-                               (MIN = MAX = 3) from light load, PHM_CAP
+                               (MIN = MAX = 3) from light load, with the
+                               gain table scaled by 12 / n for n phases
+                               (at most 4) to keep the crossover, PHM_CAP
                                raised to 52 A so that 150 A alone adds
                                nothing, then 150 to 650 A: a fast add to
                                every mapped phase, bumpless, no fault
-nlt_fast_add_four_phases       large only: the count held at 4, then 150 to
+nlt_fast_add_four_phases       large only: the count held at 4 with the same
+                               gain table, then 150 to
                                600 A: every mapped phase rises within one
                                period plus 8 cycles of the event start and
                                pulses inside the overlap, no undervoltage

@@ -689,6 +689,13 @@ nlt_commit_mid_transient       a bank swap (Kp 10% lower) and a setpoint
 
 The specification gives no highest slew rate, so the slew tests run at the
 reset SLEW (6.25 mV/us), where the review measured the lag that looks like
-a load step. Every test here also prints how many rises, falls and duty
+a load step.
+
+Note that a release leaves an overshoot of at least L / N x dI^2 / (2 C
+Vout) whatever the controller does, because the phases' currents fall no
+faster than Vout / (L / N). At 0.75 V that is about 225 mV for 450 A on
+large rail 0 and 200 mV for 135 A on the small rail, far past the 50 mV
+overvoltage default, so the step tests print it (``release_floor_mv``) and
+their releases trip overvoltage with the default windows. Every test here also prints how many rises, falls and duty
 windows the pin checks judged and how many edges fell inside overlaps and
 blanks, and fails when the checks judged none or no edge inside an overlap.

@@ -117,7 +117,10 @@ public:
     // count the new phase, in c + 5 + L at the earliest
     static constexpr uint64_t kDecide = 3;
     static constexpr uint64_t kSweep = kPhases + 4;
-    static constexpr uint64_t kHistory = kSweep + 16;
+    // A change of the other rail's sets restarts the sweep, so an add may
+    // show up to this many cycles after its earliest cycle
+    static constexpr uint64_t kSweepSlack = 2 * kSweep + 8;
+    static constexpr uint64_t kHistory = kSweep + kSweepSlack + 16;
 
     struct Change {
         uint64_t cycle;     // first cycle the new active set shows
@@ -253,9 +256,13 @@ private:
 
     // what the rule allowed for a decision sampled `back` or, with two
     // rails taking turns, back + 1 cycles before this one
-    Sampled sampled(const Rail& s, uint64_t back, int kind) const {
-        for (uint64_t k = back; k < back + kRails && k <= s.history.size(); ++k)
-            if (s.history[k - 1].verdict & kind) return s.history[k - 1];
+    Sampled sampled(const Rail& s, uint64_t back, int kind, uint64_t slack = 0, uint64_t* found = nullptr) const {
+        for (uint64_t k = back; k < back + kRails + slack && k <= s.history.size(); ++k)
+            if (s.history[k - 1].verdict & kind) {
+                if (found) *found = k;
+                return s.history[k - 1];
+            }
+        if (found) *found = back;
         return back <= s.history.size() ? s.history[back - 1] : Sampled();
     }
 
@@ -310,8 +317,10 @@ private:
             if (single_add) {
                 int p = __builtin_ctz(added);
                 ch.phase = p;
-                ch.decided = cycle - kSweep - 2;
-                Sampled at = sampled(s, kSweep + 2 + kDecide, kAdd);
+                uint64_t back = 0;
+                const uint64_t slack = kRails > 1 ? kSweepSlack : 0;
+                Sampled at = sampled(s, kSweep + 2 + kDecide, kAdd, slack, &back);
+                ch.decided = cycle - back + kDecide;
                 ch.filtered_a = static_cast<double>(at.f) / one * kAmpsPerLsb;
                 uint32_t waiting = tracked & ~s.active;
                 int lowest = waiting ? __builtin_ctz(waiting) : -1;
@@ -375,7 +384,7 @@ private:
             if (s.miss_fast == kDecide + 2 + kRails)
                 fail(cycle, fmt("rail %.0f: total %.3f A above the capacity of %.0f phases, no fast add", r,
                                 s.total * kAmpsPerLsb, n));
-            if (s.miss_add == kSweep + kDecide + 3 + kRails)
+            if (s.miss_add == kSweep + kDecide + 3 + kRails + (kRails > 1 ? kSweepSlack : 0))
                 fail(cycle, fmt("rail %.0f: filtered %.4f A above the add threshold of %.0f phases, no add", r,
                                 filtered_amps(r), n));
             if (s.miss_shed == kDecide + 2 + kRails)
@@ -1025,7 +1034,8 @@ LVR_TEST(phm_ramp_during_auto_add) {
                  fmt("rail %.0f: the add did not fall inside the ramp", r));
         c.expect(std::fabs(w.mean - to_volts) <= kTarget1Volts,
                  fmt("rail %.0f mean %.3f mV off the setpoint after the ramp", r, (w.mean - to_volts) * 1e3));
-        c.expect(env.h.rail_now[r].seq_state == kOn, fmt("rail %.0f left ON", r));
+        c.expect(env.h.rail_now[r].seq_state == kOn, fmt("rail %.0f left ON (state %.0f, first fault %.0f)", r,
+                                                         env.h.rail_now[r].seq_state, env.h.rail_now[r].first_fault));
     }
     c.expect(tap.rampins > 0, "no ramp-in ended");
     c.expect(tap.worst_rampin_current >= 0.0,

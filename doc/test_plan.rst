@@ -471,7 +471,9 @@ and ``isn_total_valid`` and evaluates the add, shed and fast-add rules in
 every cycle. A shed or a fast add must have been called for by the values
 of 4 cycles before the new set shows (5 on the large build, whose rails
 take turns), and an add by those of N + 9 cycles before, because the added
-phase waits for the new targets. An add must bring in the lowest-index
+phase waits for the new targets. On the large build a change of the other
+rail's sets restarts the sweep of the targets, so there an add may show up
+to 2N + 16 cycles later still. An add must bring in the lowest-index
 tracked inactive phase with ``phm_ramping`` high, a shed must take out the
 highest-index active phase, which stays tracked, and a fast add must make
 every tracked phase active with a ramp scale of 16 and ``phm_fast``

@@ -15,6 +15,7 @@ Scoreboard::Scoreboard(Harness& harness)
     transient.reg = [this](int rail, uint32_t offset) {
         return regs.committed(LVR_TRANS_REG(rail, offset));
     };
+    transient.reg_global = [this](uint32_t addr) { return regs.shadow(addr); };
     // a handback presets the next run sample's integrator and fills the command filter
     transient.on_fill = [this](int rail, uint32_t fill_u) {
         comp_[rail].fill_pending = true;
@@ -60,6 +61,9 @@ void Scoreboard::reset() {
     clear_sums();
     last_disturbed_.assign(kRails, 0);
     ref_sample_cycle_.assign(kRails, 0);
+    count_pending_.assign(kRails, 0);
+    count_effective_.assign(kRails, 0);
+    count_since_.assign(kRails, 0);
     min_on_.assign(kRails, 128);
     dmax_.assign(kRails, 922);
 }
@@ -300,6 +304,7 @@ void Scoreboard::phase_start(uint64_t cycle, int phase) {
     // The period start is rebuilt from pwm_period_start and phm_offset, so
     // two cycles either way are allowed for the record that the phase
     // latched. The later candidates are filled in as their records arrive.
+    t.prev_start = t.start_cycle;
     t.start_cycle = cycle;
     uint32_t offset = h_.phase_now[phase].offset;
     t.respaced = offset != t.offset;
@@ -332,6 +337,13 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
     if (!(l.run && !l.prebias)) comp_[rail] = lvr::CompState();
     regs.swap_ready(rail, l.swap_ready);
 
+    // a phase count first seen in cycle C sets the coefficients of boundaries from C + 9
+    if (l.count != count_pending_[rail]) {
+        count_pending_[rail] = l.count;
+        count_since_[rail] = cycle;
+    }
+    if (cycle >= count_since_[rail] + 9) count_effective_[rail] = count_pending_[rail];
+
     if (l.boundary) {
         lvr::CompRunTracker::Taken taken = tracker_[rail].take(cycle);
         int active = regs.active_bank(rail);
@@ -342,7 +354,7 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.boundary = cycle;
         ctx.e = taken.e;
         ctx.inj = injection ? injection(rail, cycle) : 0;
-        ctx.set = lvr::effective_set(bank(rail, index), static_cast<int>(l.count), index);
+        ctx.set = lvr::effective_set(bank(rail, index), static_cast<int>(count_effective_[rail]), index);
         ctx.hold = transient.hold(rail);
         ctx.run = taken.run;
         ctx.start = taken.start;
@@ -402,22 +414,24 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     // A pulse of a period that met an overlap or a blank of its rail is held
     // to the rules of the pulse guard instead: no longer than the latched
     // request allows, or in an overlap than min(D, cap), and never past D.
-    const uint64_t window = t.start_cycle > 2 ? t.start_cycle - 2 : 0;
+    // a pulse may rise in the period before and fall up to six cycles into this one
+    const uint64_t window = t.prev_start > 2 ? t.prev_start - 2 : 0;
     const unsigned events = transient.events_in(rail, window, cycle);
     if (events) {
         uint32_t length = h_.rail_now[rail].period;
         uint32_t duty = lvr::pwm_max_on(dmax_[rail], length);
         uint32_t normal = 0;
         std::vector<int64_t> trims = current.trims(phase, window, t.start_cycle + 2);
-        for (int k = 0; k < 5; ++k) {
-            uint32_t command = ton_at(rail, t.start_cycle + static_cast<uint64_t>(k) - 2, t.gen);
-            for (int64_t trim : trims) {
-                int64_t sum = std::min<int64_t>(std::max<int64_t>(int64_t(command) + trim, 0), 0xFFFFF);
-                uint32_t target = static_cast<uint32_t>(sum);
-                uint32_t request = target == 0 ? 0 : (target >> 4) + 1;
-                normal = std::max(normal, lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length));
+        for (uint64_t start : {t.prev_start, t.start_cycle})
+            for (int k = 0; k < 5; ++k) {
+                uint32_t command = ton_at(rail, start + static_cast<uint64_t>(k) - 2, t.gen);
+                for (int64_t trim : trims) {
+                    int64_t sum = std::min<int64_t>(std::max<int64_t>(int64_t(command) + trim, 0), 0xFFFFF);
+                    uint32_t target = static_cast<uint32_t>(sum);
+                    uint32_t request = target == 0 ? 0 : (target >> 4) + 1;
+                    normal = std::max(normal, lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length));
+                }
             }
-        }
         uint32_t bound = normal;
         if (events & 1) bound = std::max(bound, std::min(duty, transient.cap_max(phase, window, cycle)));
         ++counts.pulses_rules;
@@ -472,9 +486,10 @@ void Scoreboard::finish() {
     }
     current.errors.clear();
     transient.finish();
+    // one line per kind of comparison, so they are never crowded out
     for (const auto& e : transient.errors) {
         ++counts.mismatches;
-        if (errors.size() < 40) errors.push_back(e);
+        errors.push_back(e);
     }
     transient.errors.clear();
     auto late = [&](uint64_t due) { return due + 2 < now; };

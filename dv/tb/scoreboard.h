@@ -81,6 +81,7 @@ private:
         uint32_t acc = 0;
         bool latched = false;
         uint64_t start_cycle = 0;
+        uint64_t prev_start = 0;  // the period start before
         bool was_active = false;
         bool first = true;  // first pulse since the phase became active
         uint32_t offset = 0;
@@ -125,4 +126,6 @@ private:
     uint32_t ton_at(int rail, uint64_t cycle, uint32_t gen) const;
     std::vector<uint32_t> min_on_, dmax_;
     std::vector<uint64_t> ref_sample_cycle_;
+    std::vector<uint32_t> count_pending_, count_effective_;
+    std::vector<uint64_t> count_since_;
 };

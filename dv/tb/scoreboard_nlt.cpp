@@ -49,6 +49,8 @@ void TransientBoard::reset() {
     first_cycle_ = 0;
     counts = TransientCounts();
     kind_count_.assign(K_COUNT, 0);
+    phm_rail_.assign(kRails, PhmRail());
+    phm_cfg_.assign(kRails, lvr::PhmAutoConfig());
     event_history_.assign(kRails, {});
     cap_history_.assign(kPhases, {});
     blank_before_.assign(kRails, 0);
@@ -129,12 +131,16 @@ void TransientBoard::end_of_cycle(uint64_t cycle) {
         check_droop(cycle, r);
         step_nlt(cycle, r);
         step_load_line(cycle, r);
+        step_phm(cycle, r);
     }
     check_caps(cycle);
     check_blank_pins(cycle);
     while (!efe_.empty() && efe_.front().cycle <= cycle) efe_.pop_front();
     // the committed fields of this cycle are those the units use in the next
-    for (int r = 0; r < kRails; ++r) cfg_[r] = nlt_config(r);
+    for (int r = 0; r < kRails; ++r) {
+        cfg_[r] = nlt_config(r);
+        phm_cfg_[r] = phm_config(r);
+    }
 }
 
 // nlt outputs of this cycle against the model's expectation from the last
@@ -280,6 +286,111 @@ void TransientBoard::check_caps(uint64_t cycle) {
         fail(cycle, K_CAP_BOUND, text);
     }
     cap_due_.push_back({cycle + kCapLatency, p, cap});
+}
+
+// lvr_phm's automatic count: the filter, one decision turn per rail and
+// cycle, fast add, add and shed. phm_fast is compared in every cycle; a shed
+// must take exactly the highest-index active phase in the next cycle, a fast
+// add must make every tracked phase active, and no active phase of a running
+// rail may leave without a shed while it stays enabled and tracked.
+void TransientBoard::step_phm(uint64_t cycle, int r) {
+    PhmRail& m = phm_rail_[r];
+    const RailLevels& l = h_.rail_now[r];
+    const lvr::PhmAutoConfig& cfg = phm_cfg_[r];
+    uint32_t tracked = 0, active = 0, ramping = 0, enabled = 0;
+    const uint32_t phase_en = reg_global ? reg_global(LVR_A_PHASE_EN) : 0;
+    for (int p = 0; p < kPhases; ++p) {
+        if (h_.phase_rail[p] != r) continue;
+        if (phase[p].track) tracked |= 1u << p;
+        if (h_.phase_now[p].active) active |= 1u << p;
+        if (h_.phase_now[p].ramping) ramping |= 1u << p;
+        if ((phase_en >> p) & 1) enabled |= 1u << p;
+    }
+    const uint32_t count = l.count;
+
+    // outcomes of the last cycle's decision
+    ++counts.phm_checked;
+    if (rail[r].phm_fast != m.expect_fast)
+        fail(cycle, K_PHM_FAST, "rail " + std::to_string(r) + " phm_fast " + std::to_string(rail[r].phm_fast) +
+                                    ", model " + std::to_string(m.expect_fast));
+    if (m.expect_fast && (active & tracked) != tracked)
+        fail(cycle, K_PHM_COUNT, "rail " + std::to_string(r) + " fast add left tracked phases inactive");
+    if (m.expect_shed >= 0 && ((active >> m.expect_shed) & 1))
+        fail(cycle, K_PHM_COUNT, "rail " + std::to_string(r) + " shed of phase " + std::to_string(m.expect_shed) +
+                                     " did not happen");
+    const uint32_t left = m.active_before & ~active & tracked & enabled;
+    if (l.run && left && m.expect_shed < 0)
+        fail(cycle, K_PHM_COUNT, "rail " + std::to_string(r) + " phases 0x" + std::to_string(left) +
+                                     " left the active set without a shed");
+    m.expect_fast = false;
+    m.expect_shed = -1;
+    m.picked &= ~active;
+
+    // decision of this cycle
+    const bool run = l.run;
+    const bool on = l.seq_state == lvr::RAIL_ON;
+    if (!run) m.dwell_until = 0;
+    const bool dwell = run && cycle <= m.dwell_until && m.changed;
+    bool fast = false, add = false, shed = false;
+    const PhmTurn* turn = nullptr;
+    while (!m.turns.empty() && m.turns.front().due < cycle) m.turns.pop_front();
+    if (!m.turns.empty() && m.turns.front().due == cycle) turn = &m.turns.front();
+    const bool stands = turn && turn->n == count && !(m.changed && m.last_change + 3 >= cycle);
+    const bool room = ((tracked & ~active) | (ramping & tracked)) != 0;
+    if (cfg.en && run && room && (rail[r].fast_add || (stands && turn->total > int64_t(turn->n) * turn->cfg.cap))) {
+        fast = true;
+    } else if (stands && cfg.en && on && !dwell && (m.picked & tracked & ~active) == 0) {
+        const uint32_t n = turn->n;
+        const uint32_t hi = std::min<uint32_t>(std::max<uint32_t>(turn->cfg.max, 1), turn->tracked);
+        const uint32_t lo = std::max<uint32_t>(turn->cfg.min, 1);
+        if (n < hi && turn->f > int64_t(n) * turn->cfg.add * 32768) add = true;
+        else if (n > lo && turn->f < int64_t(n - 1) * turn->cfg.shed * 32768) shed = true;
+    }
+    if (fast) {
+        ++counts.phm_fast;
+        m.expect_fast = true;
+        m.picked = 0;
+    } else if (add) {
+        ++counts.phm_adds;
+        for (int p = 0; p < kPhases; ++p)
+            if (((tracked & ~active & ~m.picked) >> p) & 1) {
+                m.picked |= 1u << p;
+                break;
+            }
+    } else if (shed) {
+        ++counts.phm_sheds;
+        for (int p = kPhases - 1; p >= 0; --p)
+            if ((active >> p) & 1) {
+                m.expect_shed = p;
+                break;
+            }
+    }
+    if (fast || add || shed) {
+        m.changed = true;
+        m.last_change = cycle;
+        m.dwell_until = cycle + uint64_t(cfg.dwell) * 256;
+    }
+    m.active_before = active;
+
+    // the turn of this cycle
+    const uint64_t age = cycle - first_cycle_;
+    if (static_cast<int>(age % kRails) == r) {
+        PhmTurn t;
+        t.due = cycle + 3;
+        t.n = count;
+        t.tracked = static_cast<uint32_t>(__builtin_popcount(tracked));
+        t.f = m.f;
+        t.total = current_.model_total(r);
+        t.cfg = cfg;
+        m.turns.push_back(t);
+    }
+
+    // filter: the total of the cycle after isn_total_valid, zero after a cycle without prot_run
+    if (!run)
+        m.f = 0;
+    else if (m.valid_before)
+        m.f += lvr::asr(current_.model_total(r) * 32768 - m.f, int(cfg.filt & 0xF));
+    m.valid_before = current_.model_total_valid(r);
 }
 
 unsigned TransientBoard::events_in(int r, uint64_t from, uint64_t to) const {

@@ -41,6 +41,8 @@ public:
 
     // committed registers of the rail transient block (from the register model)
     std::function<uint32_t(int rail, uint32_t offset)> reg;
+    // a global register's value
+    std::function<uint32_t(uint32_t addr)> reg_global;
     // the scoreboard's compensator and command filter take each handback
     std::function<void(int rail, uint32_t fill_u)> on_fill;
 
@@ -86,6 +88,7 @@ private:
     void step_load_line(uint64_t cycle, int r);
     void check_caps(uint64_t cycle);
     void check_blank_pins(uint64_t cycle);
+    void step_phm(uint64_t cycle, int r);
 
     Harness& h_;
     CurrentBoard& current_;
@@ -105,6 +108,30 @@ private:
     std::deque<CapDue> cap_due_;
     uint64_t first_cycle_ = 0;
     bool started_ = false;
+    // automatic phase count
+    struct PhmTurn {
+        uint64_t due = 0;
+        uint32_t n = 0, tracked = 0;
+        int64_t f = 0, total = 0;
+        lvr::PhmAutoConfig cfg;
+    };
+    struct PhmRail {
+        int64_t f = 0;  // 15 fraction bits
+        bool valid_before = false;
+        std::deque<PhmTurn> turns;
+        uint64_t last_change = 0;
+        bool changed = false;
+        uint64_t dwell_until = 0;
+        bool expect_fast = false;
+        int expect_shed = -1;      // phase the last cycle's shed picked
+        uint32_t expect_count = 0;
+        uint32_t wanted = 0;       // phases the model holds wanted
+        uint32_t picked = 0;       // added phases that have not joined yet
+        uint32_t active_before = 0;
+        uint32_t shed_before = 0;  // shed picked in the cycle before
+    };
+    std::vector<PhmRail> phm_rail_;
+    std::vector<lvr::PhmAutoConfig> phm_cfg_;
     // seen levels by cycle, newest last
     std::vector<std::deque<std::pair<uint64_t, unsigned>>> event_history_;  // (from, bits)
     std::vector<std::deque<std::pair<uint64_t, uint32_t>>> cap_history_;

@@ -18,6 +18,7 @@ include dv/unit/comp/unit.mk
 include dv/unit/ff/unit.mk
 include dv/unit/pwm/unit.mk
 include dv/unit/prot/unit.mk
+include dv/unit/reg/unit.mk
 include dv/unit/lid/unit.mk
 include dv/tb/top.mk
 

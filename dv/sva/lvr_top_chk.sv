@@ -1,4 +1,5 @@
-// Top-level checks: reset outputs, sample latency and rising-edge fine code
+// Top-level checks: reset outputs, sample latency, rising-edge fine code and
+// the rules between the transient response and its neighbours
 module lvr_top_chk #(
     parameter int NUM_RAILS  = 1,
     parameter int NUM_PHASES = 6
@@ -20,12 +21,28 @@ module lvr_top_chk #(
     input logic [             1:0] ff_rail,
     input logic                    efe_valid,
     input logic [             1:0] efe_rail,
-    input logic [NUM_RAILS*18-1:0] tel_inj
+    input logic [NUM_RAILS*18-1:0] tel_inj,
+    input logic [ NUM_RAILS*3-1:0] prot_state,
+    input logic [   NUM_RAILS-1:0] prot_run,
+    input logic [   NUM_RAILS-1:0] prot_shutdown,
+    input logic [   NUM_RAILS-1:0] prot_hold_low,
+    input logic [ NUM_RAILS*3-1:0] ref_state,
+    input logic [   NUM_RAILS-1:0] ref_prebias,
+    input logic [   NUM_RAILS-1:0] ref_slew,
+    input logic [   NUM_RAILS-1:0] ref_down,
+    input logic [   NUM_RAILS-1:0] nlt_overlap,
+    input logic [   NUM_RAILS-1:0] nlt_blank,
+    input logic [   NUM_RAILS-1:0] nlt_hold,
+    input logic [   NUM_RAILS-1:0] nlt_fast_add,
+    input logic [   NUM_RAILS-1:0] nlt_event,
+    input logic [   NUM_RAILS-1:0] nlt_fill
 );
 
   localparam int FINE_W = 5;
   localparam int INJ_W = 18;
   localparam int LATENCY_MAX = 24;
+  localparam logic [2:0] RAIL_ON = 3'd2;
+  localparam logic [2:0] REF_REG = 3'd3;
 
   // Room for a burst of samples far denser than the 16-cycle rate
   localparam int DEPTH = 32;
@@ -159,6 +176,44 @@ module lvr_top_chk #(
     assert property (@(posedge clk) disable iff (!rst_sync_n)
         started && $changed(tel_inj[rail*INJ_W+:INJ_W]) |-> $past(efe_valid && int'(efe_rail) == rail))
     else $error("rail %0d: tel_inj changed without a preceding sample", rail);
+
+    // Protection wins: a rail that stops running, shuts down or is held low
+    // leaves any transient event in the next cycle, without a hand-back
+    a_protection_wins :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        (!prot_run[rail] || prot_shutdown[rail] || prot_hold_low[rail]) |=>
+            !(nlt_overlap[rail] || nlt_blank[rail] || nlt_hold[rail] || nlt_fill[rail]))
+    else $error("rail %0d: transient event survives protection", rail);
+
+    // An event starts only on a steady rail, one cycle after its sample
+    a_event_on_steady_rail :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        started && nlt_event[rail] |->
+            $past(prot_run[rail] && prot_state[rail*3+:3] == RAIL_ON && !prot_shutdown[rail] &&
+                  !prot_hold_low[rail] && ref_state[rail*3+:3] == REF_REG && !ref_prebias[rail] &&
+                  !ref_slew[rail] && !ref_down[rail] && efe_valid && int'(efe_rail) == rail))
+    else $error("rail %0d: transient event started on a rail that was not steady", rail);
+
+    a_event_kind :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        nlt_event[rail] |-> (nlt_overlap[rail] != nlt_blank[rail]) && nlt_hold[rail] &&
+            (nlt_fast_add[rail] == nlt_overlap[rail]))
+    else $error("rail %0d: event pulse without exactly one event kind", rail);
+
+    a_fast_add_with_event :
+    assert property (@(posedge clk) disable iff (!rst_sync_n) nlt_fast_add[rail] |-> nlt_event[rail])
+    else $error("rail %0d: fast add outside the start of an overlap", rail);
+
+    a_fill_after_hold :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        started && nlt_fill[rail] |-> !nlt_hold[rail] && $past(nlt_hold[rail]))
+    else $error("rail %0d: hand-back fill without an event ending", rail);
+
+    c_overlap :
+    cover property (@(posedge clk) disable iff (!rst_sync_n) nlt_event[rail] && nlt_overlap[rail]);
+
+    c_blank :
+    cover property (@(posedge clk) disable iff (!rst_sync_n) nlt_event[rail] && nlt_blank[rail]);
   end
 
   final begin
@@ -190,5 +245,19 @@ bind lvr_top lvr_top_chk #(
     .ff_rail     (ff_rail),
     .efe_valid   (efe_valid),
     .efe_rail    (efe_rail),
-    .tel_inj     (tel_inj)
+    .tel_inj     (tel_inj),
+    .prot_state  (prot_state),
+    .prot_run    (prot_run),
+    .prot_shutdown(prot_shutdown),
+    .prot_hold_low(prot_hold_low),
+    .ref_state   (ref_state),
+    .ref_prebias (ref_prebias),
+    .ref_slew    (ref_slew),
+    .ref_down    (ref_down),
+    .nlt_overlap (nlt_overlap),
+    .nlt_blank   (nlt_blank),
+    .nlt_hold    (nlt_hold),
+    .nlt_fast_add(nlt_fast_add),
+    .nlt_event   (nlt_event),
+    .nlt_fill    (nlt_fill)
 );

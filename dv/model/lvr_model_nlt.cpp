@@ -135,41 +135,4 @@ uint32_t nlt_cap_lowest(const NltCapInputs& in) {
   return low <= 0 ? 0 : uint32_t(low) + 1;
 }
 
-// ---------------------------------------------------------------------------
-// Automatic phase count
-
-void PhmAutoModel::reset() { *this = PhmAutoModel(); }
-
-void PhmAutoModel::filter(int64_t total, uint32_t filt) {
-  const int64_t x = total * (int64_t(1) << kFrac);
-  f_ += asr(x - f_, int(filt & 0xF));
-}
-
-int64_t PhmAutoModel::filtered() const { return asr(f_, kFrac); }
-
-PhmDecision PhmAutoModel::decide(bool on, uint32_t active, uint32_t enabled, int64_t latest_total,
-                                 bool fast_request, const PhmAutoConfig& cfg) {
-  PhmDecision d;
-  if (dwell_ > 0) --dwell_;
-  if (!cfg.en || !on) return d;
-  const int64_t n = active;
-  const bool room = active < enabled;
-  if (room && (fast_request || latest_total > n * int64_t(cfg.cap))) {
-    d.fast = true;
-    restart_dwell(cfg);
-    return d;
-  }
-  if (dwell_ > 0) return d;
-  const uint32_t hi = std::min<uint32_t>(std::max<uint32_t>(cfg.max, 1), enabled);
-  const uint32_t lo = std::max<uint32_t>(cfg.min, 1);
-  const int64_t f = filtered();
-  if (active < hi && f > n * int64_t(cfg.add)) {
-    d.change = 1;
-  } else if (active > lo && f < (n - 1) * int64_t(cfg.shed)) {
-    d.change = -1;
-  }
-  if (d.change) restart_dwell(cfg);
-  return d;
-}
-
 }  // namespace lvr

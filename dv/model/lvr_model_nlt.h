@@ -103,31 +103,8 @@ uint32_t nlt_cap_lowest(const NltCapInputs& in);
 
 struct PhmAutoConfig {
   bool en = false;
-  uint32_t min = 1, max = 4, dwell = 0x040;
+  uint32_t min = 1, max = 16, dwell = 0x040;
   uint32_t add = 0x1E00, shed = 0x1400, cap = 0x3000, filt = 6;
-};
-
-struct PhmDecision {
-  int change = 0;  // +1 add, -1 shed
-  bool fast = false;
-};
-
-// One rail's count decision. filter() steps on each isn_total_valid;
-// decide() runs every cycle with the rail's active and enabled counts.
-class PhmAutoModel {
- public:
-  static constexpr int kFrac = 0;
-  void reset();
-  void filter(int64_t total, uint32_t filt);
-  int64_t filtered() const;
-  PhmDecision decide(bool on, uint32_t active, uint32_t enabled, int64_t latest_total, bool fast_request,
-                     const PhmAutoConfig& cfg);
-  uint64_t dwell_left() const { return dwell_; }
-  void restart_dwell(const PhmAutoConfig& cfg) { dwell_ = uint64_t(cfg.dwell) * 256; }
-
- private:
-  int64_t f_ = 0;
-  uint64_t dwell_ = 0;
 };
 
 }  // namespace lvr

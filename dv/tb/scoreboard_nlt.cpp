@@ -40,7 +40,6 @@ void TransientBoard::reset() {
     ll_now_.assign(kRails, LlSetting());
     ll_changes_.assign(kRails, {});
     valid_before_.assign(kRails, false);
-    phm_.assign(kRails, lvr::PhmAutoModel());
     efe_.clear();
     cfg_.assign(kRails, lvr::NltConfig());
     fill_pipe_.assign(kRails, {});

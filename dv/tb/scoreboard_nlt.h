@@ -16,7 +16,7 @@ class CurrentBoard;
 
 struct TransientCounts {
     uint64_t cycles = 0, droop = 0, events = 0, overlaps = 0, blanks = 0, fills = 0, aborts = 0;
-    uint64_t caps_exact = 0, caps_bounded = 0;
+    uint64_t caps_exact = 0;
     uint64_t phm_adds = 0, phm_sheds = 0, phm_fast = 0, phm_checked = 0;
     uint64_t blank_checks = 0;  // phase cycles checked for no rise and no drive while blanked
 };
@@ -100,7 +100,6 @@ private:
     std::vector<LlSetting> ll_now_;
     std::vector<std::deque<LlSetting>> ll_changes_;
     std::vector<bool> valid_before_;
-    std::vector<lvr::PhmAutoModel> phm_;
     std::deque<EfeRecord> efe_;
     std::vector<lvr::NltConfig> cfg_;  // committed fields in use this cycle
     std::vector<std::deque<uint32_t>> fill_pipe_;  // handback command per cycle, newest last

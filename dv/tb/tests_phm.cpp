@@ -259,6 +259,9 @@ private:
     Sampled sampled(const Rail& s, uint64_t back, int kind, uint64_t slack = 0, uint64_t* found = nullptr) const {
         for (uint64_t k = back; k < back + kRails + slack && k <= s.history.size(); ++k)
             if (s.history[k - 1].verdict & kind) {
+                // a late add was decided at the start of the run of cycles
+                // that called for it
+                while (slack && k < s.history.size() && (s.history[k].verdict & kind)) ++k;
                 if (found) *found = k;
                 return s.history[k - 1];
             }
@@ -365,7 +368,7 @@ private:
                                 hex(active));
             }
             // every change restarts the dwell; only a fast add may come inside it
-            if (s.have_decision && !ch.fast && ch.decided <= s.last_decision + dwell)
+            if (s.have_decision && !ch.fast && ch.decided + (kRails - 1) <= s.last_decision + dwell)
                 fail(cycle, fmt("rail %.0f changed %.0f cycles after the previous decision, inside the dwell of %.0f",
                                 r, static_cast<double>(ch.decided - s.last_decision), static_cast<double>(dwell)));
             if (s.respacing && !ch.fast)

@@ -671,10 +671,23 @@ nlt_overlap_cap_300khz,        PWM_PERIOD 1333 and 400, 3% to 100%: no
 nlt_overlap_cap_1mhz           plant phase current reaches the PROT_OC limit
                                (60 A) in any cycle in which it carries an
                                overlap pulse, and no phase overcurrent
+nlt_release_fit_v0750,         a release that the board can take: from the
+nlt_release_fit_v1000          light load plus dI down to the light load at
+                               0.75 and 1.0 V, dI chosen so that
+                               L / N x dI^2 / (2 C Vout) is half the OV
+                               window (47 and 55 A small, 150 and 173 A
+                               large), once with EN clear and once set.
+                               With EN set: an event, every hand-back
+                               bumpless, no fault, and a smaller peak
+                               deviation than with EN clear
+nlt_stepup_fit_v0750,          the same dI as a step up from the light load,
+nlt_stepup_fit_v1000           with the same checks
 nlt_slew_no_event_light,       0.75 to 1.0 V and back at 3% and 100% load:
 nlt_slew_no_event_heavy        no ``nlt_event``, STATUS.NLT_EVENT and the
                                NLT_STATUS count clear, no fault. Prints the
                                largest lag of the output behind the DAC
+nlt_slew_no_event_light_max,   the same at the largest SLEW, the whole
+nlt_slew_no_event_heavy_max    field (0xFFFF, 1.6 V/us)
 nlt_bumpless_load_line         the step of nlt_step_v0750 with LL_CTRL.R_LL
                                of 0 and of 1638 (0.1 mOhm): every hand-back
                                bumpless, no fault
@@ -691,13 +704,21 @@ nlt_commit_mid_transient       a bank swap (Kp 10% lower) and a setpoint
 
 The specification gives no highest slew rate, so the slew tests run at the
 reset SLEW (6.25 mV/us), where the review measured the lag that looks like
-a load step.
+a load step, and at the largest value the field holds.
 
 Note that a release leaves an overshoot of at least L / N x dI^2 / (2 C
 Vout) whatever the controller does, because the phases' currents fall no
 faster than Vout / (L / N). At 0.75 V that is about 225 mV for 450 A on
 large rail 0 and 200 mV for 135 A on the small rail, far past the 50 mV
 overvoltage default, so the step tests print it (``release_floor_mv``) and
-their releases trip overvoltage with the default windows. Every test here also prints how many rises, falls and duty
+their releases trip overvoltage with the default windows. A blank turns
+the drive off, so there the currents fall through the low side's body
+diode at (Vout + 0.6 V) / (L / N). With credit for the 0.5 us edge that
+still leaves about 106 mV on large rail 0 and 90 mV on the small rail at
+0.75 V (``release_bound_blank_mv``). A release that trips quotes both
+figures in its failure message. The fitting steps above leave at most 8.4
+mV by the same count, and a step up of either size is bounded by zero,
+because all phases on raise the rail's current faster than the 0.5 us edge
+(450 A/us small, 1125 A/us large). Every test here also prints how many rises, falls and duty
 windows the pin checks judged and how many edges fell inside overlaps and
 blanks, and fails when the checks judged none or no edge inside an overlap.

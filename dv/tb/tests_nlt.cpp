@@ -179,13 +179,13 @@ std::string step_text(const Capture& c) {
 }
 
 // The hand-back criterion and a fault-free event on one capture
-void judge_event(Checker& chk, const Capture& c, const std::string& what) {
-    chk.expect(!c.left_on && c.faults == 0, what + fmt(": rail left ON, fault status %.0f", c.faults));
+void judge_event(Checker& chk, const Capture& c, const std::string& what, const std::string& bound = "") {
+    chk.expect(!c.left_on && c.faults == 0, what + fmt(": rail left ON, fault status %.0f", c.faults) + bound);
     chk.expect(c.any_event, what + ": no transient event started");
     chk.expect(c.fig.handbacks > 0, what + ": no hand-back");
     chk.expect(c.fig.bumpless,
                what + fmt(": not bumpless, %.2f mV from the final value at hand-back, %.2f mV after",
-                          c.fig.handback_mv, c.fig.after_mv));
+                          c.fig.handback_mv, c.fig.after_mv) + bound);
 }
 
 // Least overshoot of a release that any controller leaves: the stored
@@ -193,6 +193,38 @@ void judge_event(Checker& chk, const Capture& c, const std::string& what) {
 double release_floor(const TestEnv& env, int rail, double amps, double volts) {
     const RailBoard& b = env.board[rail];
     return b.inductance / b.phases * amps * amps / (2.0 * b.capacitance * volts);
+}
+
+// Output windows of the reset PROT_VOUT, V
+double ov_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_OV_TH) * 0.5e-3; }
+double uv_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_UV_TH) * 0.5e-3; }
+
+// Least deviation of a load step of `amps` over the kEdgeUs edge when every
+// phase slews its current at `volts_across` / L from the first instant. The
+// load outruns the phases by amps - S x edge at the end of the edge, and the
+// charge of that triangle and the edge's ends up on C.
+double step_bound(const TestEnv& env, int rail, double amps, double volts_across) {
+    const RailBoard& b = env.board[rail];
+    double slope = b.phases * volts_across / b.inductance;
+    double excess = std::max(0.0, amps - slope * kEdgeUs * 1e-6);
+    return excess * amps / (2.0 * slope * b.capacitance);
+}
+
+// A blanked phase has its drive off, so its current falls through the low
+// side's body diode at (Vout + Vd) / L
+double release_bound(const TestEnv& env, int rail, double amps, double volts) {
+    return step_bound(env, rail, amps, volts + env.h.plant.diode_drop);
+}
+
+double up_bound(const TestEnv& env, int rail, double amps, double volts) {
+    return step_bound(env, rail, amps, env.h.plant.vin - volts);
+}
+
+std::string release_bound_text(const TestEnv& env, int rail, double amps, double volts) {
+    return fmt(" (the board forces at least %.1f mV, %.1f mV through the body diodes of a blank with the"
+               " step's edge, against the %.0f mV OV window)",
+               1e3 * release_floor(env, rail, amps, volts), 1e3 * release_bound(env, rail, amps, volts),
+               1e3 * ov_window());
 }
 
 // Pin checks inside the event windows: edges judged there, and the totals
@@ -283,15 +315,20 @@ void step_test(TestEnv& env, const std::string& name, double volts) {
         env.print_figure(name, std::string(label) + " up " + step_text(up[on]));
         env.print_figure(name, std::string(label) + " down " + step_text(down[on]));
     }
-    env.print_figure(name, fmt("release_floor_mv %.1f", 1e3 * release_floor(env, rail, (hi - lo) * env.board[rail].full_load, volts)));
+    const double amps = (hi - lo) * env.board[rail].full_load;
+    const std::string bound = release_bound_text(env, rail, amps, volts);
+    env.print_figure(name, fmt("release_floor_mv %.1f release_bound_blank_mv %.1f up_bound_mv %.1f",
+                               1e3 * release_floor(env, rail, amps, volts),
+                               1e3 * release_bound(env, rail, amps, volts), 1e3 * up_bound(env, rail, amps, volts)));
     judge_event(chk, up[1], "step up");
-    judge_event(chk, down[1], "step down");
+    judge_event(chk, down[1], "step down", bound);
     chk.expect(up[1].fig.peak_deviation < up[0].fig.peak_deviation,
                fmt("step up: deviation %.2f mV with NLT against %.2f mV without", up[1].fig.peak_deviation * 1e3,
                    up[0].fig.peak_deviation * 1e3));
     chk.expect(down[1].fig.peak_deviation < down[0].fig.peak_deviation,
                fmt("step down: deviation %.2f mV with NLT against %.2f mV without",
-                   down[1].fig.peak_deviation * 1e3, down[0].fig.peak_deviation * 1e3));
+                   down[1].fig.peak_deviation * 1e3, down[0].fig.peak_deviation * 1e3) +
+                   bound);
     finish(env, name, chk, {&up[1], &down[1]});
 }
 
@@ -305,6 +342,65 @@ struct StepRegistrar {
         }
     }
 } step_registrar;
+
+// Step size that the board can take inside the protection windows. Its
+// release leaves at least L / N x dI^2 / (2 C Vout) of overshoot with the
+// low side on and no credit for the edge, and we make that half the OV
+// window, which leaves the other half for the detection threshold.
+double fitting_step(const TestEnv& env, int rail, double volts) {
+    const RailBoard& b = env.board[rail];
+    return std::sqrt(0.5 * ov_window() * 2.0 * b.capacitance * volts * b.phases / b.inductance);
+}
+
+// One fitting step up or down, with the transient response off and then
+// on. The rail must not trip, the hand-back must be bumpless, and the
+// response must cut the deviation.
+void fit_test(TestEnv& env, const std::string& name, double volts, bool release) {
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    const double full = env.board[rail].full_load;
+    const double amps = fitting_step(env, rail, volts);
+    const double lo = light_level(), hi = lo + amps / full;
+    const double from = release ? hi : lo, to = release ? lo : hi;
+    const char* direction = release ? "down" : "up";
+    Capture c[2];
+    for (int on = 0; on < 2; ++on) {
+        reset_run(env, chk);
+        chk.expect(env.start_rails(volts, from), "rails did not reach ON");
+        chk.expect(set_nlt(env, rail, on != 0) && env.commit(rail), "NLT settings not committed");
+        env.h.run(40000);
+        c[on] = capture_step(env, rail, from, to);
+        env.print_figure(name, std::string(on ? "nlt_on " : "nlt_off ") + direction + " " + step_text(c[on]));
+    }
+
+    const double bound = release ? release_bound(env, rail, amps, volts) : up_bound(env, rail, amps, volts);
+    const double window = release ? ov_window() : uv_window();
+    env.print_figure(name, fmt("step_a %.1f from_a %.1f to_a %.1f", amps, from * full, to * full) +
+                               fmt(" floor_mv %.1f bound_mv %.1f window_mv %.0f", 1e3 * release_floor(env, rail, amps, volts),
+                                   1e3 * bound, 1e3 * window));
+    const std::string limit =
+        fmt(" (least deviation the board allows %.1f mV against the %.0f mV window)", 1e3 * bound, 1e3 * window);
+    judge_event(chk, c[1], std::string("step ") + direction, limit);
+    chk.expect(c[1].fig.peak_deviation < c[0].fig.peak_deviation,
+               std::string("step ") + direction +
+                   fmt(": deviation %.2f mV with NLT against %.2f mV without", c[1].fig.peak_deviation * 1e3,
+                       c[0].fig.peak_deviation * 1e3));
+    finish(env, name, chk, {&c[1]});
+}
+
+struct FitRegistrar {
+    FitRegistrar() {
+        for (double v : {0.75, 1.0})
+            for (bool release : {true, false}) {
+                char name[64];
+                std::snprintf(name, sizeof name, "nlt_%s_fit_v%04d", release ? "release" : "stepup",
+                              static_cast<int>(std::lround(v * 1000)));
+                std::string n = name;
+                test_registry()[n] = [n, v, release](TestEnv& env) { fit_test(env, n, v, release); };
+            }
+    }
+} fit_registrar;
 
 // Gain table for fewer active phases than the rail's N. Above the output
 // filter's resonance the plant's gain grows with the phase count, so the
@@ -507,12 +603,14 @@ LVR_TEST(nlt_overlap_cap_1mhz) { overlap_cap_test(env, "nlt_overlap_cap_1mhz", L
 
 namespace {
 
-// The specification names no highest slew rate, so the slews run at the
-// reset SLEW, where the review measured the lag that looked like a load step
+// The reset SLEW is where the review measured the lag that looked like a
+// load step. The specification names no highest rate, so the largest is the
+// whole REF_SLEW field (256 DAC LSB per sample, 1.6 V/us).
 constexpr uint32_t kSlew = LVR_RST_REF_SLEW;
+constexpr uint32_t kSlewMax = LVR_REF_SLEW_STEP_MASK >> LVR_REF_SLEW_STEP_SHIFT;
 
 // Review case: commanded slews never start an event
-void slew_test(TestEnv& env, const std::string& name, double load) {
+void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew = kSlew) {
     env.h.watchdog = env.h.cycle + 4000000;
     Checker chk;
     const int rail = 0;
@@ -525,7 +623,7 @@ void slew_test(TestEnv& env, const std::string& name, double load) {
     uint32_t faults = 0;
     bool left_on = false;
     for (double v : {1.0, 0.75}) {
-        chk.expect(env.rail_write(rail, LVR_R_REF_SLEW, kSlew) &&
+        chk.expect(env.rail_write(rail, LVR_R_REF_SLEW, slew) &&
                        env.rail_write(rail, LVR_R_REF_SETPOINT, env.setpoint_code(v)) && env.commit(rail),
                    "slew not committed");
         uint32_t code = env.setpoint_code(v);
@@ -565,6 +663,8 @@ void slew_test(TestEnv& env, const std::string& name, double load) {
 
 LVR_TEST(nlt_slew_no_event_light) { slew_test(env, "nlt_slew_no_event_light", 0.03); }
 LVR_TEST(nlt_slew_no_event_heavy) { slew_test(env, "nlt_slew_no_event_heavy", 1.0); }
+LVR_TEST(nlt_slew_no_event_light_max) { slew_test(env, "nlt_slew_no_event_light_max", 0.03, kSlewMax); }
+LVR_TEST(nlt_slew_no_event_heavy_max) { slew_test(env, "nlt_slew_no_event_heavy_max", 1.0, kSlewMax); }
 
 // Review case: hand-back without a bump, load line off and on
 LVR_TEST(nlt_bumpless_load_line) {
@@ -593,7 +693,8 @@ LVR_TEST(nlt_bumpless_load_line) {
         env.print_figure(name, std::string(label) + " up " + step_text(up[ll]));
         env.print_figure(name, std::string(label) + " down " + step_text(down[ll]));
         judge_event(chk, up[ll], std::string(label) + " step up");
-        judge_event(chk, down[ll], std::string(label) + " step down");
+        judge_event(chk, down[ll], std::string(label) + " step down",
+                    release_bound_text(env, rail, (hi - lo) * env.board[rail].full_load, 0.75));
     }
     finish(env, name, chk, {&up[0], &down[0], &up[1], &down[1]});
 }
@@ -618,7 +719,7 @@ LVR_TEST(nlt_release_totals) {
     env.print_figure(name, "up " + step_text(up));
     env.print_figure(name, "down " + step_text(down));
     chk.expect(!down.blanks.empty(), "the release started no blanking");
-    judge_event(chk, down, "release");
+    judge_event(chk, down, "release", release_bound_text(env, rail, (hi - lo) * env.board[rail].full_load, 0.75));
 
     // settled: the register against the plant's mean over 20 periods
     Plant::Snapshot a = env.h.plant.snapshot();

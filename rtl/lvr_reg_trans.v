@@ -68,9 +68,9 @@ module lvr_reg_trans (
   localparam integer F_COUNT = 16;
 
   // Reset values
-  localparam [DW-1:0] CTRL_INIT = 32'h0006_4004;
-  localparam [DW-1:0] UNDER_INIT = 32'h0014_0028;
-  localparam [DW-1:0] OVER_INIT = 32'h0014_0028;
+  localparam [DW-1:0] CTRL_INIT = 32'h00FF_FF04;
+  localparam [DW-1:0] UNDER_INIT = 32'h0005_0028;
+  localparam [DW-1:0] OVER_INIT = 32'h0005_0028;
   localparam [DW-1:0] RPATH_INIT = 32'h0000_0800;
   localparam [DW-1:0] LL_INIT = 32'h0004_0000;
   localparam [DW-1:0] AUTO_INIT = 32'h0401_0010;

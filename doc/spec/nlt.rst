@@ -41,7 +41,13 @@ OSLOPE and EXIT so scaled, a sample is an
 * **overshoot** when ``e[n] <= -OMAG`` and ``e[n] - e[n-K] <= -OSLOPE``,
 
 all in exact signed arithmetic. When both hold (only possible with zero
-thresholds), the sample is an undershoot. The unit needs the samples of one
+thresholds), the sample is an undershoot.
+
+The reset thresholds are 40 codes (20 mV) of magnitude, well inside the
+50 mV window of PROT_VOUT, and 5 codes of slope over K = 2 samples
+(31 mV/us). A step of a third of full load reaches that slope on rails of
+1.5 mF to 6 mF, while 20 codes (125 mV/us) would be steeper than a full
+step can discharge them. The unit needs the samples of one
 rail at least two cycles apart, which the error ADC's 16-cycle period
 gives.
 
@@ -107,7 +113,27 @@ not aborted in cycle V and either
 The band test of an overlap has no lower edge, so an error that has gone
 past the band to the negative side ends it too, because the output is then
 above the reference and more overlap would only push it further (and the
-mirror for a blank). At a handback
+mirror for a blank).
+
+At reset the band is 255 codes and MAX_DUR is 255 samples, so an event
+hands back when the slope turns. We chose this because at the output's
+extreme the capacitor current is zero and the inductor current equals the
+new load, which is exactly the operating point the handback command is
+made for. Each sample the overlap runs past the turn adds N (Vin - Vout) /
+L x 40 ns of current above the load (18 A on a rail of 6 phases of 150 nH
+at 12 V and 0.75 V), and the output pays it back as an overshoot of about
+L dI^2 / (2 N Vout C), 3.6 mV for one sample on 1.5 mF and four times that
+for two. A narrow band instead waits until the output is back near the
+reference, when most of the step's current is already excess, and the
+output then overshoots by far more than the step's undershoot. K = 2 sees
+the turn about one sample after the extreme, half a sample later than
+K = 1, and compares samples far enough apart that a code of ripple near
+the extreme is less likely to end an event early. The longest event on a
+rail of these sizes is a release at 0.6 V (about 7.5 us, 188 samples, for
+450 A on 12 phases of 120 nH), so a MAX_DUR of 255 samples (10.2 us) only
+stops an event that never turns.
+
+At a handback
 ``nlt_fill`` is high in cycle V + 1 and ``nlt_overlap``, ``nlt_blank`` and
 ``nlt_hold`` are low from cycle V + 1, so ``nlt_hold`` is low in the cycle
 of the ``nlt_fill`` pulse.
@@ -221,15 +247,16 @@ Example
 ^^^^^^^
 
 Take rail 0 with NLT_CTRL.EN set and every other field at its reset value
-(K = 2, MAX_DUR = 64, EXIT = 6, UMAG = OMAG = 40, USLOPE = OSLOPE = 20
+(K = 2, MAX_DUR = 255, EXIT = 255, UMAG = OMAG = 40, USLOPE = OSLOPE = 5
 codes). The rail has been ON and in REG for well over 16 samples, with e = 0.
 A load step then gives samples of 10, 30 and 50 codes. The sample of 50
-codes is an undershoot, because 50 >= 40 and 50 - 10 >= 20, so
+codes is an undershoot, because 50 >= 40 and 50 - 10 >= 5, so
 ``nlt_overlap``, ``nlt_hold``, ``nlt_fast_add`` and ``nlt_event`` are high in
-the next cycle. The following samples are 70, 40, 10 and 5 codes. At 5
-codes the error is inside the band and below the value two samples before
-(40), so the next cycle has ``nlt_fill`` high and ``nlt_overlap`` and
+the next cycle. The following samples are 70, 76, 74 and 68 codes. At 74
+the error is still above the value two samples before (70), but 68 is below
+76, so the sample of 68 hands back one sample after the output's lowest
+point and the next cycle has ``nlt_fill`` high and ``nlt_overlap`` and
 ``nlt_hold`` low. The quiet count is now 15 - 2 = 13. If the output then
 overshoots with samples of -50, -60, -70 and -80 codes, the first three
-bring Q to 16, and -80 is an overshoot (-80 - (-60) = -20 <= -20), which
+bring Q to 16, and -80 is an overshoot (-80 - (-60) = -20 <= -5), which
 starts a blank four samples after the handback.

@@ -220,14 +220,14 @@ release until software turns them on.
 =======  ============  ====  ==========  =======================================
 offset   name          type  reset       fields
 =======  ============  ====  ==========  =======================================
-0x00     NLT_CTRL      SH    0x64004     [0] EN; [3:1] K, slope distance in
+0x00     NLT_CTRL      SH    0xFFFF04    [0] EN; [3:1] K, slope distance in
                                          samples; [15:8] MAX_DUR, longest event
                                          in samples; [23:16] EXIT, exit band in
                                          ADC codes
-0x04     NLT_UNDER     SH    0x140028    [8:0] MAG, undershoot threshold in ADC
+0x04     NLT_UNDER     SH    0x50028     [8:0] MAG, undershoot threshold in ADC
                                          codes (40 is 20 mV); [24:16] SLOPE,
                                          threshold of e[n] - e[n-K], ADC codes
-0x08     NLT_OVER      SH    0x140028    as NLT_UNDER, for overshoot
+0x08     NLT_OVER      SH    0x50028     as NLT_UNDER, for overshoot
 0x0C     NLT_RPATH     SH    0x800       [15:0] path resistance for the
                                          hand-back command, 2^-16 x 15.625 mOhm
                                          (0x800 is 0.488 mOhm)

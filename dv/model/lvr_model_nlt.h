@@ -40,9 +40,9 @@ enum NltState { NLT_NONE = 0, NLT_OVERLAP = 1, NLT_BLANK = 2 };
 
 struct NltConfig {
   bool en = false;
-  uint32_t k = 2, max_dur = 0x40, exit = 6;
-  uint32_t umag = 0x28, uslope = 0x14;
-  uint32_t omag = 0x28, oslope = 0x14;
+  uint32_t k = 2, max_dur = 0xFF, exit = 0xFF;
+  uint32_t umag = 0x28, uslope = 0x05;
+  uint32_t omag = 0x28, oslope = 0x05;
   uint32_t rpath = 0x800;
 };
 

@@ -1169,9 +1169,9 @@ struct TransReg {
 
 // The rail transient block as the register specification gives it
 const TransReg kTransRegs[] = {
-    {"NLT_CTRL", kNltCtrl, 0x00064004u, 0x00FFFF0Fu},
-    {"NLT_UNDER", kNltUnder, 0x00140028u, 0x01FF01FFu},
-    {"NLT_OVER", kNltOver, 0x00140028u, 0x01FF01FFu},
+    {"NLT_CTRL", kNltCtrl, 0x00FFFF04u, 0x00FFFF0Fu},
+    {"NLT_UNDER", kNltUnder, 0x00050028u, 0x01FF01FFu},
+    {"NLT_OVER", kNltOver, 0x00050028u, 0x01FF01FFu},
     {"NLT_RPATH", kNltRpath, 0x00000800u, 0x0000FFFFu},
     {"LL_CTRL", kLlCtrl, 0x00040000u, 0x000FFFFFu},
     {"PHM_AUTO", kPhmAuto, 0x04010010u, 0xFFF1F1F1u},

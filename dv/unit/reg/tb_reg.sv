@@ -26,9 +26,9 @@ module tb_reg;
 
   localparam int NUM_TRANS = 8;
   localparam logic [31:0] TRANS_RESET[NUM_TRANS] = '{
-      32'h0006_4004,
-      32'h0014_0028,
-      32'h0014_0028,
+      32'h00FF_FF04,
+      32'h0005_0028,
+      32'h0005_0028,
       32'h0000_0800,
       32'h0004_0000,
       32'h0401_0010,

@@ -636,11 +636,10 @@ when the second is at most the first plus 1 mV, the criterion of the
 architecture. The light and heavy loads are 25% and 100% on large rail 0
 (150 and 600 A) and 10% and 100% on the small rail (15 and 150 A).
 NLT_RPATH is the plant's path, the switch and DCR of every mapped phase in
-parallel (454 on large rail 0, 1049 on the small rail). The slope
-thresholds of NLT_UNDER and NLT_OVER are 5 codes, because the reset 20
-codes over two samples (125 mV/us) is steeper than either board's output
-can fall: a full step discharges large rail 0's 6 mF at 75 mV/us and the
-small rail's 1.5 mF at 90 mV/us. Every other field keeps its reset value.
+parallel (454 on large rail 0, 1049 on the small rail). Every other
+field keeps its reset value, so the slope thresholds are 5 codes over two
+samples (31 mV/us), which a step of a third of either rail's full load
+reaches.
 
 =============================  ================================================
 test                           checks

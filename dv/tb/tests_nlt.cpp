@@ -59,22 +59,12 @@ uint32_t path_resistance(const TestEnv& env, int rail) {
 
 double oc_limit_amps() { return LVR_FIELD_GET(LVR_RST_PROT_OC, LVR_PROT_OC_LIMIT) * kCurrentLsb; }
 
-// Slope threshold for these boards, in ADC codes over K samples. The reset
-// value of 20 codes (10 mV in two samples, 125 mV/us) is steeper than the
-// output ever falls here: a full step of large rail 0 discharges its 6 mF
-// at 75 mV/us at most, and the small rail's 1.5 mF at 90 mV/us. 5 codes
-// (31 mV/us) is met by a step of a third of either rail's full load.
-constexpr uint32_t kSlope = 5;
-
-// NLT_CTRL at its reset value with EN set or cleared, NLT_RPATH for the
-// plant and the slope threshold of the board
+// NLT_CTRL at its reset value with EN set or cleared, and NLT_RPATH for the
+// plant. The reset slope thresholds of 5 codes over K samples (31 mV/us)
+// are met by a step of a third of either rail's full load.
 bool set_nlt(TestEnv& env, int rail, bool on) {
     uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_EN_MASK) | (on ? LVR_NLT_CTRL_EN_MASK : 0u);
-    uint32_t under = (LVR_RST_NLT_UNDER & ~LVR_NLT_UNDER_SLOPE_MASK) | LVR_FIELD_SET(LVR_NLT_UNDER_SLOPE, kSlope);
-    uint32_t over = (LVR_RST_NLT_OVER & ~LVR_NLT_OVER_SLOPE_MASK) | LVR_FIELD_SET(LVR_NLT_OVER_SLOPE, kSlope);
     bool ok = trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
-    ok &= trans_write(env, rail, LVR_T_NLT_UNDER, under);
-    ok &= trans_write(env, rail, LVR_T_NLT_OVER, over);
     ok &= trans_write(env, rail, LVR_T_NLT_RPATH, path_resistance(env, rail));
     return ok;
 }

@@ -30,7 +30,11 @@ module lvr_nlt #(
     reg_cfg_prot,
     reg_phase_map,
     reg_ph_ind,
-    isn_phase_i,
+    isn_valid,
+    isn_phase,
+    isn_retire,
+    isn_mid,
+    isn_ton,
     isn_total,
     ff_vin,
     ff_vin_valid,
@@ -103,7 +107,11 @@ module lvr_nlt #(
   input wire [R*LVR_CPROT_W-1:0] reg_cfg_prot;
   input wire [N-1:0] reg_phase_map;
   input wire [N*LVR_IND_W-1:0] reg_ph_ind;
-  input wire [N*LVR_I_W-1:0] isn_phase_i;
+  input wire isn_valid;
+  input wire [LVR_PH_CH_W-1:0] isn_phase;
+  input wire isn_retire;
+  input wire [LVR_I_W-1:0] isn_mid;
+  input wire [LVR_TON_W-1:0] isn_ton;
   input wire [R*LVR_ITOT_W-1:0] isn_total;
   input wire [R*LVR_VIN_W-1:0] ff_vin;
   input wire [R-1:0] ff_vin_valid;
@@ -381,7 +389,11 @@ module lvr_nlt #(
       .reg_cfg_prot (reg_cfg_prot),
       .reg_phase_map(reg_phase_map),
       .reg_ph_ind   (reg_ph_ind),
-      .isn_phase_i  (isn_phase_i),
+      .isn_valid    (isn_valid),
+      .isn_phase    (isn_phase),
+      .isn_retire   (isn_retire),
+      .isn_mid      (isn_mid),
+      .isn_ton      (isn_ton),
       .ff_vin       (ff_vin),
       .nlt_cap      (nlt_cap)
   );

@@ -1,7 +1,9 @@
 `default_nettype none
 
-// Overlap on-time cap of every phase, t = (I_lim - i) * L * 200 / (20 Vin -
-// Vref) in guard units. One pipeline visits the phases in turn, a phase per
+// Overlap on-time cap of every phase: the time its current needs to climb
+// from the end of its last sampled pulse to the overcurrent limit, that is
+// (I_lim - i) * L * 200 / (20 Vin - Vref) less the part of the sampled pulse
+// after its strobe. One pipeline visits the phases in turn, a phase per
 // cycle. We divide through the feed-forward reciprocal unit: the voltage is
 // normalized to a 12-bit mantissa rounded up and the product and reciprocal
 // are truncated, so every step rounds the cap down and it never exceeds the
@@ -16,7 +18,11 @@ module lvr_nlt_cap #(
     reg_cfg_prot,
     reg_phase_map,
     reg_ph_ind,
-    isn_phase_i,
+    isn_valid,
+    isn_phase,
+    isn_retire,
+    isn_mid,
+    isn_ton,
     ff_vin,
     nlt_cap
 );
@@ -58,6 +64,8 @@ module lvr_nlt_cap #(
   localparam integer PROD_W = NMAN_W + RMAN_W;
   localparam integer SH_W = 6;
   localparam integer RECIP_DELAY = 6;
+  localparam integer TAIL_W = LVR_CAP_W;
+  localparam integer ON_W = LVR_TON_W - 4;
 
   // 2^30 / m with m in [2048, 4095] is at most 2^19, so R[19:2] keeps 18
   // bits and the bits above 19 are zero
@@ -74,7 +82,11 @@ module lvr_nlt_cap #(
   input wire [R*LVR_CPROT_W-1:0] reg_cfg_prot;
   input wire [N-1:0] reg_phase_map;
   input wire [N*LVR_IND_W-1:0] reg_ph_ind;
-  input wire [N*LVR_I_W-1:0] isn_phase_i;
+  input wire isn_valid;
+  input wire [LVR_PH_CH_W-1:0] isn_phase;
+  input wire isn_retire;
+  input wire [LVR_I_W-1:0] isn_mid;
+  input wire [LVR_TON_W-1:0] isn_ton;
   input wire [R*LVR_VIN_W-1:0] ff_vin;
   output reg [N*LVR_CAP_W-1:0] nlt_cap;
 
@@ -96,6 +108,34 @@ module lvr_nlt_cap #(
       for (b = 0; b < NUM_W; b = b + 1) if (value[b]) lead_n = b[NUM_LZ_W-1:0];
     end
   endfunction
+
+  // Time from the strobe cycle to the fall of the sampled pulse
+  wire [ON_W-1:0] nlt_on = isn_ton[LVR_TON_W-1:4];
+  wire [ON_W:0] nlt_on_mid = {1'b0, nlt_on} + 17'd32;
+  wire [ON_W:0] nlt_on_lead = {1'b0, nlt_on_mid[ON_W:6], 5'd0};
+  wire [ON_W:0] nlt_after = {1'b0, nlt_on} - nlt_on_lead;
+  wire unused_ton = ^{isn_ton[3:0], nlt_on_mid[5:0], nlt_after[ON_W]};
+
+  // Last sample of every phase; a retirement clears it
+  reg [N*LVR_I_W-1:0] nlt_mid_q;
+  reg [N*TAIL_W-1:0] nlt_tail_q;
+
+  genvar p;
+  generate
+    for (p = 0; p < N; p = p + 1) begin : g_sample
+      localparam [LVR_PH_CH_W-1:0] PHASE_CH = p;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nlt_mid_q[p*LVR_I_W+:LVR_I_W] <= {LVR_I_W{1'b0}};
+          nlt_tail_q[p*TAIL_W+:TAIL_W]  <= {TAIL_W{1'b0}};
+        end else if (isn_valid && (isn_phase == PHASE_CH)) begin
+          nlt_mid_q[p*LVR_I_W+:LVR_I_W] <= isn_retire ? {LVR_I_W{1'b0}} : isn_mid;
+          nlt_tail_q[p*TAIL_W+:TAIL_W]  <= isn_retire ? {TAIL_W{1'b0}} : nlt_after[TAIL_W-1:0];
+        end
+      end
+    end
+  endgenerate
 
   // Phase pointer
   reg [PTR_W-1:0] nlt_ptr_q;
@@ -128,22 +168,25 @@ module lvr_nlt_cap #(
   reg [LVR_OC_LIM_W-1:0] nlt_lim_s1;
   reg [LVR_VIN_W-1:0] nlt_vin_s1;
   reg [LVR_DAC_W-1:0] nlt_dac_s1;
+  reg [TAIL_W-1:0] nlt_tail_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nlt_ptr_s1 <= {PTR_W{1'b0}};
-      nlt_i_s1   <= {LVR_I_W{1'b0}};
+      nlt_i_s1 <= {LVR_I_W{1'b0}};
       nlt_ind_s1 <= {LVR_IND_W{1'b0}};
       nlt_lim_s1 <= {LVR_OC_LIM_W{1'b0}};
       nlt_vin_s1 <= {LVR_VIN_W{1'b0}};
       nlt_dac_s1 <= {LVR_DAC_W{1'b0}};
+      nlt_tail_s1 <= {TAIL_W{1'b0}};
     end else begin
       nlt_ptr_s1 <= nlt_ptr_q;
-      nlt_i_s1   <= isn_phase_i[nlt_ptr_q*LVR_I_W+:LVR_I_W];
+      nlt_i_s1 <= nlt_mid_q[nlt_ptr_q*LVR_I_W+:LVR_I_W];
       nlt_ind_s1 <= reg_ph_ind[nlt_ptr_q*LVR_IND_W+:LVR_IND_W];
       nlt_lim_s1 <= nlt_lim_s0;
       nlt_vin_s1 <= ff_vin[nlt_rail_s0*LVR_VIN_W+:LVR_VIN_W];
       nlt_dac_s1 <= ref_dac[nlt_rail_s0*LVR_DAC_W+:LVR_DAC_W];
+      nlt_tail_s1 <= nlt_tail_q[nlt_ptr_q*TAIL_W+:TAIL_W];
     end
   end
 
@@ -165,6 +208,7 @@ module lvr_nlt_cap #(
   );
 
   reg [PTR_W-1:0] nlt_ptr_s2;
+  reg [TAIL_W-1:0] nlt_tail_s2;
   reg [DI_W-1:0] nlt_di_s2;
   reg nlt_full_s2;
   reg [L200_W-1:0] nlt_l200_s2;
@@ -174,6 +218,7 @@ module lvr_nlt_cap #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nlt_ptr_s2   <= {PTR_W{1'b0}};
+      nlt_tail_s2  <= {TAIL_W{1'b0}};
       nlt_di_s2    <= {DI_W{1'b0}};
       nlt_full_s2  <= 1'b0;
       nlt_l200_s2  <= {L200_W{1'b0}};
@@ -181,6 +226,7 @@ module lvr_nlt_cap #(
       nlt_v_s2     <= {V_W{1'b0}};
     end else begin
       nlt_ptr_s2   <= nlt_ptr_s1;
+      nlt_tail_s2  <= nlt_tail_s1;
       nlt_di_s2    <= nlt_diff_s1[DI_W-1:0];
       nlt_full_s2  <= nlt_full_s1;
       nlt_l200_s2  <= nlt_l200_s1;
@@ -193,6 +239,7 @@ module lvr_nlt_cap #(
   wire nlt_open_s2 = nlt_lzero_s2 || nlt_v_s2[V_W-1] || (nlt_v_s2 == {V_W{1'b0}});
 
   reg [PTR_W-1:0] nlt_ptr_s3;
+  reg [TAIL_W-1:0] nlt_tail_s3;
   reg [PP_W-1:0] nlt_pp_lo_s3;
   reg [PP_W-1:0] nlt_pp_hi_s3;
   reg nlt_full_s3;
@@ -203,6 +250,7 @@ module lvr_nlt_cap #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nlt_ptr_s3   <= {PTR_W{1'b0}};
+      nlt_tail_s3  <= {TAIL_W{1'b0}};
       nlt_pp_lo_s3 <= {PP_W{1'b0}};
       nlt_pp_hi_s3 <= {PP_W{1'b0}};
       nlt_full_s3  <= 1'b0;
@@ -211,6 +259,7 @@ module lvr_nlt_cap #(
       nlt_vlead_s3 <= {EXP_W{1'b0}};
     end else begin
       nlt_ptr_s3   <= nlt_ptr_s2;
+      nlt_tail_s3  <= nlt_tail_s2;
       nlt_pp_lo_s3 <= nlt_di_s2 * nlt_l200_s2[SPLIT-1:0];
       nlt_pp_hi_s3 <= nlt_di_s2 * nlt_l200_s2[L200_W-1:SPLIT];
       nlt_full_s3  <= nlt_full_s2;
@@ -235,6 +284,7 @@ module lvr_nlt_cap #(
   wire [EXP_W-1:0] nlt_vexp_s3 = nlt_vbig_s3 ? nlt_vdown_s3 : (~nlt_vup_s3 + 1'b1);
 
   reg [PTR_W-1:0] nlt_ptr_s4;
+  reg [TAIL_W-1:0] nlt_tail_s4;
   reg [NUM_W-1:0] nlt_num_s4;
   reg nlt_full_s4;
   reg nlt_open_s4;
@@ -245,6 +295,7 @@ module lvr_nlt_cap #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nlt_ptr_s4    <= {PTR_W{1'b0}};
+      nlt_tail_s4 <= {TAIL_W{1'b0}};
       nlt_num_s4    <= {NUM_W{1'b0}};
       nlt_full_s4   <= 1'b0;
       nlt_open_s4   <= 1'b0;
@@ -253,6 +304,7 @@ module lvr_nlt_cap #(
       nlt_vexp_s4   <= {EXP_W{1'b0}};
     end else begin
       nlt_ptr_s4    <= nlt_ptr_s3;
+      nlt_tail_s4 <= nlt_tail_s3;
       nlt_num_s4    <= nlt_num_s3;
       nlt_full_s4   <= nlt_full_s3;
       nlt_open_s4   <= nlt_open_s3;
@@ -267,6 +319,7 @@ module lvr_nlt_cap #(
   wire nlt_wrap_s4 = (nlt_mant_up_s4 == MANT_WRAP);
 
   reg [PTR_W-1:0] nlt_ptr_s5;
+  reg [TAIL_W-1:0] nlt_tail_s5;
   reg [NUM_W-1:0] nlt_num_s5;
   reg [NUM_LZ_W-1:0] nlt_nlead_s5;
   reg nlt_full_s5;
@@ -277,6 +330,7 @@ module lvr_nlt_cap #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nlt_ptr_s5   <= {PTR_W{1'b0}};
+      nlt_tail_s5  <= {TAIL_W{1'b0}};
       nlt_num_s5   <= {NUM_W{1'b0}};
       nlt_nlead_s5 <= {NUM_LZ_W{1'b0}};
       nlt_full_s5  <= 1'b0;
@@ -285,6 +339,7 @@ module lvr_nlt_cap #(
       nlt_vexp_s5  <= {EXP_W{1'b0}};
     end else begin
       nlt_ptr_s5   <= nlt_ptr_s4;
+      nlt_tail_s5  <= nlt_tail_s4;
       nlt_num_s5   <= nlt_num_s4;
       nlt_nlead_s5 <= lead_n(nlt_num_s4);
       nlt_full_s5  <= nlt_full_s4;
@@ -319,6 +374,7 @@ module lvr_nlt_cap #(
   wire unused_nexcess_s5 = nlt_nexcess_s5[NUM_LZ_W-1];
 
   reg [PTR_W-1:0] nlt_ptr_s6;
+  reg [TAIL_W-1:0] nlt_tail_s6;
   reg [NMAN_W-1:0] nlt_nman_s6;
   reg [NSH_W-1:0] nlt_nsh_s6;
   reg nlt_full_s6;
@@ -328,6 +384,7 @@ module lvr_nlt_cap #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nlt_ptr_s6  <= {PTR_W{1'b0}};
+      nlt_tail_s6 <= {TAIL_W{1'b0}};
       nlt_nman_s6 <= {NMAN_W{1'b0}};
       nlt_nsh_s6  <= {NSH_W{1'b0}};
       nlt_full_s6 <= 1'b0;
@@ -335,6 +392,7 @@ module lvr_nlt_cap #(
       nlt_vexp_s6 <= {EXP_W{1'b0}};
     end else begin
       nlt_ptr_s6  <= nlt_ptr_s5;
+      nlt_tail_s6 <= nlt_tail_s5;
       nlt_nman_s6 <= nlt_nman_s5[NMAN_W-1:0];
       nlt_nsh_s6  <= nlt_nsh_s5;
       nlt_full_s6 <= nlt_full_s5;
@@ -347,11 +405,13 @@ module lvr_nlt_cap #(
   wire [SH_W-1:0] nlt_sh_s6 = SH_BASE + nlt_vexp_s6 - {{(SH_W - NSH_W) {1'b0}}, nlt_nsh_s6};
 
   // Wait for the reciprocal
-  localparam integer WAIT_W = PTR_W + NMAN_W + SH_W + 2;
+  localparam integer WAIT_W = PTR_W + TAIL_W + NMAN_W + SH_W + 2;
   localparam integer WAIT_DEPTH = RECIP_DELAY - 1;
 
   reg [WAIT_W*WAIT_DEPTH-1:0] nlt_wait_q;
-  wire [WAIT_W-1:0] nlt_wait_in = {nlt_ptr_s6, nlt_nman_s6, nlt_sh_s6, nlt_full_s6, nlt_open_s6};
+  wire [WAIT_W-1:0] nlt_wait_in = {
+    nlt_ptr_s6, nlt_tail_s6, nlt_nman_s6, nlt_sh_s6, nlt_full_s6, nlt_open_s6
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) nlt_wait_q <= {(WAIT_W * WAIT_DEPTH) {1'b0}};
@@ -360,6 +420,7 @@ module lvr_nlt_cap #(
 
   wire [WAIT_W-1:0] nlt_wait_s11 = nlt_wait_q[WAIT_W*(WAIT_DEPTH-1)+:WAIT_W];
   wire [PTR_W-1:0] nlt_ptr_s11 = nlt_wait_s11[WAIT_W-1-:PTR_W];
+  wire [TAIL_W-1:0] nlt_tail_s11 = nlt_wait_s11[NMAN_W+SH_W+2+:TAIL_W];
   wire [NMAN_W-1:0] nlt_nman_s11 = nlt_wait_s11[SH_W+2+:NMAN_W];
   wire [SH_W-1:0] nlt_sh_s11 = nlt_wait_s11[2+:SH_W];
   wire nlt_full_s11 = nlt_wait_s11[1];
@@ -371,6 +432,7 @@ module lvr_nlt_cap #(
 
   // Product partial products
   reg [PTR_W-1:0] nlt_ptr_s12;
+  reg [TAIL_W-1:0] nlt_tail_s12;
   reg [PP2_W-1:0] nlt_pp2_lo_s12;
   reg [PP2_W-1:0] nlt_pp2_hi_s12;
   reg [SH_W-1:0] nlt_sh_s12;
@@ -380,6 +442,7 @@ module lvr_nlt_cap #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nlt_ptr_s12    <= {PTR_W{1'b0}};
+      nlt_tail_s12   <= {TAIL_W{1'b0}};
       nlt_pp2_lo_s12 <= {PP2_W{1'b0}};
       nlt_pp2_hi_s12 <= {PP2_W{1'b0}};
       nlt_sh_s12     <= {SH_W{1'b0}};
@@ -387,6 +450,7 @@ module lvr_nlt_cap #(
       nlt_open_s12   <= 1'b0;
     end else begin
       nlt_ptr_s12    <= nlt_ptr_s11;
+      nlt_tail_s12   <= nlt_tail_s11;
       nlt_pp2_lo_s12 <= nlt_nman_s11 * nlt_rman_s11[SPLIT-1:0];
       nlt_pp2_hi_s12 <= nlt_nman_s11 * nlt_rman_s11[RMAN_W-1:SPLIT];
       nlt_sh_s12     <= nlt_sh_s11;
@@ -399,6 +463,7 @@ module lvr_nlt_cap #(
       {{(PROD_W - PP2_W) {1'b0}}, nlt_pp2_lo_s12};
 
   reg [PTR_W-1:0] nlt_ptr_s13;
+  reg [TAIL_W-1:0] nlt_tail_s13;
   reg [PROD_W-1:0] nlt_prod_s13;
   reg [SH_W-1:0] nlt_sh_s13;
   reg nlt_full_s13;
@@ -407,12 +472,14 @@ module lvr_nlt_cap #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nlt_ptr_s13  <= {PTR_W{1'b0}};
+      nlt_tail_s13 <= {TAIL_W{1'b0}};
       nlt_prod_s13 <= {PROD_W{1'b0}};
       nlt_sh_s13   <= {SH_W{1'b0}};
       nlt_full_s13 <= 1'b0;
       nlt_open_s13 <= 1'b0;
     end else begin
       nlt_ptr_s13  <= nlt_ptr_s12;
+      nlt_tail_s13 <= nlt_tail_s12;
       nlt_prod_s13 <= nlt_prod_s12;
       nlt_sh_s13   <= nlt_sh_s12;
       nlt_full_s13 <= nlt_full_s12;
@@ -424,6 +491,7 @@ module lvr_nlt_cap #(
   wire nlt_sat_s13 = (nlt_time_s13[PROD_W-1:LVR_CAP_W] != {(PROD_W - LVR_CAP_W) {1'b0}});
 
   reg [PTR_W-1:0] nlt_ptr_s14;
+  reg [TAIL_W-1:0] nlt_tail_s14;
   reg [LVR_CAP_W-1:0] nlt_time_s14;
   reg nlt_full_s14;
   reg nlt_open_s14;
@@ -431,11 +499,13 @@ module lvr_nlt_cap #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nlt_ptr_s14  <= {PTR_W{1'b0}};
+      nlt_tail_s14 <= {TAIL_W{1'b0}};
       nlt_time_s14 <= {LVR_CAP_W{1'b0}};
       nlt_full_s14 <= 1'b0;
       nlt_open_s14 <= 1'b0;
     end else begin
       nlt_ptr_s14  <= nlt_ptr_s13;
+      nlt_tail_s14 <= nlt_tail_s13;
       nlt_time_s14 <= nlt_sat_s13 ? CAP_OPEN : nlt_time_s13[LVR_CAP_W-1:0];
       nlt_full_s14 <= nlt_full_s13;
       nlt_open_s14 <= nlt_open_s13;
@@ -443,10 +513,12 @@ module lvr_nlt_cap #(
   end
 
   // Write back; a phase at its limit gets no overlap time at all
+  wire [LVR_CAP_W:0] nlt_left_s14 = {1'b0, nlt_time_s14} - {1'b0, nlt_tail_s14};
+  wire [LVR_CAP_W-1:0] nlt_rest_s14 = nlt_left_s14[LVR_CAP_W] ? {LVR_CAP_W{1'b0}} :
+      nlt_left_s14[LVR_CAP_W-1:0];
   wire [LVR_CAP_W-1:0] nlt_cap_s14 = nlt_full_s14 ? {LVR_CAP_W{1'b0}} :
-      (nlt_open_s14 ? CAP_OPEN : nlt_time_s14);
+      (nlt_open_s14 ? CAP_OPEN : nlt_rest_s14);
 
-  genvar p;
   generate
     for (p = 0; p < N; p = p + 1) begin : g_cap
       localparam [PTR_W-1:0] PHASE = p;

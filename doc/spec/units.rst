@@ -167,8 +167,9 @@ lvr_phm    reg_phase_map, reg_phase_en, reg_cfg_phm, pwm_period,
 lvr_nlt    efe_valid, efe_rail, efe_err, efe_sat, ref_dac, ref_state,
            ref_slew, ref_down, ref_prebias, prot_state, prot_run,
            prot_shutdown, prot_hold_low, reg_cfg_nlt, reg_cfg_prot (for the
-           phase overcurrent limit), reg_phase_map, reg_ph_ind, isn_phase_i,
-           isn_total, ff_vin, ff_vin_valid
+           phase overcurrent limit), reg_phase_map, reg_ph_ind, isn_valid,
+           isn_phase, isn_retire, isn_mid, isn_ton, isn_total, ff_vin,
+           ff_vin_valid
 lvr_prot   efe_valid, efe_rail, efe_err, efe_sat, ref_dac, ref_prebias,
            ref_abs_check, ref_ss_done, ref_stop_done, ff_vin, ff_vin_valid,
            tadc_ok, tadc_data, tadc_chan, reg_phase_map, reg_cfg_prot,

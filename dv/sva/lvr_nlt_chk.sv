@@ -20,7 +20,11 @@ module lvr_nlt_chk #(
     input logic [NUM_RAILS*190-1:0] reg_cfg_prot,
     input logic [   NUM_PHASES-1:0] reg_phase_map,
     input logic [NUM_PHASES*10-1:0] reg_ph_ind,
-    input logic [NUM_PHASES*16-1:0] isn_phase_i,
+    input logic                     isn_valid,
+    input logic [              4:0] isn_phase,
+    input logic                     isn_retire,
+    input logic [             15:0] isn_mid,
+    input logic [             19:0] isn_ton,
     input logic [ NUM_RAILS*12-1:0] ff_vin,
     input logic [    NUM_RAILS-1:0] nlt_overlap,
     input logic [    NUM_RAILS-1:0] nlt_blank,
@@ -143,6 +147,24 @@ module lvr_nlt_chk #(
     else $error("rail %0d: event state changed between samples", r);
   end
 
+  // Last sample of each phase and the part of its pulse after the strobe
+  longint sample_mid[NUM_PHASES];
+  longint sample_tail[NUM_PHASES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        sample_mid[p]  <= 0;
+        sample_tail[p] <= 0;
+      end
+    end else if (isn_valid && int'(isn_phase) < NUM_PHASES) begin
+      longint on;
+      on = longint'(isn_ton) / 16;
+      sample_mid[isn_phase]  <= isn_retire ? 0 : longint'($signed(isn_mid));
+      sample_tail[isn_phase] <= isn_retire ? 0 : on - 32 * ((on + 32) / 64);
+    end
+  end
+
   // Cap of each phase against its exact value, from the inputs of the cycle
   // the pointer named the phase 15 cycles earlier
   typedef struct packed {
@@ -151,6 +173,7 @@ module lvr_nlt_chk #(
     logic [1:0]  kind;
     logic [33:0] num;
     logic [17:0] volt;
+    logic [16:0] tail;
   } cap_case_t;
 
   localparam logic [1:0] CASE_FULL = 2'd0;
@@ -166,7 +189,7 @@ module lvr_nlt_chk #(
     longint lim, cur, ind, volt;
     rail = (NUM_RAILS > 1) ? int'(reg_phase_map[pointer]) : 0;
     lim = longint'(reg_cfg_prot[rail*PROT_W+OC_LSB+:OC_W]);
-    cur = longint'($signed(isn_phase_i[pointer*16+:16]));
+    cur = sample_mid[pointer];
     ind = longint'(reg_ph_ind[pointer*10+:10]);
     volt = 20 * longint'(ff_vin[rail*12+:12]) - longint'(ref_dac[rail*13+:13]);
     cap_now = '0;
@@ -178,6 +201,7 @@ module lvr_nlt_chk #(
       cap_now.kind = CASE_CAP;
       cap_now.num  = 34'((lim - cur) * ind * 200);
       cap_now.volt = 18'(volt);
+      cap_now.tail = 17'(sample_tail[pointer]);
     end
   end
 
@@ -195,13 +219,15 @@ module lvr_nlt_chk #(
   // The pipe's last entry is the case whose cap shows in this cycle
   cap_case_t cap_due;
   logic [15:0] cap_seen;
-  longint cap_value, cap_num, cap_volt;
+  longint cap_value, cap_num, cap_volt, cap_tail, cap_top;
 
   assign cap_due   = cap_pipe[CAP_DELAY-1];
   assign cap_seen  = nlt_cap[cap_due.phase*16+:16];
   assign cap_value = longint'(cap_seen);
   assign cap_num   = longint'(cap_due.num);
   assign cap_volt  = longint'(cap_due.volt);
+  assign cap_tail  = longint'(cap_due.tail);
+  assign cap_top   = (cap_num < CAP_OPEN * cap_volt) ? cap_num : CAP_OPEN * cap_volt;
 
   assert property (@(posedge clk) disable iff (!rst_n)
       cap_due.valid && cap_due.kind == CASE_FULL |-> cap_seen == '0)
@@ -212,14 +238,16 @@ module lvr_nlt_chk #(
   else
     $error("phase %0d: cap %0d not open without a voltage or inductance", cap_due.phase, cap_seen);
 
-  // Never above the exact value; below it by at most 0.06 % and one unit
+  // Never above the exact value less the tail; the time part below it by at
+  // most 0.06 % and one unit
   assert property (@(posedge clk) disable iff (!rst_n)
-      cap_due.valid && cap_due.kind == CASE_CAP |-> cap_value * cap_volt <= cap_num)
+      cap_due.valid && cap_due.kind == CASE_CAP |->
+      cap_value == 0 || (cap_value + cap_tail) * cap_volt <= cap_num)
   else $error("phase %0d: cap %0d above the exact value", cap_due.phase, cap_seen);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       cap_due.valid && cap_due.kind == CASE_CAP |->
-      cap_value == CAP_OPEN || (cap_value + 1) * cap_volt * 10000 > cap_num * 9994)
+      (cap_value + cap_tail + 1) * cap_volt * 10000 > cap_top * 9994)
   else $error("phase %0d: cap %0d below the bound", cap_due.phase, cap_seen);
 
 endmodule
@@ -245,7 +273,11 @@ bind lvr_nlt lvr_nlt_chk #(
     .reg_cfg_prot (reg_cfg_prot),
     .reg_phase_map(reg_phase_map),
     .reg_ph_ind   (reg_ph_ind),
-    .isn_phase_i  (isn_phase_i),
+    .isn_valid    (isn_valid),
+    .isn_phase    (isn_phase),
+    .isn_retire   (isn_retire),
+    .isn_mid      (isn_mid),
+    .isn_ton      (isn_ton),
     .ff_vin       (ff_vin),
     .nlt_overlap  (nlt_overlap),
     .nlt_blank    (nlt_blank),

@@ -638,14 +638,23 @@ void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew
         env.print_figure(name, fmt("to_v %.3f slew_cycles %.0f lag_mv %.2f events %.0f", v,
                                    static_cast<double>(slew_cycles), lag * 1e3, static_cast<double>(events)) +
                                    fmt(" faults %.0f", faults));
-        chk.expect(landed, fmt("reference did not reach %.3f V", v));
+        chk.expect(landed, fmt("reference did not reach %.3f V, fault status %.0f", v, faults));
     }
+    // fastest rise the board allows: every phase at the PROT_OC limit
+    // less the load, into C. SLEW is 1/256 DAC LSB per 40 ns sample.
+    const RailBoard& b = env.board[rail];
+    const double rise_limit = (b.phases * oc_limit_amps() - load * b.full_load) / b.capacitance;
+    const double rate = slew / 256.0 * 0.25e-3 / 40e-9;
+    const std::string physics = fmt(" (slew %.3f V/us, the board's output rises at most %.3f V/us)", rate * 1e-6,
+                                    rise_limit * 1e-6);
+    env.print_figure(name, fmt("slew_v_per_us %.3f rise_limit_v_per_us %.3f", rate * 1e-6, rise_limit * 1e-6));
     uint32_t status = env.rail_read(rail, LVR_R_STATUS);
     uint32_t count = LVR_FIELD_GET(env.read(LVR_TRANS_REG(rail, LVR_T_NLT_STATUS)), LVR_NLT_STATUS_EVENTS);
     env.print_figure(name, fmt("status %.0f nlt_status_events %.0f", status, count));
     chk.expect(events == 0, fmt("%.0f transient events during the slews", static_cast<double>(events)));
     chk.expect(!(status & LVR_STATUS_NLT_EVENT) && count == 0, "STATUS or NLT_STATUS shows an event");
     chk.expect(faults == 0 && !left_on, fmt("fault status %.0f during the slews", faults));
+    if (!chk.reason.empty()) chk.reason += physics;
     finish(env, name, chk, {});
 }
 

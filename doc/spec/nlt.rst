@@ -217,7 +217,10 @@ cycle, so h is never shorter than the rise left after the sample. While a
 phase is off its current does not grow, because the low side or the body
 diode has the output voltage across the inductor, so the next pulse starts
 from the end of the sampled pulse or lower. A cut pulse ends before its
-planned fall, which only makes h longer than needed.
+planned fall, which only makes h longer than needed. A pulse stretched at
+the start of an overlap is the exception. It ends later than ``isn_ton``
+says, so its h is short by the stretch and the cap that follows it is too
+long by the same time.
 
 The rules, in this order, are:
 

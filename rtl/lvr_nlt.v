@@ -38,6 +38,8 @@ module lvr_nlt #(
     isn_total,
     ff_vin,
     ff_vin_valid,
+    phm_fast,
+    phm_count,
     nlt_overlap,
     nlt_blank,
     nlt_hold,
@@ -78,14 +80,21 @@ module lvr_nlt #(
   localparam integer DAC_A_W = LVR_DAC_W + 15;
   localparam integer DAC_B_W = LVR_DAC_W + 4;
   localparam integer UREF_W = DAC_A_W + 1 - LVR_ACC_FRAC;
-  localparam integer RP_SPLIT = 8;
-  localparam integer DPP_W = LVR_ITOT_W + RP_SPLIT + 1;
-  localparam integer DSUM_W = DPP_W + RP_SPLIT;
-  localparam integer DROP_SHIFT = 16;
-  localparam integer DROP_W = DSUM_W - DROP_SHIFT;
-  localparam integer FSUM_W = DROP_W + 1;
+  localparam integer RECIP_W = 17;
+  localparam integer RC_SPLIT = 9;
+  localparam integer RPP_LO_W = LVR_RPATH_W + RC_SPLIT;
+  localparam integer RPP_HI_W = LVR_RPATH_W + RECIP_W - RC_SPLIT;
+  localparam integer RR_W = 32;
+  localparam integer RR_SLICE = 8;
+  localparam integer IPP_W = LVR_ITOT_W + RR_SLICE + 1;
+  localparam integer HALF_W = LVR_ITOT_W + 2 * RR_SLICE + 2;
+  localparam integer HALF_SHIFT = 2 * RR_SLICE;
+  localparam integer LOR_W = HALF_W - HALF_SHIFT;
+  localparam integer FSUM_W = HALF_W + 1;
+  localparam integer FAST_DELAY = 6;
   localparam [DAC_B_W-1:0] ROUND_REF = 17'd2048;
-  localparam [DSUM_W-1:0] ROUND_DROP = 37'h8000;
+  localparam [HALF_W-1:0] ROUND_DROP = 38'h80000000;
+  localparam [LVR_CNT_W-1:0] CNT_ONE = 5'd1;
   localparam [LVR_U_W-1:0] U_TOP = {LVR_U_W{1'b1}};
 
   input wire clk;
@@ -115,6 +124,8 @@ module lvr_nlt #(
   input wire [R*LVR_ITOT_W-1:0] isn_total;
   input wire [R*LVR_VIN_W-1:0] ff_vin;
   input wire [R-1:0] ff_vin_valid;
+  input wire [R-1:0] phm_fast;
+  input wire [R*LVR_CNT_W-1:0] phm_count;
   output reg [R-1:0] nlt_overlap;
   output reg [R-1:0] nlt_blank;
   output reg [R-1:0] nlt_hold;
@@ -262,20 +273,34 @@ module lvr_nlt #(
         end
       end
 
-      // Handback command, computed every cycle from inputs five cycles old
+      // Handback command, computed every cycle from inputs seven cycles old.
+      // A count of 0 reads as 1 so the table never gives 0.
+      wire [LVR_CNT_W-1:0] nlt_count_in = phm_count[r*LVR_CNT_W+:LVR_CNT_W];
+      wire [LVR_CNT_W-1:0] nlt_count_eff = (nlt_count_in == {LVR_CNT_W{1'b0}}) ? CNT_ONE :
+          nlt_count_in;
+      wire [RECIP_W-1:0] nlt_recip;
+
+      lvr_recip_tab u_recip (
+          .count(nlt_count_eff),
+          .recip(nlt_recip)
+      );
+
       reg [LVR_DAC_W-1:0] nlt_dac_s1;
       reg signed [LVR_ITOT_W-1:0] nlt_total_s1;
       reg [LVR_RPATH_W-1:0] nlt_rpath_s1;
+      reg [RECIP_W-1:0] nlt_recip_s1;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           nlt_dac_s1   <= {LVR_DAC_W{1'b0}};
           nlt_total_s1 <= {LVR_ITOT_W{1'b0}};
           nlt_rpath_s1 <= {LVR_RPATH_W{1'b0}};
+          nlt_recip_s1 <= {RECIP_W{1'b0}};
         end else begin
           nlt_dac_s1   <= ref_dac[r*LVR_DAC_W+:LVR_DAC_W];
           nlt_total_s1 <= isn_total[r*LVR_ITOT_W+:LVR_ITOT_W];
           nlt_rpath_s1 <= cfg_rpath;
+          nlt_recip_s1 <= nlt_recip;
         end
       end
 
@@ -284,76 +309,155 @@ module lvr_nlt #(
           {8'd0, nlt_dac_s1, 7'd0};
       wire [DAC_B_W-1:0] nlt_ref_b_s1 = {1'b0, nlt_dac_s1, 3'd0} + {4'd0, nlt_dac_s1} + ROUND_REF;
 
-      // I x RPATH in two partial products
-      wire signed [DPP_W-1:0] nlt_dpp_lo_s1 = nlt_total_s1 * $signed(
-          {1'b0, nlt_rpath_s1[RP_SPLIT-1:0]}
-      );
-      wire signed [DPP_W-1:0] nlt_dpp_hi_s1 = nlt_total_s1 * $signed(
-          {1'b0, nlt_rpath_s1[LVR_RPATH_W-1:RP_SPLIT]}
-      );
+      // RPATH x RECIP in two partial products
+      wire [RPP_LO_W-1:0] nlt_rpp_lo_s1 = nlt_rpath_s1 * nlt_recip_s1[RC_SPLIT-1:0];
+      wire [RPP_HI_W-1:0] nlt_rpp_hi_s1 = nlt_rpath_s1 * nlt_recip_s1[RECIP_W-1:RC_SPLIT];
 
       reg [DAC_A_W-1:0] nlt_ref_a_s2;
       reg [DAC_B_W-1:0] nlt_ref_b_s2;
-      reg signed [DPP_W-1:0] nlt_dpp_lo_s2;
-      reg signed [DPP_W-1:0] nlt_dpp_hi_s2;
+      reg [RPP_LO_W-1:0] nlt_rpp_lo_s2;
+      reg [RPP_HI_W-1:0] nlt_rpp_hi_s2;
+      reg signed [LVR_ITOT_W-1:0] nlt_total_s2;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           nlt_ref_a_s2  <= {DAC_A_W{1'b0}};
           nlt_ref_b_s2  <= {DAC_B_W{1'b0}};
-          nlt_dpp_lo_s2 <= {DPP_W{1'b0}};
-          nlt_dpp_hi_s2 <= {DPP_W{1'b0}};
+          nlt_rpp_lo_s2 <= {RPP_LO_W{1'b0}};
+          nlt_rpp_hi_s2 <= {RPP_HI_W{1'b0}};
+          nlt_total_s2  <= {LVR_ITOT_W{1'b0}};
         end else begin
           nlt_ref_a_s2  <= nlt_ref_a_s1;
           nlt_ref_b_s2  <= nlt_ref_b_s1;
-          nlt_dpp_lo_s2 <= nlt_dpp_lo_s1;
-          nlt_dpp_hi_s2 <= nlt_dpp_hi_s1;
+          nlt_rpp_lo_s2 <= nlt_rpp_lo_s1;
+          nlt_rpp_hi_s2 <= nlt_rpp_hi_s1;
+          nlt_total_s2  <= nlt_total_s1;
         end
       end
 
+      // RPATH x RECIP is below 2^32 for every count
       wire [DAC_A_W:0] nlt_ref_sum_s2 = {1'b0, nlt_ref_a_s2} +
           {{(DAC_A_W + 1 - DAC_B_W) {1'b0}}, nlt_ref_b_s2};
-      wire signed [DSUM_W-1:0] nlt_dsum_s2 = $signed(
-          {nlt_dpp_hi_s2, {RP_SPLIT{1'b0}}}
-      ) + $signed(
-          {{(DSUM_W - DPP_W) {nlt_dpp_lo_s2[DPP_W-1]}}, nlt_dpp_lo_s2}
-      ) + $signed(
-          ROUND_DROP
-      );
+      wire [RR_W:0] nlt_rr_sum_s2 = {nlt_rpp_hi_s2, {RC_SPLIT{1'b0}}} +
+          {{(RR_W + 1 - RPP_LO_W) {1'b0}}, nlt_rpp_lo_s2};
 
       reg [UREF_W-1:0] nlt_uref_s3;
-      reg signed [DROP_W-1:0] nlt_drop_s3;
+      reg [RR_W-1:0] nlt_rr_s3;
+      reg signed [LVR_ITOT_W-1:0] nlt_total_s3;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          nlt_uref_s3 <= {UREF_W{1'b0}};
-          nlt_drop_s3 <= {DROP_W{1'b0}};
+          nlt_uref_s3  <= {UREF_W{1'b0}};
+          nlt_rr_s3    <= {RR_W{1'b0}};
+          nlt_total_s3 <= {LVR_ITOT_W{1'b0}};
         end else begin
-          nlt_uref_s3 <= nlt_ref_sum_s2[DAC_A_W:LVR_ACC_FRAC];
-          nlt_drop_s3 <= nlt_dsum_s2[DSUM_W-1:DROP_SHIFT];
+          nlt_uref_s3  <= nlt_ref_sum_s2[DAC_A_W:LVR_ACC_FRAC];
+          nlt_rr_s3    <= nlt_rr_sum_s2[RR_W-1:0];
+          nlt_total_s3 <= nlt_total_s2;
         end
       end
 
       wire [LVR_ACC_FRAC-1:0] unused_ref_frac = nlt_ref_sum_s2[LVR_ACC_FRAC-1:0];
-      wire [DROP_SHIFT-1:0] unused_drop_frac = nlt_dsum_s2[DROP_SHIFT-1:0];
+      wire unused_rr_top = nlt_rr_sum_s2[RR_W];
 
-      wire signed [FSUM_W-1:0] nlt_fsum_s3 = $signed(
-          {{(FSUM_W - UREF_W) {1'b0}}, nlt_uref_s3}
-      ) + $signed(
-          {nlt_drop_s3[DROP_W-1], nlt_drop_s3}
-      );
+      // I x RPATH x RECIP in four partial products
+      wire signed [IPP_W-1:0] nlt_ipp0_s3 = nlt_total_s3 * $signed({1'b0, nlt_rr_s3[7:0]});
+      wire signed [IPP_W-1:0] nlt_ipp1_s3 = nlt_total_s3 * $signed({1'b0, nlt_rr_s3[15:8]});
+      wire signed [IPP_W-1:0] nlt_ipp2_s3 = nlt_total_s3 * $signed({1'b0, nlt_rr_s3[23:16]});
+      wire signed [IPP_W-1:0] nlt_ipp3_s3 = nlt_total_s3 * $signed({1'b0, nlt_rr_s3[31:24]});
 
-      reg signed [FSUM_W-1:0] nlt_fsum_s4;
+      reg signed [IPP_W-1:0] nlt_ipp0_s4;
+      reg signed [IPP_W-1:0] nlt_ipp1_s4;
+      reg signed [IPP_W-1:0] nlt_ipp2_s4;
+      reg signed [IPP_W-1:0] nlt_ipp3_s4;
+      reg [UREF_W-1:0] nlt_uref_s4;
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) nlt_fsum_s4 <= {FSUM_W{1'b0}};
-        else nlt_fsum_s4 <= nlt_fsum_s3;
+        if (!rst_n) begin
+          nlt_ipp0_s4 <= {IPP_W{1'b0}};
+          nlt_ipp1_s4 <= {IPP_W{1'b0}};
+          nlt_ipp2_s4 <= {IPP_W{1'b0}};
+          nlt_ipp3_s4 <= {IPP_W{1'b0}};
+          nlt_uref_s4 <= {UREF_W{1'b0}};
+        end else begin
+          nlt_ipp0_s4 <= nlt_ipp0_s3;
+          nlt_ipp1_s4 <= nlt_ipp1_s3;
+          nlt_ipp2_s4 <= nlt_ipp2_s3;
+          nlt_ipp3_s4 <= nlt_ipp3_s3;
+          nlt_uref_s4 <= nlt_uref_s3;
+        end
       end
 
-      wire nlt_fneg_s4 = nlt_fsum_s4[FSUM_W-1];
-      wire nlt_fbig_s4 = (nlt_fsum_s4[FSUM_W-2:LVR_U_W] != {(FSUM_W - 1 - LVR_U_W) {1'b0}});
-      wire [LVR_U_W-1:0] nlt_fill_s4 = nlt_fneg_s4 ? {LVR_U_W{1'b0}} :
-          (nlt_fbig_s4 ? U_TOP : nlt_fsum_s4[LVR_U_W-1:0]);
+      // Low half rounded and shifted first, which leaves the final floor exact
+      wire signed [HALF_W-1:0] nlt_lo_sum_s4 = $signed(
+          {{(HALF_W - IPP_W - RR_SLICE) {nlt_ipp1_s4[IPP_W-1]}}, nlt_ipp1_s4, {RR_SLICE{1'b0}}}
+      ) + $signed(
+          {{(HALF_W - IPP_W) {nlt_ipp0_s4[IPP_W-1]}}, nlt_ipp0_s4}
+      ) + $signed(
+          ROUND_DROP
+      );
+      wire signed [HALF_W-1:0] nlt_hi_sum_s4 = $signed(
+          {{(HALF_W - IPP_W - RR_SLICE) {nlt_ipp3_s4[IPP_W-1]}}, nlt_ipp3_s4, {RR_SLICE{1'b0}}}
+      ) + $signed(
+          {{(HALF_W - IPP_W) {nlt_ipp2_s4[IPP_W-1]}}, nlt_ipp2_s4}
+      );
+
+      reg signed [LOR_W-1:0] nlt_lo_s5;
+      reg signed [HALF_W-1:0] nlt_hi_s5;
+      reg [UREF_W-1:0] nlt_uref_s5;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nlt_lo_s5   <= {LOR_W{1'b0}};
+          nlt_hi_s5   <= {HALF_W{1'b0}};
+          nlt_uref_s5 <= {UREF_W{1'b0}};
+        end else begin
+          nlt_lo_s5   <= nlt_lo_sum_s4[HALF_W-1:HALF_SHIFT];
+          nlt_hi_s5   <= nlt_hi_sum_s4;
+          nlt_uref_s5 <= nlt_uref_s4;
+        end
+      end
+
+      wire [HALF_SHIFT-1:0] unused_lo_frac = nlt_lo_sum_s4[HALF_SHIFT-1:0];
+
+      // u_ref + drop, with u_ref placed above the 16 bits that the final shift drops
+      wire signed [FSUM_W-1:0] nlt_fsum_s5 = $signed(
+          {{(FSUM_W - HALF_W) {nlt_hi_s5[HALF_W-1]}}, nlt_hi_s5}
+      ) + $signed(
+          {{(FSUM_W - LOR_W) {nlt_lo_s5[LOR_W-1]}}, nlt_lo_s5}
+      ) + $signed(
+          {{(FSUM_W - UREF_W - HALF_SHIFT) {1'b0}}, nlt_uref_s5, {HALF_SHIFT{1'b0}}}
+      );
+
+      reg signed [FSUM_W-HALF_SHIFT-1:0] nlt_fsum_s6;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) nlt_fsum_s6 <= {(FSUM_W - HALF_SHIFT) {1'b0}};
+        else nlt_fsum_s6 <= nlt_fsum_s5[FSUM_W-1:HALF_SHIFT];
+      end
+
+      wire [HALF_SHIFT-1:0] unused_fsum_frac = nlt_fsum_s5[HALF_SHIFT-1:0];
+
+      wire nlt_fneg_s6 = nlt_fsum_s6[FSUM_W-HALF_SHIFT-1];
+      wire nlt_fbig_s6 = (nlt_fsum_s6[FSUM_W-HALF_SHIFT-2:LVR_U_W] !=
+          {(FSUM_W - HALF_SHIFT - 1 - LVR_U_W) {1'b0}});
+      wire [LVR_U_W-1:0] nlt_fill_s6 = nlt_fneg_s6 ? {LVR_U_W{1'b0}} :
+          (nlt_fbig_s6 ? U_TOP : nlt_fsum_s6[LVR_U_W-1:0]);
+
+      // Fill after a fast add outside an event. The pulse waits until the
+      // pipeline has seen the new count, and an event start cancels it
+      // because its own handback fills.
+      reg [FAST_DELAY-1:0] nlt_fast_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) nlt_fast_q <= {FAST_DELAY{1'b0}};
+        else if (nlt_start) nlt_fast_q <= {FAST_DELAY{1'b0}};
+        else nlt_fast_q <= {nlt_fast_q[FAST_DELAY-2:0], phm_fast[r] && nlt_idle};
+      end
+
+      wire nlt_fast_fill = nlt_fast_q[FAST_DELAY-1] && !nlt_start && prot_run[r] &&
+          !prot_shutdown[r] && !prot_hold_low[r];
+      wire nlt_fill_next = nlt_end || nlt_fast_fill;
 
       // Outputs
       always @(posedge clk or negedge rst_n) begin
@@ -371,8 +475,8 @@ module lvr_nlt #(
           nlt_hold[r] <= (nlt_state_next != LVR_NLT_NONE);
           nlt_fast_add[r] <= nlt_start_under;
           nlt_event[r] <= nlt_start;
-          nlt_fill[r] <= nlt_end;
-          if (nlt_end) nlt_fill_u[r*LVR_U_W+:LVR_U_W] <= nlt_fill_s4;
+          nlt_fill[r] <= nlt_fill_next;
+          if (nlt_fill_next) nlt_fill_u[r*LVR_U_W+:LVR_U_W] <= nlt_fill_s6;
         end
       end
     end

@@ -71,7 +71,7 @@ module lvr_reg_trans (
   localparam [DW-1:0] CTRL_INIT = 32'h00FF_FF04;
   localparam [DW-1:0] UNDER_INIT = 32'h0005_0028;
   localparam [DW-1:0] OVER_INIT = 32'h0005_0028;
-  localparam [DW-1:0] RPATH_INIT = 32'h0000_0800;
+  localparam [DW-1:0] RPATH_INIT = 32'h0000_1893;
   localparam [DW-1:0] LL_INIT = 32'h0004_0000;
   localparam [DW-1:0] AUTO_INIT = 32'h0401_0010;
   localparam [DW-1:0] THR_INIT = 32'h1400_1E00;

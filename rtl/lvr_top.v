@@ -672,6 +672,8 @@ module lvr_top #(
       .isn_total    (isn_total),
       .ff_vin       (ff_vin),
       .ff_vin_valid (ff_vin_valid),
+      .phm_fast     (phm_fast),
+      .phm_count    (phm_count),
       .nlt_overlap  (nlt_overlap),
       .nlt_blank    (nlt_blank),
       .nlt_hold     (nlt_hold),

@@ -95,8 +95,8 @@ nlt_blank      rail  a blank runs
 nlt_hold       rail  an event runs: integrator hold and balance freeze
 nlt_fast_add   rail  pulse: an overlap starts (lvr_phm adds every mapped phase)
 nlt_event      rail  pulse: an event starts (STATUS.NLT_EVENT)
-nlt_fill       rail  pulse: handback
-nlt_fill_u     rail  handback command, 18 bits, u LSB
+nlt_fill       rail  pulse: handback, or fill after a fast add
+nlt_fill_u     rail  fill command, 18 bits, u LSB
 nlt_cap        phase overlap on-time cap, 16 bits, 1/32 cycle
 =============  ====  ==========================================================
 
@@ -150,22 +150,74 @@ Handback command
 
 At handback the compensator presets its integrator to ``nlt_fill_u << 12``
 and lvr_ff fills its command filter with ``nlt_fill_u`` (see their
-sections). The command is the reference plus the drop across the rail's
-path resistance at its present current:
+sections). The loop is voltage mode, so the steady command is the
+reference plus the drop across the path of a phase, its switch and the
+inductor's DCR. The active phases share the rail total, so that drop is
+the total times the resistance of one phase divided by the active count.
+NLT_RPATH holds the resistance of one phase, and we divide by the count
+through the phase manager's reciprocal table:
 
 * ``u_ref = (d * 16777 + 2048) >> 12``, the preset of a start,
-* ``drop = (I * RPATH + 2^15) >>> 16``, signed,
+* ``drop = (I * RPATH * RECIP[n] + 2^31) >>> 32``, signed and exact,
 * ``nlt_fill_u = usat_18(u_ref + drop)``,
 
-with d the rail's ``ref_dac``, I its ``isn_total`` and RPATH the committed
-NLT_RPATH, all as they are in cycle P - 5 for a pulse in cycle P. The unit
-computes the command every cycle in a five-cycle pipeline and loads the
-output with the ``nlt_fill`` pulse, so ``nlt_fill_u`` holds the last
-handback's command between pulses and is zero after reset. A negative total
-gives a negative drop, and the sum is then clamped at 0. For example, with
-d = 3000 (0.75 V), I = 25600 (100 A) and the reset RPATH of 2048 (0.488
-mOhm), ``u_ref = 12288``, ``drop = 800`` (48.8 mV) and ``nlt_fill_u =
-13088``.
+with d the rail's ``ref_dac``, I its ``isn_total``, RPATH the committed
+NLT_RPATH and n the rail's ``phm_count`` (0 acts as 1), all as they are in
+cycle P - 7 for a pulse in cycle P. RECIP[n] = round(2^16 / n) is the table
+of the interleave in the phase manager's section, so with one phase the
+drop is ``(I * RPATH + 2^15) >>> 16``. A negative total gives a negative
+drop, and the sum is then clamped at 0.
+
+The unit computes the command every cycle in a seven-cycle pipeline and
+loads the output with the ``nlt_fill`` pulse, so ``nlt_fill_u`` holds the
+last fill's command between pulses and is zero after reset. The pipeline
+forms RPATH x RECIP[n] (below 2^32) from two partial products, multiplies
+the total by it in four 8-bit slices, then rounds and shifts the low
+16-bit half by 16 and adds it to the high half and ``u_ref << 16`` before
+the last shift by 16. Taking the floor in two steps like this gives
+exactly the formula above.
+
+For example, the reset RPATH of 6291 is 1.5 mOhm (a 1 mOhm stage and a
+0.5 mOhm DCR). With d = 3000 (0.75 V) and I = 12288 (48 A), ``u_ref =
+12288``. With one phase the drop is 1180 (72 mV), with six it is 197
+(12.0 mV) and ``nlt_fill_u = 12485``.
+
+Fill after a fast add
+^^^^^^^^^^^^^^^^^^^^^
+
+A fast add changes the rail's path resistance at once. The command still
+carries the drop of the phases that were running, and every phase now
+gets that on-time, so the current of each new phase runs up towards the
+old per-phase current and the output rises until the integrator winds back
+(about 50 mV from one phase to six at 48 A). So we fill the loop after a
+fast add as at a handback, with the drop of the new count.
+
+A ``phm_fast`` pulse of rail r in cycle F gives an ``nlt_fill`` pulse in
+cycle F + 7 with the command of the inputs of cycle F, in which
+``phm_count`` already shows the count after the fast add. The pulse comes
+when
+
+* no event of the rail runs in cycle F (``nlt_hold`` low),
+* no event of the rail starts in cycles F to F + 6, and
+* ``prot_run`` is high and ``prot_shutdown`` and ``prot_hold_low`` are low
+  in cycle F + 6.
+
+It does not depend on NLT_CTRL.EN, because a fast add from the capacity
+rule needs it just as much, and it leaves the quiet count alone. A fast
+add during an overlap, which is the usual case one cycle after
+``nlt_fast_add``, gets no fill of its own, because the handback fills with
+the count the fast add made. An event that starts before the fill cancels
+it for the same reason.
+
+Ordinary adds and sheds get no fill. An add ramps its phase in over 15
+rail periods in diode emulation, so the new phase takes its share of the
+current slowly and the integrator follows. A shed at count n moves the
+drop by ``I * RPATH / (n (n - 1))``, and since a shed needs f < (n - 1) x
+SHED that is less than SHED x RPATH / n, at most 15 mV with the reset
+values (20 A, 1.5 mOhm, n = 2). The loop corrects it like a small load
+step. A fill there would also throw away what the integrator has learned
+beyond the path model (dead time, a path resistance other than NLT_RPATH),
+which is of the same size as the step.
 
 Commits
 ^^^^^^^
@@ -179,7 +231,7 @@ apply from the next sample. A new MAX_DUR that is at or below the number of
 samples already counted ends the event with a handback at the next sample.
 Clearing EN aborts the event in cycle B + 1 (outputs low from B + 2), and
 setting EN starts the quiet count from zero. NLT_RPATH reaches
-``nlt_fill_u`` five cycles after it changes, as any input does.
+``nlt_fill_u`` seven cycles after it changes, as any input does.
 
 Overlap on-time cap
 ^^^^^^^^^^^^^^^^^^^

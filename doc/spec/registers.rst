@@ -228,9 +228,10 @@ offset   name          type  reset       fields
                                          codes (40 is 20 mV); [24:16] SLOPE,
                                          threshold of e[n] - e[n-K], ADC codes
 0x08     NLT_OVER      SH    0x50028     as NLT_UNDER, for overshoot
-0x0C     NLT_RPATH     SH    0x800       [15:0] path resistance for the
-                                         hand-back command, 2^-16 x 15.625 mOhm
-                                         (0x800 is 0.488 mOhm)
+0x0C     NLT_RPATH     SH    0x1893      [15:0] path resistance of one
+                                         phase (switch and DCR) for the fill
+                                         command, 2^-16 x 15.625 mOhm (0x1893
+                                         is 1.5 mOhm)
 0x10     LL_CTRL       SH    0x40000     [15:0] R_LL, load-line resistance,
                                          2^-16 x 4 mOhm (1638 is 0.1 mOhm, 0
                                          turns the load line off); [19:16]

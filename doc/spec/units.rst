@@ -74,7 +74,8 @@ nlt_fast_add                      R       lvr_nlt        pulse at the start of a
 nlt_event                         R       lvr_nlt        pulse at the start of any event
                                                          (STATUS.NLT_EVENT)
 nlt_fill, nlt_fill_u              R,R*18  lvr_nlt        pulse at hand-back (never at an abort by
-                                                         protection) and the hand-back command, u LSB
+                                                         protection) or after a fast add outside an
+                                                         event, and the fill command, u LSB
 nlt_cap                           N*16    lvr_nlt        per phase, overlap on-time cap, 1/32 cycle,
                                                          saturating at 65535
 prot_state                        R*3     lvr_prot       rail sequencer state
@@ -169,7 +170,7 @@ lvr_nlt    efe_valid, efe_rail, efe_err, efe_sat, ref_dac, ref_state,
            prot_shutdown, prot_hold_low, reg_cfg_nlt, reg_cfg_prot (for the
            phase overcurrent limit), reg_phase_map, reg_ph_ind, isn_valid,
            isn_phase, isn_retire, isn_mid, isn_ton, isn_total, ff_vin,
-           ff_vin_valid
+           ff_vin_valid, phm_fast, phm_count
 lvr_prot   efe_valid, efe_rail, efe_err, efe_sat, ref_dac, ref_prebias,
            ref_abs_check, ref_ss_done, ref_stop_done, ff_vin, ff_vin_valid,
            tadc_ok, tadc_data, tadc_chan, reg_phase_map, reg_cfg_prot,

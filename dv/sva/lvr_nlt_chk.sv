@@ -26,12 +26,16 @@ module lvr_nlt_chk #(
     input logic [             15:0] isn_mid,
     input logic [             19:0] isn_ton,
     input logic [ NUM_RAILS*12-1:0] ff_vin,
+    input logic [ NUM_RAILS*20-1:0] isn_total,
+    input logic [    NUM_RAILS-1:0] phm_fast,
+    input logic [  NUM_RAILS*5-1:0] phm_count,
     input logic [    NUM_RAILS-1:0] nlt_overlap,
     input logic [    NUM_RAILS-1:0] nlt_blank,
     input logic [    NUM_RAILS-1:0] nlt_hold,
     input logic [    NUM_RAILS-1:0] nlt_fast_add,
     input logic [    NUM_RAILS-1:0] nlt_event,
     input logic [    NUM_RAILS-1:0] nlt_fill,
+    input logic [ NUM_RAILS*18-1:0] nlt_fill_u,
     input logic [NUM_PHASES*16-1:0] nlt_cap
 );
 
@@ -45,6 +49,9 @@ module lvr_nlt_chk #(
   localparam int SETTLE = 16;
   localparam int CAP_DELAY = 15;
   localparam longint CAP_OPEN = 65535;
+  localparam int RPATH_LSB = 56;
+  localparam int FILL_DELAY = 7;
+  localparam longint U_TOP = 262143;
 
   // Start conditions and the quiet count, rebuilt from the ports
   logic [NUM_RAILS-1:0] steady;
@@ -67,16 +74,19 @@ module lvr_nlt_chk #(
     // ends an event; we see the outcome one cycle later and follow then,
     // which is exact because samples of a rail are never in adjacent cycles
     logic steady_q;
+    logic hold_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         quiet[r] <= '0;
         steady_q <= 1'b0;
+        hold_q <= 1'b0;
       end else begin
         steady_q <= steady[r];
+        hold_q <= nlt_hold[r];
         if (!steady[r]) quiet[r] <= '0;
         else if (nlt_event[r]) quiet[r] <= '0;
-        else if (nlt_fill[r]) quiet[r] <= steady_q ? 5'(SETTLE - 1) - k : '0;
+        else if (nlt_fill[r] && hold_q) quiet[r] <= steady_q ? 5'(SETTLE - 1) - k : '0;
         else if (sample[r] && !nlt_hold[r] && quiet[r] != SETTLE) quiet[r] <= quiet[r] + 1'b1;
       end
     end
@@ -113,8 +123,67 @@ module lvr_nlt_chk #(
         nlt_event[r] && nlt_overlap[r] |-> nlt_fast_add[r])
     else $error("rail %0d: overlap started without a fast add", r);
 
-    // A fill only ends an event, on a sample, and never after an abort
-    assert property (@(posedge clk) disable iff (!rst_n) nlt_fill[r] |-> $past(
+    // Fill after a fast add: phm_fast in cycle F with no event, no event
+    // start seen in F + 1 to F + 7, and the rail running in F + 6
+    logic [FILL_DELAY:1] fast_pend;
+    wire run_ok = prot_run[r] && !prot_shutdown[r] && !prot_hold_low[r];
+    logic run_ok_q;
+    wire fast_due = fast_pend[FILL_DELAY] && !nlt_event[r] && run_ok_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fast_pend <= '0;
+        run_ok_q  <= 1'b0;
+      end else begin
+        run_ok_q <= run_ok;
+        fast_pend[1] <= phm_fast[r] && !nlt_hold[r];
+        for (int i = 2; i <= FILL_DELAY; i++) fast_pend[i] <= fast_pend[i-1] && !nlt_event[r];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) fast_due |-> nlt_fill[r] && !nlt_hold[r])
+    else $error("rail %0d: no fill after a fast add", r);
+
+    // Handback command from the inputs of the cycle seven cycles before
+    // the pulse, with the path resistance of one phase shared by the count
+    longint fill_want;
+    longint fill_pipe[FILL_DELAY];
+
+    always_comb begin
+      longint dac, total, rpath, count, recip, drop, u;
+      dac = longint'(ref_dac[r*13+:13]);
+      total = longint'($signed(isn_total[r*20+:20]));
+      rpath = longint'(reg_cfg_nlt[r*CFG_W+RPATH_LSB+:16]);
+      count = longint'(phm_count[r*5+:5]);
+      if (count == 0) count = 1;
+      recip = (count > 16) ? 0 : (131072 / count + 1) / 2;
+      drop = (total * rpath * recip + (longint'(1) << 31)) >>> 32;
+      u = ((dac * 16777 + 2048) >> 12) + drop;
+      fill_want = (u < 0) ? 0 : ((u > U_TOP) ? U_TOP : u);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int i = 0; i < FILL_DELAY; i++) fill_pipe[i] <= 0;
+      end else begin
+        fill_pipe[0] <= fill_want;
+        for (int i = 1; i < FILL_DELAY; i++) fill_pipe[i] <= fill_pipe[i-1];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nlt_fill[r] && $past(rst_n, FILL_DELAY) |->
+        longint'(nlt_fill_u[r*18+:18]) == fill_pipe[FILL_DELAY-1])
+    else
+      $error(
+          "rail %0d: fill command %0d, expected %0d",
+          r,
+          nlt_fill_u[r*18+:18],
+          fill_pipe[FILL_DELAY-1]
+      );
+
+    // Otherwise a fill only ends an event, on a sample, and never after an abort
+    assert property (@(posedge clk) disable iff (!rst_n) nlt_fill[r] && !fast_due |-> $past(
         nlt_hold[r]
     ) && !nlt_hold[r] && $past(
         sample[r]
@@ -279,11 +348,15 @@ bind lvr_nlt lvr_nlt_chk #(
     .isn_mid      (isn_mid),
     .isn_ton      (isn_ton),
     .ff_vin       (ff_vin),
+    .isn_total    (isn_total),
+    .phm_fast     (phm_fast),
+    .phm_count    (phm_count),
     .nlt_overlap  (nlt_overlap),
     .nlt_blank    (nlt_blank),
     .nlt_hold     (nlt_hold),
     .nlt_fast_add (nlt_fast_add),
     .nlt_event    (nlt_event),
     .nlt_fill     (nlt_fill),
+    .nlt_fill_u   (nlt_fill_u),
     .nlt_cap      (nlt_cap)
 );

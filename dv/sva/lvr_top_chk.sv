@@ -35,7 +35,8 @@ module lvr_top_chk #(
     input logic [   NUM_RAILS-1:0] nlt_hold,
     input logic [   NUM_RAILS-1:0] nlt_fast_add,
     input logic [   NUM_RAILS-1:0] nlt_event,
-    input logic [   NUM_RAILS-1:0] nlt_fill
+    input logic [   NUM_RAILS-1:0] nlt_fill,
+    input logic [   NUM_RAILS-1:0] phm_fast
 );
 
   localparam int FINE_W = 5;
@@ -206,8 +207,9 @@ module lvr_top_chk #(
 
     a_fill_after_hold :
     assert property (@(posedge clk) disable iff (!rst_sync_n)
-        started && nlt_fill[rail] |-> !nlt_hold[rail] && $past(nlt_hold[rail]))
-    else $error("rail %0d: hand-back fill without an event ending", rail);
+        started && nlt_fill[rail] |->
+            !nlt_hold[rail] && ($past(nlt_hold[rail]) || $past(phm_fast[rail], 7)))
+    else $error("rail %0d: fill without an event ending or a fast add", rail);
 
     c_overlap :
     cover property (@(posedge clk) disable iff (!rst_sync_n) nlt_event[rail] && nlt_overlap[rail]);
@@ -259,5 +261,6 @@ bind lvr_top lvr_top_chk #(
     .nlt_hold    (nlt_hold),
     .nlt_fast_add(nlt_fast_add),
     .nlt_event   (nlt_event),
-    .nlt_fill    (nlt_fill)
+    .nlt_fill    (nlt_fill),
+    .phm_fast    (phm_fast)
 );

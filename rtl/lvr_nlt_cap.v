@@ -519,13 +519,28 @@ module lvr_nlt_cap #(
   wire [LVR_CAP_W-1:0] nlt_cap_s14 = nlt_full_s14 ? {LVR_CAP_W{1'b0}} :
       (nlt_open_s14 ? CAP_OPEN : nlt_rest_s14);
 
+  // The pipeline leaves reset holding no real entry, so nothing is written
+  // back until the entry of the first cycle after reset reaches stage 14.
+  localparam integer FILL_W = 4;
+  localparam [FILL_W-1:0] FILL_LAST = 4'd14;
+
+  reg [FILL_W-1:0] nlt_fill_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) nlt_fill_q <= {FILL_W{1'b0}};
+    else if (nlt_fill_q != FILL_LAST) nlt_fill_q <= nlt_fill_q + 1'b1;
+  end
+
+  wire nlt_live_s14 = (nlt_fill_q == FILL_LAST);
+
   generate
     for (p = 0; p < N; p = p + 1) begin : g_cap
       localparam [PTR_W-1:0] PHASE = p;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) nlt_cap[p*LVR_CAP_W+:LVR_CAP_W] <= {LVR_CAP_W{1'b0}};
-        else if (nlt_ptr_s14 == PHASE) nlt_cap[p*LVR_CAP_W+:LVR_CAP_W] <= nlt_cap_s14;
+        else if (nlt_live_s14 && (nlt_ptr_s14 == PHASE))
+          nlt_cap[p*LVR_CAP_W+:LVR_CAP_W] <= nlt_cap_s14;
       end
     end
   endgenerate

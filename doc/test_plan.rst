@@ -703,7 +703,10 @@ nlt_commit_mid_transient       a bank swap (Kp 10% lower) and a setpoint
 
 The specification gives no highest slew rate, so the slew tests run at the
 reset SLEW (6.25 mV/us), where the review measured the lag that looks like
-a load step, and at the largest value the field holds.
+a load step, and at the largest value the field holds. A slew test that
+fails quotes the slew rate against the fastest rise of the output, every
+mapped phase at the PROT_OC limit less the load, into C (0.24 V/us at 3%
+and 0.14 V/us at full load on the small rail).
 
 Note that a release leaves an overshoot of at least L / N x dI^2 / (2 C
 Vout) whatever the controller does, because the phases' currents fall no

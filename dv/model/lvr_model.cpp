@@ -413,6 +413,33 @@ bool RefModel::sequencer(int rail_state, bool start_pulse, const RefConfig& cfg)
   return applied;
 }
 
+int64_t ref_target_of(const RefConfig& cfg) { return ref_target(cfg); }
+
+bool RefSlewModel::step(int state, uint32_t ramp, int64_t target, int trim, bool sample, int64_t err, bool sat,
+                        bool event, int next_state) {
+  const bool reg = state == REF_REG;
+  const bool moving = reg && int64_t(ramp) != target;
+  const bool slew = reg && (moving || hold_);
+
+  // setting wins over clearing
+  const bool trim_step = reg && have_trim_ && trim != trim_before_;
+  const bool enters = !reg && next_state == REF_REG;
+  bool clear = !reg || event;
+  if (sample && reg && !moving && hold_) {
+    ++count_;
+    if ((!sat && err >= -kDownBand && err <= kDownBand) || count_ >= 64) clear = true;
+  }
+  if (moving || trim_step || enters) {
+    hold_ = true;
+    count_ = 0;
+  } else if (clear) {
+    hold_ = false;
+  }
+  trim_before_ = trim;
+  have_trim_ = true;
+  return slew;
+}
+
 RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const RefConfig& cfg) {
   if (sequencer(rail_state, false, cfg)) return out_;
   const int64_t target = ref_target(cfg);

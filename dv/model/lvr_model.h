@@ -271,6 +271,28 @@ class RefModel {
   int ramp_samples_ = 0;
 };
 
+// Target of the ramp in 1/256 DAC LSB: setpoint and margin
+int64_t ref_target_of(const RefConfig& cfg);
+
+// ref_slew: a register loaded every cycle from the state, ramp and slew hold
+// of that cycle. step() takes cycle c (state and ramp before the edge's
+// updates, the target and TRIM of the cycle, its sample, whether a
+// sequencer event applied, and the state after the edge) and returns
+// ref_slew of cycle c + 1.
+class RefSlewModel {
+ public:
+  void reset() { *this = RefSlewModel(); }
+  bool step(int state, uint32_t ramp, int64_t target, int trim, bool sample, int64_t err, bool sat, bool event,
+            int next_state);
+  bool hold() const { return hold_; }
+
+ private:
+  bool hold_ = false;
+  int count_ = 0;
+  int trim_before_ = 0;
+  bool have_trim_ = false;
+};
+
 // ---------------------------------------------------------------------------
 // PWM pulse rules, for checkers
 

@@ -20,12 +20,13 @@ int64_t LoadLineModel::current() const { return asr(a_ + (int64_t(1) << 15), 16)
 // ---------------------------------------------------------------------------
 // Transient response
 
-int64_t nlt_drop(int64_t total, uint32_t rpath) {
-  return asr(total * int64_t(rpath & 0xFFFF) + (int64_t(1) << 15), 16);
+int64_t nlt_drop(int64_t total, uint32_t rpath, uint32_t count) {
+  const int64_t recip = bal_recip(std::max<uint32_t>(count, 1));
+  return asr(total * int64_t(rpath & 0xFFFF) * recip + (int64_t(1) << 31), 32);
 }
 
-uint32_t nlt_fill_command(uint32_t dac, int64_t total, uint32_t rpath) {
-  const int64_t u = ((int64_t(dac & 0x1FFF) * kPresetPerCode + 2048) >> 12) + nlt_drop(total, rpath);
+uint32_t nlt_fill_command(uint32_t dac, int64_t total, uint32_t rpath, uint32_t count) {
+  const int64_t u = ((int64_t(dac & 0x1FFF) * kPresetPerCode + 2048) >> 12) + nlt_drop(total, rpath, count);
   return uint32_t(sat_u(u, 18));
 }
 
@@ -83,12 +84,17 @@ NltStep NltModel::step(const NltLevels& l, const NltConfig& cfg, bool sample, in
   return out;
 }
 
+uint32_t nlt_tail(uint32_t isn_ton) {
+  const int64_t on = isn_ton / 16;
+  return uint32_t(on - 32 * ((on + 32) / 64));
+}
+
 uint32_t nlt_cap_exact(const NltCapInputs& in) {
   const int64_t v = 20 * int64_t(in.vin & 0xFFF) - int64_t(in.dac & 0x1FFF);
   if (in.i >= int64_t(in.limit)) return 0;
   if (v <= 0 || in.ind == 0) return 0xFFFF;
   const int64_t t = (int64_t(in.limit) - in.i) * int64_t(in.ind) * 200 / v;
-  return uint32_t(std::min<int64_t>(t, 0xFFFF));
+  return uint32_t(std::max<int64_t>(std::min<int64_t>(t, 0xFFFF) - in.tail, 0));
 }
 
 uint32_t nlt_cap(const NltCapInputs& in) {
@@ -120,8 +126,8 @@ uint32_t nlt_cap(const NltCapInputs& in) {
   const int q = std::max(0, top - 17);
   const uint64_t n = n_full >> q;
   const int shift = 28 + x - q;
-  const uint64_t t = (n * r4) >> shift;
-  return uint32_t(std::min<uint64_t>(t, 0xFFFF));
+  const uint64_t t = std::min<uint64_t>((n * r4) >> shift, 0xFFFF);
+  return uint32_t(std::max<int64_t>(int64_t(t) - in.tail, 0));
 }
 
 uint32_t nlt_cap_lowest(const NltCapInputs& in) {
@@ -129,9 +135,9 @@ uint32_t nlt_cap_lowest(const NltCapInputs& in) {
   const int64_t headroom = int64_t(in.limit) - in.i;
   if (headroom <= 0) return 0;
   if (v <= 0 || in.ind == 0) return 0xFFFF;
-  // cap > 0.9994 min(t, 65535) - 1, with t exact
+  // cap + h > 0.9994 min(t, 65535) - 1, with t exact
   const double t = double(headroom) * double(in.ind) * 200.0 / double(v);
-  const double low = 0.9994 * std::min(t, 65535.0) - 1.0;
+  const double low = 0.9994 * std::min(t, 65535.0) - 1.0 - double(in.tail);
   return low <= 0 ? 0 : uint32_t(low) + 1;
 }
 

@@ -43,12 +43,12 @@ struct NltConfig {
   uint32_t k = 2, max_dur = 0xFF, exit = 0xFF;
   uint32_t umag = 0x28, uslope = 0x05;
   uint32_t omag = 0x28, oslope = 0x05;
-  uint32_t rpath = 0x800;
+  uint32_t rpath = 0x1893;
 };
 
-// Path drop in u LSB and the handback command
-int64_t nlt_drop(int64_t total, uint32_t rpath);
-uint32_t nlt_fill_command(uint32_t dac, int64_t total, uint32_t rpath);
+// Path drop in u LSB over `count` active phases (0 acts as 1), and the fill command
+int64_t nlt_drop(int64_t total, uint32_t rpath, uint32_t count);
+uint32_t nlt_fill_command(uint32_t dac, int64_t total, uint32_t rpath, uint32_t count);
 
 // Levels of one cycle that decide whether a rail is steady
 struct NltLevels {
@@ -89,9 +89,12 @@ struct NltCapInputs {
   uint32_t ind = 0;    // PH_IND, nH
   uint32_t vin = 0;    // ff_vin code, 5 mV
   uint32_t dac = 0;    // ref_dac, 0.25 mV
+  uint32_t tail = 0;   // h, guard units from the sample to the planned fall
 };
-// Exact value (I_lim - i) x l x 200 / v rounded down, 0 when i >= I_lim,
-// 65535 when v <= 0 or l = 0, and saturated at 65535
+// Tail h of a current record's pulse from its isn_ton (1/512 cycle)
+uint32_t nlt_tail(uint32_t isn_ton);
+// Exact value min((I_lim - i) x l x 200 / v, 65535) - h rounded down and
+// not below 0, 0 when i >= I_lim, 65535 when v <= 0 or l = 0
 uint32_t nlt_cap_exact(const NltCapInputs& in);
 // The cap through the reciprocal steps of the specification
 uint32_t nlt_cap(const NltCapInputs& in);

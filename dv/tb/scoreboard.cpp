@@ -45,6 +45,7 @@ void Scoreboard::reset() {
     for (auto& f : ff_) f.reset();
     ref_.assign(kRails, lvr::RefModel());
     for (auto& r : ref_) r.reset();
+    slew_.assign(kRails, SlewTrack());
     efe_due_.clear();
     comp_due_.clear();
     ff_due_.clear();
@@ -204,6 +205,9 @@ void Scoreboard::efe_seen(const EfeRecord& r) {
     }
     ref_[r.rail].sample(r.err, r.sat, h_.rail_now[r.rail].seq_state, ref_config(r.rail));
     ref_sample_cycle_[r.rail] = r.cycle;
+    slew_[r.rail].sample = true;
+    slew_[r.rail].err = r.err;
+    slew_[r.rail].sat = r.sat;
 }
 
 void Scoreboard::comp_seen(const CompRecordSeen& r) {
@@ -333,7 +337,9 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
     }
     tracker_[rail].level(cycle, l.run && !l.prebias);
     if (l.start) comp_[rail] = lvr::CompState();
-    if (ref_[rail].sequencer(l.seq_state, l.start, ref_config(rail))) note_dac(rail, cycle);
+    const bool event = ref_[rail].sequencer(l.seq_state, l.start, ref_config(rail));
+    if (event) note_dac(rail, cycle);
+    step_slew(cycle, rail, event);
     if (!(l.run && !l.prebias)) comp_[rail] = lvr::CompState();
     regs.swap_ready(rail, l.swap_ready);
 
@@ -385,10 +391,38 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
     rail_prev_[rail] = l;
 }
 
+// ref_slew of the cycle before, which the transient tap still holds, against
+// the model; then the model's value for the next cycle
+void Scoreboard::step_slew(uint64_t cycle, int rail, bool event) {
+    SlewTrack& s = slew_[rail];
+    if (s.expect_now >= 0) {
+        ++counts.slew;
+        if (transient.rail[rail].ref_slew != (s.expect_now != 0)) {
+            char text[120];
+            std::snprintf(text, sizeof text, "rail %d ref_slew %d in cycle %llu, model %d", rail,
+                          transient.rail[rail].ref_slew, static_cast<unsigned long long>(cycle - 1), s.expect_now);
+            fail(text + s.why_now);
+        }
+    }
+    s.expect_now = s.expect_next;
+    s.why_now = s.why_next;
+    const lvr::RefConfig c = ref_config(rail);
+    const int next_state = ref_[rail].out().state;
+    s.why_next = " (cycle " + std::to_string(cycle) + ": state " + std::to_string(s.state) + " ramp " +
+                 std::to_string(s.ramp) + " target " + std::to_string(lvr::ref_target_of(c)) + " hold " +
+                 std::to_string(s.model.hold()) + " sample " + std::to_string(s.sample) + ")";
+    s.expect_next = s.model.step(s.state, s.ramp, lvr::ref_target_of(c), c.trim, s.sample, s.err, s.sat, event,
+                                 next_state) ? 1 : 0;
+    s.state = next_state;
+    s.ramp = ref_[rail].ramp();
+    s.sample = false;
+}
+
 void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     (void)cycle;
     PhaseTrack& track = phase_[phase];
     if (l.active && !track.was_active) track.first = true;
+    if (!l.active && track.was_active) track.inactive_from = cycle;
     track.was_active = l.active;
     if (!check_pulses || !l.ton_valid) return;
     ++counts.pulses;
@@ -448,6 +482,16 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
         uint32_t length = h_.rail_now[rail].period;
         bool matched = false;
         uint32_t nearest = ton_at(rail, t.start_cycle, t.gen);
+        // A shed in cycle n of the pulse (rise at edge R, first low level in
+        // this cycle) cuts it to max(MIN_ON, 32 (n + 2 - R))
+        uint32_t cut = 0xFFFFFFFFu;
+        if (!h_.pulses[phase].empty()) {
+            const Pulse& pin = h_.pulses[phase].back();
+            const uint64_t rise = static_cast<uint64_t>(pin.rise_fs / kCycleFs);
+            const uint64_t shed = t.inactive_from;
+            if (static_cast<uint64_t>(pin.fall_fs / kCycleFs) == cycle && !l.active && shed >= rise && shed < cycle)
+                cut = std::max<uint32_t>(min_on_[rail], static_cast<uint32_t>(32 * (shed + 2 - rise)));
+        }
         // the phase's balance trim joins the command at the period start
         std::vector<int64_t> trims = current.trims(phase, t.start_cycle - 2, t.start_cycle + 2);
         for (int k = 0; k < 5 && !matched; ++k) {
@@ -457,7 +501,7 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
                 uint32_t target = static_cast<uint32_t>(sum);
                 for (uint32_t carry = 0; carry < 2 && !matched; ++carry) {
                     uint32_t request = target == 0 ? 0 : (target >> 4) + carry;
-                    matched = lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length) == on;
+                    matched = std::min(lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length), cut) == on;
                 }
             }
         }
@@ -468,7 +512,8 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
         if (!matched)
             fail("phase " + std::to_string(phase) + " applied on-time " + std::to_string(on) +
                  " does not follow command " + std::to_string(nearest) + " with trim " +
-                 std::to_string(trims.back()));
+                 std::to_string(trims.back()) +
+                 (cut != 0xFFFFFFFFu ? " and a shed cut to " + std::to_string(cut) : std::string()));
     }
     t.latched = false;
     if ((l.ton & 0xF) != 0) fail("phase " + std::to_string(phase) + " applied on-time has a fraction");

@@ -17,6 +17,7 @@ struct ScoreCounts {
     uint64_t efe = 0, comp = 0, ff = 0, pulses = 0, apb = 0, dac = 0;
     uint64_t pulses_predicted = 0;
     uint64_t pulses_rules = 0;  // pulses of periods in overlap or blank, checked against the guard's rules
+    uint64_t slew = 0;          // cycles of ref_slew compared
     uint64_t mismatches = 0;
 };
 
@@ -89,6 +90,7 @@ private:
         bool ramping = false;
         uint64_t start = 0;
         uint32_t gen = 0;  // command generation of the period in use at the start
+        uint64_t inactive_from = 0;  // first cycle of the latest run with phm_active low
     };
 
     void fail(const std::string& what);
@@ -105,6 +107,18 @@ private:
     std::vector<lvr::CompRunTracker> tracker_;
     std::vector<lvr::FfRail> ff_;
     std::vector<lvr::RefModel> ref_;
+    // ref_slew from the model, with the state and ramp of the cycle
+    struct SlewTrack {
+        lvr::RefSlewModel model;
+        int state = lvr::REF_IDLE;
+        uint32_t ramp = 0;
+        bool sample = false, sat = false;
+        int64_t err = 0;
+        int expect_now = -1, expect_next = -1;  // -1: not predicted
+        std::string why_now, why_next;           // the model's inputs behind each
+    };
+    std::vector<SlewTrack> slew_;
+    void step_slew(uint64_t cycle, int rail, bool event);
     std::deque<ExpectedEfe> efe_due_;
     std::deque<ExpectedComp> comp_due_;
     std::deque<ExpectedFf> ff_due_;

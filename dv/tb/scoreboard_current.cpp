@@ -36,6 +36,8 @@ void CurrentBoard::reset() {
     shown_phase_.assign(kPhases, 0);
     shown_total_.assign(kRails, 0);
     shown_count_.assign(kRails, 0);
+    sample_now_.assign(kPhases, Sample());
+    sample_next_.assign(kPhases, Sample());
     phase_updates_.clear();
     total_updates_.clear();
     total_valid_due_.clear();
@@ -216,6 +218,10 @@ void CurrentBoard::check_record(uint64_t cycle, const IsnRecordSeen* seen) {
     // total += new - old, by the model's phase and rail
     const int p = e->phase;
     const int r = e->rail;
+
+    // the overlap cap keeps the record's mid-on current and on-time
+    sample_now_[p] = sample(p, cycle);
+    sample_next_[p] = {cycle + 1, e->retire ? 0 : e->mid, e->retire ? 0u : e->ton};
     const int64_t delta = value - phase_value_[p];
     phase_value_[p] = value;
     const bool was_in = in_total_[p];

@@ -43,6 +43,10 @@ public:
     int64_t model_phase_i(int p) const { return shown_phase_[p]; }
     bool model_total_valid(int r) const { return (valid_now_ >> r) & 1; }
     uint32_t phase_map() const { return phase_map_; }
+    // isn_mid and isn_ton of the phase's last record, as stored for cycle `cycle`
+    // (a record on isn_valid in cycle V is used from V + 1; a retirement stores 0)
+    int64_t model_sample_mid(int p, uint64_t cycle) const { return sample(p, cycle).mid; }
+    uint32_t model_sample_ton(int p, uint64_t cycle) const { return sample(p, cycle).ton; }
 
     void on_current_rail(int rail, const CurrentRailLevels& l) override;
     void on_current_phase(int phase, const CurrentPhaseLevels& l) override;
@@ -98,6 +102,15 @@ private:
     std::deque<OcExpect> fault_due_;
     std::vector<int> prev_state_;
     std::vector<std::deque<std::pair<uint64_t, int64_t>>> trim_history_;
+    struct Sample {
+        uint64_t from = 0;
+        int64_t mid = 0;
+        uint32_t ton = 0;
+    };
+    std::vector<Sample> sample_now_, sample_next_;
+    const Sample& sample(int p, uint64_t cycle) const {
+        return sample_next_[p].from <= cycle ? sample_next_[p] : sample_now_[p];
+    }
     bool started_ = false;
     uint32_t phase_map_ = 0;
     uint32_t valid_now_ = 0;

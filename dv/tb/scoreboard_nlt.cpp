@@ -43,6 +43,7 @@ void TransientBoard::reset() {
     efe_.clear();
     cfg_.assign(kRails, lvr::NltConfig());
     fill_pipe_.assign(kRails, {});
+    fast_fill_.assign(kRails, FastFill());
     cap_shown_.assign(kPhases, 0);
     cap_due_.clear();
     first_cycle_ = 0;
@@ -167,10 +168,15 @@ void TransientBoard::step_nlt(uint64_t cycle, int r) {
     // the handback presets the next run sample and fills the command filter
     if (e.fill && on_fill) on_fill(r, e.fill_u);
 
-    // handback command of this cycle, loaded by a pulse five cycles later
+    // fill command of this cycle, loaded by a pulse seven cycles later
     auto& pipe = fill_pipe_[r];
-    pipe.push_back(lvr::nlt_fill_command(h_.rail_now[r].dac, current_.model_total(r), cfg_[r].rpath));
+    pipe.push_back(
+        lvr::nlt_fill_command(h_.rail_now[r].dac, current_.model_total(r), cfg_[r].rpath, h_.rail_now[r].count));
     while (pipe.size() > kFillDepth) pipe.pop_front();
+
+    // a fast add of this cycle outside an event arms a fill
+    FastFill& fast = fast_fill_[r];
+    if (phm_rail_[r].expect_fast && !nlt_[r].hold()) fast = {true, cycle + 7, pipe.back()};
 
     const RailLevels& l = h_.rail_now[r];
     lvr::NltLevels x;
@@ -195,8 +201,20 @@ void TransientBoard::step_nlt(uint64_t cycle, int r) {
     e.fast_add = st.fast_add;
     e.event = st.event;
     e.fill = st.fill;
-    // the pulse comes in the next cycle P and loads the command of cycle P - 5
+    // the pulse comes in the next cycle P and loads the command of cycle P - 7
     if (st.fill) e.fill_u = pipe.size() >= kFillDepth ? pipe[pipe.size() - kFillDepth] : 0;
+
+    // an event that starts before the fast-add fill cancels it; the fill
+    // needs the rail running in the cycle before its pulse
+    if (st.event) fast.pending = false;
+    if (fast.pending && fast.due == cycle + 1) {
+        fast.pending = false;
+        if (l.run && !l.shutdown && !l.hold_low) {
+            e.fill = true;
+            e.fill_u = fast.command;
+            ++counts.fast_fills;
+        }
+    }
     e.state = nlt_[r].state();
     e.hold = nlt_[r].hold();
     if (st.event) {
@@ -254,7 +272,8 @@ void TransientBoard::check_droop(uint64_t cycle, int r) {
 }
 
 // One pipeline takes phase p in every cycle C with C mod N = p and shows the
-// result from C + 15; the caps are zero until then
+// result from C + 15; the caps are zero until then. The phase's current and
+// tail come from its last current record before C.
 void TransientBoard::check_caps(uint64_t cycle) {
     for (int p = 0; p < kPhases; ++p) {
         ++counts.caps_exact;
@@ -272,7 +291,8 @@ void TransientBoard::check_caps(uint64_t cycle) {
     const int r = kRails > 1 ? static_cast<int>((current_.phase_map() >> p) & 1) : 0;
     lvr::NltCapInputs in;
     in.limit = current_.rail[r].oc_lim;
-    in.i = current_.model_phase_i(p);
+    in.i = current_.model_sample_mid(p, cycle);
+    in.tail = lvr::nlt_tail(current_.model_sample_ton(p, cycle));
     in.ind = current_.phase[p].ind;
     in.vin = h_.rail_now[r].vin;
     in.dac = h_.rail_now[r].dac;
@@ -280,8 +300,8 @@ void TransientBoard::check_caps(uint64_t cycle) {
     // the model's own steps against the stated bound
     if (cap > lvr::nlt_cap_exact(in) || cap < lvr::nlt_cap_lowest(in)) {
         char text[160];
-        std::snprintf(text, sizeof text, "model cap %u of phase %d outside its bound [%u, %u]", cap, p,
-                      lvr::nlt_cap_lowest(in), lvr::nlt_cap_exact(in));
+        std::snprintf(text, sizeof text, "model cap %u of phase %d (tail %u) outside its bound [%u, %u]", cap, p,
+                      in.tail, lvr::nlt_cap_lowest(in), lvr::nlt_cap_exact(in));
         fail(cycle, K_CAP_BOUND, text);
     }
     cap_due_.push_back({cycle + kCapLatency, p, cap});

@@ -15,7 +15,7 @@
 class CurrentBoard;
 
 struct TransientCounts {
-    uint64_t cycles = 0, droop = 0, events = 0, overlaps = 0, blanks = 0, fills = 0, aborts = 0;
+    uint64_t cycles = 0, droop = 0, events = 0, overlaps = 0, blanks = 0, fills = 0, aborts = 0, fast_fills = 0;
     uint64_t caps_exact = 0;
     uint64_t phm_adds = 0, phm_sheds = 0, phm_fast = 0, phm_checked = 0;
     uint64_t blank_checks = 0;  // phase cycles checked for no rise and no drive while blanked
@@ -69,7 +69,15 @@ private:
         int phase;
         uint32_t cap;
     };
-    static constexpr size_t kFillDepth = 5;
+    static constexpr size_t kFillDepth = 7;
+    // fill after a fast add outside an event: phm_fast in cycle F gives the
+    // pulse in F + 7 with the command of cycle F
+    struct FastFill {
+        bool pending = false;
+        uint64_t due = 0;
+        uint32_t command = 0;
+    };
+    std::vector<FastFill> fast_fill_;
     struct LlSetting {
         uint64_t from = 0;
         bool run = false;

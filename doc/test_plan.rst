@@ -635,8 +635,8 @@ value then and the largest distance after it. A hand-back is bumpless
 when the second is at most the first plus 1 mV, the criterion of the
 architecture. The light and heavy loads are 25% and 100% on large rail 0
 (150 and 600 A) and 10% and 100% on the small rail (15 and 150 A).
-NLT_RPATH is the plant's path, the switch and DCR of every mapped phase in
-parallel (454 on large rail 0, 1049 on the small rail). Every other
+NLT_RPATH is the path of one plant phase, its switch and DCR, which lvr_nlt
+divides by the active count. Every other
 field keeps its reset value, so the slope thresholds are 5 codes over two
 samples (31 mV/us), which a step of a third of either rail's full load
 reaches.

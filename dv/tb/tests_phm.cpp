@@ -1172,7 +1172,7 @@ const TransReg kTransRegs[] = {
     {"NLT_CTRL", kNltCtrl, 0x00FFFF04u, 0x00FFFF0Fu},
     {"NLT_UNDER", kNltUnder, 0x00050028u, 0x01FF01FFu},
     {"NLT_OVER", kNltOver, 0x00050028u, 0x01FF01FFu},
-    {"NLT_RPATH", kNltRpath, 0x00000800u, 0x0000FFFFu},
+    {"NLT_RPATH", kNltRpath, 0x00001893u, 0x0000FFFFu},
     {"LL_CTRL", kLlCtrl, 0x00040000u, 0x000FFFFFu},
     {"PHM_AUTO", kPhmAuto, 0x04010010u, 0xFFF1F1F1u},
     {"PHM_THR", kPhmThr, 0x14001E00u, 0xFFFFFFFFu},

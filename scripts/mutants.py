@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SHARES = ROOT / "dv/mutants/shares.tsv"
@@ -167,8 +168,81 @@ def copy_tree(work):
             shutil.copy(source, work / part)
 
 
-def run_target(work, target, timeout):
-    """Run a make target in a copy and return its verdict per test."""
+TOP_TIMEOUT = 300
+TOP_PAR = 2
+
+
+def top_tests(build):
+    """Test names of one build, in list order."""
+    names = []
+    for text in (ROOT / "dv/tb/tests.txt").read_text().splitlines():
+        fields = text.split("#", 1)[0].split()
+        if fields and fields[0].startswith(f"top_{build}."):
+            names.append(fields[0].split(".", 1)[1])
+    return names
+
+
+def top_verdict(build, name, status, output):
+    """PASS or FAIL from a test's RESULT line; a crash fails, a time-out is no verdict."""
+    if status is None:
+        return "TIMEOUT"
+    for text in output.splitlines():
+        fields = text.split()
+        if len(fields) >= 3 and fields[0] == "RESULT" and fields[1] == f"top_{build}.{name}":
+            return fields[2] if status == 0 else "FAIL"
+    return "FAIL"
+
+
+def run_top(work, build, names, timeout, stop_at_fail):
+    """Build one harness in a copy and run the named tests two at a time.
+
+    With stop_at_fail the run ends at the first failing test, because one
+    catch decides a mutant. The per-test time limit is that of top.mk.
+    """
+    proc = subprocess.run(["make", "-C", str(work), f"tb-{build}", "TOP_JOBS=2"],
+                          capture_output=True, text=True, timeout=timeout)
+    binary = work / f"build/tb_{build}/Vtop"
+    if proc.returncode != 0 or not binary.exists():
+        return {}, proc, {}
+    verdicts, seconds, queue, running = {}, {}, list(names), []
+    while queue or running:
+        while queue and len(running) < TOP_PAR:
+            name = queue.pop(0)
+            log = open(work / f"build/{build}.{name}.log", "w+")
+            child = subprocess.Popen([str(binary), "--test", name, "--seed", "7"], cwd=work,
+                                     stdout=log, stderr=subprocess.STDOUT)
+            running.append((name, child, log, time.monotonic()))
+        time.sleep(0.2)
+        for entry in list(running):
+            name, child, log, start = entry
+            status = child.poll()
+            late = status is None and time.monotonic() - start > TOP_TIMEOUT
+            if status is None and not late:
+                continue
+            if late:
+                child.kill()
+                child.wait()
+            running.remove(entry)
+            log.seek(0)
+            verdicts[name] = top_verdict(build, name, None if late else status, log.read())
+            seconds[name] = time.monotonic() - start
+            log.close()
+        if stop_at_fail and "FAIL" in verdicts.values():
+            for _, child, log, _ in running:
+                child.kill()
+                child.wait()
+                log.close()
+            break
+    return {f"top_{build}.{n}": v for n, v in verdicts.items()}, proc, seconds
+
+
+def run_target(work, target, timeout, watched=None):
+    """Run a target in a copy and return its verdict per test."""
+    if target.startswith("test-top-"):
+        build = target[len("test-top-"):]
+        names = top_tests(build) if watched is None else [t.split(".", 1)[1] for t in watched]
+        verdicts, proc, _ = run_top(work, build, names, timeout, watched is not None)
+        return verdicts, proc
     results = work / "build/results"
     results.mkdir(parents=True, exist_ok=True)
     # Two compiles and two tests at a time per mutant, so the parallel
@@ -189,11 +263,20 @@ def run_target(work, target, timeout):
 
 
 def baseline(target, timeout):
-    """Tests of a target that pass on the unmutated design; only these can kill."""
+    """Tests of a target that pass on the unmutated design; only these can kill.
+
+    Top-level tests come shortest first, so a mutant run reaches a quick
+    catch early.
+    """
     work = ROOT / "build/mutants" / f"base-{target}"
     copy_tree(work)
+    if target.startswith("test-top-"):
+        build = target[len("test-top-"):]
+        verdicts, _, seconds = run_top(work, build, top_tests(build), timeout, False)
+        passed = [t for t, verdict in verdicts.items() if verdict == "PASS"]
+        return sorted(passed, key=lambda t: seconds[t.split(".", 1)[1]])
     verdicts, _ = run_target(work, target, timeout)
-    return {name for name, verdict in verdicts.items() if verdict == "PASS"}
+    return sorted(t for t, verdict in verdicts.items() if verdict == "PASS")
 
 
 def run_one(row, timeout, equivalent, passing):
@@ -214,16 +297,20 @@ def run_one(row, timeout, equivalent, passing):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     path.write_text("".join(lines))
+    # A test that passed before and now fails, or stops reporting because a
+    # check aborted its run, has caught the fault. A top-level run stops at
+    # its first catch, so only the tests it reached have a verdict.
+    watched = [t for t in passing[target] if test == "any" or t == test]
     try:
-        verdicts, proc = run_target(work, target, timeout)
+        verdicts, proc = run_target(work, target, timeout, watched)
     except subprocess.TimeoutExpired:
         return ident, "timeout", ""
     if not verdicts:
         return ident, "no-build", proc.stdout[-400:]
-    # A test that passed before and now fails, or stops reporting because a
-    # check aborted its run, has caught the fault
-    watched = passing[target] if test == "any" else passing[target] & {test}
-    catchers = sorted(t for t in watched if verdicts.get(t, "FAIL") == "FAIL")
+    if target.startswith("test-top-"):
+        catchers = sorted(t for t in watched if verdicts.get(t) == "FAIL")
+    else:
+        catchers = sorted(t for t in watched if verdicts.get(t, "FAIL") == "FAIL")
     if catchers:
         return ident, "killed", "  caught by " + " ".join(catchers)
     if ident in equivalent:

@@ -52,9 +52,20 @@ bool trans_write(TestEnv& env, int rail, uint32_t offset, uint32_t value) {
 
 // Path from the command to the output: switch and DCR of every mapped
 // phase in parallel, in 2^-16 x 15.625 mOhm
+// NLT_RPATH is the path of one phase, its switch and DCR
 uint32_t path_resistance(const TestEnv& env, int rail) {
-    double ohms = (env.h.plant.switch_resistance + env.board[rail].dcr) / env.board[rail].phases;
+    double ohms = env.h.plant.switch_resistance + env.board[rail].dcr;
     return static_cast<uint32_t>(std::lround(ohms / (15.625e-3 / 65536.0)));
+}
+
+// PH_IND of every phase of the rail from the board, so the overlap cap
+// and the predicted peak use the plant's inductance
+bool set_inductance(TestEnv& env, int rail) {
+    bool ok = true;
+    uint32_t nh = static_cast<uint32_t>(std::lround(env.board[rail].inductance * 1e9));
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == rail) ok &= env.write(LVR_PHCFG_REG(p, LVR_Q_IND), nh);
+    return ok;
 }
 
 double oc_limit_amps() { return LVR_FIELD_GET(LVR_RST_PROT_OC, LVR_PROT_OC_LIMIT) * kCurrentLsb; }
@@ -66,6 +77,7 @@ bool set_nlt(TestEnv& env, int rail, bool on) {
     uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_EN_MASK) | (on ? LVR_NLT_CTRL_EN_MASK : 0u);
     bool ok = trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
     ok &= trans_write(env, rail, LVR_T_NLT_RPATH, path_resistance(env, rail));
+    ok &= set_inductance(env, rail);
     return ok;
 }
 

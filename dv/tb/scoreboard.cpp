@@ -409,10 +409,13 @@ void Scoreboard::step_slew(uint64_t cycle, int rail, bool event) {
     const lvr::RefConfig c = ref_config(rail);
     const int next_state = ref_[rail].out().state;
     s.why_next = " (cycle " + std::to_string(cycle) + ": state " + std::to_string(s.state) + " ramp " +
-                 std::to_string(s.ramp) + " target " + std::to_string(lvr::ref_target_of(c)) + " hold " +
+                 std::to_string(s.ramp) + " target " + std::to_string(s.target) + " hold " +
                  std::to_string(s.model.hold()) + " sample " + std::to_string(s.sample) + ")";
-    s.expect_next = s.model.step(s.state, s.ramp, lvr::ref_target_of(c), c.trim, s.sample, s.err, s.sat, event,
+    s.expect_next = s.model.step(s.state, s.ramp, s.target, c.trim, s.sample, s.err, s.sat, event,
                                  next_state) ? 1 : 0;
+    // the reference specification holds the target in a register that
+    // follows the committed registers one cycle later
+    s.target = lvr::ref_target_of(c);
     s.state = next_state;
     s.ramp = ref_[rail].ramp();
     s.sample = false;

@@ -112,6 +112,7 @@ private:
         lvr::RefSlewModel model;
         int state = lvr::REF_IDLE;
         uint32_t ramp = 0;
+        int64_t target = 0;  // the target register, one cycle behind the commit
         bool sample = false, sat = false;
         int64_t err = 0;
         int expect_now = -1, expect_next = -1;  // -1: not predicted

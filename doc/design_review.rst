@@ -29,7 +29,8 @@ First review
      - The calibrated zero code maps to exactly zero and nothing finer than an
        ADC LSB enters the error path. Trim, margin and droop go through the
        13-bit, 0.25 mV DAC with hysteresis.
-     - ``trim_sub_lsb`` and the ``target1_*`` points (top, both builds)
+     - ``trim_sub_lsb``, the ``target1_*`` points, and ``ll_review_case``
+       with the droop at 0.367 mV past a 0.5 mV step (top, both builds)
    * - 2
      - The sample boundary was when the front end delivered, but the MAC
        window came up to 15 cycles later, so a swap or commit at the next
@@ -45,9 +46,10 @@ First review
      - high
      - lvr_isn retires a phase that stops switching by pushing a zero through
        its pipeline. The balance mean is over the phases in the total.
-     - ``isn_shed_fault_readd`` (top), the total and count checks of the
-       scoreboard and of the lvr_isn checker; automatic add and shed are not
-       built yet
+     - ``isn_shed_fault_readd`` and ``phm_shed_readd_steps`` (top, totals
+       and telemetry within 0.026% of full scale of the plant after every
+       automatic change, no add/shed oscillation), the total and count
+       checks of the scoreboard and of the lvr_isn checker
    * - 4
      - At light load in diode emulation a down-slew cannot pull the output
        down, so the tracking OV check trips, and the OV response held the
@@ -123,9 +125,9 @@ First review
        only 3 phases and the phase manager added one per dwell, so the rail
        tripped UV.
      - high
-     - On an undershoot every mapped phase is added at once. Nonlinear
-       transient response belongs to a later release.
-     - not yet covered (unit not built)
+     - On an undershoot every mapped phase is added at once.
+     - ``nlt_fast_add_three_phases`` (top, large build; every phase joins
+       the overlap, but the rail trips undervoltage, see the known issues)
    * - 13
      - A new phase ramped in from zero on-time in forced continuous conduction
        drives its own current negative (about -42 A).
@@ -258,7 +260,10 @@ design as it stood then.
      - A fast add skips ramp-in and diode emulation. Shed phases keep their
        offsets tracked in lvr_pwm, so a fast add is a permission change and
        the phase pulses within its current period.
-     - not yet covered (lvr_nlt and automatic phase management not built)
+     - ``nlt_fast_add_four_phases`` (top, large build: every mapped phase
+       pulses within one period; the step still trips undervoltage, see the
+       known issues), ``phm_fast_add_*`` (top), ``pwm_*_track_fast_add``
+       (lvr_pwm unit)
    * - 23
      - A commanded slew lags by the loop's velocity error (62 to 78 mV at the
        reset slew rate with the earlier coefficients). A load-step detector
@@ -269,7 +274,7 @@ design as it stood then.
        during a slew, a commanded slew never starts a transient event, and a
        down-slew keeps forced conduction until the output is back in the
        window.
-     - the slew feed-forward: ``slew_exact_endpoint`` (top), ``comp_*_slew_feedforward`` (lvr_comp unit). That a slew never starts a transient event is not yet covered (lvr_nlt not built)
+     - the slew feed-forward: ``slew_exact_endpoint`` (top), ``comp_*_slew_feedforward`` (lvr_comp unit); no event on a slew: ``nlt_slew_no_event_light`` and ``nlt_slew_no_event_heavy`` (top, both builds, lag 20.7 and 25.9 mV); the ``*_max`` variants at the largest REF_SLEW start no event but trip undervoltage (known issues)
    * - 24
      - An overlap pulse can last up to the maximum duty (3 us at 300 kHz)
        while its phase current passes the current ADC's full scale in 0.5
@@ -277,8 +282,11 @@ design as it stood then.
        overcurrent acts after the stage carries 100 to 150 A.
      - high
      - During an overlap each pulse is also capped at (I_lim - I_last) L /
-       (Vin - Vout) from the phase's last sample.
-     - not yet covered (lvr_nlt not built)
+       (Vin - Vout) from the phase's last sample, counted from the end of
+       the sampled pulse (row 38).
+     - ``nlt_overlap_cap_1mhz`` and ``nlt_overlap_cap_300khz`` (top; small
+       build 30.3 and 33.9 A against 60 A), ``pwm_*_overlap_cap`` (lvr_pwm
+       unit)
    * - 25
      - With the integrator simply held through a transient event, the command
        at handback is the one from before the step. A 150 A to 600 A step on
@@ -289,8 +297,12 @@ design as it stood then.
      - At handback the integrator is preset to the reference plus the rail's
        total current times a path resistance register, and the command filter
        of lvr_ff is filled with the handback command (lvr_ff has the fill
-       input).
-     - not yet covered (lvr_nlt not built)
+       input). The path resistance is that of one phase over the active
+       count (row 39).
+     - ``nlt_step_v0750`` and ``nlt_release_fit_*`` (top, small build,
+       bumpless), ``comp_*_fill_handback`` (lvr_comp unit); the large build
+       and ``nlt_bumpless_load_line`` with the load line on still fail
+       (known issues)
    * - 26
      - Diode emulation tri-states both switches, so the current freewheels
        through the body diode and falls at (Vout + 0.6 V) / L. Scaling the
@@ -414,3 +426,67 @@ the rows below. Rows 34 to 36 were found by the tests written for them.
        fall, like the drive.
      - ``isn_err_temp_range`` (top, large build), the stage-enable property
        of the lvr_pwm checker
+
+Found while building the transient response and the phase count
+---------------------------------------------------------------
+
+The closed-loop tests of lvr_nlt and the automatic phase count found the
+rows below. Their fixes changed the architecture and have not had a review
+of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 37
+     - An overlap that handed back only when the error was inside a 3 mV
+       band left six phases carrying 50 to 69 A into a 150 A load on the
+       small build, and the output overshot to 0.948 V at 0.75 V. Overlap
+       pulses in flight also kept their full on-time after the hand-back.
+     - high
+     - The reset exit band and longest event are 255, so an event hands
+       back one sample after the output's extreme, where the inductor
+       current meets the load. Overlap pulses in flight when the overlap
+       ends are cut back to the normal on-time they took.
+     - ``nlt_step_v0750`` and the ``nlt_stepup_fit_*`` and
+       ``nlt_release_fit_*`` tests (top), ``pwm_*_overlap_*`` (lvr_pwm unit)
+   * - 38
+     - The overlap cap counted from the phase's mid-on-time sample, but a
+       phase rises again from the end of its last pulse, so the current
+       ratcheted up over successive overlap periods to 69 A on the small
+       build and 111 A on the large one against the 60 A limit.
+     - high
+     - The cap counts from the end of the sampled pulse: the time to the
+       limit from the sample less the rest of that pulse's rise.
+     - ``nlt_overlap_cap_1mhz`` and ``nlt_overlap_cap_300khz`` (top)
+   * - 39
+     - A fast add from one phase at 48 A gave every new phase the on-time
+       that carried one phase's 72 mV path drop, so the output rose 50 mV
+       and overvoltage latched the rail (30 mV from three phases).
+     - high
+     - NLT_RPATH is the path of one phase, divided by the active count, and
+       every fast add outside an event fills the compensator and the
+       command filter with the command for the new count.
+     - ``phm_fast_add_capacity``, ``phm_fast_add_after_sag`` and
+       ``phm_fast_add_from_three`` (top)
+   * - 40
+     - The first reset slope threshold (20 codes over two samples, 125
+       mV/us) was steeper than the output of either harness board falls
+       under a full step (75 and 90 mV/us), so no event started and the
+       step tripped undervoltage.
+     - medium
+     - The reset slope thresholds are 5 codes (31 mV/us).
+     - the ``nlt_step_*`` tests (top)
+   * - 41
+     - The checker of lvr_phm compared the interleave targets with the
+       current PHASE_MAP while the specification computes them from the
+       inputs of an earlier cycle, so it fired after PHASE_MAP traffic.
+     - low
+     - The checker takes the map of the inputs.
+     - ``reg_random_traffic`` and ``vin_uv_during_softstart`` (top, large
+       build)

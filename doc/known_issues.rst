@@ -81,12 +81,80 @@ protection window.
        overcurrent, is off the scoreboard's per-pulse prediction by two
        on-time LSB. The cause, the scoreboard's rebuilt period start or
        lvr_pwm, was not found. The large build passes.
-   * - ``top_large.reg_random_traffic``, ``top_large.vin_uv_during_softstart``
-     - Both stop on the lvr_phm checker's property ``a_targets``: the phase
-       targets it expects differ from those lvr_phm holds, after random
-       PHASE_EN and PHASE_MAP traffic and after an input-undervoltage
-       restart. Which of the two is wrong was not found, so the interleave
-       of the large build after such changes is not verified.
+   * - ``top_small.nlt_step_v0750``, ``top_small.nlt_step_v1000``,
+       ``top_small.nlt_release_totals``, ``top_small.nlt_bumpless_load_line``,
+       ``top_large.nlt_release_totals``
+     - Each releases the rail's full step, and the harness boards cannot
+       take that inside the 50 mV overvoltage window with any controller:
+       the energy in the inductors alone forces at least L/N x dI^2 / (2 C
+       Vout) of overshoot, 202.5 mV on the small board at 0.75 V (90 mV
+       when a blank lets the current fall through the body diodes) and
+       225 mV on large rail 0. Every failure message quotes its bound. The
+       ``nlt_release_fit_*`` tests take the largest release that fits, and
+       the small build passes them with a bumpless hand-back.
+   * - ``top_large.nlt_step_v0600``, ``top_large.nlt_step_v0750``,
+       ``top_large.nlt_step_v1000``, ``top_large.nlt_fast_add_four_phases``,
+       ``top_large.nlt_fast_add_three_phases``,
+       ``top_large.nlt_bumpless_load_line``,
+       ``top_large.nlt_commit_mid_transient``,
+       ``top_large.nlt_stepup_fit_v0750``
+     - On large rail 0 a 150 A to 600 A step in 0.5 us trips undervoltage
+       with the transient response on. The event starts and every enabled
+       phase joins the overlap. At an earlier state of this release the
+       same steps dipped 31.8 to 33.6 mV with a bumpless hand-back and no
+       trip. Between the two, the overlap cap was made to count from the end
+       of the sampled pulse, overlap pulses in flight were cut at the end of
+       an overlap, and the tests began to program PH_IND with the board's
+       120 nH, which shortens every cap by a fifth. Which of these costs the
+       rail its margin was not found; an early hand-back while the load is
+       still ramping is the other suspect (see the next row). In
+       ``nlt_stepup_fit_v0750`` the 150 A step on 6 mF does not reach the 5
+       code slope threshold, so no event starts.
+   * - ``top_small.nlt_step_v0600``, ``top_large.nlt_stepup_fit_v1000``,
+       ``top_large.nlt_release_fit_v1000``
+     - The same early hand-back: the output turns before the load has
+       finished moving, and after the hand-back it departs 2 to 13 mV
+       further than it was at the hand-back, against the architecture's
+       1 mV.
+   * - ``top_large.nlt_release_fit_v0750``
+     - A 150 A release on large rail 0 does not reach the slope threshold,
+       no blank starts, and the linear loop trips overvoltage.
+   * - ``top_small.nlt_slew_no_event_light_max``,
+       ``top_small.nlt_slew_no_event_heavy_max``,
+       ``top_large.nlt_slew_no_event_light_max``,
+       ``top_large.nlt_slew_no_event_heavy_max``
+     - The largest REF_SLEW (1.6 V/us) is far above the fastest rise the
+       boards allow (0.02 to 0.24 V/us), so undervoltage trips while the
+       reference runs away from the output. No transient event starts,
+       which is what the tests are about. The specification names no
+       maximum slew rate; it should, or undervoltage should follow the
+       output during a slew.
+   * - ``top_small.nlt_overlap_cap_300khz``, ``top_small.nlt_stepup_fit_v0750``
+     - Every criterion of the step passes (peak phase current 33.9 A
+       against 60 A), but the overlap lasts 144 cycles, shorter than one
+       300 kHz pulse, so no pulse falls inside it and the test's own check
+       that the pin checks saw an edge inside an overlap fails.
+   * - ``top_large.phm_auto_count``, ``top_large.phm_auto_limits``,
+       ``top_large.phm_fast_add_after_sag``,
+       ``top_large.phm_fast_add_from_three``
+     - Every phase-count check of these tests passes. One pulse after a shed
+       (or a few after a fast add) is one guard unit below the scoreboard's
+       prediction (803 against 804 or 805) and rose 8 cycles late. The
+       scoreboard's rebuilt period start after re-spacing is suspected, as
+       in ``period_change_running``, but not confirmed.
+   * - ``top_large.phm_ramp_during_auto_add``
+     - During the setpoint ramp no ordinary add happens on rail 0 after the
+       filtered current passes the threshold, where the test expects one
+       (the small build passes). The cause was not found; earlier in this
+       release the same test tripped overvoltage on rail 0 with one or two
+       of twelve phases running.
+   * - ``top_large.phm_fast_add_capacity``
+     - The fast add itself is right (1 to 12 phases at 48.25 A, every
+       phase pulsing within a period, the output rising 12.8 mV), but the
+       active count that NLT_STATUS shows when the test reads it is 11, not
+       12. An ordinary shed after the dwell at that light load is the likely
+       reason, which would make the test's expectation wrong rather than
+       the design, but this was not settled.
 
 Targets and budgets missed
 --------------------------
@@ -108,13 +176,23 @@ Targets and budgets missed
        narrower products in lvr_bal, and fewer window, min/max and snapshot
        flops in lvr_tel (about 1,060 per rail).
    * - Phase slice of lvr_pwm
-     - 3,425 cells in the flow's synthesis of ``lvr_pwm_slice`` alone
-       (3,704 inside the small build) against the budget of 1,500, down from
-       4,515. The overcurrent cut takes about 515, the duty-limit shift-add
-       390 and the ramp scale 370. Reaching 1,500 needs a leaner guard.
+     - 4,477 cells in the flow's synthesis of ``lvr_pwm_slice`` alone
+       (``syn/slice``), against the budget of 1,500. It was 3,425 before the
+       overlap (the duty left in each period, the room of the pulse in
+       flight and the comparisons against the cap) and the tracked phases
+       were added. The worst setup slack of the slice fell from +518 ps to
+       +124 ps, on the path from the ``nlt_cap`` port through the rise
+       decision; registering the cap inside the slice would ease it.
+   * - Small build with the transient response
+     - The flat synthesis of the small build counted 142,295 cells with
+       lvr_nlt, the automatic phase count and the load line, run while they
+       were being built and not repeated on the final state. The worst setup
+       slack then was +617 ps. doc/timing.rst still gives the figures of the
+       earlier state.
    * - Large build and layout
-     - 208,468 cells flat. ``make pnr`` is not built, and neither build fits
-       a whole-block layout run of about 60,000 cells.
+     - 208,468 cells flat before this release's additions. ``make pnr`` is
+       not built, and neither build fits a whole-block layout run of about
+       60,000 cells.
 
 Features of later releases
 --------------------------
@@ -125,15 +203,9 @@ Features of later releases
 
    * - item
      - reason
-   * - Nonlinear transient response, automatic phase add and shed, load line
-     - lvr_nlt, the automatic phase count of lvr_phm and the load line in
-       lvr_ff and lvr_ref are not built. ``lvr_top`` drives ``nlt_hold``,
-       ``ff_droop`` and the command filter's fill port (``nlt_fill``,
-       ``nlt_fill_u``) with zero. lvr_bal and lvr_tel already take
-       ``nlt_hold``.
-   * - Mutants of lvr_nlt
-     - Its share of two is drawn when the unit's own tests first pass. 28 of
-       the 30 rows are drawn and run.
+   * - Mutant runs of lvr_nlt
+     - The two rows of lvr_nlt (M30, M31) are drawn now that its first
+       tests pass. Their outcome is in the README.
    * - ``make pnr``, ``make coverage`` and ``make formal``
      - Not built.
 
@@ -149,6 +221,34 @@ Weaknesses
    * - Diode emulation at light load
      - See the failing tests above. Every light-load diode-emulation start
        and slew is at risk of overvoltage with the committed coefficients.
+       An averaged model of the stage in discontinuous conduction (a
+       current source into the output capacitor, 0.6 V diode) puts the
+       small build's crossover at 0.8 V and 2% load near 4.1 kHz with 15.5
+       degrees of phase margin (9.8 degrees at 1%), because the integrator's
+       zero near 35 kHz leaves two integrators in the loop there. Scaling
+       the gains while in diode emulation (Ki by 1/4, Kp and Kd by 4) gives
+       73.5 degrees in that model. This is analysis in
+       ``dv/tb/comp_design.py``'s loop model only, not tried in the RTL.
+   * - Transient hand-back
+     - The event hands back one sample after the output turns (reset
+       exit band and longest event of 255). When the load is still moving at
+       that moment the hand-back is early (see the failing tests). The
+       fast add outside an event still lets the output rise 5 to 24 mV
+       (``phm_fast_add_*``), because the fill corrects the path drop but
+       the new phases' currents still settle.
+   * - Overlap cap after a stretched pulse
+     - ``isn_ton`` is the on-time at the rise, so a normal pulse stretched
+       into an overlap leaves the next cap too long by the stretch (stated
+       in the transient response's specification).
+   * - Reset slope thresholds
+     - The reset slope thresholds (5 codes over two samples, 31 mV/us) are
+       reached by a step of a third of either harness board's full load.
+       Smaller steps on large rail 0's 6 mF start no event.
+   * - Scoreboard gaps of this release
+     - NLT_STATUS and STATUS bits 15 and 16 are read by the register tests
+       but not compared by the scoreboard. Overlap pulses are checked
+       against an upper bound and the guard's rules, not predicted, and
+       the kept on-time at the end of an overlap has no lower bound.
    * - Input power in diode emulation
      - ``tel_de_pin_500khz`` (small build, 12 V to 0.75 V, 100 nH, 500 kHz)
        reads Pin 3.854 W against 4.055 W in the plant, and the energy as a
@@ -165,9 +265,7 @@ Weaknesses
        exactly.
    * - Untested corners
      - The energy register's saturation (E_SAT) would take about 14 days of
-       simulated time and is not tested. The command filter's fill port is
-       tied off at the top and is tested only in lvr_ff's unit testbench.
-       The scoreboard does not compare reads of ISN_TOTAL and PH_CURRENT.
+       simulated time and is not tested. The scoreboard does not compare reads of ISN_TOTAL and PH_CURRENT.
    * - Harness rebuilds in place
      - Verilator's build of the harness does not follow the testbench
        headers, so a build folder built before a header change can crash

@@ -73,10 +73,7 @@ gated at the top.
 
 Internal nets carry exactly the names of the unit interface table in the
 specification, because the testbench binds a monitor to ``lvr_top`` and
-reads them by name. The nets of the nonlinear transient response and the
-load line, which belong to a later release (``nlt_hold``, ``ff_droop`` and
-the command filter's fill port), are driven with zero here, and the
-consuming units already have the inputs.
+reads them by name.
 
 ``lvr_small`` and ``lvr_large`` only set NUM_RAILS and NUM_PHASES. A port
 that depends on them is a flat vector with rail ``r`` or phase ``p`` in the
@@ -87,8 +84,8 @@ Verification
 
 The closed-loop testbench in ``dv/tb`` holds the plant, the converters and
 the delay line in C++, and checks the block against the reference model in
-``dv/model``. lvr_comp, lvr_ff, lvr_pwm and lvr_prot also have unit
-testbenches under ``dv/unit``, and the loop identification routine
+``dv/model``. lvr_comp, lvr_ff, lvr_pwm, lvr_prot and lvr_reg also have
+unit testbenches under ``dv/unit``, and the loop identification routine
 ``sw/lvr_lid.c`` has a C test there. Every unit has a bound checker in ``dv/sva``.
 The one bound to ``lvr_top`` checks the outputs during reset, that every
 in-range error sample gets exactly one on-time record within 24 cycles, and

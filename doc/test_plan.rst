@@ -36,7 +36,7 @@ light start load: 3% on the small build up to 0.8 V and 10% above it, 1% on
 the large build below 0.6 V and 3% above it. After ON the tests wait
 100 us and ramp the load to their own value at 1 A/us. The linear loop
 follows that rate inside the window, and faster load changes are the job of
-the nonlinear transient response of a later release.
+the nonlinear transient response (see its section below).
 
 Target 1
 --------
@@ -605,9 +605,9 @@ checked by reading the logs. It is not yet collected as functional coverage.
   operating points of target 3, a cut in flight and a skip, and every
   response of total overcurrent.
 
-Not covered yet at the top by these tests: EFE_CAL, the command filter's
-fill port (tied off), and load steps of
-hundreds of amps (they need the transient response of a later release).
+Not covered yet at the top by these tests: EFE_CAL. The command filter's
+fill port and load steps of hundreds of amps are covered by the transient
+response's tests below.
 
 Known failures
 --------------

@@ -536,8 +536,8 @@ carries the commit flag (run or not). At reset the history holds zeros and
 the first run record of a rail, which is always a start record, fills it.
 
 The **fill port** (``nlt_fill``, ``nlt_fill_u``) is driven by lvr_nlt at
-the hand-back of a transient event, with the same pulse that presets
-lvr_comp's integrator. A pulse of ``nlt_fill[r]`` in cycle C makes
+the hand-back of a transient event and after a fast add outside an event,
+with the same pulse that presets lvr_comp's integrator. A pulse of ``nlt_fill[r]`` in cycle C makes
 ``nlt_fill_u[r*18 +: 18]`` the pending fill of rail r. A later pulse
 replaces the value. The first run record of rail r that reaches lvr_ff
 after cycle C takes it. A record in cycle C itself does not.
@@ -693,7 +693,10 @@ and lvr_bal's trims. An event that ends normally pulses ``nlt_fill`` with
 the hand-back command in ``nlt_fill_u``. lvr_comp presets its integrator
 from it and lvr_ff fills its command filter with it, so the loop resumes
 from the command the new load needs rather than from the one it had before
-the step.
+the step. A fast add of lvr_phm outside an event gets the same fill with
+the command for the new phase count, because every joining phase takes the
+rail's on-time, which carries the path drop of the phases that ran before
+(see the transient response's specification).
 
 Protection always wins. When ``prot_run`` falls or ``prot_shutdown`` or
 ``prot_hold_low`` rises, an event ends in that cycle without a fill, and

@@ -87,18 +87,18 @@ or ``nlt_blank`` (overshoot) and ``nlt_hold`` are high from cycle V + 1.
 the event is an overlap. At most one of ``nlt_overlap`` and ``nlt_blank`` is
 high, and ``nlt_hold`` is high exactly when one of them is.
 
-=============  ====  ==========================================================
-signal         per   meaning
-=============  ====  ==========================================================
-nlt_overlap    rail  an overlap runs
-nlt_blank      rail  a blank runs
-nlt_hold       rail  an event runs: integrator hold and balance freeze
-nlt_fast_add   rail  pulse: an overlap starts (lvr_phm adds every mapped phase)
-nlt_event      rail  pulse: an event starts (STATUS.NLT_EVENT)
-nlt_fill       rail  pulse: handback, or fill after a fast add
-nlt_fill_u     rail  fill command, 18 bits, u LSB
-nlt_cap        phase overlap on-time cap, 16 bits, 1/32 cycle
-=============  ====  ==========================================================
+=============  =====  =========================================================
+signal         per    meaning
+=============  =====  =========================================================
+nlt_overlap    rail   an overlap runs
+nlt_blank      rail   a blank runs
+nlt_hold       rail   an event runs: integrator hold and balance freeze
+nlt_fast_add   rail   pulse: an overlap starts (lvr_phm adds every mapped phase)
+nlt_event      rail   pulse: an event starts (STATUS.NLT_EVENT)
+nlt_fill       rail   pulse: handback, or fill after a fast add
+nlt_fill_u     rail   fill command, 18 bits, u LSB
+nlt_cap        phase  overlap on-time cap, 16 bits, 1/32 cycle
+=============  =====  =========================================================
 
 End of an event
 ^^^^^^^^^^^^^^^

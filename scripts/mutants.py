@@ -102,6 +102,11 @@ def mutate(code, start):
     return None
 
 
+def unit_files(pattern):
+    """RTL files of a unit: one or more globs separated by spaces."""
+    return sorted({str(p.relative_to(ROOT)) for glob in pattern.split() for p in ROOT.glob(glob)})
+
+
 def draw(args):
     shares = {r[0]: (int(r[1]), r[2], r[3], r[4]) for r in read_tsv(SHARES)}
     if args.unit not in shares:
@@ -113,7 +118,7 @@ def draw(args):
     count = share - len(taken)
     if count <= 0:
         sys.exit(f"{args.unit} has its full share of {share}; later draws only add rows")
-    files = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob(pattern))
+    files = unit_files(pattern)
     if not files:
         sys.exit(f"no RTL for {args.unit} matches {pattern}")
     used = {(r[2], r[5]) for r in taken}
@@ -144,7 +149,7 @@ HIDE = "rename -hide w:* i:* %d o:* %d t:*dff* %x:+[Q] t:*dff* %d %d"
 def prove_equivalent(work, unit, module):
     """Prove with eqy that the mutated unit equals the original one."""
     pattern = {r[0]: r[4] for r in read_tsv(SHARES)}[unit]
-    files = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob(pattern))
+    files = unit_files(pattern)
     gold = " ".join(str(ROOT / f) for f in files)
     gate = " ".join(str(work / f) for f in files)
     config = work / "equiv.eqy"

@@ -263,10 +263,14 @@ from one phase lets the output rise 10.6 mV (small) and 12.8 mV (large
 rail 0) and trips nothing.
 
 **Mutants** (`make mutants`): the 30 drawn rows of the table and a top-up
-row of lvr_pwm. Rows M01 to M29 passed (killed by their tests or proved
-equivalent by eqy) in the last CI run before this release's additions, and
-MUTANTS_NLT. A top-level run of a mutant stops at its first failing test
-and takes the quickest passing tests first.
+row of lvr_pwm (M01 to M31 without M03). Rows M01 to M29 passed (killed by
+their tests or proved equivalent by eqy) in the last CI run before this
+release's additions. On this release the eqy proofs of M04, M14, M23, M24
+and M25 were rerun alone and pass, and of the two rows of lvr_nlt M30 was
+killed (by `interleave_at_start` and `reg_pslverr`, through the
+scoreboard's check of every phase's cap after reset). M31 had not finished
+when these figures were taken. A top-level run of a mutant stops at its
+first failing test and takes the quickest passing tests first.
 
 **Timing and area** (`make synth`, outside CI, before placement): see
 doc/timing.rst for the figures of the state before this release's

@@ -12,7 +12,6 @@ constexpr uint64_t kDroopSlot = 18;
 // nlt_cap shows the inputs of cycle C from C + 15
 constexpr uint64_t kCapLatency = 15;
 
-uint32_t bits(uint32_t value, int lsb, int width) { return (value >> lsb) & ((1u << width) - 1); }
 }  // namespace
 
 TransientBoard::TransientBoard(Harness& harness, CurrentBoard& current) : h_(harness), current_(current) {
@@ -73,15 +72,15 @@ lvr::NltConfig TransientBoard::nlt_config(int r) const {
     const uint32_t ctrl = reg(r, LVR_T_NLT_CTRL);
     const uint32_t under = reg(r, LVR_T_NLT_UNDER);
     const uint32_t over = reg(r, LVR_T_NLT_OVER);
-    c.en = bits(ctrl, 0, 1);
-    c.k = bits(ctrl, 1, 3);
-    c.max_dur = bits(ctrl, 8, 8);
-    c.exit = bits(ctrl, 16, 8);
-    c.umag = bits(under, 0, 9);
-    c.uslope = bits(under, 16, 9);
-    c.omag = bits(over, 0, 9);
-    c.oslope = bits(over, 16, 9);
-    c.rpath = bits(reg(r, LVR_T_NLT_RPATH), 0, 16);
+    c.en = LVR_FIELD_GET(ctrl, LVR_NLT_CTRL_EN);
+    c.k = LVR_FIELD_GET(ctrl, LVR_NLT_CTRL_K);
+    c.max_dur = LVR_FIELD_GET(ctrl, LVR_NLT_CTRL_MAX_DUR);
+    c.exit = LVR_FIELD_GET(ctrl, LVR_NLT_CTRL_EXIT);
+    c.umag = LVR_FIELD_GET(under, LVR_NLT_UNDER_MAG);
+    c.uslope = LVR_FIELD_GET(under, LVR_NLT_UNDER_SLOPE);
+    c.omag = LVR_FIELD_GET(over, LVR_NLT_OVER_MAG);
+    c.oslope = LVR_FIELD_GET(over, LVR_NLT_OVER_SLOPE);
+    c.rpath = LVR_FIELD_GET(reg(r, LVR_T_NLT_RPATH), LVR_NLT_RPATH_VALUE);
     return c;
 }
 
@@ -91,19 +90,19 @@ lvr::PhmAutoConfig TransientBoard::phm_config(int r) const {
     const uint32_t a = reg(r, LVR_T_PHM_AUTO);
     const uint32_t t = reg(r, LVR_T_PHM_THR);
     const uint32_t cap = reg(r, LVR_T_PHM_CAP);
-    c.en = bits(a, 0, 1);
-    c.min = bits(a, 4, 5);
-    c.max = bits(a, 12, 5);
-    c.dwell = bits(a, 20, 12);
-    c.add = bits(t, 0, 16);
-    c.shed = bits(t, 16, 16);
-    c.cap = bits(cap, 0, 16);
-    c.filt = bits(cap, 16, 4);
+    c.en = LVR_FIELD_GET(a, LVR_PHM_AUTO_EN);
+    c.min = LVR_FIELD_GET(a, LVR_PHM_AUTO_MIN);
+    c.max = LVR_FIELD_GET(a, LVR_PHM_AUTO_MAX);
+    c.dwell = LVR_FIELD_GET(a, LVR_PHM_AUTO_DWELL);
+    c.add = LVR_FIELD_GET(t, LVR_PHM_THR_ADD);
+    c.shed = LVR_FIELD_GET(t, LVR_PHM_THR_SHED);
+    c.cap = LVR_FIELD_GET(cap, LVR_PHM_CAP_CAP);
+    c.filt = LVR_FIELD_GET(cap, LVR_PHM_CAP_FILT);
     return c;
 }
 
-uint32_t TransientBoard::ll_r(int r) const { return reg ? bits(reg(r, LVR_T_LL_CTRL), 0, 16) : 0; }
-uint32_t TransientBoard::ll_filt(int r) const { return reg ? bits(reg(r, LVR_T_LL_CTRL), 16, 4) : 4; }
+uint32_t TransientBoard::ll_r(int r) const { return reg ? LVR_FIELD_GET(reg(r, LVR_T_LL_CTRL), LVR_LL_CTRL_R) : 0; }
+uint32_t TransientBoard::ll_filt(int r) const { return reg ? LVR_FIELD_GET(reg(r, LVR_T_LL_CTRL), LVR_LL_CTRL_FILT) : 4; }
 
 int64_t TransientBoard::droop(int r, uint64_t cycle) const {
     int64_t value = droop_now_[r];

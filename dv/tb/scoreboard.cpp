@@ -11,7 +11,13 @@ constexpr int kFfLatency = 3;
 }  // namespace
 
 Scoreboard::Scoreboard(Harness& harness)
-    : regs(kRails, kPhases), current(harness), transient(harness, current), h_(harness) {
+    : regs(kRails, kPhases), current(harness), transient(harness, current), pulse(harness, current), h_(harness) {
+    pulse.on_exact = [this](int rail, uint32_t applied, uint32_t latched) {
+        ++counts.pulses_predicted;
+        sum_applied[rail] += applied;
+        sum_latched[rail] += latched;
+        ++sum_pulses[rail];
+    };
     transient.reg = [this](int rail, uint32_t offset) {
         return regs.committed(LVR_TRANS_REG(rail, offset));
     };
@@ -36,6 +42,9 @@ void Scoreboard::reset() {
     regs.reset();
     current.reset();
     transient.reset();
+    pulse.reset();
+    pulse_rails_.assign(kRails, RailLevels());
+    pulse_have_ = false;
     efe_.assign(kRails, lvr::EfeModel());
     for (auto& e : efe_) e.reset();
     comp_.assign(kRails, lvr::CompState());
@@ -60,7 +69,6 @@ void Scoreboard::reset() {
     gen_next_.assign(kRails, 0);
     gen_use_.assign(kRails, 0);
     clear_sums();
-    last_disturbed_.assign(kRails, 0);
     ref_sample_cycle_.assign(kRails, 0);
     count_pending_.assign(kRails, 0);
     count_effective_.assign(kRails, 0);
@@ -278,6 +286,17 @@ void Scoreboard::ff_seen(const FfRecordSeen& r) {
         if (period != gen_period_[r.rail]) ++gen_latest_[r.rail];
         gen_period_[r.rail] = period;
     }
+    PulseBoard::Record record;
+    record.cycle = r.cycle;
+    record.rail = r.rail;
+    record.ton = r.ton;
+    record.run = r.run;
+    record.commit = r.commit;
+    record.period = gen_period_[r.rail];
+    record.min_on = std::max<uint32_t>(min_on_[r.rail], 32);
+    record.min_off = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MIN_OFF), LVR_PWM_MIN_OFF_TIME);
+    record.dmax = dmax_[r.rail];
+    pulse.record(record);
     auto& history = ton_history_[r.rail];
     history.push_back({r.cycle, r.ton, gen_latest_[r.rail]});
     // long enough for a pulse that ends a whole 1333-cycle period later,
@@ -306,20 +325,24 @@ void Scoreboard::phase_start(uint64_t cycle, int phase) {
     PhaseTrack& t = phase_[phase];
     int rail = h_.phase_rail[phase];
     // The period start is rebuilt from pwm_period_start and phm_offset, so
-    // two cycles either way are allowed for the record that the phase
-    // latched. The later candidates are filled in as their records arrive.
+    // the bound of an overlap period allows two cycles either way for the
+    // record that the phase latched
     t.prev_start = t.start_cycle;
     t.start_cycle = cycle;
-    uint32_t offset = h_.phase_now[phase].offset;
-    t.respaced = offset != t.offset;
-    t.offset = offset;
-    t.latched = true;
-    t.ramping = h_.phase_now[phase].ramping;
-    t.start = cycle;
     t.gen = gen_use_[rail];
 }
 
 void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
+    // every tap of the cycle before has reported by now
+    if (h_.in_reset()) {
+        if (pulse_have_) pulse.reset();
+        pulse_have_ = false;
+    } else if (rail == 0 && pulse_have_ && check_pulses && pulse_cycle_ + 1 == cycle) {
+        pulse.step(pulse_cycle_, pulse_rails_);
+    }
+    pulse_rails_[rail] = l;
+    pulse_cycle_ = cycle;
+    pulse_have_ = !h_.in_reset();
     regs.set_rail_off(rail, l.seq_state == lvr::RAIL_OFF);
     // The wrap was the cycle before, and a record in the wrap cycle joins
     // the queue after the move
@@ -327,7 +350,6 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         gen_use_[rail] = gen_next_[rail];
         gen_next_[rail] = gen_before(rail, cycle - 1);
     }
-    if (l.shutdown || l.hold_low || l.stale || !l.run) last_disturbed_[rail] = cycle;
     // a sample's DAC update takes TRIM and the droop of the next cycle
     if (ref_[rail].dac_pending() && ref_sample_cycle_[rail] < cycle) {
         lvr::RefConfig c = ref_config(rail);
@@ -423,10 +445,7 @@ void Scoreboard::step_slew(uint64_t cycle, int rail, bool event) {
 
 void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     (void)cycle;
-    PhaseTrack& track = phase_[phase];
-    if (l.active && !track.was_active) track.first = true;
-    if (!l.active && track.was_active) track.inactive_from = cycle;
-    track.was_active = l.active;
+    pulse.note_level(phase, h_.pin_level(phase));
     if (!check_pulses || !l.ton_valid) return;
     ++counts.pulses;
     PhaseTrack& t = phase_[phase];
@@ -434,20 +453,7 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     int rail = h_.phase_rail[phase];
     uint32_t on = l.ton >> 4;
 
-    // The pulse of a full, unramped period is the guarded request of the
-    // command that the phase latched. The latch cycle is rebuilt from
-    // pwm_period_start and phm_offset, so records from two cycles before to
-    // two after it are allowed, and the dither carry may be 0 or 1.
-    // The first pulse after activation depends on the offset taken at
-    // activation, which interleave_at_start checks, and a period shortened by
-    // re-spacing has no rebuilt start, so neither is predicted.
-    bool first = t.first;
-    t.first = false;
-    // A shutdown, hold or stale command may cut the pulse short.
-    bool disturbed = last_disturbed_[rail] + 2 >= t.start_cycle;
-    // an overcurrent cut ends the pulse early or skips it
-    uint64_t cut = current.last_cut(phase);
-    disturbed = disturbed || (cut && cut + 2 >= t.start_cycle);
+    // The pulse board predicts every pulse outside an overlap exactly.
     // A pulse of a period that met an overlap or a blank of its rail is held
     // to the rules of the pulse guard instead: no longer than the latched
     // request allows, or in an overlap than min(D, cap), and never past D.
@@ -475,50 +481,7 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
         if (on > bound || on > duty)
             fail("phase " + std::to_string(phase) + " on-time " + std::to_string(on) + " in a period with " +
                  ((events & 1) ? "overlap" : "blank") + " above its bound " + std::to_string(std::min(bound, duty)));
-        t.latched = false;
-        if ((l.ton & 0xF) != 0) fail("phase " + std::to_string(phase) + " applied on-time has a fraction");
-        if (on != 0 && on < min_on_[rail])
-            fail("phase " + std::to_string(phase) + " applied on-time " + std::to_string(on) + " below the minimum");
-        return;
     }
-    if (t.latched && !t.ramping && !l.ramping && !first && !t.respaced && !disturbed) {
-        uint32_t length = h_.rail_now[rail].period;
-        bool matched = false;
-        uint32_t nearest = ton_at(rail, t.start_cycle, t.gen);
-        // A shed in cycle n of the pulse (rise at edge R, first low level in
-        // this cycle) cuts it to max(MIN_ON, 32 (n + 2 - R))
-        uint32_t cut = 0xFFFFFFFFu;
-        if (!h_.pulses[phase].empty()) {
-            const Pulse& pin = h_.pulses[phase].back();
-            const uint64_t rise = static_cast<uint64_t>(pin.rise_fs / kCycleFs);
-            const uint64_t shed = t.inactive_from;
-            if (static_cast<uint64_t>(pin.fall_fs / kCycleFs) == cycle && !l.active && shed >= rise && shed < cycle)
-                cut = std::max<uint32_t>(min_on_[rail], static_cast<uint32_t>(32 * (shed + 2 - rise)));
-        }
-        // the phase's balance trim joins the command at the period start
-        std::vector<int64_t> trims = current.trims(phase, t.start_cycle - 2, t.start_cycle + 2);
-        for (int k = 0; k < 5 && !matched; ++k) {
-            uint32_t command = ton_at(rail, t.start_cycle + static_cast<uint64_t>(k) - 2, t.gen);
-            for (int64_t trim : trims) {
-                int64_t sum = std::min<int64_t>(std::max<int64_t>(int64_t(command) + trim, 0), 0xFFFFF);
-                uint32_t target = static_cast<uint32_t>(sum);
-                for (uint32_t carry = 0; carry < 2 && !matched; ++carry) {
-                    uint32_t request = target == 0 ? 0 : (target >> 4) + carry;
-                    matched = std::min(lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length), cut) == on;
-                }
-            }
-        }
-        ++counts.pulses_predicted;
-        sum_applied[rail] += static_cast<double>(on) * 16.0;
-        sum_latched[rail] += static_cast<double>(nearest);
-        ++sum_pulses[rail];
-        if (!matched)
-            fail("phase " + std::to_string(phase) + " applied on-time " + std::to_string(on) +
-                 " does not follow command " + std::to_string(nearest) + " with trim " +
-                 std::to_string(trims.back()) +
-                 (cut != 0xFFFFFFFFu ? " and a shed cut to " + std::to_string(cut) : std::string()));
-    }
-    t.latched = false;
     if ((l.ton & 0xF) != 0) fail("phase " + std::to_string(phase) + " applied on-time has a fraction");
     if (on != 0 && on < min_on_[rail])
         fail("phase " + std::to_string(phase) + " applied on-time " + std::to_string(on) +
@@ -540,6 +503,10 @@ void Scoreboard::finish() {
         errors.push_back(e);
     }
     transient.errors.clear();
+    for (const auto& e : pulse.errors) errors.push_back(e);
+    counts.mismatches += pulse.mismatches;
+    pulse.errors.clear();
+    pulse.mismatches = 0;
     auto late = [&](uint64_t due) { return due + 2 < now; };
     for (const auto& e : efe_due_)
         if (late(e.due)) {

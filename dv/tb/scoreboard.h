@@ -12,6 +12,7 @@
 #include "monitor.h"
 #include "scoreboard_current.h"
 #include "scoreboard_nlt.h"
+#include "scoreboard_pwm.h"
 
 struct ScoreCounts {
     uint64_t efe = 0, comp = 0, ff = 0, pulses = 0, apb = 0, dac = 0;
@@ -58,6 +59,7 @@ public:
     lvr::RegModel regs;
     CurrentBoard current;  // current sense, balance and overcurrent
     TransientBoard transient;  // load line, transient response, cap and phase count
+    PulseBoard pulse;          // per-pulse prediction of lvr_pwm
 
 private:
     struct ExpectedEfe {
@@ -79,18 +81,9 @@ private:
         bool commit, swap, run;
     };
     struct PhaseTrack {
-        uint32_t acc = 0;
-        bool latched = false;
         uint64_t start_cycle = 0;
         uint64_t prev_start = 0;  // the period start before
-        bool was_active = false;
-        bool first = true;  // first pulse since the phase became active
-        uint32_t offset = 0;
-        bool respaced = false;  // offset moved since the previous period start
-        bool ramping = false;
-        uint64_t start = 0;
         uint32_t gen = 0;  // command generation of the period in use at the start
-        uint64_t inactive_from = 0;  // first cycle of the latest run with phm_active low
     };
 
     void fail(const std::string& what);
@@ -137,10 +130,13 @@ private:
     // periods carry through taken, next and in use
     std::vector<uint32_t> gen_period_, gen_latest_, gen_next_, gen_use_;
     uint32_t gen_before(int rail, uint64_t cycle) const;
-    std::vector<uint64_t> last_disturbed_;  // last cycle with shutdown, hold, stale or no run
     uint32_t ton_at(int rail, uint64_t cycle, uint32_t gen) const;
     std::vector<uint32_t> min_on_, dmax_;
     std::vector<uint64_t> ref_sample_cycle_;
     std::vector<uint32_t> count_pending_, count_effective_;
     std::vector<uint64_t> count_since_;
+    // levels of the cycle before, handed to the pulse board once every tap has them
+    std::vector<RailLevels> pulse_rails_;
+    uint64_t pulse_cycle_ = 0;
+    bool pulse_have_ = false;
 };

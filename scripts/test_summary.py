@@ -2,6 +2,7 @@
 """Collect RESULT lines from test logs and print the suite's verdict."""
 import argparse
 import pathlib
+import re
 import sys
 
 
@@ -28,7 +29,19 @@ def main():
 
     seen = {}
     for log in sorted(pathlib.Path(args.results).glob("*.log")):
+        # an assertion, a simulator error or a crash fails the test it
+        # happened in, also after that test printed a PASS
+        current = f"<{log.name}>"
         for line in log.read_text(errors="replace").splitlines():
+            if line.startswith("TEST "):
+                current = line.split()[1]
+                continue
+            crash = re.match(r"(\S+) exited with status", line)
+            if crash or "Assertion failed" in line or "%Error" in line:
+                name = crash.group(1) if crash and crash.group(1) in expected else current
+                print(f"ERROR in {log.name}: {line}")
+                seen.setdefault(name, []).append("FAIL")
+                continue
             if not line.startswith("RESULT "):
                 continue
             fields = line.split(None, 3)

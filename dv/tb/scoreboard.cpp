@@ -45,6 +45,11 @@ void Scoreboard::reset() {
     pulse.reset();
     pulse_rails_.assign(kRails, RailLevels());
     pulse_have_ = false;
+    live_.clear();
+    sticky_.assign(kRails, 0);
+    nlt_events_.assign(kRails, 0);
+    status_clear_.assign(kRails, 0);
+    status_clear_cycle_ = 0;
     efe_.assign(kRails, lvr::EfeModel());
     for (auto& e : efe_) e.reset();
     comp_.assign(kRails, lvr::CompState());
@@ -157,6 +162,14 @@ void Scoreboard::apb_done(uint64_t cycle, bool write, uint32_t addr, uint32_t da
                       write ? "write" : "read", addr, result.slverr, expect.slverr);
         fail(text);
     }
+    // W1C of STATUS event bits, in the access phase that just ended
+    if (write && !result.slverr)
+        for (int r = 0; r < kRails; ++r)
+            if (addr == LVR_RAIL_REG(r, LVR_R_STATUS)) {
+                status_clear_[r] = data & (LVR_STATUS_NLT_EVENT | LVR_STATUS_PHM_FAST);
+                status_clear_cycle_ = cycle - 1;
+            }
+    if (!write && !result.slverr) check_live_read(addr, result.rdata);
     // only values the register model owns are compared
     if (!write && !result.slverr && info &&
         (info->access == lvr::ACC_RW || info->access == lvr::ACC_SH ||
@@ -167,6 +180,60 @@ void Scoreboard::apb_done(uint64_t cycle, bool write, uint32_t addr, uint32_t da
                       info->name.c_str(), result.rdata, expect.rdata);
         fail(text);
     }
+}
+
+// Every tap of cycle n has reported: keep the model's live registers of n,
+// then move the event bits on to n + 1. An event wins over a clear in the
+// same cycle, and an NLT event that meets the clear restarts the count at one.
+void Scoreboard::live_cycle(uint64_t n) {
+    LiveCycle v;
+    v.cycle = n;
+    for (int r = 0; r < kRails; ++r) {
+        const TransientRailLevels& t = h_.transient.rail[r];
+        uint32_t state = t.blank ? LVR_NLT_BLANK : t.overlap ? LVR_NLT_OVERLAP : LVR_NLT_NONE;
+        v.status.push_back(sticky_[r]);
+        v.nlt_status.push_back(LVR_FIELD_SET(LVR_NLT_STATUS_STATE, state) |
+                               LVR_FIELD_SET(LVR_NLT_STATUS_EVENTS, nlt_events_[r]) |
+                               LVR_FIELD_SET(LVR_NLT_STATUS_COUNT, pulse_rails_[r].count));
+        v.isn_total.push_back(LVR_FIELD_SET(LVR_ISN_TOTAL_CURRENT, uint32_t(current.model_total(r)) & 0xFFFFFu) |
+                              LVR_FIELD_SET(LVR_ISN_TOTAL_PHASES, current.model_count(r)));
+        const uint32_t clear = status_clear_cycle_ == n ? status_clear_[r] : 0;
+        const uint32_t set = (t.event ? LVR_STATUS_NLT_EVENT : 0) | (t.phm_fast ? LVR_STATUS_PHM_FAST : 0);
+        sticky_[r] = (sticky_[r] & ~clear) | set;
+        if (clear & LVR_STATUS_NLT_EVENT) nlt_events_[r] = t.event ? 1 : 0;
+        else if (t.event && nlt_events_[r] < 255) ++nlt_events_[r];
+    }
+    for (int p = 0; p < kPhases; ++p)
+        v.ph_current.push_back(LVR_FIELD_SET(LVR_CURRENT_AVG, uint32_t(current.model_phase_i(p)) & 0xFFFFu) |
+                               LVR_FIELD_SET(LVR_CURRENT_MID, uint32_t(current.model_sample_mid(p, n)) & 0xFFFFu));
+    live_.push_back(v);
+    while (live_.size() > 4) live_.pop_front();
+}
+
+// A read observes the cycle before its access phase, two cycles before the
+// cycle in which the harness reports it
+void Scoreboard::check_live_read(uint32_t addr, uint32_t rdata) {
+    const uint64_t seen = h_.cycle - 2;
+    const LiveCycle* v = nullptr;
+    for (const LiveCycle& c : live_)
+        if (c.cycle == seen) v = &c;
+    if (!v) return;  // reset or the first cycles of the test
+    auto compare = [&](const char* name, int index, uint32_t mask, uint32_t expect) {
+        ++counts.live_reads;
+        if ((rdata & mask) == (expect & mask)) return;
+        char text[160];
+        std::snprintf(text, sizeof text, "read 0x%03X (%s %d): 0x%08X, model 0x%08X", addr, name, index,
+                      rdata & mask, expect & mask);
+        fail(text);
+    };
+    for (int r = 0; r < kRails; ++r) {
+        if (addr == LVR_RAIL_REG(r, LVR_R_STATUS))
+            compare("STATUS", r, LVR_STATUS_NLT_EVENT | LVR_STATUS_PHM_FAST, v->status[r]);
+        if (addr == LVR_TRANS_REG(r, LVR_T_NLT_STATUS)) compare("NLT_STATUS", r, 0xFFFFFFFFu, v->nlt_status[r]);
+        if (addr == LVR_RAIL_REG(r, LVR_R_ISN_TOTAL)) compare("ISN_TOTAL", r, 0xFFFFFFFFu, v->isn_total[r]);
+    }
+    for (int p = 0; p < kPhases; ++p)
+        if (addr == LVR_PHCFG_REG(p, LVR_Q_CURRENT)) compare("PH_CURRENT", p, 0xFFFFFFFFu, v->ph_current[p]);
 }
 
 void Scoreboard::note_dac(int rail, uint64_t cycle) {
@@ -337,8 +404,12 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
     if (h_.in_reset()) {
         if (pulse_have_) pulse.reset();
         pulse_have_ = false;
-    } else if (rail == 0 && pulse_have_ && check_pulses && pulse_cycle_ + 1 == cycle) {
-        pulse.step(pulse_cycle_, pulse_rails_);
+        live_.clear();
+        sticky_.assign(kRails, 0);
+        nlt_events_.assign(kRails, 0);
+    } else if (rail == 0 && pulse_have_ && pulse_cycle_ + 1 == cycle) {
+        if (check_pulses) pulse.step(pulse_cycle_, pulse_rails_);
+        live_cycle(pulse_cycle_);
     }
     pulse_rails_[rail] = l;
     pulse_cycle_ = cycle;

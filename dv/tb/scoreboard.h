@@ -19,6 +19,7 @@ struct ScoreCounts {
     uint64_t pulses_predicted = 0;
     uint64_t pulses_rules = 0;  // pulses of periods in overlap or blank, checked against the guard's rules
     uint64_t slew = 0;          // cycles of ref_slew compared
+    uint64_t live_reads = 0;    // reads of live status and current registers compared
     uint64_t mismatches = 0;
 };
 
@@ -135,6 +136,21 @@ private:
     std::vector<uint64_t> ref_sample_cycle_;
     std::vector<uint32_t> count_pending_, count_effective_;
     std::vector<uint64_t> count_since_;
+    // Live registers as the model has them in one cycle. A read shows the
+    // cycle of its setup phase.
+    struct LiveCycle {
+        uint64_t cycle = 0;
+        std::vector<uint32_t> status;  // STATUS.NLT_EVENT and PHM_FAST in place
+        std::vector<uint32_t> nlt_status;
+        std::vector<uint32_t> isn_total;
+        std::vector<uint32_t> ph_current;
+    };
+    std::deque<LiveCycle> live_;
+    std::vector<uint32_t> sticky_, nlt_events_;
+    std::vector<uint32_t> status_clear_;  // W1C bits of a write whose access phase is the next cycle
+    uint64_t status_clear_cycle_ = 0;
+    void live_cycle(uint64_t cycle);
+    void check_live_read(uint32_t addr, uint32_t rdata);
     // levels of the cycle before, handed to the pulse board once every tap has them
     std::vector<RailLevels> pulse_rails_;
     uint64_t pulse_cycle_ = 0;

@@ -41,6 +41,7 @@ public:
     // the model's totals, phase currents and total_valid pulses as shown in the latest cycle
     int64_t model_total(int r) const { return shown_total_[r]; }
     int64_t model_phase_i(int p) const { return shown_phase_[p]; }
+    uint32_t model_count(int r) const { return shown_count_[r]; }
     bool model_total_valid(int r) const { return (valid_now_ >> r) & 1; }
     uint32_t phase_map() const { return phase_map_; }
     // isn_mid and isn_ton of the phase's last record, as stored for cycle `cycle`

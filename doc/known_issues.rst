@@ -68,19 +68,6 @@ protection window.
        ceiling, below its steady value, so this is not windup. The rise
        comes while Vin is still returning at 5 mV/us and the feed-forward
        lags it. The large build passes (0.93 mV against 2.77 mV).
-   * - ``top_small.period_change_running``, ``top_large.period_change_running``
-     - The design keeps regulating through 200, 600 and 400 cycle periods
-       (command generations in lvr_pwm). One pulse (two on the large
-       build) fails the scoreboard's per-pulse check, because the
-       scoreboard rebuilds a phase's period start from lvr_phm's offset one
-       rail period before lvr_pwm uses that offset. The scoreboard needs the
-       offset rule of the PWM specification.
-   * - ``top_small.oc_phase_300khz``
-     - Every overcurrent figure is right (three cuts in flight, the fault on
-       the third event). One pulse during soft-start, before any
-       overcurrent, is off the scoreboard's per-pulse prediction by two
-       on-time LSB. The cause, the scoreboard's rebuilt period start or
-       lvr_pwm, was not found. The large build passes.
    * - ``top_small.nlt_step_v0750``, ``top_small.nlt_step_v1000``,
        ``top_small.nlt_release_totals``, ``top_small.nlt_bumpless_load_line``,
        ``top_large.nlt_release_totals``
@@ -134,14 +121,6 @@ protection window.
        against 60 A), but the overlap lasts 144 cycles, shorter than one
        300 kHz pulse, so no pulse falls inside it and the test's own check
        that the pin checks saw an edge inside an overlap fails.
-   * - ``top_large.phm_auto_count``, ``top_large.phm_auto_limits``,
-       ``top_large.phm_fast_add_after_sag``,
-       ``top_large.phm_fast_add_from_three``
-     - Every phase-count check of these tests passes. One pulse after a shed
-       (or a few after a fast add) is one guard unit below the scoreboard's
-       prediction (803 against 804 or 805) and rose 8 cycles late. The
-       scoreboard's rebuilt period start after re-spacing is suspected, as
-       in ``period_change_running``, but not confirmed.
    * - ``top_large.phm_ramp_during_auto_add``
      - During the setpoint ramp no ordinary add happens on rail 0 after the
        filtered current passes the threshold, where the test expects one
@@ -248,10 +227,10 @@ Weaknesses
        reached by a step of a third of either harness board's full load.
        Smaller steps on large rail 0's 6 mF start no event.
    * - Scoreboard gaps of this release
-     - NLT_STATUS and STATUS bits 15 and 16 are read by the register tests
-       but not compared by the scoreboard. Overlap pulses are checked
-       against an upper bound and the guard's rules, not predicted, and
-       the kept on-time at the end of an overlap has no lower bound.
+     - Every pulse outside an overlap is predicted exactly, but overlap
+       pulses are checked against an upper bound and the guard's rules, not
+       predicted, and the kept on-time at the end of an overlap has no
+       lower bound.
    * - Input power in diode emulation
      - ``tel_de_pin_500khz`` (small build, 12 V to 0.75 V, 100 nH, 500 kHz)
        reads Pin 3.854 W against 4.055 W in the plant, and the energy as a
@@ -268,7 +247,7 @@ Weaknesses
        exactly.
    * - Untested corners
      - The energy register's saturation (E_SAT) would take about 14 days of
-       simulated time and is not tested. The scoreboard does not compare reads of ISN_TOTAL and PH_CURRENT.
+       simulated time and is not tested.
    * - Harness rebuilds in place
      - Verilator's build of the harness does not follow the testbench
        headers, so a build folder built before a header change can crash

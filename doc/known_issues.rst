@@ -121,19 +121,6 @@ protection window.
        against 60 A), but the overlap lasts 144 cycles, shorter than one
        300 kHz pulse, so no pulse falls inside it and the test's own check
        that the pin checks saw an edge inside an overlap fails.
-   * - ``top_large.phm_ramp_during_auto_add``
-     - During the setpoint ramp no ordinary add happens on rail 0 after the
-       filtered current passes the threshold, where the test expects one
-       (the small build passes). The cause was not found; earlier in this
-       release the same test tripped overvoltage on rail 0 with one or two
-       of twelve phases running.
-   * - ``top_large.phm_fast_add_capacity``
-     - The fast add itself is right (1 to 12 phases at 48.25 A, every
-       phase pulsing within a period, the output rising 12.8 mV), but the
-       active count that NLT_STATUS shows when the test reads it is 11, not
-       12. An ordinary shed after the dwell at that light load is the likely
-       reason, which would make the test's expectation wrong rather than
-       the design, but this was not settled.
 
 Targets and budgets missed
 --------------------------
@@ -233,9 +220,13 @@ Weaknesses
        lower bound.
    * - Input power in diode emulation
      - ``tel_de_pin_500khz`` (small build, 12 V to 0.75 V, 100 nH, 500 kHz)
-       reads Pin 3.854 W against 4.055 W in the plant, and the energy as a
-       mean power 3.52 W against 3.82 W. Both pass against 0.5% of full
-       scale, but they are 5 to 8% low relative to the plant.
+       now reads Pin 4.080 W against 4.054 W in the plant (0.6% of the
+       reading) and the energy as a mean power of 3.897 W against 3.823 W
+       (1.9%), both far inside 0.5% of full scale. The earlier reading, 5 to
+       8% low, is no longer seen on the small build. Which change removed
+       it, and what makes the energy rate 1.9% high while the window's Pin
+       is 0.6% high, has not been traced yet. The large build's run of this
+       test still ends on overvoltage at light load.
    * - Loop measurement margin
      - Large rail 1's phase at 61 kHz is 4.79 degrees from theory against
        the 5 degree limit of the telemetry specification.

@@ -870,22 +870,37 @@ void fast_add(TestEnv& env, const std::string& name, double amps_per_us, uint32_
     env.h.clear_pulse_records();
     std::vector<double> sag(kRails), overshoot(kRails);
     std::vector<bool> seen(kRails, false);
-    bool added = env.h.run_until([&] {
-        bool all = true;
-        for (int r = 0; r < kRails; ++r) {
-            if (!seen[r] && tap.changes_of(r, first) > 0) {
-                // the sag up to this rail's add, then its rise from there
-                seen[r] = true;
-                sag[r] = (0.75 - env.h.plant.rails[r].min_output) * 1e3;
-                env.h.plant.rails[r].max_output = env.h.plant.rails[r].output;
-            }
-            all = all && seen[r];
-        }
-        return all;
-    }, 1000000);
-    c.expect(added, "no fast add on every rail");
+    // NLT_STATUS is read as each rail adds, inside the dwell that the fast
+    // add starts: once the dwell is over the rail may shed again
     std::vector<uint32_t> status_count(kRails);
-    for (int r = 0; r < kRails; ++r) status_count[r] = nlt_status_count(env, r);
+    std::vector<uint64_t> read_after(kRails, 0);
+    const uint64_t give_up = env.h.cycle + 1000000;
+    bool added = true;
+    for (int done = 0; done < kRails && added;) {
+        std::vector<int> fresh;
+        added = env.h.run_until([&] {
+            for (int r = 0; r < kRails; ++r) {
+                if (!seen[r] && tap.changes_of(r, first) > 0) {
+                    // the sag up to this rail's add, then its rise from there
+                    seen[r] = true;
+                    sag[r] = (0.75 - env.h.plant.rails[r].min_output) * 1e3;
+                    env.h.plant.rails[r].max_output = env.h.plant.rails[r].output;
+                    fresh.push_back(r);
+                }
+            }
+            return !fresh.empty();
+        }, give_up > env.h.cycle ? give_up - env.h.cycle : 0);
+        for (int r : fresh) {
+            status_count[r] = nlt_status_count(env, r);
+            for (size_t k = first; k < tap.changes.size(); ++k)
+                if (tap.changes[k].rail == r) {
+                    read_after[r] = env.h.cycle - tap.changes[k].cycle;
+                    break;
+                }
+            ++done;
+        }
+    }
+    c.expect(added, "no fast add on every rail");
     // the output's rise after the add, before any protection acts
     env.h.run_until([&] {
         for (int r = 0; r < kRails; ++r)
@@ -927,7 +942,8 @@ void fast_add(TestEnv& env, const std::string& name, double amps_per_us, uint32_
                                    fast->total_a, fast->from * s.cap * kAmpsPerLsb, fast->from, fast->to) +
                                    fmt(" worst_first_rise_cycles %.0f period %.0f sag_before_mv %.2f rise_after_mv %.2f",
                                        worst_first_rise, static_cast<double>(period), sag[r], overshoot[r]) +
-                                   fmt(" nlt_status_count %.0f", status_count[r]));
+                                   fmt(" nlt_status_count %.0f read_after_cycles %.0f", status_count[r],
+                                       static_cast<double>(read_after[r])));
         c.expect(fast->to == static_cast<int>(list.size()), fmt("rail %.0f fast add to %.0f of %.0f phases", r,
                                                                 fast->to, list.size()));
         c.expect(late == 0, fmt("rail %.0f: %.0f phases did not pulse within a period of the fast add", r, late));
@@ -995,17 +1011,28 @@ LVR_TEST(phm_ramp_during_auto_add) {
     c.expect(settle_counts(env, tap, quiet, 30 * quiet), "count moved under the add threshold");
     check_plateau(env, tap, name, "before", std::vector<int>(kRails, static_cast<int>(s.min)), c);
 
-    // the ramp starts, then the load crosses the threshold
+    // The ramp starts, then the load crosses the threshold. The output
+    // capacitor's charging current C dV/dt adds to the total that the fast
+    // add compares with one phase's capacity, so the slew is chosen to keep
+    // that current under 2.5 A: REF_SLEW counts 1/256 DAC LSB per sample,
+    // 24.4 V/s per step.
     size_t first = tap.changes.size();
     uint64_t ramp_start = env.h.cycle;
+    std::vector<uint32_t> slew(kRails);
     for (int r = 0; r < kRails; ++r) {
-        env.rail_write(r, LVR_R_REF_SLEW, 0x40);
+        const double volts_per_step = 0.25e-3 / 256.0 / 40e-9;
+        slew[r] = std::min<uint32_t>(0x40, static_cast<uint32_t>(2.5 / (env.board[r].capacitance * volts_per_step)));
+        env.rail_write(r, LVR_R_REF_SLEW, slew[r]);
         env.rail_write(r, LVR_R_REF_SETPOINT, env.setpoint_code(to_volts));
     }
     for (int r = 0; r < kRails; ++r) env.commit(r);
+    // The load rises at 0.1 A/us. With one phase on large rail 0's 6 mF,
+    // 1 A/us lets that phase's current overshoot the load by about 10 A,
+    // past one phase's capacity, and the specification then calls for a
+    // fast add instead of the ordinary add this test is about.
     for (int r = 0; r < kRails; ++r) {
         env.h.plant.rails[r].load_target = s.min * add + 6.0;
-        env.h.plant.rails[r].load_slew = 1.0e6;
+        env.h.plant.rails[r].load_slew = 0.1e6;
     }
     const uint32_t code = env.setpoint_code(to_volts);
     std::vector<uint64_t> landed(kRails, 0);
@@ -1028,7 +1055,11 @@ LVR_TEST(phm_ramp_during_auto_add) {
         env.print_figure(name, fmt("rail %.0f add_after_cycles %.0f ramp_cycles %.0f count %.0f mean_error_mv %.3f", r,
                                    at, landed[r] ? static_cast<double>(landed[r] - ramp_start) : -1.0,
                                    tap.active_count(r), (w.mean - to_volts) * 1e3) +
-                                   fmt(" worst_rampin_current_a %.3f", tap.worst_rampin_current));
+                                   fmt(" worst_rampin_current_a %.3f slew %.0f", tap.worst_rampin_current,
+                                       static_cast<double>(slew[r])) +
+                                   (add_seen ? fmt(" first_change %.0f to %.0f fast %.0f total_a %.3f", add_seen->from,
+                                                   add_seen->to, add_seen->fast, add_seen->total_a)
+                                             : std::string(" no change")));
         c.expect(landed[r] != 0 && w.dac_min == code && w.dac_max == code,
                  fmt("rail %.0f DAC did not land on the setpoint", r));
         c.expect(add_seen && !add_seen->fast && add_seen->to == add_seen->from + 1,

@@ -189,9 +189,8 @@ model of lvr_bal takes the record stream and the totals and predicts
 phase overcurrent rule: an event must raise ``prot_oc_cut`` of its phase
 exactly 4 cycles later, and one that completes the programmed count on a
 running rail must show phase overcurrent in STATUS and the phase fault 5
-cycles later. The per-pulse check adds the phase's trim of the cycles
-around the period start to the command, and skips a pulse that an
-overcurrent cut may have shortened.
+cycles later. The per-pulse check takes ``bal_trim`` and ``prot_oc_cut``
+from the same monitor calls.
 
 A record that is due and never arrives is an error at the end of the test.
 The monitor does not carry the loop-identification injection (``tel_inj``).
@@ -220,14 +219,26 @@ current of each added phase while it ramps in, and the range of
 ``ff_droop`` and of the totals over a measurement window for the load-line
 points.
 
-The per-pulse check rebuilds each phase's period start from
-``pwm_period_start`` and ``phm_offset``. It allows the command of any record
-from two cycles before to two cycles after that start, and a dither carry of
-0 or 1, so it checks the coarse and fine placement and the guard but not the
-sigma-delta sequence itself. Pulses are not predicted while a phase ramps in,
-on the first pulse after a phase becomes active, after a change of offset,
-or when a shutdown, hold, stale command or stopped rail may have cut the
-pulse.
+The per-pulse check follows lvr_pwm's specification cycle by cycle. Per
+rail it keeps the counter, the taken, next and in-use periods with their
+command generations and the limits of the latest flagged record. Per phase
+it keeps the two offsets, the settle count, each period start with its
+length, and the request with its trim, ramp scale, dither accumulator and
+duty limit. When ``pwm_ph_ton_valid`` reports a pulse, the check takes the
+request pending at the pulse's rise at the pins, shortens it to the time
+left in its period and applies the first cycle of the pulse without
+permission or with ``prot_oc_cut``, and requires the exact on-time. So
+re-spacing, period changes, ramp-in and shed cuts are predicted too. A
+pulse of a period that meets an overlap is only held to the guard's
+bounds. The check also requires ``pwm_level`` as the monitor sees it to
+agree with the pulse at the pins.
+
+Reads of STATUS (NLT_EVENT and PHM_FAST), NLT_STATUS, ISN_TOTAL and
+PH_CURRENT are compared with the values the models give for the cycle of
+the read's setup phase. The event bits and the NLT event count follow
+``nlt_event`` and ``phm_fast`` and every W1C of STATUS, the phase count and
+event state follow the checked ``phm_count``, ``nlt_overlap`` and
+``nlt_blank``, and the currents come from the current model.
 
 Compensator coefficients
 ------------------------
@@ -267,8 +278,8 @@ Limits of the harness
 
 The plant has no ESL, no input impedance and no coupling between phases, and
 the power stage has no dead time. The load current is ideal. The duty check
-and the per-pulse check rely on period starts rebuilt from the monitor, and
-the per-pulse check does not follow the sigma-delta accumulator.
+of the pin checks relies on period starts rebuilt from ``phm_offset``, which
+runs one rail period ahead of lvr_pwm's own offset after a re-spacing.
 
 The loop model of the coefficient design counts the wait for the next
 period start and the command filter at its reset length of 16, but not the

@@ -95,17 +95,19 @@ module lvr_ff_ll #(
         else ll_update_q <= isn_total_valid[rail];
       end
 
-      // Filter step as one three-input add: ((x << 16) - a) >>> k equals
-      // (x << (16 - k)) + (~a >>> k) + 1 when the low k bits of a are zero,
-      // and the same without the 1 otherwise.
-      wire signed [ACC_W-1:0] ll_acc = ll_acc_q[rail*ACC_W+:ACC_W];
-      wire signed [ACC_W-1:0] ll_total = {isn_total[rail*LVR_ITOT_W+:LVR_ITOT_W], {FRAC{1'b0}}};
-      wire signed [ACC_W-1:0] ll_in = ll_total >>> ll_filt_q;
-      wire signed [ACC_W-1:0] ll_inv = (~ll_acc) >>> ll_filt_q;
-      wire [ACC_W-1:0] ll_low_mask = ~({ACC_W{1'b1}} << ll_filt_q);
-      wire ll_carry = (ll_acc_q[rail*ACC_W+:ACC_W] & ll_low_mask) == {ACC_W{1'b0}};
-      wire signed [ACC_W-1:0] ll_next = ll_acc + ll_in + ll_inv + $signed(
-          {{(ACC_W - 1) {1'b0}}, ll_carry}
+      // Filter step, shared with the phase manager's filter
+      wire [ACC_W-1:0] ll_next;
+
+      lvr_filt_step #(
+          .IN_W   (LVR_ITOT_W),
+          .FRAC   (FRAC),
+          .ACC_W  (ACC_W),
+          .SHIFT_W(LVR_LL_FILT_W)
+      ) u_filt (
+          .filt_old  (ll_acc_q[rail*ACC_W+:ACC_W]),
+          .filt_total(isn_total[rail*LVR_ITOT_W+:LVR_ITOT_W]),
+          .filt_shift(ll_filt_q),
+          .filt_new  (ll_next)
       );
 
       always @(posedge clk or negedge rst_n) begin

@@ -65,10 +65,7 @@ module lvr_phm_auto #(
   output reg [R-1:0] auto_fast;
   output reg [R-1:0] phm_fast;
 
-  // Filter: f += (I - f) >>> FILT with 15 fraction bits, one rail a cycle.
-  // I is a multiple of 2^15 and FILT is at most 15, so the floor of the
-  // difference splits into (I >> FILT) - floor(f >> FILT) - (low FILT bits
-  // of f nonzero), and the update is one three-input add.
+  // Filter: f += (I - f) >>> FILT with 15 fraction bits, one rail a cycle
   reg filt_valid_f1;
   reg [PTR_W-1:0] filt_rail_f1;
   reg [R*FILT_W-1:0] phm_filt;
@@ -110,12 +107,19 @@ module lvr_phm_auto #(
     end
   end
 
-  wire signed [FILT_W-1:0] filt_scaled = {filt_total[LVR_ITOT_W-1], filt_total, {FRAC{1'b0}}};
-  wire signed [FILT_W-1:0] filt_in = filt_scaled >>> filt_shift;
-  wire signed [FILT_W-1:0] filt_high = $signed(filt_old) >>> filt_shift;
-  wire [FILT_W-1:0] filt_low_mask = ~({FILT_W{1'b1}} << filt_shift);
-  wire filt_exact = (filt_old & filt_low_mask) == {FILT_W{1'b0}};
-  wire [FILT_W-1:0] filt_new = filt_old + filt_in + ~filt_high + {{(FILT_W - 1) {1'b0}}, filt_exact};
+  wire [FILT_W-1:0] filt_new;
+
+  lvr_filt_step #(
+      .IN_W   (LVR_ITOT_W),
+      .FRAC   (FRAC),
+      .ACC_W  (FILT_W),
+      .SHIFT_W(LVR_PHM_FILT_W)
+  ) u_filt (
+      .filt_old  (filt_old),
+      .filt_total(filt_total),
+      .filt_shift(filt_shift),
+      .filt_new  (filt_new)
+  );
 
   genvar r;
   generate

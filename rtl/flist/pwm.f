@@ -6,3 +6,4 @@ rtl/lvr_pwm.v
 rtl/lvr_phm.v
 rtl/lvr_phm_auto.v
 rtl/lvr_recip_tab.v
+rtl/lvr_filt_step.v

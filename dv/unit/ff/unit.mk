@@ -15,7 +15,7 @@ test-ff:
 		&& $(FF_BUILD)/recip/Vlvr_ff_recip +verilator+rand+reset+2 +verilator+seed+1 \
 		|| echo "ff_recip testbench did not build or run, see $(FF_BUILD)/recip.build.log"; \
 	  $(VERILATOR) $(FF_VFLAGS) -GNUM_RAILS=2 -GNUM_PHASES=16 --top-module lvr_ff -Mdir $(FF_BUILD)/ff \
-		rtl/lvr_ff.v rtl/lvr_ff_ll.v rtl/lvr_ff_filt.v $(FF_RECIP_RTL) dv/sva/lvr_ff_chk.sv $(CURDIR)/dv/unit/ff/tb_ff.cpp \
+		rtl/lvr_ff.v rtl/lvr_ff_ll.v rtl/lvr_ff_filt.v rtl/lvr_filt_step.v $(FF_RECIP_RTL) dv/sva/lvr_ff_chk.sv $(CURDIR)/dv/unit/ff/tb_ff.cpp \
 		> $(FF_BUILD)/ff.build.log 2>&1 \
 		&& $(FF_BUILD)/ff/Vlvr_ff +verilator+rand+reset+2 +verilator+seed+1 \
 		|| echo "ff testbench did not build or run, see $(FF_BUILD)/ff.build.log"; \

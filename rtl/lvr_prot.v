@@ -154,6 +154,7 @@ module lvr_prot #(
   wire [NUM_RAILS*LVR_OC_CNT_W-1:0] prot_oc_cnt;
   wire [NUM_RAILS*LVR_TOC_LIM_W-1:0] prot_toc_lim;
   wire [NUM_RAILS*LVR_OV_HOLD_W-1:0] prot_ov_hold;
+  wire [NUM_RAILS*LVR_PROT_SLEW_W-1:0] prot_slew;
 
   generate
     for (gr = 0; gr < NUM_RAILS; gr = gr + 1) begin : g_cfg
@@ -180,6 +181,8 @@ module lvr_prot #(
           reg_cfg_prot[BASE+LVR_CPROT_TOC_LIM+:LVR_TOC_LIM_W];
       assign prot_ov_hold[gr*LVR_OV_HOLD_W+:LVR_OV_HOLD_W] =
           reg_cfg_prot[BASE+LVR_CPROT_OV_HOLD+:LVR_OV_HOLD_W];
+      assign prot_slew[gr*LVR_PROT_SLEW_W+:LVR_PROT_SLEW_W] =
+          reg_cfg_prot[BASE+LVR_CPROT_SLEW+:LVR_PROT_SLEW_W];
       // The absolute limit is applied by the reference generator
       assign prot_abs_unused[gr*LVR_DAC_W+:LVR_DAC_W] =
           reg_cfg_prot[BASE+LVR_CPROT_OV_ABS+:LVR_DAC_W];
@@ -256,6 +259,7 @@ module lvr_prot #(
       .prot_ov_th     (prot_ov_th),
       .prot_ov_rel    (prot_ov_rel),
       .prot_uv_th     (prot_uv_th),
+      .prot_slew      (prot_slew),
       .prot_vin_th    (prot_vin_th),
       .prot_ot_th     (prot_ot_th),
       .prot_ot_rel    (prot_ot_rel),

@@ -29,6 +29,7 @@ module lvr_prot_detect #(
     prot_ov_th,
     prot_ov_rel,
     prot_uv_th,
+    prot_slew,
     prot_vin_th,
     prot_ot_th,
     prot_ot_rel,
@@ -87,6 +88,7 @@ module lvr_prot_detect #(
   input wire [NUM_RAILS*LVR_VTH_W-1:0] prot_ov_th;
   input wire [NUM_RAILS*LVR_VTH_W-1:0] prot_ov_rel;
   input wire [NUM_RAILS*LVR_VTH_W-1:0] prot_uv_th;
+  input wire [NUM_RAILS*LVR_PROT_SLEW_W-1:0] prot_slew;
   input wire [NUM_RAILS*LVR_VIN_W-1:0] prot_vin_th;
   input wire [NUM_RAILS*LVR_TADC_W-1:0] prot_ot_th;
   input wire [NUM_RAILS*LVR_TADC_W-1:0] prot_ot_rel;
@@ -106,6 +108,8 @@ module lvr_prot_detect #(
   output reg [NUM_RAILS-1:0] prot_hot;
 
   genvar gp;
+
+  wire unused_slew = ^prot_slew;
 
   // Error sample, cycle T: pick the rail's reference and thresholds
   reg [NUM_RAILS-1:0] prot_smp_sel;

@@ -147,6 +147,7 @@ module lvr_reg_rail #(
   localparam [WORD_W-1:0] W_PROT_OC = LVR_R_PROT_OC[7:2];
   localparam [WORD_W-1:0] W_PROT_TOC = LVR_R_PROT_TOC[7:2];
   localparam [WORD_W-1:0] W_PROT_OV_HOLD = LVR_R_PROT_OV_HOLD[7:2];
+  localparam [WORD_W-1:0] W_PROT_SLEW = LVR_R_PROT_SLEW[7:2];
   localparam [WORD_W-1:0] W_RAIL_CTRL = LVR_R_RAIL_CTRL[7:2];
   localparam [WORD_W-1:0] W_COMMIT = LVR_R_COMMIT[7:2];
   localparam [WORD_W-1:0] W_BANK_CTRL = LVR_R_BANK_CTRL[7:2];
@@ -167,8 +168,8 @@ module lvr_reg_rail #(
   localparam integer CAP_SEL_W = 4;
 
   // Shadow words occupy the bottom of the block
-  localparam integer SH_WORDS = to_int(W_PROT_OV_HOLD) + 1;
-  localparam [WORD_W-1:0] SH_LAST = W_PROT_OV_HOLD;
+  localparam integer SH_WORDS = to_int(W_PROT_SLEW) + 1;
+  localparam [WORD_W-1:0] SH_LAST = W_PROT_SLEW;
   localparam integer SH_W = SH_WORDS * DW;
 
   // Field positions inside the register words
@@ -273,6 +274,7 @@ module lvr_reg_rail #(
         W_PROT_OC: shadow_mask = field_mask(0, LVR_OC_LIM_W) | field_mask(F_OC_CNT, LVR_OC_CNT_W);
         W_PROT_TOC: shadow_mask = field_mask(0, LVR_TOC_LIM_W);
         W_PROT_OV_HOLD: shadow_mask = field_mask(0, LVR_OV_HOLD_W);
+        W_PROT_SLEW: shadow_mask = field_mask(0, LVR_PROT_SLEW_W);
         default: shadow_mask = {DW{1'b0}};
       endcase
     end
@@ -308,6 +310,7 @@ module lvr_reg_rail #(
         W_PROT_OC: shadow_reset = 32'h0003_3C00;
         W_PROT_TOC: shadow_reset = 32'h0007_FFFF;
         W_PROT_OV_HOLD: shadow_reset = 32'd100;
+        W_PROT_SLEW: shadow_reset = 32'h0000_0100;
         default: shadow_reset = {DW{1'b0}};
       endcase
     end
@@ -409,6 +412,7 @@ module lvr_reg_rail #(
       prot_fields[LVR_CPROT_OC_CNT+:LVR_OC_CNT_W] = sh[W_PROT_OC*DW+F_OC_CNT+:LVR_OC_CNT_W];
       prot_fields[LVR_CPROT_TOC_LIM+:LVR_TOC_LIM_W] = sh[W_PROT_TOC*DW+:LVR_TOC_LIM_W];
       prot_fields[LVR_CPROT_OV_HOLD+:LVR_OV_HOLD_W] = sh[W_PROT_OV_HOLD*DW+:LVR_OV_HOLD_W];
+      prot_fields[LVR_CPROT_SLEW+:LVR_PROT_SLEW_W] = sh[W_PROT_SLEW*DW+:LVR_PROT_SLEW_W];
     end
   endfunction
 

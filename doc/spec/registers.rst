@@ -130,6 +130,9 @@ offset   name          type  reset      fields
                                         current LSB, unsigned
 0x74     PROT_OV_HOLD  SH    100        [15:0] longest overvoltage hold, 1024
                                         cycles (0 is no limit)
+0x78     PROT_SLEW     SH    0x100      [15:0] minimum board slew rate for
+                                        the held voltage thresholds,
+                                        REF_SLEW units (0x100 = 6.25 mV/us)
 0x80     RAIL_CTRL     RW    0          [0] EN, rail enable
 0x84     COMMIT        CMD   0          [0] arm a commit of the shadows
 0x88     BANK_CTRL     CMD   0          [0] request a bank swap

@@ -2,7 +2,7 @@
 module lvr_prot_chk #(
     parameter int NUM_RAILS  = 1,
     parameter int NUM_PHASES = 6,
-    parameter int CFG_W      = 190
+    parameter int CFG_W      = 206
 ) (
     input logic                       clk,
     input logic                       rst_n,

@@ -22,7 +22,7 @@ module lvr_reg_chk #(
     input logic [             NUM_RAILS*68-1:0] reg_cfg_ff,
     input logic [             NUM_RAILS*50-1:0] reg_cfg_pwm,
     input logic [             NUM_RAILS*91-1:0] reg_cfg_phm,
-    input logic [            NUM_RAILS*190-1:0] reg_cfg_prot,
+    input logic [            NUM_RAILS*206-1:0] reg_cfg_prot,
     input logic [             NUM_RAILS*38-1:0] reg_cfg_isn,
     input logic [             NUM_RAILS*29-1:0] reg_cfg_bal,
     input logic [             NUM_RAILS*72-1:0] reg_cfg_nlt,
@@ -50,7 +50,7 @@ module lvr_reg_chk #(
 
   localparam int R = NUM_RAILS;
   localparam int N = NUM_PHASES;
-  localparam int CFG_W = 96 + 33 + 68 + 50 + 91 + 190 + 38 + 29 + 72;
+  localparam int CFG_W = 96 + 33 + 68 + 50 + 91 + 206 + 38 + 29 + 72;
   localparam int BANK_W = 148 + N * 12;
 
   // One edge of history is needed before the checks below mean anything
@@ -161,7 +161,7 @@ module lvr_reg_chk #(
       reg_cfg_ff[r*68+:68],
       reg_cfg_pwm[r*50+:50],
       reg_cfg_phm[r*91+:91],
-      reg_cfg_prot[r*190+:190],
+      reg_cfg_prot[r*206+:206],
       reg_cfg_isn[r*38+:38],
       reg_cfg_bal[r*29+:29],
       reg_cfg_nlt[r*72+:72]

@@ -101,7 +101,7 @@ module lvr_top_mon #(
     input wire [NUM_PHASES*10-1:0] reg_ph_ind,
     input wire [ NUM_RAILS*38-1:0] reg_cfg_isn,
     input wire [ NUM_RAILS*29-1:0] reg_cfg_bal,
-    input wire [NUM_RAILS*190-1:0] reg_cfg_prot,
+    input wire [NUM_RAILS*206-1:0] reg_cfg_prot,
     input wire [    NUM_RAILS-1:0] nlt_overlap,
     input wire [    NUM_RAILS-1:0] nlt_blank,
     input wire [    NUM_RAILS-1:0] nlt_fast_add,
@@ -298,8 +298,8 @@ module lvr_top_mon #(
                        isn_unexp[r],
                        isn_total_valid[r]
                        }, reg_cfg_isn[r*38+:32], {26'd0, reg_cfg_isn[r*38+32+:6]}, {
-                       3'd0, reg_cfg_bal[r*29+:29]}, {13'd0, reg_cfg_prot[r*190+135+:19]}, {
-                       12'd0, reg_cfg_prot[r*190+154+:20]});
+                       3'd0, reg_cfg_bal[r*29+:29]}, {13'd0, reg_cfg_prot[r*206+135+:19]}, {
+                       12'd0, reg_cfg_prot[r*206+154+:20]});
     end
     for (p = 0; p < NUM_PHASES; p = p + 1) begin
       lvr_mon_cur_phase(p, {29'd0, prot_oc_cut[p], pwm_strobe_de[p], istrobe[p]}, {

@@ -88,7 +88,8 @@ localparam integer LVR_CPROT_OC_LIM = 135;
 localparam integer LVR_CPROT_OC_CNT = 150;
 localparam integer LVR_CPROT_TOC_LIM = 154;
 localparam integer LVR_CPROT_OV_HOLD = 174;
-localparam integer LVR_CPROT_W = 190;
+localparam integer LVR_CPROT_SLEW = 190;
+localparam integer LVR_CPROT_W = 206;
 localparam integer LVR_VTH_W = 8;
 
 // Current sense (committed)

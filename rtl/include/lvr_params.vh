@@ -112,6 +112,9 @@ localparam integer LVR_OC_CNT_W = 4;
 localparam integer LVR_TOC_LIM_W = 20;
 localparam integer LVR_OV_HOLD_W = 16;
 
+// Minimum board slew of the held voltage thresholds
+localparam integer LVR_PROT_SLEW_W = 16;
+
 // Command filter length, log2
 localparam integer LVR_FILT_W = 3;
 

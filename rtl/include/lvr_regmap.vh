@@ -50,6 +50,7 @@ localparam [7:0] LVR_R_BAL_LIMIT = 8'h68;
 localparam [7:0] LVR_R_PROT_OC = 8'h6C;
 localparam [7:0] LVR_R_PROT_TOC = 8'h70;
 localparam [7:0] LVR_R_PROT_OV_HOLD = 8'h74;
+localparam [7:0] LVR_R_PROT_SLEW = 8'h78;
 
 // Live rail registers
 localparam [7:0] LVR_R_RAIL_CTRL = 8'h80;

@@ -33,7 +33,7 @@ static constexpr int kPhases = TB_PHASES;
 static const std::string kBuild = TB_BUILD;
 
 // Configuration bus fields
-static constexpr int kCfgW = 190;
+static constexpr int kCfgW = 206;
 static constexpr int kCapW = 32;
 static constexpr int kSamplePeriod = 16;
 static constexpr uint64_t kWatchdog = 3000000;

@@ -339,6 +339,7 @@ struct ProtConfig {
   uint32_t ov_hold = 100;  // PROT_OV_HOLD, 1024 cycles; 0 = no limit
   uint32_t oc_lim = 0x3C00, oc_cnt = 3;  // PROT_OC
   uint32_t toc_lim = 0x7FFFF;            // PROT_TOC
+  uint32_t slew = 0x100;                 // PROT_SLEW, 1/256 DAC code per sample
 };
 
 // Predicted-peak phase overcurrent: mid-on current i and limit in current
@@ -385,6 +386,8 @@ struct ProtRail {
   uint32_t retry_count = 0;
   // Internal state
   uint32_t ov_ref = 0;
+  uint32_t uv_ref = 0;
+  uint32_t ov_allow = 0, uv_allow = 0;  // slew allowances, 1/256 DAC code
   bool hold = false;
   uint64_t hold_timer = 0;  // cycles of the running hold, 1 in its first
   uint32_t responses = 0;  // bit per response code seen since the last start
@@ -420,6 +423,8 @@ class ProtModel {
     bool follow = false;
     uint32_t follow_dac = 0;
     uint32_t oc_phases = 0;
+    bool sample = false, ov_expire = false, uv_follow = false, uv_expire = false;
+    uint32_t ov_allow = 0, uv_allow = 0;
   };
   int rails_n_, phases_n_;
   std::vector<ProtConfig> cfg_;

@@ -65,9 +65,20 @@ void ProtModel::step(const ProtInputs& in) {
       const int64_t d = in.ref_dac[r];
       const int64_t m = std::min<int64_t>(d - int64_t(st.ov_ref), 0) * 8 - err;
       const uint32_t captured = uint32_t(sat_s(err, 16)) & 0xFFFF;
-      const bool ov = (!in.ref_prebias[r] && (m > 16 * int64_t(cfg.ov_th) || (in.efe_sat && err < 0))) ||
+      // held thresholds: gaps to the tracking references in DAC codes
+      const int64_t go = std::max<int64_t>(int64_t(st.ov_ref) - d, 0);
+      const int64_t gu = std::max<int64_t>(d - int64_t(st.uv_ref), 0);
+      const bool ov_fits = go * 8 + 16 * int64_t(cfg.ov_th) < 4096;
+      const bool uv_fits = gu * 8 + 16 * int64_t(cfg.uv_th) < 4096;
+      const bool ov = (!in.ref_prebias[r] && (m > 16 * int64_t(cfg.ov_th) || (in.efe_sat && err < 0 && ov_fits))) ||
                       (in.ref_abs_check[r] && err <= 0);
-      const bool uv = err > 16 * int64_t(cfg.uv_th) || (in.efe_sat && err >= 0);
+      const bool uv = err - 16 * int64_t(cfg.uv_th) > gu * 8 || (in.efe_sat && err >= 0 && uv_fits);
+      cand.sample = true;
+      cand.ov_allow = st.ov_allow;
+      cand.uv_allow = st.uv_allow;
+      cand.ov_expire = int64_t(st.ov_allow) >= go * 256;
+      cand.uv_expire = int64_t(st.uv_allow) >= gu * 256;
+      cand.uv_follow = !in.efe_sat && err <= 16 * int64_t(cfg.uv_th);
       if (ov) {
         cand.classes |= 1u << FC_OV;
         cand.value[FC_OV] = captured;
@@ -322,10 +333,28 @@ void ProtModel::step(const ProtInputs& in) {
     st.hold_low = next == RAIL_SHUTDOWN && st.hold;
     st.shutdown = (next == RAIL_SHUTDOWN && !st.hold) || next == RAIL_WAIT || next == RAIL_LATCHED;
 
-    // Tracking reference
+    // Tracking references and their slew allowances
+    const uint32_t dac_now = in.ref_dac[r] & kDacMask;
+    const bool ov_let = dec.follow || dec.ov_expire;
     uint32_t base = st.ov_ref;
-    if (dec.follow) base = dec.follow_dac;
-    st.ov_ref = std::max(base, in.ref_dac[r] & kDacMask);
+    if (ov_let) base = dec.follow_dac;
+    st.ov_ref = std::max(base, dac_now);
+    if (ov_let)
+      st.ov_allow = 0;
+    else if (dec.sample)
+      st.ov_allow = dec.ov_allow + cfg.slew;
+    const bool uv_free = !uv_judged(state) || in.ref_prebias[r];
+    const bool uv_let = dec.uv_follow || dec.uv_expire;
+    if (uv_free) {
+      st.uv_ref = dac_now;
+    } else {
+      base = uv_let ? dec.follow_dac : st.uv_ref;
+      st.uv_ref = std::min(base, dac_now);
+    }
+    if (uv_free || uv_let)
+      st.uv_allow = 0;
+    else if (dec.sample)
+      st.uv_allow = dec.uv_allow + cfg.slew;
   }
 
   phase_fault_ = (phase_fault_ & ~fault_clear) | fault_set;

@@ -6,7 +6,10 @@
 // input and the sequencer can decide all classes of a rail together. The
 // overcurrent candidates come in ready from lvr_prot_oc. This block also
 // keeps the overvoltage tracking reference, the per-phase hot flags and the
-// loss-of-feedback counters.
+// loss-of-feedback counters. During an up-slew the undervoltage threshold
+// is held at the reference of the last good sample, and during a down-slew
+// the overvoltage threshold likewise, until the output is back in its window
+// or the slew's length at the minimum board rate PROT_SLEW has passed.
 module lvr_prot_detect #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -69,6 +72,13 @@ module lvr_prot_detect #(
   localparam signed [ERR_W-1:0] VAL_MAX = (1 <<< (VAL_W - 1)) - 1;
   localparam signed [ERR_W-1:0] VAL_MIN = -(1 <<< (VAL_W - 1));
 
+  // Held thresholds: the gap to the held reference in DAC codes, its size in
+  // error units, and the slew allowance in 1/256 DAC code
+  localparam integer GAP_W = LVR_DAC_W + 1;
+  localparam integer GAP8_W = LVR_DAC_W + 3;
+  localparam integer ALLOW_W = LVR_DAC_W + 9;
+  localparam signed [OVTH_W-1:0] ADC_FULL = 19'sd4096;
+
   input wire clk;
   input wire rst_n;
 
@@ -109,8 +119,6 @@ module lvr_prot_detect #(
 
   genvar gp;
 
-  wire unused_slew = ^prot_slew;
-
   // Error sample, cycle T: pick the rail's reference and thresholds
   reg [NUM_RAILS-1:0] prot_smp_sel;
   reg [LVR_DAC_W-1:0] prot_smp_dac;
@@ -122,7 +130,13 @@ module lvr_prot_detect #(
   reg prot_smp_abs;
   reg prot_smp_uv_ok;
   reg [LVR_RAIL_CH_W-1:0] prot_smp_rail;
+  reg [LVR_DAC_W-1:0] prot_smp_uvref;
+  reg [ALLOW_W-1:0] prot_smp_ov_allow;
+  reg [ALLOW_W-1:0] prot_smp_uv_allow;
   reg [NUM_RAILS*LVR_DAC_W-1:0] prot_ov_ref;
+  reg [NUM_RAILS*LVR_DAC_W-1:0] prot_uv_ref;
+  reg [NUM_RAILS*ALLOW_W-1:0] prot_ov_allow;
+  reg [NUM_RAILS*ALLOW_W-1:0] prot_uv_allow;
 
   always @* begin : b_smp_pick
     integer r;
@@ -135,6 +149,9 @@ module lvr_prot_detect #(
     prot_smp_abs = 1'b0;
     prot_smp_uv_ok = 1'b0;
     prot_smp_rail = {LVR_RAIL_CH_W{1'b0}};
+    prot_smp_uvref = {LVR_DAC_W{1'b0}};
+    prot_smp_ov_allow = {ALLOW_W{1'b0}};
+    prot_smp_uv_allow = {ALLOW_W{1'b0}};
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       prot_smp_sel[r] = efe_valid && (efe_rail == r[LVR_RAIL_CH_W-1:0]);
       if (prot_smp_sel[r]) begin
@@ -147,6 +164,9 @@ module lvr_prot_detect #(
         prot_smp_abs = ref_abs_check[r];
         prot_smp_uv_ok = prot_uv_en[r] && !ref_prebias[r];
         prot_smp_rail = r[LVR_RAIL_CH_W-1:0];
+        prot_smp_uvref = prot_uv_ref[r*LVR_DAC_W+:LVR_DAC_W];
+        prot_smp_ov_allow = prot_ov_allow[r*ALLOW_W+:ALLOW_W];
+        prot_smp_uv_allow = prot_uv_allow[r*ALLOW_W+:ALLOW_W];
       end
     end
   end
@@ -162,8 +182,14 @@ module lvr_prot_detect #(
   wire signed [OVTH_W-1:0] prot_smp_uvth = $signed(
       {{(OVTH_W - LVR_VTH_W - TH_SHIFT) {1'b0}}, prot_smp_uv_th, {TH_SHIFT{1'b0}}}
   );
+  wire signed [OVTH_W-1:0] prot_smp_ovth_only = $signed(
+      {{(OVTH_W - LVR_VTH_W - TH_SHIFT) {1'b0}}, prot_smp_ov_th, {TH_SHIFT{1'b0}}}
+  );
+  wire signed [OVTH_W-1:0] prot_smp_uvex = prot_smp_err_x - prot_smp_uvth;
+  wire signed [OVTH_W-1:0] prot_smp_uv_room = ADC_FULL - prot_smp_uvth;
+  wire signed [OVTH_W-1:0] prot_smp_ov_room = ADC_FULL - prot_smp_ovth_only;
   wire prot_smp_neg = prot_smp_err[ERR_W-1];
-  wire prot_smp_uv = (prot_smp_err_x > prot_smp_uvth) || (efe_sat && !prot_smp_neg);
+  wire prot_smp_uv_follow = !efe_sat && (prot_smp_err_x <= prot_smp_uvth);
   wire prot_smp_at_abs = prot_smp_neg || (prot_smp_err == {ERR_W{1'b0}});
 
   reg prot_smp_valid_s1;
@@ -176,8 +202,15 @@ module lvr_prot_detect #(
   reg signed [OVTH_W-1:0] prot_smp_relth_s1;
   reg prot_smp_blank_s1;
   reg prot_smp_abs_s1;
-  reg prot_smp_uv_s1;
   reg prot_smp_uv_ok_s1;
+  reg signed [GAP_W-1:0] prot_smp_ugap_s1;
+  reg signed [GAP_W-1:0] prot_smp_ogap_s1;
+  reg signed [OVTH_W-1:0] prot_smp_uvex_s1;
+  reg signed [OVTH_W-1:0] prot_smp_uv_room_s1;
+  reg signed [OVTH_W-1:0] prot_smp_ov_room_s1;
+  reg prot_smp_uv_follow_s1;
+  reg [ALLOW_W-1:0] prot_smp_ov_allow_s1;
+  reg [ALLOW_W-1:0] prot_smp_uv_allow_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,8 +224,15 @@ module lvr_prot_detect #(
       prot_smp_relth_s1 <= {OVTH_W{1'b0}};
       prot_smp_blank_s1 <= 1'b0;
       prot_smp_abs_s1 <= 1'b0;
-      prot_smp_uv_s1 <= 1'b0;
       prot_smp_uv_ok_s1 <= 1'b0;
+      prot_smp_ugap_s1 <= {GAP_W{1'b0}};
+      prot_smp_ogap_s1 <= {GAP_W{1'b0}};
+      prot_smp_uvex_s1 <= {OVTH_W{1'b0}};
+      prot_smp_uv_room_s1 <= {OVTH_W{1'b0}};
+      prot_smp_ov_room_s1 <= {OVTH_W{1'b0}};
+      prot_smp_uv_follow_s1 <= 1'b0;
+      prot_smp_ov_allow_s1 <= {ALLOW_W{1'b0}};
+      prot_smp_uv_allow_s1 <= {ALLOW_W{1'b0}};
     end else begin
       prot_smp_valid_s1 <= |prot_smp_sel;
       prot_smp_rail_s1 <= prot_smp_rail;
@@ -204,8 +244,15 @@ module lvr_prot_detect #(
       prot_smp_relth_s1 <= prot_smp_relth;
       prot_smp_blank_s1 <= prot_smp_blank;
       prot_smp_abs_s1 <= prot_smp_abs && prot_smp_at_abs;
-      prot_smp_uv_s1 <= prot_smp_uv;
       prot_smp_uv_ok_s1 <= prot_smp_uv_ok;
+      prot_smp_ugap_s1 <= $signed({1'b0, prot_smp_dac}) - $signed({1'b0, prot_smp_uvref});
+      prot_smp_ogap_s1 <= $signed({1'b0, prot_smp_ovref}) - $signed({1'b0, prot_smp_dac});
+      prot_smp_uvex_s1 <= prot_smp_uvex;
+      prot_smp_uv_room_s1 <= prot_smp_uv_room;
+      prot_smp_ov_room_s1 <= prot_smp_ov_room;
+      prot_smp_uv_follow_s1 <= prot_smp_uv_follow;
+      prot_smp_ov_allow_s1 <= prot_smp_ov_allow;
+      prot_smp_uv_allow_s1 <= prot_smp_uv_allow;
     end
   end
 
@@ -216,11 +263,30 @@ module lvr_prot_detect #(
     {(OVTH_W - DNEG_W) {prot_smp_dneg[DNEG_W-1]}}, prot_smp_dneg
   };
   wire prot_smp_neg_s1 = prot_smp_err_s1[ERR_W-1];
+
+  // Overvoltage gap below the tracking reference, and a saturated sample
+  // counts only while the held bound is inside the ADC's range
+  wire [GAP_W-2:0] prot_smp_ogap = prot_smp_ogap_s1[GAP_W-1] ? {(GAP_W - 1) {1'b0}} :
+      prot_smp_ogap_s1[GAP_W-2:0];
+  wire prot_smp_ov_fits = $signed({{(OVTH_W - GAP8_W) {1'b0}}, prot_smp_ogap, 3'b000}) <
+      prot_smp_ov_room_s1;
+  wire prot_smp_ov_expire = prot_smp_ov_allow_s1 >= {1'b0, prot_smp_ogap, 8'd0};
   wire prot_smp_track = (prot_smp_dneg_x > prot_smp_ovth_s1) ||
-      (prot_smp_sat_s1 && prot_smp_neg_s1);
+      (prot_smp_sat_s1 && prot_smp_neg_s1 && prot_smp_ov_fits);
   wire prot_smp_ov = (!prot_smp_blank_s1 && prot_smp_track) || prot_smp_abs_s1;
   wire prot_smp_rel = !prot_smp_sat_s1 && (prot_smp_dneg_x < prot_smp_relth_s1);
   wire prot_smp_follow = !prot_smp_sat_s1 && !prot_smp_ovth_s1[OVTH_W-1];
+
+  // Undervoltage against the held reference
+  wire [GAP_W-2:0] prot_smp_ugap = prot_smp_ugap_s1[GAP_W-1] ? {(GAP_W - 1) {1'b0}} :
+      prot_smp_ugap_s1[GAP_W-2:0];
+  wire signed [OVTH_W-1:0] prot_smp_ugap8 = $signed(
+      {{(OVTH_W - GAP8_W) {1'b0}}, prot_smp_ugap, 3'b000}
+  );
+  wire prot_smp_uv_fits = prot_smp_ugap8 < prot_smp_uv_room_s1;
+  wire prot_smp_uv_expire = prot_smp_uv_allow_s1 >= {1'b0, prot_smp_ugap, 8'd0};
+  wire prot_smp_uv = (prot_smp_uvex_s1 > prot_smp_ugap8) ||
+      (prot_smp_sat_s1 && !prot_smp_neg_s1 && prot_smp_uv_fits);
 
   reg prot_smp_uv_ok_now;
   always @* begin : b_smp_uv_ok
@@ -247,6 +313,11 @@ module lvr_prot_detect #(
   reg prot_smp_uv_s2;
   reg prot_smp_rel_s2;
   reg prot_smp_follow_s2;
+  reg prot_smp_ov_expire_s2;
+  reg prot_smp_uv_follow_s2;
+  reg prot_smp_uv_expire_s2;
+  reg [ALLOW_W-1:0] prot_smp_ov_allow_s2;
+  reg [ALLOW_W-1:0] prot_smp_uv_allow_s2;
   reg [VAL_W-1:0] prot_smp_val_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -258,35 +329,110 @@ module lvr_prot_detect #(
       prot_smp_uv_s2 <= 1'b0;
       prot_smp_rel_s2 <= 1'b0;
       prot_smp_follow_s2 <= 1'b0;
+      prot_smp_ov_expire_s2 <= 1'b0;
+      prot_smp_uv_follow_s2 <= 1'b0;
+      prot_smp_uv_expire_s2 <= 1'b0;
+      prot_smp_ov_allow_s2 <= {ALLOW_W{1'b0}};
+      prot_smp_uv_allow_s2 <= {ALLOW_W{1'b0}};
       prot_smp_val_s2 <= {VAL_W{1'b0}};
     end else begin
       prot_smp_valid_s2 <= prot_smp_valid_s1;
       prot_smp_rail_s2 <= prot_smp_rail_s1;
       prot_smp_dac_s2 <= prot_smp_dac_s1;
       prot_smp_ov_s2 <= prot_smp_ov;
-      prot_smp_uv_s2 <= prot_smp_uv_s1 && prot_smp_uv_ok_s1 && prot_smp_uv_ok_now;
+      prot_smp_uv_s2 <= prot_smp_uv && prot_smp_uv_ok_s1 && prot_smp_uv_ok_now;
       prot_smp_rel_s2 <= prot_smp_rel;
       prot_smp_follow_s2 <= prot_smp_follow;
+      prot_smp_ov_expire_s2 <= prot_smp_ov_expire;
+      prot_smp_uv_follow_s2 <= prot_smp_uv_follow_s1;
+      prot_smp_uv_expire_s2 <= prot_smp_uv_expire;
+      prot_smp_ov_allow_s2 <= prot_smp_ov_allow_s1;
+      prot_smp_uv_allow_s2 <= prot_smp_uv_allow_s1;
       prot_smp_val_s2 <= prot_smp_val;
     end
   end
 
-  // Tracking reference: up at once, down on a follow sample
+  // Tracking references. The overvoltage one goes up at once and down on a
+  // follow sample or when the allowance expires; the undervoltage one is the
+  // mirror, and it sits on the DAC code while undervoltage is not judged.
+  reg [NUM_RAILS-1:0] prot_smp_dec;
+  reg [NUM_RAILS-1:0] prot_ov_let;
+  reg [NUM_RAILS-1:0] prot_uv_let;
+  reg [NUM_RAILS-1:0] prot_uv_free;
+
+  always @* begin : b_ref_let
+    integer r;
+    for (r = 0; r < NUM_RAILS; r = r + 1) begin
+      prot_smp_dec[r] = prot_smp_valid_s2 && (prot_smp_rail_s2 == r[LVR_RAIL_CH_W-1:0]);
+      prot_ov_let[r]  = prot_smp_dec[r] && (prot_smp_follow_s2 || prot_smp_ov_expire_s2);
+      prot_uv_let[r]  = prot_smp_dec[r] && (prot_smp_uv_follow_s2 || prot_smp_uv_expire_s2);
+      prot_uv_free[r] = !prot_uv_en[r] || ref_prebias[r];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin : b_ov_ref
     integer r;
     if (!rst_n) begin
       prot_ov_ref <= {NUM_RAILS * LVR_DAC_W{1'b0}};
+      prot_uv_ref <= {NUM_RAILS * LVR_DAC_W{1'b0}};
     end else begin
       for (r = 0; r < NUM_RAILS; r = r + 1) begin
         prot_ov_ref[r*LVR_DAC_W+:LVR_DAC_W] <= prot_ov_next(
             prot_ov_ref[r*LVR_DAC_W+:LVR_DAC_W],
             prot_smp_dac_s2,
             ref_dac[r*LVR_DAC_W+:LVR_DAC_W],
-            prot_smp_valid_s2 && prot_smp_follow_s2 && (prot_smp_rail_s2 == r[LVR_RAIL_CH_W-1:0])
+            prot_ov_let[r]
         );
+        if (prot_uv_free[r]) begin
+          prot_uv_ref[r*LVR_DAC_W+:LVR_DAC_W] <= ref_dac[r*LVR_DAC_W+:LVR_DAC_W];
+        end else begin
+          prot_uv_ref[r*LVR_DAC_W+:LVR_DAC_W] <= prot_uv_next(
+              prot_uv_ref[r*LVR_DAC_W+:LVR_DAC_W],
+              prot_smp_dac_s2,
+              ref_dac[r*LVR_DAC_W+:LVR_DAC_W],
+              prot_uv_let[r]
+          );
+        end
       end
     end
   end
+
+  // Slew allowances: PROT_SLEW per held sample, cleared when the hold ends
+  always @(posedge clk or negedge rst_n) begin : b_allow
+    integer r;
+    if (!rst_n) begin
+      prot_ov_allow <= {NUM_RAILS * ALLOW_W{1'b0}};
+      prot_uv_allow <= {NUM_RAILS * ALLOW_W{1'b0}};
+    end else begin
+      for (r = 0; r < NUM_RAILS; r = r + 1) begin
+        if (prot_ov_let[r]) begin
+          prot_ov_allow[r*ALLOW_W+:ALLOW_W] <= {ALLOW_W{1'b0}};
+        end else if (prot_smp_dec[r]) begin
+          prot_ov_allow[r*ALLOW_W+:ALLOW_W] <= prot_smp_ov_allow_s2 +
+              {{(ALLOW_W - LVR_PROT_SLEW_W) {1'b0}}, prot_slew[r*LVR_PROT_SLEW_W+:LVR_PROT_SLEW_W]};
+        end
+
+        if (prot_uv_free[r] || prot_uv_let[r]) begin
+          prot_uv_allow[r*ALLOW_W+:ALLOW_W] <= {ALLOW_W{1'b0}};
+        end else if (prot_smp_dec[r]) begin
+          prot_uv_allow[r*ALLOW_W+:ALLOW_W] <= prot_smp_uv_allow_s2 +
+              {{(ALLOW_W - LVR_PROT_SLEW_W) {1'b0}}, prot_slew[r*LVR_PROT_SLEW_W+:LVR_PROT_SLEW_W]};
+        end
+      end
+    end
+  end
+
+  function [LVR_DAC_W-1:0] prot_uv_next;
+    input [LVR_DAC_W-1:0] current;
+    input [LVR_DAC_W-1:0] sample_dac;
+    input [LVR_DAC_W-1:0] dac_now;
+    input follow;
+    reg [LVR_DAC_W-1:0] base;
+    begin
+      base = follow ? sample_dac : current;
+      prot_uv_next = (dac_now < base) ? dac_now : base;
+    end
+  endfunction
 
   function [LVR_DAC_W-1:0] prot_ov_next;
     input [LVR_DAC_W-1:0] current;

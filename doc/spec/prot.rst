@@ -121,18 +121,26 @@ loss of fb      SOFTSTART, ON, SOFTSTOP
 ==============  ===========================================================
 
 In the rules below, a sample of rail r is an ``efe_valid`` pulse in cycle T
-with ``efe_rail == r``. With ``d`` the rail's ``ref_dac`` and ``o`` its
-``ov_ref`` register, both in cycle T, and the thresholds of PROT_VOUT in
-error ADC codes:
+with ``efe_rail == r``. With ``d`` the rail's ``ref_dac``, ``o`` its
+``ov_ref`` register and ``u`` its ``uv_ref`` register, all in cycle T, and
+the thresholds of PROT_VOUT in error ADC codes:
 
-* ``m = min(d - o, 0) * 8 - efe_err`` is how far the output is above the
-  tracking reference, in 1/16 error code.
+* ``go = max(o - d, 0)`` and ``gu = max(d - u, 0)`` are the gaps between
+  the held references and the DAC code, in DAC codes.
+* ``m = -8 * go - efe_err`` is how far the output is above the tracking
+  reference, in 1/16 error code.
 * Overvoltage candidate: ``ref_prebias`` low in T and either ``m > 16 *
-  OV_TH`` or (``efe_sat`` and ``efe_err < 0``); or ``ref_abs_check`` high in
-  T and ``efe_err <= 0``. The absolute check is never blanked.
-* Undervoltage candidate: ``efe_err > 16 * UV_TH``, or ``efe_sat`` and
-  ``efe_err >= 0``.
+  OV_TH`` or (``efe_sat`` and ``efe_err < 0`` and ``8 * go + 16 * OV_TH <
+  4096``); or ``ref_abs_check`` high in T and ``efe_err <= 0``. The
+  absolute check is never blanked.
+* Undervoltage candidate: ``efe_err - 16 * UV_TH > 8 * gu``, or
+  (``efe_sat`` and ``efe_err >= 0`` and ``8 * gu + 16 * UV_TH < 4096``).
 * Release sample: ``efe_sat`` low and ``m < 16 * OV_REL``.
+
+With both gaps at zero these are the plain window checks, and a saturated
+sample counts in its direction. 4096 is the error ADC's full scale of 256
+codes, so a saturated sample counts only while the held bound lies inside
+the converter's range, where the sample is certain to be beyond it.
 
 The undervoltage gating keeps a rail that is off, starting, stopping by fault
 or waiting from reporting undervoltage. Otherwise the discharging output after
@@ -143,16 +151,60 @@ pulse is at the minimum on-time, and the output can fall more than 50 mV
 behind the ramp, which would trip undervoltage before the rail ever reached
 ON.
 
-**Tracking reference.** ``ov_ref`` (13 bits, reset 0) follows the DAC code up
-at once and down only on a good sample. In every cycle C,
-``ov_ref(C+1) = max(b, ref_dac(C))``, where ``b`` is the sample's ``d`` if a
-sample of the rail has its decision cycle D = C and is a follow sample, and
-``ov_ref(C)`` otherwise. A follow sample has ``efe_sat`` low and ``efe_err
->= -16 * OV_TH``, that is, it is not beyond the threshold of its own DAC
-code. This rule holds in every state. During a down-slew ``ov_ref`` stays up
-until the output has come down with the reference, so the slew never trips
-the tracking check. The PARK code of the absolute check raises ``ov_ref``
-too, and the first good sample after PARK brings it back down.
+**Tracking references.** No controller can move the output faster than
+the inductors' current limit charges or drains the output capacitance, so
+during a slew the output lags the reference, and on a fast slew by more
+than the window. We therefore hold each threshold at the reference of the
+last good sample while the output catches up, for at most the time that
+the slew would take at the slowest rate the board must manage, PROT_SLEW.
+
+``ov_ref`` (13 bits, reset 0) follows the DAC code up at once and comes
+down only when a sample lets it. In every cycle C, ``ov_ref(C+1) = max(b,
+ref_dac(C))``, where ``b`` is the sample's ``d`` if a sample of the rail has
+its decision cycle D = C and lets the reference go, and ``ov_ref(C)``
+otherwise. This rule holds in every state. During a down-slew ``ov_ref``
+stays up until the output has come down with the reference, so the slew
+does not trip the tracking check. The PARK code of the absolute check
+raises ``ov_ref`` too, and the first good sample after PARK brings it back
+down.
+
+``uv_ref`` (13 bits, reset 0) is the mirror. In a cycle C in which
+``prot_uv_en`` is low or ``ref_prebias`` is high, ``uv_ref(C+1) =
+ref_dac(C)``. In every other cycle, ``uv_ref(C+1) = min(b, ref_dac(C))``
+with ``b`` chosen as for ``ov_ref``. So during an up-slew the undervoltage
+threshold stays at the reference of the last good sample, and it starts
+from the DAC code whenever undervoltage begins to be judged.
+
+A sample lets ``ov_ref`` go when it is a follow sample (``efe_sat`` low and
+``efe_err >= -16 * OV_TH``, not beyond the threshold of its own DAC code) or
+its allowance has expired, ``ao >= 256 * go``. It lets ``uv_ref`` go when
+``efe_sat`` is low and ``efe_err <= 16 * UV_TH``, or ``au >= 256 * gu``.
+``ao`` and ``au`` are the rail's slew allowances in cycle T, 22-bit
+registers in 1/256 DAC code that are 0 after reset. In the decision cycle D
+of every sample of the rail, an allowance becomes 0 if the sample lets its
+reference go, and otherwise becomes its value of cycle T plus PROT_SLEW of
+cycle D. ``au`` is also 0 after every cycle in which ``uv_ref`` is set to
+the DAC code because undervoltage is not judged. With PROT_SLEW in the
+units of REF_SLEW, the allowance of a hold is therefore the reference
+change that a slew at PROT_SLEW would have made since the hold began, and
+the hold ends at the latest when that covers the gap. Because both
+allowances grow by PROT_SLEW per sample whatever the slew rate, the end of
+a hold never depends on REF_SLEW.
+
+For example, take the reset values (UV_TH = 100 codes, 50 mV, and
+PROT_SLEW = 0x100, one DAC code per sample) and an up-slew from d = 3000 to
+4200 (0.75 to 1.05 V) at REF_SLEW = 0x4000 (64 codes per sample, 400
+mV/us) on a board that manages 200 mV/us. The output falls out of the
+window after a few samples, from then on ``uv_ref`` stays at the DAC code
+u of the last good sample, and undervoltage fires only if ``efe_err``
+exceeds ``1600 + 8 * (d - u)``, that is, only if the output falls 50 mV
+below u. Once ``8 * gu + 1600`` reaches 4096 (312 codes, 78 mV, above u) a
+saturated sample no longer counts. The slew ends after 19 samples, the
+output arrives about 0.75 us later and its first sample inside the window
+ends the hold. Had the output collapsed instead, the allowance would reach
+``256 * gu`` one sample per DAC code of the gap (about 1,100 samples, 44
+us) after the hold began, ``uv_ref`` would jump to the DAC code and the
+next saturated sample would fire.
 
 **Overvoltage hold.** An overvoltage that fires sets the hold, and the state
 goes to (or stays in) SHUTDOWN with ``prot_hold_low`` high, whatever other

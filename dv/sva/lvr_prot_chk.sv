@@ -9,6 +9,7 @@ module lvr_prot_chk #(
     input logic                       efe_valid,
     input logic [                1:0] efe_rail,
     input logic [               17:0] efe_err,
+    input logic                       efe_sat,
     input logic [      NUM_RAILS-1:0] ref_prebias,
     input logic [      NUM_RAILS-1:0] ref_abs_check,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -198,7 +199,36 @@ module lvr_prot_chk #(
     wire live_state = run_state || (state == LVR_RAIL_WAIT);
     wire [7:0] uv_th = reg_cfg_prot[r*CFG_W+LVR_CPROT_UV_TH+:LVR_VTH_W];
     wire my_sample = efe_valid && (efe_rail == r);
-    wire uv_sample = my_sample && ($signed(efe_err) > $signed({6'd0, uv_th, 4'd0}));
+
+    // Lowest undervoltage reference that the held-threshold rule allows. It
+    // leaves out the slew allowance, which can only raise the reference, so
+    // a sample beyond this bound is beyond the unit's own.
+    wire [12:0] dac = ref_dac[r*13+:13];
+    wire uv_free = !((state == LVR_RAIL_ON) || (state == LVR_RAIL_SOFTSTOP)) || ref_prebias[r];
+    wire uv_good = my_sample && !efe_sat && ($signed(efe_err) <= $signed({6'd0, uv_th, 4'd0}));
+    logic [12:0] low_ref;
+    logic [1:0] good_pipe;
+    logic [12:0] good_dac0;
+    logic [12:0] good_dac1;
+    wire [12:0] low_base = good_pipe[1] ? good_dac1 : low_ref;
+    wire [12:0] low_gap = (dac > low_ref) ? dac - low_ref : 13'd0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        low_ref <= '0;
+        good_pipe <= '0;
+        good_dac0 <= '0;
+        good_dac1 <= '0;
+      end else begin
+        low_ref <= uv_free ? dac : ((dac < low_base) ? dac : low_base);
+        good_pipe <= {good_pipe[0], uv_good};
+        good_dac0 <= dac;
+        good_dac1 <= good_dac0;
+      end
+    end
+
+    wire uv_sample = my_sample && ($signed({efe_err[17], efe_err}) - $signed({7'd0, uv_th, 4'd0}) >
+        $signed({3'd0, low_gap, 3'd0}));
     wire abs_sample = my_sample && ref_abs_check[r] && ($signed(efe_err) <= 0);
     wire switching = prot_run[r] && !ref_prebias[r];
     wire uv_judged = switching && (state == LVR_RAIL_ON || state == LVR_RAIL_SOFTSTOP);
@@ -471,6 +501,7 @@ bind lvr_prot lvr_prot_chk #(
     .efe_valid        (efe_valid),
     .efe_rail         (efe_rail),
     .efe_err          (efe_err),
+    .efe_sat          (efe_sat),
     .ref_prebias      (ref_prebias),
     .ref_abs_check    (ref_abs_check),
     .reg_cfg_prot     (reg_cfg_prot),

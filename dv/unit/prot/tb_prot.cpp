@@ -336,6 +336,7 @@ class Tb {
       put_bits(top_->reg_cfg_prot, base + 150, 4, c.oc_cnt);
       put_bits(top_->reg_cfg_prot, base + 154, 20, c.toc_lim);
       put_bits(top_->reg_cfg_prot, base + 174, 16, c.ov_hold);
+      put_bits(top_->reg_cfg_prot, base + 190, 16, c.slew);
     }
   }
 
@@ -919,6 +920,96 @@ static void test_no_uv() {
   report("no_uv_when_off", tb, "");
 }
 
+// One slew of rail 0's reference by `step` DAC codes per sample to `to`,
+// with the output following at `follow` codes per sample, or falling to
+// `collapse` codes after `collapse_after` samples when that is not negative.
+// Samples carry the ADC's saturation. Returns the samples driven.
+struct Slew {
+  int64_t to = 0, step = 0, follow = 0;
+  int collapse_after = -1;
+  int64_t collapse = 0;
+  int settle = 200;  // samples after the slew
+};
+
+static int drive_slew(Tb& tb, const Slew& s, std::function<bool()> stop = [] { return false; }) {
+  int64_t ref = tb.in_.ref_dac[0];
+  int64_t out = ref;
+  int samples = 0;
+  const int64_t dir = s.to > ref ? 1 : -1;
+  int after = 0;
+  while (after < s.settle && !stop()) {
+    if (int(tb.cycle_ % kSamplePeriod) == tb.offset_[0]) {
+      if (ref != s.to) ref = dir > 0 ? std::min(ref + s.step, s.to) : std::max(ref - s.step, s.to);
+      if (s.collapse_after >= 0 && samples >= s.collapse_after)
+        out = s.collapse;
+      else if (out != ref)
+        out = dir > 0 ? std::min(out + s.follow, ref) : std::max(out - s.follow, ref);
+      tb.in_.ref_dac[0] = uint32_t(ref);
+      // The error sample sees the DAC code of this cycle, 16 error units per code
+      int64_t err = (ref - out) * 8;
+      bool sat = false;
+      if (err > 4095) err = 4095, sat = true;
+      if (err < -4096) err = -4096, sat = true;
+      tb.sample(0, err, sat);
+      samples++;
+      if (ref == s.to) after++;
+    }
+    tb.tick();
+  }
+  return samples;
+}
+
+// Held thresholds of the specification's example: a fast up-slew that the
+// output follows at half the rate and a down-slew that saturates the error
+// trip nothing, a collapse inside the ADC's range trips at once, and a
+// saturated collapse trips when the allowance covers the gap
+static void test_slew_hold() {
+  std::string figures;
+  {
+    Tb tb;
+    tb.reset();
+    tb.in_.ref_dac[0] = 3000;
+    bring_up(tb);
+    drive_slew(tb, Slew{4200, 64, 32});
+    drive_slew(tb, Slew{3000, 64, 32});
+    if (tb.status(0)) tb.error("a slew the output follows at half its rate fired " + std::to_string(tb.status(0)));
+    if (tb.state(0) != RAIL_ON) tb.error("rail left ON during the slews");
+    report("slew_hold", tb, "");
+  }
+  {
+    Tb tb;
+    tb.reset();
+    tb.in_.ref_dac[0] = 3000;
+    bring_up(tb);
+    const uint64_t start = tb.cycle_;
+    drive_slew(tb, Slew{3400, 64, 32, 3, 2700}, [&] { return tb.status(0) != 0; });
+    const uint64_t samples = (tb.cycle_ - start) / kSamplePeriod;
+    if (tb.status(0) != (1u << FC_UV)) tb.error("collapse inside the range not caught as undervoltage");
+    if (samples > 8) tb.error("collapse inside the range caught after " + std::to_string(samples) + " samples");
+    figures += "inside_samples=" + std::to_string(samples);
+    report("slew_collapse", tb, figures);
+  }
+  {
+    Tb tb;
+    tb.reset();
+    tb.in_.ref_dac[0] = 3000;
+    bring_up(tb);
+    const uint64_t start = tb.cycle_;
+    // The output leaves the window at the 7th sample, and by the 12th the
+    // held bound is beyond the ADC's range, so the saturated samples wait
+    // for the allowance to cover the gap of at most 1200 codes
+    Slew s{4200, 64, 32, 12, 0};
+    s.settle = 2000;
+    drive_slew(tb, s, [&] { return tb.status(0) != 0; });
+    const uint64_t samples = (tb.cycle_ - start) / kSamplePeriod;
+    if (tb.status(0) != (1u << FC_UV)) tb.error("saturated collapse during a slew not caught");
+    if (samples <= 20 || samples > 1200 + 10)
+      tb.error("saturated collapse caught after " + std::to_string(samples) + " samples");
+    figures = "saturated_samples=" + std::to_string(samples);
+    report("slew_collapse_saturated", tb, figures);
+  }
+}
+
 static void test_single_classes() {
   Tb tb;
   int runs = 0;
@@ -1246,6 +1337,7 @@ int main(int argc, char** argv) {
   if (want("ov")) test_ov_hold();
   if (want("ovlimit")) test_ov_hold_limit();
   if (want("nouv")) test_no_uv();
+  if (want("slew")) test_slew_hold();
   if (want("park")) test_park_abs();
   if (want("response")) test_response_time();
   if (want("ocpeak")) test_oc_predicted_peak();

@@ -445,12 +445,15 @@ void TransientBoard::check_blank_pins(uint64_t cycle) {
         if (history.empty() || history.back().second != phase[p].cap) history.push_back({cycle, phase[p].cap});
         while (history.size() > 2048) history.pop_front();
 
+        // The pins read here still hold the level of this cycle, so a rise
+        // that shows now came at edge `cycle` and was decided in the cycle
+        // before, which must not have been blanked.
         const int r = h_.phase_rail[p];
         const bool next = h_.pin_level(p);
         if (rail[r].blank) ++counts.blank_checks;
-        if (rail[r].blank && !level_now_[p] && next) {
-            fail(cycle, K_PULSE, "phase " + std::to_string(p) + " rose at edge " + std::to_string(cycle + 1) +
-                                     " while its rail was blanked");
+        if (blank_before_[r] && !level_now_[p] && next) {
+            fail(cycle, K_PULSE, "phase " + std::to_string(p) + " rose at edge " + std::to_string(cycle) +
+                                     " after a blanked cycle");
         }
         const bool low_throughout = !level_before_[p] && !level_now_[p] && !next;
         const bool hold = h_.rail_now[r].hold_low || hold_before_[r];

@@ -490,3 +490,56 @@ of their own.
      - The checker takes the map of the inputs.
      - ``reg_random_traffic`` and ``vin_uv_during_softstart`` (top, large
        build)
+
+Third review: light load, pulse skipping, slews and layout
+-----------------------------------------------------------
+
+The first release's tests showed the loop failing at light load in diode
+emulation, soft-stop held above zero by the minimum on-time, fast up-slews
+tripping undervoltage and both builds too large for one layout run. The
+fixes were given with the requirements to one reviewer, who worked the
+cases below through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 43
+     - A 0.75 to 1.05 V slew at 0.5 V/us on a board that rises at most
+       0.2 V/us: the output's lag passes the error ADC's 128 mV range after
+       about 0.43 us, and a saturated sample counts as undervoltage. Were
+       saturation excused, the threshold would jump back to the reference
+       as soon as the error re-entered the range, always more than the
+       window behind, and trip at once.
+     - high
+     - During an up-slew the undervoltage threshold is held at the
+       reference of the last good sample, so it fires beyond the window
+       plus the gap. A saturated sample counts only while that bound is
+       inside the converter's range. The hold ends with a sample inside the
+       window or when an allowance of PROT_SLEW per sample covers the gap.
+       Overvoltage on a down-slew is the mirror.
+     - ``nlt_slew_no_event_light_max`` and ``nlt_slew_no_event_heavy_max``
+       (top, both builds, the largest REF_SLEW: no trip, no event, settled
+       within 0.5 mV), ``nlt_slew_collapse_uv`` (top, both builds: a fault
+       load during the slew trips undervoltage within the allowance),
+       ``prot_*`` slew cases (lvr_prot unit)
+   * - 44
+     - A 0.75 to 1.2 V slew at the board's current-limited 0.2 V/us holds
+       the phases at their limit for 4.5 periods at 2 MHz. Every cut or
+       skipped pulse counts as a phase overcurrent event, so a count of 4
+       latches the rail, and the integrator winds up on the lag and
+       overshoots after the slew.
+     - medium
+     - The cap (I_lim - I_last) L / (Vin - Vout) applies to every pulse as a
+       cycle-by-cycle limit, a capped pulse is not an overcurrent event,
+       and the integrator stops winding further while any phase of the rail
+       is capped.
+     - ``nlt_slew_current_limited`` (top, both builds: phases at the limit,
+       no fault, overshoot after the slew inside the OV window),
+       ``nlt_oc_wrong_inductance`` (top, both builds: an overload with
+       PH_IND an eighth of the plant's still faults)

@@ -80,6 +80,48 @@ full load        150 A       600 A       160 A       "100%" in the tests
 Vin is 12 V unless a test changes it. The switching period is the reset
 value of PWM_PERIOD, 400 cycles (1 MHz per phase).
 
+Core-rail boards
+----------------
+
+No controller keeps a full-load release on the boards above inside the
+50 mV overvoltage window, because the output capacitance is too small for
+the energy in the inductors. So each build also has an accelerator
+core-rail board, which the ``nlt_core_step_*`` tests put on rail 0 in place
+of the build's own rail 0. It keeps that rail's phases, inductors and full
+load and has a larger, lower-ESR output capacitance.
+
+We sized the capacitance for the release from 100% to the light load of the
+transient tests (10% small, 25% large), so dI is 135 A and 450 A. While a
+blank holds the stages off, the phase currents fall through the body diodes
+at S = N (Vout + 0.6 V) / L together. The load falls over the 0.5 us edge,
+so at its end the phases still carry dI - S x 0.5 us too much, and the
+charge of that excess puts at least
+
+    (dI - S x 0.5 us) x dI / (2 S C)
+
+on the capacitor, plus the excess times the ESR at the edge's end. We chose
+C so that this bound is at most half the window at the lowest setpoint of
+the tests (0.6 V), which leaves the other half for the detection threshold
+and the samples before the blank starts.
+
+===============  ===========  ===========
+parameter        small core   large core
+===============  ===========  ===========
+phases           6            12
+inductance       150 nH       120 nH
+DCR              0.5 mOhm     0.3 mOhm
+capacitance      8.0 mF       40 mF
+ESR              0.03 mOhm    0.01 mOhm
+full load        150 A        600 A
+bound at 0.6 V   22.8 mV      22.2 mV
+bound at 0.75 V  20.1 mV      19.8 mV
+bound at 1.0 V   16.7 mV      16.7 mV
+===============  ===========  ===========
+
+The compensator coefficients of the core boards come from the same design
+script as the others (``dv/tb/comp_design.py``), which lowers the crossover
+to about 21 kHz (small) and 14 kHz (large) on the larger capacitance.
+
 Converters and delay line
 -------------------------
 

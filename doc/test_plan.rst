@@ -700,6 +700,38 @@ nlt_commit_mid_transient       a bank swap (Kp 10% lower) and a setpoint
                                starts: the swap is taken, the output settles
                                within 0.5 mV of 0.76 V, no fault, and the
                                scoreboard sees no sample with two banks
+nlt_core_step_v0600,           the build's core-rail board on rail 0 (see
+nlt_core_step_v0750,           the harness document), light to full load
+nlt_core_step_v1000            and back at 0.6, 0.75 and 1.0 V with EN set:
+                               an event in each direction, every hand-back
+                               bumpless, no fault. Prints the peak deviation
+                               and recovery time of both steps
+nlt_slew_collapse_uv           0.75 to 1.05 V at the largest REF_SLEW, and
+                               at the slew's middle a load of four times
+                               every phase at the PROT_OC limit: undervoltage
+                               must fire by the end of the held threshold,
+                               the slew's length at the reset PROT_SLEW plus
+                               two samples
+nlt_slew_current_limited       0.75 to 1.2 V at 3% load with REF_SLEW at the
+                               board's current-limited rate (every phase at
+                               the PROT_OC limit less the load, into C): the
+                               phases reach the limit within one ripple and
+                               never pass it, no fault, no event, and after
+                               the slew the output overshoots 1.2 V by less
+                               than the OV window
+nlt_oc_wrong_inductance        PH_IND at an eighth of the plant's, then a
+                               load of twice every phase at the PROT_OC
+                               limit ramped in under a microsecond: the
+                               rail must leave ON with a fault recorded
+nlt_fill_sweep                 NLT_UNDER and NLT_OVER of zero, K = 1 and
+                               MAX_DUR = 1, so every event lasts one sample
+                               and a hand-back follows every few samples,
+                               while the load ramps from 3% to full and
+                               NLT_RPATH takes a seeded value every 2 us
+                               within 2 mV of command from the plant's
+                               path: the scoreboard compares every
+                               ``nlt_fill_u`` with the reference model,
+                               more than 1,000 fills, no fault
 =============================  ================================================
 
 The specification gives no highest slew rate, so the slew tests run at the

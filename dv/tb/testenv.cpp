@@ -38,9 +38,24 @@ TestEnv::TestEnv(const std::string& build_name, uint32_t seed_value, const std::
         std::string name;
         Coefficients c;
         fields >> name >> c.kp >> c.ki >> c.kd >> c.pole;
+        coef_sets[name] = c;
         for (int r = 0; r < kRails; ++r)
             if (board[r].coef_name == name) coef[r] = c;
     }
+}
+
+RailBoard TestEnv::core_board() {
+    if (kRails == 1) return {6, 150e-9, 0.5e-3, 8.0e-3, 0.03e-3, 150.0, "core_small"};
+    return {12, 120e-9, 0.3e-3, 40.0e-3, 0.01e-3, 600.0, "core_large"};
+}
+
+bool TestEnv::use_core_board(int rail) {
+    RailBoard b = core_board();
+    auto found = coef_sets.find(b.coef_name);
+    if (found == coef_sets.end()) return false;
+    board[rail] = b;
+    coef[rail] = found->second;
+    return true;
 }
 
 uint32_t TestEnv::rail_addr(int rail, uint32_t offset) {

@@ -42,6 +42,7 @@ public:
     uint32_t seed;
     RailBoard board[kRails];
     Coefficients coef[kRails];
+    std::map<std::string, Coefficients> coef_sets;  // every row of the coefficient file
     std::vector<TestResult> results;
     std::string prefix;
     double start_load = -1.0;                // load fraction during soft-start; negative picks by setpoint
@@ -58,6 +59,12 @@ public:
     static uint32_t rail_addr(int rail, uint32_t offset);
     static uint32_t bank_addr(int rail, int bank, uint32_t offset);
     static uint32_t phase_addr(int phase, uint32_t offset);
+
+    // Accelerator core rail of the build, with the output capacitance that
+    // keeps a full-load release inside the OV window (see the harness document)
+    static RailBoard core_board();
+    // puts the core board on the rail with its own coefficients; before reset_all
+    bool use_core_board(int rail);
 
     // bring-up
     void reset_all(double initial_output = 0.0);

@@ -639,18 +639,25 @@ void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew
             return env.h.dac(rail) == code;
         }, 400000);
         uint64_t slew_cycles = env.h.cycle - t0;
-        // and the settling after the ramp stops
-        for (int k = 0; k < 80000; ++k) {
+        // and the settling after the ramp stops, with the mean of its last 20 us
+        const int settle = 80000, tail = 8000;
+        double sum = 0.0;
+        for (int k = 0; k < settle; ++k) {
             env.h.step();
             lag = std::max(lag, std::fabs(env.h.dac(rail) * 0.25e-3 - env.h.plant.rails[rail].output));
             events += env.h.trans_now[rail].event;
             faults |= env.h.rail_now[rail].fault_status;
             left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
+            if (k >= settle - tail) sum += env.h.plant.rails[rail].output;
         }
+        const double settled = sum / tail - v;
         env.print_figure(name, fmt("to_v %.3f slew_cycles %.0f lag_mv %.2f events %.0f", v,
                                    static_cast<double>(slew_cycles), lag * 1e3, static_cast<double>(events)) +
-                                   fmt(" faults %.0f", faults));
+                                   fmt(" faults %.0f settled_mv %.3f", faults, settled * 1e3));
         chk.expect(landed, fmt("reference did not reach %.3f V, fault status %.0f", v, faults));
+        // target 1's 0.5 mV once the slew is over
+        chk.expect(std::fabs(settled) < 0.5e-3,
+                   fmt("output %.3f mV off %.3f V 180 us after the slew", settled * 1e3, v));
     }
     // fastest rise the board allows: every phase at the PROT_OC limit
     // less the load, into C. SLEW is 1/256 DAC LSB per 40 ns sample.
@@ -790,4 +797,302 @@ LVR_TEST(nlt_commit_mid_transient) {
     chk.expect(!c.left_on && c.faults == 0 && env.h.rail_now[rail].seq_state == kOn,
                fmt("rail left ON, fault status %.0f", c.faults));
     finish(env, name, chk, {&c});
+}
+
+namespace {
+
+// Full-load step up and release on the build's core board, whose output
+// capacitance keeps the release inside the OV window (harness document).
+// Transient response on, thresholds as every transient test sets them.
+void core_step_test(TestEnv& env, const std::string& name, double volts) {
+    env.h.watchdog = env.h.cycle + 4000000;
+    Checker chk;
+    const int rail = 0;
+    const double lo = light_level(), hi = 1.0;
+    if (!env.use_core_board(rail)) {
+        env.report(name, false, "no coefficients of the core board in the coefficient file");
+        return;
+    }
+    // The core board's loop has a low integrator gain, so a soft-start
+    // from zero leaves the output more than the UV window behind the ramp
+    // when undervoltage starts to be judged. We start it into an output
+    // pre-biased 20 mV below the setpoint, with no load until ON.
+    env.start_load = 0.0;
+    env.reset_all(volts - 0.02);
+    chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
+    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    env.h.run(40000);
+    Capture up = capture_step(env, rail, lo, hi);
+    if (up.left_on || env.h.rail_now[rail].seq_state != kOn)
+        restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true); });
+    Capture down = capture_step(env, rail, hi, lo);
+    const double amps = (hi - lo) * env.board[rail].full_load;
+    env.print_figure(name, "up " + step_text(up));
+    env.print_figure(name, "down " + step_text(down));
+    env.print_figure(name, fmt("capacitance_mf %.1f release_bound_blank_mv %.1f ov_window_mv %.0f",
+                               env.board[rail].capacitance * 1e3, 1e3 * release_bound(env, rail, amps, volts),
+                               1e3 * ov_window()));
+    env.print_figure(name, fmt("up_peak_dev_mv %.2f up_recovery_us %.1f down_peak_dev_mv %.2f down_recovery_us %.1f",
+                               up.fig.peak_deviation * 1e3, up.fig.recovery_us, down.fig.peak_deviation * 1e3,
+                               down.fig.recovery_us));
+    judge_event(chk, up, "step up");
+    judge_event(chk, down, "release", release_bound_text(env, rail, amps, volts));
+    finish(env, name, chk, {&up, &down});
+}
+
+struct CoreRegistrar {
+    CoreRegistrar() {
+        for (double v : {0.6, 0.75, 1.0}) {
+            char name[64];
+            std::snprintf(name, sizeof name, "nlt_core_step_v%04d", static_cast<int>(std::lround(v * 1000)));
+            std::string n = name;
+            test_registry()[n] = [n, v](TestEnv& env) { core_step_test(env, n, v); };
+        }
+    }
+} core_registrar;
+
+// Fastest rise of the rail's output: every phase at the PROT_OC limit less
+// the load, into C
+double board_rise_limit(const TestEnv& env, int rail, double load) {
+    const RailBoard& b = env.board[rail];
+    return (b.phases * oc_limit_amps() - load * b.full_load) / b.capacitance;
+}
+
+// REF_SLEW code of a rate in V/s: 1/256 DAC LSB per 40 ns sample
+uint32_t slew_code(double volts_per_s) {
+    return static_cast<uint32_t>(std::lround(volts_per_s * 40e-9 / 0.25e-3 * 256.0));
+}
+
+// Longest undervoltage hold of an up-slew of `volts`: the allowance grows
+// by the reset PROT_SLEW (1/256 DAC code) per sample until it covers the gap
+double hold_samples(double volts) { return volts / 0.25e-3 / (LVR_RST_PROT_SLEW / 256.0); }
+
+}  // namespace
+
+// An output that collapses during an up-slew still trips undervoltage,
+// at the latest when the hold's time at PROT_SLEW ends
+LVR_TEST(nlt_slew_collapse_uv) {
+    const std::string name = "nlt_slew_collapse_uv";
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    const double from = 0.75, to = 1.05;
+    env.reset_all();
+    chk.expect(env.start_rails(from, 0.03), "rails did not reach ON");
+    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    env.h.run(40000);
+    env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
+
+    // largest REF_SLEW, so the held bound leaves the ADC's range
+    const uint32_t slew = LVR_REF_SLEW_STEP_MASK >> LVR_REF_SLEW_STEP_SHIFT;
+    chk.expect(env.rail_write(rail, LVR_R_REF_SLEW, slew) &&
+                   env.rail_write(rail, LVR_R_REF_SETPOINT, env.setpoint_code(to)),
+               "slew not written");
+    env.rail_write(rail, LVR_R_COMMIT, LVR_COMMIT_GO_MASK);
+    const uint32_t start_code = env.setpoint_code(from), mid_code = env.setpoint_code(0.5 * (from + to));
+    bool moved = env.h.run_until([&] { return env.h.dac(rail) > start_code; }, 4000);
+    const uint64_t slew_start = env.h.cycle;
+    env.h.run_until([&] { return env.h.dac(rail) >= mid_code; }, 4000);
+
+    // a fault load four times what every phase at its limit can carry
+    const RailBoard& b = env.board[rail];
+    const double fault_amps = 4.0 * b.phases * oc_limit_amps();
+    env.set_load(rail, fault_amps / b.full_load);
+    const uint64_t fault_at = env.h.cycle;
+    // the hold ends at the latest after the slew's length at PROT_SLEW, and
+    // the decision takes two samples more
+    const uint64_t latest = slew_start + static_cast<uint64_t>(std::ceil(hold_samples(to - from))) * 16 + 2 * 16 + 8;
+    uint32_t faults = 0;
+    uint64_t uv_at = 0;
+    double vmin = 1e9;
+    env.h.run_until([&] {
+        faults |= env.h.rail_now[rail].fault_status;
+        vmin = std::min(vmin, env.h.plant.rails[rail].output);
+        if (!uv_at && (faults & LVR_STATUS_FAULT(LVR_FC_UV))) uv_at = env.h.cycle;
+        return uv_at != 0 || env.h.cycle > latest;
+    }, latest - env.h.cycle + 2);
+    env.set_load(rail, 0.0);
+    uint32_t first = env.rail_read(rail, LVR_R_FIRST_FAULT);
+    env.print_figure(name, fmt("fault_load_a %.0f vmin %.4f uv_after_fault_us %.2f latest_us %.2f",
+                               fault_amps, vmin, uv_at ? (uv_at - fault_at) * 2.5e-3 : -1.0,
+                               (latest - fault_at) * 2.5e-3) +
+                               fmt(" faults %.0f first_fault %.0f", faults, first));
+    chk.expect(moved, "the slew did not start");
+    chk.expect(uv_at != 0, fmt("no undervoltage by %.2f us after the fault load (fault status %.0f)",
+                               (latest - fault_at) * 2.5e-3, faults));
+    finish(env, name, chk, {});
+}
+
+// Up-slew at the board's current-limited rate: phases run at the cap, no
+// fault and no event, and after the slew the output overshoots by less
+// than the OV window
+LVR_TEST(nlt_slew_current_limited) {
+    const std::string name = "nlt_slew_current_limited";
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    const double from = 0.75, to = 1.2, load = 0.03;
+    // 2 MHz, where the review worked the case
+    const uint32_t period = 200;
+    env.reset_all();
+    for (int r = 0; r < kRails; ++r) chk.expect(env.rail_write(r, LVR_R_PWM_PERIOD, period), "PWM_PERIOD refused");
+    chk.expect(env.start_rails(from, load), "rails did not reach ON");
+    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    env.h.run(40000);
+    env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
+
+    const double rate = board_rise_limit(env, rail, load);
+    const uint32_t slew = slew_code(rate);
+    chk.expect(env.rail_write(rail, LVR_R_REF_SLEW, slew) &&
+                   env.rail_write(rail, LVR_R_REF_SETPOINT, env.setpoint_code(to)) && env.commit(rail),
+               "slew not committed");
+    env.h.plant.clear_extremes();
+    uint32_t faults = 0;
+    uint64_t events = 0;
+    bool left_on = false;
+    auto watch = [&] {
+        faults |= env.h.rail_now[rail].fault_status;
+        events += env.h.trans_now[rail].event;
+        left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
+    };
+    const uint32_t code = env.setpoint_code(to);
+    const uint64_t t0 = env.h.cycle;
+    bool landed = env.h.run_until([&] {
+        watch();
+        return env.h.dac(rail) == code;
+    }, 400000);
+    const uint64_t slew_cycles = env.h.cycle - t0;
+    int phase = -1;
+    const double peak_slew = env.h.plant.peak_phase_current(rail, &phase);
+    double vmax = -1e9;
+    for (int k = 0; k < 80000; ++k) {
+        env.h.step();
+        watch();
+        vmax = std::max(vmax, env.h.plant.rails[rail].output);
+    }
+    const double peak = env.h.plant.peak_phase_current(rail, &phase);
+    // ripple of one pulse at the slew's end: the cap holds the peak within it
+    const RailBoard& b = env.board[rail];
+    const double ripple = (env.h.plant.vin - to) * (to / env.h.plant.vin) * period * 2.5e-9 / b.inductance;
+    const double limit = oc_limit_amps();
+    const double overshoot = vmax - to;
+    env.print_figure(name, fmt("slew_v_per_us %.3f rise_limit_v_per_us %.3f slew_cycles %.0f", rate * 1e-6,
+                               board_rise_limit(env, rail, load) * 1e-6, static_cast<double>(slew_cycles)) +
+                               fmt(" peak_phase_a %.2f peak_in_slew_a %.2f limit_a %.2f ripple_a %.2f", peak,
+                                   peak_slew, limit, ripple));
+    env.print_figure(name, fmt("overshoot_mv %.2f ov_window_mv %.0f faults %.0f events %.0f", overshoot * 1e3,
+                               ov_window() * 1e3, faults, static_cast<double>(events)));
+    chk.expect(landed, fmt("reference did not reach %.3f V, fault status %.0f", to, faults));
+    chk.expect(faults == 0 && !left_on, fmt("fault status %.0f during the current-limited slew", faults));
+    chk.expect(events == 0, fmt("%.0f transient events during the slew", static_cast<double>(events)));
+    chk.expect(peak_slew > limit - ripple, fmt("phases never reached the cap: peak %.2f A, limit %.2f A less the "
+                                               "%.2f A ripple", peak_slew, limit, ripple));
+    chk.expect(peak <= limit, fmt("phase %.0f reached %.2f A past the %.2f A limit", phase, peak, limit));
+    chk.expect(overshoot < ov_window(), fmt("overshoot after the slew %.2f mV against the %.0f mV OV window",
+                                            overshoot * 1e3, ov_window() * 1e3));
+    finish(env, name, chk, {});
+}
+
+// Overload with PH_IND far below the plant's inductance: the caps are too
+// short and every pulse is capped, but the overload must still end in a
+// fault
+LVR_TEST(nlt_oc_wrong_inductance) {
+    const std::string name = "nlt_oc_wrong_inductance";
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    env.reset_all();
+    chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    const RailBoard& b = env.board[rail];
+    const uint32_t wrong = static_cast<uint32_t>(std::lround(b.inductance * 1e9 / 8));
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == rail) chk.expect(env.write(LVR_PHCFG_REG(p, LVR_Q_IND), wrong), "PH_IND refused");
+    env.h.run(40000);
+    env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
+
+    // twice what every phase at its limit can carry, ramped in under a
+    // microsecond, so the phases run into the limit first
+    const double overload = 2.0 * b.phases * oc_limit_amps();
+    env.set_load(rail, overload / b.full_load, 1000.0);
+    uint32_t faults = 0;
+    const uint64_t t0 = env.h.cycle;
+    bool tripped = env.h.run_until([&] {
+        faults |= env.h.rail_now[rail].fault_status;
+        return env.h.rail_now[rail].seq_state != kOn;
+    }, 400000);
+    env.set_load(rail, 0.0);
+    uint32_t first = env.rail_read(rail, LVR_R_FIRST_FAULT);
+    env.print_figure(name, fmt("ph_ind_nh %.0f plant_nh %.0f overload_a %.0f trip_us %.2f", wrong,
+                               b.inductance * 1e9, overload, tripped ? (env.h.cycle - t0) * 2.5e-3 : -1.0) +
+                               fmt(" faults %.0f first_fault %.0f", faults, first));
+    chk.expect(tripped && (faults & LVR_STATUS_FAULT_MASK) != 0,
+               fmt("the overload left the rail ON without a fault (fault status %.0f)", faults));
+    finish(env, name, chk, {});
+}
+
+// Fill command against the reference model over the range of NLT_RPATH and
+// the rail total. With zero thresholds, K = 1 and MAX_DUR = 1 every event
+// lasts one sample and hands back at the next, so a fill comes every few
+// samples while the load ramps and NLT_RPATH takes a new value every two
+// microseconds. The scoreboard compares every nlt_fill_u. NLT_RPATH stays
+// within 2 mV of command from the plant's path, which keeps the loop quiet
+// and still moves the low half of RPATH x RECIP[n] over its whole range.
+LVR_TEST(nlt_fill_sweep) {
+    const std::string name = "nlt_fill_sweep";
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    const RailBoard& b = env.board[rail];
+    env.reset_all();
+    chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    uint32_t ctrl = (LVR_RST_NLT_CTRL & ~(LVR_NLT_CTRL_K_MASK | LVR_NLT_CTRL_MAX_DUR_MASK)) | LVR_NLT_CTRL_EN_MASK |
+                    LVR_FIELD_SET(LVR_NLT_CTRL_K, 1u) | LVR_FIELD_SET(LVR_NLT_CTRL_MAX_DUR, 1u);
+    chk.expect(set_nlt(env, rail, true) && trans_write(env, rail, LVR_T_NLT_CTRL, ctrl) &&
+                   trans_write(env, rail, LVR_T_NLT_UNDER, 0u) && trans_write(env, rail, LVR_T_NLT_OVER, 0u) &&
+                   env.commit(rail),
+               "NLT settings not committed");
+    env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
+    const uint64_t fills_before = env.sb.transient.counts.fills;
+
+    // load from 3% to 100% of the board at the bring-up's 1 A/us per 150 A
+    const double rate = b.full_load / 150.0;
+    env.set_load(rail, 1.0, rate);
+    const uint32_t plant_path = path_resistance(env, rail);
+    const double ohms_per_code = 15.625e-3 / 65536.0;
+    uint32_t lcg = env.seed * 2654435761u + 1u;
+    uint32_t rpath_min = 0xFFFF, rpath_max = 0, writes = 0;
+    uint32_t faults = 0;
+    bool left_on = false;
+    double imin = 1e9, imax = 0.0;
+    const uint64_t end = env.h.cycle + static_cast<uint64_t>(0.97 * b.full_load / rate * 400.0) + 20000;
+    while (env.h.cycle < end && !left_on) {
+        // NLT_RPATH anywhere within 2 mV of command error at this load
+        const double amps = std::max(1.0, env.h.plant.load_current(rail));
+        const double span = std::min(65535.0, 2e-3 * b.phases / amps / ohms_per_code);
+        lcg = lcg * 1664525u + 1013904223u;
+        const double offset = (static_cast<double>(lcg >> 8) / 16777216.0 * 2.0 - 1.0) * span;
+        const long code = std::lround(plant_path + offset);
+        const uint32_t rpath = static_cast<uint32_t>(std::min(65535L, std::max(0L, code)));
+        rpath_min = std::min(rpath_min, rpath);
+        rpath_max = std::max(rpath_max, rpath);
+        ++writes;
+        trans_write(env, rail, LVR_T_NLT_RPATH, rpath);
+        env.rail_write(rail, LVR_R_COMMIT, LVR_COMMIT_GO_MASK);
+        for (int k = 0; k < 800; ++k) {
+            env.h.step();
+            faults |= env.h.rail_now[rail].fault_status;
+            left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
+            imin = std::min(imin, env.h.plant.load_current(rail));
+            imax = std::max(imax, env.h.plant.load_current(rail));
+        }
+    }
+    const uint64_t fills = env.sb.transient.counts.fills - fills_before;
+    env.print_figure(name, fmt("fills %.0f rpath_writes %.0f rpath_min %.0f rpath_max %.0f",
+                               static_cast<double>(fills), writes, rpath_min, rpath_max) +
+                               fmt(" load_a %.1f to %.1f faults %.0f", imin, imax, faults));
+    chk.expect(!left_on && faults == 0, fmt("rail left ON, fault status %.0f", faults));
+    // one fill per few samples over the ramp; far fewer means the events stopped
+    chk.expect(fills > 1000, fmt("only %.0f fills", static_cast<double>(fills)));
+    finish(env, name, chk, {});
 }

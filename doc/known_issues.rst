@@ -203,12 +203,6 @@ Features of later releases
 
    * - item
      - reason
-   * - Mutant M31 of lvr_nlt
-     - M31 (the sign of the lowest partial product of the fill command's
-       path drop) survives the small-build suite and is waived: it moves
-       ``nlt_fill_u`` only in its lowest bits, and no fill of the suite
-       lands where that changes the result. A directed test of the fill
-       arithmetic over many drops is missing.
    * - ``make pnr``, ``make coverage`` and ``make formal``
      - Not built.
 

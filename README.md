@@ -268,10 +268,13 @@ their tests or proved equivalent by eqy) in the last CI run before this
 release's additions. On this release the eqy proofs of M04, M14, M23, M24
 and M25 were rerun alone and pass, and of the two rows of lvr_nlt M30 was
 killed (by `interleave_at_start` and `reg_pslverr`, through the
-scoreboard's check of every phase's cap after reset). M31 survived the
-small-build suite and is the one waived row (`dv/mutants/waivers.tsv`,
-doc/known_issues.rst). A top-level run of a mutant stops at its
-first failing test and takes the quickest passing tests first.
+scoreboard's check of every phase's cap after reset). M31, which survived
+the whole small-build suite, is killed by `nlt_fill_sweep`, the directed
+test of the fill command over NLT_RPATH and the rail total that its row now
+names. That row was run alone through the runner's row code, not by `make
+mutants`, whose baseline runs the whole small-build suite first. No row is
+waived. A top-level run of a mutant stops at its first failing test and
+takes the quickest passing tests first.
 
 **Timing and area** (`make synth`, outside CI, before placement): see
 doc/timing.rst for the figures of the state before this release's

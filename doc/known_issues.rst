@@ -182,7 +182,10 @@ Targets and budgets missed
        flight and the comparisons against the cap) and the tracked phases
        were added. The worst setup slack of the slice fell from +518 ps to
        +124 ps, on the path from the ``nlt_cap`` port through the rise
-       decision; registering the cap inside the slice would ease it.
+       decision. The slice now registers the cap (less the stretch) before
+       the rise decision, and it gained the skip request, the cap floor and
+       the capped flag. Neither the cells nor the slack have been measured
+       again (``syn/slice`` was not run on this state).
    * - Small build with the transient response
      - The flat synthesis of the small build counted 142,295 cells with
        lvr_nlt, the automatic phase count and the load line, run while they
@@ -239,10 +242,31 @@ Weaknesses
        fast add outside an event still lets the output rise 5 to 24 mV
        (``phm_fast_add_*``), because the fill corrects the path drop but
        the new phases' currents still settle.
-   * - Overlap cap after a stretched pulse
-     - ``isn_ton`` is the on-time at the rise, so a normal pulse stretched
-       into an overlap leaves the next cap too long by the stretch (stated
-       in the transient response's specification).
+   * - Cap after a stretched pulse, late samples
+     - lvr_pwm takes the stretch of the last pulse off the cap, which is
+       exact when the cap comes from that pulse's sample. When the next
+       pulse rises before its predecessor's sample has reached the cap
+       (a tail and off-time shorter than the late-sample bound of the
+       transient response's specification), it still gets the cap of an
+       older sample, as every pulse does in that case.
+   * - Skip pattern over the phases
+     - The skip decisions follow the period starts, so the rail's pulses
+       are evenly spaced, but a command with a simple ratio to the minimum
+       on-time puts every pulse on the same phases (with six phases and a
+       sixth of the minimum, one phase takes every pulse). No test of
+       ``pwm_small_skip`` or the top-level suite shows harm at no load, but
+       the per-phase spread is not guaranteed.
+   * - Totals while a rail skips
+     - A skipping phase keeps the current of its last pulsed period in the
+       rail total, so the total reads high by the ratio of period starts to
+       pulses while the rail skips (stated in the current sense
+       specification).
+   * - Predicted peak of a capped pulse
+     - The cap assumes the sample at the first edge of the strobe cycle,
+       while the overcurrent prediction takes the sample as the middle of
+       the pulse. A pulse capped to exactly the limit can therefore predict
+       up to half a cycle of current slope above the limit and count as an
+       event, where the off-time's fall does not absorb it.
    * - Reset slope thresholds
      - The reset slope thresholds (5 codes over two samples, 31 mV/us) are
        reached by a step of a third of either harness board's full load.

@@ -21,6 +21,7 @@ module lvr_bal #(
     phm_active,
     phm_ramping,
     phm_respace,
+    pwm_skipping,
     nlt_hold,
     prot_run,
     reg_phase_map,
@@ -80,6 +81,7 @@ module lvr_bal #(
   input wire [N-1:0] phm_active;
   input wire [N-1:0] phm_ramping;
   input wire [R-1:0] phm_respace;
+  input wire [R-1:0] pwm_skipping;
   input wire [R-1:0] nlt_hold;
   input wire [R-1:0] prot_run;
   input wire [N-1:0] reg_phase_map;
@@ -147,8 +149,8 @@ module lvr_bal #(
         end
       end
 
-      assign bal_frozen[r] = nlt_hold[r] || phm_respace[r] || bal_ramp || bal_changed ||
-          bal_settle_r != {SETTLE_W{1'b0}};
+      assign bal_frozen[r] = nlt_hold[r] || phm_respace[r] || pwm_skipping[r] || bal_ramp ||
+          bal_changed || bal_settle_r != {SETTLE_W{1'b0}};
       assign bal_clear_rail[r] = !prot_run[r] || !reg_cfg_bal[r*LVR_CBAL_W+LVR_CBAL_EN];
     end
   endgenerate

@@ -22,6 +22,7 @@ module lvr_isn #(
     pwm_strobe_de,
     pwm_period,
     pwm_period_start,
+    pwm_ph_skip,
     phm_active,
     prot_phase_fault,
     prot_run,
@@ -78,6 +79,7 @@ module lvr_isn #(
   input wire [N-1:0] pwm_strobe_de;
   input wire [R*LVR_PER_W-1:0] pwm_period;
   input wire [R-1:0] pwm_period_start;
+  input wire [N-1:0] pwm_ph_skip;
   input wire [N-1:0] phm_active;
   input wire [N-1:0] prot_phase_fault;
   input wire [R-1:0] prot_run;
@@ -353,7 +355,9 @@ module lvr_isn #(
             isn_claimed[p] <= 1'b0;
           end
 
-          if (isn_taken_ph[p]) begin
+          // A period skipped below the minimum on-time has no sample but
+          // shows that the phase still switches
+          if (isn_taken_ph[p] || pwm_ph_skip[p]) begin
             isn_age[p*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
           end else if (isn_start_p && isn_age_p != AGE_MAX) begin
             isn_age[p*AGE_W+:AGE_W] <= isn_age_p + 1'b1;

@@ -4,7 +4,9 @@
 // latest on-time record and committed limits; each phase is one slice with a
 // request pipeline from its own period start and a pulse guard in front of
 // the pins. Everything a phase needs from its rail is selected here by
-// PHASE_MAP, including the rail's overlap and blanking from lvr_nlt.
+// PHASE_MAP, including the rail's overlap and blanking from lvr_nlt. Each rail
+// also has the skip decision for commands below the minimum on-time and the
+// flag of its capped phases for lvr_comp.
 module lvr_pwm #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -43,6 +45,9 @@ module lvr_pwm #(
     pwm_strobe_de,
     pwm_de,
     pwm_stale,
+    pwm_ph_skip,
+    pwm_skipping,
+    pwm_capped,
     pwm_level,
     pwm_drive,
     stage_en,
@@ -106,6 +111,9 @@ module lvr_pwm #(
   output wire [N-1:0] pwm_strobe_de;
   output reg [N-1:0] pwm_de;
   output wire [R-1:0] pwm_stale;
+  output reg [N-1:0] pwm_ph_skip;
+  output wire [R-1:0] pwm_skipping;
+  output reg [R-1:0] pwm_capped;
 
   // Power stage pins
   output wire [N-1:0] pwm_level;
@@ -122,6 +130,7 @@ module lvr_pwm #(
   wire [R*LVR_PER_W-1:0] pwm_rail_taken_last;
   wire [R*LVR_TON_W-1:0] pwm_rail_ton;
   wire [R-1:0] pwm_rail_run;
+  wire [R*LVR_GUARD_W-1:0] pwm_rail_min_on_s0;
   wire [R*LVR_GUARD_W-1:0] pwm_rail_min_on_s3;
   wire [R*LVR_GUARD_W-1:0] pwm_rail_min_on_s5;
   wire [R*LVR_GUARD_W-1:0] pwm_rail_min_off_s5;
@@ -149,6 +158,7 @@ module lvr_pwm #(
           .pwm_taken_last  (pwm_rail_taken_last[r*LVR_PER_W+:LVR_PER_W]),
           .pwm_ton         (pwm_rail_ton[r*LVR_TON_W+:LVR_TON_W]),
           .pwm_run         (pwm_rail_run[r]),
+          .pwm_min_on_s0   (pwm_rail_min_on_s0[r*LVR_GUARD_W+:LVR_GUARD_W]),
           .pwm_min_on_s4   (pwm_rail_min_on_s3[r*LVR_GUARD_W+:LVR_GUARD_W]),
           .pwm_min_on_s5   (pwm_rail_min_on_s5[r*LVR_GUARD_W+:LVR_GUARD_W]),
           .pwm_min_off_s5  (pwm_rail_min_off_s5[r*LVR_GUARD_W+:LVR_GUARD_W]),
@@ -163,8 +173,37 @@ module lvr_pwm #(
     end
   endgenerate
 
+  // Skip decisions
+  wire [  N-1:0] pwm_ph_rail;
+  wire [  N-1:0] pwm_ph_ask;
+  wire [  N-1:0] pwm_ph_skipped;
+  wire [  N-1:0] pwm_ph_capped;
+  wire [R*N-1:0] pwm_rail_pick;
+  wire [  R-1:0] pwm_rail_pulse_ok;
+  wire [  R-1:0] pwm_rail_below;
+
+  generate
+    for (r = 0; r < R; r = r + 1) begin : g_skip
+      wire [N-1:0] pwm_member = (r == 0) ? ~pwm_ph_rail : pwm_ph_rail;
+
+      lvr_pwm_skip #(
+          .NUM_PHASES(N)
+      ) u_skip (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .pwm_ton     (pwm_rail_ton[r*LVR_TON_W+:LVR_TON_W]),
+          .pwm_min_on  (pwm_rail_min_on_s0[r*LVR_GUARD_W+:LVR_GUARD_W]),
+          .pwm_permit  (pwm_rail_permit[r]),
+          .pwm_ask     (pwm_ph_ask & pwm_member),
+          .pwm_below   (pwm_rail_below[r]),
+          .pwm_pick    (pwm_rail_pick[r*N+:N]),
+          .pwm_pulse_ok(pwm_rail_pulse_ok[r]),
+          .pwm_skipping(pwm_skipping[r])
+      );
+    end
+  endgenerate
+
   // Phases
-  wire [N-1:0] pwm_ph_rail;
   wire [N-1:0] pwm_ph_permit;
   wire [N-1:0] pwm_ph_de;
 
@@ -215,6 +254,9 @@ module lvr_pwm #(
           .pwm_min_on_s5 (pwm_rail_min_on_s5[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W]),
           .pwm_min_off_s5(pwm_rail_min_off_s5[pwm_sel*LVR_GUARD_W+:LVR_GUARD_W]),
           .pwm_dmax_digit(pwm_rail_dmax_digit[pwm_sel*LVR_DUTY_W+:LVR_DUTY_W]),
+          .pwm_below     (pwm_rail_below[pwm_sel]),
+          .pwm_pick      (pwm_rail_pick[pwm_sel*N+p]),
+          .pwm_pulse_ok  (pwm_rail_pulse_ok[pwm_sel]),
           .pwm_offset_in (phm_offset[p*LVR_PER_W+:LVR_PER_W]),
           .pwm_active    (phm_active[p]),
           .pwm_track     (phm_track[p]),
@@ -239,20 +281,55 @@ module lvr_pwm #(
           .pwm_ton_out   (pwm_ph_ton[p*LVR_TON_W+:LVR_TON_W]),
           .pwm_strobe_ton(pwm_strobe_ton[p*LVR_TON_W+:LVR_TON_W]),
           .pwm_strobe_de (pwm_strobe_de[p]),
+          .pwm_ask       (pwm_ph_ask[p]),
+          .pwm_skipped   (pwm_ph_skipped[p]),
+          .pwm_capped    (pwm_ph_capped[p]),
           .pwm_start_s5  (pwm_ph_start_s5[p]),
           .pwm_lim_s5    (pwm_ph_lim_s5[p*REQ_W+:REQ_W])
       );
     end
   endgenerate
 
-  // Diode emulation status
+  // Diode emulation status and skipped periods
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwm_de <= {N{1'b0}};
+      pwm_ph_skip <= {N{1'b0}};
     end else begin
       pwm_de <= pwm_ph_de;
+      pwm_ph_skip <= pwm_ph_skipped;
     end
   end
+
+  // Capped phases per rail, held for one sample period of 16 cycles so that
+  // every sample boundary of lvr_comp sees a cap of the 16 cycles before it
+  localparam integer HOLD_W = 5;
+  localparam [HOLD_W-1:0] HOLD_CYCLES = 5'd16;
+  localparam [HOLD_W-1:0] HOLD_ONE = 5'd1;
+
+  reg [R*HOLD_W-1:0] pwm_cap_hold;
+
+  generate
+    for (r = 0; r < R; r = r + 1) begin : g_capped
+      wire [N-1:0] pwm_member = (r == 0) ? ~pwm_ph_rail : pwm_ph_rail;
+      wire pwm_any = (pwm_ph_capped & pwm_member) != {N{1'b0}};
+      wire [HOLD_W-1:0] pwm_hold_now = pwm_cap_hold[r*HOLD_W+:HOLD_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pwm_cap_hold[r*HOLD_W+:HOLD_W] <= {HOLD_W{1'b0}};
+          pwm_capped[r] <= 1'b0;
+        end else begin
+          pwm_capped[r] <= pwm_any || (pwm_hold_now > HOLD_ONE);
+          if (pwm_any) begin
+            pwm_cap_hold[r*HOLD_W+:HOLD_W] <= HOLD_CYCLES;
+          end else if (pwm_hold_now != {HOLD_W{1'b0}}) begin
+            pwm_cap_hold[r*HOLD_W+:HOLD_W] <= pwm_hold_now - 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
 
 endmodule
 

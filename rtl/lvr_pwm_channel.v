@@ -12,6 +12,8 @@
 // A tracked phase that is not active keeps its period starts and runs the
 // pipeline without a request, so the guard always knows the period's length
 // and duty limit.
+// While the rail's command is below the minimum on-time the request asks the
+// rail's skip decision instead, and becomes exactly the minimum or nothing.
 module lvr_pwm_channel (
     clk,
     rst_n,
@@ -32,6 +34,11 @@ module lvr_pwm_channel (
     pwm_ramp_scale,
     pwm_min_on_s4,
     pwm_dmax_digit,
+    pwm_below,
+    pwm_pick,
+    pwm_pulse_ok,
+    pwm_ask,
+    pwm_skipped,
     pwm_ready,
     pwm_settled,
     pwm_start_s5,
@@ -92,6 +99,11 @@ module lvr_pwm_channel (
   input wire [LVR_RAMP_W-1:0] pwm_ramp_scale;
   input wire [LVR_GUARD_W-1:0] pwm_min_on_s4;
   input wire [LVR_DUTY_W-1:0] pwm_dmax_digit;
+  input wire pwm_below;
+  input wire pwm_pick;
+  input wire pwm_pulse_ok;
+  output wire pwm_ask;
+  output reg pwm_skipped;
   output wire pwm_ready;
   output wire pwm_settled;
   output wire pwm_start_s5;
@@ -226,6 +238,36 @@ module lvr_pwm_channel (
     end
   end
 
+  // Skip decision. The rail answers one phase per cycle, and an answer in
+  // the dither step is the last one the raise can use.
+  reg  pwm_skip_req;
+  reg  pwm_waiting;
+  reg  pwm_granted;
+  wire pwm_ask_new;
+
+  assign pwm_ask_new = pwm_latch && pwm_permit && pwm_below;
+  assign pwm_ask = pwm_ask_new || pwm_waiting;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_skip_req <= 1'b0;
+      pwm_waiting  <= 1'b0;
+      pwm_granted  <= 1'b0;
+      pwm_skipped  <= 1'b0;
+    end else begin
+      if (pwm_latch) begin
+        pwm_skip_req <= pwm_ask_new;
+        pwm_waiting  <= pwm_ask_new && !pwm_pick;
+        pwm_granted  <= pwm_pick && pwm_pulse_ok;
+      end else begin
+        if (pwm_pick || (pwm_step == STEP_DITHER)) pwm_waiting <= 1'b0;
+        if (pwm_pick) pwm_granted <= pwm_pulse_ok;
+      end
+      pwm_skipped <= (pwm_pick && !pwm_pulse_ok) ||
+                     (pwm_waiting && !pwm_pick && (pwm_step == STEP_DITHER));
+    end
+  end
+
   // Sum with the trim, floored at zero
   reg  [POS_W-1:0] pwm_pos;
   wire [SUM_W-1:0] pwm_sum;
@@ -317,7 +359,8 @@ module lvr_pwm_channel (
 
   assign pwm_q = pwm_work[REQ_W-1:0];
   assign pwm_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_min_on_s4};
-  assign pwm_raised = (!pwm_req || (pwm_q == {REQ_W{1'b0}})) ? {REQ_W{1'b0}} :
+  assign pwm_raised = pwm_skip_req ? (pwm_granted ? pwm_min_on_ext : {REQ_W{1'b0}}) :
+                      (!pwm_req || (pwm_q == {REQ_W{1'b0}})) ? {REQ_W{1'b0}} :
                       (pwm_q < pwm_min_on_ext) ? pwm_min_on_ext : pwm_q;
 
   always @(posedge clk or negedge rst_n) begin

@@ -12,6 +12,9 @@
 // long as the duty limit left in the period and the overlap cap allow, and a
 // normal pulse in flight is stretched to that on-time. When the overlap ends,
 // an overlap pulse in flight is cut back to the normal on-time it took.
+// Every pulse is held to the cycle-by-cycle cap. The cap is registered here,
+// less the stretch of the phase's last pulse, because lvr_nlt computes it from
+// the on-time the sampled pulse had at its rise.
 module lvr_pwm_guard (
     clk,
     rst_n,
@@ -40,7 +43,8 @@ module lvr_pwm_guard (
     pwm_ton_valid,
     pwm_ton,
     pwm_strobe_ton,
-    pwm_strobe_de
+    pwm_strobe_de,
+    pwm_capped
 );
 
   // Shared include files define more names than one unit uses
@@ -86,6 +90,23 @@ module lvr_pwm_guard (
   output reg [LVR_TON_W-1:0] pwm_ton;
   output reg [LVR_TON_W-1:0] pwm_strobe_ton;
   output reg pwm_strobe_de;
+  output reg pwm_capped;
+
+  // Cap of this cycle: the input of the cycle before, less the stretch of
+  // the last pulse that fell
+  reg  [LVR_CAP_W-1:0] pwm_cap_eff;
+  reg  [LVR_CAP_W-1:0] pwm_stretch;
+  wire [  LVR_CAP_W:0] pwm_cap_less;
+
+  assign pwm_cap_less = {1'b0, pwm_cap} - {1'b0, pwm_stretch};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_cap_eff <= {LVR_CAP_W{1'b0}};
+    end else begin
+      pwm_cap_eff <= pwm_cap_less[LVR_CAP_W] ? {LVR_CAP_W{1'b0}} : pwm_cap_less[LVR_CAP_W-1:0];
+    end
+  end
 
   // Waiting request, replaced at every period start and cut there to the
   // period's duty limit. Blanking drops it, so that normal pulses come back
@@ -108,26 +129,34 @@ module lvr_pwm_guard (
   assign pwm_planned   = (pwm_req_s5 > pwm_lim_s5) ? pwm_lim_s5 : pwm_req_s5;
   assign pwm_normal_on = pwm_start_s5 ? pwm_planned : pwm_pend_on;
 
-  // Overlap on-time before the room check, min(D - used, max(normal, cap)).
-  // While a normal request waits nothing has been used in the period, so
-  // this is the larger of the normal on-time and min(D - used, cap). The
-  // three comparisons run side by side to keep the rise decision short.
+  // On-time before the room check. The cap holds every pulse, but never
+  // below the minimum on-time of a normal request, so that a phase past its
+  // limit keeps being sampled and its overcurrent events still count. An
+  // overlap pulse takes min(D - used, cap), or the capped normal on-time if
+  // that is longer.
   reg  [REQ_W-1:0] pwm_budget;
   reg              pwm_ov_used;
+  reg  [REQ_W-1:0] pwm_cap_floor_pend;
   wire [REQ_W-1:0] pwm_duty_left;
-  wire [REQ_W-1:0] pwm_ov_normal;
   wire [REQ_W-1:0] pwm_cap_ext;
-  wire [REQ_W-1:0] pwm_ov_on;
+  wire [REQ_W-1:0] pwm_cap_floor;
+  wire [REQ_W-1:0] pwm_min_on_s5_ext;
+  wire [REQ_W-1:0] pwm_normal_capped;
+  wire [REQ_W-1:0] pwm_ov_capped;
+  wire [REQ_W-1:0] pwm_free_on;
   wire             pwm_ov_now;
 
   assign pwm_duty_left = pwm_start_s5 ? pwm_lim_s5 : pwm_budget;
-  assign pwm_ov_normal = pwm_start_s5 ? pwm_req_s5 : pwm_pend_on;
-  assign pwm_cap_ext = {{(REQ_W - LVR_CAP_W) {1'b0}}, pwm_cap};
-  assign pwm_ov_on = (pwm_ov_normal >= pwm_cap_ext) ?
-                     ((pwm_ov_normal > pwm_duty_left) ? pwm_duty_left : pwm_ov_normal) :
-                     ((pwm_cap_ext > pwm_duty_left) ? pwm_duty_left : pwm_cap_ext);
+  assign pwm_cap_ext = {{(REQ_W - LVR_CAP_W) {1'b0}}, pwm_cap_eff};
+  assign pwm_min_on_s5_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_min_on_s5};
+  assign pwm_cap_floor = !pwm_start_s5 ? pwm_cap_floor_pend :
+                         (pwm_cap_ext < pwm_min_on_s5_ext) ? pwm_min_on_s5_ext : pwm_cap_ext;
+  assign pwm_normal_capped = (pwm_cap_floor < pwm_normal_on) ? pwm_cap_floor : pwm_normal_on;
+  assign pwm_ov_capped = (pwm_cap_ext < pwm_duty_left) ? pwm_cap_ext : pwm_duty_left;
   assign pwm_ov_now = pwm_overlap && (pwm_start_s5 || !pwm_ov_used);
-  assign pwm_want_on = pwm_ov_now ? pwm_ov_on : pwm_normal_on;
+  assign pwm_free_on = pwm_ov_now ? pwm_duty_left : pwm_normal_on;
+  assign pwm_want_on = (pwm_ov_now && (pwm_ov_capped > pwm_normal_capped)) ? pwm_ov_capped :
+                       pwm_normal_capped;
   assign pwm_want_min_on = pwm_start_s5 ? pwm_min_on_s5 : pwm_pend_min_on;
   assign pwm_want_min_off = pwm_start_s5 ? pwm_min_off_s5 : pwm_pend_min_off;
   assign pwm_want_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_want_min_on};
@@ -156,6 +185,22 @@ module lvr_pwm_guard (
       pwm_skip <= 1'b0;
     end else begin
       pwm_skip <= pwm_skip_now && pwm_ready && !pwm_rise_ok;
+    end
+  end
+
+  // Floor of the cap for the next cycle, from the cap and the MIN_ON that
+  // the pending request will have there
+  wire [REQ_W-1:0] pwm_cap_less_ext;
+
+  assign pwm_cap_less_ext = pwm_cap_less[LVR_CAP_W] ? {REQ_W{1'b0}} :
+                            {{(REQ_W - LVR_CAP_W) {1'b0}}, pwm_cap_less[LVR_CAP_W-1:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_cap_floor_pend <= {REQ_W{1'b0}};
+    end else begin
+      pwm_cap_floor_pend <= (pwm_cap_less_ext < pwm_want_min_on_ext) ? pwm_want_min_on_ext :
+                            pwm_cap_less_ext;
     end
   end
 
@@ -272,18 +317,22 @@ module lvr_pwm_guard (
   end
 
   // Room and duty limit of the pulse at its rise, for a stretch
+  reg pwm_pulse_capped;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwm_pulse_lim   <= {REQ_W{1'b0}};
-      pwm_pulse_fixed <= 1'b0;
-      pwm_ov_pulse    <= 1'b0;
-      pwm_ov_keep     <= {REQ_W{1'b0}};
+      pwm_pulse_lim    <= {REQ_W{1'b0}};
+      pwm_pulse_fixed  <= 1'b0;
+      pwm_ov_pulse     <= 1'b0;
+      pwm_ov_keep      <= {REQ_W{1'b0}};
+      pwm_pulse_capped <= 1'b0;
     end else if (!pwm_level) begin
       if (pwm_rise) begin
-        pwm_pulse_lim   <= (pwm_duty_left < pwm_room) ? pwm_duty_left : pwm_room;
-        pwm_pulse_fixed <= pwm_ov_now;
-        pwm_ov_pulse    <= pwm_ov_now;
-        pwm_ov_keep     <= (pwm_normal_on < pwm_rise_on) ? pwm_normal_on : pwm_rise_on;
+        pwm_pulse_lim    <= (pwm_duty_left < pwm_room) ? pwm_duty_left : pwm_room;
+        pwm_pulse_fixed  <= pwm_ov_now;
+        pwm_ov_pulse     <= pwm_ov_now;
+        pwm_ov_keep      <= (pwm_normal_on < pwm_rise_on) ? pwm_normal_on : pwm_rise_on;
+        pwm_pulse_capped <= (pwm_want_on < pwm_free_on) && (pwm_want_on <= pwm_room);
       end
     end else begin
       if (pwm_cut || pwm_extend) pwm_pulse_fixed <= 1'b1;
@@ -291,6 +340,33 @@ module lvr_pwm_guard (
         pwm_ov_pulse <= 1'b1;
         pwm_ov_keep  <= pwm_on_target;
       end
+      if (pwm_extend && (pwm_cap_ext < pwm_pulse_lim)) pwm_pulse_capped <= 1'b1;
+    end
+  end
+
+  // Stretch of the last pulse that fell, taken off the next caps
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_stretch <= {LVR_CAP_W{1'b0}};
+    end else if (pwm_fall) begin
+      pwm_stretch <= (pwm_on_target > pwm_rise_target) ?
+                     pwm_on_target[LVR_CAP_W-1:0] - pwm_rise_target[LVR_CAP_W-1:0] :
+                     {LVR_CAP_W{1'b0}};
+    end
+  end
+
+  // Capped: a pulse whose on-time the cap set, or a request that the cap
+  // keeps below its minimum on-time
+  wire pwm_cap_wait;
+
+  assign pwm_cap_wait = !pwm_level && pwm_permit && pwm_ready &&
+                        (pwm_free_on >= pwm_want_min_on_ext) && (pwm_want_on < pwm_want_min_on_ext);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_capped <= 1'b0;
+    end else begin
+      pwm_capped <= (pwm_level && pwm_pulse_capped) || pwm_cap_wait;
     end
   end
 

@@ -26,6 +26,7 @@ module lvr_pwm_rail (
     pwm_taken_last,
     pwm_ton,
     pwm_run,
+    pwm_min_on_s0,
     pwm_min_on_s4,
     pwm_min_on_s5,
     pwm_min_off_s5,
@@ -58,6 +59,7 @@ module lvr_pwm_rail (
   output reg [LVR_PER_W-1:0] pwm_taken_last;
   output reg [LVR_TON_W-1:0] pwm_ton;
   output reg pwm_run;
+  output wire [LVR_GUARD_W-1:0] pwm_min_on_s0;
   output wire [LVR_GUARD_W-1:0] pwm_min_on_s4;
   output wire [LVR_GUARD_W-1:0] pwm_min_on_s5;
   output wire [LVR_GUARD_W-1:0] pwm_min_off_s5;
@@ -200,6 +202,7 @@ module lvr_pwm_rail (
     end
   end
 
+  assign pwm_min_on_s0 = pwm_min_on;
   assign pwm_min_on_s4 = pwm_min_on_hist[3*LVR_GUARD_W+:LVR_GUARD_W];
   assign pwm_min_on_s5 = pwm_min_on_hist[4*LVR_GUARD_W+:LVR_GUARD_W];
   assign pwm_min_off_s5 = pwm_min_off_hist[4*LVR_GUARD_W+:LVR_GUARD_W];

@@ -17,6 +17,9 @@ module lvr_pwm_slice (
     pwm_min_on_s5,
     pwm_min_off_s5,
     pwm_dmax_digit,
+    pwm_below,
+    pwm_pick,
+    pwm_pulse_ok,
     pwm_offset_in,
     pwm_active,
     pwm_track,
@@ -41,6 +44,9 @@ module lvr_pwm_slice (
     pwm_ton_out,
     pwm_strobe_ton,
     pwm_strobe_de,
+    pwm_ask,
+    pwm_skipped,
+    pwm_capped,
     pwm_start_s5,
     pwm_lim_s5
 );
@@ -98,6 +104,14 @@ module lvr_pwm_slice (
   output wire [LVR_TON_W-1:0] pwm_strobe_ton;
   output wire pwm_strobe_de;
 
+  // Skip decision and cap
+  input wire pwm_below;
+  input wire pwm_pick;
+  input wire pwm_pulse_ok;
+  output wire pwm_ask;
+  output wire pwm_skipped;
+  output wire pwm_capped;
+
   // Request at the guard, for the bound checker
   output wire pwm_start_s5;
   output wire [REQ_W-1:0] pwm_lim_s5;
@@ -127,6 +141,11 @@ module lvr_pwm_slice (
       .pwm_ramp_scale(pwm_ramp_scale),
       .pwm_min_on_s4 (pwm_min_on_s4),
       .pwm_dmax_digit(pwm_dmax_digit),
+      .pwm_below     (pwm_below),
+      .pwm_pick      (pwm_pick),
+      .pwm_pulse_ok  (pwm_pulse_ok),
+      .pwm_ask       (pwm_ask),
+      .pwm_skipped   (pwm_skipped),
       .pwm_ready     (pwm_ready),
       .pwm_settled   (pwm_settled),
       .pwm_start_s5  (pwm_start_s5),
@@ -163,7 +182,8 @@ module lvr_pwm_slice (
       .pwm_ton_valid (pwm_ton_valid),
       .pwm_ton       (pwm_ton_out),
       .pwm_strobe_ton(pwm_strobe_ton),
-      .pwm_strobe_de (pwm_strobe_de)
+      .pwm_strobe_de (pwm_strobe_de),
+      .pwm_capped    (pwm_capped)
   );
 
 endmodule

@@ -264,6 +264,13 @@ module lvr_top #(
   wire [   NUM_PHASES*LVR_TON_W-1:0] pwm_ph_ton;
   wire [             NUM_PHASES-1:0] pwm_de;
   wire [              NUM_RAILS-1:0] pwm_stale;
+  wire [             NUM_PHASES-1:0] pwm_ph_skip;
+  wire [              NUM_RAILS-1:0] pwm_skipping;
+  // Capped phases per rail, for lvr_comp's anti-windup. lvr_comp does not
+  // take it yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [              NUM_RAILS-1:0] pwm_capped;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [   NUM_PHASES*LVR_TON_W-1:0] pwm_strobe_ton;
   wire [             NUM_PHASES-1:0] pwm_strobe_de;
 
@@ -606,6 +613,9 @@ module lvr_top #(
       .pwm_strobe_de   (pwm_strobe_de),
       .pwm_de          (pwm_de),
       .pwm_stale       (pwm_stale),
+      .pwm_ph_skip     (pwm_ph_skip),
+      .pwm_skipping    (pwm_skipping),
+      .pwm_capped      (pwm_capped),
       .pwm_level       (pwm_level),
       .pwm_drive       (pwm_drive),
       .stage_en        (stage_en),
@@ -752,6 +762,7 @@ module lvr_top #(
       .pwm_strobe_de   (pwm_strobe_de),
       .pwm_period      (pwm_period),
       .pwm_period_start(pwm_period_start),
+      .pwm_ph_skip     (pwm_ph_skip),
       .phm_active      (phm_active),
       .prot_phase_fault(prot_phase_fault),
       .prot_run        (prot_run),
@@ -795,6 +806,7 @@ module lvr_top #(
       .phm_active   (phm_active),
       .phm_ramping  (phm_ramping),
       .phm_respace  (phm_respace),
+      .pwm_skipping (pwm_skipping),
       .nlt_hold     (nlt_hold),
       .prot_run     (prot_run),
       .reg_phase_map(reg_phase_map),

@@ -62,6 +62,8 @@ Rail r is **frozen** in a cycle in which any of these holds:
 
 * ``nlt_hold[r]`` is high (zero in this release),
 * ``phm_respace[r]`` is high,
+* ``pwm_skipping[r]`` is high (every pulse of the rail is exactly the
+  minimum on-time, so a trim has no effect),
 * ``phm_ramping`` is high for a phase whose rail is r,
 * the active set of rail r changed in that cycle or in one of the 4095
   cycles before it (10.24 us in all).

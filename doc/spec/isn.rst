@@ -180,8 +180,8 @@ sample record until the cycle after its retirement enters. The phase's
 
 Each phase counts the period starts (``pwm_period_start`` of rail(p)) since
 its last taken sample, saturating at 31. The count is 0 after reset, and a
-taken sample sets it to 0 in the cycle it arrives, also when a period
-start falls in the same cycle. The phase **times out** when the count is
+taken sample, or ``pwm_ph_skip`` of the phase, sets it to 0 in the cycle it
+arrives, also when a period start falls in the same cycle. The phase **times out** when the count is
 above ``max(RETIRE, 1)``, RETIRE being ISN_CTRL.RETIRE of rail(p). With
 the reset value 4, a phase that misses five rail period starts in a row is
 retired. A phase normally sees one period start between two samples.
@@ -205,6 +205,16 @@ phase switches again.
 
 A phase that is skipped by overcurrent (or later blanked by lvr_nlt) keeps
 its last value until it pulses again or times out.
+
+A phase of a rail whose command is below the minimum on-time pulses in only
+some of its periods (see Pulse skipping in the lvr_pwm section). Each of its
+skipped periods shows on ``pwm_ph_skip``, so the phase never times out while
+its rail runs and skips. Its entry in the total holds the value of its last
+sampled pulse, which is the average of a period with a pulse. While the
+rail skips, the total therefore reads high by the ratio of the rail's
+period starts to its pulses. We accept this because a skipping rail
+carries less than one minimum on-time pulse per period start, far below
+the load-line and overcurrent ranges.
 
 Example: a rail of 400 cycles runs 6 phases and phase 5 is shed, so
 ``phm_active[5]`` falls in cycle S. Phase 5's retirement enters in cycle S

@@ -274,7 +274,8 @@ from the end of the sampled pulse or lower. A cut pulse ends before its
 planned fall, which only makes h longer than needed. A pulse stretched at
 the start of an overlap is the exception. It ends later than ``isn_ton``
 says, so its h is short by the stretch and the cap that follows it is too
-long by the same time.
+long by the same time. lvr_pwm takes the stretch off the cap it applies
+(see Cap in the lvr_pwm section).
 
 The rules, in this order, are:
 

@@ -136,7 +136,89 @@ on-times differs from the sum of ``T / 16`` by less than one guard unit.
 **Limits.** A request with ``q = 0`` issues no pulse. Otherwise the
 **planned** on-time is ``min(max(q, MIN_ON), D)``, with MIN_ON and D of this
 period. A planned on-time below MIN_ON (possible only when D < MIN_ON)
-issues no pulse.
+issues no pulse. A request that asked for a skip decision (see Pulse
+skipping) is not built from T. It is MIN_ON when the decision was a pulse
+and 0 otherwise, and the same limit to D applies.
+
+Pulse skipping
+^^^^^^^^^^^^^^
+
+A command below the minimum on-time cannot be applied by every phase in
+every period, so the rail applies it as a pattern of pulses of exactly
+MIN_ON. One deficit accumulator per rail decides, period start by period
+start, whether the phase pulses or stays low (off in diode emulation).
+Because the decisions follow the period starts of all the rail's phases in
+interleave order, the average on-time per period start equals the command
+and the rail's pulses are evenly spaced, instead of every phase skipping
+in the same period.
+
+**Ask.** The rail's command is **below** in cycle n when ``ton < 16 x
+MIN_ON``, with ``ton`` the rail's command and MIN_ON the rail's taken value
+in cycle n. ``pwm_skipping`` of the rail is high in cycle n + 1 when it is
+below in cycle n. A period start in cycle M that latches a request asks for
+a decision when the phase may switch in cycle M and the command is below.
+Trims and the ramp scale do not enter a request that asks, so every pulse
+of a skipping rail is exactly MIN_ON.
+
+**Decision.** In every cycle in which the rail may switch (its
+``prot_run`` and run bit high, ``ref_prebias``, ``prot_shutdown``,
+``prot_hold_low``, ``nlt_blank`` and ``pwm_stale`` low), the lowest-numbered
+phase of the rail that asks and has no decision yet gets one. A phase can
+wait for its decision from cycle M to cycle M + 3. A period start that has
+no decision by the end of cycle M + 3 (only possible when more than four
+phases of a rail start in the same few cycles, or when the rail may not
+switch in those cycles) stays low without touching the accumulator.
+
+The accumulator ``a`` holds 16 bits in 1/512 cycle. With ``m = 16 x
+MIN_ON`` and ``c`` the rail's command, both of the decision cycle, and
+``c`` taken as m when the command is no longer below, a decision computes
+``s = a + c`` and
+
+* pulses when ``s >= m``, and ``a`` becomes ``s - m``,
+* skips otherwise, and ``a`` becomes ``s``.
+
+In every cycle in which the rail may not switch, ``a`` is set to ``8 x
+MIN_ON`` (half of m). So the first decision after a start, and after
+a blank or a stale command, pulses once the commands have added up to half
+the minimum on-time. After reset ``a`` is 0.
+
+Over any run of decisions with a fixed command and MIN_ON, the applied
+on-time (pulses times m) differs from the sum of the commands by less than
+m, and two consecutive pulses of the rail are ``floor(m / c)`` or
+``floor(m / c) + 1`` decisions apart. A decision is taken in the period
+start's own cycle unless phases with a lower index asked in the same cycle.
+
+Example: MIN_ON = 128 (m = 2048) and a command of 757 (0.37 x MIN_ON) on a
+rail of six phases. After the start a is 1024, so the first decision skips
+(a becomes 1781) and the second pulses (a becomes 2538 - 2048 = 490). From
+then on the rail pulses at every second or third period start, 37% of them,
+always at 128 guard units. The pulses fall
+on the phases whose period starts come at the crossings, so with 2.7
+decisions between pulses they move around all six phases.
+
+**Dither and reports.** The sigma-delta accumulator advances with a request
+that asks, as with every latched request, but its carry does not change
+that request. A request decided as a skip reaches the guard with ``q = 0``.
+``pwm_ph_skip`` of the phase is high for one cycle, two cycles after the
+decision cycle, for every skip decision and for every period start left
+without a decision at cycle M + 3 (then in cycle M + 5). lvr_isn takes it as
+a sign that the phase still switches.
+
+**Resolution.** Above the minimum on-time the resolution is the dithered
+1/512 cycle of the Resolution invariant. Below it the rail's output moves
+in steps of one MIN_ON pulse, spread over the decisions: the average
+on-time is exact over a run of decisions, but a single period carries
+either nothing or MIN_ON. With MIN_ON = 128 (320 ns), 12 V in and a period
+of 400 cycles, one pulse is worth 12 V x 128 / (400 x 32) = 120 mV of one
+phase's average, and the rail's output ripple at its pulse rate is set by
+the output filter, not by the command's LSB. Note that a command with a
+simple ratio to m can put every pulse on the same phases (with six phases
+and c = m / 6 every pulse falls on one phase), because the crossings then
+repeat with the interleave.
+
+A pulse granted by the decision still passes the guard. The cap, the
+minimum off-time, an overcurrent skip or a lost permission can drop it, and
+the accumulator is not given the pulse back.
 
 Pulse guard
 ^^^^^^^^^^^
@@ -152,8 +234,8 @@ cycle n,
 * the phase may switch and is ready,
 * ``pwm_level`` is low,
 * the off-time at edge n + 1 is at least MIN_OFF, and
-* the on-time ``on = min(planned, 32 x (M + 6 + L - (n + 1)))`` is at least
-  MIN_ON.
+* the on-time ``on = min(planned, max(C, MIN_ON), 32 x (M + 6 + L - (n +
+  1)))`` is at least MIN_ON, with C the phase's cap in cycle n (see Cap).
 
 The off-time at edge n + 1 is ``32 (n + 1) - t_f`` guard units, where t_f is
 the time of the phase's previous fall (below). Before the first fall after
@@ -183,6 +265,56 @@ are applied at the rise.
 Example: with MIN_OFF = 128 and a fall at guard time 32 E + 31 (fine code
 31), the off-time at edge E + 4 is 97, so the next pulse rises at edge
 E + 5 with an off-time of 129.
+
+Cap
+^^^
+
+Every pulse is held to the time that its phase current needs to reach the
+overcurrent limit, which lvr_nlt computes per phase from the last current
+sample (``nlt_cap``). So the cap is a cycle-by-cycle peak current limit for
+normal, ramp-in and overlap pulses alike. It never takes a normal request
+below its minimum on-time. A phase whose sample is past the limit therefore
+still pulses at MIN_ON and is sampled again, so its overcurrent events keep
+coming and the consecutive count can reach the fault (a shorted stage or a
+wrong PH_IND still faults). Only an overlap pulse with no normal request
+behind it is dropped by a cap below MIN_ON.
+
+The cap C of phase p in cycle n is ``max(0, nlt_cap(n - 1) - S)``, where
+``nlt_cap(n - 1)`` is the phase's input in cycle n - 1 and S is the
+**stretch** of the phase's last pulse that fell at edge n - 1 or earlier:
+its final on-time less its on-time at the rise, or 0 if it was not longer
+at the fall. S is 0 after reset, and C is 0 in the first cycle after reset.
+lvr_nlt takes the tail of the sampled pulse from its on-time at the rise,
+so a pulse stretched into an overlap would leave the next cap too long by
+the stretch. Taking S off gives the cap from the on-time the phase really
+had.
+
+A phase is **capped** in cycle n when either
+
+* ``pwm_level`` is high and the pulse in flight is a capped pulse. A pulse
+  is capped when at its rise C was below the on-time it would have had
+  without the cap (planned, or B for an overlap rise) and C was at
+  most the time to the end of the period, or when a stretch was limited by
+  C (C below X under Pulse in flight), or
+* ``pwm_level`` is low, the phase may switch and is ready, and the on-time
+  it would rise with is at least MIN_ON without the cap but below MIN_ON
+  with it. This happens only to an overlap rise with no pending request
+  and C below MIN_ON.
+
+``pwm_capped`` of a rail is high in cycle m when some phase of the rail was
+capped in any of the cycles m - 17 to m - 2. Every cap therefore shows for
+16 consecutive cycles, so each sample boundary of lvr_comp, one every 16
+cycles, sees every cap of the sample period before it (with the fixed
+two-cycle delay). A capped pulse is not an overcurrent event. lvr_prot
+counts events from the predicted peak of the current samples only, so a
+capped pulse whose predicted peak is within the limit is no event, and a
+sample past the limit is one whether its pulse was capped or not (a wrong
+inductance register or a shorted stage still faults).
+
+Example: a phase with a normal on-time of 3200 guard units and a cap of
+2000 rises at its period start with 2000 and is capped for the whole pulse
+(63 cycles). If ``nlt_cap`` drops to 100 before the next period, that
+period's pulse is 128 guard units (MIN_ON) and capped.
 
 Strobe and applied on-time
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -327,7 +459,7 @@ periods, as early as the minimum off-time allows, with on-time
     w = min(D - used, C, time to the end of the period)
 
 where ``used`` is the on-time that the phase's pulses of this period have
-had so far and C is the phase's ``nlt_cap`` (1/32 cycle). A normal pulse of
+had so far and C is the phase's cap (see Cap). A normal pulse of
 the period that has not risen yet becomes the overlap pulse, and one in
 flight is stretched instead. The cap is the time the phase current needs to
 reach the overcurrent limit, so the one mid-pulse current sample of a long
@@ -351,17 +483,18 @@ has no request.
 and the guard period has had no overlap pulse yet (always true in cycle
 M + 5), the guard uses the overlap on-time
 
-    w = max(P, min(B, C))
+    w = max(min(P, max(C, MIN_ON)), min(B, C))
 
 in place of the pending request's on-time, with P the planned on-time of
-the pending request (0 if none) and C the phase's ``nlt_cap`` in cycle n.
-Every condition under Pulse guard then applies unchanged with ``planned``
-replaced by w: the phase may switch and is ready, the level is low, the
-off-time and ``on = min(w, 32 x (M + 6 + L - (n + 1)))`` are at least the
-period's MIN_OFF and MIN_ON, and w is not 0. The pulse rises at edge n + 1.
-A pending normal request is taken by the overlap pulse, which is never
-shorter than the request would have been. Because nothing has been used
-while a request is pending, w never exceeds D - used.
+the pending request (0 if none) and C the phase's cap in cycle n (see
+Cap). Every condition under Pulse guard then applies unchanged with
+``min(planned, max(C, MIN_ON))`` replaced by w: the phase may switch and is
+ready, the level is low, the off-time and ``on = min(w, 32 x (M + 6 + L -
+(n + 1)))`` are at least the period's MIN_OFF and MIN_ON, and w is not 0.
+The pulse rises at edge n + 1. A pending normal request is taken by the
+overlap pulse, which is never shorter than the request would have been.
+Because nothing has been used while a request is pending, w never exceeds
+D - used. With C at least MIN_ON, w is simply min(B, C).
 
 That rise is the period's overlap pulse, and the guard period has no other.
 A pulse that reaches the duty limit therefore waits for the next guard
@@ -538,11 +671,12 @@ shorter than five cycles latches none.
 
 The overlap adds to each guard the duty left in its period, the room of
 the pulse in flight and the comparisons against the cap, while the rail's
-overlap and blanking are selected per phase outside the slice. The cap
-enters the rise decision in the cycle it arrives, so the path from
-``nlt_cap`` through the rise decision is the longest one of the slice. We
-compare the cap with the duty left and with the pending on-time side by side
-for that reason.
+overlap and blanking are selected per phase outside the slice. The guard
+registers the cap, less the stretch, before it enters the rise decision.
+That costs the cap one cycle but ends the path from lvr_nlt's cap pipeline
+at the slice's input register. The skip decisions are the one piece of
+the pulse train shared between the slices of a rail. Each slice shows
+whether it asks, and the rail answers one of them per cycle.
 
 Timing summary
 ^^^^^^^^^^^^^^
@@ -577,6 +711,12 @@ shutdown or fault in cycle B, no pulse in flight       ``pwm_drive`` low from
                                                        n + 2 or at MIN_ON
 ``phm_active`` rises in cycle n on a settled phase     rise at edge n + 1 at
                                                        the earliest
+``nlt_cap`` changes in cycle n                         C of cycles from n + 1,
+                                                       rises from edge n + 2
+skip decision in cycle D                               ``pwm_ph_skip`` high in
+                                                       cycle D + 2
+phase capped in cycle n                                ``pwm_capped`` high in
+                                                       cycles n + 2 to n + 17
 =====================================================  ========================
 
 During reset ``pwm_level``, ``pwm_drive``, ``stage_en``, ``istrobe`` and

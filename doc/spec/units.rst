@@ -59,6 +59,13 @@ pwm_strobe_ton                    N*20    lvr_pwm        per phase, on-time of t
                                                          and held until the next strobe
 pwm_strobe_de                     N       lvr_pwm        per phase, the pulse of the latest strobe ran in
                                                          diode emulation; updated and held the same way
+pwm_ph_skip                       N       lvr_pwm        one-cycle pulse per period start decided as a
+                                                         skip below the minimum on-time
+pwm_skipping                      R       lvr_pwm        the rail's command is below its minimum on-time
+                                                         (level, registered)
+pwm_capped                        R       lvr_pwm        some phase of the rail was capped in one of the
+                                                         16 cycles before the last one; for lvr_comp's
+                                                         anti-windup
 phm_respace                       R       lvr_phm        some active phase of the rail has an offset that
                                                          differs from its target (level)
 phm_track                         N       lvr_phm        phase enabled in PHASE_EN on a running rail;
@@ -76,7 +83,7 @@ nlt_event                         R       lvr_nlt        pulse at the start of a
 nlt_fill, nlt_fill_u              R,R*18  lvr_nlt        pulse at hand-back (never at an abort by
                                                          protection) or after a fast add outside an
                                                          event, and the fill command, u LSB
-nlt_cap                           N*16    lvr_nlt        per phase, overlap on-time cap, 1/32 cycle,
+nlt_cap                           N*16    lvr_nlt        per phase, on-time cap of every pulse, 1/32 cycle,
                                                          saturating at 65535
 prot_state                        R*3     lvr_prot       rail sequencer state
 prot_start                        R       lvr_prot       start pulse (enable, hiccup or retry)

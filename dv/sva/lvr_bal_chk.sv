@@ -11,6 +11,7 @@ module lvr_bal_chk #(
     input logic [   NUM_PHASES-1:0] phm_active,
     input logic [   NUM_PHASES-1:0] phm_ramping,
     input logic [    NUM_RAILS-1:0] phm_respace,
+    input logic [    NUM_RAILS-1:0] pwm_skipping,
     input logic [    NUM_RAILS-1:0] nlt_hold,
     input logic [    NUM_RAILS-1:0] prot_run,
     input logic [   NUM_PHASES-1:0] reg_phase_map,
@@ -57,7 +58,8 @@ module lvr_bal_chk #(
       else if (settle[r] != '0) settle[r] <= settle[r] - 1'b1;
     end
 
-    assign frozen[r] = nlt_hold[r] || phm_respace[r] || ramp || changed || settle[r] != '0;
+    assign frozen[r] = nlt_hold[r] || phm_respace[r] || pwm_skipping[r] || ramp || changed ||
+        settle[r] != '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,6 +148,7 @@ bind lvr_bal lvr_bal_chk #(
     .phm_active   (phm_active),
     .phm_ramping  (phm_ramping),
     .phm_respace  (phm_respace),
+    .pwm_skipping (pwm_skipping),
     .nlt_hold     (nlt_hold),
     .prot_run     (prot_run),
     .reg_phase_map(reg_phase_map),

@@ -28,7 +28,12 @@ module lvr_isn_chk #(
     input logic [              1:0] isn_upd_rail,
     input logic [             16:0] isn_upd_delta,
     input logic                     isn_upd_join,
-    input logic                     isn_upd_leave
+    input logic                     isn_upd_leave,
+    input logic [   NUM_PHASES-1:0] pwm_ph_skip,
+    input logic [   NUM_PHASES-1:0] phm_active,
+    input logic [   NUM_PHASES-1:0] prot_phase_fault,
+    input logic [    NUM_RAILS-1:0] prot_run,
+    input logic [   NUM_PHASES-1:0] reg_phase_map
 );
 
   localparam int I_W = 16;
@@ -173,6 +178,33 @@ module lvr_isn_chk #(
     else $error("rail %0d: update without a record", r);
   end
 
+  // A skipped period restarts the timeout, which needs two period starts of
+  // at least 200 cycles after it, so a phase that skips is retired only by
+  // its stop condition in the entry cycle
+  localparam int MIN_PERIOD = 200;
+  localparam int SINCE_MAX = 1023;
+
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_skip
+    int since_skip, since_stop;
+    wire run_p = NUM_RAILS > 1 ? prot_run[reg_phase_map[p]] : prot_run[0];
+    wire stop_p = !phm_active[p] || prot_phase_fault[p] || !run_p;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        since_skip <= SINCE_MAX;
+        since_stop <= SINCE_MAX;
+      end else begin
+        since_skip <= pwm_ph_skip[p] ? 0 : (since_skip < SINCE_MAX ? since_skip + 1 : SINCE_MAX);
+        since_stop <= stop_p ? 0 : (since_stop < SINCE_MAX ? since_stop + 1 : SINCE_MAX);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isn_valid && isn_retire && isn_phase == 5'(p) |->
+        since_stop <= LATENCY || since_skip >= MIN_PERIOD + LATENCY)
+    else $error("phase %0d retired %0d cycles after a skipped period", p, since_skip);
+  end
+
 endmodule
 
 bind lvr_isn lvr_isn_chk #(
@@ -204,5 +236,10 @@ bind lvr_isn lvr_isn_chk #(
     .isn_upd_rail   (isn_upd_rail),
     .isn_upd_delta  (isn_upd_delta),
     .isn_upd_join   (isn_upd_join),
-    .isn_upd_leave  (isn_upd_leave)
+    .isn_upd_leave  (isn_upd_leave),
+    .pwm_ph_skip    (pwm_ph_skip),
+    .phm_active     (phm_active),
+    .prot_phase_fault(prot_phase_fault),
+    .prot_run       (prot_run),
+    .reg_phase_map  (reg_phase_map)
 );

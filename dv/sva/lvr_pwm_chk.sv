@@ -36,7 +36,13 @@ module lvr_pwm_chk #(
     input logic [             19:0] ff_ton,
     input logic                     ff_commit,
     input logic [ NUM_RAILS*50-1:0] reg_cfg_pwm,
-    input logic [ NUM_RAILS*20-1:0] rail_ton
+    input logic [ NUM_RAILS*20-1:0] rail_ton,
+    input logic [NUM_PHASES*16-1:0] nlt_cap,
+    input logic [   NUM_PHASES-1:0] ask,
+    input logic [NUM_RAILS*NUM_PHASES-1:0] pick,
+    input logic [    NUM_RAILS-1:0] rail_permit,
+    input logic [   NUM_PHASES-1:0] ph_capped,
+    input logic [    NUM_RAILS-1:0] pwm_capped
 );
 
   localparam int FINE_W = 5;
@@ -113,6 +119,33 @@ module lvr_pwm_chk #(
         if (rec) newest[gen] = ff_ton;
       end
     end
+  end
+
+  // Skip decisions: one per rail and cycle, to an asking phase of the rail
+  // while the rail may switch. The capped flag holds for 16 cycles.
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_skip
+    wire [NUM_PHASES-1:0] rail_pick = pick[r*NUM_PHASES+:NUM_PHASES];
+    wire [NUM_PHASES-1:0] member = (NUM_RAILS > 1) ? ((r == 0) ? ~reg_phase_map : reg_phase_map) :
+        {NUM_PHASES{1'b1}};
+    logic [4:0] since_cap;
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rail_pick))
+    else $error("rail %0d: two skip decisions in one cycle", r);
+    assert property (@(posedge clk) disable iff (!rst_n) (rail_pick & ~(ask & member)) == '0)
+    else $error("rail %0d: skip decision for a phase that does not ask", r);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rail_permit[r] && (ask & member) != '0 |-> rail_pick != '0)
+    else $error("rail %0d: asking phases left without a decision", r);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) since_cap <= 5'd31;
+      else if ((ph_capped & member) != '0) since_cap <= 5'd0;
+      else if (since_cap != 5'd31) since_cap <= since_cap + 1'b1;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) pwm_capped[r] == (since_cap < 5'd16))
+    else $error("rail %0d: capped flag %0d, %0d cycles after the last capped phase", r, pwm_capped[r],
+                since_cap);
   end
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
@@ -362,6 +395,68 @@ module lvr_pwm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> period_ready && period_at_offset)
     else $error("phase %0d: rise in a period of an earlier activation or at a stale offset", p);
 
+    // A period start waits at most four cycles for its skip decision
+    logic [2:0] ask_run;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) ask_run <= '0;
+      else ask_run <= ask[p] ? ((ask_run == 3'd7) ? ask_run : ask_run + 1'b1) : '0;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) ask[p] |-> ask_run < 3'd4)
+    else $error("phase %0d: skip decision pending for %0d cycles", p, ask_run + 1);
+
+    // A period that asked for a skip decision has no pulse or exactly the
+    // minimum on-time, unless cut or overlapped
+    logic [PIPE-1:0] ask_hist;
+    logic skip_pend, skip_period;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ask_hist <= '0;
+        skip_pend <= 1'b0;
+        skip_period <= 1'b0;
+      end else begin
+        ask_hist <= {ask_hist[PIPE-2:0], ask[p]};
+        if (start_s5[p]) skip_pend <= ask_hist != '0;
+        if (start_q) skip_period <= skip_pend;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fall_now && skip_period && !cut_seen && !ovl_seen |-> fall_at - rise_t == 64'(period_min_on))
+    else $error("phase %0d: pulse of %0d below the minimum on-time, not the minimum %0d", p,
+                fall_at - rise_t, period_min_on);
+
+    // Every pulse is held to the cap at its rise, the cap input two cycles
+    // before the rise edge less the stretch of the pulse before, but not
+    // below the minimum on-time
+    longint stretch_prev, cap_at_rise;
+    wire [15:0] cap_in = nlt_cap[p*16+:16];
+    logic [15:0] cap_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cap_q <= '0;
+        stretch_prev <= 0;
+        cap_at_rise <= 0;
+      end else begin
+        cap_q <= cap_in;
+        if (rise_now) begin
+          cap_at_rise <= (longint'(cap_q) > stretch_prev) ? longint'(cap_q) - stretch_prev : 0;
+        end
+        if (fall_now) begin
+          stretch_prev <= (fall_at - rise_t > longint'(strobe_value) / 16) ?
+              fall_at - rise_t - longint'(strobe_value) / 16 : 0;
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fall_now && !ovl_seen |->
+        fall_at - rise_t <= cap_at_rise || fall_at - rise_t == 64'(period_min_on))
+    else $error("phase %0d: pulse of %0d above its cap %0d", p, fall_at - rise_t, cap_at_rise);
+
     // A period has its normal pulse and at most one overlap pulse
     logic [1:0] rises_in_period;
     wire  [1:0] rises_before = start_q ? 2'd0 : rises_in_period;
@@ -464,5 +559,11 @@ bind lvr_pwm lvr_pwm_chk #(
     .ff_ton          (ff_ton),
     .ff_commit       (ff_commit),
     .reg_cfg_pwm     (reg_cfg_pwm),
-    .rail_ton        (pwm_rail_ton)
+    .rail_ton        (pwm_rail_ton),
+    .nlt_cap         (nlt_cap),
+    .ask             (pwm_ph_ask),
+    .pick            (pwm_rail_pick),
+    .rail_permit     (pwm_rail_permit),
+    .ph_capped       (pwm_ph_capped),
+    .pwm_capped      (pwm_capped)
 );

@@ -95,7 +95,11 @@ struct Inputs {
   bool track[kPhases] = {};
   bool overlap[kRails] = {};
   bool blank[kRails] = {};
-  int cap[kPhases] = {};
+  int cap[kPhases];  // cycle-by-cycle cap, 1/32 cycle; 65535 is no cap
+
+  Inputs() {
+    for (int& c : cap) c = 65535;
+  }
 };
 
 // Pins of one cycle
@@ -135,6 +139,15 @@ struct Request {
   int min_on, min_off, dmax;
   int period;  // rail period in use at the match
   int len;     // length of the phase's own period
+  bool skip_mode = false;  // asked the rail's skip decision
+  bool granted = false;    // the decision was a pulse at the minimum on-time
+};
+
+// A period start waiting for its rail's skip decision
+struct SkipAsk {
+  int phase;
+  size_t req;    // index into the phase's requests
+  int deadline;  // last cycle in which it can be decided
 };
 
 struct PhaseLog {
@@ -170,6 +183,10 @@ class Bench {
   int cycle = 0;
   std::vector<std::string> errors;
   int open_rise_[kPhases] = {};  // rise cycle of a pulse still high at the end
+  int64_t skip_acc[kRails] = {};  // deficit accumulator per rail
+  std::vector<SkipAsk> skip_wait[kRails];
+  std::vector<int> skip_model[kPhases];  // cycles in which pwm_ph_skip is due
+  std::vector<int> skip_seen[kPhases];
 
   void fail(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
     if (errors.size() >= 8) return;
@@ -254,8 +271,14 @@ class Bench {
     }
     dut.rst_n = 1;
     dut.eval();
-    for (int r = 0; r < kRails; ++r) rail[r] = SpecRail();
+    for (int r = 0; r < kRails; ++r) {
+      rail[r] = SpecRail();
+      skip_acc[r] = 0;
+      skip_wait[r].clear();
+    }
     for (int p = 0; p < kPhases; ++p) {
+      skip_model[p].clear();
+      skip_seen[p].clear();
       off_cur[p] = off_next[p] = 0;
       settle[p] = 0;
       log[p] = PhaseLog();
@@ -289,6 +312,7 @@ class Bench {
       pin.strobe_ton = static_cast<uint32_t>(get_bits(dut.pwm_strobe_ton, p * kTonW, kTonW));
       pin.strobe_de = get_bits(dut.pwm_strobe_de, p, 1);
       log[p].pins.push_back(pin);
+      if (get_bits(dut.pwm_ph_skip, p, 1)) skip_seen[p].push_back(cycle);
       log[p].permit.push_back(permitted(in, p));
       log[p].hold.push_back(in.hold[rail_of(in, p)] && !in.fault[p]);
       log[p].oc_cut.push_back(in.oc_cut[p]);
@@ -325,7 +349,41 @@ class Bench {
         int len = s.per_cur - off_cur[p] + off_next[p];
         Request q{cycle, static_cast<uint32_t>(t), permitted(in, p) && len >= 5, s.taken.min_on,
                   s.taken.min_off, s.taken.dmax, s.per_cur, len};
+        q.skip_mode = q.permitted && static_cast<int64_t>(s.ton) < 16LL * s.taken.min_on;
         log[p].reqs.push_back(q);
+        if (q.skip_mode) skip_wait[r].push_back({p, log[p].reqs.size() - 1, cycle + 3});
+      }
+    }
+
+    // Model: one skip decision per rail and cycle, lowest phase first
+    for (int r = 0; r < kRails; ++r) {
+      const SpecRail& s = rail[r];
+      const int64_t min_cmd = 16LL * s.taken.min_on;
+      const bool rail_ok = in.run[r] && !in.prebias[r] && !in.shutdown[r] && !in.hold[r] && s.rec_run &&
+                           !s.stale && !in.blank[r];
+      std::vector<SkipAsk>& w = skip_wait[r];
+      if (!rail_ok) {
+        skip_acc[r] = 8LL * s.taken.min_on;
+      } else if (!w.empty()) {
+        size_t best = 0;
+        for (size_t i = 1; i < w.size(); ++i)
+          if (w[i].phase < w[best].phase) best = i;
+        const int64_t add = static_cast<int64_t>(s.ton) < min_cmd ? s.ton : min_cmd;
+        const int64_t sum = skip_acc[r] + add;
+        const bool ok = sum >= min_cmd;
+        skip_acc[r] = ok ? sum - min_cmd : sum;
+        log[w[best].phase].reqs[w[best].req].granted = ok;
+        if (!ok) skip_model[w[best].phase].push_back(cycle + 2);
+        w.erase(w.begin() + static_cast<long>(best));
+      }
+      // undecided by the dither step: no pulse
+      for (size_t i = 0; i < w.size();) {
+        if (w[i].deadline <= cycle) {
+          skip_model[w[i].phase].push_back(cycle + 2);
+          w.erase(w.begin() + static_cast<long>(i));
+        } else {
+          ++i;
+        }
       }
     }
 
@@ -444,6 +502,9 @@ class Bench {
     bool level = false, fixed = false, skip = false, ov_used = false, ov_pulse = false;
     int64_t on = 0, limit = 0, pend = 0, budget = 0, tf = -1, keep = 0;
     int rise = 0, left = 0, min_on = 0, min_off = 0, pulse_min_on = 0;
+    // Cap of the cycle: the input of the cycle before less the stretch of
+    // the last pulse that fell
+    int64_t cap_now = 0, stretch = 0, on_at_rise = 0;
     for (int n = 0; n < cycles; ++n) {
       bool start = starts.count(n) > 0;
       int64_t normal = pend, duty_left = budget;
@@ -455,6 +516,7 @@ class Bench {
           acc = x & 15;
           int64_t qq = (q.t >> 4) + (x >= 16 ? 1 : 0);
           if (qq) raised = std::max<int64_t>(qq, q.min_on);
+          if (q.skip_mode) raised = q.granted ? q.min_on : 0;
         }
         int64_t d = (static_cast<int64_t>(q.dmax) * q.len) >> 5;
         normal = std::min(raised, d);
@@ -466,10 +528,13 @@ class Bench {
         left = std::max(left - 1, 0);
       }
       const int64_t room = 32LL * left;
-      const int64_t cap = lg.cap[n];
+      const int64_t cap = cap_now;
+      cap_now = std::max<int64_t>(0, lg.cap[n] - stretch);
       const bool ready_n = lg.ready[n], permit = lg.permit[n], oc = lg.oc_cut[n];
       const bool ov_now = lg.ovl[n] && (start || !ov_used);
-      const int64_t want = ov_now ? std::max(normal, std::min(duty_left, cap)) : normal;
+      // the cap holds a normal request no shorter than its minimum on-time
+      const int64_t normal_capped = std::min(normal, std::max<int64_t>(cap, min_on));
+      const int64_t want = ov_now ? std::max(normal_capped, std::min(duty_left, cap)) : normal_capped;
       const int64_t rise_on = std::min(want, room);
       const bool off_ok = tf < 0 || 32LL * (n + 1) - tf >= min_off;
       const bool rise_ok = permit && ready_n && !level && want != 0 && off_ok && rise_on >= min_on;
@@ -503,6 +568,7 @@ class Bench {
         out.push_back(u);
         tf = u.fall;
         level = false;
+        stretch = std::max<int64_t>(0, on - on_at_rise);
       }
 
       // State for the next cycle
@@ -516,6 +582,7 @@ class Bench {
         level = true;
         rise = n + 1;
         on = rise_on;
+        on_at_rise = rise_on;
         limit = std::min(duty_left, room);
         fixed = ov_now;
         ov_pulse = ov_now;
@@ -553,6 +620,13 @@ class Bench {
     // A pulse still high at the end is in neither list
     if (got.size() != want.size())
       fail("phase %d: %zu pulses, model %zu", p, got.size(), want.size());
+    // Skipped periods, two cycles after their decision
+    std::vector<int> due;
+    for (int c : skip_model[p])
+      if (c < cycle) due.push_back(c);
+    if (due != skip_seen[p])
+      fail("phase %d: %zu skipped periods reported, model %zu (first %d, model %d)", p, skip_seen[p].size(),
+           due.size(), skip_seen[p].empty() ? -1 : skip_seen[p][0], due.empty() ? -1 : due[0]);
   }
 
   // A cut in cycle n of a pulse: the permission is lost, or an overcurrent
@@ -579,6 +653,7 @@ class Bench {
     };
 
     int64_t prev_fall = -1000000;
+    int64_t prev_stretch = 0;
     for (size_t i = 0; i < ps.size(); ++i) {
       const Pulse& u = ps[i];
       int64_t on = u.fall - u.rise;
@@ -597,6 +672,9 @@ class Bench {
       if (u.rise_cycle > start && i > 0 && !overlap_seen) {
         bool held = true;
         for (int n = start - 1; n < u.rise_cycle; ++n) if (!lg.permit[n]) held = false;
+        // a cap below the minimum on-time also holds the rise
+        for (int n = std::max(1, start - 1); n < u.rise_cycle; ++n)
+          if (lg.cap[n - 1] - prev_stretch < min_on) held = false;
         if (held && u.rise - prev_fall - 32 >= min_off)
           fail("phase %d rise at cycle %d waited past the minimum off-time", p, u.rise_cycle);
       }
@@ -616,6 +694,7 @@ class Bench {
       // A stretch in an overlap leaves the strobe where the rise put it
       int64_t on_at_rise = on;
       if (overlap_seen && strobes == 1) on_at_rise = std::min<int64_t>(on, lg.pins[at].strobe_ton / 16);
+      prev_stretch = std::max<int64_t>(0, on - on_at_rise);
       if (!cut && strobes == 1 && at != u.rise_cycle + strobe_offset(on_at_rise))
         fail("phase %d pulse at cycle %d strobe at %d, expected %d", p, u.rise_cycle, at, u.rise_cycle + strobe_offset(on_at_rise));
       if (strobes == 1 && at >= u.fall_edge) fail("phase %d strobe at %d after the fall edge %d", p, at, u.fall_edge);
@@ -1587,8 +1666,9 @@ void test_overlap_duty_limit(uint32_t seed) {
   report(test_name("overlap_duty_limit"), r, e, fig);
 }
 
-// A cap below the duty limit: one pulse per period of the larger of the
-// cap and the normal on-time. Phase 1 has a cap below its normal on-time.
+// A cap below the duty limit: one pulse per period of the cap in the
+// overlap. Phase 1 has a cap below its normal on-time, which holds its
+// normal pulses too.
 void test_overlap_cap(uint32_t seed) {
   Scenario sc;
   sc.cfg.period = 400;
@@ -1604,7 +1684,7 @@ void test_overlap_cap(uint32_t seed) {
   int checked = 0;
   for (int p = 0; p < kPhases && e.empty(); ++p) {
     const std::vector<Request>& rq = r.reqs[p];
-    int64_t want = std::max<int64_t>(80 * 32, p == 1 ? 1000 : 3000 + 97 * p);
+    int64_t want = p == 1 ? 1000 : 3000 + 97 * p;
     for (size_t i = 1; i + 1 < rq.size() && e.empty(); ++i) {
       int g0 = rq[i].match + kPipe, g1 = rq[i + 1].match + kPipe;
       if (rq[i - 1].match + kPipe - 1 < 8000 || g1 > 12000) continue;
@@ -1890,6 +1970,100 @@ void test_overlap_random(uint32_t seed) {
   report(test_name("overlap_random"), r, e, fig);
 }
 }  // namespace
+
+// A constant command below the minimum on-time: every pulse is exactly the
+// minimum, the rail's decisions follow the deficit accumulator, and the
+// pulses over the decisions carry the command. Trims do not enter.
+void test_skip(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 400;
+  sc.ton_lo = sc.ton_hi = 757;  // 0.37 of the minimum on-time of 128
+  sc.trim_range = 300;
+  sc.cycles = 40000;
+  sc.model = true;
+  Result r = run(sc, seed);
+  std::string e;
+  const int64_t min_on = 128, min_cmd = 16 * min_on, ton = 757;
+  int pulses = 0;
+  for (int p = 0; p < kPhases && e.empty(); ++p) {
+    for (const Pulse& u : r.pulses[p]) {
+      pulses++;
+      if (u.fall - u.rise != min_on)
+        e = "phase " + std::to_string(p) + " pulse at cycle " + std::to_string(u.rise_cycle) + " of " +
+            std::to_string(u.fall - u.rise) + " guard units, not the minimum on-time";
+    }
+    if (e.empty() && r.pulses[p].empty()) e = "phase " + std::to_string(p) + " never pulses";
+  }
+  // Decisions of each rail in the order they were taken (period start, then
+  // phase index), with the pulses that rose from them
+  int decisions_all = 0;
+  for (int rail = 0; rail < kRails && e.empty(); ++rail) {
+    struct Decision { int match, phase; bool rose; };
+    std::vector<Decision> d;
+    for (int p = 0; p < kPhases; ++p) {
+      if ((kRails > 1 ? (p % 3 == 2 ? 1 : 0) : 0) != rail) continue;
+      for (const Request& q : r.reqs[p]) {
+        if (!q.skip_mode || q.match + kPipe + 2 >= sc.cycles) continue;
+        bool rose = false;
+        for (const Pulse& u : r.pulses[p])
+          if (u.rise_cycle == q.match + kPipe) rose = true;
+        d.push_back({q.match, p, rose});
+      }
+    }
+    std::sort(d.begin(), d.end(), [](const Decision& a, const Decision& b) {
+      return a.match != b.match ? a.match < b.match : a.phase < b.phase;
+    });
+    // The first decision after the start adds to half the minimum
+    int64_t granted = 0;
+    int last = -1;
+    for (size_t i = 0; i < d.size() && e.empty(); ++i) {
+      if (!d[i].rose) continue;
+      granted++;
+      const int64_t gap = static_cast<int64_t>(i) - last;
+      if (last >= 0 && gap != min_cmd / ton && gap != min_cmd / ton + 1)
+        e = "rail " + std::to_string(rail) + " pulses " + std::to_string(gap) + " decisions apart at cycle " +
+            std::to_string(d[i].match);
+      last = static_cast<int>(i);
+    }
+    const int64_t excess = granted * min_cmd - static_cast<int64_t>(d.size()) * ton;
+    if (e.empty() && (excess <= 8 * min_on - min_cmd || excess > 8 * min_on))
+      e = "rail " + std::to_string(rail) + " applied minus commanded " + std::to_string(excess) +
+          " over " + std::to_string(d.size()) + " decisions";
+    if (e.empty() && d.size() < 100) e = "only " + std::to_string(d.size()) + " decisions";
+    decisions_all += static_cast<int>(d.size());
+  }
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "%d decisions, %d pulses at the minimum on-time", decisions_all, pulses);
+  report(test_name("skip"), r, e, fig);
+}
+
+// Commands around the minimum on-time with trims, ramp-in, re-spacing,
+// faults and shutdowns, every pulse and skip report against the model
+void test_skip_random(uint32_t seed) {
+  Scenario sc;
+  sc.cfg.period = 400;
+  sc.ton_lo = 0;
+  sc.ton_hi = 5000;
+  sc.trim_range = 400;
+  sc.respace = true;
+  sc.ramp = true;
+  sc.faults = true;
+  sc.shutdowns = true;
+  sc.cycles = 60000;
+  sc.model = true;
+  Result r = run(sc, seed);
+  std::string e;
+  int skip_mode = 0, granted = 0;
+  for (int p = 0; p < kPhases; ++p)
+    for (const Request& q : r.reqs[p]) {
+      if (q.skip_mode) skip_mode++;
+      if (q.skip_mode && q.granted) granted++;
+    }
+  if (skip_mode < 200 || granted < 50) e = "only " + std::to_string(skip_mode) + " skip decisions";
+  char fig[160];
+  std::snprintf(fig, sizeof fig, "%d periods below the minimum, %d of them pulsed", skip_mode, granted);
+  report(test_name("skip_random"), r, e, fig);
+}
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -2191,6 +2365,10 @@ int main(int argc, char** argv) {
   test_overlap_fault(seed + 25);
   test_track_fast_add(seed + 26);
   test_overlap_random(seed + 27);
+
+  // Pulse skipping below the minimum on-time
+  test_skip(seed + 28);
+  test_skip_random(seed + 29);
 
   return 0;
 }

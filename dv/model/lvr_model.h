@@ -470,6 +470,7 @@ struct IsnInputs {
   uint32_t istrobe = 0;
   std::vector<uint32_t> strobe_ton;  // per phase
   uint32_t strobe_de = 0;
+  uint32_t skip = 0;  // pwm_ph_skip: a period skipped below the minimum on-time
   uint32_t active = 0, phase_fault = 0;
   uint32_t phase_map = 0;
   std::vector<bool> run, period_start;  // per rail
@@ -532,7 +533,7 @@ struct BalInputs {
   std::vector<int64_t> total;  // per rail, as seen in this cycle
   std::vector<uint32_t> count;
   std::vector<BalRailConfig> cfg;
-  std::vector<bool> run, nlt_hold, respace;
+  std::vector<bool> run, nlt_hold, respace, skipping;
   uint32_t active = 0, ramping = 0, phase_map = 0;
 };
 

@@ -175,7 +175,7 @@ bool IsnModel::step(uint64_t cycle, const IsnInputs& in, IsnEntry& entry) {
 
   // Period starts since the last taken sample
   for (int p = 0; p < phases_n_; p++) {
-    if (p == taken)
+    if (p == taken || ((in.skip >> p) & 1))
       count_[p] = 0;
     else if (in.period_start[rail_of(p)])
       count_[p] = std::min<uint32_t>(count_[p] + 1, 31);
@@ -228,7 +228,7 @@ void BalModel::step(uint64_t cycle, const BalInputs& in) {
   prev_map_ = in.phase_map;
   have_prev_ = true;
   for (int r = 0; r < rails_n_; r++) {
-    bool f = in.nlt_hold[r] || in.respace[r];
+    bool f = in.nlt_hold[r] || in.respace[r] || (r < static_cast<int>(in.skipping.size()) && in.skipping[r]);
     for (int p = 0; p < phases_n_; p++)
       if (rail_of(p) == r && ((in.ramping >> p) & 1)) f = true;
     if (changed_once_[r] && cycle < last_change_[r] + kFreezeCycles) f = true;

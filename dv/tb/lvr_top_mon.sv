@@ -76,6 +76,8 @@ module lvr_top_mon #(
     input wire [   NUM_PHASES-1:0] istrobe,
     input wire [NUM_PHASES*20-1:0] pwm_strobe_ton,
     input wire [   NUM_PHASES-1:0] pwm_strobe_de,
+    input wire [   NUM_PHASES-1:0] pwm_ph_skip,
+    input wire [    NUM_RAILS-1:0] pwm_skipping,
     input wire                     isn_valid,
     input wire [              1:0] isn_rail,
     input wire [              4:0] isn_phase,
@@ -290,7 +292,8 @@ module lvr_top_mon #(
     // Current path, after the rail and phase levels of the same edge
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       lvr_mon_cur_rail(r, {{12{isn_total[r*20+19]}}, isn_total[r*20+:20]}, {27'd0, isn_count[r*5+:5]}, {
-                       26'd0,
+                       25'd0,
+                       pwm_skipping[r],
                        nlt_hold[r],
                        phm_respace[r],
                        isn_temp_err[r],
@@ -302,7 +305,7 @@ module lvr_top_mon #(
                        12'd0, reg_cfg_prot[r*190+154+:20]});
     end
     for (p = 0; p < NUM_PHASES; p = p + 1) begin
-      lvr_mon_cur_phase(p, {29'd0, prot_oc_cut[p], pwm_strobe_de[p], istrobe[p]}, {
+      lvr_mon_cur_phase(p, {28'd0, pwm_ph_skip[p], prot_oc_cut[p], pwm_strobe_de[p], istrobe[p]}, {
                         12'd0, pwm_strobe_ton[p*20+:20]}, {
                         {16{isn_phase_i[p*16+15]}}, isn_phase_i[p*16+:16]}, {
                         {20{bal_trim[p*12+11]}}, bal_trim[p*12+:12]}, {11'd0, reg_isn_cal[p*21+:21]}, {
@@ -414,6 +417,8 @@ bind lvr_top lvr_top_mon #(
     .istrobe          (istrobe),
     .pwm_strobe_ton   (pwm_strobe_ton),
     .pwm_strobe_de    (pwm_strobe_de),
+    .pwm_ph_skip      (pwm_ph_skip),
+    .pwm_skipping     (pwm_skipping),
     .isn_valid        (isn_valid),
     .isn_rail         (isn_rail),
     .isn_phase        (isn_phase),

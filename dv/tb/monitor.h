@@ -77,7 +77,7 @@ struct CurrentRailLevels {
     int64_t total = 0;
     uint32_t count = 0;
     bool total_valid = false, unexp = false, overrun = false, temp_err = false;
-    bool respace = false, nlt_hold = false;
+    bool respace = false, nlt_hold = false, skipping = false;
     uint32_t vf = 0, retire = 0, tc = 0, tref = 0;   // reg_cfg_isn
     bool bal_en = false;
     uint32_t kp = 0, ki = 0, bal_limit = 0;          // reg_cfg_bal
@@ -85,7 +85,7 @@ struct CurrentRailLevels {
 };
 
 struct CurrentPhaseLevels {
-    bool istrobe = false, strobe_de = false, oc_cut = false;
+    bool istrobe = false, strobe_de = false, oc_cut = false, skip = false;
     uint32_t strobe_ton = 0;
     int64_t phase_i = 0;
     int64_t trim = 0;

@@ -103,6 +103,7 @@ extern "C" void lvr_mon_cur_rail(int rail, int total, int count, int flags, int 
     l.temp_err = (flags >> 3) & 1;
     l.respace = (flags >> 4) & 1;
     l.nlt_hold = (flags >> 5) & 1;
+    l.skipping = (flags >> 6) & 1;
     uint64_t isn = static_cast<uint32_t>(cfg_isn_lo) | (static_cast<uint64_t>(static_cast<uint32_t>(cfg_isn_hi)) << 32);
     l.vf = static_cast<uint32_t>(isn & 0xFFF);
     l.retire = static_cast<uint32_t>((isn >> 12) & 0xF);
@@ -125,6 +126,7 @@ extern "C" void lvr_mon_cur_phase(int phase, int flags, int strobe_ton, int phas
     l.istrobe = flags & 1;
     l.strobe_de = (flags >> 1) & 1;
     l.oc_cut = (flags >> 2) & 1;
+    l.skip = (flags >> 3) & 1;
     l.strobe_ton = static_cast<uint32_t>(strobe_ton);
     l.phase_i = phase_i;
     l.trim = trim;

@@ -497,14 +497,23 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
         }
         // the phase's balance trim joins the command at the period start
         std::vector<int64_t> trims = current.trims(phase, t.start_cycle - 2, t.start_cycle + 2);
+        // Every pulse is held to max(cap, MIN_ON), with the cap of its rise
+        // cycle, and a command below the minimum on-time gives pulses of
+        // exactly the minimum whatever the trim
+        const uint64_t cap_from = t.start_cycle > 4 ? t.start_cycle - 4 : 0;
+        const uint32_t cap_lo = std::max(transient.cap_min(phase, cap_from, cycle), min_on_[rail]);
+        const uint32_t cap_hi = std::max(transient.cap_max(phase, cap_from, cycle), min_on_[rail]);
+        auto fits = [&](uint32_t pred) { return on >= std::min(pred, cap_lo) && on <= std::min(pred, cap_hi); };
         for (int k = 0; k < 5 && !matched; ++k) {
             uint32_t command = ton_at(rail, t.start_cycle + static_cast<uint64_t>(k) - 2, t.gen);
+            if (command < 16 * min_on_[rail])
+                matched = fits(std::min(lvr::pwm_guard_on(min_on_[rail], min_on_[rail], dmax_[rail], length), cut));
             for (int64_t trim : trims) {
                 int64_t sum = std::min<int64_t>(std::max<int64_t>(int64_t(command) + trim, 0), 0xFFFFF);
                 uint32_t target = static_cast<uint32_t>(sum);
                 for (uint32_t carry = 0; carry < 2 && !matched; ++carry) {
                     uint32_t request = target == 0 ? 0 : (target >> 4) + carry;
-                    matched = std::min(lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length), cut) == on;
+                    matched = fits(std::min(lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length), cut));
                 }
             }
         }

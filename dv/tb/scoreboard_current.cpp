@@ -95,6 +95,7 @@ void CurrentBoard::on_current_cycle(uint64_t cycle, const CurrentInputs& in) {
     for (int p = 0; p < kPhases; ++p) {
         if (phase[p].istrobe) x.istrobe |= 1u << p;
         if (phase[p].strobe_de) x.strobe_de |= 1u << p;
+        if (phase[p].skip) x.skip |= 1u << p;
         if (h_.phase_now[p].active) x.active |= 1u << p;
         if (h_.phase_now[p].fault) x.phase_fault |= 1u << p;
         x.strobe_ton[p] = phase[p].strobe_ton;
@@ -298,6 +299,7 @@ void CurrentBoard::check_trims(uint64_t cycle, const CurrentInputs& in) {
         b.run.push_back(h_.rail_now[r].run);
         b.nlt_hold.push_back(rail[r].nlt_hold);
         b.respace.push_back(rail[r].respace);
+        b.skipping.push_back(rail[r].skipping);
     }
     for (int p = 0; p < kPhases; ++p) {
         if (h_.phase_now[p].active) b.active |= 1u << p;

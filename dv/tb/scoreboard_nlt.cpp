@@ -431,6 +431,16 @@ uint32_t TransientBoard::cap_max(int p, uint64_t from, uint64_t to) const {
     return std::max(most, before);
 }
 
+uint32_t TransientBoard::cap_min(int p, uint64_t from, uint64_t to) const {
+    uint32_t least = 0xFFFFFFFFu;
+    uint32_t before = 0;
+    for (const auto& c : cap_history_[p]) {
+        if (c.first <= from) before = c.second;
+        else if (c.first <= to) least = std::min(least, c.second);
+    }
+    return std::min(least, before);
+}
+
 // While a rail is blanked no phase rises, and a phase that is low stays off
 // unless the hold applies. Pins read after the edge are those of the next cycle.
 void TransientBoard::check_blank_pins(uint64_t cycle) {

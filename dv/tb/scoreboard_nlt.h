@@ -52,6 +52,7 @@ public:
     unsigned events_in(int r, uint64_t from, uint64_t to) const;
     // largest nlt_cap of the phase from cycle `from` to `to`
     uint32_t cap_max(int p, uint64_t from, uint64_t to) const;
+    uint32_t cap_min(int p, uint64_t from, uint64_t to) const;
     int64_t droop(int r, uint64_t cycle) const;
 
     std::vector<std::string> errors;

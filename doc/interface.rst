@@ -785,6 +785,9 @@ assertions and an independent check in the testbench.
 1. **Resolution.** The dithered PWM resolution referred through Vin is finer
    than the error ADC's 0.5 mV LSB. At 2 MHz (200 cycles) and 12 V, one
    t_on LSB in the sigma-delta average is 12 V / (200 x 512) = 117 uV.
+   This holds for commands at or above the minimum on-time. Below it the
+   rail skips pulses, and the skip pattern is the resolution (see Pulse
+   skipping in the PWM section).
 2. **One set per sample.** Every sample uses the effective coefficient set,
    clamps, feed-forward values and PWM limits of one committed generation
    and one bank.

@@ -76,11 +76,25 @@ protection window.
        rail period before lvr_pwm uses that offset. The scoreboard needs the
        offset rule of the PWM specification.
    * - ``top_small.oc_phase_300khz``
-     - Every overcurrent figure is right (three cuts in flight, the fault on
-       the third event). One pulse during soft-start, before any
-       overcurrent, is off the scoreboard's per-pulse prediction by two
-       on-time LSB. The cause, the scoreboard's rebuilt period start or
-       lvr_pwm, was not found. The large build passes.
+     - The injected current reading puts the victim's sample past the limit,
+       so its cap drops to zero and its pulses to the minimum on-time. A
+       pulse that short falls before its event arrives, so every event skips
+       the next pulse and the consecutive count grows only every second
+       period. At 300 kHz the rail loses a sixth of its current for that
+       long, the output falls 50 mV within three periods, and undervoltage
+       latches the rail before the phase overcurrent count. The rail stops,
+       but the test expects phase overcurrent as the first fault. Before the
+       cap held every pulse, the test failed on one pulse of the
+       scoreboard's per-pulse prediction during soft-start, two on-time LSB
+       off, with the cause not found.
+   * - ``top_small.isn_shed_fault_readd``
+     - The injection adds an offset to the victim's current reading. Once
+       the cycle-by-cycle cap holds the victim, its real current falls
+       (to about -8 A at 20% load) until the reading, about 53.5 A, is below
+       the 60 A limit, so no sample is an event any more and the rail keeps
+       running, as the PWM specification's Cap rule says it must. The test
+       needs an injection that the cap cannot bring below the limit (a
+       reading stuck past it, or a wrong PH_IND) to reach the fault.
    * - ``top_small.nlt_step_v0750``, ``top_small.nlt_step_v1000``,
        ``top_small.nlt_release_totals``, ``top_small.nlt_bumpless_load_line``,
        ``top_large.nlt_release_totals``

@@ -59,6 +59,9 @@ Each feature below is covered by checks or tests of `make lint elab test mutants
 * Interleaved PWM with sigma-delta dither and the pulse guard in one phase
   slice module, phase ramp-in in diode emulation, and command generations
   that keep a period change from mixing two periods.
+* Pulse skipping below the minimum on-time from one deficit accumulator per
+  rail, and a cycle-by-cycle current cap on every pulse with a per-rail
+  capped flag for the compensator.
 * Current sensing (lvr_isn): per-phase calibration, DCR temperature
   compensation, diode-emulation scaling with the freewheel drop, per-rail
   totals with retirement of phases that stop switching, and the error

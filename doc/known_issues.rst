@@ -134,15 +134,35 @@ protection window.
      - A 150 A release on large rail 0 does not reach the slope threshold,
        no blank starts, and the linear loop trips overvoltage.
    * - ``top_small.nlt_slew_no_event_light_max``,
-       ``top_small.nlt_slew_no_event_heavy_max``,
-       ``top_large.nlt_slew_no_event_light_max``,
-       ``top_large.nlt_slew_no_event_heavy_max``
-     - The largest REF_SLEW (1.6 V/us) is far above the fastest rise the
-       boards allow (0.02 to 0.24 V/us), so undervoltage trips while the
-       reference runs away from the output. No transient event starts,
-       which is what the tests are about. The specification names no
-       maximum slew rate; it should, or undervoltage should follow the
-       output during a slew.
+       ``top_small.nlt_slew_no_event_heavy_max``
+     - With the held thresholds the 0.75 to 1.0 V slew at the largest
+       REF_SLEW (1.6 V/us, 4 samples) no longer trips, and the output
+       settles within 0.1 mV. But the output reaches the reference only
+       about 45 samples after the slew, because the board rises at most
+       0.14 to 0.24 V/us, and the quiet count of lvr_nlt covers only 16
+       samples after the slew. The error of the catch-up then starts one
+       event in each direction, where the architecture says that a
+       commanded slew never starts one.
+   * - ``top_small.nlt_slew_collapse_uv``
+     - A fault load of four times what every phase at its limit carries,
+       applied at the middle of a 0.75 to 1.05 V slew, trips phase
+       overcurrent 0.4 us later, so undervoltage is never judged and the
+       held threshold's end is not seen.
+   * - ``top_small.nlt_slew_current_limited``
+     - At the board's current-limited rate (0.237 V/us, 0.75 to 1.2 V at
+       2 MHz and 3% load) the phases peak at 9.1 A during the 1.9 us slew
+       and are never capped, because the loop does not ask for the current
+       that the slew needs. The output then overshoots 1.2 V by 93 mV
+       after the slew and overvoltage trips. The integrator's stop while a
+       phase is capped cannot act when no phase is capped.
+   * - ``top_small.nlt_core_step_v0600``, ``top_small.nlt_core_step_v0750``,
+       ``top_small.nlt_core_step_v1000``
+     - On the 8 mF core board a 135 A step lowers the output at about
+       17 mV/us, below the reset slope threshold of 5 codes over two
+       samples (31 mV/us), so no event starts and the linear loop trips
+       undervoltage. The tests program the thresholds of NLT_UNDER and
+       NLT_OVER at their reset values until the specification gives the
+       rule that derives them from the board.
    * - ``top_small.nlt_overlap_cap_300khz``, ``top_small.nlt_stepup_fit_v0750``
      - Every criterion of the step passes (peak phase current 33.9 A
        against 60 A), but the overlap lasts 144 cycles, shorter than one

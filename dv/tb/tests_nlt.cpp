@@ -250,6 +250,30 @@ EdgeCount edges_in(const TestEnv& env, int rail, const std::vector<std::pair<uin
     return n;
 }
 
+// Cycles to wait before a step that starts at `step_at` so that a period end
+// of one of the rail's phases falls in the middle of an overlap seen
+// `delay` cycles after the step for `length` cycles in an earlier run. An
+// overlap pulse in flight there must fall at that end, so the pin checks
+// judge a fall inside the overlap.
+uint64_t align_wait(const TestEnv& env, int rail, uint64_t period, uint64_t step_at, uint64_t delay,
+                    uint64_t length) {
+    const uint64_t target = step_at + delay + length / 2;
+    uint64_t wait = 0;
+    bool found = false;
+    for (int p = 0; p < kPhases; ++p) {
+        if (env.h.phase_rail[p] != rail || env.h.phase_starts[p].empty()) continue;
+        // the guard's period runs to six cycles after the next start
+        uint64_t end = env.h.phase_starts[p].back() + 6;
+        while (end < target) end += period;
+        if (!found || end - target < wait) wait = end - target;
+        found = true;
+    }
+    return wait;
+}
+
+// Falls inside the capture's overlaps, while its pulse records are kept
+uint64_t overlap_falls(const TestEnv& env, int rail, const Capture& c) { return edges_in(env, rail, c.overlaps).falls; }
+
 void finish(TestEnv& env, const std::string& test, Checker& chk, const std::vector<const Capture*>& captures) {
     std::string inv;
     bool inv_ok = env.invariants_ok(inv);
@@ -374,6 +398,23 @@ void fit_test(TestEnv& env, const std::string& name, double volts, bool release)
         env.h.run(40000);
         c[on] = capture_step(env, rail, from, to);
         env.print_figure(name, std::string(on ? "nlt_on " : "nlt_off ") + direction + " " + step_text(c[on]));
+    }
+    // An overlap shorter than the spacing of the phases' period ends may
+    // hold no fall. The step is then repeated, placed so that a period end
+    // lands in the middle of the overlap.
+    if (!c[1].overlaps.empty() && overlap_falls(env, rail, c[1]) == 0) {
+        const uint64_t delay = c[1].overlaps[0].first - c[1].start_cycle;
+        const uint64_t length = c[1].overlaps[0].second - c[1].overlaps[0].first;
+        reset_run(env, chk);
+        chk.expect(env.start_rails(volts, from), "rails did not reach ON");
+        chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+        env.h.run(40000);
+        const uint64_t wait = align_wait(env, rail, LVR_RST_PWM_PERIOD, env.h.cycle + kBefore, delay, length);
+        env.h.run(wait);
+        c[1] = capture_step(env, rail, from, to);
+        env.print_figure(name, std::string("nlt_on aligned ") + direction + " " + step_text(c[1]) +
+                                   fmt(" wait %.0f overlap_delay %.0f overlap_cycles %.0f", static_cast<double>(wait),
+                                       static_cast<double>(delay), static_cast<double>(length)));
     }
 
     const double bound = release ? release_bound(env, rail, amps, volts) : up_bound(env, rail, amps, volts);
@@ -555,31 +596,51 @@ namespace {
 // Overlap from light load at a switching period: no plant phase current
 // passes the PROT_OC limit while it carries an overlap pulse
 void overlap_cap_test(TestEnv& env, const std::string& name, uint32_t period) {
-    env.h.watchdog = env.h.cycle + 3000000;
+    env.h.watchdog = env.h.cycle + 4000000;
     Checker chk;
     const int rail = 0;
-    env.reset_all();
-    for (int r = 0; r < kRails; ++r) chk.expect(env.rail_write(r, LVR_R_PWM_PERIOD, period), "PWM_PERIOD refused");
-    chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
-    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
-    env.h.run(40000);
 
     // peak of each phase over the cycles in which it carries an overlap pulse
     std::vector<double> peak(kPhases, 0.0);
     std::vector<bool> carrying(kPhases, false);
     uint64_t overlap_cycles = 0;
-    Capture c = capture_step(env, rail, 0.03, 1.0, kRecord, [&] {
-        bool overlap = env.h.trans_now[rail].overlap;
-        overlap_cycles += overlap;
-        for (int p = 0; p < kPhases; ++p) {
-            PlantPhase& pp = env.h.plant.phases[p];
-            if (env.h.phase_rail[p] != rail) continue;
-            bool high = pp.mode == StageMode::High;
-            if (carrying[p]) peak[p] = std::max(peak[p], pp.max_current);
-            carrying[p] = overlap || (carrying[p] && high);
-            pp.max_current = pp.current;
-        }
-    });
+    auto run = [&](uint64_t delay, uint64_t length) {
+        reset_run(env, chk);
+        for (int r = 0; r < kRails; ++r) chk.expect(env.rail_write(r, LVR_R_PWM_PERIOD, period), "PWM_PERIOD refused");
+        chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+        chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+        env.h.run(40000);
+        if (length) env.h.run(align_wait(env, rail, period, env.h.cycle + kBefore, delay, length));
+        std::fill(carrying.begin(), carrying.end(), false);
+        return capture_step(env, rail, 0.03, 1.0, kRecord, [&] {
+            bool overlap = env.h.trans_now[rail].overlap;
+            overlap_cycles += overlap;
+            for (int p = 0; p < kPhases; ++p) {
+                PlantPhase& pp = env.h.plant.phases[p];
+                if (env.h.phase_rail[p] != rail) continue;
+                bool high = pp.mode == StageMode::High;
+                if (carrying[p]) peak[p] = std::max(peak[p], pp.max_current);
+                carrying[p] = overlap || (carrying[p] && high);
+                pp.max_current = pp.current;
+            }
+        });
+    };
+    Capture c = run(0, 0);
+    env.print_figure(name, "up " + step_text(c));
+    // An overlap shorter than the spacing of the phases' period ends may
+    // hold no fall, so the step is repeated with a period end placed in the
+    // middle of the overlap, and both runs are judged.
+    Capture aligned;
+    bool repeated = false;
+    if (!c.overlaps.empty() && overlap_falls(env, rail, c) == 0) {
+        const uint64_t delay = c.overlaps[0].first - c.start_cycle;
+        const uint64_t length = c.overlaps[0].second - c.overlaps[0].first;
+        aligned = run(delay, length);
+        repeated = true;
+        env.print_figure(name, "aligned up " + step_text(aligned) +
+                                   fmt(" overlap_delay %.0f overlap_cycles %.0f", static_cast<double>(delay),
+                                       static_cast<double>(length)));
+    }
     double limit = oc_limit_amps();
     double worst = 0.0;
     int worst_phase = -1;
@@ -588,14 +649,16 @@ void overlap_cap_test(TestEnv& env, const std::string& name, uint32_t period) {
             worst = peak[p];
             worst_phase = p;
         }
-    env.print_figure(name, "up " + step_text(c));
     env.print_figure(name, fmt("period %.0f overlap_cycles %.0f peak_phase_a %.2f limit_a %.2f", period,
                                static_cast<double>(overlap_cycles), worst, limit) +
                                fmt(" phase %.0f", worst_phase));
     chk.expect(c.any_event && overlap_cycles > 0, "no overlap");
     chk.expect(worst < limit, fmt("phase %.0f reached %.2f A against the %.2f A limit", worst_phase, worst, limit));
-    chk.expect(!(c.faults & LVR_STATUS_FAULT(LVR_FC_PHASE_OC)), "phase overcurrent fault");
-    finish(env, name, chk, {&c});
+    chk.expect(!((c.faults | aligned.faults) & LVR_STATUS_FAULT(LVR_FC_PHASE_OC)), "phase overcurrent fault");
+    if (repeated)
+        finish(env, name, chk, {&aligned});
+    else
+        finish(env, name, chk, {&c});
 }
 
 }  // namespace

@@ -163,11 +163,6 @@ protection window.
        undervoltage. The tests program the thresholds of NLT_UNDER and
        NLT_OVER at their reset values until the specification gives the
        rule that derives them from the board.
-   * - ``top_small.nlt_overlap_cap_300khz``, ``top_small.nlt_stepup_fit_v0750``
-     - Every criterion of the step passes (peak phase current 33.9 A
-       against 60 A), but the overlap lasts 144 cycles, shorter than one
-       300 kHz pulse, so no pulse falls inside it and the test's own check
-       that the pin checks saw an edge inside an overlap fails.
    * - ``top_large.phm_auto_count``, ``top_large.phm_auto_limits``,
        ``top_large.phm_fast_add_after_sag``,
        ``top_large.phm_fast_add_from_three``
@@ -295,6 +290,16 @@ Weaknesses
        the pulse. A pulse capped to exactly the limit can therefore predict
        up to half a cycle of current slope above the limit and count as an
        event, where the off-time's fall does not absorb it.
+   * - Cap after an overlap pulse cut at the hand-back
+     - ``nlt_overlap_cap_300khz`` passes its checks, but on the small build
+       the rail trips undervoltage after the overlap. The overlap pulses
+       rise with the cap (about 274 cycles) and are cut at the hand-back
+       right after their strobe, yet lvr_nlt takes their tail from
+       ``isn_ton`` at the rise (about 137 cycles), and lvr_pwm takes only a
+       stretch, never a cut, off the cap. The normal pulses that follow are
+       capped to 55, 40 and 25 cycles against a command of 94, and the
+       output collapses. Before the cap held every pulse the same step
+       passed.
    * - Reset slope thresholds
      - The reset slope thresholds (5 codes over two samples, 31 mV/us) are
        reached by a step of a third of either harness board's full load.

@@ -670,7 +670,11 @@ nlt_fast_add_four_phases       large only: the count held at 4 with the same
 nlt_overlap_cap_300khz,        PWM_PERIOD 1333 and 400, 3% to 100%: no
 nlt_overlap_cap_1mhz           plant phase current reaches the PROT_OC limit
                                (60 A) in any cycle in which it carries an
-                               overlap pulse, and no phase overcurrent
+                               overlap pulse, and no phase overcurrent. If
+                               the overlap holds no fall, the step is run
+                               again with one phase's period end placed in
+                               the middle of the overlap, and both runs
+                               are judged
 nlt_release_fit_v0750,         a release that the board can take: from the
 nlt_release_fit_v1000          light load plus dI down to the light load at
                                0.75 and 1.0 V, dI chosen so that
@@ -681,7 +685,9 @@ nlt_release_fit_v1000          light load plus dI down to the light load at
                                bumpless, no fault, and a smaller peak
                                deviation than with EN clear
 nlt_stepup_fit_v0750,          the same dI as a step up from the light load,
-nlt_stepup_fit_v1000           with the same checks
+nlt_stepup_fit_v1000           with the same checks. An overlap that holds
+                               no fall is repeated as in the overlap cap
+                               tests
 nlt_slew_no_event_light,       0.75 to 1.0 V and back at 3% and 100% load:
 nlt_slew_no_event_heavy        no ``nlt_event``, STATUS.NLT_EVENT and the
                                NLT_STATUS count clear, no fault. Prints the
@@ -734,12 +740,15 @@ nlt_fill_sweep                 NLT_UNDER and NLT_OVER of zero, K = 1 and
                                more than 1,000 fills, no fault
 =============================  ================================================
 
-The specification gives no highest slew rate, so the slew tests run at the
-reset SLEW (6.25 mV/us), where the review measured the lag that looks like
-a load step, and at the largest value the field holds. A slew test that
-fails quotes the slew rate against the fastest rise of the output, every
-mapped phase at the PROT_OC limit less the load, into C (0.24 V/us at 3%
-and 0.14 V/us at full load on the small rail).
+The slew tests run at the reset SLEW (6.25 mV/us), where the review
+measured the lag that looks like a load step, and at the largest value the
+field holds, far faster than either board's output can rise. There the
+held thresholds of the protection specification must keep the rail running
+while the output catches up. A slew test that fails quotes the slew rate
+against the fastest rise of the output, every mapped phase at the PROT_OC
+limit less the load, into C (0.24 V/us at 3% and 0.14 V/us at full load on
+the small rail). After each slew the mean output of the last 20 us of the
+200 us settling must be within target 1's 0.5 mV of the setpoint.
 
 Note that a release leaves an overshoot of at least L / N x dI^2 / (2 C
 Vout) whatever the controller does, because the phases' currents fall no

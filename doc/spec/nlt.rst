@@ -45,11 +45,71 @@ thresholds), the sample is an undershoot.
 
 The reset thresholds are 40 codes (20 mV) of magnitude, well inside the
 50 mV window of PROT_VOUT, and 5 codes of slope over K = 2 samples
-(31 mV/us). A step of a third of full load reaches that slope on rails of
-1.5 mF to 6 mF, while 20 codes (125 mV/us) would be steeper than a full
-step can discharge them. The unit needs the samples of one
-rail at least two cycles apart, which the error ADC's 16-cycle period
-gives.
+(31 mV/us). A board sets its own from the rule below. The unit needs the
+samples of one rail at least two cycles apart, which the error ADC's
+16-cycle period gives.
+
+Choosing the thresholds
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Every load step that the linear loop alone would let past a protection
+window must start an event. A loop with crossover f_c holds a step dI on
+the output capacitance C to a peak of about dI / (2 pi f_c C), so the
+smallest step that needs an event is
+
+``dI_min = 2 pi f_c C W``,
+
+with W the undervoltage window for a step up and the overvoltage window for
+a release (50 mV each at reset). Right after its edge such a step moves the
+output at ``dI_min / C = 2 pi f_c W``, and by the time the deviation passes
+the magnitude threshold the loop has taken away less than half of that. We
+set the slope threshold at half, over K = 2 samples of 40 ns, in codes of
+0.5 mV:
+
+``USLOPE = OSLOPE = max(1, floor(pi f_c W x 2 x 40 ns / 0.5 mV))``.
+
+K stays at 2 because it also sets how soon the turn is seen (see the end of
+an event). A slope threshold of one code still needs the error to be
+rising, and the magnitude threshold keeps ripple and noise out.
+
+The magnitude threshold must leave room in the window for what the output
+loses after the trigger. From the triggering conversion to the first
+overlap pulse at the pins takes t_d = 100 ns at most (the conversion
+latency, the unit's cycle, the 8 cycles to the pins and the pulse's rise),
+and meanwhile the output keeps falling at up to dI / C. Then the N phases
+slew their current at ``M = N (Vin - Vout) / L`` until they carry the load,
+so the largest step dI_max loses at most a further ``dI_max^2 / (2 M C)``:
+
+``UMAG <= (W - dI_max t_d / C - dI_max^2 / (2 M C)) / 0.5 mV``.
+
+For a release the same bound gives OMAG with ``M = N (Vout + 0.6 V) / L``,
+because in a blank the current freewheels through the low-side body diodes.
+We use 40 codes (20 mV) wherever the bound allows it, since a lower
+magnitude only starts events for steps that the loop holds anyway. A
+release whose bound is negative cannot be held inside the window by any
+controller on that board, whatever the thresholds.
+
+The harness boards at Vin = 12 V, Vout = 0.75 V and the reset windows,
+with f_c from the compensator design of the harness and dI_max the step
+from the tests' light level to full load:
+
+=========  ==  ======  ======  ========  ======  =========  ======  =======  ============
+board      N   L       C       f_c       dI_min  half       USLOPE  dI_max   UMAG bound
+                                                 slope x 2
+=========  ==  ======  ======  ========  ======  =========  ======  =======  ============
+small 0    6   150 nH  1.5 mF  46.4 kHz  21.9 A  0.58 mV    1       135 A    27.5 mV (55)
+large 0    12  120 nH  6.0 mF  42.0 kHz  79.2 A  0.53 mV    1       450 A    27.5 mV (55)
+large 1    4   150 nH  3.0 mF  31.4 kHz  29.6 A  0.39 mV    1       120 A    38.0 mV (76)
+=========  ==  ======  ======  ========  ======  =========  ======  =======  ============
+
+So every harness board takes K = 2, USLOPE = OSLOPE = 1 and UMAG = OMAG
+= 40. For example on large rail 0, dI_min = 2 pi x 42.0 kHz x 6 mF x 50 mV
+= 79.2 A, half its slope is 6.6 mV/us or 0.53 mV over two samples (1.06
+codes), and the full step of 450 A loses 7.5 mV during t_d and 15.0 mV
+while twelve phases slew at 1125 A/us. A 150 A step there falls at 25
+mV/us, four codes over two samples, which the reset slope of five codes
+misses. For a release on the same rail the phases fall at 135 A/us, and a
+150 A release leaves an OMAG bound of 33.6 mV (67 codes).
 
 Starting an event
 ^^^^^^^^^^^^^^^^^

@@ -637,10 +637,12 @@ architecture. The light and heavy loads are 25% and 100% on large rail 0
 (150 and 600 A) and 10% and 100% on the small rail (15 and 150 A).
 NLT_RPATH is the path of one plant phase, its switch and DCR, which lvr_nlt
 divides by the active count. PH_IND of each phase is the board's inductance
-(120 nH on large rail 0), so the overlap cap uses the plant's slope. Every other
-field keeps its reset value, so the slope thresholds are 5 codes over two
-samples (31 mV/us), which a step of a third of either rail's full load
-reaches.
+(120 nH on large rail 0), so the overlap cap uses the plant's slope. The
+detection thresholds follow the rule of the transient response's
+specification from the board's capacitance, inductance, phase count and
+the crossover of its compensator design, at the test's setpoint. Every
+board of the harness gets USLOPE = OSLOPE = 1 code over two samples and
+UMAG = OMAG = 40 codes. Every other field keeps its reset value.
 
 =============================  ================================================
 test                           checks

@@ -37,7 +37,7 @@ TestEnv::TestEnv(const std::string& build_name, uint32_t seed_value, const std::
         std::istringstream fields(line);
         std::string name;
         Coefficients c;
-        fields >> name >> c.kp >> c.ki >> c.kd >> c.pole;
+        fields >> name >> c.kp >> c.ki >> c.kd >> c.pole >> c.crossover_hz;
         coef_sets[name] = c;
         for (int r = 0; r < kRails; ++r)
             if (board[r].coef_name == name) coef[r] = c;

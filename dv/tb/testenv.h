@@ -24,6 +24,7 @@ struct RailBoard {
 struct Coefficients {
     int32_t kp = 0, ki = 0, kd = 0;
     uint32_t pole = 0;
+    double crossover_hz = 0.0;  // of the design, from the coefficient file
 };
 
 struct TestResult {

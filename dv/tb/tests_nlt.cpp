@@ -70,12 +70,56 @@ bool set_inductance(TestEnv& env, int rail) {
 
 double oc_limit_amps() { return LVR_FIELD_GET(LVR_RST_PROT_OC, LVR_PROT_OC_LIMIT) * kCurrentLsb; }
 
-// NLT_CTRL at its reset value with EN set or cleared, and NLT_RPATH for the
-// plant. The reset slope thresholds of 5 codes over K samples (31 mV/us)
-// are met by a step of a third of either rail's full load.
-bool set_nlt(TestEnv& env, int rail, bool on) {
+// Light and heavy step levels of the board's rail 0
+double light_level() { return kRails == 1 ? 0.10 : 0.25; }
+
+// Output windows of the reset PROT_VOUT, V
+double ov_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_OV_TH) * 0.5e-3; }
+double uv_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_UV_TH) * 0.5e-3; }
+
+// Detection thresholds by the rule of the transient response's
+// specification, from the board's capacitance, inductance, phase count and
+// the crossover of its compensator design, for a rail at `volts`
+struct Thresholds {
+    uint32_t slope = 1, umag = 40, omag = 40;
+    double umag_bound = 0.0, omag_bound = 0.0;  // V
+};
+
+Thresholds thresholds(const TestEnv& env, int rail, double volts) {
+    const RailBoard& b = env.board[rail];
+    const double pi = 3.14159265358979;
+    const double fc = env.coef[rail].crossover_hz;
+    Thresholds t;
+    const double w = std::min(uv_window(), ov_window());
+    const double half_slope = pi * fc * w * 2.0 * 40e-9 / 0.5e-3;
+    t.slope = std::max<uint32_t>(1, static_cast<uint32_t>(std::floor(half_slope)));
+    const double step = (1.0 - light_level()) * b.full_load;
+    const double lost = step * 100e-9 / b.capacitance;
+    const double up = b.phases * (env.h.plant.vin - volts) / b.inductance;
+    const double down = b.phases * (volts + env.h.plant.diode_drop) / b.inductance;
+    t.umag_bound = uv_window() - lost - step * step / (2.0 * up * b.capacitance);
+    t.omag_bound = ov_window() - lost - step * step / (2.0 * down * b.capacitance);
+    // 40 codes wherever the bound allows it; a negative bound leaves no
+    // threshold that helps, and 40 stays
+    auto magnitude = [](double bound) {
+        const double codes = std::floor(bound / 0.5e-3);
+        return static_cast<uint32_t>(codes >= 40.0 || codes < 1.0 ? 40.0 : codes);
+    };
+    t.umag = magnitude(t.umag_bound);
+    t.omag = magnitude(t.omag_bound);
+    return t;
+}
+
+// NLT_CTRL at its reset value with EN set or cleared, the thresholds of
+// the rule, NLT_RPATH for the plant and PH_IND of the board
+bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75) {
     uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_EN_MASK) | (on ? LVR_NLT_CTRL_EN_MASK : 0u);
+    const Thresholds t = thresholds(env, rail, volts);
+    const uint32_t under = LVR_FIELD_SET(LVR_NLT_UNDER_MAG, t.umag) | LVR_FIELD_SET(LVR_NLT_UNDER_SLOPE, t.slope);
+    const uint32_t over = LVR_FIELD_SET(LVR_NLT_OVER_MAG, t.omag) | LVR_FIELD_SET(LVR_NLT_OVER_SLOPE, t.slope);
     bool ok = trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
+    ok &= trans_write(env, rail, LVR_T_NLT_UNDER, under);
+    ok &= trans_write(env, rail, LVR_T_NLT_OVER, over);
     ok &= trans_write(env, rail, LVR_T_NLT_RPATH, path_resistance(env, rail));
     ok &= set_inductance(env, rail);
     return ok;
@@ -197,9 +241,6 @@ double release_floor(const TestEnv& env, int rail, double amps, double volts) {
     return b.inductance / b.phases * amps * amps / (2.0 * b.capacitance * volts);
 }
 
-// Output windows of the reset PROT_VOUT, V
-double ov_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_OV_TH) * 0.5e-3; }
-double uv_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_UV_TH) * 0.5e-3; }
 
 // Least deviation of a load step of `amps` over the kEdgeUs edge when every
 // phase slews its current at `volts_across` / L from the first instant. The
@@ -317,8 +358,6 @@ template <typename F> void restart_heavy(TestEnv& env, Checker& chk, double volt
     env.h.run(40000);
 }
 
-// Light and heavy step levels of the board's rail 0
-double light_level() { return kRails == 1 ? 0.10 : 0.25; }
 
 // Steps up and down at one setpoint, with the transient response off and
 // then on; the response must cut the deviation in both directions
@@ -331,11 +370,11 @@ void step_test(TestEnv& env, const std::string& name, double volts) {
     for (int on = 0; on < 2; ++on) {
         reset_run(env, chk);
         chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
-        chk.expect(set_nlt(env, rail, on != 0) && env.commit(rail), "NLT settings not committed");
+        chk.expect(set_nlt(env, rail, on != 0, volts) && env.commit(rail), "NLT settings not committed");
         env.h.run(40000);
         up[on] = capture_step(env, rail, lo, hi);
         if (up[on].left_on || env.h.rail_now[rail].seq_state != kOn)
-            restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, on != 0); });
+            restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, on != 0, volts); });
         down[on] = capture_step(env, rail, hi, lo);
         const char* label = on ? "nlt_on" : "nlt_off";
         env.print_figure(name, std::string(label) + " up " + step_text(up[on]));
@@ -394,7 +433,7 @@ void fit_test(TestEnv& env, const std::string& name, double volts, bool release)
     for (int on = 0; on < 2; ++on) {
         reset_run(env, chk);
         chk.expect(env.start_rails(volts, from), "rails did not reach ON");
-        chk.expect(set_nlt(env, rail, on != 0) && env.commit(rail), "NLT settings not committed");
+        chk.expect(set_nlt(env, rail, on != 0, volts) && env.commit(rail), "NLT settings not committed");
         env.h.run(40000);
         c[on] = capture_step(env, rail, from, to);
         env.print_figure(name, std::string(on ? "nlt_on " : "nlt_off ") + direction + " " + step_text(c[on]));
@@ -407,7 +446,7 @@ void fit_test(TestEnv& env, const std::string& name, double volts, bool release)
         const uint64_t length = c[1].overlaps[0].second - c[1].overlaps[0].first;
         reset_run(env, chk);
         chk.expect(env.start_rails(volts, from), "rails did not reach ON");
-        chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+        chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
         env.h.run(40000);
         const uint64_t wait = align_wait(env, rail, LVR_RST_PWM_PERIOD, env.h.cycle + kBefore, delay, length);
         env.h.run(wait);
@@ -883,18 +922,21 @@ void core_step_test(TestEnv& env, const std::string& name, double volts) {
     env.start_load = 0.0;
     env.reset_all(volts - 0.02);
     chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
-    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
     env.h.run(40000);
     Capture up = capture_step(env, rail, lo, hi);
     if (up.left_on || env.h.rail_now[rail].seq_state != kOn)
-        restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true); });
+        restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts); });
     Capture down = capture_step(env, rail, hi, lo);
     const double amps = (hi - lo) * env.board[rail].full_load;
     env.print_figure(name, "up " + step_text(up));
     env.print_figure(name, "down " + step_text(down));
+    const Thresholds t = thresholds(env, rail, volts);
     env.print_figure(name, fmt("capacitance_mf %.1f release_bound_blank_mv %.1f ov_window_mv %.0f",
                                env.board[rail].capacitance * 1e3, 1e3 * release_bound(env, rail, amps, volts),
-                               1e3 * ov_window()));
+                               1e3 * ov_window()) +
+                               fmt(" slope_codes %.0f umag %.0f omag %.0f crossover_hz %.0f", t.slope, t.umag, t.omag,
+                                   env.coef[rail].crossover_hz));
     env.print_figure(name, fmt("up_peak_dev_mv %.2f up_recovery_us %.1f down_peak_dev_mv %.2f down_recovery_us %.1f",
                                up.fig.peak_deviation * 1e3, up.fig.recovery_us, down.fig.peak_deviation * 1e3,
                                down.fig.recovery_us));

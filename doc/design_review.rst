@@ -523,11 +523,13 @@ cases below through them.
        inside the converter's range. The hold ends with a sample inside the
        window or when an allowance of PROT_SLEW per sample covers the gap.
        Overvoltage on a down-slew is the mirror.
-     - ``nlt_slew_no_event_light_max`` and ``nlt_slew_no_event_heavy_max``
-       (top, both builds, the largest REF_SLEW: no trip, no event, settled
-       within 0.5 mV), ``nlt_slew_collapse_uv`` (top, both builds: a fault
-       load during the slew trips undervoltage within the allowance),
-       ``prot_*`` slew cases (lvr_prot unit)
+     - ``nlt_slew_collapse_uv`` (top, both builds: a fault load at the
+       slew's middle trips undervoltage 48.0 us later, within the
+       allowance), ``nlt_slew_no_event_light_max`` and
+       ``nlt_slew_no_event_heavy_max`` (top, both builds, the largest
+       REF_SLEW: the small build no longer trips and settles, but the
+       catch-up after the slew starts events, see the known issues), the
+       slew cases of the lvr_prot unit testbench
    * - 44
      - A 0.75 to 1.2 V slew at the board's current-limited 0.2 V/us holds
        the phases at their limit for 4.5 periods at 2 MHz. Every cut or
@@ -539,7 +541,8 @@ cases below through them.
        cycle-by-cycle limit, a capped pulse is not an overcurrent event,
        and the integrator stops winding further while any phase of the rail
        is capped.
-     - ``nlt_slew_current_limited`` (top, both builds: phases at the limit,
-       no fault, overshoot after the slew inside the OV window),
-       ``nlt_oc_wrong_inductance`` (top, both builds: an overload with
-       PH_IND an eighth of the plant's still faults)
+     - ``nlt_oc_wrong_inductance`` (top, both builds: an overload with
+       PH_IND an eighth of the plant's still faults);
+       ``nlt_slew_current_limited`` (top, both builds) is not covered yet:
+       the loop never asks for the limit during the slew and the output
+       overshoots past the OV window (known issues)

@@ -110,20 +110,14 @@ protection window.
        ``top_large.nlt_step_v1000``, ``top_large.nlt_fast_add_four_phases``,
        ``top_large.nlt_fast_add_three_phases``,
        ``top_large.nlt_bumpless_load_line``,
-       ``top_large.nlt_commit_mid_transient``,
-       ``top_large.nlt_stepup_fit_v0750``
-     - On large rail 0 a 150 A to 600 A step in 0.5 us trips undervoltage
-       with the transient response on. The event starts and every enabled
-       phase joins the overlap. At an earlier state of this release the
-       same steps dipped 31.8 to 33.6 mV with a bumpless hand-back and no
-       trip. Between the two, the overlap cap was made to count from the end
-       of the sampled pulse, overlap pulses in flight were cut at the end of
-       an overlap, and the tests began to program PH_IND with the board's
-       120 nH, which shortens every cap by a fifth. Which of these costs the
-       rail its margin was not found; an early hand-back while the load is
-       still ramping is the other suspect (see the next row). In
-       ``nlt_stepup_fit_v0750`` the 150 A step on 6 mF does not reach the 5
-       code slope threshold, so no event starts.
+       ``top_large.nlt_commit_mid_transient``
+     - On large rail 0 a 150 A to 600 A step in 0.5 us at 0.75 V starts an
+       overlap, which hands back with the output 31 mV below the setpoint.
+       The output then keeps falling and undervoltage latches the rail
+       (STATUS 0x8), where the test expects no trip and a bumpless
+       hand-back. This was measured on ``nlt_step_v0750`` with the cap on
+       every pulse and the reset slope threshold. The other tests of the
+       row take the same step and were not run again on this state.
    * - ``top_small.nlt_step_v0600``, ``top_large.nlt_stepup_fit_v1000``,
        ``top_large.nlt_release_fit_v1000``
      - The same early hand-back: the output turns before the load has
@@ -133,21 +127,24 @@ protection window.
    * - ``top_large.nlt_release_fit_v0750``
      - A 150 A release on large rail 0 does not reach the slope threshold,
        no blank starts, and the linear loop trips overvoltage.
+   * - ``top_small.nlt_slew_no_event_light``,
+       ``top_small.nlt_slew_no_event_heavy``
+     - With the detection thresholds of the specification's rule (slope
+       one code over two samples, magnitude 40 codes, 20 mV) the 0.75 to
+       1.0 V slew at the reset REF_SLEW lags the reference by 20.4 to
+       21.0 mV. The quiet count of lvr_nlt ends 16 samples after the slew,
+       while the lag has not yet decayed below the magnitude, and its
+       residue starts 5 events at 3% load and 3 at full load. The
+       architecture says a commanded slew never starts an event. With the
+       reset slope of 5 codes both tests passed.
    * - ``top_small.nlt_slew_no_event_light_max``,
        ``top_small.nlt_slew_no_event_heavy_max``
      - With the held thresholds the 0.75 to 1.0 V slew at the largest
        REF_SLEW (1.6 V/us, 4 samples) no longer trips, and the output
        settles within 0.1 mV. But the output reaches the reference only
        about 45 samples after the slew, because the board rises at most
-       0.14 to 0.24 V/us, and the quiet count of lvr_nlt covers only 16
-       samples after the slew. The error of the catch-up then starts one
-       event in each direction, where the architecture says that a
-       commanded slew never starts one.
-   * - ``top_small.nlt_slew_collapse_uv``
-     - A fault load of four times what every phase at its limit carries,
-       applied at the middle of a 0.75 to 1.05 V slew, trips phase
-       overcurrent 0.4 us later, so undervoltage is never judged and the
-       held threshold's end is not seen.
+       0.14 to 0.24 V/us, and the quiet count covers 16 samples after the
+       slew, so the catch-up starts events (6 at 3% load).
    * - ``top_small.nlt_slew_current_limited``
      - At the board's current-limited rate (0.237 V/us, 0.75 to 1.2 V at
        2 MHz and 3% load) the phases peak at 9.1 A during the 1.9 us slew
@@ -155,14 +152,15 @@ protection window.
        that the slew needs. The output then overshoots 1.2 V by 93 mV
        after the slew and overvoltage trips. The integrator's stop while a
        phase is capped cannot act when no phase is capped.
-   * - ``top_small.nlt_core_step_v0600``, ``top_small.nlt_core_step_v0750``,
-       ``top_small.nlt_core_step_v1000``
-     - On the 8 mF core board a 135 A step lowers the output at about
-       17 mV/us, below the reset slope threshold of 5 codes over two
-       samples (31 mV/us), so no event starts and the linear loop trips
-       undervoltage. The tests program the thresholds of NLT_UNDER and
-       NLT_OVER at their reset values until the specification gives the
-       rule that derives them from the board.
+   * - ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
+       ``nlt_core_step_v1000`` (both builds)
+     - On the core boards the full-load steps and releases no longer trip
+       (peak deviation 27 to 56 mV), but every step hands back early
+       several times in a row (9 to 21 overlaps, 355 at 1.0 V on the large
+       build), and the output departs 6 to 24 mV further from its final
+       value after the worst hand-back than it was then. The large core
+       board's slow integrator (its design has Ki = 1) leaves the output
+       7 to 19 mV off at the end of the 400 us record.
    * - ``top_large.phm_auto_count``, ``top_large.phm_auto_limits``,
        ``top_large.phm_fast_add_after_sag``,
        ``top_large.phm_fast_add_from_three``

@@ -128,30 +128,42 @@ protection window.
      - A 150 A release on large rail 0 does not reach the slope threshold,
        no blank starts, and the linear loop trips overvoltage.
    * - ``top_small.nlt_slew_no_event_light``,
-       ``top_small.nlt_slew_no_event_heavy``
+       ``top_small.nlt_slew_no_event_heavy``,
+       ``top_large.nlt_slew_no_event_light``
      - With the detection thresholds of the specification's rule (slope
        one code over two samples, magnitude 40 codes, 20 mV) the 0.75 to
        1.0 V slew at the reset REF_SLEW lags the reference by 20.4 to
-       21.0 mV. The quiet count of lvr_nlt ends 16 samples after the slew,
-       while the lag has not yet decayed below the magnitude, and its
-       residue starts 5 events at 3% load and 3 at full load. The
+       21.0 mV (22.7 to 25.8 mV on large rail 0). The quiet count of
+       lvr_nlt ends 16 samples after the slew, while the lag has not yet
+       decayed below the magnitude, and its residue starts 5 events at 3%
+       load and 3 at full load (1 on the large build). The
        architecture says a commanded slew never starts an event. With the
        reset slope of 5 codes both tests passed.
    * - ``top_small.nlt_slew_no_event_light_max``,
-       ``top_small.nlt_slew_no_event_heavy_max``
+       ``top_small.nlt_slew_no_event_heavy_max``,
+       ``top_large.nlt_slew_no_event_light_max``
      - With the held thresholds the 0.75 to 1.0 V slew at the largest
        REF_SLEW (1.6 V/us, 4 samples) no longer trips, and the output
        settles within 0.1 mV. But the output reaches the reference only
        about 45 samples after the slew, because the board rises at most
-       0.14 to 0.24 V/us, and the quiet count covers 16 samples after the
-       slew, so the catch-up starts events (6 at 3% load).
-   * - ``top_small.nlt_slew_current_limited``
-     - At the board's current-limited rate (0.237 V/us, 0.75 to 1.2 V at
-       2 MHz and 3% load) the phases peak at 9.1 A during the 1.9 us slew
-       and are never capped, because the loop does not ask for the current
-       that the slew needs. The output then overshoots 1.2 V by 93 mV
-       after the slew and overvoltage trips. The integrator's stop while a
-       phase is capped cannot act when no phase is capped.
+       0.12 to 0.24 V/us, and the quiet count covers 16 samples after the
+       slew, so the catch-up starts events (6 and 3 on the small build,
+       8 on the large one).
+   * - ``top_large.nlt_slew_no_event_heavy_max``
+     - At 600 A on large rail 0 the board can raise the output by at most
+       0.02 V/us. After the 1.6 V/us slew to 1.0 V the output falls to
+       about 0.22 V behind the reference instead of rising, and
+       undervoltage latches the rail (STATUS 0x108). This was measured
+       with the reset slope threshold, before the rule's thresholds.
+   * - ``top_small.nlt_slew_current_limited``,
+       ``top_large.nlt_slew_current_limited``
+     - At the board's current-limited rate (0.237 V/us small, 0.117 V/us
+       large, 0.75 to 1.2 V at 2 MHz and 3% load) the phases peak at 9.1 A
+       and 21.8 A during the slew and are never capped, because the loop
+       does not ask for the current that the slew needs. The output then
+       overshoots 1.2 V by 93 and 89 mV after the slew and overvoltage
+       trips. The integrator's stop while a phase is capped cannot act when
+       no phase is capped.
    * - ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
        ``nlt_core_step_v1000`` (both builds)
      - On the core boards the full-load steps and releases no longer trip

@@ -117,7 +117,11 @@ protection window.
        (STATUS 0x8), where the test expects no trip and a bumpless
        hand-back. This was measured on ``nlt_step_v0750`` with the cap on
        every pulse and the reset slope threshold. The other tests of the
-       row take the same step and were not run again on this state.
+       row take the same step and were not run again on this state. The
+       transient work traces it to the cut of every overlap pulse at the
+       hand-back, which leaves all twelve phases off until their next
+       period starts. Its revert conflicts with the cap on every pulse in
+       ``lvr_pwm_guard.v`` and is not merged in this state.
    * - ``top_small.nlt_step_v0600``, ``top_large.nlt_stepup_fit_v1000``,
        ``top_large.nlt_release_fit_v1000``
      - The same early hand-back: the output turns before the load has
@@ -309,7 +313,8 @@ Weaknesses
        stretch, never a cut, off the cap. The normal pulses that follow are
        capped to 55, 40 and 25 cycles against a command of 94, and the
        output collapses. Before the cap held every pulse the same step
-       passed.
+       passed. Letting the overlap pulses run to their cap (the revert in
+       the row of the large-build steps) would make the tail right.
    * - Reset slope thresholds
      - The reset slope thresholds (5 codes over two samples, 31 mV/us) are
        reached by a step of a third of either harness board's full load.

@@ -128,9 +128,13 @@ protection window.
        finished moving, and after the hand-back it departs 2 to 13 mV
        further than it was at the hand-back, against the architecture's
        1 mV.
-   * - ``top_large.nlt_release_fit_v0750``
-     - A 150 A release on large rail 0 does not reach the slope threshold,
-       no blank starts, and the linear loop trips overvoltage.
+   * - ``top_large.nlt_stepup_fit_v0750``,
+       ``top_large.nlt_release_fit_v0750``
+     - With the rule's slope threshold of one code the 150 A step and
+       release on large rail 0 now start events and trip nothing, but they
+       hand back early several times (5 overlaps, 3 blanks), and the output
+       departs 2.9 and 1.7 mV further from its final value after the worst
+       hand-back than it was then, against the criterion's 1 mV.
    * - ``top_small.nlt_slew_no_event_light``,
        ``top_small.nlt_slew_no_event_heavy``,
        ``top_large.nlt_slew_no_event_light``
@@ -157,8 +161,8 @@ protection window.
      - At 600 A on large rail 0 the board can raise the output by at most
        0.02 V/us. After the 1.6 V/us slew to 1.0 V the output falls to
        about 0.22 V behind the reference instead of rising, and
-       undervoltage latches the rail (STATUS 0x108). This was measured
-       with the reset slope threshold, before the rule's thresholds.
+       undervoltage latches the rail (STATUS 0x108), with the reset slope
+       threshold and with the rule's alike.
    * - ``top_small.nlt_slew_current_limited``,
        ``top_large.nlt_slew_current_limited``
      - At the board's current-limited rate (0.237 V/us small, 0.117 V/us

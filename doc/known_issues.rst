@@ -321,8 +321,12 @@ Weaknesses
        the row of the large-build steps) would make the tail right.
    * - Reset slope thresholds
      - The reset slope thresholds (5 codes over two samples, 31 mV/us) are
-       reached by a step of a third of either harness board's full load.
-       Smaller steps on large rail 0's 6 mF start no event.
+       above what the specification's rule gives every harness board and
+       both core boards (one code), so a board left at reset misses steps
+       below about a third of full load on 6 mF and every full step on the
+       core boards. The transient tests program the rule's values, with
+       which the slews at the reset REF_SLEW start events (failing tests
+       above).
    * - Scoreboard gaps of this release
      - NLT_STATUS and STATUS bits 15 and 16 are read by the register tests
        but not compared by the scoreboard. Overlap pulses are checked

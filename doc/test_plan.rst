@@ -713,7 +713,13 @@ nlt_core_step_v0750,           the harness document), light to full load
 nlt_core_step_v1000            and back at 0.6, 0.75 and 1.0 V with EN set:
                                an event in each direction, every hand-back
                                bumpless, no fault. Prints the peak deviation
-                               and recovery time of both steps
+                               and recovery time of both steps. The rail
+                               starts into an output pre-biased 20 mV below
+                               the setpoint with no load until ON, because
+                               the core boards' designs have a low
+                               integrator gain and would leave the output
+                               more than the UV window behind a soft-start
+                               from zero
 nlt_slew_collapse_uv           0.75 to 1.05 V at the largest REF_SLEW, and
                                at the slew's middle a load of four times
                                every phase at the PROT_OC limit: undervoltage

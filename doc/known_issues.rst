@@ -157,6 +157,20 @@ protection window.
        0.12 to 0.24 V/us, and the quiet count covers 16 samples after the
        slew, so the catch-up starts events (6 and 3 on the small build,
        8 on the large one).
+   * - ``top_large.nlt_slew_no_event_heavy``
+     - At 600 A on large rail 0 (50 A per phase against the 60 A limit)
+       the 0.75 to 1.0 V slew at the reset REF_SLEW no longer reaches
+       1.0 V: the output stays behind by up to 757 mV and undervoltage
+       latches the rail once the hold's allowance has run out. The test
+       passed before the cap held every pulse. The cap takes the phase
+       current at the end of the last sampled pulse as the start of the
+       next one, with no credit for its fall while the phase is off, which
+       leaves little on-time at this load. This was not traced further.
+   * - ``top_large.nlt_overlap_cap_300khz``
+     - Before the step, two normal pulses at 300 kHz are one guard unit
+       longer than the scoreboard's prediction from the command (1188
+       against 18987 / 16). The test's own cap criteria are not reached.
+       It passed before pulse skipping and the cap on every pulse.
    * - ``top_large.nlt_slew_no_event_heavy_max``
      - At 600 A on large rail 0 the board can raise the output by at most
        0.02 V/us. After the 1.6 V/us slew to 1.0 V the output falls to

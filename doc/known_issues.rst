@@ -125,9 +125,10 @@ protection window.
    * - ``top_small.nlt_step_v0600``, ``top_large.nlt_stepup_fit_v1000``,
        ``top_large.nlt_release_fit_v1000``
      - The same early hand-back: the output turns before the load has
-       finished moving, and after the hand-back it departs 2 to 13 mV
-       further than it was at the hand-back, against the architecture's
-       1 mV.
+       finished moving, and after the hand-back it departs 3.1 mV (small,
+       0.6 V), 1.8 mV and 1.2 mV (large, 1.0 V, with the rule's thresholds
+       and several events per step) further than it was at the hand-back,
+       against the architecture's 1 mV.
    * - ``top_large.nlt_stepup_fit_v0750``,
        ``top_large.nlt_release_fit_v0750``
      - With the rule's slope threshold of one code the 150 A step and

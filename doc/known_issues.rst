@@ -68,6 +68,26 @@ protection window.
        ceiling, below its steady value, so this is not windup. The rise
        comes while Vin is still returning at 5 mV/us and the feed-forward
        lags it. The large build passes (0.93 mV against 2.77 mV).
+   * - ``top_small.oc_phase_300khz``
+     - The injected current reading puts the victim's sample past the limit,
+       so its cap drops to zero and its pulses to the minimum on-time. A
+       pulse that short falls before its event arrives, so every event skips
+       the next pulse and the consecutive count grows only every second
+       period. At 300 kHz the rail loses a sixth of its current for that
+       long, the output falls 50 mV within three periods, and undervoltage
+       latches the rail before the phase overcurrent count. The rail stops,
+       but the test expects phase overcurrent as the first fault. Before the
+       cap held every pulse, the test failed on one pulse of the
+       scoreboard's per-pulse prediction during soft-start, two on-time LSB
+       off, with the cause not found.
+   * - ``top_small.isn_shed_fault_readd``
+     - The injection adds an offset to the victim's current reading. Once
+       the cycle-by-cycle cap holds the victim, its real current falls
+       (to about -8 A at 20% load) until the reading, about 53.5 A, is below
+       the 60 A limit, so no sample is an event any more and the rail keeps
+       running, as the PWM specification's Cap rule says it must. The test
+       needs an injection that the cap cannot bring below the limit (a
+       reading stuck past it, or a wrong PH_IND) to reach the fault.
    * - ``top_small.nlt_step_v0750``, ``top_small.nlt_step_v1000``,
        ``top_small.nlt_release_totals``, ``top_small.nlt_bumpless_load_line``,
        ``top_large.nlt_release_totals``
@@ -83,44 +103,92 @@ protection window.
        ``top_large.nlt_step_v1000``, ``top_large.nlt_fast_add_four_phases``,
        ``top_large.nlt_fast_add_three_phases``,
        ``top_large.nlt_bumpless_load_line``,
-       ``top_large.nlt_commit_mid_transient``,
-       ``top_large.nlt_stepup_fit_v0750``
-     - On large rail 0 a 150 A to 600 A step in 0.5 us trips undervoltage
-       with the transient response on. The event starts and every enabled
-       phase joins the overlap. At an earlier state of this release the
-       same steps dipped 31.8 to 33.6 mV with a bumpless hand-back and no
-       trip. Between the two, the overlap cap was made to count from the end
-       of the sampled pulse, overlap pulses in flight were cut at the end of
-       an overlap, and the tests began to program PH_IND with the board's
-       120 nH, which shortens every cap by a fifth. Which of these costs the
-       rail its margin was not found; an early hand-back while the load is
-       still ramping is the other suspect (see the next row). In
-       ``nlt_stepup_fit_v0750`` the 150 A step on 6 mF does not reach the 5
-       code slope threshold, so no event starts.
+       ``top_large.nlt_commit_mid_transient``
+     - On large rail 0 a 150 A to 600 A step in 0.5 us at 0.75 V starts an
+       overlap, which hands back with the output 31 mV below the setpoint.
+       The output then keeps falling and undervoltage latches the rail
+       (STATUS 0x8), where the test expects no trip and a bumpless
+       hand-back. This was measured on ``nlt_step_v0750`` with the cap on
+       every pulse and the reset slope threshold. The other tests of the
+       row take the same step and were not run again on this state. The
+       transient work traces it to the cut of every overlap pulse at the
+       hand-back, which leaves all twelve phases off until their next
+       period starts. Its revert conflicts with the cap on every pulse in
+       ``lvr_pwm_guard.v`` and is not merged in this state.
    * - ``top_small.nlt_step_v0600``, ``top_large.nlt_stepup_fit_v1000``,
        ``top_large.nlt_release_fit_v1000``
      - The same early hand-back: the output turns before the load has
-       finished moving, and after the hand-back it departs 2 to 13 mV
-       further than it was at the hand-back, against the architecture's
-       1 mV.
-   * - ``top_large.nlt_release_fit_v0750``
-     - A 150 A release on large rail 0 does not reach the slope threshold,
-       no blank starts, and the linear loop trips overvoltage.
+       finished moving, and after the hand-back it departs 3.1 mV (small,
+       0.6 V), 1.8 mV and 1.2 mV (large, 1.0 V, with the rule's thresholds
+       and several events per step) further than it was at the hand-back,
+       against the architecture's 1 mV.
+   * - ``top_large.nlt_stepup_fit_v0750``,
+       ``top_large.nlt_release_fit_v0750``
+     - With the rule's slope threshold of one code the 150 A step and
+       release on large rail 0 now start events and trip nothing, but they
+       hand back early several times (5 overlaps, 3 blanks), and the output
+       departs 2.9 and 1.7 mV further from its final value after the worst
+       hand-back than it was then, against the criterion's 1 mV.
+   * - ``top_small.nlt_slew_no_event_light``,
+       ``top_small.nlt_slew_no_event_heavy``,
+       ``top_large.nlt_slew_no_event_light``
+     - With the detection thresholds of the specification's rule (slope
+       one code over two samples, magnitude 40 codes, 20 mV) the 0.75 to
+       1.0 V slew at the reset REF_SLEW lags the reference by 20.4 to
+       21.0 mV (22.7 to 25.8 mV on large rail 0). The quiet count of
+       lvr_nlt ends 16 samples after the slew, while the lag has not yet
+       decayed below the magnitude, and its residue starts 5 events at 3%
+       load and 3 at full load (1 on the large build). The
+       architecture says a commanded slew never starts an event. With the
+       reset slope of 5 codes both tests passed.
    * - ``top_small.nlt_slew_no_event_light_max``,
        ``top_small.nlt_slew_no_event_heavy_max``,
-       ``top_large.nlt_slew_no_event_light_max``,
-       ``top_large.nlt_slew_no_event_heavy_max``
-     - The largest REF_SLEW (1.6 V/us) is far above the fastest rise the
-       boards allow (0.02 to 0.24 V/us), so undervoltage trips while the
-       reference runs away from the output. No transient event starts,
-       which is what the tests are about. The specification names no
-       maximum slew rate; it should, or undervoltage should follow the
-       output during a slew.
-   * - ``top_small.nlt_overlap_cap_300khz``, ``top_small.nlt_stepup_fit_v0750``
-     - Every criterion of the step passes (peak phase current 33.9 A
-       against 60 A), but the overlap lasts 144 cycles, shorter than one
-       300 kHz pulse, so no pulse falls inside it and the test's own check
-       that the pin checks saw an edge inside an overlap fails.
+       ``top_large.nlt_slew_no_event_light_max``
+     - With the held thresholds the 0.75 to 1.0 V slew at the largest
+       REF_SLEW (1.6 V/us, 4 samples) no longer trips, and the output
+       settles within 0.1 mV. But the output reaches the reference only
+       about 45 samples after the slew, because the board rises at most
+       0.12 to 0.24 V/us, and the quiet count covers 16 samples after the
+       slew, so the catch-up starts events (6 and 3 on the small build,
+       8 on the large one).
+   * - ``top_large.nlt_slew_no_event_heavy``
+     - At 600 A on large rail 0 (50 A per phase against the 60 A limit)
+       the 0.75 to 1.0 V slew at the reset REF_SLEW no longer reaches
+       1.0 V: the output stays behind by up to 757 mV and undervoltage
+       latches the rail once the hold's allowance has run out. The test
+       passed before the cap held every pulse. The cap takes the phase
+       current at the end of the last sampled pulse as the start of the
+       next one, with no credit for its fall while the phase is off, which
+       leaves little on-time at this load. This was not traced further.
+   * - ``top_large.nlt_overlap_cap_300khz``
+     - Before the step, two normal pulses at 300 kHz are one guard unit
+       longer than the scoreboard's prediction from the command (1188
+       against 18987 / 16). The test's own cap criteria are not reached.
+       It passed before pulse skipping and the cap on every pulse.
+   * - ``top_large.nlt_slew_no_event_heavy_max``
+     - At 600 A on large rail 0 the board can raise the output by at most
+       0.02 V/us. After the 1.6 V/us slew to 1.0 V the output falls to
+       about 0.22 V behind the reference instead of rising, and
+       undervoltage latches the rail (STATUS 0x108), with the reset slope
+       threshold and with the rule's alike.
+   * - ``top_small.nlt_slew_current_limited``,
+       ``top_large.nlt_slew_current_limited``
+     - At the board's current-limited rate (0.237 V/us small, 0.117 V/us
+       large, 0.75 to 1.2 V at 2 MHz and 3% load) the phases peak at 9.1 A
+       and 21.8 A during the slew and are never capped, because the loop
+       does not ask for the current that the slew needs. The output then
+       overshoots 1.2 V by 93 and 89 mV after the slew and overvoltage
+       trips. The integrator's stop while a phase is capped cannot act when
+       no phase is capped.
+   * - ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
+       ``nlt_core_step_v1000`` (both builds)
+     - On the core boards the full-load steps and releases no longer trip
+       (peak deviation 27 to 56 mV), but every step hands back early
+       several times in a row (9 to 21 overlaps, 355 at 1.0 V on the large
+       build), and the output departs 6 to 24 mV further from its final
+       value after the worst hand-back than it was then. The large core
+       board's slow integrator (its design has Ki = 1) leaves the output
+       7 to 19 mV off at the end of the 400 us record.
 
 Targets and budgets missed
 --------------------------
@@ -148,7 +216,10 @@ Targets and budgets missed
        flight and the comparisons against the cap) and the tracked phases
        were added. The worst setup slack of the slice fell from +518 ps to
        +124 ps, on the path from the ``nlt_cap`` port through the rise
-       decision; registering the cap inside the slice would ease it.
+       decision. The slice now registers the cap (less the stretch) before
+       the rise decision, and it gained the skip request, the cap floor and
+       the capped flag. Neither the cells nor the slack have been measured
+       again (``syn/slice`` was not run on this state).
    * - Small build with the transient response
      - The flat synthesis of the small build counted 142,295 cells with
        lvr_nlt, the automatic phase count and the load line, run while they
@@ -169,12 +240,6 @@ Features of later releases
 
    * - item
      - reason
-   * - Mutant M31 of lvr_nlt
-     - M31 (the sign of the lowest partial product of the fill command's
-       path drop) survives the small-build suite and is waived: it moves
-       ``nlt_fill_u`` only in its lowest bits, and no fill of the suite
-       lands where that changes the result. A directed test of the fill
-       arithmetic over many drops is missing.
    * - ``make pnr``, ``make coverage`` and ``make formal``
      - Not built.
 
@@ -205,14 +270,50 @@ Weaknesses
        fast add outside an event still lets the output rise 5 to 24 mV
        (``phm_fast_add_*``), because the fill corrects the path drop but
        the new phases' currents still settle.
-   * - Overlap cap after a stretched pulse
-     - ``isn_ton`` is the on-time at the rise, so a normal pulse stretched
-       into an overlap leaves the next cap too long by the stretch (stated
-       in the transient response's specification).
+   * - Cap after a stretched pulse, late samples
+     - lvr_pwm takes the stretch of the last pulse off the cap, which is
+       exact when the cap comes from that pulse's sample. When the next
+       pulse rises before its predecessor's sample has reached the cap
+       (a tail and off-time shorter than the late-sample bound of the
+       transient response's specification), it still gets the cap of an
+       older sample, as every pulse does in that case.
+   * - Skip pattern over the phases
+     - The skip decisions follow the period starts, so the rail's pulses
+       are evenly spaced, but a command with a simple ratio to the minimum
+       on-time puts every pulse on the same phases (with six phases and a
+       sixth of the minimum, one phase takes every pulse). No test of
+       ``pwm_small_skip`` or the top-level suite shows harm at no load, but
+       the per-phase spread is not guaranteed.
+   * - Totals while a rail skips
+     - A skipping phase keeps the current of its last pulsed period in the
+       rail total, so the total reads high by the ratio of period starts to
+       pulses while the rail skips (stated in the current sense
+       specification).
+   * - Predicted peak of a capped pulse
+     - The cap assumes the sample at the first edge of the strobe cycle,
+       while the overcurrent prediction takes the sample as the middle of
+       the pulse. A pulse capped to exactly the limit can therefore predict
+       up to half a cycle of current slope above the limit and count as an
+       event, where the off-time's fall does not absorb it.
+   * - Cap after an overlap pulse cut at the hand-back
+     - ``nlt_overlap_cap_300khz`` passes its checks, but on the small build
+       the rail trips undervoltage after the overlap. The overlap pulses
+       rise with the cap (about 274 cycles) and are cut at the hand-back
+       right after their strobe, yet lvr_nlt takes their tail from
+       ``isn_ton`` at the rise (about 137 cycles), and lvr_pwm takes only a
+       stretch, never a cut, off the cap. The normal pulses that follow are
+       capped to 55, 40 and 25 cycles against a command of 94, and the
+       output collapses. Before the cap held every pulse the same step
+       passed. Letting the overlap pulses run to their cap (the revert in
+       the row of the large-build steps) would make the tail right.
    * - Reset slope thresholds
      - The reset slope thresholds (5 codes over two samples, 31 mV/us) are
-       reached by a step of a third of either harness board's full load.
-       Smaller steps on large rail 0's 6 mF start no event.
+       above what the specification's rule gives every harness board and
+       both core boards (one code), so a board left at reset misses steps
+       below about a third of full load on 6 mF and every full step on the
+       core boards. The transient tests program the rule's values, with
+       which the slews at the reset REF_SLEW start events (failing tests
+       above).
    * - Scoreboard gaps of this release
      - Every pulse outside an overlap is predicted exactly, but overlap
        pulses are checked against an upper bound and the guard's rules, not

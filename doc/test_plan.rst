@@ -637,10 +637,12 @@ architecture. The light and heavy loads are 25% and 100% on large rail 0
 (150 and 600 A) and 10% and 100% on the small rail (15 and 150 A).
 NLT_RPATH is the path of one plant phase, its switch and DCR, which lvr_nlt
 divides by the active count. PH_IND of each phase is the board's inductance
-(120 nH on large rail 0), so the overlap cap uses the plant's slope. Every other
-field keeps its reset value, so the slope thresholds are 5 codes over two
-samples (31 mV/us), which a step of a third of either rail's full load
-reaches.
+(120 nH on large rail 0), so the overlap cap uses the plant's slope. The
+detection thresholds follow the rule of the transient response's
+specification from the board's capacitance, inductance, phase count and
+the crossover of its compensator design, at the test's setpoint. Every
+board of the harness gets USLOPE = OSLOPE = 1 code over two samples and
+UMAG = OMAG = 40 codes. Every other field keeps its reset value.
 
 =============================  ================================================
 test                           checks
@@ -670,7 +672,11 @@ nlt_fast_add_four_phases       large only: the count held at 4 with the same
 nlt_overlap_cap_300khz,        PWM_PERIOD 1333 and 400, 3% to 100%: no
 nlt_overlap_cap_1mhz           plant phase current reaches the PROT_OC limit
                                (60 A) in any cycle in which it carries an
-                               overlap pulse, and no phase overcurrent
+                               overlap pulse, and no phase overcurrent. If
+                               the overlap holds no fall, the step is run
+                               again with one phase's period end placed in
+                               the middle of the overlap, and both runs
+                               are judged
 nlt_release_fit_v0750,         a release that the board can take: from the
 nlt_release_fit_v1000          light load plus dI down to the light load at
                                0.75 and 1.0 V, dI chosen so that
@@ -681,7 +687,9 @@ nlt_release_fit_v1000          light load plus dI down to the light load at
                                bumpless, no fault, and a smaller peak
                                deviation than with EN clear
 nlt_stepup_fit_v0750,          the same dI as a step up from the light load,
-nlt_stepup_fit_v1000           with the same checks
+nlt_stepup_fit_v1000           with the same checks. An overlap that holds
+                               no fall is repeated as in the overlap cap
+                               tests
 nlt_slew_no_event_light,       0.75 to 1.0 V and back at 3% and 100% load:
 nlt_slew_no_event_heavy        no ``nlt_event``, STATUS.NLT_EVENT and the
                                NLT_STATUS count clear, no fault. Prints the
@@ -700,14 +708,55 @@ nlt_commit_mid_transient       a bank swap (Kp 10% lower) and a setpoint
                                starts: the swap is taken, the output settles
                                within 0.5 mV of 0.76 V, no fault, and the
                                scoreboard sees no sample with two banks
+nlt_core_step_v0600,           the build's core-rail board on rail 0 (see
+nlt_core_step_v0750,           the harness document), light to full load
+nlt_core_step_v1000            and back at 0.6, 0.75 and 1.0 V with EN set:
+                               an event in each direction, every hand-back
+                               bumpless, no fault. Prints the peak deviation
+                               and recovery time of both steps. The rail
+                               starts into an output pre-biased 20 mV below
+                               the setpoint with no load until ON, because
+                               the core boards' designs have a low
+                               integrator gain and would leave the output
+                               more than the UV window behind a soft-start
+                               from zero
+nlt_slew_collapse_uv           0.75 to 1.05 V at the largest REF_SLEW, and
+                               at the slew's middle a load of four times
+                               every phase at the PROT_OC limit: undervoltage
+                               must fire by the end of the held threshold,
+                               the slew's length at the reset PROT_SLEW plus
+                               two samples
+nlt_slew_current_limited       0.75 to 1.2 V at 3% load with REF_SLEW at the
+                               board's current-limited rate (every phase at
+                               the PROT_OC limit less the load, into C): the
+                               phases reach the limit within one ripple and
+                               never pass it, no fault, no event, and after
+                               the slew the output overshoots 1.2 V by less
+                               than the OV window
+nlt_oc_wrong_inductance        PH_IND at an eighth of the plant's, then a
+                               load of twice every phase at the PROT_OC
+                               limit ramped in under a microsecond: the
+                               rail must leave ON with a fault recorded
+nlt_fill_sweep                 NLT_UNDER and NLT_OVER of zero, K = 1 and
+                               MAX_DUR = 1, so every event lasts one sample
+                               and a hand-back follows every few samples,
+                               while the load ramps from 3% to full and
+                               NLT_RPATH takes a seeded value every 2 us
+                               within 2 mV of command from the plant's
+                               path: the scoreboard compares every
+                               ``nlt_fill_u`` with the reference model,
+                               more than 1,000 fills, no fault
 =============================  ================================================
 
-The specification gives no highest slew rate, so the slew tests run at the
-reset SLEW (6.25 mV/us), where the review measured the lag that looks like
-a load step, and at the largest value the field holds. A slew test that
-fails quotes the slew rate against the fastest rise of the output, every
-mapped phase at the PROT_OC limit less the load, into C (0.24 V/us at 3%
-and 0.14 V/us at full load on the small rail).
+The slew tests run at the reset SLEW (6.25 mV/us), where the review
+measured the lag that looks like a load step, and at the largest value the
+field holds, far faster than either board's output can rise. There the
+held thresholds of the protection specification must keep the rail running
+while the output catches up. A slew test that fails quotes the slew rate
+against the fastest rise of the output, every mapped phase at the PROT_OC
+limit less the load, into C (0.24 V/us at 3% and 0.14 V/us at full load on
+the small rail). After each slew the mean output of the last 20 us of the
+200 us settling must be within target 1's 0.5 mV of the setpoint.
 
 Note that a release leaves an overshoot of at least L / N x dI^2 / (2 C
 Vout) whatever the controller does, because the phases' currents fall no

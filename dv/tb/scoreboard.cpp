@@ -11,7 +11,7 @@ constexpr int kFfLatency = 3;
 }  // namespace
 
 Scoreboard::Scoreboard(Harness& harness)
-    : regs(kRails, kPhases), current(harness), transient(harness, current), pulse(harness, current), h_(harness) {
+    : regs(kRails, kPhases), current(harness), transient(harness, current), pulse(harness, current, transient), h_(harness) {
     pulse.on_exact = [this](int rail, uint32_t applied, uint32_t latched) {
         ++counts.pulses_predicted;
         sum_applied[rail] += applied;

@@ -431,6 +431,16 @@ uint32_t TransientBoard::cap_max(int p, uint64_t from, uint64_t to) const {
     return std::max(most, before);
 }
 
+uint32_t TransientBoard::cap_min(int p, uint64_t from, uint64_t to) const {
+    uint32_t least = 0xFFFFFFFFu;
+    uint32_t before = 0;
+    for (const auto& c : cap_history_[p]) {
+        if (c.first <= from) before = c.second;
+        else if (c.first <= to) least = std::min(least, c.second);
+    }
+    return std::min(least, before);
+}
+
 // While a rail is blanked no phase rises, and a phase that is low stays off
 // unless the hold applies. Pins read after the edge are those of the next cycle.
 void TransientBoard::check_blank_pins(uint64_t cycle) {
@@ -445,12 +455,15 @@ void TransientBoard::check_blank_pins(uint64_t cycle) {
         if (history.empty() || history.back().second != phase[p].cap) history.push_back({cycle, phase[p].cap});
         while (history.size() > 2048) history.pop_front();
 
+        // The pins read here still hold the level of this cycle, so a rise
+        // that shows now came at edge `cycle` and was decided in the cycle
+        // before, which must not have been blanked.
         const int r = h_.phase_rail[p];
         const bool next = h_.pin_level(p);
         if (rail[r].blank) ++counts.blank_checks;
-        if (rail[r].blank && !level_now_[p] && next) {
-            fail(cycle, K_PULSE, "phase " + std::to_string(p) + " rose at edge " + std::to_string(cycle + 1) +
-                                     " while its rail was blanked");
+        if (blank_before_[r] && !level_now_[p] && next) {
+            fail(cycle, K_PULSE, "phase " + std::to_string(p) + " rose at edge " + std::to_string(cycle) +
+                                     " after a blanked cycle");
         }
         const bool low_throughout = !level_before_[p] && !level_now_[p] && !next;
         const bool hold = h_.rail_now[r].hold_low || hold_before_[r];

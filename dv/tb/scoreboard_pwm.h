@@ -10,10 +10,11 @@
 #include "monitor.h"
 
 class CurrentBoard;
+class TransientBoard;
 
 class PulseBoard {
 public:
-    PulseBoard(Harness& harness, CurrentBoard& current);
+    PulseBoard(Harness& harness, CurrentBoard& current, const TransientBoard& transient);
     void reset();
 
     // an on-time record and, if flagged, the committed values it takes
@@ -31,7 +32,7 @@ public:
     void note_level(int p, bool level);
 
     struct Counts {
-        uint64_t starts = 0, requests = 0, exact = 0;
+        uint64_t starts = 0, requests = 0, exact = 0, capped = 0;
     } counts;
     std::vector<std::string> errors;
     uint64_t mismatches = 0;
@@ -77,6 +78,7 @@ private:
 
     Harness& h_;
     CurrentBoard& current_;
+    const TransientBoard& transient_;
     std::vector<Rail> rail_;
     std::vector<std::vector<uint8_t>> overlap_;  // ring of nlt_overlap per rail
     std::vector<Phase> phase_;

@@ -24,6 +24,7 @@ struct RailBoard {
 struct Coefficients {
     int32_t kp = 0, ki = 0, kd = 0;
     uint32_t pole = 0;
+    double crossover_hz = 0.0;  // of the design, from the coefficient file
 };
 
 struct TestResult {
@@ -42,6 +43,7 @@ public:
     uint32_t seed;
     RailBoard board[kRails];
     Coefficients coef[kRails];
+    std::map<std::string, Coefficients> coef_sets;  // every row of the coefficient file
     std::vector<TestResult> results;
     std::string prefix;
     double start_load = -1.0;                // load fraction during soft-start; negative picks by setpoint
@@ -58,6 +60,12 @@ public:
     static uint32_t rail_addr(int rail, uint32_t offset);
     static uint32_t bank_addr(int rail, int bank, uint32_t offset);
     static uint32_t phase_addr(int phase, uint32_t offset);
+
+    // Accelerator core rail of the build, with the output capacitance that
+    // keeps a full-load release inside the OV window (see the harness document)
+    static RailBoard core_board();
+    // puts the core board on the rail with its own coefficients; before reset_all
+    bool use_core_board(int rail);
 
     // bring-up
     void reset_all(double initial_output = 0.0);

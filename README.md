@@ -59,6 +59,9 @@ Each feature below is covered by checks or tests of `make lint elab test mutants
 * Interleaved PWM with sigma-delta dither and the pulse guard in one phase
   slice module, phase ramp-in in diode emulation, and command generations
   that keep a period change from mixing two periods.
+* Pulse skipping below the minimum on-time from one deficit accumulator per
+  rail, and a cycle-by-cycle current cap on every pulse with a per-rail
+  capped flag for the compensator.
 * Current sensing (lvr_isn): per-phase calibration, DCR temperature
   compensation, diode-emulation scaling with the freewheel drop, per-rail
   totals with retirement of phases that stop switching, and the error
@@ -268,10 +271,13 @@ their tests or proved equivalent by eqy) in the last CI run before this
 release's additions. On this release the eqy proofs of M04, M14, M23, M24
 and M25 were rerun alone and pass, and of the two rows of lvr_nlt M30 was
 killed (by `interleave_at_start` and `reg_pslverr`, through the
-scoreboard's check of every phase's cap after reset). M31 survived the
-small-build suite and is the one waived row (`dv/mutants/waivers.tsv`,
-doc/known_issues.rst). A top-level run of a mutant stops at its
-first failing test and takes the quickest passing tests first.
+scoreboard's check of every phase's cap after reset). M31, which survived
+the whole small-build suite, is killed by `nlt_fill_sweep`, the directed
+test of the fill command over NLT_RPATH and the rail total that its row now
+names. That row was run alone through the runner's row code, not by `make
+mutants`, whose baseline runs the whole small-build suite first. No row is
+waived. A top-level run of a mutant stops at its first failing test and
+takes the quickest passing tests first.
 
 **Timing and area** (`make synth`, outside CI, before placement): see
 doc/timing.rst for the figures of the state before this release's

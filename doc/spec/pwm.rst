@@ -292,10 +292,11 @@ had.
 A phase is **capped** in cycle n when either
 
 * ``pwm_level`` is high and the pulse in flight is a capped pulse. A pulse
-  is capped when at its rise C was below the on-time it would have had
-  without the cap (planned, or B for an overlap rise) and C was at
-  most the time to the end of the period, or when a stretch was limited by
-  C (C below X under Pulse in flight), or
+  is capped when at its rise its on-time with the cap, before the time to
+  the end of the period (``min(planned, max(C, MIN_ON))``, or w for an
+  overlap rise), was below the same without the cap (planned, or B) and
+  not above the time to the end of the period, or when a stretch was
+  limited by C (C below X under Pulse in flight), or
 * ``pwm_level`` is low, the phase may switch and is ready, and the on-time
   it would rise with is at least MIN_ON without the cap but below MIN_ON
   with it. This happens only to an overlap rise with no pending request

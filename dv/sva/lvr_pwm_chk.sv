@@ -433,17 +433,19 @@ module lvr_pwm_chk #(
     // below the minimum on-time
     longint stretch_prev, cap_at_rise;
     wire [15:0] cap_in = nlt_cap[p*16+:16];
-    logic [15:0] cap_q;
+    logic [15:0] cap_q, cap_q2;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cap_q <= '0;
+        cap_q2 <= '0;
         stretch_prev <= 0;
         cap_at_rise <= 0;
       end else begin
         cap_q <= cap_in;
+        cap_q2 <= cap_q;
         if (rise_now) begin
-          cap_at_rise <= (longint'(cap_q) > stretch_prev) ? longint'(cap_q) - stretch_prev : 0;
+          cap_at_rise <= (longint'(cap_q2) > stretch_prev) ? longint'(cap_q2) - stretch_prev : 0;
         end
         if (fall_now) begin
           stretch_prev <= (fall_at - rise_t > longint'(strobe_value) / 16) ?

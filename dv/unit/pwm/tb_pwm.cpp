@@ -162,6 +162,8 @@ struct PhaseLog {
   std::vector<uint8_t> ovl;      // rail in overlap
   std::vector<uint8_t> blank;    // rail blanked
   std::vector<int> cap;          // overlap cap, 1/32 cycle
+  std::vector<uint8_t> rail;     // rail of the phase
+  std::vector<uint8_t> capped;   // capped in the cycle, from the model
 };
 
 struct Pulse {
@@ -187,6 +189,7 @@ class Bench {
   std::vector<SkipAsk> skip_wait[kRails];
   std::vector<int> skip_model[kPhases];  // cycles in which pwm_ph_skip is due
   std::vector<int> skip_seen[kPhases];
+  std::vector<uint8_t> capped_seen[kRails];  // pwm_capped per cycle
 
   void fail(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
     if (errors.size() >= 8) return;
@@ -279,6 +282,7 @@ class Bench {
     for (int p = 0; p < kPhases; ++p) {
       skip_model[p].clear();
       skip_seen[p].clear();
+      if (p < kRails) capped_seen[p].clear();
       off_cur[p] = off_next[p] = 0;
       settle[p] = 0;
       log[p] = PhaseLog();
@@ -313,6 +317,7 @@ class Bench {
       pin.strobe_de = get_bits(dut.pwm_strobe_de, p, 1);
       log[p].pins.push_back(pin);
       if (get_bits(dut.pwm_ph_skip, p, 1)) skip_seen[p].push_back(cycle);
+      if (p < kRails) capped_seen[p].push_back(get_bits(dut.pwm_capped, p, 1));
       log[p].permit.push_back(permitted(in, p));
       log[p].hold.push_back(in.hold[rail_of(in, p)] && !in.fault[p]);
       log[p].oc_cut.push_back(in.oc_cut[p]);
@@ -322,6 +327,7 @@ class Bench {
       log[p].settled.push_back(settled(in, p));
       log[p].ovl.push_back(in.overlap[r]);
       log[p].blank.push_back(in.blank[r]);
+      log[p].rail.push_back(static_cast<uint8_t>(r));
       log[p].cap.push_back(in.cap[p]);
     }
 
@@ -505,6 +511,8 @@ class Bench {
     // Cap of the cycle: the input of the cycle before less the stretch of
     // the last pulse that fell
     int64_t cap_now = 0, stretch = 0, on_at_rise = 0;
+    bool pulse_capped = false;
+    log[p].capped.assign(cycles, 0);
     for (int n = 0; n < cycles; ++n) {
       bool start = starts.count(n) > 0;
       int64_t normal = pend, duty_left = budget;
@@ -535,6 +543,11 @@ class Bench {
       // the cap holds a normal request no shorter than its minimum on-time
       const int64_t normal_capped = std::min(normal, std::max<int64_t>(cap, min_on));
       const int64_t want = ov_now ? std::max(normal_capped, std::min(duty_left, cap)) : normal_capped;
+      // capped: a pulse in flight that the cap set, or a rise the cap keeps
+      // below the minimum on-time
+      const int64_t free_on = ov_now ? duty_left : normal;
+      const bool cap_wait = !level && lg.permit[n] && lg.ready[n] && free_on >= min_on && want < min_on;
+      log[p].capped[n] = (level && pulse_capped) || cap_wait;
       const int64_t rise_on = std::min(want, room);
       const bool off_ok = tf < 0 || 32LL * (n + 1) - tf >= min_off;
       const bool rise_ok = permit && ready_n && !level && want != 0 && off_ok && rise_on >= min_on;
@@ -552,6 +565,7 @@ class Bench {
           if (cut_to < on) on = cut_to;
           fixed = true;
         } else if (lg.ovl[n] && !fixed && !fall && cap > on && limit > on) {
+          if (cap < limit) pulse_capped = true;
           keep = on;
           on = std::min(cap, limit);
           fixed = true;
@@ -583,6 +597,7 @@ class Bench {
         rise = n + 1;
         on = rise_on;
         on_at_rise = rise_on;
+        pulse_capped = want < free_on && want <= room;
         limit = std::min(duty_left, room);
         fixed = ov_now;
         ov_pulse = ov_now;
@@ -604,6 +619,31 @@ class Bench {
                   lg.settled[n], lg.permit[n], lg.ovl[n], lg.blank[n], lg.cap[n], lg.oc_cut[n], lg.pins[n].level,
                   lg.pins[n].drive);
   }
+
+  // pwm_capped of each rail: some phase of the rail capped in one of the
+  // cycles m - 17 to m - 2
+  void compare_capped() {
+    for (int r = 0; r < kRails; ++r) {
+      const std::vector<uint8_t>& seen = capped_seen[r];
+      int high = 0;
+      for (int m = 0; m < static_cast<int>(seen.size()); ++m) {
+        bool want = false;
+        for (int p = 0; p < kPhases && !want; ++p) {
+          const PhaseLog& lg = log[p];
+          for (int k = std::max(0, m - 17); k <= m - 2 && !want; ++k)
+            if (k < static_cast<int>(lg.capped.size()) && lg.rail[k] == r && lg.capped[k]) want = true;
+        }
+        if (want) high++;
+        if (static_cast<bool>(seen[m]) != want) {
+          fail("rail %d pwm_capped %d in cycle %d, model %d", r, seen[m], m, want);
+          return;
+        }
+      }
+      capped_high_ += high;
+    }
+  }
+
+  int capped_high_ = 0;
 
   // Observed pulses against the model's, both lists in full
   void compare_model(int p, const std::vector<Pulse>& got) {
@@ -817,6 +857,7 @@ struct Result {
   int sva_errors = 0;
   int strobes_checked = 0;
   int strobes_de = 0;
+  int capped_cycles = 0;  // cycles with pwm_capped high, checked against the model
   std::vector<Pins> pins0;  // pins of phase 0 per cycle
   std::vector<PhaseLog> logs;
 };
@@ -940,8 +981,12 @@ Result run(const Scenario& sc, uint32_t seed,
   for (int p = 0; p < kPhases; ++p) {
     res.pulses.push_back(b.check_phase(p));
     if (sc.model) b.compare_model(p, res.pulses.back());
+  }
+  if (sc.model) b.compare_capped();
+  res.capped_cycles = b.capped_high_;
+  for (int p = 0; p < kPhases; ++p) {
     res.reqs.push_back(b.log[p].reqs);
-    res.pulses_total += static_cast<int>(res.pulses.back().size());
+    res.pulses_total += static_cast<int>(res.pulses[p].size());
     const std::vector<Request>& rq = b.log[p].reqs;
     for (size_t i = 0; i + 1 < rq.size(); ++i)
       if (rq[i + 1].match - rq[i].match < b.rail[0].per_cur) res.short_periods++;
@@ -1700,8 +1745,10 @@ void test_overlap_cap(uint32_t seed) {
     }
   }
   if (e.empty() && checked < 8 * kPhases) e = "only " + std::to_string(checked) + " periods checked";
+  if (e.empty() && r.capped_cycles == 0) e = "pwm_capped never high";
   char fig[160];
-  std::snprintf(fig, sizeof fig, "%d periods with one pulse of the cap", checked);
+  std::snprintf(fig, sizeof fig, "%d periods with one pulse of the cap, pwm_capped high in %d cycles", checked,
+                r.capped_cycles);
   report(test_name("overlap_cap"), r, e, fig);
 }
 

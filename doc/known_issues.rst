@@ -87,7 +87,8 @@ protection window.
        cap held every pulse, the test failed on one pulse of the
        scoreboard's per-pulse prediction during soft-start, two on-time LSB
        off, with the cause not found.
-   * - ``top_small.isn_shed_fault_readd``
+   * - ``top_small.isn_shed_fault_readd``, ``top_large.isn_shed_fault_readd``,
+       ``top_large.oc_phase_300khz``
      - The injection adds an offset to the victim's current reading. Once
        the cycle-by-cycle cap holds the victim, its real current falls
        (to about -8 A at 20% load) until the reading, about 53.5 A, is below

@@ -279,8 +279,8 @@ long by the same time. lvr_pwm takes the stretch off the cap it applies
 
 The rules, in this order, are:
 
-1. ``I_lim - i <= 0`` gives 0, so a phase at its limit gets no overlap
-   pulse at all.
+1. ``I_lim - i <= 0`` gives 0, so a phase at its limit gets pulses of its
+   minimum on-time only (see Cap in the lvr_pwm section).
 2. ``v <= 0`` or ``l = 0`` gives 65535 (no cap, h is not taken off).
 3. Otherwise the cap is ``max(0, T - h)``, where T is the result of the
    steps below, saturated at 65535.

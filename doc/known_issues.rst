@@ -87,6 +87,22 @@ protection window.
        cap held every pulse, the test failed on one pulse of the
        scoreboard's per-pulse prediction during soft-start, two on-time LSB
        off, with the cause not found.
+   * - ``top_large.nlt_overlap_cap_300khz``
+     - Two pulses during soft-start at 300 kHz (phase 4 at cycle 54606,
+       phase 5 at 68049) are two on-time LSB above every prediction of the
+       scoreboard's per-pulse check, as if they had taken a trim of about
+       32 that the scoreboard does not see. The test passes on the state
+       before pulse skipping and the cap on every pulse. The cause, in
+       lvr_pwm's requests after a run of skip decisions or in the
+       scoreboard's candidates, is not traced yet, and it is the same
+       symptom as the small build's earlier ``oc_phase_300khz`` entry.
+   * - ``top_large.command_filter_len16``
+     - The test configures and starts rail 0 directly and never writes
+       PHASE_MAP, so the RTL runs all sixteen phases on rail 0 while the
+       harness maps phases 12 to 15 to rail 1, which is off, and reports
+       their pulses as pulses of a blocked phase. The same failure, from
+       the same cycle, shows on the state before pulse skipping and the cap
+       on every pulse.
    * - ``top_small.isn_shed_fault_readd``, ``top_large.isn_shed_fault_readd``,
        ``top_large.oc_phase_300khz``
      - The injection adds an offset to the victim's current reading. Once

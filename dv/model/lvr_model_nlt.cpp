@@ -34,8 +34,9 @@ void NltModel::reset() { *this = NltModel(); }
 
 NltStep NltModel::step(const NltLevels& l, const NltConfig& cfg, bool sample, int64_t err, bool sat) {
   NltStep out;
+  bool tail_next = tail_;
   const bool allowed = cfg.en && l.run && l.on && !l.shutdown && !l.hold_low;
-  const bool steady = allowed && l.reg && !l.prebias && !l.slew && !l.down;
+  const bool steady = allowed && l.reg && !l.prebias && !l.slew && !l.down && !tail_;
 
   // an abort comes first and hands nothing back
   if (!allowed && state_ != NLT_NONE) {
@@ -52,11 +53,24 @@ NltStep NltModel::step(const NltLevels& l, const NltConfig& cfg, bool sample, in
 
   if (!steady) quiet_ = 0;
 
+  const bool in_up = e >= int64_t(cfg.umag & 0x1FF) * 16;
+  const bool in_dn = e <= -int64_t(cfg.omag & 0x1FF) * 16;
+  // a slew's lag: over at a sample inside both magnitudes and both slopes
+  const bool settled = e <= int64_t(cfg.umag & 0x1FF) * 16 && e >= -int64_t(cfg.omag & 0x1FF) * 16 &&
+                       slope <= int64_t(cfg.uslope & 0x1FF) * 16 && slope >= -int64_t(cfg.oslope & 0x1FF) * 16;
+  if (l.slew || l.down)
+    tail_next = true;
+  else if (sample && settled)
+    tail_next = false;
+  bool turn = false;
+  int turned_from = NLT_NONE;
+
   if (sample) {
     if (state_ == NLT_NONE) {
-      const bool under = e >= int64_t(cfg.umag & 0x1FF) * 16 && slope >= int64_t(cfg.uslope & 0x1FF) * 16;
-      const bool over = e <= -int64_t(cfg.omag & 0x1FF) * 16 && slope <= -int64_t(cfg.oslope & 0x1FF) * 16;
-      if (steady && quiet_before == kQuiet && (under || over)) {
+      const bool armed = quiet_before == kQuiet;
+      const bool under = (armed && in_up && slope >= int64_t(cfg.uslope & 0x1FF) * 16) || (level_up_ && e > level_);
+      const bool over = (armed && in_dn && slope <= -int64_t(cfg.oslope & 0x1FF) * 16) || (level_dn_ && e < level_);
+      if (steady && (under || over)) {
         state_ = under ? NLT_OVERLAP : NLT_BLANK;
         out.event = true;
         out.fast_add = under;
@@ -72,6 +86,8 @@ NltStep NltModel::step(const NltLevels& l, const NltConfig& cfg, bool sample, in
       const bool back = state_ == NLT_OVERLAP ? (e <= band && e <= before) : (e >= -band && e >= before);
       const uint32_t longest = std::max<uint32_t>(cfg.max_dur & 0xFF, 1);
       if (back || counted_ >= longest) {
+        turn = counted_ < longest;
+        turned_from = state_;
         state_ = NLT_NONE;
         counted_ = 0;
         out.fill = true;
@@ -81,6 +97,19 @@ NltStep NltModel::step(const NltLevels& l, const NltConfig& cfg, bool sample, in
     for (int j = kHistory - 1; j > 0; --j) history_[j] = history_[j - 1];
     history_[0] = e;
   }
+
+  // handback level, cleared out of steady, by a start or once the error crosses zero
+  if (!steady || out.event) {
+    level_up_ = level_dn_ = false;
+  } else if (turn) {
+    level_up_ = turned_from == NLT_OVERLAP && e > 0;
+    level_dn_ = turned_from == NLT_BLANK && e < 0;
+    level_ = e;
+  } else if (sample) {
+    if (e <= 0) level_up_ = false;
+    if (e >= 0) level_dn_ = false;
+  }
+  tail_ = tail_next;
   return out;
 }
 

@@ -78,6 +78,10 @@ class NltModel {
   int state_ = NLT_NONE;
   uint32_t counted_ = 0;  // samples since the starting one
   uint32_t quiet_ = 0;
+  // handback level: the error of the last turn, armed while beyond MAG
+  bool level_up_ = false, level_dn_ = false;
+  bool tail_ = false;  // a slew's lag still runs out
+  int64_t level_ = 0;
   int64_t history_[kHistory] = {};  // newest first
 };
 

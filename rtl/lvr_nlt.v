@@ -4,9 +4,12 @@
 // load step: a large positive error that is still rising starts an overlap,
 // a large negative one that is still falling starts a blank, and the event
 // hands back to the loop when the error is back and has turned, or after its
-// longest duration. At handback we send the compensator and the command
-// filter the command that the new load needs, and the overlap on-time cap of
-// every phase is kept up to date alongside.
+// longest duration. A load that is still moving can pull the output past
+// the handback error, so until the error crosses zero such a sample starts
+// the same event again at once. At handback
+// we send the compensator and the command filter the command that the new
+// load needs, and the overlap on-time cap of every phase is kept up to date
+// alongside.
 module lvr_nlt #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -222,13 +225,37 @@ module lvr_nlt #(
       wire nlt_back_hi = (nlt_ex <= nlt_exit) && (nlt_ex <= nlt_past_q);
       wire nlt_back_lo = (nlt_ex >= nlt_exit_lo_q) && (nlt_ex >= nlt_past_q);
 
+      // Handback level. After a handback on a turn, a sample further out
+      // than the handback sample starts the same event again, until the
+      // error crosses zero.
+      reg nlt_level_up_q;
+      reg nlt_level_dn_q;
+      reg signed [CMP_W-1:0] nlt_level_q;
+      wire nlt_again_up = nlt_level_up_q && (nlt_ex > nlt_level_q);
+      wire nlt_again_dn = nlt_level_dn_q && (nlt_ex < nlt_level_q);
+      wire nlt_below = nlt_ex[CMP_W-1] || (nlt_ex == {CMP_W{1'b0}});
+      wire nlt_above = !nlt_ex[CMP_W-1];
+
       // Start conditions and protection
       wire [LVR_RAIL_ST_W-1:0] nlt_prot_st = prot_state[r*LVR_RAIL_ST_W+:LVR_RAIL_ST_W];
       wire [LVR_REF_ST_W-1:0] nlt_ref_st = ref_state[r*LVR_REF_ST_W+:LVR_REF_ST_W];
       wire nlt_abort = !cfg_en || !prot_run[r] || (nlt_prot_st != LVR_RAIL_ON) ||
           prot_shutdown[r] || prot_hold_low[r];
+      // A slew's lag runs out after the reference has landed, so the rail
+      // counts as slewing until a sample is inside both magnitude
+      // thresholds with its slope inside both slope thresholds
+      reg nlt_tail_q;
+      wire nlt_settled = (nlt_ex <= nlt_umag) && (nlt_ex >= nlt_omag_q) &&
+          (nlt_ex <= nlt_up_ref_q) && (nlt_ex >= nlt_dn_ref_q);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) nlt_tail_q <= 1'b0;
+        else if (ref_slew[r] || ref_down[r]) nlt_tail_q <= 1'b1;
+        else if (nlt_sample && nlt_settled) nlt_tail_q <= 1'b0;
+      end
+
       wire nlt_steady = !nlt_abort && (nlt_ref_st == LVR_REF_REG) && !ref_prebias[r] &&
-          !ref_slew[r] && !ref_down[r];
+          !ref_slew[r] && !ref_down[r] && !nlt_tail_q;
 
       // Event state
       reg [LVR_NLT_ST_W-1:0] nlt_state_q;
@@ -237,13 +264,16 @@ module lvr_nlt #(
 
       wire nlt_idle = (nlt_state_q == LVR_NLT_NONE);
       wire nlt_armed = nlt_steady && nlt_idle && (nlt_quiet_q == SETTLE);
-      wire nlt_start_under = nlt_sample && nlt_armed && nlt_under;
-      wire nlt_start_over = nlt_sample && nlt_armed && nlt_over && !nlt_under;
+      wire nlt_rearm = nlt_steady && nlt_idle;
+      wire nlt_start_under = nlt_sample && ((nlt_armed && nlt_under) || (nlt_rearm && nlt_again_up));
+      wire nlt_start_over = nlt_sample && !nlt_start_under &&
+          ((nlt_armed && nlt_over) || (nlt_rearm && nlt_again_dn));
       wire nlt_start = nlt_start_under || nlt_start_over;
       wire nlt_timeout = ({1'b0, nlt_count_q} + 1'b1) >= {1'b0, nlt_dur};
       wire nlt_back = (nlt_state_q == LVR_NLT_OVERLAP) ? nlt_back_hi : nlt_back_lo;
       wire nlt_end = nlt_sample && !nlt_idle && !nlt_abort && (nlt_timeout || nlt_back);
-      wire [QUIET_W-1:0] nlt_rearm = SETTLE - 1'b1 - {{(QUIET_W - LVR_NLT_K_W) {1'b0}}, nlt_k};
+      wire nlt_turn = nlt_end && !nlt_timeout;
+      wire [QUIET_W-1:0] nlt_quiet_end = SETTLE - 1'b1 - {{(QUIET_W - LVR_NLT_K_W) {1'b0}}, nlt_k};
 
       reg [LVR_NLT_ST_W-1:0] nlt_state_next;
 
@@ -264,12 +294,30 @@ module lvr_nlt #(
           nlt_state_q <= nlt_state_next;
 
           if (!nlt_steady || nlt_start) nlt_quiet_q <= {QUIET_W{1'b0}};
-          else if (nlt_end) nlt_quiet_q <= nlt_rearm;
+          else if (nlt_end) nlt_quiet_q <= nlt_quiet_end;
           else if (nlt_sample && nlt_idle && (nlt_quiet_q != SETTLE))
             nlt_quiet_q <= nlt_quiet_q + 1'b1;
 
           if (nlt_start) nlt_count_q <= {LVR_NLT_DUR_W{1'b0}};
           else if (nlt_sample && !nlt_idle && !nlt_timeout) nlt_count_q <= nlt_count_q + 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nlt_level_up_q <= 1'b0;
+          nlt_level_dn_q <= 1'b0;
+          nlt_level_q <= {CMP_W{1'b0}};
+        end else if (!nlt_steady || nlt_start) begin
+          nlt_level_up_q <= 1'b0;
+          nlt_level_dn_q <= 1'b0;
+        end else if (nlt_turn) begin
+          nlt_level_up_q <= (nlt_state_q == LVR_NLT_OVERLAP) && !nlt_below;
+          nlt_level_dn_q <= (nlt_state_q == LVR_NLT_BLANK) && !nlt_above;
+          nlt_level_q <= nlt_ex;
+        end else if (nlt_sample) begin
+          if (nlt_below) nlt_level_up_q <= 1'b0;
+          if (nlt_above) nlt_level_dn_q <= 1'b0;
         end
       end
 

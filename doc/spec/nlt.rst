@@ -116,8 +116,19 @@ Starting an event
 
 Rail r is **steady** in a cycle when all of these hold in that cycle:
 NLT_CTRL.EN is set, ``prot_run`` is high and ``prot_state`` is ON,
-``prot_shutdown`` and ``prot_hold_low`` are low, ``ref_state`` is REG, and
-``ref_prebias``, ``ref_slew`` and ``ref_down`` are low.
+``prot_shutdown`` and ``prot_hold_low`` are low, ``ref_state`` is REG,
+``ref_prebias``, ``ref_slew`` and ``ref_down`` are low, and the rail's slew
+tail T is clear.
+
+A slew at a rate the board cannot follow leaves the output behind the
+reference when ``ref_slew`` falls, by up to the whole slew, and the output
+then arrives with the phases at their current limit and overshoots. That
+lag is the slew's, not a load step's, so T keeps the rail out of steady
+until the output has landed. T is 0 after reset. It becomes 1 in every
+cycle with ``ref_slew`` or ``ref_down`` high, and otherwise becomes 0 in the
+cycle of a sample with ``-OMAG <= e[n] <= UMAG`` and ``-OSLOPE <= e[n] -
+e[n-K] <= USLOPE``, that is, inside both magnitude thresholds and no longer
+moving faster than either slope threshold.
 
 A quiet count Q per rail (0 to 16) keeps the residue of a slew, a start or
 an earlier event from starting an event:
@@ -129,8 +140,11 @@ an earlier event from starting an event:
 4. Otherwise, a sample while no event runs adds one to Q, up to 16.
 
 A sample in cycle V starts an event when the rail is steady in cycle V, no
-event runs, Q is 16 in cycle V (before that sample is counted) and the
-sample is an undershoot (overlap) or an overshoot (blank). So after the
+event runs, and either Q is 16 in cycle V (before that sample is counted)
+and the sample is an undershoot (overlap) or an overshoot (blank), or the
+sample is beyond the rail's handback level (see the end of an event) and
+starts the same kind of event again. When both kinds could start, the
+overlap wins. So after the
 rail becomes steady, 16 samples are counted and the 17th is the first that
 can start an event. We chose 16 because it is the longest command filter,
 so the records of a slew have left the filter by then. After a handback,
@@ -197,6 +211,30 @@ At a handback
 ``nlt_fill`` is high in cycle V + 1 and ``nlt_overlap``, ``nlt_blank`` and
 ``nlt_hold`` are low from cycle V + 1, so ``nlt_hold`` is low in the cycle
 of the ``nlt_fill`` pulse.
+
+**Handback level.** A load whose edge is slower than the phases' own slew
+is still moving when the output turns, and after the handback the linear
+loop lets the output run past its turning point (2 to 13 mV on the harness
+boards for edges of 0.5 us). So a handback on a turn keeps the event
+armed. Each rail has a level L and two flags, UP and DOWN, all zero after
+reset, updated in every cycle in this order of priority:
+
+1. In a cycle where the rail is not steady, or a sample starts an event,
+   UP and DOWN become 0.
+2. Otherwise, in the cycle of a sample that hands back because the error
+   is back and has turned (not by MAX_DUR), L becomes that sample's e, UP
+   becomes 1 if the event was an overlap and ``e > 0``, and DOWN becomes 1
+   if it was a blank and ``e < 0``.
+3. Otherwise, a sample with ``e <= 0`` clears UP and one with ``e >= 0``
+   clears DOWN.
+
+While UP is set, a sample with ``e > L`` starts an overlap, whatever its
+slope and the quiet count, and while DOWN is set a sample with ``e < L``
+starts a blank. So after a handback the first sample past the handback error
+gives the rail back to the event, and the repeats stop once the output has
+crossed the reference. Each repeat is an event like any other, with
+``nlt_event``, ``nlt_fast_add`` for an overlap, its own handback and its
+own fill, whose command then carries the current of the later samples.
 
 An event is **aborted** in any cycle in which NLT_CTRL.EN is clear,
 ``prot_run`` is low, ``prot_state`` is not ON, or ``prot_shutdown`` or
@@ -414,7 +452,10 @@ the next cycle. The following samples are 70, 76, 74 and 68 codes. At 74
 the error is still above the value two samples before (70), but 68 is below
 76, so the sample of 68 hands back one sample after the output's lowest
 point and the next cycle has ``nlt_fill`` high and ``nlt_overlap`` and
-``nlt_hold`` low. The quiet count is now 15 - 2 = 13. If the output then
+``nlt_hold`` low. The quiet count is now 15 - 2 = 13, and the handback
+level is 68 codes with UP set. Had the load still been rising, a next
+sample of 69 codes or more would have started an overlap again at once. If
+the output instead
 overshoots with samples of -50, -60, -70 and -80 codes, the first three
 bring Q to 16, and -80 is an overshoot (-80 - (-60) = -20 <= -5), which
 starts a blank four samples after the handback.

@@ -99,17 +99,37 @@ module lvr_nlt_chk #(
         nlt_hold[r] == (nlt_overlap[r] || nlt_blank[r]))
     else $error("rail %0d: hold %0b differs from the event state", r, nlt_hold[r]);
 
+    // Repeat of the last event: allowed from the handback that ended it
+    // while the rail stays steady, and only of the same kind
+    logic again_ok;
+    logic last_overlap;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        again_ok <= 1'b0;
+        last_overlap <= 1'b0;
+      end else begin
+        if (nlt_event[r]) last_overlap <= nlt_overlap[r];
+        if (!steady[r] || nlt_event[r]) again_ok <= 1'b0;
+        else if (nlt_fill[r] && hold_q) again_ok <= steady_q;
+      end
+    end
+
     // An event starts on a sample of its rail, with the start conditions met
-    // and 16 quiet samples counted
+    // and 16 quiet samples counted, or repeats the last one
     assert property (@(posedge clk) disable iff (!rst_n) nlt_event[r] |-> $past(
         sample[r]
     ) && $past(
         steady[r]
     ) && $past(
         !nlt_hold[r]
-    ) && $past(
+    ) && ($past(
         quiet[r]
-    ) == SETTLE && nlt_hold[r])
+    ) == SETTLE || ($past(
+        again_ok
+    ) && nlt_overlap[r] == $past(
+        last_overlap
+    ))) && nlt_hold[r])
     else $error("rail %0d: event started against the start conditions", r);
 
     assert property (@(posedge clk) disable iff (!rst_n) $rose(nlt_hold[r]) |-> nlt_event[r])

@@ -93,42 +93,60 @@ protection window.
        ``nlt_release_fit_*`` tests take the largest release that fits, and
        the small build passes them with a bumpless hand-back.
    * - ``top_large.nlt_step_v0600``, ``top_large.nlt_step_v0750``,
-       ``top_large.nlt_step_v1000``, ``top_large.nlt_fast_add_four_phases``,
-       ``top_large.nlt_fast_add_three_phases``,
+       ``top_large.nlt_step_v1000``
+     - Each also releases the full 450 A step, which the board cannot take
+       inside the overvoltage window (225 mV of inductor energy at 0.75 V,
+       106 mV through the body diodes of a blank). Their step up used to trip
+       undervoltage. That was traced to the cut of every overlap pulse in
+       flight at the end of an overlap: the step passes with a 31.9 mV dip
+       before that change and trips after it. At the hand-back all twelve
+       phases went off until their next period starts while the fill
+       command carried the current of mid-rise samples (about 330 A of
+       600 A), and the output fell from its 32 mV turn to the 50 mV window
+       within 1.5 us. The cut is undone, and the step up of
+       ``nlt_step_v0750`` now dips 31.93 mV with 30.97 mV at the hand-back
+       and no departure after it. The 0.6 V and 1.0 V tests were not re-run.
+   * - ``top_large.nlt_fast_add_three_phases``,
        ``top_large.nlt_bumpless_load_line``,
-       ``top_large.nlt_commit_mid_transient``,
-       ``top_large.nlt_stepup_fit_v0750``
-     - On large rail 0 a 150 A to 600 A step in 0.5 us trips undervoltage
-       with the transient response on. The event starts and every enabled
-       phase joins the overlap. At an earlier state of this release the
-       same steps dipped 31.8 to 33.6 mV with a bumpless hand-back and no
-       trip. Between the two, the overlap cap was made to count from the end
-       of the sampled pulse, overlap pulses in flight were cut at the end of
-       an overlap, and the tests began to program PH_IND with the board's
-       120 nH, which shortens every cap by a fifth. Which of these costs the
-       rail its margin was not found; an early hand-back while the load is
-       still ramping is the other suspect (see the next row). In
-       ``nlt_stepup_fit_v0750`` the 150 A step on 6 mF does not reach the 5
-       code slope threshold, so no event starts.
-   * - ``top_small.nlt_step_v0600``, ``top_large.nlt_stepup_fit_v1000``,
-       ``top_large.nlt_release_fit_v1000``
-     - The same early hand-back: the output turns before the load has
-       finished moving, and after the hand-back it departs 2 to 13 mV
-       further than it was at the hand-back, against the architecture's
-       1 mV.
-   * - ``top_large.nlt_release_fit_v0750``
-     - A 150 A release on large rail 0 does not reach the slope threshold,
-       no blank starts, and the linear loop trips overvoltage.
+       ``top_large.nlt_commit_mid_transient``
+     - The same undervoltage trip after the cut of the overlap pulses, now
+       undone. These tests were not re-run.
+   * - ``top_large.nlt_fast_add_four_phases``
+     - No trip since the overlap pulses run on, but 32.44 mV from the final
+       value at the hand-back and 34.48 mV after, against the 1 mV of the
+       bumpless criterion.
+   * - ``top_large.nlt_stepup_fit_v1000``
+     - With the overlap pulses left to run after the hand-back, the phases
+       carry about a pulse of current more than the 173 A step needs and the
+       output overshoots by 61.7 mV, so overvoltage trips. Before, it handed
+       back early (19.05 mV) and departed to 32.11 mV. A cut that leaves each
+       phase the volt-seconds of its period, rather than all or nothing, is
+       the likely fix, and it lies in lvr_pwm.
+   * - ``top_small.nlt_step_v0600``
+     - Early hand-back while the load still moves: 30.25 mV at the hand-back
+       and 33.32 mV after. The handback level now repeats the event when the
+       output runs past the hand-back, which fixed the same fault on large
+       rail 0; the small build was not re-run.
+   * - ``top_large.nlt_release_fit_v0750``, ``top_large.nlt_stepup_fit_v0750``
+     - The 150 A steps on 6 mF fall at 4 codes over two samples and miss the
+       reset slope threshold of 5 codes, so no event starts. The detection
+       rule of the transient specification gives 1 code for this board; the
+       tests still keep the reset thresholds.
    * - ``top_small.nlt_slew_no_event_light_max``,
        ``top_small.nlt_slew_no_event_heavy_max``,
        ``top_large.nlt_slew_no_event_light_max``,
        ``top_large.nlt_slew_no_event_heavy_max``
      - The largest REF_SLEW (1.6 V/us) is far above the fastest rise the
-       boards allow (0.02 to 0.24 V/us), so undervoltage trips while the
-       reference runs away from the output. No transient event starts,
-       which is what the tests are about. The specification names no
-       maximum slew rate; it should, or undervoltage should follow the
-       output during a slew.
+       boards allow (0.02 to 0.24 V/us). Undervoltage is now held at the
+       reference of the last good sample during the slew, and the transient
+       response waits for the output to land, so on large rail 0 neither
+       test trips undervoltage and the light one starts no event. The
+       output then arrives with every phase at its current limit: at light
+       load it overshoots into overvoltage, and at full load every pulse at
+       the limit counts as a phase overcurrent event until the rail latches.
+       Both need the cycle-by-cycle cap on every pulse, whose capped pulses
+       are no events and stop the integrator. The small build was not
+       re-run.
    * - ``top_small.nlt_overlap_cap_300khz``, ``top_small.nlt_stepup_fit_v0750``
      - Every criterion of the step passes (peak phase current 33.9 A
        against 60 A), but the overlap lasts 144 cycles, shorter than one

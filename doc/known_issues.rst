@@ -117,8 +117,20 @@ protection window.
        ``nlt_release_fit_*`` tests take the largest release that fits, and
        the small build passes them with a bumpless hand-back.
    * - ``top_large.nlt_step_v0600``, ``top_large.nlt_step_v0750``,
-       ``top_large.nlt_step_v1000``, ``top_large.nlt_fast_add_four_phases``,
-       ``top_large.nlt_fast_add_three_phases``,
+       ``top_large.nlt_step_v1000``
+     - Each also releases the full 450 A step, which the board cannot take
+       inside the overvoltage window (225 mV of inductor energy at 0.75 V,
+       106 mV through the body diodes of a blank). Their step up used to trip
+       undervoltage. That was traced to the cut of every overlap pulse in
+       flight at the end of an overlap: the step passes with a 31.9 mV dip
+       before that change and trips after it. At the hand-back all twelve
+       phases went off until their next period starts while the fill
+       command carried the current of mid-rise samples (about 330 A of
+       600 A), and the output fell from its 32 mV turn to the 50 mV window
+       within 1.5 us. The cut is undone, and the step up of
+       ``nlt_step_v0750`` now dips 31.93 mV with 30.97 mV at the hand-back
+       and no departure after it. The 0.6 V and 1.0 V tests were not re-run.
+   * - ``top_large.nlt_fast_add_three_phases``,
        ``top_large.nlt_bumpless_load_line``,
        ``top_large.nlt_commit_mid_transient``
      - On large rail 0 a 150 A to 600 A step in 0.5 us at 0.75 V starts an

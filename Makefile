@@ -21,6 +21,7 @@ include dv/unit/prot/unit.mk
 include dv/unit/reg/unit.mk
 include dv/unit/lid/unit.mk
 include dv/tb/top.mk
+include formal/formal.mk
 
 # Synthesis and timing, outside CI
 include syn/synth.mk
@@ -34,6 +35,7 @@ help:
 	@echo "make elab    Yosys elaboration of both builds: no latch, loop, undriven"
 	@echo "             or multiply driven net"
 	@echo "make test    unit and top-level tests, then the pass/fail summary"
+	@echo "make formal  SymbiYosys proofs of formal/*.sby"
 	@echo "make mutants every drawn mutant of dv/mutants/table.tsv against its test"
 	@echo "make synth   synthesis and pre-placement timing of both builds in the"
 	@echo "             OpenROAD flow (needs FLOW_HOME, not part of CI)"

@@ -10,6 +10,7 @@ module lvr_reg_chk #(
     input logic                                 pwrite,
     input logic [                         11:0] paddr,
     input logic [                         31:0] pwdata,
+    input logic [                          3:0] pstrb,
     input logic [                         31:0] prdata,
     input logic                                 pready,
     input logic                                 pslverr,
@@ -45,7 +46,10 @@ module lvr_reg_chk #(
     input logic [              NUM_RAILS*9-1:0] reg_events,
     input logic [              NUM_RAILS*9-1:0] reg_event_status,
     input logic [                          3:0] reg_cvt_status,
-    input logic [                         31:0] reg_irq_summary
+    input logic [                         31:0] reg_irq_summary,
+    input logic                                 reg_wr_s2,
+    input logic [                          9:0] reg_waddr_s2,
+    input logic [                         31:0] reg_wdata_s2
 );
 
   localparam int R = NUM_RAILS;
@@ -70,6 +74,19 @@ module lvr_reg_chk #(
   a_refused_read_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       (psel && penable && !pwrite && pslverr) |-> (prdata == 32'd0));
+
+  a_write_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && penable && pwrite) |-> (prdata == 32'd0));
+
+  a_partial_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && penable && pwrite && pstrb != 4'hF) |-> (pslverr && !reg_wr_s2));
+
+  a_write_strobe_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_wr_s2 |-> (psel && penable && pwrite && pstrb == 4'hF && reg_waddr_s2 == paddr[11:2] &&
+                     reg_wdata_s2 == pwdata));
 
   a_fault_clear_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -250,6 +267,7 @@ bind lvr_reg lvr_reg_chk #(
     .penable(penable),
     .pwrite(pwrite),
     .paddr(paddr),
+    .pstrb(pstrb),
     .pwdata(pwdata),
     .prdata(prdata),
     .pready(pready),
@@ -286,5 +304,8 @@ bind lvr_reg lvr_reg_chk #(
     .reg_events(reg_events),
     .reg_event_status(reg_event_status),
     .reg_cvt_status(reg_cvt_status),
-    .reg_irq_summary(reg_irq_summary)
+    .reg_irq_summary(reg_irq_summary),
+    .reg_wr_s2(reg_wr_s2),
+    .reg_waddr_s2(reg_waddr_s2),
+    .reg_wdata_s2(reg_wdata_s2)
 );

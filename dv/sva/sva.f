@@ -4,6 +4,7 @@ dv/sva/lvr_efe_chk.sv
 dv/sva/lvr_ff_chk.sv
 dv/sva/lvr_phm_chk.sv
 dv/sva/lvr_prot_chk.sv
+dv/sva/lvr_prot_log_chk.sv
 dv/sva/lvr_pwm_chk.sv
 dv/sva/lvr_ref_chk.sv
 dv/sva/lvr_reg_chk.sv

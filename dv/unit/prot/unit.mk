@@ -7,7 +7,7 @@ PROT_JOBS ?= 2
 PROT_SEED ?= 20260202
 PROT_MODEL := $(wildcard dv/model/*.cpp)
 PROT_TB := dv/unit/prot/tb_prot.cpp
-PROT_CHK := $(wildcard dv/sva/lvr_prot_chk.sv)
+PROT_CHK := $(wildcard dv/sva/lvr_prot_chk.sv dv/sva/lvr_prot_log_chk.sv)
 PROT_PARAMS_small := -GNUM_RAILS=1 -GNUM_PHASES=6 -CFLAGS "-DTB_RAILS=1 -DTB_PHASES=6 -DTB_BUILD=\\\"small\\\""
 PROT_PARAMS_large := -GNUM_RAILS=2 -GNUM_PHASES=16 -CFLAGS "-DTB_RAILS=2 -DTB_PHASES=16 -DTB_BUILD=\\\"large\\\""
 

@@ -1,0 +1,15 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . --top lvr_pwm_guard_fv lvr_pwm_guard.v lvr_pwm_guard_fv.sv
+prep -top lvr_pwm_guard_fv
+async2sync
+
+[files]
+rtl/lvr_pwm_guard.v
+lvr_params.vh @FORMAL_DIR@/small/lvr_params.vh
+formal/lvr_pwm_guard_fv.sv

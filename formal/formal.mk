@@ -1,6 +1,6 @@
 # SymbiYosys proofs, each run in its own folder under $(BUILD)/formal
 FORMAL_DIR = $(BUILD)/formal
-FORMAL_PROOFS := prot_log reg_apb comp_bank pwm_guard
+FORMAL_PROOFS := prot_log reg_apb comp_bank pwm_guard pwm_duty
 FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal $(FORMAL_PROOFS:%=formal-%)
@@ -25,7 +25,7 @@ $(FORMAL_DIR)/small/lvr_params.vh: rtl/include/lvr_params.vh
 	done
 	mv $@.tmp $@
 
-formal-pwm_guard: $(FORMAL_DIR)/small/lvr_params.vh
+formal-pwm_guard formal-pwm_duty: $(FORMAL_DIR)/small/lvr_params.vh
 
 # A proof that fails, times out or does not decide leaves no PASS status
 $(FORMAL_PROOFS:%=formal-%): formal-%:

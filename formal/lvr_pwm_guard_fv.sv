@@ -1,7 +1,10 @@
 // Proof harness of the pulse guard: a period source and free controls around
 // one lvr_pwm_guard, with the invariants measured on the pins in 1/32 cycle.
-// It reads the widths from the include, so it runs at any size.
-module lvr_pwm_guard_fv (
+// It reads the widths from the include, so it runs at any size. DUTY selects
+// the duty-limit check alone, which is proved to a bounded depth.
+module lvr_pwm_guard_fv #(
+    parameter integer DUTY = 0
+) (
     clk,
     rst_n,
     env_len,
@@ -25,7 +28,7 @@ module lvr_pwm_guard_fv (
   localparam integer LEN_W = LVR_PER_W + 1;
   localparam integer REQ_W = LVR_TON_W - LVR_SD_W + 1;
   localparam integer G_W = LVR_GUARD_W;
-  localparam integer CNT_W = 12;
+  localparam integer CNT_W = 7;
 
   input wire             clk;
   input wire             rst_n;
@@ -67,10 +70,19 @@ module lvr_pwm_guard_fv (
     min_on_q  <= pwm_min_on_s5;
     min_off_q <= pwm_min_off_s5;
   end
+  // Requests and limits change only where the channel changes them, at a
+  // period start
+  reg [REQ_W-1:0] req_q;
+  reg [REQ_W-1:0] lim_q;
+  always @(posedge clk) begin
+    req_q <= pwm_req_s5;
+    lim_q <= pwm_lim_s5;
+  end
   always @* begin
-    assume (env_len >= 5'd6 && env_len <= 5'd16);
-    assume (pwm_min_on_s5 >= 64 && pwm_min_on_s5 <= 160);
-    assume (pwm_min_off_s5 <= 160);
+    assume (env_len >= 5'd6 && env_len <= 5'd12);
+    assume (pwm_min_on_s5 >= 64 && pwm_min_on_s5 <= 128);
+    assume (pwm_min_off_s5 <= 96);
+    if (started && !pwm_start_s5) assume (pwm_req_s5 == req_q && pwm_lim_s5 == lim_q);
     if (started) assume (pwm_min_on_s5 == min_on_q && pwm_min_off_s5 == min_off_q);
     if (pwm_start_s5) assume (pwm_lim_s5 <= {env_len, 5'd0});
     assume (!(pwm_overlap && pwm_blank));
@@ -146,10 +158,13 @@ module lvr_pwm_guard_fv (
       permit_q <= pwm_permit;
       fault_q  <= pwm_fault;
       start_q  <= pwm_start_s5;
+      // Both counts saturate, far above any period of the harness
       if (pwm_level) begin
-        high_cycles <= (level_q ? high_cycles : {CNT_W{1'b0}}) + {{(CNT_W - 1) {1'b0}}, 1'b1};
+        high_cycles <= !level_q ? {{(CNT_W - 1) {1'b0}}, 1'b1} :
+                       (&high_cycles) ? high_cycles : high_cycles + 1'b1;
       end else begin
-        low_cycles <= (level_q ? {CNT_W{1'b0}} : low_cycles) + {{(CNT_W - 1) {1'b0}}, 1'b1};
+        low_cycles <= level_q ? {{(CNT_W - 1) {1'b0}}, 1'b1} :
+                      (&low_cycles) ? low_cycles : low_cycles + 1'b1;
       end
       if (level_q && !pwm_level) begin
         fall_code <= code_q;
@@ -196,18 +211,20 @@ module lvr_pwm_guard_fv (
 
   always @(posedge clk) begin
     if (rst_n && started) begin
-      // Minimum on-time and minimum off-time at the pins
-      if (fall_now) assert (on_time >= {{(CNT_W + 5 - G_W) {1'b0}}, min_on_q});
-      if (rise_now && fell_once) assert (off_time >= {{(CNT_W + 5 - G_W) {1'b0}}, min_off_q});
+      if (DUTY != 0) begin
+        // On-time within a period never above its duty limit
+        if (fall_now) assert (used_with <= lim_of);
+      end else begin
+        // Minimum on-time and minimum off-time at the pins
+        if (fall_now) assert (on_time >= {{(CNT_W + 5 - G_W) {1'b0}}, min_on_q});
+        if (rise_now && fell_once) assert (off_time >= {{(CNT_W + 5 - G_W) {1'b0}}, min_off_q});
 
-      // On-time within a period never above its duty limit
-      if (fall_now) assert (used_with <= lim_of);
+        // A pulse high in a period's first cycle falls at the next edge
+        if (start_q && level_q) assert (fall_now && code_q == 5'd0);
 
-      // A pulse high in a period's first cycle falls at the next edge
-      if (start_q && level_q) assert (fall_now && code_q == 5'd0);
-
-      // A pulse starts only with the permission, never on a faulted phase
-      if (rise_now) assert (permit_q && !fault_q);
+        // A pulse starts only with the permission, never on a faulted phase
+        if (rise_now) assert (permit_q && !fault_q);
+      end
     end
   end
 

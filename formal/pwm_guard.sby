@@ -1,9 +1,8 @@
 [options]
-mode bmc
-depth 40
+mode prove
 
 [engines]
-smtbmc bitwuzla
+abc pdr
 
 [script]
 read_slang -I . --top lvr_pwm_guard_fv lvr_pwm_guard.v lvr_pwm_guard_fv.sv

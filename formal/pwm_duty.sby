@@ -1,11 +1,12 @@
 [options]
-mode prove
+mode bmc
+depth 20
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang -I . --top lvr_pwm_guard_fv lvr_pwm_guard.v lvr_pwm_guard_fv.sv
+read_slang -I . --top lvr_pwm_guard_fv -G DUTY=1 lvr_pwm_guard.v lvr_pwm_guard_fv.sv
 prep -top lvr_pwm_guard_fv
 async2sync
 

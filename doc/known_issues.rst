@@ -282,6 +282,13 @@ Weaknesses
        lets an access in the first cycle after reset complete. They hold a
        defined value after the first clock edge in reset, and the reset
        synchronizer gives at least two.
+   * - Duty limit proved to a bound
+     - ``make formal`` proves the pulse guard's minimum on-time, minimum
+       off-time and permission rules for every depth, but its duty limit
+       within a period only to 20 cycles (about two periods of the proof's
+       6 to 12 cycle period source). PDR did not converge on the duty
+       limit within the time CI allows. Every top-level and lvr_pwm unit
+       test checks the duty limit on the pin edges.
    * - Compensator rounding corner
      - A change of the rounding of the first p x D pass shows only about
        once in 2^17 samples. No directed test targets it.

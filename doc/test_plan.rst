@@ -725,3 +725,52 @@ because all phases on raise the rail's current faster than the 0.5 us edge
 (450 A/us small, 1125 A/us large). Every test here also prints how many rises, falls and duty
 windows the pin checks judged and how many edges fell inside overlaps and
 blanks, and fails when the checks judged none or no edge inside an overlap.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on each proof under ``formal/`` and fails
+unless every one ends in PASS, so a failed, undecided or timed-out proof
+fails the target. Each proof drives the unit from free inputs with only the
+assumptions listed, and every property is also a concurrent assertion of the
+unit's bound checker, so the top-level and unit tests run it too.
+
+==============  ==================  ======================================  ================
+proof           unit and size       properties                              engine, depth
+==============  ==================  ======================================  ================
+``prot_log``    lvr_prot_log        a class's first event is captured       k-induction,
+                                    with its value, phase and time; a set   unbounded
+                                    that meets its clear wins and is
+                                    captured; a clear empties its own
+                                    class only; the lost-event count
+                                    increments while the capture is full
+                                    and saturates at 15
+``reg_apb``     lvr_reg, 2 rails,   PREADY low exactly in reset; PSLVERR    k-induction,
+                2 phases            and the write strobe only in an         unbounded
+                                    access phase; a write or a refused
+                                    read returns zero; a partial write is
+                                    refused
+``comp_bank``   lvr_comp, 2 rails,  every pass of a window reads the        k-induction at
+                2 phases            context loaded at its boundary, the     20, unbounded
+                                    context is the set of the bank in use
+                                    there, and boundaries never overlap a
+                                    window
+``pwm_guard``   lvr_pwm_guard,      no pulse shorter than the minimum       PDR, unbounded
+                reduced widths      on-time and no off-time shorter than
+                                    the minimum off-time, on the pin edges
+                                    with the fine code; a pulse still high
+                                    at a period start falls at the next
+                                    edge; no rise without permission or
+                                    on a faulted phase
+``pwm_duty``    lvr_pwm_guard,      the on-time within each period stays    BMC, 20 cycles
+                reduced widths      within its duty limit
+==============  ==================  ======================================  ================
+
+The APB proof assumes an APB4 requester: an access phase follows its setup
+phase with the transfer held and waits while PREADY is low. The guard proofs
+run the guard with a period source of 6 to 12 cycles, minimum on-times of 2
+to 4 cycles, minimum off-times up to 3 cycles, requests and duty limits that
+change only at a period start, and a fault that removes the permission as
+lvr_pwm does. They take ``lvr_params.vh`` with the on-time, period, guard
+and cap widths reduced to 14, 5, 10 and 10 bits, rewritten by the make rule
+from the shipped include, which fails if a width is no longer found there.

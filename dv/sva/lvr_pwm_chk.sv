@@ -260,9 +260,6 @@ module lvr_pwm_chk #(
         if (rise_now) begin
           rise_t  <= edge_t;
           strobes <= istrobe[p] ? 1 : 0;
-          if (fell_once)
-            assert (edge_t - fall_t >= 64'(min_off_now))
-            else $error("phase %0d: off-time %0d below minimum", p, edge_t - fall_t);
         end else if (pwm_level[p] && istrobe[p]) begin
           strobes <= strobes + 1;
         end
@@ -270,16 +267,6 @@ module lvr_pwm_chk #(
         if (fall_now) begin
           fall_t <= fall_at;
           fell_once <= 1'b1;
-          assert (fall_at - rise_t >= 64'(period_min_on))
-          else $error("phase %0d: on-time %0d below minimum", p, fall_at - rise_t);
-          assert (period_on + fall_at - rise_t <= 64'(period_lim))
-          else
-            $error(
-                "phase %0d: on-time %0d in the period above the limit %0d",
-                p,
-                period_on + fall_at - rise_t,
-                period_lim
-            );
           assert (strobes == 1)
           else $error("phase %0d: %0d strobes in the pulse", p, strobes);
           assert (cut_by == 0 || fall_at <= cut_by)
@@ -299,6 +286,28 @@ module lvr_pwm_chk #(
         end
       end
     end
+
+    // The pulse rules on the pin edges, in 1/32 cycle
+    a_min_off :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rise_now && fell_once |-> edge_t - fall_t >= 64'(min_off_now))
+    else $error("phase %0d: off-time %0d below minimum", p, edge_t - fall_t);
+
+    a_min_on :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fall_now |-> fall_at - rise_t >= 64'(period_min_on))
+    else $error("phase %0d: on-time %0d below minimum", p, fall_at - rise_t);
+
+    a_max_duty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fall_now |-> period_on + fall_at - rise_t <= 64'(period_lim))
+    else
+      $error(
+          "phase %0d: on-time %0d in the period above the limit %0d",
+          p,
+          period_on + fall_at - rise_t,
+          period_lim
+      );
 
     // Offset of the first periods after activation. A phase settles after
     // six active or tracked cycles with the level low. Until its second wrap

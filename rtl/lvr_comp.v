@@ -46,6 +46,7 @@ module lvr_comp #(
     comp_preset,
     comp_clamp_hi,
     comp_clamp_lo,
+    comp_dcm,
     comp_overrun,
     comp_dsat
 );
@@ -128,6 +129,7 @@ module lvr_comp #(
   output wire [LVR_U_W-1:0] comp_preset;
   output wire [NUM_RAILS-1:0] comp_clamp_hi;
   output wire [NUM_RAILS-1:0] comp_clamp_lo;
+  output wire [NUM_RAILS-1:0] comp_dcm;
   output wire [NUM_RAILS-1:0] comp_overrun;
   output reg [NUM_RAILS-1:0] comp_dsat;
 
@@ -283,7 +285,10 @@ module lvr_comp #(
     end
   endgenerate
 
-  assign comp_boundary   = sched_go;
+  // Applied conduction mode, continuous until its detection is built
+  assign comp_dcm = {NUM_RAILS{1'b0}};
+
+  assign comp_boundary = sched_go;
   assign comp_swap_ready = scl_swap_ready;
   assign comp_swap_taken = sched_go & scl_swap_ready;
 

@@ -50,6 +50,7 @@ module lvr_reg #(
     comp_run,
     comp_clamp_hi,
     comp_clamp_lo,
+    comp_dcm,
     comp_overrun,
     comp_dsat,
     ff_valid,
@@ -177,6 +178,7 @@ module lvr_reg #(
   input wire comp_run;
   input wire [R-1:0] comp_clamp_hi;
   input wire [R-1:0] comp_clamp_lo;
+  input wire [R-1:0] comp_dcm;
   input wire [R-1:0] comp_overrun;
   input wire [R-1:0] comp_dsat;
   input wire ff_valid;
@@ -569,6 +571,7 @@ module lvr_reg #(
           .ff_run(ff_run),
           .vin(ff_vin[r*LVR_VIN_W+:LVR_VIN_W]),
           .stale(pwm_stale[r]),
+          .dcm(comp_dcm[r]),
           .seq_state(prot_state[r*LVR_RAIL_ST_W+:LVR_RAIL_ST_W]),
           .seq_run(prot_run[r]),
           .dac(ref_dac[r*LVR_DAC_W+:LVR_DAC_W]),

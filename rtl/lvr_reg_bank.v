@@ -39,6 +39,9 @@ module lvr_reg_bank #(
   localparam [WORD_W-1:0] W_U_MAX = LVR_B_U_MAX[6:2];
   localparam [WORD_W-1:0] W_U_MIN = LVR_B_U_MIN[6:2];
   localparam [WORD_W-1:0] W_GS_FIRST = LVR_B_GS_BASE[6:2];
+  localparam [WORD_W-1:0] W_KP_DCM = LVR_B_KP_DCM[6:2];
+  localparam [WORD_W-1:0] W_KI_DCM = LVR_B_KI_DCM[6:2];
+  localparam [WORD_W-1:0] W_KD_DCM = LVR_B_KD_DCM[6:2];
   localparam integer GS_INDEX_W = WORD_W;
   localparam [GS_INDEX_W-1:0] GS_ENTRIES = N[GS_INDEX_W-1:0];
 
@@ -70,6 +73,9 @@ module lvr_reg_bank #(
   reg [LVR_ILIM_W-1:0] reg_int_min;
   reg [LVR_U_W-1:0] reg_u_max;
   reg [LVR_U_W-1:0] reg_u_min;
+  reg [LVR_COEF_W-1:0] reg_kp_dcm;
+  reg [LVR_COEF_W-1:0] reg_ki_dcm;
+  reg [LVR_COEF_W-1:0] reg_kd_dcm;
   reg [GS_ALL_W-1:0] reg_gain_table;
 
   wire [GS_INDEX_W-1:0] reg_wr_entry;
@@ -93,6 +99,9 @@ module lvr_reg_bank #(
       reg_int_min <= INT_MIN_INIT;
       reg_u_max <= U_MAX_INIT;
       reg_u_min <= {LVR_U_W{1'b0}};
+      reg_kp_dcm <= {LVR_COEF_W{1'b0}};
+      reg_ki_dcm <= {LVR_COEF_W{1'b0}};
+      reg_kd_dcm <= {LVR_COEF_W{1'b0}};
     end else if (wr_en) begin
       case (wr_word)
         W_KP: reg_kp <= wr_data[LVR_COEF_W-1:0];
@@ -103,6 +112,9 @@ module lvr_reg_bank #(
         W_INT_MIN: reg_int_min <= wr_data[LVR_ILIM_W-1:0];
         W_U_MAX: reg_u_max <= wr_data[LVR_U_W-1:0];
         W_U_MIN: reg_u_min <= wr_data[LVR_U_W-1:0];
+        W_KP_DCM: reg_kp_dcm <= wr_data[LVR_COEF_W-1:0];
+        W_KI_DCM: reg_ki_dcm <= wr_data[LVR_COEF_W-1:0];
+        W_KD_DCM: reg_kd_dcm <= wr_data[LVR_COEF_W-1:0];
         default: ;
       endcase
     end
@@ -125,6 +137,9 @@ module lvr_reg_bank #(
   assign bank_fixed[LVR_BANK_INT_MIN+:LVR_ILIM_W] = reg_int_min;
   assign bank_fixed[LVR_BANK_U_MAX+:LVR_U_W] = reg_u_max;
   assign bank_fixed[LVR_BANK_U_MIN+:LVR_U_W] = reg_u_min;
+  assign bank_fixed[LVR_BANK_KP_DCM+:LVR_COEF_W] = reg_kp_dcm;
+  assign bank_fixed[LVR_BANK_KI_DCM+:LVR_COEF_W] = reg_ki_dcm;
+  assign bank_fixed[LVR_BANK_KD_DCM+:LVR_COEF_W] = reg_kd_dcm;
   assign bank_gs = reg_gain_table;
 
   // Read mux
@@ -143,6 +158,9 @@ module lvr_reg_bank #(
         W_INT_MIN: rd_data[LVR_ILIM_W-1:0] = reg_int_min;
         W_U_MAX: rd_data[LVR_U_W-1:0] = reg_u_max;
         W_U_MIN: rd_data[LVR_U_W-1:0] = reg_u_min;
+        W_KP_DCM: rd_data[LVR_COEF_W-1:0] = reg_kp_dcm;
+        W_KI_DCM: rd_data[LVR_COEF_W-1:0] = reg_ki_dcm;
+        W_KD_DCM: rd_data[LVR_COEF_W-1:0] = reg_kd_dcm;
         default: rd_mapped = 1'b0;
       endcase
     end

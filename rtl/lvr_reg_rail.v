@@ -38,6 +38,7 @@ module lvr_reg_rail #(
     ff_run,
     vin,
     stale,
+    dcm,
     seq_state,
     seq_run,
     dac,
@@ -210,6 +211,7 @@ module lvr_reg_rail #(
   localparam integer S_CLAMP_LO = 13;
   localparam integer S_PERMIT = 14;
   localparam integer S_STALE = 15;
+  localparam integer S_DCM = 16;
 
   // Event order in the STATUS event field
   localparam integer E_SAT = LVR_EV_EFE_SAT - LVR_EV_EFE_SAT;
@@ -483,6 +485,7 @@ module lvr_reg_rail #(
   input wire ff_run;
   input wire [LVR_VIN_W-1:0] vin;
   input wire stale;
+  input wire dcm;
   input wire [LVR_RAIL_ST_W-1:0] seq_state;
   input wire seq_run;
   input wire [LVR_DAC_W-1:0] dac;
@@ -727,7 +730,8 @@ module lvr_reg_rail #(
   assign reg_rail_status_word[S_CLAMP_LO] = clamp_lo;
   assign reg_rail_status_word[S_PERMIT] = seq_run & ~prebias & ~stale;
   assign reg_rail_status_word[S_STALE] = stale;
-  assign reg_rail_status_word[DW-1:S_STALE+1] = {DW - S_STALE - 1{1'b0}};
+  assign reg_rail_status_word[S_DCM] = dcm;
+  assign reg_rail_status_word[DW-1:S_DCM+1] = {DW - S_DCM - 1{1'b0}};
 
   assign reg_counts_word = {reg_outlier_count, reg_overrun_count};
 

@@ -224,6 +224,7 @@ module lvr_top #(
   wire [                LVR_U_W-1:0] comp_preset;
   wire [              NUM_RAILS-1:0] comp_clamp_hi;
   wire [              NUM_RAILS-1:0] comp_clamp_lo;
+  wire [              NUM_RAILS-1:0] comp_dcm;
   wire [              NUM_RAILS-1:0] comp_overrun;
   wire [              NUM_RAILS-1:0] comp_dsat;
 
@@ -371,6 +372,7 @@ module lvr_top #(
       .comp_run         (comp_run),
       .comp_clamp_hi    (comp_clamp_hi),
       .comp_clamp_lo    (comp_clamp_lo),
+      .comp_dcm         (comp_dcm),
       .comp_overrun     (comp_overrun),
       .comp_dsat        (comp_dsat),
       .ff_valid         (ff_valid),
@@ -527,6 +529,7 @@ module lvr_top #(
       .comp_preset     (comp_preset),
       .comp_clamp_hi   (comp_clamp_hi),
       .comp_clamp_lo   (comp_clamp_lo),
+      .comp_dcm        (comp_dcm),
       .comp_overrun    (comp_overrun),
       .comp_dsat       (comp_dsat)
   );

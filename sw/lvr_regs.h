@@ -313,6 +313,8 @@
 #define LVR_RAIL_STATUS_SWITCHING_MASK       LVR_FIELD_MASK(14u, 1u)
 #define LVR_RAIL_STATUS_STALE_SHIFT          15u
 #define LVR_RAIL_STATUS_STALE_MASK           LVR_FIELD_MASK(15u, 1u)
+#define LVR_RAIL_STATUS_DCM_SHIFT            16u
+#define LVR_RAIL_STATUS_DCM_MASK             LVR_FIELD_MASK(16u, 1u)
 
 /* STATUS, IRQ_MASK and FIRST_FAULT bits */
 #define LVR_STATUS_FAULT(c)        (1u << (c))
@@ -482,6 +484,9 @@
 #define LVR_B_U_MIN   0x1Cu
 #define LVR_B_GS_BASE 0x20u
 #define LVR_B_GS(k)   (LVR_B_GS_BASE + 4u * (uint32_t)(k))
+#define LVR_B_KP_DCM  0x60u
+#define LVR_B_KI_DCM  0x64u
+#define LVR_B_KD_DCM  0x68u
 
 #define LVR_RST_INT_MAX 0x7FFFFu
 #define LVR_RST_INT_MIN 0x80000u
@@ -711,6 +716,9 @@ static const lvr_reg_desc_t lvr_bank_regs[] = {
     {"INT_MIN", LVR_B_INT_MIN, LVR_RST_INT_MIN, LVR_ACC_BK, LVR_ILIM_MASK, LVR_FLAG_BANKED},
     {"U_MAX", LVR_B_U_MAX, LVR_RST_U_MAX, LVR_ACC_BK, LVR_ULIM_MASK, LVR_FLAG_BANKED},
     {"U_MIN", LVR_B_U_MIN, 0u, LVR_ACC_BK, LVR_ULIM_MASK, LVR_FLAG_BANKED},
+    {"KP_DCM", LVR_B_KP_DCM, 0u, LVR_ACC_BK, LVR_COEF_MASK, LVR_FLAG_BANKED},
+    {"KI_DCM", LVR_B_KI_DCM, 0u, LVR_ACC_BK, LVR_COEF_MASK, LVR_FLAG_BANKED},
+    {"KD_DCM", LVR_B_KD_DCM, 0u, LVR_ACC_BK, LVR_COEF_MASK, LVR_FLAG_BANKED},
 };
 
 /* One gain-table entry; entry k is at LVR_B_GS(k) for k below LVR_NUM_PHASES */

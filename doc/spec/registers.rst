@@ -169,7 +169,9 @@ PARK, 2 RAMP, 3 REG, 4 STOP, 5 HOLD), [6] pre-bias hold, [7] diode emulation
 requested by the reference, [8] COMMIT_PENDING, [9] SWAP_PENDING, [10]
 ACTIVE_BANK, [11] SWAP_READY, [12] u clamped high, [13] u clamped low, [14]
 switching permitted (sequencer running, pre-bias clear and command not
-stale), [15] on-time command stale.
+stale), [15] on-time command stale, [16] DCM, the conduction mode that the
+compensator applies to the rail is discontinuous (see the compensator's
+light-load section).
 
 STATUS[6:0] shows lvr_prot's fault class bits, and writing 1 to one of them
 sends lvr_prot a clear for that class. The event bits [16:8] are kept in
@@ -282,7 +284,17 @@ offset   name          reset      fields
 0x18     U_MAX         0x3FFFF    [17:0] u LSB
 0x1C     U_MIN         0          [17:0] u LSB
 0x20+4k  GS[k]         0x400      [11:0] gain for k+1 active phases, Q2.10
+0x60     KP_DCM        0          [17:0] signed
+0x64     KI_DCM        0          [17:0] signed
+0x68     KD_DCM        0          [17:0] signed
 =======  ============  =========  ==============================================
+
+KP_DCM, KI_DCM and KD_DCM are the gain set for discontinuous conduction. They
+are used as written, without the gain-schedule table, and they are locked and
+swapped with the rest of their bank. The gain table takes one word per phase
+of the build, so the large build's table ends at 0x5C and the small build's
+at 0x34. Offsets between the table's end and 0x60, and from 0x6C up, are
+unmapped.
 
 Phase registers
 ~~~~~~~~~~~~~~~

@@ -9,7 +9,7 @@ module lvr_comp_chk #(
     input logic [                 1:0] efe_rail,
     input logic [       NUM_RAILS-1:0] reg_active_bank,
     input logic [       NUM_RAILS-1:0] reg_swap_pending,
-    input logic [ 2*NUM_RAILS*148-1:0] reg_bank,
+    input logic [ 2*NUM_RAILS*202-1:0] reg_bank,
     input logic [       NUM_RAILS-1:0] comp_boundary,
     input logic [       NUM_RAILS-1:0] comp_swap_ready,
     input logic [       NUM_RAILS-1:0] comp_swap_taken,
@@ -55,7 +55,7 @@ module lvr_comp_chk #(
   localparam int SAMPLE_PERIOD = 16;
   localparam int COEF_W = 18;
   localparam int SET_W = 3 * COEF_W;
-  localparam int BANK_W = 148;
+  localparam int BANK_W = 202;
   localparam int BANK_POLE = 54;
   localparam logic [COEF_W-1:0] POLE_MAX = 18'h1F800;
 

@@ -35,7 +35,7 @@ module lvr_reg_chk #(
     input logic                                 reg_tel_wr,
     input logic [                         31:0] reg_tel_wdata,
     input logic                                 tel_irq,
-    input logic [          2*NUM_RAILS*148-1:0] reg_bank,
+    input logic [          2*NUM_RAILS*202-1:0] reg_bank,
     input logic [2*NUM_RAILS*NUM_PHASES*12-1:0] reg_bank_gs,
     input logic [                NUM_RAILS-1:0] reg_active_bank,
     input logic [                NUM_RAILS-1:0] reg_swap_pending,
@@ -51,7 +51,7 @@ module lvr_reg_chk #(
   localparam int R = NUM_RAILS;
   localparam int N = NUM_PHASES;
   localparam int CFG_W = 96 + 33 + 68 + 50 + 91 + 190 + 38 + 29 + 72;
-  localparam int BANK_W = 148 + N * 12;
+  localparam int BANK_W = 202 + N * 12;
 
   // One edge of history is needed before the checks below mean anything
   logic started;
@@ -166,8 +166,8 @@ module lvr_reg_chk #(
       reg_cfg_bal[r*29+:29],
       reg_cfg_nlt[r*72+:72]
     };
-    wire [BANK_W-1:0] bank0 = {reg_bank[(2*r)*148+:148], reg_bank_gs[(2*r)*N*12+:N*12]};
-    wire [BANK_W-1:0] bank1 = {reg_bank[(2*r+1)*148+:148], reg_bank_gs[(2*r+1)*N*12+:N*12]};
+    wire [BANK_W-1:0] bank0 = {reg_bank[(2*r)*202+:202], reg_bank_gs[(2*r)*N*12+:N*12]};
+    wire [BANK_W-1:0] bank1 = {reg_bank[(2*r+1)*202+:202], reg_bank_gs[(2*r+1)*N*12+:N*12]};
 
     logic [CFG_W-1:0] cfg_q;
     logic [BANK_W-1:0] bank0_q;

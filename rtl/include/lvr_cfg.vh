@@ -119,7 +119,10 @@ localparam integer LVR_BANK_INT_MAX = 72;
 localparam integer LVR_BANK_INT_MIN = 92;
 localparam integer LVR_BANK_U_MAX = 112;
 localparam integer LVR_BANK_U_MIN = 130;
-localparam integer LVR_BANK_W = 148;
+localparam integer LVR_BANK_KP_DCM = 148;
+localparam integer LVR_BANK_KI_DCM = 166;
+localparam integer LVR_BANK_KD_DCM = 184;
+localparam integer LVR_BANK_W = 202;
 
 // Gain-schedule table: entry k (k+1 active phases) of bank b of rail r at
 // [((2*r+b)*NUM_PHASES+k)*LVR_GS_W +: LVR_GS_W].

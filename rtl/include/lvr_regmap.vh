@@ -99,6 +99,9 @@ localparam [6:0] LVR_B_INT_MIN = 7'h14;
 localparam [6:0] LVR_B_U_MAX = 7'h18;
 localparam [6:0] LVR_B_U_MIN = 7'h1C;
 localparam [6:0] LVR_B_GS_BASE = 7'h20;
+localparam [6:0] LVR_B_KP_DCM = 7'h60;
+localparam [6:0] LVR_B_KI_DCM = 7'h64;
+localparam [6:0] LVR_B_KD_DCM = 7'h68;
 
 // Phase blocks: phase p at LVR_A_PHASE_BASE + p * LVR_A_PHASE_STRIDE
 localparam [11:0] LVR_A_PHASE_BASE = 12'h800;

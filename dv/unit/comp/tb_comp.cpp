@@ -34,7 +34,7 @@ static constexpr int kPhases = TB_PHASES;
 static const std::string kBuild = TB_BUILD;
 
 // Configuration bus layout of a bank
-static constexpr int kBankW = 148;
+static constexpr int kBankW = 202;
 static constexpr int kGsW = 12;
 static constexpr int kCountW = 5;
 static constexpr int kUW = 18;

@@ -114,6 +114,7 @@ module tb_reg;
       .comp_run(1'b0),
       .comp_clamp_hi('0),
       .comp_clamp_lo('0),
+      .comp_dcm('0),
       .comp_overrun('0),
       .comp_dsat('0),
       .ff_valid(1'b0),

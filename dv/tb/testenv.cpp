@@ -36,10 +36,15 @@ TestEnv::TestEnv(const std::string& build_name, uint32_t seed_value, const std::
         if (line.empty() || line[0] == '#') continue;
         std::istringstream fields(line);
         std::string name;
-        Coefficients c;
-        fields >> name >> c.kp >> c.ki >> c.kd >> c.pole;
-        for (int r = 0; r < kRails; ++r)
-            if (board[r].coef_name == name) coef[r] = c;
+        fields >> name;
+        // "<rail>.dcm" lines carry the discontinuous set of that rail
+        for (int r = 0; r < kRails; ++r) {
+            if (board[r].coef_name + ".dcm" == name) {
+                fields >> coef[r].kp_dcm >> coef[r].ki_dcm >> coef[r].kd_dcm;
+            } else if (board[r].coef_name == name) {
+                fields >> coef[r].kp >> coef[r].ki >> coef[r].kd >> coef[r].pole;
+            }
+        }
     }
 }
 
@@ -137,6 +142,9 @@ bool TestEnv::load_coefficients(int rail) {
     ok &= write(bank_addr(rail, target, LVR_B_KI), static_cast<uint32_t>(c.ki) & LVR_COEF_MASK);
     ok &= write(bank_addr(rail, target, LVR_B_KD), static_cast<uint32_t>(c.kd) & LVR_COEF_MASK);
     ok &= write(bank_addr(rail, target, LVR_B_POLE), c.pole);
+    ok &= write(bank_addr(rail, target, LVR_B_KP_DCM), static_cast<uint32_t>(c.kp_dcm) & LVR_COEF_MASK);
+    ok &= write(bank_addr(rail, target, LVR_B_KI_DCM), static_cast<uint32_t>(c.ki_dcm) & LVR_COEF_MASK);
+    ok &= write(bank_addr(rail, target, LVR_B_KD_DCM), static_cast<uint32_t>(c.kd_dcm) & LVR_COEF_MASK);
     ok &= write(rail_addr(rail, LVR_R_BANK_CTRL), LVR_BANK_CTRL_SWAP_MASK);
     uint64_t limit = h.cycle + 4000;
     while (h.cycle < limit) {

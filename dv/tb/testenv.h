@@ -24,6 +24,7 @@ struct RailBoard {
 struct Coefficients {
     int32_t kp = 0, ki = 0, kd = 0;
     uint32_t pole = 0;
+    int32_t kp_dcm = 0, ki_dcm = 0, kd_dcm = 0;  // discontinuous-conduction set
 };
 
 struct TestResult {

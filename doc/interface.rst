@@ -335,17 +335,16 @@ set (Kp', Ki', Kd', p', limits):
    floor(p' * D / 2^17)
 4. ``D_new = sat_35(Dp + Kd' * dlt)``
 5. ``q = Ki' * e``. The integrator starts from ``I0``, which is the preset
-   ``IP = d * 16777`` (see Preset below) when the sample is the first run
-   sample after a start or the rail has just left diode emulation, the kept
-   integrator ``I_de`` when the rail has just returned to diode emulation
-   (see Return to diode emulation below), and otherwise ``I + F`` with the
-   slew feed-forward F (see Slew feed-forward below). A pending hand-back
-   fill replaces all three except the start preset (see Hand-back fill
-   below). The integrator holds
+   of the applied mode (see Preset below) when the sample is the first run
+   sample after a start or its conduction mode differs from the previous
+   run sample's, and otherwise ``I + F`` with the slew feed-forward F (see
+   Slew feed-forward below). A pending hand-back fill replaces both except
+   the start preset (see Hand-back fill below). The integrator holds
    (``I_c = I0``) when the hold input is set, or the previous output was
-   clamped high and ``q > 0``, or it was clamped low and ``q < 0``.
-   Otherwise ``I_c = sat_40(I0 + q)``. After a preset, a return or a fill
-   the clamp flags of the previous output count as clear.
+   clamped high and ``q > 0``, or it was clamped low and ``q < 0``, or
+   ``pwm_capped`` of the rail was set in the boundary cycle and ``q > 0``.
+   Otherwise ``I_c = sat_40(I0 + q)``. After a preset or a fill the clamp
+   flags of the previous output count as clear.
 6. ``I_hi = min(INT_MAX, u_hi) * 4096`` with ``u_hi`` of step 9, and
    ``I_new = min(max(I_c, INT_MIN * 4096), I_hi)``. When the limits cross,
    I_new is I_hi.
@@ -371,40 +370,51 @@ its ``efe_valid`` through its boundary. A window already in flight when the
 rail stops finishes with the state it started from, and the next run starts
 from cleared state.
 
+**Conduction mode.** A rail in diode emulation whose phase current falls
+below the critical current conducts discontinuously. The gain from command
+to output then falls with the load, and the command that holds the output
+is much shorter than in continuous conduction (at 12 V to 0.8 V, 500 kHz,
+150 nH and 1 A per phase with synchronous diode emulation, 60 ns against
+133 ns). So every sample runs in
+one of two modes, taken in the boundary cycle:
+
+* **discontinuous** when the rail's diode-emulation request
+  ``ref_de | (DE_EN & ~ref_down)`` is set (DE_EN is the committed PWM_CTRL
+  bit 0, from ``reg_cfg_pwm``) and ``dcm_light`` of the rail is set (see
+  Light-load detection below),
+* **continuous** otherwise. A down-slew and soft-stop (``ref_down``) and a
+  rail with DE_EN clear are continuous whatever the current, because
+  lvr_pwm then forces conduction.
+
+The sample's effective set is the bank's discontinuous set (KP_DCM, KI_DCM,
+KD_DCM used as written, without the gain table) in discontinuous mode, and
+the scaled set of Effective coefficients above otherwise. The bank is
+chosen as usual, so a sample never mixes two banks or two sets. The pole
+and the clamps are the bank's in both modes. ``comp_dcm`` (RAIL_STATUS[16])
+shows the mode of the rail's last run sample and is clear while the rail
+does not run.
+
 **Preset.** A start from a cleared integrator asks for almost no on-time,
-which is wrong whenever the output is already up (a pre-bias start, or a
-restart into a partly discharged output), and an integrator that settled in
-diode emulation holds the wrong on-time for forced continuous conduction,
-because the stage's body diode and discontinuous conduction change the gain
-from on-time to output. So in both cases the integrator is preset to the
-reference, which is what the on-time must be in continuous conduction. The
-preset is ``IP = d * 16777``, where d is the rail's DAC code (``ref_dac``)
-in the boundary cycle and 16777 is 4.096 x 4096 rounded, the number of
-accumulator units in one 0.25 mV DAC step. It applies:
+which is wrong whenever the output is already up, and an integrator that
+settled in one mode holds the wrong command for the other. So the first run
+sample after a start, and the first run sample whose mode differs from the
+previous run sample's, start from the preset of their own mode:
 
-* to the first run sample after a start, and
-* to the first run sample whose diode-emulation request is clear when the
-  previous run sample's request was set. The request is
-  ``ref_de | (DE_EN & ~ref_down)`` in the boundary cycle, with DE_EN the
-  committed PWM_CTRL bit 0 (``reg_cfg_pwm``).
+* continuous: ``IP = d * 16777``, where d is the rail's DAC code
+  (``ref_dac``) in the boundary cycle and 16777 is 4.096 x 4096 rounded,
+  the number of accumulator units in one 0.25 mV DAC step,
+* discontinuous: ``IP = dcm_u << 12``, with the rail's ``dcm_u`` in the
+  boundary cycle (see Discontinuous command below).
 
-The preset replaces only I. D and e_prev follow their usual rules, and the
-integrator clamps of step 6 apply to the preset value as to any other.
-
-**Return to diode emulation.** The preset makes the integrator right for
-forced conduction, and the reverse holds as well: the forced-conduction
-on-time is far too long in diode emulation at light load (67 ns after a
-down-slew to 0.8 V at 12 V and 2% load on the small build, where diode
-emulation needed about 40 ns at 1.0 V), and the output rises faster than
-the integrator can wind down. So every preset keeps a
-value I_de per rail, which is IP for the first run sample after a start and
-the integrator I before the preset when the rail leaves diode emulation.
-The first run sample whose diode-emulation request is set when the previous
-run sample's request was clear (not a first sample) starts from
-``I0 = I_de``. In practice that is the end of the down-slew hold (see the
-reference generator), or a commit that sets DE_EN while the rail runs in
-forced conduction. I_de is not adjusted for the DAC codes in between,
-because the diode-emulation on-time does not scale linearly with them.
+A start into diode emulation at no load therefore starts from the
+discontinuous command, which is zero at zero current, and lvr_pwm delivers
+it by pulse skipping. The preset replaces only I. D and e_prev follow their
+usual rules, and the integrator clamps of step 6 apply to the preset value
+as to any other. For example, a down-slew that starts at 2% load in
+discontinuous mode switches to continuous mode on its first sample with
+``ref_down`` set and starts from ``d * 16777``, and at the end of the
+down-slew hold the rail returns to the discontinuous preset for the new
+output.
 
 **Slew feed-forward.** A loop with one integrator follows a ramp of the
 reference with a constant lag, which is tens of millivolts at ordinary slew
@@ -422,9 +432,11 @@ rail's previous run sample, whatever its request was. Because F follows the
 DAC code, it covers every way the code moves while the rail switches in
 forced continuous conduction: slews in REG, soft-stop, margin and trim
 changes, and the hysteresis steps of the DAC rounding. Soft-start and
-light-load diode emulation get no feed-forward, because the gain from
-on-time to output differs in diode emulation, and the preset on leaving
-diode emulation takes its place. A sample that holds the integrator
+light-load diode emulation get no feed-forward. In discontinuous mode the
+command does not follow the reference in proportion (it grows with the
+square root of the output voltage's share), so the discontinuous set's
+feed-forward is zero and its integrator follows the ramp, and the preset on
+a change of mode takes the place of the motion in between. A sample that holds the integrator
 (``nlt_hold`` or a clamp flag) still adds F, since ``I_c = I0``. When the
 DAC code does not move, F is zero and nothing changes. For example, a
 down-slew at 10 mV/us moves the DAC code by 1.6 codes per sample on
@@ -434,20 +446,23 @@ off I.
 **Hand-back fill.** When lvr_nlt ends a transient event it hands the rail
 back with the command that the load after the step needs, so the integrator
 does not have to wind up from the command it held through the event. A
-pulse of ``nlt_fill[r]`` in cycle C makes ``nlt_fill_u[r*18 +: 18]`` (u
-LSB) the rail's pending fill, and a later pulse replaces the value. The
-first run sample of the rail whose boundary comes after C takes it and
-starts from ``I0 = nlt_fill_u << 12``, in place of the preset on leaving
-diode emulation, the kept integrator ``I_de`` or ``I + F``. F is not added
-to a fill, and the clamps of step 6 apply to it as to a preset. A pulse in
-the boundary cycle itself is left for the next sample.
+pulse of ``nlt_fill[r]`` in cycle C makes the hand-back command of the
+applied mode the rail's pending fill: ``dcm_u`` of the rail when
+``comp_dcm[r]`` is set in cycle C, and ``nlt_fill_u[r*18 +: 18]`` (u LSB)
+otherwise. lvr_top selects it once (``hand_fill_u``) and passes the same
+value to lvr_comp and to the command filter of lvr_ff. A later pulse
+replaces the value. The first run sample of the rail whose boundary comes
+after C takes it and starts from ``I0 = fill << 12``, in place of a preset
+on a change of mode or ``I + F``. F is not added to a fill, and the clamps
+of step 6 apply to it as to a preset. A pulse in the boundary cycle itself
+is left for the next sample.
 
 A start wins over a fill. The first run sample after a start presets from
 its DAC code, and a rail that does not run (``prot_run`` low or
 ``ref_prebias`` high) in some cycle drops its pending fill in that cycle.
 Everything else about the fill sample follows the usual rules: it sets
-d_prev to its DAC code, and when it leaves diode emulation, I_de still
-takes the integrator from before the fill. lvr_nlt keeps ``nlt_hold`` low
+d_prev to its DAC code and its mode becomes the previous mode of the next
+sample, so a fill never leaves a preset behind. lvr_nlt keeps ``nlt_hold`` low
 in the pulse cycle. If a new event raises the hold again before the
 boundary, the sample holds at the fill value (``I_c = I0``). For example, a
 fill of 13107 (0.8 V of command) gives ``I0 = 53,686,272``, and with
@@ -468,9 +483,73 @@ flags, run) 11 cycles after the boundary. For a sample that the compensator
 does not run, u is 0 and the record's run bit is 0, and the record still
 carries the commit and swap flags. The record's start bit (``comp_start``)
 is set for the first run sample after a start, and then ``comp_preset``
-carries the preset's command ``(d * 16777 + 2048) >> 12`` in u LSB (for
-example 19661 at d = 4800, 1.2 V). Otherwise ``comp_preset`` is 0. lvr_ff
-fills its command filter with it.
+carries the preset's command ``(IP + 2048) >> 12`` in u LSB (for example
+19661 at d = 4800, 1.2 V, in continuous mode, and ``dcm_u`` in
+discontinuous mode). The fill bit (``comp_fill``) is set for a run sample
+that presets on a change of mode without a hand-back fill, and then
+``comp_preset`` carries that preset's command the same way. Otherwise
+``comp_preset`` is 0. lvr_ff fills its command filter with ``comp_preset``
+on a start or fill record, so every start, change of mode and hand-back
+fills the filter with the same command that the integrator starts from.
+
+**Light-load detection (lvr_comp_dcm).** Each rail keeps a filtered total
+current ``F_i`` (24 bits, 8 fraction bits). In every boundary cycle of the
+rail, with ``i = min(max(isn_total, 0), 65535)`` (3.90625 mA LSB),
+``F_i <= F_i + (((i << 8) - F_i) >>> 6)``, a first-order filter with a time
+constant of 64 samples (2.56 us). One engine visits the rails in turn
+(rail 0, 1, 0, ...) and takes each visit's operands in its first cycle:
+
+* ``I = F_i >> 8``, the rail's filtered total current
+* ``n = max(phm_count, 1)``
+* ``l``, PH_IND of the lowest-numbered phase mapped to the rail (nH)
+* ``v``, the rail's Vin code (``ff_vin``), ``d`` its DAC code, ``VF`` the
+  committed ISN_CTRL VF (0.25 mV), ``P`` the committed FF_PERIOD
+* ``t``, the on-time of the rail's last on-time record (``ff_ton``, 0 for a
+  record that does not run)
+* ``S``, the scale that lvr_ff applies to the rail's records now
+
+With ``a1 = 20 v + VF`` and ``a2 = 20 v - d`` (both in 0.25 mV), the
+per-phase current is below half the ripple of the on-time t, the ripple
+that phase overcurrent predicts, exactly when ``6400 l I < n a2 t``. With
+``W = 6400 l I`` and ``H = n a2 t`` the visit sets the rail's
+``dcm_light``:
+
+* to 0 when ``a2 <= 0``,
+* to 1 when ``I = 0`` or ``4 W < 3 H`` (below 3/4 of half the ripple),
+* to 0 when ``16 W > 15 H`` (above 15/16 of it),
+* and leaves it otherwise.
+
+The band is wide enough for the mode's own effect on t. In discontinuous
+conduction the current is ``sqrt(I / Ic)`` of half the ripple, where Ic is
+the critical current, and in continuous conduction it is ``I / Ic`` of it.
+A rail therefore enters at 0.75 Ic and leaves at 0.88 Ic, and neither
+change of on-time crosses the other threshold.
+
+**Discontinuous command.** The same visit computes the command that a buck
+in discontinuous conduction needs for the current I, with the freewheel
+drop VF (the body diode's forward voltage, or 0 with synchronous diode
+emulation). The averaged model gives the on-time
+``t_on^2 = 2 L (I / n) T (Vout + VF) / ((Vin + VF) (Vin - Vout))``, and in
+the block's units:
+
+* ``N = 25 l I P (d + VF)`` and ``D = n a1 a2``
+* ``Z = min(floor(N * 2^17 / D), 2^40 - 1)``, the on-time squared in
+  (1/512 cycle)^2
+* ``T = floor(sqrt(Z))``
+* ``dcm_u = 0`` when ``a2 <= 0`` or ``S = 0``, ``2^18 - 1`` when
+  ``T >= S``, and ``floor(T * 2^18 / S)`` otherwise
+
+dcm_u is the command that lvr_ff turns into the on-time T (it is exact up
+to the floor, so ``(dcm_u * S) >>> 18`` is T or one below). The engine uses
+shift-add products, restoring division and a digit-by-digit square root, so
+every step is exact. T is within one 1/512-cycle LSB below the model's
+on-time for the codes it is given, and dcm_u within one u LSB below the
+command for T. The codes themselves limit the accuracy: the 5 mV Vin code,
+the 3.9 mA current LSB and the filter's lag. A visit takes 186 cycles
+(0.47 us), so each rail's values are at most 0.93 us old on the large build.
+For example, at v = 2400 (12 V), d = 3200 (0.8 V), VF = 0, P = 400, l =
+150, n = 6 and I = 768 (3 A), ``Z = 37,449,142`` and ``T = 6119``
+(29.9 ns).
 
 **Overrun.** A second calibrated sample for a rail that arrives while the
 first still waits for its window replaces the first and raises the rail's

@@ -25,6 +25,9 @@ module lvr_comp #(
     nlt_hold,
     nlt_fill,
     nlt_fill_u,
+    dcm_light,
+    dcm_u,
+    pwm_capped,
     ff_ceiling,
     prot_run,
     ref_prebias,
@@ -43,6 +46,7 @@ module lvr_comp #(
     comp_swap,
     comp_run,
     comp_start,
+    comp_fill,
     comp_preset,
     comp_clamp_hi,
     comp_clamp_lo,
@@ -91,6 +95,7 @@ module lvr_comp #(
   localparam integer PRESET_SH_C = 7;
   localparam integer PRESET_SH_D = 3;
   localparam integer PRESET_PAD_W = LVR_ACC_W - PRESET_W;
+  localparam integer FILL_PAD_W = LVR_ACC_W - LVR_U_W - LVR_ACC_FRAC;
   localparam [LVR_ERR_W-1:0] ERR_MAX = {1'b0, {(LVR_ERR_W - 1) {1'b1}}};
   localparam [LVR_ERR_W-1:0] ERR_MIN = {1'b1, {(LVR_ERR_W - 1) {1'b0}}};
 
@@ -108,6 +113,9 @@ module lvr_comp #(
   input wire [NUM_RAILS-1:0] nlt_hold;
   input wire [NUM_RAILS-1:0] nlt_fill;
   input wire [NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
+  input wire [NUM_RAILS-1:0] dcm_light;
+  input wire [NUM_RAILS*LVR_U_W-1:0] dcm_u;
+  input wire [NUM_RAILS-1:0] pwm_capped;
   input wire [NUM_RAILS*LVR_U_W-1:0] ff_ceiling;
   input wire [NUM_RAILS-1:0] prot_run;
   input wire [NUM_RAILS-1:0] ref_prebias;
@@ -126,6 +134,7 @@ module lvr_comp #(
   output wire comp_swap;
   output wire comp_run;
   output wire comp_start;
+  output wire comp_fill;
   output wire [LVR_U_W-1:0] comp_preset;
   output wire [NUM_RAILS-1:0] comp_clamp_hi;
   output wire [NUM_RAILS-1:0] comp_clamp_lo;
@@ -169,13 +178,17 @@ module lvr_comp #(
   reg         [                LVR_DAC_W-1:0] bnd_dac;
   reg         [                LVR_DAC_W-1:0] bnd_dac_last;
   reg                                         bnd_de_req;
-  reg                                         bnd_de_last;
+  reg                                         bnd_dcm;
+  reg                                         bnd_dcm_last;
+  reg         [                  LVR_U_W-1:0] bnd_dcm_u;
+  reg                                         bnd_capped;
   wire                                        bnd_preset;
-  wire                                        bnd_restore;
+  wire                                        bnd_switch;
   reg signed  [                   STEP_W-1:0] bnd_step;
   wire signed [                   STEP_W-1:0] bnd_dac_diff;
   wire        [                NUM_RAILS-1:0] rail_de_req;
-  reg         [                NUM_RAILS-1:0] rail_de_last;
+  wire        [                NUM_RAILS-1:0] rail_dcm_req;
+  reg         [                NUM_RAILS-1:0] rail_dcm_last;
   reg         [      NUM_RAILS*LVR_DAC_W-1:0] rail_dac_last;
   reg         [                NUM_RAILS-1:0] rail_fill;
   reg         [        NUM_RAILS*LVR_U_W-1:0] rail_fill_u;
@@ -212,7 +225,10 @@ module lvr_comp #(
   wire        [                  LVR_U_W-1:0] ctx_u_hi;
   reg         [                 PIPE_LEN-1:0] win_pipe;
   reg                                         ctx_preset;
-  reg                                         ctx_restore;
+  reg                                         ctx_switch;
+  reg                                         ctx_dcm;
+  reg         [                  LVR_U_W-1:0] ctx_dcm_u;
+  reg                                         ctx_capped;
   reg signed  [                   STEP_W-1:0] ctx_step;
   reg                                         ctx_fill;
   reg         [                  LVR_U_W-1:0] ctx_fill_u;
@@ -225,6 +241,7 @@ module lvr_comp #(
   reg signed  [                 PRESET_W-1:0] pre_lo_s3;
   reg signed  [                 PRESET_W-1:0] pre_value_s4;
   wire        [                LVR_ACC_W-1:0] pre_value;
+  wire        [                LVR_ACC_W-1:0] pre_start;
 
   // MAC issue
   reg         [                LVR_DST_W-1:0] mac_dstate;
@@ -285,8 +302,8 @@ module lvr_comp #(
     end
   endgenerate
 
-  // Applied conduction mode, continuous until its detection is built
-  assign comp_dcm = {NUM_RAILS{1'b0}};
+  // Applied conduction mode of each rail's last run sample
+  assign comp_dcm = rail_dcm_last;
 
   assign comp_boundary = sched_go;
   assign comp_swap_ready = scl_swap_ready;
@@ -312,7 +329,10 @@ module lvr_comp #(
     bnd_dac_last = {LVR_DAC_W{1'b0}};
     bnd_inj = {LVR_INJ_W{1'b0}};
     bnd_de_req = 1'b0;
-    bnd_de_last = 1'b0;
+    bnd_dcm = 1'b0;
+    bnd_dcm_last = 1'b0;
+    bnd_dcm_u = {LVR_U_W{1'b0}};
+    bnd_capped = 1'b0;
     bnd_fill_pend = 1'b0;
     bnd_fill_u = {LVR_U_W{1'b0}};
     bnd_swap = |comp_swap_taken;
@@ -324,7 +344,15 @@ module lvr_comp #(
           bnd_int_min = bnd_int_min | reg_bank[(NUM_BANKS*r+b)*LVR_BANK_W+LVR_BANK_INT_MIN+:LVR_ILIM_W];
           bnd_u_max = bnd_u_max | reg_bank[(NUM_BANKS*r+b)*LVR_BANK_W+LVR_BANK_U_MAX+:LVR_U_W];
           bnd_u_min = bnd_u_min | reg_bank[(NUM_BANKS*r+b)*LVR_BANK_W+LVR_BANK_U_MIN+:LVR_U_W];
-          bnd_gain = bnd_gain | scl_gain[(NUM_BANKS*r+b)*SET_W+:SET_W];
+          if (rail_dcm_req[r]) begin
+            bnd_gain = bnd_gain | {
+              reg_bank[(NUM_BANKS*r+b)*LVR_BANK_W+LVR_BANK_KD_DCM+:LVR_COEF_W],
+              reg_bank[(NUM_BANKS*r+b)*LVR_BANK_W+LVR_BANK_KI_DCM+:LVR_COEF_W],
+              reg_bank[(NUM_BANKS*r+b)*LVR_BANK_W+LVR_BANK_KP_DCM+:LVR_COEF_W]
+            };
+          end else begin
+            bnd_gain = bnd_gain | scl_gain[(NUM_BANKS*r+b)*SET_W+:SET_W];
+          end
         end
       end
       if (sched_go[r]) begin
@@ -337,7 +365,10 @@ module lvr_comp #(
         bnd_dac_last = bnd_dac_last | rail_dac_last[r*LVR_DAC_W+:LVR_DAC_W];
         bnd_inj = bnd_inj | tel_inj[r*LVR_INJ_W+:LVR_INJ_W];
         bnd_de_req = bnd_de_req | rail_de_req[r];
-        bnd_de_last = bnd_de_last | rail_de_last[r];
+        bnd_dcm = bnd_dcm | rail_dcm_req[r];
+        bnd_dcm_last = bnd_dcm_last | rail_dcm_last[r];
+        bnd_dcm_u = bnd_dcm_u | dcm_u[r*LVR_U_W+:LVR_U_W];
+        bnd_capped = bnd_capped | pwm_capped[r];
         bnd_fill_pend = bnd_fill_pend | rail_fill[r];
         bnd_fill_u = bnd_fill_u | rail_fill_u[r*LVR_U_W+:LVR_U_W];
       end
@@ -378,17 +409,19 @@ module lvr_comp #(
   assign bnd_ki_zero = (bnd_ki == {LVR_COEF_W{1'b0}});
   assign bnd_err_zero = (bnd_err == {LVR_ERR_W{1'b0}});
 
-  // Diode-emulation request of every rail and of its last run sample
+  // Diode emulation as lvr_pwm applies it, and the conduction mode: a rail
+  // in diode emulation below the critical current conducts discontinuously
   generate
     for (g = 0; g < NUM_RAILS; g = g + 1) begin : g_de
       wire de_enable = reg_cfg_pwm[g*LVR_CPWM_W+LVR_CPWM_DE_EN];
 
-      assign rail_de_req[g] = ref_de[g] || (de_enable && !ref_down[g]);
+      assign rail_de_req[g]  = ref_de[g] || (de_enable && !ref_down[g]);
+      assign rail_dcm_req[g] = rail_de_req[g] && dcm_light[g];
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) rail_de_last[g] <= 1'b0;
-        else if (!comp_running[g]) rail_de_last[g] <= 1'b0;
-        else if (sched_go[g] && sched_run) rail_de_last[g] <= rail_de_req[g];
+        if (!rst_n) rail_dcm_last[g] <= 1'b0;
+        else if (!comp_running[g]) rail_dcm_last[g] <= 1'b0;
+        else if (sched_go[g] && sched_run) rail_dcm_last[g] <= rail_dcm_req[g];
       end
 
       // DAC code of the last run sample, for the slew feed-forward
@@ -427,10 +460,9 @@ module lvr_comp #(
   // Only the diode-emulation enable of each PWM slice is read here
   wire unused_cfg_pwm = ^reg_cfg_pwm;
 
-  // Preset on the first sample after a start and on leaving diode emulation
-  assign bnd_preset   = bnd_first || (bnd_de_last && !bnd_de_req);
-  // Restore the kept integrator on returning to diode emulation
-  assign bnd_restore  = !bnd_first && !bnd_de_last && bnd_de_req;
+  // Preset on the first sample after a start and on every change of mode
+  assign bnd_switch   = !bnd_first && (bnd_dcm != bnd_dcm_last);
+  assign bnd_preset   = bnd_first || bnd_switch;
 
   // DAC step that the shift-add scales: the code itself for a preset, its
   // change since the last run sample in forced conduction, else nothing
@@ -465,7 +497,10 @@ module lvr_comp #(
       ctx_u_min <= {LVR_U_W{1'b0}};
       ctx_ceiling <= {LVR_U_W{1'b0}};
       ctx_preset <= 1'b0;
-      ctx_restore <= 1'b0;
+      ctx_switch <= 1'b0;
+      ctx_dcm <= 1'b0;
+      ctx_dcm_u <= {LVR_U_W{1'b0}};
+      ctx_capped <= 1'b0;
       ctx_step <= {STEP_W{1'b0}};
       ctx_fill <= 1'b0;
       ctx_fill_u <= {LVR_U_W{1'b0}};
@@ -490,7 +525,10 @@ module lvr_comp #(
       ctx_u_min <= bnd_u_min;
       ctx_ceiling <= bnd_ceiling;
       ctx_preset <= bnd_preset;
-      ctx_restore <= bnd_restore;
+      ctx_switch <= bnd_switch && !bnd_fill;
+      ctx_dcm <= bnd_dcm;
+      ctx_dcm_u <= bnd_dcm_u;
+      ctx_capped <= bnd_capped;
       ctx_step <= bnd_step;
       ctx_fill <= bnd_fill;
       ctx_fill_u <= bnd_fill_u;
@@ -519,6 +557,9 @@ module lvr_comp #(
   end
 
   assign pre_value = {{PRESET_PAD_W{pre_value_s4[PRESET_W-1]}}, pre_value_s4};
+
+  // Start and switch presets take the command of the applied mode
+  assign pre_start = ctx_dcm ? {{FILL_PAD_W{1'b0}}, ctx_dcm_u, {LVR_ACC_FRAC{1'b0}}} : pre_value;
 
   // Window pipeline: win_pipe[k] is high in boundary + 1 + k
   always @(posedge clk or negedge rst_n) begin
@@ -596,7 +637,8 @@ module lvr_comp #(
       .ctx_run      (ctx_run),
       .ctx_first    (ctx_first),
       .ctx_preset   (ctx_preset),
-      .ctx_restore  (ctx_restore),
+      .ctx_switch   (ctx_switch),
+      .ctx_pre_start(pre_start),
       .ctx_pre_value(pre_value),
       .ctx_fill     (ctx_fill),
       .ctx_fill_u   (ctx_fill_u),
@@ -605,6 +647,7 @@ module lvr_comp #(
       .ctx_hold     (ctx_hold),
       .ctx_q_pos    (ctx_q_pos),
       .ctx_q_neg    (ctx_q_neg),
+      .ctx_capped   (ctx_capped),
       .ctx_int_max  (ctx_int_max),
       .ctx_int_min  (ctx_int_min),
       .ctx_u_hi     (ctx_u_hi),
@@ -616,6 +659,7 @@ module lvr_comp #(
       .comp_swap    (comp_swap),
       .comp_run     (comp_run),
       .comp_start   (comp_start),
+      .comp_fill    (comp_fill),
       .comp_preset  (comp_preset),
       .comp_clamp_hi(comp_clamp_hi),
       .comp_clamp_lo(comp_clamp_lo)

@@ -4,9 +4,10 @@
 // products of a window arrive on consecutive cycles and are folded into the
 // derivative state, the integrator and the output sum, which is then rounded
 // and clamped. The window's context moves to the tail registers with the
-// last pass, together with the integrator's start value (the preset, the
-// integrator kept from diode emulation, the hand-back fill, or the rail's
-// integrator plus the slew feed-forward), so the next window can start while this one finishes.
+// last pass, together with the integrator's start value (the preset of a
+// start or a mode switch, the hand-back fill, or the rail's integrator plus
+// the slew feed-forward), so the next window can start while this one
+// finishes.
 module lvr_comp_acc #(
     parameter integer NUM_RAILS = 1
 ) (
@@ -27,7 +28,8 @@ module lvr_comp_acc #(
     ctx_run,
     ctx_first,
     ctx_preset,
-    ctx_restore,
+    ctx_switch,
+    ctx_pre_start,
     ctx_pre_value,
     ctx_fill,
     ctx_fill_u,
@@ -36,6 +38,7 @@ module lvr_comp_acc #(
     ctx_hold,
     ctx_q_pos,
     ctx_q_neg,
+    ctx_capped,
     ctx_int_max,
     ctx_int_min,
     ctx_u_hi,
@@ -47,6 +50,7 @@ module lvr_comp_acc #(
     comp_swap,
     comp_run,
     comp_start,
+    comp_fill,
     comp_preset,
     comp_clamp_hi,
     comp_clamp_lo
@@ -91,7 +95,8 @@ module lvr_comp_acc #(
   input wire ctx_run;
   input wire ctx_first;
   input wire ctx_preset;
-  input wire ctx_restore;
+  input wire ctx_switch;
+  input wire [LVR_ACC_W-1:0] ctx_pre_start;
   input wire [LVR_ACC_W-1:0] ctx_pre_value;
   input wire ctx_fill;
   input wire [LVR_U_W-1:0] ctx_fill_u;
@@ -100,6 +105,7 @@ module lvr_comp_acc #(
   input wire ctx_hold;
   input wire ctx_q_pos;
   input wire ctx_q_neg;
+  input wire ctx_capped;
   input wire [LVR_ILIM_W-1:0] ctx_int_max;
   input wire [LVR_ILIM_W-1:0] ctx_int_min;
   input wire [LVR_U_W-1:0] ctx_u_hi;
@@ -111,6 +117,7 @@ module lvr_comp_acc #(
   output reg comp_swap;
   output reg comp_run;
   output reg comp_start;
+  output reg comp_fill;
   output reg [LVR_U_W-1:0] comp_preset;
   output reg [NUM_RAILS-1:0] comp_clamp_hi;
   output reg [NUM_RAILS-1:0] comp_clamp_lo;
@@ -120,7 +127,6 @@ module lvr_comp_acc #(
   reg         [          NUM_RAILS-1:0] st_first;
   reg         [NUM_RAILS*LVR_DST_W-1:0] st_dstate;
   reg         [NUM_RAILS*LVR_ACC_W-1:0] st_integ;
-  reg         [NUM_RAILS*LVR_ACC_W-1:0] st_de_integ;
   reg         [          NUM_RAILS-1:0] st_hi;
   reg         [          NUM_RAILS-1:0] st_lo;
 
@@ -129,7 +135,7 @@ module lvr_comp_acc #(
   reg                                   tail_run;
   reg                                   tail_first;
   reg                                   tail_preset;
-  reg                                   tail_restore;
+  reg                                   tail_switch;
   reg                                   tail_fill;
   reg         [          LVR_ACC_W-1:0] tail_i0;
   reg                                   tail_commit;
@@ -137,6 +143,7 @@ module lvr_comp_acc #(
   reg                                   tail_hold;
   reg                                   tail_q_pos;
   reg                                   tail_q_neg;
+  reg                                   tail_capped;
   reg signed  [         LVR_ILIM_W-1:0] tail_int_hi;
   reg signed  [         LVR_ILIM_W-1:0] tail_int_min;
   reg         [            LVR_U_W-1:0] tail_u_hi;
@@ -158,7 +165,6 @@ module lvr_comp_acc #(
   reg signed  [          LVR_DST_W-1:0] acc_dnew;
   reg         [          LVR_ACC_W-1:0] acc_i_rail;
   reg         [          LVR_ACC_W-1:0] acc_i0;
-  reg         [          LVR_ACC_W-1:0] acc_i_de;
   wire signed [         LVR_ILIM_W-1:0] acc_u_hi_lim;
   wire signed [          LVR_ACC_W-1:0] acc_integ;
   wire        [          LVR_ACC_W-1:0] acc_pre_round;
@@ -207,7 +213,7 @@ module lvr_comp_acc #(
       tail_run <= 1'b0;
       tail_first <= 1'b0;
       tail_preset <= 1'b0;
-      tail_restore <= 1'b0;
+      tail_switch <= 1'b0;
       tail_fill <= 1'b0;
       tail_i0 <= {LVR_ACC_W{1'b0}};
       tail_commit <= 1'b0;
@@ -215,6 +221,7 @@ module lvr_comp_acc #(
       tail_hold <= 1'b0;
       tail_q_pos <= 1'b0;
       tail_q_neg <= 1'b0;
+      tail_capped <= 1'b0;
       tail_int_hi <= {LVR_ILIM_W{1'b0}};
       tail_int_min <= {LVR_ILIM_W{1'b0}};
       tail_u_hi <= {LVR_U_W{1'b0}};
@@ -224,7 +231,7 @@ module lvr_comp_acc #(
       tail_run <= ctx_run;
       tail_first <= ctx_first;
       tail_preset <= ctx_preset;
-      tail_restore <= ctx_restore;
+      tail_switch <= ctx_switch;
       tail_fill <= ctx_fill;
       tail_i0 <= acc_i0;
       tail_commit <= ctx_commit;
@@ -232,6 +239,7 @@ module lvr_comp_acc #(
       tail_hold <= ctx_hold;
       tail_q_pos <= ctx_q_pos;
       tail_q_neg <= ctx_q_neg;
+      tail_capped <= ctx_capped;
       tail_int_hi <= ($signed(ctx_int_max) > acc_u_hi_lim) ? acc_u_hi_lim : ctx_int_max;
       tail_int_min <= ctx_int_min;
       tail_u_hi <= ctx_u_hi;
@@ -265,28 +273,20 @@ module lvr_comp_acc #(
     end
   end
 
-  always @(*) begin : p_ide
-    integer r;
-    acc_i_de = {LVR_ACC_W{1'b0}};
-    for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      if (ctx_sel[r]) acc_i_de = acc_i_de | st_de_integ[r*LVR_ACC_W+:LVR_ACC_W];
-    end
-  end
-
   // A hand-back fill takes the place of whatever start value the sample had
   always @(*) begin
     if (ctx_fill) acc_i0 = {{FILL_PAD_W{1'b0}}, ctx_fill_u, {LVR_ACC_FRAC{1'b0}}};
-    else if (ctx_preset) acc_i0 = ctx_pre_value;
-    else if (ctx_restore) acc_i0 = acc_i_de;
+    else if (ctx_preset) acc_i0 = ctx_pre_start;
     else acc_i0 = acc_i_rail + ctx_pre_value;
   end
 
   // Integrator ceiling: the lower of INT_MAX and the output's upper clamp
   assign acc_u_hi_lim = $signed({{UHI_PAD_W{1'b0}}, ctx_u_hi});
 
-  // Integrator with conditional integration. A preset or a restore clears
-  // the clamp flags, and the first sample after a start always presets, so
-  // no cleared state needs reading here.
+  // Integrator with conditional integration. A preset clears the clamp
+  // flags, and the first sample after a start always presets, so no cleared
+  // state needs reading here. A pulse cut by the cycle-by-cycle cap stops
+  // integration upward, as a clamp of u at its ceiling does.
   assign acc_integ = tail_i0;
 
   always @(*) begin : p_integ
@@ -294,14 +294,14 @@ module lvr_comp_acc #(
     acc_prev_hi = 1'b0;
     acc_prev_lo = 1'b0;
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      if (tail_sel[r] && !tail_preset && !tail_restore && !tail_fill) begin
+      if (tail_sel[r] && !tail_preset && !tail_fill) begin
         acc_prev_hi = acc_prev_hi | st_hi[r];
         acc_prev_lo = acc_prev_lo | st_lo[r];
       end
     end
   end
 
-  assign acc_freeze = tail_hold || (acc_prev_hi && tail_q_pos) || (acc_prev_lo && tail_q_neg);
+  assign acc_freeze = tail_hold || ((acc_prev_hi || tail_capped) && tail_q_pos) || (acc_prev_lo && tail_q_neg);
   assign acc_isum = $signed(
       {acc_integ[LVR_ACC_W-1], acc_integ}
   ) + $signed(
@@ -403,6 +403,7 @@ module lvr_comp_acc #(
       comp_swap <= 1'b0;
       comp_run <= 1'b0;
       comp_start <= 1'b0;
+      comp_fill <= 1'b0;
       comp_preset <= {LVR_U_W{1'b0}};
     end else begin
       comp_valid <= acc_out_stage;
@@ -413,7 +414,9 @@ module lvr_comp_acc #(
         comp_swap <= tail_swap;
         comp_run <= tail_run;
         comp_start <= tail_run && tail_first;
-        comp_preset <= (tail_run && tail_first) ? acc_pre_round[LVR_ACC_FRAC+:LVR_U_W] : {LVR_U_W{1'b0}};
+        comp_fill <= tail_run && tail_switch;
+        comp_preset <= (tail_run && (tail_first || tail_switch)) ?
+            acc_pre_round[LVR_ACC_FRAC+:LVR_U_W] : {LVR_U_W{1'b0}};
       end
     end
   end
@@ -439,16 +442,11 @@ module lvr_comp_acc #(
         if (!rst_n) begin
           st_dstate[g*LVR_DST_W+:LVR_DST_W] <= {LVR_DST_W{1'b0}};
           st_integ[g*LVR_ACC_W+:LVR_ACC_W] <= {LVR_ACC_W{1'b0}};
-          st_de_integ[g*LVR_ACC_W+:LVR_ACC_W] <= {LVR_ACC_W{1'b0}};
           st_hi[g] <= 1'b0;
           st_lo[g] <= 1'b0;
         end else begin
           if (acc_last_pass && ctx_run && ctx_sel[g]) begin
             st_dstate[g*LVR_DST_W+:LVR_DST_W] <= acc_dnew;
-          end
-          // Integrator kept for the return to diode emulation
-          if (acc_last_pass && ctx_run && ctx_sel[g] && ctx_preset) begin
-            st_de_integ[g*LVR_ACC_W+:LVR_ACC_W] <= ctx_first ? ctx_pre_value : acc_i_rail;
           end
           if (acc_int_stage && tail_run && tail_sel[g]) begin
             st_integ[g*LVR_ACC_W+:LVR_ACC_W] <= acc_inew;

@@ -27,6 +27,7 @@ module lvr_ff #(
     comp_swap,
     comp_run,
     comp_start,
+    comp_fill,
     comp_preset,
     nlt_fill,
     nlt_fill_u,
@@ -43,6 +44,7 @@ module lvr_ff #(
     ff_vin,
     ff_vin_valid,
     ff_filt_u,
+    ff_scale,
     ff_droop
 );
 
@@ -97,6 +99,7 @@ module lvr_ff #(
   input wire comp_swap;
   input wire comp_run;
   input wire comp_start;
+  input wire comp_fill;
   input wire [LVR_U_W-1:0] comp_preset;
   input wire [NUM_RAILS-1:0] nlt_fill;
   input wire [NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
@@ -115,6 +118,7 @@ module lvr_ff #(
   output reg [NUM_RAILS*LVR_VIN_W-1:0] ff_vin;
   output reg [NUM_RAILS-1:0] ff_vin_valid;
   output wire [LVR_U_W-1:0] ff_filt_u;
+  output wire [NUM_RAILS*LVR_SCALE_W-1:0] ff_scale;
   output wire [NUM_RAILS*LVR_DACX_W-1:0] ff_droop;
 
   genvar rail;
@@ -241,6 +245,7 @@ module lvr_ff #(
       .comp_commit(comp_commit),
       .comp_run   (comp_run),
       .comp_start (comp_start),
+      .comp_fill  (comp_fill),
       .comp_preset(comp_preset),
       .nlt_fill   (nlt_fill),
       .nlt_fill_u (nlt_fill_u),
@@ -448,6 +453,8 @@ module lvr_ff #(
       end
     end
   endgenerate
+
+  assign ff_scale = ff_scale_act_q;
 
   // On-time: pick the scale for the record
   reg [LVR_SCALE_W-1:0] ff_rec_scale_s0;

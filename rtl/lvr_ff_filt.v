@@ -17,6 +17,7 @@ module lvr_ff_filt #(
     comp_commit,
     comp_run,
     comp_start,
+    comp_fill,
     comp_preset,
     nlt_fill,
     nlt_fill_u,
@@ -45,6 +46,7 @@ module lvr_ff_filt #(
   input wire comp_commit;
   input wire comp_run;
   input wire comp_start;
+  input wire comp_fill;
   input wire [LVR_U_W-1:0] comp_preset;
   input wire [NUM_RAILS-1:0] nlt_fill;
   input wire [NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
@@ -79,8 +81,9 @@ module lvr_ff_filt #(
       wire filt_len_change = filt_hit && comp_commit && (filt_bus_len != filt_len_q);
 
       // Fill value in order of priority
-      wire filt_fill = comp_start || filt_pend_q || filt_refill_q || filt_len_change;
-      wire [LVR_U_W-1:0] filt_fill_u = comp_start ? comp_preset : (filt_pend_q ? filt_pend_u_q : comp_u);
+      wire filt_preset = comp_start || comp_fill;
+      wire filt_fill = filt_preset || filt_pend_q || filt_refill_q || filt_len_change;
+      wire [LVR_U_W-1:0] filt_fill_u = filt_preset ? comp_preset : (filt_pend_q ? filt_pend_u_q : comp_u);
 
       // (L - 1) V and (L - 2) V, and the rounding constant L / 2
       wire [SUM_W-1:0] filt_v = {{(SUM_W - LVR_U_W) {1'b0}}, filt_fill_u};

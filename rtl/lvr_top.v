@@ -221,6 +221,12 @@ module lvr_top #(
   wire                               comp_swap;
   wire                               comp_run;
   wire                               comp_start;
+  wire                               comp_fill;
+  wire [              NUM_RAILS-1:0] dcm_light;
+  wire [      NUM_RAILS*LVR_U_W-1:0] dcm_u;
+  wire [      NUM_RAILS*LVR_U_W-1:0] hand_fill_u;
+  wire [  NUM_RAILS*LVR_SCALE_W-1:0] ff_scale;
+  wire [              NUM_RAILS-1:0] pwm_capped;
   wire [                LVR_U_W-1:0] comp_preset;
   wire [              NUM_RAILS-1:0] comp_clamp_hi;
   wire [              NUM_RAILS-1:0] comp_clamp_lo;
@@ -507,7 +513,10 @@ module lvr_top #(
       .phm_count       (phm_count),
       .nlt_hold        (nlt_hold),
       .nlt_fill        (nlt_fill),
-      .nlt_fill_u      (nlt_fill_u),
+      .nlt_fill_u      (hand_fill_u),
+      .dcm_light       (dcm_light),
+      .dcm_u           (dcm_u),
+      .pwm_capped      (pwm_capped),
       .ff_ceiling      (ff_ceiling),
       .prot_run        (prot_run),
       .ref_prebias     (ref_prebias),
@@ -526,6 +535,7 @@ module lvr_top #(
       .comp_swap       (comp_swap),
       .comp_run        (comp_run),
       .comp_start      (comp_start),
+      .comp_fill       (comp_fill),
       .comp_preset     (comp_preset),
       .comp_clamp_hi   (comp_clamp_hi),
       .comp_clamp_lo   (comp_clamp_lo),
@@ -551,9 +561,10 @@ module lvr_top #(
       .comp_swap      (comp_swap),
       .comp_run       (comp_run),
       .comp_start     (comp_start),
+      .comp_fill      (comp_fill),
       .comp_preset    (comp_preset),
       .nlt_fill       (nlt_fill),
-      .nlt_fill_u     (nlt_fill_u),
+      .nlt_fill_u     (hand_fill_u),
       .isn_total      (isn_total),
       .isn_total_valid(isn_total_valid),
       .reg_cfg_ff     (reg_cfg_ff),
@@ -567,8 +578,47 @@ module lvr_top #(
       .ff_vin         (ff_vin),
       .ff_vin_valid   (ff_vin_valid),
       .ff_filt_u      (ff_filt_u),
+      .ff_scale       (ff_scale),
       .ff_droop       (ff_droop)
   );
+
+  // Light-load mode and discontinuous-conduction command
+  lvr_comp_dcm #(
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_PHASES(NUM_PHASES)
+  ) u_comp_dcm (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .dcm_boundary (comp_boundary),
+      .isn_total    (isn_total),
+      .phm_count    (phm_count),
+      .ff_vin       (ff_vin),
+      .ff_scale     (ff_scale),
+      .ff_valid     (ff_valid),
+      .ff_rail      (ff_rail),
+      .ff_ton       (ff_ton),
+      .ff_run       (ff_run),
+      .ref_dac      (ref_dac),
+      .reg_cfg_isn  (reg_cfg_isn),
+      .reg_cfg_ff   (reg_cfg_ff),
+      .reg_ph_ind   (reg_ph_ind),
+      .reg_phase_map(reg_phase_map),
+      .dcm_light    (dcm_light),
+      .dcm_u        (dcm_u)
+  );
+
+  // A hand-back in discontinuous conduction takes that mode's command
+  genvar fill_rail;
+  generate
+    for (fill_rail = 0; fill_rail < NUM_RAILS; fill_rail = fill_rail + 1) begin : g_hand_fill
+      assign hand_fill_u[fill_rail*LVR_U_W+:LVR_U_W] = comp_dcm[fill_rail] ?
+          dcm_u[fill_rail*LVR_U_W+:LVR_U_W] : nlt_fill_u[fill_rail*LVR_U_W+:LVR_U_W];
+    end
+  endgenerate
+
+  // Cycle-by-cycle cap flags of lvr_pwm, one per rail. lvr_pwm does not
+  // report a capped pulse yet, so no rail is flagged.
+  assign pwm_capped = {NUM_RAILS{1'b0}};
 
   // PWM and pulse guard
   lvr_pwm #(

@@ -35,6 +35,14 @@ comp_clamp_hi, comp_clamp_lo      R, R    lvr_comp       clamp flags of the rail
 comp_overrun, comp_dsat           R, R    lvr_comp       event pulses: overrun, saturated difference
 comp_start, comp_preset           1, 18   lvr_comp       the record is the first run sample after a
                                                          start, and the preset's command (0 otherwise)
+comp_fill                         1       lvr_comp       the record preset on a change of conduction
+                                                         mode; comp_preset carries that command
+comp_dcm                          R       lvr_comp       mode of the rail's last run sample is
+                                                         discontinuous (RAIL_STATUS.DCM)
+dcm_light, dcm_u                  R,R*18  lvr_comp_dcm   per-phase current below half the ripple, with
+                                                         hysteresis, and the discontinuous command, u LSB
+hand_fill_u                       R*18    lvr_top        hand-back fill of the applied mode: dcm_u when
+                                                         comp_dcm, else nlt_fill_u
 ff_filt_u                         18      lvr_ff         filtered command u_f of the record on
                                                          comp_valid (same cycle), the u that lvr_ff
                                                          scales; 0 for a record that did not run
@@ -42,6 +50,7 @@ ff_valid, ff_rail, ff_ton,        1,2,    lvr_ff         on-time record, 3 cycle
 ff_commit, ff_swap, ff_run        20,1,                  flags and run bit passed through
                                   1,1
 ff_ceiling                        R*18    lvr_ff         duty ceiling in u LSB
+ff_scale                          R*24    lvr_ff         scale S that the rail's records use now
 ff_vin, ff_vin_valid              R*12,R  lvr_ff         latest Vin code per rail and its update pulse
 ff_droop                          R*18    lvr_ff         load-line droop, 1/16 DAC LSB, never negative;
                                                          lvr_ref subtracts it before rounding
@@ -54,6 +63,8 @@ pwm_period                        R*11    lvr_pwm        period in use
 pwm_ph_ton_valid, pwm_ph_ton      N,N*20  lvr_pwm        applied on-time of each pulse, at its falling edge
 pwm_de                            N       lvr_pwm        phase runs in diode emulation
 pwm_stale                         R       lvr_pwm        the rail's on-time command is stale
+pwm_capped                        R       lvr_pwm        some phase of the rail had its pulse cut by the
+                                                         cycle-by-cycle cap in the current sample period
 pwm_strobe_ton                    N*20    lvr_pwm        per phase, on-time of the pulse whose ``istrobe``
                                                          is high, 1/512 cycle; updated in the strobe cycle
                                                          and held until the next strobe
@@ -152,11 +163,13 @@ lvr_ref    efe_valid, efe_rail, efe_err, efe_sat, reg_cfg_ref (the rail's
            slice), prot_state (slice), prot_start (bit), ff_droop (slice)
 lvr_comp   efe_valid, efe_rail, efe_err, reg_bank, reg_bank_gs,
            reg_active_bank, reg_swap_pending, reg_commit_armed, phm_count,
-           nlt_hold, nlt_fill, nlt_fill_u, ff_ceiling, prot_run,
-           ref_prebias, ref_dac, ref_de, ref_down, reg_cfg_pwm, tel_inj
+           nlt_hold, nlt_fill, hand_fill_u (as nlt_fill_u), dcm_light,
+           dcm_u, pwm_capped, ff_ceiling, prot_run, ref_prebias, ref_dac,
+           ref_de, ref_down, reg_cfg_pwm, tel_inj
 lvr_ff     vadc_ok, vadc_data, vadc_chan, comp_valid, comp_rail, comp_u,
-           comp_commit, comp_swap, comp_run, comp_start, comp_preset,
-           nlt_fill, nlt_fill_u, isn_total, isn_total_valid, reg_cfg_ff
+           comp_commit, comp_swap, comp_run, comp_start, comp_fill,
+           comp_preset, nlt_fill, hand_fill_u (as nlt_fill_u), isn_total,
+           isn_total_valid, reg_cfg_ff
 lvr_pwm    ff_valid, ff_rail, ff_ton, ff_commit, ff_run, reg_cfg_pwm,
            reg_phase_map, bal_trim, phm_active, phm_offset, phm_ramping,
            phm_ramp_scale, phm_track, nlt_overlap, nlt_blank, nlt_cap,
@@ -197,6 +210,10 @@ lvr_reg    the APB ports, and every status signal of the table above that
            from lvr_tel; nlt_overlap, nlt_blank, nlt_event, phm_fast and
            phm_count feed STATUS and NLT_STATUS
 =========  ====================================================================
+
+lvr_comp_dcm takes comp_boundary (as dcm_boundary), isn_total, phm_count,
+ff_vin, ff_scale, ff_valid, ff_rail, ff_ton, ff_run, ref_dac, reg_cfg_isn,
+reg_cfg_ff, reg_ph_ind and reg_phase_map.
 
 lvr_ff carries PWM_MAX_DUTY in its own configuration bus (field DMAX), so it
 needs no PWM configuration. The outputs of each unit are the signals of the

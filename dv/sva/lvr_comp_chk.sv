@@ -1,5 +1,6 @@
 // Compensator checks: windows, record timing, one coefficient set per sample,
-// the integrator preset, the hand-back fill and the slew feed-forward
+// the conduction mode, the integrator preset, the hand-back fill and the slew
+// feed-forward
 module lvr_comp_chk #(
     parameter int NUM_RAILS = 1
 ) (
@@ -46,7 +47,14 @@ module lvr_comp_chk #(
     input logic [       NUM_RAILS-1:0] nlt_fill,
     input logic [    NUM_RAILS*18-1:0] nlt_fill_u,
     input logic                        ctx_fill,
-    input logic [                17:0] ctx_fill_u
+    input logic [                17:0] ctx_fill_u,
+    input logic [       NUM_RAILS-1:0] dcm_light,
+    input logic [    NUM_RAILS*18-1:0] dcm_u,
+    input logic                        ctx_dcm,
+    input logic [                17:0] ctx_dcm_u,
+    input logic [       NUM_RAILS-1:0] comp_dcm,
+    input logic                        ctx_capped,
+    input logic                        ctx_q_pos
 );
 
   localparam int LATENCY = 11;
@@ -57,6 +65,20 @@ module lvr_comp_chk #(
   localparam int SET_W = 3 * COEF_W;
   localparam int BANK_W = 202;
   localparam int BANK_POLE = 54;
+  localparam int BANK_KP_DCM = 148;
+  localparam int CPWM_W = 50;
+  localparam int CPWM_DE_EN = 49;
+
+  // Conduction mode of each rail in the cycle: diode emulation as lvr_pwm
+  // applies it, below the critical current
+  logic [NUM_RAILS-1:0] de_req;
+  logic [NUM_RAILS-1:0] dcm_req;
+  always_comb begin
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      de_req[rail]  = ref_de[rail] || (reg_cfg_pwm[rail*CPWM_W+CPWM_DE_EN] && !ref_down[rail]);
+      dcm_req[rail] = de_req[rail] && dcm_light[rail];
+    end
+  end
   localparam logic [COEF_W-1:0] POLE_MAX = 18'h1F800;
 
   // Boundary history, newest first, and last cycle's arrivals. These are
@@ -123,8 +145,9 @@ module lvr_comp_chk #(
   else $error("first pass without its boundary");
 
   // One set per sample. The context loaded after a boundary is the set of
-  // the bank in use there (the other bank when a swap was taken), and it
-  // does not change until the window's last pass.
+  // the bank in use there (the other bank when a swap was taken) for the
+  // rail's mode there, the bank's own discontinuous gains or its scaled
+  // set, and it does not change until the window's last pass.
   logic [ SET_W-1:0] expect_gain;
   logic [COEF_W-1:0] expect_pole;
   always_comb begin
@@ -136,7 +159,8 @@ module lvr_comp_chk #(
       bank = (reg_active_bank[rail] ^ comp_swap_taken[rail]) ? 1 : 0;
       pole = reg_bank[(2*rail+bank)*BANK_W+BANK_POLE+:COEF_W];
       if (comp_boundary[rail]) begin
-        expect_gain = scl_gain[(2*rail+bank)*SET_W+:SET_W];
+        if (dcm_req[rail]) expect_gain = reg_bank[(2*rail+bank)*BANK_W+BANK_KP_DCM+:SET_W];
+        else expect_gain = scl_gain[(2*rail+bank)*SET_W+:SET_W];
         expect_pole = pole > POLE_MAX ? POLE_MAX : pole;
       end
     end
@@ -153,9 +177,28 @@ module lvr_comp_chk #(
 
   a_context_stable :
   assert property (@(posedge clk) disable iff (!rst_n) |win_pass[PASSES-1:1] |-> $stable(
-      {ctx_rail, ctx_kp, ctx_ki, ctx_kd, ctx_pole}
+      {ctx_rail, ctx_kp, ctx_ki, ctx_kd, ctx_pole, ctx_dcm, ctx_dcm_u}
   ))
   else $error("context changed inside a window");
+
+  // The mode and command in the context are the rail's at the boundary
+  logic expect_dcm;
+  logic [17:0] expect_dcm_u;
+  always_comb begin
+    expect_dcm = 1'b0;
+    expect_dcm_u = '0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      if (comp_boundary[rail]) begin
+        expect_dcm = dcm_req[rail];
+        expect_dcm_u = dcm_u[rail*18+:18];
+      end
+    end
+  end
+
+  a_context_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_pass[0] |-> ctx_dcm == $past(expect_dcm) && ctx_dcm_u == $past(expect_dcm_u))
+  else $error("context mode %0b command %0d against the boundary", ctx_dcm, ctx_dcm_u);
 
   a_pass_pole :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -259,19 +302,16 @@ module lvr_comp_chk #(
   end
 
   // Integrator preset and slew feed-forward. The checker keeps its own
-  // record of each rail's start, diode-emulation request and DAC code to
-  // predict which samples preset and what step they scale.
+  // record of each rail's start, conduction mode and DAC code to predict
+  // which samples preset and what step they scale.
   localparam int DAC_W = 13;
   localparam int ACC_W = 40;
   localparam int ACC_FRAC = 12;
-  localparam int CPWM_W = 50;
-  localparam int CPWM_DE_EN = 49;
   localparam longint PRESET_SCALE = 16777;
   localparam int INT_WRITE = 3;
 
   logic [NUM_RAILS-1:0] fresh;
-  logic [NUM_RAILS-1:0] de_last;
-  logic [NUM_RAILS-1:0] de_req;
+  logic [NUM_RAILS-1:0] dcm_last;
   logic [DAC_W-1:0] dac_last[NUM_RAILS];
   logic expect_preset;
   logic signed [DAC_W:0] expect_step;
@@ -280,9 +320,8 @@ module lvr_comp_chk #(
     expect_preset = 1'b0;
     expect_step = '0;
     for (int rail = 0; rail < NUM_RAILS; rail++) begin
-      de_req[rail] = ref_de[rail] || (reg_cfg_pwm[rail*CPWM_W+CPWM_DE_EN] && !ref_down[rail]);
       if (comp_boundary[rail]) begin
-        expect_preset = fresh[rail] || (de_last[rail] && !de_req[rail]);
+        expect_preset = fresh[rail] || (dcm_last[rail] != dcm_req[rail]);
         if (expect_preset) expect_step = $signed({1'b0, ref_dac[rail*DAC_W+:DAC_W]});
         else if (!de_req[rail]) begin
           expect_step = $signed({1'b0, ref_dac[rail*DAC_W+:DAC_W]}) - $signed({1'b0, dac_last[rail]});
@@ -293,18 +332,18 @@ module lvr_comp_chk #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fresh   <= '1;
-      de_last <= '0;
+      fresh    <= '1;
+      dcm_last <= '0;
       for (int rail = 0; rail < NUM_RAILS; rail++) dac_last[rail] <= '0;
     end else begin
       for (int rail = 0; rail < NUM_RAILS; rail++) begin
         if (comp_boundary[rail] && sched_run) dac_last[rail] <= ref_dac[rail*DAC_W+:DAC_W];
         if (!prot_run[rail] || ref_prebias[rail]) begin
-          fresh[rail]   <= 1'b1;
-          de_last[rail] <= 1'b0;
+          fresh[rail]    <= 1'b1;
+          dcm_last[rail] <= 1'b0;
         end else if (comp_boundary[rail] && sched_run) begin
-          fresh[rail]   <= 1'b0;
-          de_last[rail] <= de_req[rail];
+          fresh[rail]    <= 1'b0;
+          dcm_last[rail] <= dcm_req[rail];
         end
       end
     end
@@ -324,8 +363,8 @@ module lvr_comp_chk #(
   else $error("shift-add %0d for DAC step %0d", $signed(pre_value), $signed(ctx_step));
 
   // A preset or fill sample's integrator is its start value plus its own Ki
-  // term, clamped.
-  // The clamp flags count as clear there, so only hold drops the Ki term.
+  // term, clamped. The clamp flags count as clear there, so only hold and a
+  // capped pulse with q > 0 drop the Ki term.
   logic [INT_WRITE-1:0] last_pass_hist;
   logic [1:0] snap_rail;
   logic snap_check;
@@ -336,8 +375,10 @@ module lvr_comp_chk #(
 
   always_comb begin
     preset_sum = ACC_W'(longint'($signed(ctx_step)) * PRESET_SCALE);
+    if (ctx_dcm) preset_sum = ACC_W'({ctx_dcm_u, 12'b0});
     if (ctx_fill) preset_sum = ACC_W'({ctx_fill_u, 12'b0});
-    if (!ctx_hold) preset_sum = preset_sum + ACC_W'($signed(ctx_ki) * $signed(ctx_err));
+    if (!ctx_hold && !(ctx_capped && ctx_q_pos))
+      preset_sum = preset_sum + ACC_W'($signed(ctx_ki) * $signed(ctx_err));
     int_hi = ACC_W'($signed(ctx_int_max)) <<< ACC_FRAC;
     if ($signed(ctx_int_max) > $signed({2'b00, ctx_u_hi})) int_hi = ACC_W'({2'b00, ctx_u_hi}) <<< ACC_FRAC;
     int_lo = ACC_W'($signed(ctx_int_min)) <<< ACC_FRAC;
@@ -371,6 +412,16 @@ module lvr_comp_chk #(
     $error(
         "rail %0d: integrator %0d after a preset, expected %0d", snap_rail, integ_now, snap_expect
     );
+
+  // RAIL_STATUS mode: the mode of the rail's last run sample
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_mode
+    a_status_mode :
+    assert property (@(posedge clk) disable iff (!rst_n) comp_dcm[rail] == dcm_last[rail])
+    else $error("rail %0d: comp_dcm %0b against the last run sample", rail, comp_dcm[rail]);
+
+    c_dcm_switch :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(comp_dcm[rail]));
+  end
 
   // Hand-back fill: kept from the pulse until the next run sample, which
   // takes it unless it is a start, and dropped while the rail does not run
@@ -417,9 +468,9 @@ module lvr_comp_chk #(
     c_fill :
     cover property (@(posedge clk) disable iff (!rst_n) comp_boundary[rail] && sched_run && fill_pend[rail]);
 
-    c_preset_de_exit :
+    c_preset_dcm_exit :
     cover property (@(posedge clk) disable iff (!rst_n)
-        comp_boundary[rail] && sched_run && !fresh[rail] && de_last[rail] && !de_req[rail]);
+        comp_boundary[rail] && sched_run && !fresh[rail] && dcm_last[rail] && !dcm_req[rail]);
   end
 
   final $display("lvr_comp_chk: worst sample-to-record latency %0d cycles", latency_worst);
@@ -472,5 +523,12 @@ bind lvr_comp lvr_comp_chk #(
     .nlt_fill        (nlt_fill),
     .nlt_fill_u      (nlt_fill_u),
     .ctx_fill        (ctx_fill),
-    .ctx_fill_u      (ctx_fill_u)
+    .ctx_fill_u      (ctx_fill_u),
+    .dcm_light       (dcm_light),
+    .dcm_u           (dcm_u),
+    .ctx_dcm         (ctx_dcm),
+    .ctx_dcm_u       (ctx_dcm_u),
+    .comp_dcm        (comp_dcm),
+    .ctx_capped      (ctx_capped),
+    .ctx_q_pos       (ctx_q_pos)
 );

@@ -61,6 +61,9 @@ struct Expected {
   uint32_t dac = 0;
   int64_t inj = 0;
   bool de_request = false;
+  bool dcm = false;  // discontinuous mode: the request and dcm_light
+  uint32_t dcm_u = 0;
+  bool capped = false;
   int bank = 0;
   std::vector<int> counts;
   int count_now = 0;
@@ -107,6 +110,9 @@ class Tb {
   bool de_[kRails] = {};
   bool down_[kRails] = {};
   bool de_en_[kRails] = {};
+  bool light_[kRails] = {};     // dcm_light
+  uint32_t dcm_u_[kRails] = {};
+  bool capped_[kRails] = {};    // pwm_capped
   int64_t inj_[kRails] = {};  // tel_inj, signed
   bool fill_pulse_[kRails] = {};  // nlt_fill for the next cycle only
   uint32_t fill_u_[kRails] = {};
@@ -149,6 +155,9 @@ class Tb {
       de_[r] = false;
       down_[r] = false;
       de_en_[r] = false;
+      light_[r] = false;
+      dcm_u_[r] = 0;
+      capped_[r] = false;
       inj_[r] = 0;
       pwm_other_[r] = 0;
       fill_pulse_[r] = false;
@@ -250,6 +259,9 @@ class Tb {
         put_bits(top_->reg_bank, base + 92, 20, uint64_t(bank.int_min) & 0xFFFFF);
         put_bits(top_->reg_bank, base + 112, 18, bank.u_max & 0x3FFFF);
         put_bits(top_->reg_bank, base + 130, 18, bank.u_min & 0x3FFFF);
+        put_bits(top_->reg_bank, base + 148, 18, uint64_t(bank.kp_dcm) & 0x3FFFF);
+        put_bits(top_->reg_bank, base + 166, 18, uint64_t(bank.ki_dcm) & 0x3FFFF);
+        put_bits(top_->reg_bank, base + 184, 18, uint64_t(bank.kd_dcm) & 0x3FFFF);
         for (int k = 0; k < kPhases; k++)
           put_bits(top_->reg_bank_gs, ((2 * r + b) * kPhases + k) * kGsW, kGsW, bank.gs[k] & 0xFFF);
       }
@@ -269,6 +281,9 @@ class Tb {
       put_bits(top_->tel_inj, r * kErrW, kErrW, uint64_t(inj_[r]) & ((1u << kErrW) - 1));
       put_bits(top_->nlt_fill, r, 1, fill_pulse_[r]);
       put_bits(top_->nlt_fill_u, r * kUW, kUW, fill_u_[r]);
+      put_bits(top_->dcm_light, r, 1, light_[r]);
+      put_bits(top_->dcm_u, r * kUW, kUW, dcm_u_[r]);
+      put_bits(top_->pwm_capped, r, 1, capped_[r]);
     }
   }
 
@@ -406,6 +421,9 @@ class Tb {
     x.dac = dac_[r];
     x.inj = inj_[r];
     x.de_request = comp_de_request(de_[r], down_[r], de_en_[r]);
+    x.dcm = x.de_request && light_[r];
+    x.dcm_u = dcm_u_[r];
+    x.capped = capped_[r];
     x.commit = commit_armed_[r];
     x.swap = swap_taken;
     took_run_[r] = x.taken.have && x.taken.run;
@@ -440,7 +458,7 @@ class Tb {
 
   static bool same_state(const CompState& a, const CompState& b) {
     return a.integ == b.integ && a.dstate == b.dstate && a.e_prev == b.e_prev && a.clamp_hi == b.clamp_hi &&
-           a.clamp_lo == b.clamp_lo && a.started == b.started && a.de_prev == b.de_prev;
+           a.clamp_lo == b.clamp_lo && a.started == b.started && a.dcm_prev == b.dcm_prev;
   }
 
   void check_record(const Expected& x, uint64_t t) {
@@ -452,6 +470,7 @@ class Tb {
     const bool swap = top_->comp_swap;
     const bool start = top_->comp_start;
     const uint32_t preset_u = top_->comp_preset;
+    const bool fill_bit = top_->comp_fill;
 
     std::set<uint32_t> ceilings;
     for (const auto& h : ceiling_hist_[r])
@@ -469,6 +488,9 @@ class Tb {
     ctx.dac = x.dac;
     ctx.inj = x.inj;
     ctx.de_request = x.de_request;
+    ctx.dcm = x.dcm;
+    ctx.dcm_u = x.dcm_u;
+    ctx.capped = x.capped;
 
     std::vector<Hypothesis> next;
     Hypothesis fallback;
@@ -481,7 +503,7 @@ class Tb {
       if (x.swap) counts.assign(x.counts.begin(), x.counts.end());
       for (int count : counts) {
         if (std::find(x.counts.begin(), x.counts.end(), count) == x.counts.end()) continue;
-        ctx.set = effective_set(banks_[r][x.bank], count, x.bank);
+        ctx.set = x.dcm ? dcm_set(banks_[r][x.bank], count, x.bank) : effective_set(banks_[r][x.bank], count, x.bank);
         for (uint32_t ceiling : ceilings) {
           ctx.ceiling = ceiling;
           Hypothesis h;
@@ -493,7 +515,7 @@ class Tb {
             have_fallback = true;
           }
           if (h.rec.u == u && h.rec.run == run && h.rec.commit == commit && h.rec.swap == swap &&
-              h.rec.start == start && h.rec.preset_u == preset_u) {
+              h.rec.start == start && h.rec.preset_u == preset_u && h.rec.fill == fill_bit) {
             bool dup = false;
             for (const auto& o : next) dup = dup || (o.used == h.used && same_state(o.state, h.state));
             if (!dup && next.size() < 64) next.push_back(h);
@@ -544,24 +566,12 @@ class Tb {
   }
 
   // A sample that takes a hand-back fill starts its integrator from
-  // fill_u << 12 in place of the preset, the kept integrator or I + F, with
-  // the previous clamp flags counting as clear. Leaving diode emulation still
-  // keeps I as I_de. The model's step runs unchanged on a state arranged so
-  // that its ordinary path starts from that value.
+  // fill_u << 12 in place of a preset on a change of mode or I + F, with the
+  // previous clamp flags counting as clear
   static CompRecord fill_step(CompState& state, const CompContext& ctx, uint32_t fill_u) {
-    const int64_t before = state.integ;
-    const bool leaving = state.de_prev && !ctx.de_request;
-    const int64_t feed =
-        ctx.de_request ? 0 : (int64_t(ctx.dac & 0x1FFF) - int64_t(state.dac_prev & 0x1FFF)) * kPresetPerCode;
-    state.de_prev = ctx.de_request;
-    state.integ = (int64_t(fill_u) << 12) - feed;
-    state.clamp_hi = state.clamp_lo = false;
-    CompRecord rec = comp_step(state, ctx);
-    if (leaving) {
-      state.integ_de = before;
-      rec.preset = true;
-    }
-    return rec;
+    state.fill_pending = true;
+    state.fill_u = fill_u;
+    return comp_step(state, ctx);
   }
 
   VerilatedContext context_;
@@ -599,6 +609,9 @@ static Bank random_bank() {
   bank.kp = rand_range(-lim, lim);
   bank.ki = rand_range(-lim, lim) / 8;
   bank.kd = rand_range(-lim, lim);
+  bank.kp_dcm = rand_range(-lim, lim);
+  bank.ki_dcm = rand_range(-lim, lim) / 8;
+  bank.kd_dcm = rand_range(-lim, lim);
   const int kind = int(rand_range(0, 3));
   bank.pole = kind == 0 ? 0x1F800 : (kind == 1 ? uint32_t(rand_range(0x1F800, 0x3FFFF)) : uint32_t(rand_range(0, 0x1F7FF)));
   if (rand_range(0, 1)) {
@@ -749,6 +762,9 @@ static void test_random(uint64_t seed) {
         if (rand_range(0, 40) == 0) tb.de_[r] = !tb.de_[r];
         if (rand_range(0, 40) == 0) tb.down_[r] = !tb.down_[r];
         if (rand_range(0, 120) == 0) tb.de_en_[r] = !tb.de_en_[r];
+        if (rand_range(0, 60) == 0) tb.light_[r] = !tb.light_[r];
+        if (rand_range(0, 30) == 0) tb.dcm_u_[r] = uint32_t(rand_range(0, 20000));
+        if (rand_range(0, 50) == 0) tb.capped_[r] = !tb.capped_[r];
         if (rand_range(0, 200) == 0) tb.pwm_other_[r] = uint64_t(rand_range(0, (int64_t(1) << kDeEnBit) - 1));
         if (rand_range(0, 7) == 0)
           tb.dac_[r] = uint32_t(std::min<int64_t>(std::max<int64_t>(int64_t(tb.dac_[r]) + rand_range(-40, 40), 0), 8191));
@@ -1164,6 +1180,8 @@ struct PresetStep {
   int64_t e = 0;
   uint32_t dac = 0;
   bool de = false, down = false, de_en = false;
+  bool light = false;  // dcm_light
+  uint32_t dcm_u = 0;
   bool run = true;
   uint32_t ceiling = 0x3FFFF;
   int64_t inj = 0;
@@ -1206,7 +1224,7 @@ static uint32_t spec_output(const Bank& bank, int64_t e, int64_t integ, uint32_t
 struct PresetFigures {
   unsigned checked = 0;  // records compared with the independent expectation
   unsigned presets = 0;  // samples where the schedule calls for a preset
-  unsigned restores = 0; // samples that return to diode emulation
+  unsigned switches = 0; // samples that preset on a change of mode
   unsigned fills = 0;    // samples that started from a hand-back fill
   double worst_start_error = 0;  // largest |u - 4.096 d| of a start with e = 0
   unsigned starts_at_zero = 0;
@@ -1220,7 +1238,8 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
                                 PresetFigures& fig) {
   for (int q = 0; q < kRails; q++) tb.run_[q] = false;
   tb.dac_[r] = 0;
-  tb.de_[r] = tb.down_[r] = tb.de_en_[r] = false;
+  tb.de_[r] = tb.down_[r] = tb.de_en_[r] = tb.light_[r] = false;
+  tb.dcm_u_[r] = 0;
   Bank flat = bank;
   flat.gs.assign(kPhases, 0x400);
   tb.count_[r] = kPhases;
@@ -1238,6 +1257,8 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
         tb.de_[r] = step.de;
         tb.down_[r] = step.down;
         tb.de_en_[r] = step.de_en;
+        tb.light_[r] = step.light;
+        tb.dcm_u_[r] = step.dcm_u;
         tb.ceiling_[r] = step.ceiling;
         tb.inj_[r] = step.inj;
         tb.hold_[r] = step.hold;
@@ -1262,9 +1283,13 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
              " records for " + std::to_string(steps.size()) + " samples");
     return base;
   }
-  const bool flat_gains = bank.ki == 0 && bank.kd == 0;
-  bool running = false, request_before = false;
-  int64_t integ = 0, integ_de = 0;
+  const bool flat_gains = bank.ki == 0 && bank.kd == 0 && bank.ki_dcm == 0 && bank.kd_dcm == 0;
+  Bank dcm_gains = bank;
+  dcm_gains.kp = bank.kp_dcm;
+  dcm_gains.ki = bank.ki_dcm;
+  dcm_gains.kd = bank.kd_dcm;
+  bool running = false, mode_before = false;
+  int64_t integ = 0;
   uint32_t dac_before = 0;
   // Fill pending from a pulse well clear of the boundary (the bench's own
   // tracking also covers pulses near it)
@@ -1284,22 +1309,20 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
       continue;
     }
     const bool request = step.de || (step.de_en && !step.down);
+    const bool mode = request && step.light;
     const bool first = !running;
-    const bool preset = first || (request_before && !request);
-    const bool restore = !first && !request_before && request;
+    const bool fill = tb.expect_fill_[r][idx];
+    const bool preset = first || (mode != mode_before);
     const int64_t e = spec_context_error(step.e, step.inj);
     if (preset) fig.presets++;
-    if (restore) fig.restores++;
-    if (model.preset != preset)
+    if (preset && !first && !fill) fig.switches++;
+    if (model.preset != (preset || fill))
       tb.error(where + "model preset=" + std::to_string(model.preset) + ", schedule " + std::to_string(preset));
     if (!seen_run) tb.error(where + "run bit clear");
-    const int64_t ip = int64_t(step.dac) * 16777;
-    if (preset) integ_de = first ? ip : integ;
+    const int64_t ip = mode ? int64_t(step.dcm_u) << 12 : int64_t(step.dac) * 16777;
     int64_t start = integ;
     if (preset) start = ip;
-    else if (restore) start = integ_de;
     else if (!request) start = integ + (int64_t(step.dac) - int64_t(dac_before)) * 16777;
-    const bool fill = tb.expect_fill_[r][idx];
     if (first) fill_pending = false;
     auto near_boundary = [&](size_t j) { return steps[j].fill_at >= 0 && steps[j].fill_at < 6; };
     const bool clear_of_boundary =
@@ -1311,22 +1334,23 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
       fig.fills++;
     }
     fill_pending = false;
-    if (first || flat_gains) integ = spec_integrator(bank, start, e, step.ceiling, step.hold);
+    const Bank& gains = mode ? dcm_gains : bank;
+    if (first || flat_gains) integ = spec_integrator(gains, start, e, step.ceiling, step.hold);
     dac_before = step.dac;
     if (first || flat_gains) {
-      const uint32_t expected = spec_output(bank, e, integ, step.ceiling);
+      const uint32_t expected = spec_output(gains, e, integ, step.ceiling);
       fig.checked++;
       if (seen != expected)
         tb.error(where + "dac=" + std::to_string(step.dac) + " e=" + std::to_string(step.e) + " request=" +
                  std::to_string(request) + (preset ? " preset" : "") + ": expected u=" + std::to_string(expected) +
                  ", seen u=" + std::to_string(seen));
-      if (first && e == 0 && step.dac != 0 && integ == ip) {
+      if (first && !mode && e == 0 && step.dac != 0 && integ == ip) {
         fig.starts_at_zero++;
         fig.worst_start_error = std::max(fig.worst_start_error, std::abs(double(seen) - 4.096 * step.dac));
       }
     }
     running = true;
-    request_before = request;
+    mode_before = mode;
     if (step.stop_at >= 0) running = false;
     if (step.fill_at >= 0 && (step.stop_at < 0 || step.fill_at < step.stop_at)) {
       fill_pending = true;
@@ -1339,8 +1363,8 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
 
 static std::string preset_figures(const PresetFigures& fig) {
   char text[200];
-  std::snprintf(text, sizeof text, "independent_checks=%u presets=%u restores=%u fills=%u", fig.checked,
-                fig.presets, fig.restores, fig.fills);
+  std::snprintf(text, sizeof text, "independent_checks=%u presets=%u switches=%u fills=%u", fig.checked,
+                fig.presets, fig.switches, fig.fills);
   std::string out = text;
   if (fig.starts_at_zero) {
     std::snprintf(text, sizeof text, " starts_at_zero_error=%u worst_abs_u_minus_4.096d=%.3f", fig.starts_at_zero,
@@ -1356,6 +1380,7 @@ static Bank flat_bank() {
   bank.ki = 0;
   bank.kd = 0;
   bank.pole = 0x1C000;
+  bank.kp_dcm = rand_range(300, 6000);
   return bank;
 }
 
@@ -1365,6 +1390,9 @@ static Bank full_bank() {
   bank.ki = rand_range(50, 400);
   bank.kd = rand_range(-4000, 4000);
   bank.pole = uint32_t(rand_range(0, 0x1F800));
+  bank.kp_dcm = rand_range(300, 6000);
+  bank.ki_dcm = rand_range(50, 800);
+  bank.kd_dcm = rand_range(-4000, 4000);
   return bank;
 }
 
@@ -1522,8 +1550,8 @@ static void test_preset_start_in_de() {
 }
 
 // After a preset the previous clamp flags count as clear: the sample that
-// leaves diode emulation integrates although the output before was clamped
-// high and q > 0
+// leaves discontinuous conduction integrates although the output before was
+// clamped high and q > 0
 static void test_preset_clears_clamp() {
   Tb tb;
   tb.reset();
@@ -1534,10 +1562,14 @@ static void test_preset_clears_clamp() {
       bank.kp = 1500;
       bank.ki = 3000;
       bank.kd = 0;
+      bank.kp_dcm = 1500;
+      bank.ki_dcm = 3000;
       PresetStep on;
       on.e = 1200;
       on.dac = 2000;
       on.de = true;
+      on.light = true;  // discontinuous until the hand-over
+      on.dcm_u = 200;
       on.ceiling = 300;
       std::vector<PresetStep> steps = steps_of(12, on);
       steps[0].run = false;
@@ -1626,9 +1658,10 @@ static void test_slew_feedforward() {
   report("slew_feedforward", tb, preset_figures(fig));
 }
 
-// Forced conduction through ref_down with DE_EN set, then back to diode
-// emulation, which restores the integrator kept when the rail left it
-static void test_return_to_de() {
+// Diode emulation below the critical current (dcm_light), forced conduction
+// through ref_down, diode emulation above it and back: every change of mode
+// presets the integrator with that mode's command, and nothing else does
+static void test_mode_switch() {
   Tb tb;
   tb.reset();
   PresetFigures fig;
@@ -1637,23 +1670,29 @@ static void test_return_to_de() {
       PresetStep on;
       on.dac = 4000;
       on.de_en = true;
+      on.light = true;
+      on.dcm_u = uint32_t(rand_range(0, 3000));
       std::vector<PresetStep> steps = steps_of(40, on);
       steps[0].run = false;
-      steps[1].de = true;  // soft-start
+      steps[1].de = true;  // soft-start into discontinuous conduction
       for (size_t k = 1; k < steps.size(); k++) steps[k].e = rand_range(-900, 900);
-      // Two down-slews, the second one returning straight after one sample
+      // A down-slew forces conduction whatever the current
       for (size_t k = 8; k < 20; k++) {
         steps[k].down = true;
         steps[k].dac = uint32_t(4000 - 30 * (k - 7));
       }
       for (size_t k = 20; k < steps.size(); k++) steps[k].dac = 3640;
+      // Above the critical current, a one-sample down-slew, a new command
+      for (size_t k = 24; k < 27; k++) steps[k].light = false;
       steps[28].down = true;
-      if (variant == 3) steps[20].ceiling = 1000;  // the restored value meets the ceiling
+      for (size_t k = 31; k < steps.size(); k++) steps[k].dcm_u = uint32_t(rand_range(0, 3000));
+      if (variant == 3) steps[20].ceiling = 1000;  // the preset meets the ceiling
+      if (variant == 2) steps[33].de_en = false;  // diode emulation disabled for one sample
       run_preset_schedule(tb, r, variant == 0 ? flat_bank() : full_bank(), steps, fig);
     }
   tb.finish();
-  if (fig.restores == 0) tb.error("no return to diode emulation was produced");
-  report("return_to_de", tb, preset_figures(fig));
+  if (fig.switches == 0) tb.error("no change of mode was produced");
+  report("mode_switch", tb, preset_figures(fig));
 }
 
 // Injected error: small values, values that saturate the context error and
@@ -1854,7 +1893,7 @@ int main(int argc, char** argv) {
   if (want("stop_restart")) test_stop_restart();
   rng.seed(seed + 30);
   if (want("slew")) test_slew_feedforward();
-  if (want("return")) test_return_to_de();
+  if (want("mode_switch")) test_mode_switch();
   if (want("injection")) test_injection();
   if (want("integrator_ceiling")) test_integrator_ceiling();
   rng.seed(seed + 40);

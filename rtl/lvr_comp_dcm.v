@@ -1,0 +1,548 @@
+`default_nettype none
+
+// Light-load detection and the discontinuous-conduction command of every
+// rail. Each rail filters its total current once per sample boundary. One
+// bit-serial engine visits the rails in turn: it compares the per-phase
+// current with half the ripple of the rail's last on-time, then finds the
+// on-time that a buck in discontinuous conduction needs for that current,
+// t^2 = N / D, and the command u that lvr_ff turns into that on-time. Every
+// step is a shift-add, a restoring divide or a square-root digit, so no
+// stage holds more than one add of at most 41 bits.
+module lvr_comp_dcm #(
+    parameter integer NUM_RAILS  = 1,
+    parameter integer NUM_PHASES = 6
+) (
+    clk,
+    rst_n,
+    dcm_boundary,
+    isn_total,
+    phm_count,
+    ff_vin,
+    ff_scale,
+    ff_valid,
+    ff_rail,
+    ff_ton,
+    ff_run,
+    ref_dac,
+    reg_cfg_isn,
+    reg_cfg_ff,
+    reg_ph_ind,
+    reg_phase_map,
+    dcm_light,
+    dcm_u
+);
+
+  // The shared includes carry constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off WIDTHEXPAND */
+  `include "lvr_params.vh"
+  `include "lvr_cfg.vh"
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer R = NUM_RAILS;
+  localparam integer N = NUM_PHASES;
+  localparam integer RAIL_W = LVR_RAIL_CH_W;
+
+  // Current filter: 16 integer bits of total current and 8 fraction bits
+  localparam integer I16_W = 16;
+  localparam integer FILT_FRAC = 8;
+  localparam integer FILT_W = I16_W + FILT_FRAC;
+  localparam integer FILT_SHIFT = 6;
+  localparam integer FDIFF_W = FILT_W + 1;
+  localparam [I16_W-1:0] I16_MAX = {I16_W{1'b1}};
+
+  // Operand widths
+  localparam integer VIN20_W = LVR_VIN_W + 5;
+  localparam integer A2_W = VIN20_W + 1;
+  localparam integer DV_W = LVR_DAC_W + 1;
+  localparam integer LI_W = LVR_IND_W + I16_W;
+  localparam integer NA_W = LVR_CNT_W + VIN20_W;
+  localparam integer PD_W = LVR_PER_W + DV_W;
+  localparam integer W_W = LI_W + 5;
+  localparam integer NA3_W = NA_W + 2;
+  localparam integer NA15_W = NA_W + 4;
+  localparam integer H3_W = NA3_W + LVR_TON_W;
+  localparam integer H15_W = NA15_W + LVR_TON_W;
+
+  // Shift-add multiplier: X up to 31 bits, Y up to 25 bits
+  localparam integer MX_W = W_W;
+  localparam integer MY_W = PD_W;
+  localparam integer MP_W = MX_W + MY_W;
+  localparam integer MHI_W = MX_W + 1;
+
+  // Compares of 4W with 3H and of 16W with 15H, in two 24-bit halves
+  localparam integer CMP_W = 48;
+  localparam integer CMP_HALF = CMP_W / 2;
+  localparam integer W4_SHIFT = 10;
+  localparam integer W16_SHIFT = 12;
+
+  // t^2 = (25 l i P (Vout + VF)) * 2^17 / (n (20 v + VF) (20 v - Vout))
+  localparam integer Z_W = 40;
+  localparam integer D_W = NA_W + VIN20_W;
+  localparam integer NUM_W = W_W + PD_W;
+  localparam integer NUM_SHIFT = 17;
+  localparam integer DIV1_TOP = Z_W - NUM_SHIFT;
+  localparam integer T_W = Z_W / 2;
+  localparam integer REM2_W = LVR_SCALE_W + 1;
+  localparam [LVR_U_W-1:0] U_MAX = {LVR_U_W{1'b1}};
+  localparam [Z_W-1:0] Z_MAX = {Z_W{1'b1}};
+
+  localparam integer CNT_W = 6;
+  localparam integer MUL_LAST_INT = MY_W - 1;
+  localparam integer DIV1_LAST_INT = Z_W - 1;
+  localparam integer SQRT_LAST_INT = T_W - 1;
+  localparam integer DIV2_LAST_INT = LVR_U_W - 1;
+  localparam [CNT_W-1:0] MUL_LAST = MUL_LAST_INT[CNT_W-1:0];
+  localparam [CNT_W-1:0] DIV1_LAST = DIV1_LAST_INT[CNT_W-1:0];
+  localparam [CNT_W-1:0] SQRT_LAST = SQRT_LAST_INT[CNT_W-1:0];
+  localparam [CNT_W-1:0] DIV2_LAST = DIV2_LAST_INT[CNT_W-1:0];
+  localparam integer LAST_RAIL_INT = R - 1;
+  localparam [RAIL_W-1:0] LAST_RAIL = LAST_RAIL_INT[RAIL_W-1:0];
+
+  // Engine states
+  localparam integer ST_W = 4;
+  localparam [ST_W-1:0] ST_LOAD = 4'd0;
+  localparam [ST_W-1:0] ST_PRODUCTS = 4'd1;
+  localparam [ST_W-1:0] ST_SCALE = 4'd2;
+  localparam [ST_W-1:0] ST_MUL = 4'd3;
+  localparam [ST_W-1:0] ST_COMPARE = 4'd4;
+  localparam [ST_W-1:0] ST_DECIDE = 4'd5;
+  localparam [ST_W-1:0] ST_DIV1_START = 4'd6;
+  localparam [ST_W-1:0] ST_DIV1 = 4'd7;
+  localparam [ST_W-1:0] ST_SQRT = 4'd8;
+  localparam [ST_W-1:0] ST_DIV2_START = 4'd9;
+  localparam [ST_W-1:0] ST_DIV2 = 4'd10;
+  localparam [ST_W-1:0] ST_STORE = 4'd11;
+
+  // Multiplier jobs in order
+  localparam integer JOB_W = 2;
+  localparam [JOB_W-1:0] JOB_H3 = 2'd0;
+  localparam [JOB_W-1:0] JOB_H15 = 2'd1;
+  localparam [JOB_W-1:0] JOB_NUM = 2'd2;
+  localparam [JOB_W-1:0] JOB_DEN = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [R-1:0] dcm_boundary;
+  input wire [R*LVR_ITOT_W-1:0] isn_total;
+  input wire [R*LVR_CNT_W-1:0] phm_count;
+  input wire [R*LVR_VIN_W-1:0] ff_vin;
+  input wire [R*LVR_SCALE_W-1:0] ff_scale;
+  input wire ff_valid;
+  input wire [RAIL_W-1:0] ff_rail;
+  input wire [LVR_TON_W-1:0] ff_ton;
+  input wire ff_run;
+  input wire [R*LVR_DAC_W-1:0] ref_dac;
+  input wire [R*LVR_CISN_W-1:0] reg_cfg_isn;
+  input wire [R*LVR_CFF_W-1:0] reg_cfg_ff;
+  input wire [N*LVR_IND_W-1:0] reg_ph_ind;
+  input wire [N-1:0] reg_phase_map;
+  output reg [R-1:0] dcm_light;
+  output reg [R*LVR_U_W-1:0] dcm_u;
+
+  reg [R*FILT_W-1:0] dcm_filt;
+  reg [R*LVR_TON_W-1:0] dcm_ton;
+  reg [R*LVR_IND_W-1:0] dcm_rail_ind;
+  genvar g;
+
+  // Filtered total current, clamped to 0 .. 256 A
+  generate
+    for (g = 0; g < R; g = g + 1) begin : g_filt
+      wire signed [LVR_ITOT_W-1:0] total = $signed(isn_total[g*LVR_ITOT_W+:LVR_ITOT_W]);
+      wire [I16_W-1:0] total_clamped = total[LVR_ITOT_W-1] ? {I16_W{1'b0}} :
+          (|total[LVR_ITOT_W-2:I16_W]) ? I16_MAX : total[I16_W-1:0];
+      wire [FILT_W-1:0] filt_now = dcm_filt[g*FILT_W+:FILT_W];
+      wire signed [FDIFF_W-1:0] filt_diff = $signed(
+          {1'b0, total_clamped, {FILT_FRAC{1'b0}}}
+      ) - $signed(
+          {1'b0, filt_now}
+      );
+      wire signed [FDIFF_W-1:0] filt_step = filt_diff >>> FILT_SHIFT;
+
+      // The sum stays within 0 .. 2^24 - 1, so the step's sign bit drops out
+      wire unused_step_sign = filt_step[FDIFF_W-1];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) dcm_filt[g*FILT_W+:FILT_W] <= {FILT_W{1'b0}};
+        else if (dcm_boundary[g]) dcm_filt[g*FILT_W+:FILT_W] <= filt_now + filt_step[FILT_W-1:0];
+      end
+
+      // On-time of the rail's last running record
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) dcm_ton[g*LVR_TON_W+:LVR_TON_W] <= {LVR_TON_W{1'b0}};
+        else if (ff_valid && (ff_rail == g[RAIL_W-1:0]))
+          dcm_ton[g*LVR_TON_W+:LVR_TON_W] <= ff_run ? ff_ton : {LVR_TON_W{1'b0}};
+      end
+
+      // Inductance of the rail's lowest-numbered phase
+      always @(posedge clk or negedge rst_n) begin : p_ind
+        integer p;
+        reg found;
+        reg [LVR_IND_W-1:0] ind;
+        if (!rst_n) begin
+          dcm_rail_ind[g*LVR_IND_W+:LVR_IND_W] <= {LVR_IND_W{1'b0}};
+        end else begin
+          found = 1'b0;
+          ind   = {LVR_IND_W{1'b0}};
+          for (p = N - 1; p >= 0; p = p - 1) begin
+            if ((R == 1) || (reg_phase_map[p] == g[0])) begin
+              found = 1'b1;
+              ind   = reg_ph_ind[p*LVR_IND_W+:LVR_IND_W];
+            end
+          end
+          dcm_rail_ind[g*LVR_IND_W+:LVR_IND_W] <= found ? ind : {LVR_IND_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
+  // Engine state
+  reg [ST_W-1:0] eng_state;
+  reg [RAIL_W-1:0] eng_rail;
+  reg [CNT_W-1:0] eng_count;
+  reg [JOB_W-1:0] eng_job;
+
+  // Operands of the rail in work
+  reg [VIN20_W-1:0] op_a1;
+  reg [VIN20_W-1:0] op_a2;
+  reg op_valid;
+  reg [DV_W-1:0] op_dv;
+  reg [I16_W-1:0] op_i;
+  reg [LVR_CNT_W-1:0] op_n;
+  reg [LVR_IND_W-1:0] op_l;
+  reg [LVR_PER_W-1:0] op_p;
+  reg [LVR_TON_W-1:0] op_ton;
+  reg [LVR_SCALE_W-1:0] op_s;
+  reg [LI_W-1:0] op_li;
+  reg [NA_W-1:0] op_na;
+  reg [PD_W-1:0] op_pd;
+  reg [W_W-1:0] op_w;
+  reg [NA15_W-1:0] op_na15;
+
+  // Products
+  reg [H3_W-1:0] res_h3;
+  reg [H15_W-1:0] res_h15;
+  reg [NUM_W-1:0] res_num;
+  reg [D_W-1:0] res_den;
+
+  // Multiplier
+  reg [MX_W-1:0] mul_x;
+  reg [MY_W-1:0] mul_y;
+  reg [MHI_W-1:0] mul_hi;
+  reg [MY_W-1:0] mul_lo;
+  wire [MHI_W-1:0] mul_sum = mul_hi + (mul_y[0] ? {1'b0, mul_x} : {MHI_W{1'b0}});
+  wire [MP_W-1:0] mul_product = {mul_sum, mul_lo[MY_W-1:1]};
+  wire unused_mul_lo = mul_lo[0];
+
+  // Compare halves
+  reg cmp_enter_hi_lt;
+  reg cmp_enter_hi_eq;
+  reg cmp_enter_lo_lt;
+  reg cmp_leave_hi_gt;
+  reg cmp_leave_hi_eq;
+  reg cmp_leave_lo_gt;
+  wire [CMP_W-1:0] cmp_w4 = {{(CMP_W - W_W - W4_SHIFT) {1'b0}}, op_w, {W4_SHIFT{1'b0}}};
+  wire [CMP_W-1:0] cmp_w16 = {{(CMP_W - W_W - W16_SHIFT) {1'b0}}, op_w, {W16_SHIFT{1'b0}}};
+  wire [CMP_W-1:0] cmp_h3 = {{(CMP_W - H3_W) {1'b0}}, res_h3};
+  wire [CMP_W-1:0] cmp_h15 = {{(CMP_W - H15_W) {1'b0}}, res_h15};
+  wire cmp_enter = cmp_enter_hi_lt || (cmp_enter_hi_eq && cmp_enter_lo_lt);
+  wire cmp_leave = cmp_leave_hi_gt || (cmp_leave_hi_eq && cmp_leave_lo_gt);
+
+  // Divider and square root
+  reg [D_W-1:0] div_rem;
+  reg [Z_W-1:0] div_bits;
+  reg [Z_W-2:0] div_q;
+  wire [D_W:0] div_shifted = {div_rem, div_bits[Z_W-1]};
+  wire [D_W+1:0] div_diff = {1'b0, div_shifted} - {2'b00, res_den};
+  wire div_fits = !div_diff[D_W+1];
+  wire [NUM_W-1:0] div_top = res_num >> DIV1_TOP;
+
+  reg [Z_W-1:0] sq_op;
+  reg [Z_W-1:0] sq_res;
+  reg [Z_W-1:0] sq_one;
+  wire [Z_W:0] sq_diff = {1'b0, sq_op} - {1'b0, (sq_res | sq_one)};
+  wire sq_fits = !sq_diff[Z_W];
+
+  reg [REM2_W-1:0] dv2_rem;
+  reg [LVR_U_W-1:0] dv2_q;
+  wire [REM2_W:0] dv2_diff = {dv2_rem, 1'b0} - {2'b00, op_s};
+  wire dv2_fits = !dv2_diff[REM2_W];
+  wire [T_W-1:0] sq_root = sq_res[T_W-1:0];
+
+  // Rail operands for the load state
+  reg [LVR_VIN_W-1:0] sel_vin;
+  reg [LVR_DAC_W-1:0] sel_dac;
+  reg [LVR_VF_W-1:0] sel_vf;
+  reg [LVR_PER_W-1:0] sel_p;
+  reg [LVR_CNT_W-1:0] sel_n;
+  reg [I16_W-1:0] sel_i;
+  reg [LVR_IND_W-1:0] sel_l;
+  reg [LVR_TON_W-1:0] sel_ton;
+  reg [LVR_SCALE_W-1:0] sel_s;
+
+  always @(*) begin : p_select
+    integer r;
+    sel_vin = {LVR_VIN_W{1'b0}};
+    sel_dac = {LVR_DAC_W{1'b0}};
+    sel_vf  = {LVR_VF_W{1'b0}};
+    sel_p   = {LVR_PER_W{1'b0}};
+    sel_n   = {LVR_CNT_W{1'b0}};
+    sel_i   = {I16_W{1'b0}};
+    sel_l   = {LVR_IND_W{1'b0}};
+    sel_ton = {LVR_TON_W{1'b0}};
+    sel_s   = {LVR_SCALE_W{1'b0}};
+    for (r = 0; r < R; r = r + 1) begin
+      if (eng_rail == r[RAIL_W-1:0]) begin
+        sel_vin = ff_vin[r*LVR_VIN_W+:LVR_VIN_W];
+        sel_dac = ref_dac[r*LVR_DAC_W+:LVR_DAC_W];
+        sel_vf  = reg_cfg_isn[r*LVR_CISN_W+LVR_CISN_VF+:LVR_VF_W];
+        sel_p   = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
+        sel_n   = phm_count[r*LVR_CNT_W+:LVR_CNT_W];
+        sel_i   = dcm_filt[r*FILT_W+FILT_FRAC+:I16_W];
+        sel_l   = dcm_rail_ind[r*LVR_IND_W+:LVR_IND_W];
+        sel_ton = dcm_ton[r*LVR_TON_W+:LVR_TON_W];
+        sel_s   = ff_scale[r*LVR_SCALE_W+:LVR_SCALE_W];
+      end
+    end
+  end
+
+  wire [VIN20_W-1:0] sel_vin20 = {sel_vin, 4'b0000} + {2'b00, sel_vin, 2'b00};
+  wire [VIN20_W-1:0] sel_a1 = sel_vin20 + {{(VIN20_W - LVR_VF_W) {1'b0}}, sel_vf};
+  wire signed [A2_W-1:0] sel_a2 = $signed(
+      {1'b0, sel_vin20}
+  ) - $signed(
+      {{(A2_W - LVR_DAC_W) {1'b0}}, sel_dac}
+  );
+  wire [DV_W-1:0] sel_dv = {1'b0, sel_dac} + {{(DV_W - LVR_VF_W) {1'b0}}, sel_vf};
+
+  // Engine
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_state <= ST_LOAD;
+      eng_rail <= {RAIL_W{1'b0}};
+      eng_count <= {CNT_W{1'b0}};
+      eng_job <= JOB_H3;
+      op_a1 <= {VIN20_W{1'b0}};
+      op_a2 <= {VIN20_W{1'b0}};
+      op_valid <= 1'b0;
+      op_dv <= {DV_W{1'b0}};
+      op_i <= {I16_W{1'b0}};
+      op_n <= {LVR_CNT_W{1'b0}};
+      op_l <= {LVR_IND_W{1'b0}};
+      op_p <= {LVR_PER_W{1'b0}};
+      op_ton <= {LVR_TON_W{1'b0}};
+      op_s <= {LVR_SCALE_W{1'b0}};
+      op_li <= {LI_W{1'b0}};
+      op_na <= {NA_W{1'b0}};
+      op_pd <= {PD_W{1'b0}};
+      op_w <= {W_W{1'b0}};
+      op_na15 <= {NA15_W{1'b0}};
+      res_h3 <= {H3_W{1'b0}};
+      res_h15 <= {H15_W{1'b0}};
+      res_num <= {NUM_W{1'b0}};
+      res_den <= {D_W{1'b0}};
+      mul_x <= {MX_W{1'b0}};
+      mul_y <= {MY_W{1'b0}};
+      mul_hi <= {MHI_W{1'b0}};
+      mul_lo <= {MY_W{1'b0}};
+      cmp_enter_hi_lt <= 1'b0;
+      cmp_enter_hi_eq <= 1'b0;
+      cmp_enter_lo_lt <= 1'b0;
+      cmp_leave_hi_gt <= 1'b0;
+      cmp_leave_hi_eq <= 1'b0;
+      cmp_leave_lo_gt <= 1'b0;
+      div_rem <= {D_W{1'b0}};
+      div_bits <= {Z_W{1'b0}};
+      div_q <= {(Z_W - 1) {1'b0}};
+      sq_op <= {Z_W{1'b0}};
+      sq_res <= {Z_W{1'b0}};
+      sq_one <= {Z_W{1'b0}};
+      dv2_rem <= {REM2_W{1'b0}};
+      dv2_q <= {LVR_U_W{1'b0}};
+      dcm_light <= {R{1'b0}};
+      dcm_u <= {R * LVR_U_W{1'b0}};
+    end else begin
+      case (eng_state)
+        ST_LOAD: begin
+          op_a1 <= sel_a1;
+          op_a2 <= sel_a2[VIN20_W-1:0];
+          op_valid <= !sel_a2[A2_W-1] && (sel_a2 != {A2_W{1'b0}});
+          op_dv <= sel_dv;
+          op_i <= sel_i;
+          op_n <= (sel_n == {LVR_CNT_W{1'b0}}) ? {{(LVR_CNT_W - 1) {1'b0}}, 1'b1} : sel_n;
+          op_l <= sel_l;
+          op_p <= sel_p;
+          op_ton <= sel_ton;
+          op_s <= sel_s;
+          eng_state <= ST_PRODUCTS;
+        end
+
+        ST_PRODUCTS: begin
+          op_li <= op_l * op_i;
+          op_na <= op_n * op_a2;
+          op_pd <= op_p * op_dv;
+          eng_state <= ST_SCALE;
+        end
+
+        // 25 l i, 3 n a2 and 15 n a2, then the first product
+        ST_SCALE: begin
+          op_w <= {op_li, 4'b0000} + {1'b0, op_li, 3'b000} + {5'b00000, op_li};
+          op_na15 <= {op_na, 4'b0000} - {4'b0000, op_na};
+          eng_job <= JOB_H3;
+          eng_count <= {CNT_W{1'b0}};
+          mul_hi <= {MHI_W{1'b0}};
+          mul_lo <= {MY_W{1'b0}};
+          mul_x <= {{(MX_W - NA_W - 1) {1'b0}}, op_na, 1'b0} + {{(MX_W - NA_W) {1'b0}}, op_na};
+          mul_y <= {{(MY_W - LVR_TON_W) {1'b0}}, op_ton};
+          eng_state <= ST_MUL;
+        end
+
+        ST_MUL: begin
+          mul_hi <= mul_sum >> 1;
+          mul_lo <= {mul_sum[0], mul_lo[MY_W-1:1]};
+          mul_y <= mul_y >> 1;
+          eng_count <= eng_count + 1'b1;
+          if (eng_count == MUL_LAST) begin
+            eng_count <= {CNT_W{1'b0}};
+            mul_hi <= {MHI_W{1'b0}};
+            mul_lo <= {MY_W{1'b0}};
+            case (eng_job)
+              JOB_H3: begin
+                res_h3  <= mul_product[H3_W-1:0];
+                eng_job <= JOB_H15;
+                mul_x   <= {{(MX_W - NA15_W) {1'b0}}, op_na15};
+                mul_y   <= {{(MY_W - LVR_TON_W) {1'b0}}, op_ton};
+              end
+              JOB_H15: begin
+                res_h15 <= mul_product[H15_W-1:0];
+                eng_job <= JOB_NUM;
+                mul_x   <= op_w;
+                mul_y   <= op_pd;
+              end
+              JOB_NUM: begin
+                res_num <= mul_product[NUM_W-1:0];
+                eng_job <= JOB_DEN;
+                mul_x   <= {{(MX_W - NA_W) {1'b0}}, op_na};
+                mul_y   <= {{(MY_W - VIN20_W) {1'b0}}, op_a1};
+              end
+              default: begin
+                res_den   <= mul_product[D_W-1:0];
+                eng_state <= ST_COMPARE;
+              end
+            endcase
+          end
+        end
+
+        ST_COMPARE: begin
+          cmp_enter_hi_lt <= cmp_w4[CMP_W-1:CMP_HALF] < cmp_h3[CMP_W-1:CMP_HALF];
+          cmp_enter_hi_eq <= cmp_w4[CMP_W-1:CMP_HALF] == cmp_h3[CMP_W-1:CMP_HALF];
+          cmp_enter_lo_lt <= cmp_w4[CMP_HALF-1:0] < cmp_h3[CMP_HALF-1:0];
+          cmp_leave_hi_gt <= cmp_w16[CMP_W-1:CMP_HALF] > cmp_h15[CMP_W-1:CMP_HALF];
+          cmp_leave_hi_eq <= cmp_w16[CMP_W-1:CMP_HALF] == cmp_h15[CMP_W-1:CMP_HALF];
+          cmp_leave_lo_gt <= cmp_w16[CMP_HALF-1:0] > cmp_h15[CMP_HALF-1:0];
+          eng_state <= ST_DECIDE;
+        end
+
+        // Enter below 3/4 of half the ripple, leave above 15/16 of it
+        ST_DECIDE: begin : p_decide
+          integer r;
+          for (r = 0; r < R; r = r + 1) begin
+            if (eng_rail == r[RAIL_W-1:0]) begin
+              if (!op_valid) dcm_light[r] <= 1'b0;
+              else if ((op_i == {I16_W{1'b0}}) || cmp_enter) dcm_light[r] <= 1'b1;
+              else if (cmp_leave) dcm_light[r] <= 1'b0;
+            end
+          end
+          eng_state <= ST_DIV1_START;
+        end
+
+        // Z = N 2^17 / D, saturated to 40 bits
+        ST_DIV1_START: begin
+          div_rem <= div_top[D_W-1:0];
+          div_bits <= {res_num[DIV1_TOP-1:0], {NUM_SHIFT{1'b0}}};
+          div_q <= {(Z_W - 1) {1'b0}};
+          eng_count <= {CNT_W{1'b0}};
+          if (|div_top[NUM_W-1:D_W] || (div_top[D_W-1:0] >= res_den)) begin
+            sq_op <= Z_MAX;
+            sq_res <= {Z_W{1'b0}};
+            sq_one <= {1'b1, {(Z_W - 1) {1'b0}}} >> 1;
+            eng_state <= ST_SQRT;
+          end else begin
+            eng_state <= ST_DIV1;
+          end
+        end
+
+        ST_DIV1: begin
+          div_rem <= div_fits ? div_diff[D_W-1:0] : div_shifted[D_W-1:0];
+          div_bits <= div_bits << 1;
+          div_q <= {div_q[Z_W-3:0], div_fits};
+          eng_count <= eng_count + 1'b1;
+          if (eng_count == DIV1_LAST) begin
+            eng_count <= {CNT_W{1'b0}};
+            sq_op <= {div_q, div_fits};
+            sq_res <= {Z_W{1'b0}};
+            sq_one <= {1'b1, {(Z_W - 1) {1'b0}}} >> 1;
+            eng_state <= ST_SQRT;
+          end
+        end
+
+        // Integer square root, one digit per cycle
+        ST_SQRT: begin
+          if (sq_fits) begin
+            sq_op  <= sq_diff[Z_W-1:0];
+            sq_res <= (sq_res >> 1) | sq_one;
+          end else begin
+            sq_res <= sq_res >> 1;
+          end
+          sq_one <= sq_one >> 2;
+          eng_count <= eng_count + 1'b1;
+          if (eng_count == SQRT_LAST) begin
+            eng_count <= {CNT_W{1'b0}};
+            eng_state <= ST_DIV2_START;
+          end
+        end
+
+        // u = t 2^18 / S, saturated to 18 bits
+        ST_DIV2_START: begin
+          dv2_rem <= {{(REM2_W - T_W) {1'b0}}, sq_root};
+          dv2_q   <= {LVR_U_W{1'b0}};
+          if (op_s == {LVR_SCALE_W{1'b0}}) begin
+            eng_state <= ST_STORE;
+          end else if ({{(REM2_W - T_W) {1'b0}}, sq_root} >= {1'b0, op_s}) begin
+            dv2_q <= U_MAX;
+            eng_state <= ST_STORE;
+          end else begin
+            eng_state <= ST_DIV2;
+          end
+        end
+
+        ST_DIV2: begin
+          dv2_rem <= dv2_fits ? dv2_diff[REM2_W-1:0] : {dv2_rem[REM2_W-2:0], 1'b0};
+          dv2_q <= {dv2_q[LVR_U_W-2:0], dv2_fits};
+          eng_count <= eng_count + 1'b1;
+          if (eng_count == DIV2_LAST) begin
+            eng_count <= {CNT_W{1'b0}};
+            eng_state <= ST_STORE;
+          end
+        end
+
+        ST_STORE: begin : p_store
+          integer r;
+          for (r = 0; r < R; r = r + 1) begin
+            if (eng_rail == r[RAIL_W-1:0]) begin
+              dcm_u[r*LVR_U_W+:LVR_U_W] <= op_valid ? dv2_q : {LVR_U_W{1'b0}};
+            end
+          end
+          eng_rail  <= (eng_rail == LAST_RAIL) ? {RAIL_W{1'b0}} : eng_rail + 1'b1;
+          eng_state <= ST_LOAD;
+        end
+
+        default: eng_state <= ST_LOAD;
+      endcase
+    end
+  end
+
+endmodule
+
+`default_nettype wire

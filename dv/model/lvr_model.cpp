@@ -80,6 +80,14 @@ CoefSet effective_set(const Bank& bank, int count, int bank_index) {
   return set;
 }
 
+CoefSet dcm_set(const Bank& bank, int count, int bank_index) {
+  CoefSet set = effective_set(bank, count, bank_index);
+  set.kp = bank.kp_dcm;
+  set.ki = bank.ki_dcm;
+  set.kd = bank.kd_dcm;
+  return set;
+}
+
 CompRecord comp_step(CompState& st, const CompContext& ctx) {
   CompRecord rec;
   rec.rail = ctx.rail;
@@ -100,29 +108,24 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   const int64_t e = sat_s(e_sum, 18);
   const bool esat = e != e_sum;
 
-  // A preset keeps the integrator that a return to diode emulation takes
+  // Preset of the applied mode on a start and on every change of mode
   bool preset = false;
-  bool restore = false;
-  int64_t preset_value = comp_preset(ctx.dac);
+  int64_t preset_value = ctx.dcm ? (int64_t(ctx.dcm_u) << 12) : comp_preset(ctx.dac);
   if (ctx.start || !st.started) {
     st = CompState();
     st.e_prev = e;
     st.dac_prev = ctx.dac;
     st.started = true;
-    st.integ_de = comp_preset(ctx.dac);
     preset = true;
     rec.start = true;
-    rec.preset_u = comp_preset_command(ctx.dac);
+    rec.preset_u = uint32_t((preset_value + 2048) >> 12);
   } else if (st.fill_pending) {
-    // handback of a transient event; leaving diode emulation still keeps I_de
-    if (st.de_prev && !ctx.de_request) st.integ_de = st.integ;
     preset_value = int64_t(st.fill_u) << 12;
     preset = true;
-  } else if (st.de_prev && !ctx.de_request) {
-    st.integ_de = st.integ;
+  } else if (st.dcm_prev != ctx.dcm) {
     preset = true;
-  } else if (!st.de_prev && ctx.de_request) {
-    restore = true;
+    rec.fill = true;
+    rec.preset_u = uint32_t((preset_value + 2048) >> 12);
   }
 
   // Difference
@@ -148,13 +151,13 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   const int64_t q = c.ki * e;
   const int64_t feed =
       (preset || ctx.de_request) ? 0 : (int64_t(ctx.dac & 0x1FFF) - int64_t(st.dac_prev & 0x1FFF)) * kPresetPerCode;
-  const int64_t i_start = preset ? preset_value : restore ? st.integ_de : st.integ + feed;
+  const int64_t i_start = preset ? preset_value : st.integ + feed;
   st.fill_pending = false;
   nonlinear |= (i_start != st.integ);
   rec.feed = feed;
-  const bool was_hi = st.clamp_hi && !preset && !restore;
-  const bool was_lo = st.clamp_lo && !preset && !restore;
-  const bool freeze = ctx.hold || (was_hi && q > 0) || (was_lo && q < 0);
+  const bool was_hi = st.clamp_hi && !preset;
+  const bool was_lo = st.clamp_lo && !preset;
+  const bool freeze = ctx.hold || ((was_hi || ctx.capped) && q > 0) || (was_lo && q < 0);
   int64_t i_c = i_start;
   if (!freeze) {
     const int64_t i_sum = i_start + q;
@@ -193,7 +196,7 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   st.integ = i_new;
   st.clamp_hi = rec.clamp_hi;
   st.clamp_lo = rec.clamp_lo;
-  st.de_prev = ctx.de_request;
+  st.dcm_prev = ctx.dcm;
   return rec;
 }
 

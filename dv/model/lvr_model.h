@@ -63,6 +63,7 @@ struct Bank {
   uint32_t u_max = 0x3FFFF;
   uint32_t u_min = 0;
   std::vector<uint32_t> gs;  // Q2.10, entry k for k+1 phases
+  int64_t kp_dcm = 0, ki_dcm = 0, kd_dcm = 0;  // discontinuous set, signed 18 bits
 };
 
 struct CoefSet {
@@ -76,6 +77,8 @@ struct CoefSet {
 
 // Effective set of a bank for an active phase count
 CoefSet effective_set(const Bank& bank, int count, int bank_index);
+// Discontinuous-conduction set of a bank: its own gains, unscaled
+CoefSet dcm_set(const Bank& bank, int count, int bank_index);
 
 struct CompState {
   int64_t integ = 0;   // 40 bits, 2^-12 u LSB
@@ -84,9 +87,8 @@ struct CompState {
   bool clamp_hi = false;
   bool clamp_lo = false;
   bool started = false;  // a run sample has been taken since the start
-  bool de_prev = false;  // diode-emulation request of the previous run sample
+  bool dcm_prev = false; // conduction mode of the previous run sample
   uint32_t dac_prev = 0; // DAC code at the previous run sample's boundary
-  int64_t integ_de = 0;  // integrator kept for a return to diode emulation
   bool fill_pending = false;  // handback preset waiting for the next run sample
   uint32_t fill_u = 0;
 };
@@ -113,6 +115,9 @@ struct CompContext {
   bool start = false;       // first run sample after a start
   uint32_t dac = 0;         // ref_dac in the boundary cycle
   bool de_request = false;  // comp_de_request() in the boundary cycle
+  bool dcm = false;         // discontinuous mode: de_request and dcm_light
+  uint32_t dcm_u = 0;       // dcm_u of the rail in the boundary cycle
+  bool capped = false;      // pwm_capped of the rail in the boundary cycle
 };
 
 struct CompRecord {
@@ -127,7 +132,8 @@ struct CompRecord {
   int64_t u_raw = 0;
   bool preset = false;   // the integrator started from the preset
   bool start = false;    // first run sample after a start (comp_start)
-  uint32_t preset_u = 0; // comp_preset: the preset's command on a start record
+  bool fill = false;     // preset on a change of mode without a hand-back (comp_fill)
+  uint32_t preset_u = 0; // comp_preset: the preset's command on a start or fill record
   int64_t feed = 0;      // slew feed-forward added to the integrator
   int64_t integ = 0;     // integrator after the sample
 };

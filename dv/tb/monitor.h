@@ -10,7 +10,8 @@ struct RailLevels {
     bool prebias = false, de = false, down = false, ss_done = false, stop_done = false,
          abs_check = false, de_en = false;
     bool boundary = false, swap_ready = false, swap_taken = false, clamp_hi = false,
-         clamp_lo = false, overrun = false, dsat = false;
+         clamp_lo = false, overrun = false, dsat = false, dcm_light = false, capped = false;
+    uint32_t dcm_u = 0;
     bool start = false, run = false, shutdown = false, hold_low = false, period_start = false,
          stale = false, active_bank = false, swap_pending = false, commit_armed = false,
          rail_en = false;

@@ -57,6 +57,9 @@ extern "C" void lvr_mon_rail(int rail, int seq_state, int dac, int ref_st, int r
     l.clamp_lo = (comp_flags >> 4) & 1;
     l.overrun = (comp_flags >> 5) & 1;
     l.dsat = (comp_flags >> 6) & 1;
+    l.dcm_light = (comp_flags >> 7) & 1;
+    l.capped = (comp_flags >> 8) & 1;
+    l.dcm_u = (static_cast<uint32_t>(comp_flags) >> 9) & 0x3FFFF;
     l.start = prot_flags & 1;
     l.run = (prot_flags >> 1) & 1;
     l.shutdown = (prot_flags >> 2) & 1;

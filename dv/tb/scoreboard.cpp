@@ -17,10 +17,12 @@ Scoreboard::Scoreboard(Harness& harness)
     };
     transient.reg_global = [this](uint32_t addr) { return regs.shadow(addr); };
     // a handback presets the next run sample's integrator and fills the command filter
+    // in discontinuous mode the hand-back command is lvr_comp_dcm's
     transient.on_fill = [this](int rail, uint32_t fill_u) {
+        const uint32_t value = comp_[rail].dcm_prev ? h_.rail_now[rail].dcm_u : fill_u;
         comp_[rail].fill_pending = true;
-        comp_[rail].fill_u = fill_u;
-        ff_[rail].fill(fill_u);
+        comp_[rail].fill_u = value;
+        ff_[rail].fill(value);
     };
     droop = [this](int rail, uint64_t cycle) { return transient.droop(rail, cycle); };
     reset();
@@ -101,6 +103,9 @@ lvr::Bank Scoreboard::bank(int rail, int index) const {
     b.u_max = regs.shadow(base + LVR_B_U_MAX);
     b.u_min = regs.shadow(base + LVR_B_U_MIN);
     for (int k = 0; k < kPhases; ++k) b.gs.push_back(regs.shadow(base + LVR_B_GS(k)));
+    b.kp_dcm = lvr::sext(regs.shadow(base + LVR_B_KP_DCM), 18);
+    b.ki_dcm = lvr::sext(regs.shadow(base + LVR_B_KI_DCM), 18);
+    b.kd_dcm = lvr::sext(regs.shadow(base + LVR_B_KD_DCM), 18);
     return b;
 }
 
@@ -219,7 +224,7 @@ void Scoreboard::comp_seen(const CompRecordSeen& r) {
         fail("comp record with no boundary");
     } else {
         ExpectedComp e = comp_due_.front();
-        start = e.record.start;
+        start = e.record.start || e.record.fill;
         preset = e.record.preset_u;
         comp_due_.pop_front();
         auto same = [&](const lvr::CompRecord& m) {
@@ -366,6 +371,12 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.start = taken.start;
         ctx.dac = l.dac;
         ctx.de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
+        // the light-load flag and command come from lvr_comp_dcm as seen
+        ctx.dcm = ctx.de_request && l.dcm_light;
+        ctx.dcm_u = l.dcm_u;
+        ctx.capped = l.capped;
+        if (ctx.dcm)
+            ctx.set = lvr::dcm_set(bank(rail, index), static_cast<int>(count_effective_[rail]), index);
         ctx.ceiling = l.ceiling;
         ctx.swap = swap;
         bool commit = regs.boundary(rail);

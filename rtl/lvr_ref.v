@@ -60,6 +60,10 @@ module lvr_ref #(
   localparam signed [LVR_ERR_W-1:0] BACK_BAND = 32;
   localparam integer SETTLE_CNT_W = 6;
   localparam [SETTLE_CNT_W-1:0] SETTLE_LAST = {SETTLE_CNT_W{1'b1}};
+  localparam integer TICK_W = 4;
+  localparam [TICK_W-1:0] TICK_LAST = {TICK_W{1'b1}};
+  localparam integer STOP_MARGIN_W = 8;
+  localparam [STOP_MARGIN_W-1:0] STOP_MARGIN_LAST = {STOP_MARGIN_W{1'b1}};
 
   localparam integer RAIL_INT = RAIL;
   localparam [LVR_RAIL_CH_W-1:0] RAIL_ID = RAIL_INT[LVR_RAIL_CH_W-1:0];
@@ -311,10 +315,50 @@ module lvr_ref #(
     end
   end
 
-  assign ref_state = ref_state_q;
+  assign ref_state   = ref_state_q;
 
   assign ref_ss_done = (ref_state_q == LVR_REF_REG) || (ref_state_q == LVR_REF_STOP);
-  assign ref_stop_done = (ref_state_q == LVR_REF_STOP) && (ref_ramp_q == {RAMP_W{1'b0}});
+
+  // Soft-stop deadline. A copy of the ramp steps down by the soft-stop slew
+  // every 16 cycles whether samples arrive or not, and 256 sample periods
+  // after the copy reaches zero the soft-stop ends anyway, so a rail whose
+  // samples stall cannot stay in soft-stop.
+  reg [RAMP_W-1:0] ref_stop_ramp_q;
+  reg [TICK_W-1:0] ref_stop_tick_q;
+  reg [STOP_MARGIN_W-1:0] ref_stop_margin_q;
+  reg ref_stop_late_q;
+
+  wire [STEP_W-1:0] ref_stop_down = {{(STEP_W - RAMP_W) {1'b0}}, ref_stop_ramp_q} - ref_ss_wide;
+  wire ref_stop_down_zero = ref_stop_down[STEP_W-1] || (ref_stop_down == {STEP_W{1'b0}}) ||
+      (ref_cfg_ss_slew == {LVR_SLEW_W{1'b0}});
+  wire [STEP_W-RAMP_W-2:0] ref_unused_stop_carry = ref_stop_down[STEP_W-2:RAMP_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_stop_ramp_q   <= {RAMP_W{1'b0}};
+      ref_stop_tick_q   <= {TICK_W{1'b0}};
+      ref_stop_margin_q <= {STOP_MARGIN_W{1'b0}};
+      ref_stop_late_q   <= 1'b0;
+    end else if (ref_go_stop) begin
+      ref_stop_ramp_q   <= ref_ramp_q;
+      ref_stop_tick_q   <= {TICK_W{1'b0}};
+      ref_stop_margin_q <= {STOP_MARGIN_W{1'b0}};
+      ref_stop_late_q   <= 1'b0;
+    end else if (ref_state_q == LVR_REF_STOP) begin
+      ref_stop_tick_q <= ref_stop_tick_q + 1'b1;
+      if (ref_stop_tick_q == TICK_LAST) begin
+        if (ref_stop_ramp_q != {RAMP_W{1'b0}}) begin
+          ref_stop_ramp_q <= ref_stop_down_zero ? {RAMP_W{1'b0}} : ref_stop_down[RAMP_W-1:0];
+        end else if (ref_stop_margin_q == STOP_MARGIN_LAST) begin
+          ref_stop_late_q <= 1'b1;
+        end else begin
+          ref_stop_margin_q <= ref_stop_margin_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ref_stop_done = (ref_state_q == LVR_REF_STOP) && ((ref_ramp_q == {RAMP_W{1'b0}}) || ref_stop_late_q);
 
   // Down-slew hold: set while slewing down, cleared by a sample in the band
   // once the ramp has stopped

@@ -20,7 +20,7 @@ REG    ramp moves towards target by at most SLEW per sample and stops
        exactly on it; ``ref_down`` is high while ramp > target and after
        that until the output is back (see Down-slew hold)
 STOP   soft-stop: ramp = max(ramp - SS_SLEW, 0); ``ref_down`` is high; at
-       zero ``ref_stop_done`` is set
+       zero, or at the soft-stop deadline, ``ref_stop_done`` is set
 HOLD   sequencer SHUTDOWN or WAIT; the ramp and the DAC code stay where they
        were
 =====  ======================================================================
@@ -48,6 +48,19 @@ first, in this order, and the first that applies wins:
 A sample in a cycle where one of these events applies is ignored. In any
 other cycle a sample steps the state as in the table. ``ref_ss_done`` is
 high in REG and STOP.
+
+**Soft-stop deadline.** The ramp only moves with samples, so a rail whose
+error samples stall would stay in soft-stop. We therefore keep a copy of
+the ramp that is loaded with the ramp on entering STOP and steps down by
+SS_SLEW (to at most zero) once every 16 cycles from then on, whether
+samples arrive or not. With SS_SLEW = 0 the copy goes to zero at its first
+step. 256 steps of 16 cycles after the copy has reached zero (a margin of
+4096 cycles, 10.24 us) the deadline is reached, and ``ref_stop_done`` is
+set from the next cycle until the state leaves STOP. With samples every
+16 cycles the ramp reaches zero first, so the deadline only ends a soft-stop
+whose samples have stopped. The longest soft-stop is therefore the ramp's
+own time at SS_SLEW plus the margin, about 16 x ceil(ramp / SS_SLEW) + 4112
+cycles from entering STOP.
 
 **Output timing.** ``ref_state``, ``ref_prebias``, ``ref_de`` and
 ``ref_abs_check`` are registers and change in the cycle after the sample or

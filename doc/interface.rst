@@ -336,8 +336,8 @@ set (Kp', Ki', Kd', p', limits):
 4. ``D_new = sat_35(Dp + Kd' * dlt)``
 5. ``q = Ki' * e``. The integrator starts from ``I0``, which is the preset
    of the applied mode (see Preset below) when the sample is the first run
-   sample after a start or its conduction mode differs from the previous
-   run sample's, and otherwise ``I + F`` with the slew feed-forward F (see
+   sample after a start, its conduction mode differs from the previous run
+   sample's, or it leaves diode emulation, and otherwise ``I + F`` with the slew feed-forward F (see
    Slew feed-forward below). A pending hand-back fill replaces both except
    the start preset (see Hand-back fill below). The integrator holds
    (``I_c = I0``) when the hold input is set, or the previous output was
@@ -397,8 +397,10 @@ does not run.
 **Preset.** A start from a cleared integrator asks for almost no on-time,
 which is wrong whenever the output is already up, and an integrator that
 settled in one mode holds the wrong command for the other. So the first run
-sample after a start, and the first run sample whose mode differs from the
-previous run sample's, start from the preset of their own mode:
+sample after a start, the first run sample whose mode differs from the
+previous run sample's, and the first run sample whose diode-emulation
+request is clear when the previous run sample's was set, start from the
+preset of their own mode:
 
 * continuous: ``IP = d * 16777``, where d is the rail's DAC code
   (``ref_dac``) in the boundary cycle and 16777 is 4.096 x 4096 rounded,
@@ -408,7 +410,11 @@ previous run sample's, start from the preset of their own mode:
 
 A start into diode emulation at no load therefore starts from the
 discontinuous command, which is zero at zero current, and lvr_pwm delivers
-it by pulse skipping. The preset replaces only I. D and e_prev follow their
+it by pulse skipping. The preset on leaving diode emulation matters in
+continuous mode. Soft-start and diode emulation get no slew feed-forward
+(below), so the integrator follows the ramp with a lag, and the end of
+soft-start or a down-slew that forces conduction starts from the
+reference's command instead. The preset replaces only I. D and e_prev follow their
 usual rules, and the integrator clamps of step 6 apply to the preset value
 as to any other. For example, a down-slew that starts at 2% load in
 discontinuous mode switches to continuous mode on its first sample with
@@ -486,7 +492,8 @@ is set for the first run sample after a start, and then ``comp_preset``
 carries the preset's command ``(IP + 2048) >> 12`` in u LSB (for example
 19661 at d = 4800, 1.2 V, in continuous mode, and ``dcm_u`` in
 discontinuous mode). The fill bit (``comp_fill``) is set for a run sample
-that presets on a change of mode without a hand-back fill, and then
+that presets on a change of mode or on leaving diode emulation without a
+hand-back fill, and then
 ``comp_preset`` carries that preset's command the same way. Otherwise
 ``comp_preset`` is 0. lvr_ff fills its command filter with ``comp_preset``
 on a start or fill record, so every start, change of mode and hand-back
@@ -494,9 +501,14 @@ fills the filter with the same command that the integrator starts from.
 
 **Light-load detection (lvr_comp_dcm).** Each rail keeps a filtered total
 current ``F_i`` (24 bits, 8 fraction bits). In every boundary cycle of the
-rail, with ``i = min(max(isn_total, 0), 65535)`` (3.90625 mA LSB),
-``F_i <= F_i + (((i << 8) - F_i) >>> 6)``, a first-order filter with a time
-constant of 64 samples (2.56 us). One engine visits the rails in turn
+rail, with ``i = min(max(isn_total, 0), 65535)`` (3.90625 mA LSB) and
+``x = (i << 8) - F_i``, ``F_i <= F_i + (x >>> 2)`` when x is positive or
+zero and ``F_i <= F_i + (x >>> 6)`` when it is negative. The filter follows
+a rising current with a time constant of 4 samples (0.16 us) and a falling
+one with 64 samples (2.56 us), so a rail that takes load, at a start for
+example, leaves discontinuous mode before the discontinuous set can ring in
+continuous conduction, and a rail enters it only after the current has
+stayed low. One engine visits the rails in turn
 (rail 0, 1, 0, ...) and takes each visit's operands in its first cycle:
 
 * ``I = F_i >> 8``, the rail's filtered total current
@@ -515,15 +527,20 @@ that phase overcurrent predicts, exactly when ``6400 l I < n a2 t``. With
 ``dcm_light``:
 
 * to 0 when ``a2 <= 0``,
-* to 1 when ``I = 0`` or ``4 W < 3 H`` (below 3/4 of half the ripple),
-* to 0 when ``16 W > 15 H`` (above 15/16 of it),
+* to 1 when ``I = 0`` or ``2 W < H`` (below 1/2 of half the ripple),
+* to 0 when ``16 W > 13 H`` (above 13/16 of it),
 * and leaves it otherwise.
 
 The band is wide enough for the mode's own effect on t. In discontinuous
 conduction the current is ``sqrt(I / Ic)`` of half the ripple, where Ic is
 the critical current, and in continuous conduction it is ``I / Ic`` of it.
-A rail therefore enters at 0.75 Ic and leaves at 0.88 Ic, and neither
-change of on-time crosses the other threshold.
+A rail therefore enters at 0.5 Ic and leaves at 0.66 Ic, and neither
+change of on-time crosses the other threshold. We keep the discontinuous
+set below 0.66 Ic because near the boundary the stage's gain approaches the
+continuous one, and the discontinuous set, which is about ten times
+stronger, would leave the loop with too little margin there (on the
+harness boards Ic is about 9% of full load at 0.75 V, and the discontinuous
+sets are designed for 1 to 5%).
 
 **Discontinuous command.** The same visit computes the command that a buck
 in discontinuous conduction needs for the current I, with the freewheel

@@ -178,6 +178,7 @@ module lvr_comp #(
   reg         [                LVR_DAC_W-1:0] bnd_dac;
   reg         [                LVR_DAC_W-1:0] bnd_dac_last;
   reg                                         bnd_de_req;
+  reg                                         bnd_de_last;
   reg                                         bnd_dcm;
   reg                                         bnd_dcm_last;
   reg         [                  LVR_U_W-1:0] bnd_dcm_u;
@@ -188,6 +189,7 @@ module lvr_comp #(
   wire signed [                   STEP_W-1:0] bnd_dac_diff;
   wire        [                NUM_RAILS-1:0] rail_de_req;
   wire        [                NUM_RAILS-1:0] rail_dcm_req;
+  reg         [                NUM_RAILS-1:0] rail_de_last;
   reg         [                NUM_RAILS-1:0] rail_dcm_last;
   reg         [      NUM_RAILS*LVR_DAC_W-1:0] rail_dac_last;
   reg         [                NUM_RAILS-1:0] rail_fill;
@@ -329,6 +331,7 @@ module lvr_comp #(
     bnd_dac_last = {LVR_DAC_W{1'b0}};
     bnd_inj = {LVR_INJ_W{1'b0}};
     bnd_de_req = 1'b0;
+    bnd_de_last = 1'b0;
     bnd_dcm = 1'b0;
     bnd_dcm_last = 1'b0;
     bnd_dcm_u = {LVR_U_W{1'b0}};
@@ -365,6 +368,7 @@ module lvr_comp #(
         bnd_dac_last = bnd_dac_last | rail_dac_last[r*LVR_DAC_W+:LVR_DAC_W];
         bnd_inj = bnd_inj | tel_inj[r*LVR_INJ_W+:LVR_INJ_W];
         bnd_de_req = bnd_de_req | rail_de_req[r];
+        bnd_de_last = bnd_de_last | rail_de_last[r];
         bnd_dcm = bnd_dcm | rail_dcm_req[r];
         bnd_dcm_last = bnd_dcm_last | rail_dcm_last[r];
         bnd_dcm_u = bnd_dcm_u | dcm_u[r*LVR_U_W+:LVR_U_W];
@@ -419,9 +423,16 @@ module lvr_comp #(
       assign rail_dcm_req[g] = rail_de_req[g] && dcm_light[g];
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) rail_dcm_last[g] <= 1'b0;
-        else if (!comp_running[g]) rail_dcm_last[g] <= 1'b0;
-        else if (sched_go[g] && sched_run) rail_dcm_last[g] <= rail_dcm_req[g];
+        if (!rst_n) begin
+          rail_de_last[g]  <= 1'b0;
+          rail_dcm_last[g] <= 1'b0;
+        end else if (!comp_running[g]) begin
+          rail_de_last[g]  <= 1'b0;
+          rail_dcm_last[g] <= 1'b0;
+        end else if (sched_go[g] && sched_run) begin
+          rail_de_last[g]  <= rail_de_req[g];
+          rail_dcm_last[g] <= rail_dcm_req[g];
+        end
       end
 
       // DAC code of the last run sample, for the slew feed-forward
@@ -460,8 +471,11 @@ module lvr_comp #(
   // Only the diode-emulation enable of each PWM slice is read here
   wire unused_cfg_pwm = ^reg_cfg_pwm;
 
-  // Preset on the first sample after a start and on every change of mode
-  assign bnd_switch   = !bnd_first && (bnd_dcm != bnd_dcm_last);
+  // Preset on the first sample after a start, on every change of mode and
+  // on leaving diode emulation. The last one ends soft-start and a light
+  // load in continuous conduction, whose integrator has followed the ramp
+  // without feed-forward.
+  assign bnd_switch   = !bnd_first && ((bnd_dcm != bnd_dcm_last) || (bnd_de_last && !bnd_de_req));
   assign bnd_preset   = bnd_first || bnd_switch;
 
   // DAC step that the shift-add scales: the code itself for a preset, its

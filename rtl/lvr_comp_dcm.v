@@ -1,7 +1,8 @@
 `default_nettype none
 
 // Light-load detection and the discontinuous-conduction command of every
-// rail. Each rail filters its total current once per sample boundary. One
+// rail. Each rail filters its total current once per sample boundary, fast
+// upward and slowly downward. One
 // bit-serial engine visits the rails in turn: it compares the per-phase
 // current with half the ripple of the rail's last on-time, then finds the
 // on-time that a buck in discontinuous conduction needs for that current,
@@ -48,7 +49,8 @@ module lvr_comp_dcm #(
   localparam integer I16_W = 16;
   localparam integer FILT_FRAC = 8;
   localparam integer FILT_W = I16_W + FILT_FRAC;
-  localparam integer FILT_SHIFT = 6;
+  localparam integer FILT_SHIFT_UP = 2;
+  localparam integer FILT_SHIFT_DOWN = 6;
   localparam integer FDIFF_W = FILT_W + 1;
   localparam [I16_W-1:0] I16_MAX = {I16_W{1'b1}};
 
@@ -60,10 +62,10 @@ module lvr_comp_dcm #(
   localparam integer NA_W = LVR_CNT_W + VIN20_W;
   localparam integer PD_W = LVR_PER_W + DV_W;
   localparam integer W_W = LI_W + 5;
-  localparam integer NA3_W = NA_W + 2;
-  localparam integer NA15_W = NA_W + 4;
-  localparam integer H3_W = NA3_W + LVR_TON_W;
-  localparam integer H15_W = NA15_W + LVR_TON_W;
+  localparam integer NA_ENTER_W = NA_W + 1;
+  localparam integer NA_LEAVE_W = NA_W + 4;
+  localparam integer ENTER_W = NA_ENTER_W + LVR_TON_W;
+  localparam integer LEAVE_W = NA_LEAVE_W + LVR_TON_W;
 
   // Shift-add multiplier: X up to 31 bits, Y up to 25 bits
   localparam integer MX_W = W_W;
@@ -71,7 +73,7 @@ module lvr_comp_dcm #(
   localparam integer MP_W = MX_W + MY_W;
   localparam integer MHI_W = MX_W + 1;
 
-  // Compares of 4W with 3H and of 16W with 15H, in two 24-bit halves
+  // Compares of 4W with 2H and of 16W with 13H, in two 24-bit halves
   localparam integer CMP_W = 48;
   localparam integer CMP_HALF = CMP_W / 2;
   localparam integer W4_SHIFT = 10;
@@ -117,8 +119,8 @@ module lvr_comp_dcm #(
 
   // Multiplier jobs in order
   localparam integer JOB_W = 2;
-  localparam [JOB_W-1:0] JOB_H3 = 2'd0;
-  localparam [JOB_W-1:0] JOB_H15 = 2'd1;
+  localparam [JOB_W-1:0] JOB_ENTER = 2'd0;
+  localparam [JOB_W-1:0] JOB_LEAVE = 2'd1;
   localparam [JOB_W-1:0] JOB_NUM = 2'd2;
   localparam [JOB_W-1:0] JOB_DEN = 2'd3;
 
@@ -158,7 +160,11 @@ module lvr_comp_dcm #(
       ) - $signed(
           {1'b0, filt_now}
       );
-      wire signed [FDIFF_W-1:0] filt_step = filt_diff >>> FILT_SHIFT;
+      // A rising current is followed within a few samples, so a rail that
+      // takes load leaves discontinuous mode before its gains can ring, and
+      // a falling one only after 64 samples.
+      wire signed [FDIFF_W-1:0] filt_step = filt_diff[FDIFF_W-1] ? (filt_diff >>> FILT_SHIFT_DOWN) :
+          (filt_diff >>> FILT_SHIFT_UP);
 
       // The sum stays within 0 .. 2^24 - 1, so the step's sign bit drops out
       wire unused_step_sign = filt_step[FDIFF_W-1];
@@ -218,11 +224,11 @@ module lvr_comp_dcm #(
   reg [NA_W-1:0] op_na;
   reg [PD_W-1:0] op_pd;
   reg [W_W-1:0] op_w;
-  reg [NA15_W-1:0] op_na15;
+  reg [NA_LEAVE_W-1:0] op_na13;
 
   // Products
-  reg [H3_W-1:0] res_h3;
-  reg [H15_W-1:0] res_h15;
+  reg [ENTER_W-1:0] res_enter;
+  reg [LEAVE_W-1:0] res_leave;
   reg [NUM_W-1:0] res_num;
   reg [D_W-1:0] res_den;
 
@@ -244,8 +250,8 @@ module lvr_comp_dcm #(
   reg cmp_leave_lo_gt;
   wire [CMP_W-1:0] cmp_w4 = {{(CMP_W - W_W - W4_SHIFT) {1'b0}}, op_w, {W4_SHIFT{1'b0}}};
   wire [CMP_W-1:0] cmp_w16 = {{(CMP_W - W_W - W16_SHIFT) {1'b0}}, op_w, {W16_SHIFT{1'b0}}};
-  wire [CMP_W-1:0] cmp_h3 = {{(CMP_W - H3_W) {1'b0}}, res_h3};
-  wire [CMP_W-1:0] cmp_h15 = {{(CMP_W - H15_W) {1'b0}}, res_h15};
+  wire [CMP_W-1:0] cmp_enter_h = {{(CMP_W - ENTER_W) {1'b0}}, res_enter};
+  wire [CMP_W-1:0] cmp_leave_h = {{(CMP_W - LEAVE_W) {1'b0}}, res_leave};
   wire cmp_enter = cmp_enter_hi_lt || (cmp_enter_hi_eq && cmp_enter_lo_lt);
   wire cmp_leave = cmp_leave_hi_gt || (cmp_leave_hi_eq && cmp_leave_lo_gt);
 
@@ -322,7 +328,7 @@ module lvr_comp_dcm #(
       eng_state <= ST_LOAD;
       eng_rail <= {RAIL_W{1'b0}};
       eng_count <= {CNT_W{1'b0}};
-      eng_job <= JOB_H3;
+      eng_job <= JOB_ENTER;
       op_a1 <= {VIN20_W{1'b0}};
       op_a2 <= {VIN20_W{1'b0}};
       op_valid <= 1'b0;
@@ -337,9 +343,9 @@ module lvr_comp_dcm #(
       op_na <= {NA_W{1'b0}};
       op_pd <= {PD_W{1'b0}};
       op_w <= {W_W{1'b0}};
-      op_na15 <= {NA15_W{1'b0}};
-      res_h3 <= {H3_W{1'b0}};
-      res_h15 <= {H15_W{1'b0}};
+      op_na13 <= {NA_LEAVE_W{1'b0}};
+      res_enter <= {ENTER_W{1'b0}};
+      res_leave <= {LEAVE_W{1'b0}};
       res_num <= {NUM_W{1'b0}};
       res_den <= {D_W{1'b0}};
       mul_x <= {MX_W{1'b0}};
@@ -385,15 +391,15 @@ module lvr_comp_dcm #(
           eng_state <= ST_SCALE;
         end
 
-        // 25 l i, 3 n a2 and 15 n a2, then the first product
+        // 25 l i and 13 n a2, then the first product, 2 n a2 t
         ST_SCALE: begin
           op_w <= {op_li, 4'b0000} + {1'b0, op_li, 3'b000} + {5'b00000, op_li};
-          op_na15 <= {op_na, 4'b0000} - {4'b0000, op_na};
-          eng_job <= JOB_H3;
+          op_na13 <= {op_na, 3'b000} + {1'b0, op_na, 2'b00} + {3'b000, op_na};
+          eng_job <= JOB_ENTER;
           eng_count <= {CNT_W{1'b0}};
           mul_hi <= {MHI_W{1'b0}};
           mul_lo <= {MY_W{1'b0}};
-          mul_x <= {{(MX_W - NA_W - 1) {1'b0}}, op_na, 1'b0} + {{(MX_W - NA_W) {1'b0}}, op_na};
+          mul_x <= {{(MX_W - NA_ENTER_W) {1'b0}}, op_na, 1'b0};
           mul_y <= {{(MY_W - LVR_TON_W) {1'b0}}, op_ton};
           eng_state <= ST_MUL;
         end
@@ -408,17 +414,17 @@ module lvr_comp_dcm #(
             mul_hi <= {MHI_W{1'b0}};
             mul_lo <= {MY_W{1'b0}};
             case (eng_job)
-              JOB_H3: begin
-                res_h3  <= mul_product[H3_W-1:0];
-                eng_job <= JOB_H15;
-                mul_x   <= {{(MX_W - NA15_W) {1'b0}}, op_na15};
-                mul_y   <= {{(MY_W - LVR_TON_W) {1'b0}}, op_ton};
+              JOB_ENTER: begin
+                res_enter <= mul_product[ENTER_W-1:0];
+                eng_job <= JOB_LEAVE;
+                mul_x <= {{(MX_W - NA_LEAVE_W) {1'b0}}, op_na13};
+                mul_y <= {{(MY_W - LVR_TON_W) {1'b0}}, op_ton};
               end
-              JOB_H15: begin
-                res_h15 <= mul_product[H15_W-1:0];
+              JOB_LEAVE: begin
+                res_leave <= mul_product[LEAVE_W-1:0];
                 eng_job <= JOB_NUM;
-                mul_x   <= op_w;
-                mul_y   <= op_pd;
+                mul_x <= op_w;
+                mul_y <= op_pd;
               end
               JOB_NUM: begin
                 res_num <= mul_product[NUM_W-1:0];
@@ -435,16 +441,16 @@ module lvr_comp_dcm #(
         end
 
         ST_COMPARE: begin
-          cmp_enter_hi_lt <= cmp_w4[CMP_W-1:CMP_HALF] < cmp_h3[CMP_W-1:CMP_HALF];
-          cmp_enter_hi_eq <= cmp_w4[CMP_W-1:CMP_HALF] == cmp_h3[CMP_W-1:CMP_HALF];
-          cmp_enter_lo_lt <= cmp_w4[CMP_HALF-1:0] < cmp_h3[CMP_HALF-1:0];
-          cmp_leave_hi_gt <= cmp_w16[CMP_W-1:CMP_HALF] > cmp_h15[CMP_W-1:CMP_HALF];
-          cmp_leave_hi_eq <= cmp_w16[CMP_W-1:CMP_HALF] == cmp_h15[CMP_W-1:CMP_HALF];
-          cmp_leave_lo_gt <= cmp_w16[CMP_HALF-1:0] > cmp_h15[CMP_HALF-1:0];
+          cmp_enter_hi_lt <= cmp_w4[CMP_W-1:CMP_HALF] < cmp_enter_h[CMP_W-1:CMP_HALF];
+          cmp_enter_hi_eq <= cmp_w4[CMP_W-1:CMP_HALF] == cmp_enter_h[CMP_W-1:CMP_HALF];
+          cmp_enter_lo_lt <= cmp_w4[CMP_HALF-1:0] < cmp_enter_h[CMP_HALF-1:0];
+          cmp_leave_hi_gt <= cmp_w16[CMP_W-1:CMP_HALF] > cmp_leave_h[CMP_W-1:CMP_HALF];
+          cmp_leave_hi_eq <= cmp_w16[CMP_W-1:CMP_HALF] == cmp_leave_h[CMP_W-1:CMP_HALF];
+          cmp_leave_lo_gt <= cmp_w16[CMP_HALF-1:0] > cmp_leave_h[CMP_HALF-1:0];
           eng_state <= ST_DECIDE;
         end
 
-        // Enter below 3/4 of half the ripple, leave above 15/16 of it
+        // Enter below 1/2 of half the ripple, leave above 13/16 of it
         ST_DECIDE: begin : p_decide
           integer r;
           for (r = 0; r < R; r = r + 1) begin

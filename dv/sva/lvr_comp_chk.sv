@@ -311,6 +311,7 @@ module lvr_comp_chk #(
   localparam int INT_WRITE = 3;
 
   logic [NUM_RAILS-1:0] fresh;
+  logic [NUM_RAILS-1:0] de_last;
   logic [NUM_RAILS-1:0] dcm_last;
   logic [DAC_W-1:0] dac_last[NUM_RAILS];
   logic expect_preset;
@@ -321,7 +322,8 @@ module lvr_comp_chk #(
     expect_step = '0;
     for (int rail = 0; rail < NUM_RAILS; rail++) begin
       if (comp_boundary[rail]) begin
-        expect_preset = fresh[rail] || (dcm_last[rail] != dcm_req[rail]);
+        expect_preset = fresh[rail] || (dcm_last[rail] != dcm_req[rail]) ||
+            (de_last[rail] && !de_req[rail]);
         if (expect_preset) expect_step = $signed({1'b0, ref_dac[rail*DAC_W+:DAC_W]});
         else if (!de_req[rail]) begin
           expect_step = $signed({1'b0, ref_dac[rail*DAC_W+:DAC_W]}) - $signed({1'b0, dac_last[rail]});
@@ -333,6 +335,7 @@ module lvr_comp_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh    <= '1;
+      de_last  <= '0;
       dcm_last <= '0;
       for (int rail = 0; rail < NUM_RAILS; rail++) dac_last[rail] <= '0;
     end else begin
@@ -340,9 +343,11 @@ module lvr_comp_chk #(
         if (comp_boundary[rail] && sched_run) dac_last[rail] <= ref_dac[rail*DAC_W+:DAC_W];
         if (!prot_run[rail] || ref_prebias[rail]) begin
           fresh[rail]    <= 1'b1;
+          de_last[rail]  <= 1'b0;
           dcm_last[rail] <= 1'b0;
         end else if (comp_boundary[rail] && sched_run) begin
           fresh[rail]    <= 1'b0;
+          de_last[rail]  <= de_req[rail];
           dcm_last[rail] <= dcm_req[rail];
         end
       end

@@ -1,4 +1,5 @@
 dv/sva/lvr_comp_chk.sv
+dv/sva/lvr_comp_dcm_chk.sv
 dv/sva/lvr_cvt_gate_chk.sv
 dv/sva/lvr_efe_chk.sv
 dv/sva/lvr_ff_chk.sv

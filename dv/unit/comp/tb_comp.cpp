@@ -458,7 +458,8 @@ class Tb {
 
   static bool same_state(const CompState& a, const CompState& b) {
     return a.integ == b.integ && a.dstate == b.dstate && a.e_prev == b.e_prev && a.clamp_hi == b.clamp_hi &&
-           a.clamp_lo == b.clamp_lo && a.started == b.started && a.dcm_prev == b.dcm_prev;
+           a.clamp_lo == b.clamp_lo && a.started == b.started && a.dcm_prev == b.dcm_prev &&
+           a.de_prev == b.de_prev;
   }
 
   void check_record(const Expected& x, uint64_t t) {
@@ -1288,7 +1289,7 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
   dcm_gains.kp = bank.kp_dcm;
   dcm_gains.ki = bank.ki_dcm;
   dcm_gains.kd = bank.kd_dcm;
-  bool running = false, mode_before = false;
+  bool running = false, mode_before = false, request_before = false;
   int64_t integ = 0;
   uint32_t dac_before = 0;
   // Fill pending from a pulse well clear of the boundary (the bench's own
@@ -1312,7 +1313,7 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
     const bool mode = request && step.light;
     const bool first = !running;
     const bool fill = tb.expect_fill_[r][idx];
-    const bool preset = first || (mode != mode_before);
+    const bool preset = first || (mode != mode_before) || (request_before && !request);
     const int64_t e = spec_context_error(step.e, step.inj);
     if (preset) fig.presets++;
     if (preset && !first && !fill) fig.switches++;
@@ -1351,6 +1352,7 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
     }
     running = true;
     mode_before = mode;
+    request_before = request;
     if (step.stop_at >= 0) running = false;
     if (step.fill_at >= 0 && (step.stop_at < 0 || step.fill_at < step.stop_at)) {
       fill_pending = true;

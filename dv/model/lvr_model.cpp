@@ -122,7 +122,7 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   } else if (st.fill_pending) {
     preset_value = int64_t(st.fill_u) << 12;
     preset = true;
-  } else if (st.dcm_prev != ctx.dcm) {
+  } else if (st.dcm_prev != ctx.dcm || (st.de_prev && !ctx.de_request)) {
     preset = true;
     rec.fill = true;
     rec.preset_u = uint32_t((preset_value + 2048) >> 12);
@@ -197,6 +197,7 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   st.clamp_hi = rec.clamp_hi;
   st.clamp_lo = rec.clamp_lo;
   st.dcm_prev = ctx.dcm;
+  st.de_prev = ctx.de_request;
   return rec;
 }
 

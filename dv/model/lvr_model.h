@@ -88,6 +88,7 @@ struct CompState {
   bool clamp_lo = false;
   bool started = false;  // a run sample has been taken since the start
   bool dcm_prev = false; // conduction mode of the previous run sample
+  bool de_prev = false;  // diode-emulation request of the previous run sample
   uint32_t dac_prev = 0; // DAC code at the previous run sample's boundary
   bool fill_pending = false;  // handback preset waiting for the next run sample
   uint32_t fill_u = 0;

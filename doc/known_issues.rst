@@ -20,54 +20,53 @@ protection window.
 
    * - test
      - reason
-   * - ``top_small.downslew_light_load_de``
-     - The down-slew no longer trips overvoltage, because the reference's
-       motion is fed forward, forced conduction holds until the output is
-       back in the window and the integrator returns to its diode-emulation
-       value. But at 2% load the loop in diode emulation swings about
-       10 mV with a period near 150 us, so the mean output is 4.5 mV below
-       0.8 V against the test's 2 mV. The committed coefficients are
-       designed for continuous conduction, where the gain from on-time to
-       output is higher and does not depend on the load. A gain schedule
-       for diode emulation is the likely fix.
    * - ``top_large.downslew_light_load_de``, ``top_large.isn_de_body_diode``,
        ``top_large.isn_de_synchronous``, ``top_large.tel_t4_de_v0750_l002``,
        ``top_large.tel_t4_de_sync_v0750_l002``,
-       ``top_large.tel_de_pin_500khz``, ``top_large.tel_t4_de_v1000_l001``,
-       ``top_small.tel_t4_de_v1000_l001``
+       ``top_large.tel_de_pin_500khz``, ``top_large.tel_t4_de_v1000_l001``
      - With diode emulation enabled at 1 to 2% load, a rail (rail 1 on the
-       large build) leaves soft-start with a command near the
-       continuous-conduction on-time, which the integrator winds down at
-       only about 2.7 mV/us, so the output climbs about 1 mV/us until
-       overvoltage latches the rail. The current and telemetry figures of
-       these tests were within their limits on every rail while it ran.
+       large build) left soft-start with a command near the
+       continuous-conduction on-time, which the integrator wound down at
+       only about 2.7 mV/us, so the output climbed about 1 mV/us until
+       overvoltage latched the rail. The discontinuous-conduction mode
+       (gain set, presets and command) addresses this cause. These rows
+       were not rerun on the large build with it (see the report of the
+       light-load work), so they stay listed.
+   * - ``top_small.tel_t4_de_v1000_l001``
+     - 1.0 V at 1% load (0.25 A per phase) in diode emulation with the body
+       diode still latches on overvoltage before the telemetry window with
+       the discontinuous-conduction mode in place. The 0.75 V points at 2%
+       load pass. The cause was not traced in this release.
    * - ``top_small.softstart_handover``, ``top_large.softstart_handover``
-     - The hand-over limit of the reference generator: at no load the small
-       build's output dips 9.7 mV after the DAC reaches the setpoint,
-       against a limit of 1.65 mV, and on the large build rail 1 trips
-       overvoltage during the no-load soft-start. Same cause as above.
-   * - ``top_small.vin_uv_no_false_uv``
-     - The restart after the input undervoltage goes into a 0.60 V
-       pre-biased output at no load. The start presets the integrator to the
-       continuous-conduction on-time, and the command filter is now filled
-       with that preset instead of being diluted by zeros, so the output
-       overshoots in diode emulation and overvoltage latches the rail
-       (STATUS 0x124). A start into diode emulation needs a preset that
-       depends on the load.
+     - The hand-over limit of the reference generator. At no load the small
+       build starts in discontinuous mode from a zero command and its
+       output departs 2.45 mV from the setpoint after the DAC reaches it,
+       against a limit of 2.24 mV (it was 9.7 mV against 1.65 mV with the
+       continuous preset). At 20 and 60% load the hand-over is within
+       0.1 mV. The large build was not rerun.
    * - ``top_small.softstop_forced_conduction``, ``top_large.softstop_forced_conduction``
      - On the small build with DE_EN clear, the minimum on-time (128/32
        cycles at 12 V and 1 MHz, about 120 mV of average output) holds the
        output near 128 mV while the soft-stop reference goes to zero, so
-       overvoltage trips in the reset window at a DAC code of 310. The
-       soft-stop must end, or the phases skip pulses, once the command falls
-       below the minimum on-time. On the large build with DE_EN set the rail
-       never reaches ON, as in the diode-emulation rows above.
+       overvoltage trips in the reset window at a DAC code of 310. Pulse
+       skipping below the minimum on-time in lvr_pwm is needed and is not
+       in this release. The soft-stop now also ends at a deadline (the
+       ramp's time at SS_SLEW plus 4096 cycles), which only matters when
+       samples stall. On the large build with DE_EN set the rail never
+       reached ON, as in the diode-emulation rows above, and it was not
+       rerun.
    * - ``top_small.integrator_clamp_max_duty``
-     - The release overshoots 2.50 mV against 0.82 mV for an unclamped
+     - The release overshoots 2.51 mV against 0.81 mV for an unclamped
        reference step of the same size. At release the integrator is at the
        ceiling, below its steady value, so this is not windup. The rise
-       comes while Vin is still returning at 5 mV/us and the feed-forward
-       lags it. The large build passes (0.93 mV against 2.77 mV).
+       comes while Vin is still returning at 5 mV/us. lvr_ff takes every
+       Vin sample (one each 32 cycles) straight into the reciprocal (six
+       cycles) and the scale and ceiling engine (a few cycles), so the lag
+       is not in the feed-forward path; the remaining candidate is the
+       PWM's latch of the on-time at each phase's period start (up to one
+       period, 1 us here), which was not changed. The large build passed
+       before this release's changes (0.93 mV against 2.77 mV) and was not
+       rerun.
    * - ``top_small.period_change_running``, ``top_large.period_change_running``
      - The design keeps regulating through 200, 600 and 400 cycle periods
        (command generations in lvr_pwm). One pulse (two on the large
@@ -221,17 +220,28 @@ Weaknesses
 
    * - item
      - reason
-   * - Diode emulation at light load
-     - See the failing tests above. Every light-load diode-emulation start
-       and slew is at risk of overvoltage with the committed coefficients.
-       An averaged model of the stage in discontinuous conduction (a
-       current source into the output capacitor, 0.6 V diode) puts the
-       small build's crossover at 0.8 V and 2% load near 4.1 kHz with 15.5
-       degrees of phase margin (9.8 degrees at 1%), because the integrator's
-       zero near 35 kHz leaves two integrators in the loop there. Scaling
-       the gains while in diode emulation (Ki by 1/4, Kp and Kd by 4) gives
-       73.5 degrees in that model. This is analysis in
-       ``dv/tb/comp_design.py``'s loop model only, not tried in the RTL.
+   * - Discontinuous-conduction mode
+     - The scoreboard takes lvr_comp_dcm's light flag and command as seen
+       at each boundary, so the detection rule and the command's
+       arithmetic are checked only by lvr_comp_dcm's own checker and not
+       against the reference model, and lvr_comp_dcm has no unit testbench.
+       A start presets from the filtered current, which is zero after the
+       rail was off, so a start into a load begins from a zero command and
+       leaves discontinuous mode as the current rises. The discontinuous
+       set has no slew feed-forward. The command filter tests now see a
+       zero start fill, so they no longer show a fill with a nonzero value
+       (the compensator's unit testbench and the scoreboard still check
+       fills on a change of mode).
+   * - Coefficient copies in tests
+     - Tests that copy a coefficient set into the other bank themselves
+       (in ``tests_faults.cpp``, ``tests_loop.cpp``, ``tests_nlt.cpp`` and
+       ``tests_phm.cpp``) write KP, KI, KD and POLE but not the
+       discontinuous set, so after their swap a rail in discontinuous mode
+       runs with zero gains there.
+   * - ``pwm_capped``
+     - lvr_comp stops integrating upward while ``pwm_capped`` is set, but
+       lvr_pwm does not produce the flag in this release, and lvr_top holds
+       it low.
    * - Transient hand-back
      - The event hands back one sample after the output turns (reset
        exit band and longest event of 255). When the load is still moving at

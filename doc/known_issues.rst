@@ -40,21 +40,18 @@ protection window.
    * - ``top_small.softstart_handover``, ``top_large.softstart_handover``
      - The hand-over limit of the reference generator. At no load the small
        build starts in discontinuous mode from a zero command and its
-       output departs 2.45 mV from the setpoint after the DAC reaches it,
+       output departs 2.43 mV from the setpoint after the DAC reaches it,
        against a limit of 2.24 mV (it was 9.7 mV against 1.65 mV with the
        continuous preset). At 20 and 60% load the hand-over is within
        0.1 mV. The large build was not rerun.
    * - ``top_small.softstop_forced_conduction``, ``top_large.softstop_forced_conduction``
-     - On the small build with DE_EN clear, the minimum on-time (128/32
-       cycles at 12 V and 1 MHz, about 120 mV of average output) holds the
-       output near 128 mV while the soft-stop reference goes to zero, so
-       overvoltage trips in the reset window at a DAC code of 310. Pulse
-       skipping below the minimum on-time in lvr_pwm is needed and is not
-       in this release. The soft-stop now also ends at a deadline (the
+     - With lvr_pwm's pulse skipping the small build's soft-stop with
+       DE_EN clear now follows the reference to zero (0.38 mV at the end).
+       With DE_EN set the rail enters soft-stop from discontinuous mode
+       44 mV above the falling reference and stays up to 30.13 mV above it,
+       against the test's bound. The soft-stop also ends at a deadline (the
        ramp's time at SS_SLEW plus 4096 cycles), which only matters when
-       samples stall. On the large build with DE_EN set the rail never
-       reached ON, as in the diode-emulation rows above, and it was not
-       rerun.
+       samples stall. The large build is in the rows above.
    * - ``top_small.integrator_clamp_max_duty``
      - The release overshoots 2.51 mV against 0.81 mV for an unclamped
        reference step of the same size. At release the integrator is at the

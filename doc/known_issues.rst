@@ -20,18 +20,18 @@ protection window.
 
    * - test
      - reason
-   * - ``top_large.downslew_light_load_de``, ``top_large.isn_de_body_diode``,
-       ``top_large.isn_de_synchronous``, ``top_large.tel_t4_de_v0750_l002``,
-       ``top_large.tel_t4_de_sync_v0750_l002``,
-       ``top_large.tel_de_pin_500khz``, ``top_large.tel_t4_de_v1000_l001``
-     - With diode emulation enabled at 1 to 2% load, a rail (rail 1 on the
-       large build) left soft-start with a command near the
-       continuous-conduction on-time, which the integrator wound down at
-       only about 2.7 mV/us, so the output climbed about 1 mV/us until
-       overvoltage latched the rail. The discontinuous-conduction mode
-       (gain set, presets and command) addresses this cause. These rows
-       were not rerun on the large build with it (see the report of the
-       light-load work), so they stay listed.
+   * - ``top_large.downslew_light_load_de``, ``top_large.isn_de_synchronous``,
+       ``top_large.tel_t4_de_sync_v0750_l002``, ``top_large.tel_t4_de_v1000_l001``
+     - With the discontinuous-conduction mode, ``top_large.tel_t4_de_v0750_l002``
+       and ``top_large.tel_de_pin_500khz`` pass, but in these four a rail
+       (rail 1, or both in the down-slew test) still latches on
+       overvoltage in diode emulation at 1 to 2% load before the test's
+       window (STATUS 0x104 in the down-slew test). Rail 1 has 4 phases on
+       a 3 mF board, and the cause was not traced in this release.
+   * - ``top_large.isn_de_body_diode``
+     - The rails now run, and one diode-emulation current sample is off
+       the plant by 1.635% of full scale against the test's limit (the
+       mean error is 0.005%). Not traced in this release.
    * - ``top_small.tel_t4_de_v1000_l001``
      - 1.0 V at 1% load (0.25 A per phase) in diode emulation with the body
        diode still latches on overvoltage before the telemetry window with
@@ -43,7 +43,9 @@ protection window.
        output departs 2.43 mV from the setpoint after the DAC reaches it,
        against a limit of 2.24 mV (it was 9.7 mV against 1.65 mV with the
        continuous preset). At 20 and 60% load the hand-over is within
-       0.1 mV. The large build was not rerun.
+       0.1 mV. On the large build at no load rail 0 departs 4.72 mV against
+       1.61 mV and rail 1 23.30 mV against 19.79 mV; both reach ON at every
+       load.
    * - ``top_small.softstop_forced_conduction``, ``top_large.softstop_forced_conduction``
      - With lvr_pwm's pulse skipping the small build's soft-stop with
        DE_EN clear now follows the reference to zero (0.38 mV at the end).

@@ -28,6 +28,12 @@ protection window.
        overvoltage in diode emulation at 1 to 2% load before the test's
        window (STATUS 0x104 in the down-slew test). Rail 1 has 4 phases on
        a 3 mF board, and the cause was not traced in this release.
+   * - ``top_large.command_filter_len16``
+     - New with the light-load work and the merged pulse skipping: the
+       harness's pin check sees phase 13 start 51 pulses while blocked
+       after a no-load start, which now begins from the zero
+       discontinuous command. Whether lvr_pwm's skipping or the start
+       preset causes it was not traced. The small build passes.
    * - ``top_large.isn_de_body_diode``
      - The rails now run, and one diode-emulation current sample is off
        the plant by 1.635% of full scale against the test's limit (the

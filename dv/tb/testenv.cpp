@@ -36,11 +36,21 @@ TestEnv::TestEnv(const std::string& build_name, uint32_t seed_value, const std::
         if (line.empty() || line[0] == '#') continue;
         std::istringstream fields(line);
         std::string name;
-        Coefficients c;
-        fields >> name >> c.kp >> c.ki >> c.kd >> c.pole >> c.crossover_hz;
-        coef_sets[name] = c;
-        for (int r = 0; r < kRails; ++r)
-            if (board[r].coef_name == name) coef[r] = c;
+        fields >> name;
+        // "<rail>.dcm" lines carry the discontinuous set of that rail
+        const std::string dcm_suffix = ".dcm";
+        if (name.size() > dcm_suffix.size() &&
+            name.compare(name.size() - dcm_suffix.size(), dcm_suffix.size(), dcm_suffix) == 0) {
+            Coefficients& c = coef_sets[name.substr(0, name.size() - dcm_suffix.size())];
+            fields >> c.kp_dcm >> c.ki_dcm >> c.kd_dcm;
+        } else {
+            Coefficients& c = coef_sets[name];
+            fields >> c.kp >> c.ki >> c.kd >> c.pole >> c.crossover_hz;
+        }
+    }
+    for (int r = 0; r < kRails; ++r) {
+        auto found = coef_sets.find(board[r].coef_name);
+        if (found != coef_sets.end()) coef[r] = found->second;
     }
 }
 
@@ -152,6 +162,9 @@ bool TestEnv::load_coefficients(int rail) {
     ok &= write(bank_addr(rail, target, LVR_B_KI), static_cast<uint32_t>(c.ki) & LVR_COEF_MASK);
     ok &= write(bank_addr(rail, target, LVR_B_KD), static_cast<uint32_t>(c.kd) & LVR_COEF_MASK);
     ok &= write(bank_addr(rail, target, LVR_B_POLE), c.pole);
+    ok &= write(bank_addr(rail, target, LVR_B_KP_DCM), static_cast<uint32_t>(c.kp_dcm) & LVR_COEF_MASK);
+    ok &= write(bank_addr(rail, target, LVR_B_KI_DCM), static_cast<uint32_t>(c.ki_dcm) & LVR_COEF_MASK);
+    ok &= write(bank_addr(rail, target, LVR_B_KD_DCM), static_cast<uint32_t>(c.kd_dcm) & LVR_COEF_MASK);
     ok &= write(rail_addr(rail, LVR_R_BANK_CTRL), LVR_BANK_CTRL_SWAP_MASK);
     uint64_t limit = h.cycle + 4000;
     while (h.cycle < limit) {

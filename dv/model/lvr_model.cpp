@@ -2,6 +2,7 @@
 #include "lvr_model.h"
 
 #include <algorithm>
+#include <cmath>
 
 namespace lvr {
 
@@ -62,14 +63,21 @@ EfeSample EfeModel::sample(int code, const EfeConfig& cfg) {
 
 static constexpr uint32_t kPoleMax = 0x1F800;
 
-CoefSet effective_set(const Bank& bank, int count, int bank_index) {
+CoefSet effective_set(const Bank& bank, int count, int bank_index, bool dcm) {
   CoefSet set;
   const int k = std::max(count, 1) - 1;
   const int64_t gain = (k < int(bank.gs.size())) ? int64_t(bank.gs[k]) : 0x400;
   auto scale = [gain](int64_t coef) { return sat_s(asr(coef * gain + 512, 10), 18); };
-  set.kp = scale(bank.kp);
-  set.ki = scale(bank.ki);
-  set.kd = scale(bank.kd);
+  if (dcm) {
+    set.kp = bank.kp_dcm;
+    set.ki = bank.ki_dcm;
+    set.kd = bank.kd_dcm;
+  } else {
+    set.kp = scale(bank.kp);
+    set.ki = scale(bank.ki);
+    set.kd = scale(bank.kd);
+  }
+  set.dcm = dcm;
   set.pole = std::min(bank.pole, kPoleMax);
   set.int_max = bank.int_max;
   set.int_min = bank.int_min;
@@ -502,6 +510,49 @@ RefOut RefModel::sample(int64_t efe_err, bool efe_sat, int rail_state, const Ref
   }
   update_flags(cfg);
   return out_;
+}
+
+// ---------------------------------------------------------------------------
+// Light load
+
+double light_ccm_on_time(const StagePoint& p) { return p.vin > 0.0 ? p.vout / p.vin * p.period : 0.0; }
+
+// Triangle of height h = (Vin - Vout) t / L falling at (Vout + VF) / L:
+// I = h / 2 (t + t_fall) / T, so I = t^2 (Vin - Vout)(Vin + VF) / (2 L T (Vout + VF))
+double light_dcm_on_time(const StagePoint& p, double phase_current) {
+  const double rise = p.vin - p.vout;
+  if (rise <= 0.0 || phase_current <= 0.0) return 0.0;
+  const double t2 = 2.0 * p.inductance * p.period * phase_current * (p.vout + p.vf) / (rise * (p.vin + p.vf));
+  return std::min(std::sqrt(t2), light_ccm_on_time(p));
+}
+
+double light_ripple(const StagePoint& p, double on_time) { return (p.vin - p.vout) * on_time / p.inductance; }
+
+double light_critical_current(const StagePoint& p) { return 0.5 * light_ripple(p, light_ccm_on_time(p)); }
+
+double light_command(const StagePoint& p, double on_time) {
+  return p.period > 0.0 ? on_time * p.vin / p.period * 16384.0 : 0.0;
+}
+
+ModeAllowed light_mode_allowed(bool de_request, double phase_current, double critical_current) {
+  ModeAllowed m;
+  if (!de_request) return m;
+  m.dcm = phase_current < 1.5 * critical_current;
+  m.ccm = phase_current > 0.5 * critical_current;
+  return m;
+}
+
+uint32_t SkipModel::period_start(uint32_t command, uint32_t min_on) {
+  if (command >= min_on) {
+    deficit_ = 0;
+    return command;
+  }
+  deficit_ += command;
+  if (deficit_ >= int64_t(min_on)) {
+    deficit_ -= min_on;
+    return min_on;
+  }
+  return 0;
 }
 
 // ---------------------------------------------------------------------------

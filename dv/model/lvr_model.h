@@ -63,6 +63,7 @@ struct Bank {
   uint32_t u_max = 0x3FFFF;
   uint32_t u_min = 0;
   std::vector<uint32_t> gs;  // Q2.10, entry k for k+1 phases
+  int64_t kp_dcm = 0, ki_dcm = 0, kd_dcm = 0;  // discontinuous set, signed 18 bits
 };
 
 struct CoefSet {
@@ -72,10 +73,12 @@ struct CoefSet {
   uint32_t u_max = 0, u_min = 0;
   int bank = 0;   // bank index the set came from
   int count = 0;  // active phase count it was scaled for
+  bool dcm = false;  // the discontinuous-conduction set, not scaled by GS
 };
 
-// Effective set of a bank for an active phase count
-CoefSet effective_set(const Bank& bank, int count, int bank_index);
+// Effective set of a bank for an active phase count, or its discontinuous set
+CoefSet effective_set(const Bank& bank, int count, int bank_index, bool dcm = false);
+inline bool bank_has_dcm(const Bank& bank) { return bank.kp_dcm || bank.ki_dcm || bank.kd_dcm; }
 
 struct CompState {
   int64_t integ = 0;   // 40 bits, 2^-12 u LSB
@@ -323,6 +326,55 @@ class PulseGuardChecker {
   uint64_t period_at_ = 0;
   uint64_t on_in_period_ = 0;
   std::vector<std::string> errors_;
+};
+
+// ---------------------------------------------------------------------------
+// Light load: conduction mode, mode commands and pulse skipping
+//
+// Double-precision operating-point rules, independent of the datapath that
+// computes them in lvr_comp. The stage is ideal apart from the freewheel
+// drop VF (0 for synchronous diode emulation).
+
+struct StagePoint {
+  double vin = 12.0, vout = 0.75, vf = 0.6;
+  double inductance = 150e-9;  // per phase, H
+  double period = 1e-6;        // per-phase switching period, s
+};
+
+// On-time of continuous conduction, s
+double light_ccm_on_time(const StagePoint& p);
+// On-time that delivers `phase_current` in discontinuous conduction, s
+double light_dcm_on_time(const StagePoint& p, double phase_current);
+// Peak-to-peak ripple of a pulse of `on_time`, A
+double light_ripple(const StagePoint& p, double on_time);
+// Per-phase current below which a stage in diode emulation is discontinuous:
+// half the ripple at the continuous on-time
+double light_critical_current(const StagePoint& p);
+// Voltage command (u LSB, 2^-14 V) whose feed-forward on-time is `on_time`
+double light_command(const StagePoint& p, double on_time);
+
+// Applied mode of a rail from its diode-emulation request and per-phase
+// current. The hysteresis of the specification lies inside the band
+// between half and one and a half times the critical current, so either
+// mode is allowed there; outside it exactly one is.
+struct ModeAllowed {
+  bool ccm = true, dcm = false;
+};
+ModeAllowed light_mode_allowed(bool de_request, double phase_current, double critical_current);
+
+// Pulse skipping: one deficit accumulator per rail, decided at each period
+// start of the rail's phases in interleave order. Commands and the minimum
+// on-time are in 1/512 cycle.
+class SkipModel {
+ public:
+  void reset() { deficit_ = 0; }
+  // Returns the on-time of the period: the command when it is at or above
+  // the minimum, otherwise the minimum or 0 (a skip)
+  uint32_t period_start(uint32_t command, uint32_t min_on);
+  int64_t deficit() const { return deficit_; }
+
+ private:
+  int64_t deficit_ = 0;
 };
 
 // ---------------------------------------------------------------------------

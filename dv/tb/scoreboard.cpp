@@ -1,6 +1,7 @@
 #include "scoreboard.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 
 #include "lvr_regs.h"
@@ -8,6 +9,25 @@
 namespace {
 constexpr int kEfeLatency = 3;
 constexpr int kFfLatency = 3;
+
+// Discontinuous gain set and mode bit; offsets of the register map
+#ifdef LVR_B_KP_DCM
+constexpr bool kHaveDcmSet = true;
+constexpr uint32_t kKpDcm = LVR_B_KP_DCM, kKiDcm = LVR_B_KI_DCM, kKdDcm = LVR_B_KD_DCM;
+#else
+constexpr bool kHaveDcmSet = false;
+constexpr uint32_t kKpDcm = 0x60, kKiDcm = 0x64, kKdDcm = 0x68;
+#endif
+#ifdef LVR_RAIL_STATUS_DCM_SHIFT
+constexpr uint32_t kDcmShift = LVR_RAIL_STATUS_DCM_SHIFT;
+#else
+constexpr uint32_t kDcmShift = 16;
+#endif
+// Boundaries of load history that the mode may still follow: the rail's
+// current filter lags the load
+constexpr size_t kModeHistory = 1024;
+// A mode change reaches RAIL_STATUS within this many cycles of its record
+constexpr uint64_t kDcmReadSlack = 48;
 }  // namespace
 
 Scoreboard::Scoreboard(Harness& harness)
@@ -67,6 +87,13 @@ void Scoreboard::reset() {
     count_since_.assign(kRails, 0);
     min_on_.assign(kRails, 128);
     dmax_.assign(kRails, 922);
+    skips.assign(kPhases, SkipCounts());
+    rail_dcm.assign(kRails, false);
+    skip_model_.assign(kRails, lvr::SkipModel());
+    comp_epoch_.assign(kRails, 0);
+    phase_current_.assign(kRails, std::deque<double>());
+    dcm_changed_.assign(kRails, 0);
+    de_request_seen_.assign(kRails, 0);
 }
 
 void Scoreboard::fail(const std::string& what) {
@@ -101,6 +128,11 @@ lvr::Bank Scoreboard::bank(int rail, int index) const {
     b.u_max = regs.shadow(base + LVR_B_U_MAX);
     b.u_min = regs.shadow(base + LVR_B_U_MIN);
     for (int k = 0; k < kPhases; ++k) b.gs.push_back(regs.shadow(base + LVR_B_GS(k)));
+    if (kHaveDcmSet) {
+        b.kp_dcm = lvr::sext(regs.shadow(base + kKpDcm), 18);
+        b.ki_dcm = lvr::sext(regs.shadow(base + kKiDcm), 18);
+        b.kd_dcm = lvr::sext(regs.shadow(base + kKdDcm), 18);
+    }
     return b;
 }
 
@@ -158,6 +190,20 @@ void Scoreboard::apb_done(uint64_t cycle, bool write, uint32_t addr, uint32_t da
         std::snprintf(text, sizeof text, "read 0x%03X (%s): 0x%08X, model 0x%08X", addr,
                       info->name.c_str(), result.rdata, expect.rdata);
         fail(text);
+    }
+    // the DCM bit of RAIL_STATUS follows the applied mode, and is clear in
+    // forced conduction
+    for (int rail = 0; rail < kRails && !write && !result.slverr; ++rail) {
+        if (addr != LVR_A_RAIL_BASE + LVR_A_RAIL_STRIDE * rail + LVR_R_RAIL_STATUS) continue;
+        const bool bit = (result.rdata >> kDcmShift) & 1u;
+        const bool settled = h_.cycle > dcm_changed_[rail] + kDcmReadSlack;
+        const bool forced = h_.cycle > de_request_seen_[rail] + kDcmReadSlack;
+        ++counts.dcm_reads;
+        if (bit && forced)
+            fail("rail " + std::to_string(rail) + " RAIL_STATUS shows DCM in forced conduction");
+        else if (settled && bit != rail_dcm[rail])
+            fail("rail " + std::to_string(rail) + " RAIL_STATUS DCM " + std::to_string(bit) +
+                 ", its compensator records use the " + (rail_dcm[rail] ? "discontinuous" : "continuous") + " set");
     }
 }
 
@@ -225,16 +271,61 @@ void Scoreboard::comp_seen(const CompRecordSeen& r) {
         auto same = [&](const lvr::CompRecord& m) {
             return m.u == r.u && m.run == r.run && m.commit == r.commit && m.swap == r.swap;
         };
-        if (e.due != r.cycle || e.rail != r.rail ||
-            !(same(e.record) || (e.have_alternate && same(e.alternate)))) {
-            char text[200];
+        bool matched = same(e.record) || (e.have_alternate && same(e.alternate));
+        bool dcm = e.dcm;
+        bool preset_seen = e.record.preset || e.record.start;
+        std::string set_note;
+        const lvr::CompState* adopt = nullptr;
+        for (const auto& c : e.others) {
+            if (matched || !same(c.record)) continue;
+            matched = true;
+            dcm = c.dcm;
+            preset_seen = c.record.preset || c.record.start;
+            adopt = &c.after;
+            if (!c.allowed)
+                set_note = std::string(" uses the ") + (c.dcm ? "discontinuous" : "continuous") +
+                           " set where the mode allows only the other";
+        }
+        // a mode preset whose command is not yet fixed bit for bit
+        uint32_t mode_preset = 0;
+        lvr::CompState inferred;
+        bool inferred_dcm = false;
+        if (!matched && infer_preset(e, r, mode_preset, inferred, inferred_dcm)) {
+            matched = true;
+            dcm = inferred_dcm;
+            preset_seen = true;
+            adopt = &inferred;
+            ++counts.mode_presets;
+            const double expect = dcm ? e.preset_dcm : e.preset_ccm;
+            if (std::fabs(mode_preset - expect) > preset_tolerance * expect + 64.0) {
+                char text[160];
+                std::snprintf(text, sizeof text, "rail %d %s preset command %u, operating point %.0f", r.rail,
+                              dcm ? "discontinuous" : "continuous", mode_preset, expect);
+                fail(text);
+            }
+            if (start)
+                preset = mode_preset;
+            else
+                ff_[r.rail].fill(mode_preset);
+        }
+        if (matched && adopt && e.epoch == comp_epoch_[r.rail]) comp_[r.rail] = *adopt;
+        if (e.due != r.cycle || e.rail != r.rail || !matched) {
+            char text[240];
             std::snprintf(text, sizeof text,
                           "comp cycle %llu rail %d u %u run %d commit %d swap %d; model cycle "
-                          "%llu rail %d u %u run %d commit %d swap %d",
+                          "%llu rail %d u %u run %d commit %d swap %d%s",
                           static_cast<unsigned long long>(r.cycle), r.rail, r.u, r.run, r.commit,
                           r.swap, static_cast<unsigned long long>(e.due), e.rail, e.record.u,
-                          e.record.run, e.record.commit, e.record.swap);
+                          e.record.run, e.record.commit, e.record.swap, e.dcm ? " (discontinuous set)" : "");
             fail(text);
+        } else if (r.run) {
+            if (!set_note.empty()) fail("rail " + std::to_string(r.rail) + " compensator record" + set_note);
+            if (dcm && e.forced) fail("rail " + std::to_string(r.rail) + " discontinuous set in forced conduction");
+            if (dcm != rail_dcm[r.rail] && !preset_seen)
+                fail("rail " + std::to_string(r.rail) + " mode switch without a preset");
+            if (dcm != rail_dcm[r.rail]) dcm_changed_[r.rail] = r.cycle;
+            rail_dcm[r.rail] = dcm;
+            if (dcm) ++counts.dcm_samples;
         }
     }
 
@@ -317,6 +408,21 @@ void Scoreboard::phase_start(uint64_t cycle, int phase) {
     t.ramping = h_.phase_now[phase].ramping;
     t.start = cycle;
     t.gen = gen_use_[rail];
+
+    // pulse skipping below the minimum on-time, one accumulator per rail
+    const uint32_t command = ton_at(rail, cycle, t.gen);
+    const uint32_t min_on = min_on_[rail] * 16;
+    t.skip_period = h_.phase_now[phase].active && command < min_on;
+    if (t.skip_period) {
+        t.skip_command = command;
+        t.skip_on = skip_model_[rail].period_start(command, min_on);
+        SkipCounts& k = skips[phase];
+        ++k.periods;
+        k.predicted += t.skip_on ? 1 : 0;
+        k.command += command;
+    } else if (h_.phase_now[phase].active) {
+        skip_model_[rail].period_start(command, min_on);
+    }
 }
 
 void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
@@ -336,11 +442,18 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         note_dac(rail, cycle);
     }
     tracker_[rail].level(cycle, l.run && !l.prebias);
-    if (l.start) comp_[rail] = lvr::CompState();
+    if (l.start) {
+        comp_[rail] = lvr::CompState();
+        ++comp_epoch_[rail];
+    }
     const bool event = ref_[rail].sequencer(l.seq_state, l.start, ref_config(rail));
     if (event) note_dac(rail, cycle);
     step_slew(cycle, rail, event);
-    if (!(l.run && !l.prebias)) comp_[rail] = lvr::CompState();
+    if (!(l.run && !l.prebias)) {
+        comp_[rail] = lvr::CompState();
+        ++comp_epoch_[rail];
+        rail_dcm[rail] = false;
+    }
     regs.swap_ready(rail, l.swap_ready);
 
     // a phase count first seen in cycle C sets the coefficients of boundaries from C + 9
@@ -360,7 +473,27 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.boundary = cycle;
         ctx.e = taken.e;
         ctx.inj = injection ? injection(rail, cycle) : 0;
-        ctx.set = lvr::effective_set(bank(rail, index), static_cast<int>(count_effective_[rail]), index);
+        // Light load: the applied mode picks the gain set
+        const lvr::Bank b = bank(rail, index);
+        const int count = static_cast<int>(count_effective_[rail]);
+        const bool de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
+        if (de_request) de_request_seen_[rail] = cycle;
+        const lvr::StagePoint point = stage_point(rail, l);
+        const double critical = lvr::light_critical_current(point);
+        auto& history = phase_current_[rail];
+        const double phase_current = h_.plant.rails[rail].load_current / std::max<uint32_t>(l.count, 1);
+        history.push_back(phase_current);
+        if (history.size() > kModeHistory) history.pop_front();
+        lvr::ModeAllowed allowed;
+        allowed.ccm = false;
+        for (double i : history) {
+            lvr::ModeAllowed m = lvr::light_mode_allowed(de_request, i, critical);
+            allowed.ccm = allowed.ccm || m.ccm;
+            allowed.dcm = allowed.dcm || m.dcm;
+        }
+        const bool have_dcm = lvr::bank_has_dcm(b);
+        const bool use_dcm = have_dcm && allowed.dcm && (!allowed.ccm || rail_dcm[rail]);
+        ctx.set = lvr::effective_set(b, count, index, use_dcm);
         ctx.hold = transient.hold(rail);
         ctx.run = taken.run;
         ctx.start = taken.start;
@@ -386,9 +519,92 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
             e.alternate = lvr::comp_step(alt, c2);
             e.have_alternate = true;
         }
+
+        // the other gain set, and mode presets at a switch, start or fill
+        e.dcm = use_dcm;
+        e.forced = !de_request;
+        e.epoch = comp_epoch_[rail];
+        e.before = before;
+        if (ctx.run && have_dcm) {
+            ExpectedComp::Candidate other;
+            other.after = before;
+            lvr::CompContext c2 = ctx;
+            c2.set = lvr::effective_set(b, count, index, !use_dcm);
+            other.record = lvr::comp_step(other.after, c2);
+            other.dcm = !use_dcm;
+            other.allowed = use_dcm ? allowed.ccm : allowed.dcm;
+            e.others.push_back(other);
+        }
+        const bool starts = ctx.start || !before.started;
+        for (int x = 0; ctx.run && x < 2; ++x) {
+            const bool dcm = x == 1;
+            if (dcm ? !(have_dcm && allowed.dcm) : (have_dcm && !allowed.ccm)) continue;
+            if (dcm == rail_dcm[rail] && !starts && !before.fill_pending) continue;
+            lvr::CompContext c2 = ctx;
+            c2.set = lvr::effective_set(b, count, index, dcm);
+            e.preset_contexts.push_back(c2);
+        }
+        e.preset_ccm = lvr::light_command(point, lvr::light_ccm_on_time(point));
+        e.preset_dcm = lvr::light_command(point, lvr::light_dcm_on_time(point, phase_current));
         comp_due_.push_back(e);
     }
     rail_prev_[rail] = l;
+}
+
+lvr::StagePoint Scoreboard::stage_point(int rail, const RailLevels& l) const {
+    lvr::StagePoint p;
+    p.vin = h_.plant.vin;
+    p.vout = std::max(l.dac * 0.25e-3, 0.01);
+    p.vf = h_.plant.synchronous_de ? 0.0 : h_.plant.diode_drop;
+    for (int k = 0; k < kPhases; ++k)
+        if (h_.phase_rail[k] == rail) {
+            p.inductance = h_.plant.phases[k].inductance;
+            break;
+        }
+    p.period = (l.period ? l.period : LVR_RST_PWM_PERIOD) * 2.5e-9;
+    return p;
+}
+
+// A preset at a mode switch, start or hand-back makes the integrator the
+// command of the applied mode, I0 = P << 12, as a hand-back fill does. P is
+// found from the record: the one value near the operating point whose
+// sample gives the record's u.
+bool Scoreboard::infer_preset(const ExpectedComp& e, const CompRecordSeen& r, uint32_t& preset,
+                              lvr::CompState& after, bool& dcm) const {
+    for (const lvr::CompContext& ctx : e.preset_contexts) {
+        auto run = [&](int64_t value, lvr::CompState& st) {
+            st = e.before;
+            lvr::CompContext c = ctx;
+            if (c.start || !st.started) {
+                st = lvr::CompState();
+                st.started = true;
+                st.e_prev = lvr::sat_s(c.e + c.inj, 18);
+                st.dac_prev = c.dac;
+                st.de_prev = c.de_request;
+                c.start = false;
+            }
+            st.fill_pending = true;
+            st.fill_u = static_cast<uint32_t>(value);
+            return lvr::comp_step(st, c);
+        };
+        const double guess = ctx.set.dcm ? e.preset_dcm : e.preset_ccm;
+        const int64_t base = std::min<int64_t>(std::max<int64_t>(std::llround(guess), 0), 0x3FFFF);
+        lvr::CompState st;
+        const lvr::CompRecord at_base = run(base, st);
+        const int64_t estimate = base + (int64_t(r.u) - int64_t(at_base.u));
+        for (int64_t d : {0, -1, 1, -2, 2}) {
+            const int64_t value = estimate + d;
+            if (value < 0 || value > 0x3FFFF) continue;
+            const lvr::CompRecord rec = run(value, st);
+            if (rec.u == r.u && rec.run == r.run && rec.commit == r.commit && rec.swap == r.swap) {
+                preset = static_cast<uint32_t>(value);
+                after = st;
+                dcm = ctx.set.dcm;
+                return true;
+            }
+        }
+    }
+    return false;
 }
 
 // ref_slew of the cycle before, which the transient tap still holds, against
@@ -433,6 +649,11 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     // applied on-time within the guard's limits
     int rail = h_.phase_rail[phase];
     uint32_t on = l.ton >> 4;
+    if (t.skip_period) {
+        skips[phase].seen += on ? 1 : 0;
+        skips[phase].applied += on * 16.0;
+        t.skip_period = false;
+    }
 
     // The pulse of a full, unramped period is the guarded request of the
     // command that the phase latched. The latch cycle is rebuilt from
@@ -505,6 +726,8 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
                 for (uint32_t carry = 0; carry < 2 && !matched; ++carry) {
                     uint32_t request = target == 0 ? 0 : (target >> 4) + carry;
                     matched = std::min(lvr::pwm_guard_on(request, min_on_[rail], dmax_[rail], length), cut) == on;
+                    // a skipped period below the minimum on-time
+                    matched = matched || (on == 0 && request < min_on_[rail]);
                 }
             }
         }

@@ -18,6 +18,9 @@ struct ScoreCounts {
     uint64_t pulses_predicted = 0;
     uint64_t pulses_rules = 0;  // pulses of periods in overlap or blank, checked against the guard's rules
     uint64_t slew = 0;          // cycles of ref_slew compared
+    uint64_t dcm_samples = 0;   // compensator records that used the discontinuous set
+    uint64_t mode_presets = 0;  // presets at a mode switch, start or hand-back inferred and checked
+    uint64_t dcm_reads = 0;     // RAIL_STATUS reads whose DCM bit was compared
     uint64_t mismatches = 0;
 };
 
@@ -59,6 +62,19 @@ public:
     CurrentBoard current;  // current sense, balance and overcurrent
     TransientBoard transient;  // load line, transient response, cap and phase count
 
+    // Light load: per phase, periods whose command was below the minimum
+    // on-time, and the pulses the skip model and the pins gave in them
+    struct SkipCounts {
+        uint64_t periods = 0, predicted = 0, seen = 0;
+        double command = 0.0, applied = 0.0;  // sums, 1/512 cycle
+    };
+    std::vector<SkipCounts> skips;
+    // applied mode of the latest compensator record per rail
+    std::vector<bool> rail_dcm;
+    // bound on a mode preset's command against the operating-point rule,
+    // as a fraction of that command
+    double preset_tolerance = 0.25;
+
 private:
     struct ExpectedEfe {
         uint64_t due;
@@ -71,6 +87,22 @@ private:
         lvr::CompRecord record;
         lvr::CompRecord alternate;
         bool have_alternate;
+        // Light load: the other gain set, and the mode presets whose
+        // command is inferred from the record
+        struct Candidate {
+            lvr::CompRecord record;
+            lvr::CompState after;
+            bool dcm = false;
+            bool allowed = true;  // the mode allows this set
+        };
+        std::vector<Candidate> others;
+        lvr::CompState before;
+        std::vector<lvr::CompContext> preset_contexts;
+        double preset_ccm = 0.0, preset_dcm = 0.0;  // operating-point commands, u LSB
+        bool dcm = false;  // the primary record's set
+        bool forced = false;  // diode emulation not requested
+        bool only = false;    // the primary set is the only one the mode allows
+        uint64_t epoch = 0;
     };
     struct ExpectedFf {
         uint64_t due;
@@ -91,6 +123,8 @@ private:
         uint64_t start = 0;
         uint32_t gen = 0;  // command generation of the period in use at the start
         uint64_t inactive_from = 0;  // first cycle of the latest run with phm_active low
+        bool skip_period = false;  // the latched command is below the minimum on-time
+        uint32_t skip_command = 0, skip_on = 0;
     };
 
     void fail(const std::string& what);
@@ -143,4 +177,13 @@ private:
     std::vector<uint64_t> ref_sample_cycle_;
     std::vector<uint32_t> count_pending_, count_effective_;
     std::vector<uint64_t> count_since_;
+
+    // light load
+    lvr::StagePoint stage_point(int rail, const RailLevels& l) const;
+    bool infer_preset(const ExpectedComp& e, const CompRecordSeen& r, uint32_t& preset, lvr::CompState& after,
+                      bool& dcm) const;
+    std::vector<lvr::SkipModel> skip_model_;
+    std::vector<uint64_t> comp_epoch_;
+    std::vector<std::deque<double>> phase_current_;  // per rail, per-phase load at recent boundaries
+    std::vector<uint64_t> dcm_changed_, de_request_seen_;
 };

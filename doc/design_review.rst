@@ -490,3 +490,53 @@ of their own.
      - The checker takes the map of the inputs.
      - ``reg_random_traffic`` and ``vin_uv_during_softstart`` (top, large
        build)
+
+Third review: light load, pulse skipping, up-slews and layout
+-------------------------------------------------------------
+
+The first release failed at light load in diode emulation, could not bring
+soft-stop below the output that the minimum on-time forces, tripped
+undervoltage on fast up-slews and was too large for a whole-block layout.
+The fixes were reviewed against the requirements before they were built.
+Rows 42 to 46 are that review's cases in its order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 42
+     - At 12 V to 0.80 V, 500 kHz and 1 A with diode emulation on, the
+       discontinuous command is about 49 ns and the continuous one 133 ns.
+       A down-slew forces conduction with the integrator still at 49 ns, so
+       the stage pulls toward 0.29 V and undervoltage trips, and when the
+       slew ends diode emulation resumes at about 125 ns and delivers 7 A
+       into 1 A. Soft-stop from light load, a start with diode emulation
+       disabled at no load and a hand-back into diode emulation do the
+       same.
+     - high
+     - The mode is the conduction actually applied. Every switch between
+       diode emulation and forced conduction, every start and every
+       hand-back presets the integrator and fills the command filter with
+       the command of the applied mode, at a sample boundary. The gain set
+       and the slew feed-forward follow the applied mode.
+     - ``light_slew_de``, ``light_softstop_light``,
+       ``light_softstart_fc_body``, ``light_softstart_fc_sync``,
+       ``light_prebias_no_load``, ``light_nlt_handback_de``,
+       ``light_swap_mode_change`` (top); not yet passing, see the known
+       issues
+   * - 45
+     - With one deficit accumulator per phase, every phase has the same
+       command and the same accumulator state, so all phases skip in the
+       same period. The rail sees a coherent subharmonic, each skip worth
+       t_min x Vin / T of output.
+     - medium
+     - One accumulator per rail decides each period start in interleave
+       order, which spreads the pulses over the phases. Below the minimum
+       on-time the skip pattern is the resolution.
+     - ``light_skip_no_load`` (top, six phases on the small build and
+       twelve on the large); not yet passing, see the known issues

@@ -577,6 +577,115 @@ reg_transient_block            for every rail: the nine registers of the
                                ones leaves them clear; IRQ_MASK keeps both
 =============================  ================================================
 
+Light load
+----------
+
+These tests cover the discontinuous gain set, the applied conduction mode,
+the mode presets and pulse skipping. Each loads both gain sets of its
+board into the inactive bank and swaps them in: the continuous set from the
+harness's coefficient file and the discontinuous one from the line
+``<board>.dcm`` of the same file. Every other register is at reset except
+the settings each test is about, and every rail of the build runs. The
+scoreboard checks the mode of each compensator record on its own, as
+follows:
+
+* a record uses exactly one whole set, continuous or discontinuous, of
+  exactly one bank;
+* a record whose diode-emulation request is clear uses the continuous set,
+  and RAIL_STATUS.DCM reads as zero;
+* with diode emulation requested, the model allows only the discontinuous
+  set below half the critical per-phase current and only the continuous
+  set above one and a half times it, for every load of the last 1,024
+  samples (the current filter lags the load). In between, either set is
+  allowed, because the specification's hysteresis lies in that band;
+* a record whose set differs from the previous record's, a start and a
+  hand-back carry a preset. Its command P (the integrator starts from
+  P << 12 and the command filter is filled with P) is found from the
+  record and must be within 25% plus 64 u LSB of the operating-point
+  command of the applied mode;
+* RAIL_STATUS.DCM matches the set of the latest records once the mode has
+  held for 48 cycles.
+
+The critical current is half the ripple at the continuous on-time,
+(Vin - Vout) D T / (2 L). The discontinuous on-time for a per-phase current
+I is the square root of 2 L T I (Vout + VF) / ((Vin - Vout)(Vin + VF)),
+with VF the freewheel drop (0.6 V for the plant's body diode, 0 for
+synchronous diode emulation). For example, the small board at 0.75 V,
+1 MHz and 2% load needs 38 ns, against 62.5 ns in continuous conduction.
+
+Below the minimum on-time the scoreboard runs one deficit accumulator per
+rail over the period starts of the rail's active phases in the order they
+come. It adds the latched command, and a period pulses at the minimum
+on-time when the sum reaches it, which is then taken off, and skips
+otherwise. Pulses and skips are counted per phase, against the pins.
+
+The hand-over limit is the soft-start one of the sequencing tests: from
+the cycle the reference reaches the setpoint, the output never departs
+further from it than it was in that cycle, plus 1 mV. "Inside the window"
+means the output stays within the reset PROT_VOUT thresholds (50 mV) of
+the reference in every cycle.
+
+=============================  ================================================
+test                           checks
+=============================  ================================================
+light_softstart_de_body,       soft-start to 0.75 V at 0, 1 and 2% load with
+light_softstart_de_sync,       DE_EN set, with the plant's body diode (VF
+light_softstart_fc_body,       0.6 V) or synchronous diode emulation (ISN_CTRL
+light_softstart_fc_sync        VF 0); ``fc`` is the same with DE_EN clear: no
+                               fault, the hand-over limit for 100 us after the
+                               reference reaches the setpoint, and
+                               RAIL_STATUS.DCM as the model allows
+light_prebias_no_load          start into a 0.5 V pre-biased output at no load
+                               with DE_EN clear: no negative phase current
+                               during soft-start, the output never below
+                               0.49 V, the hand-over limit, no fault, DCM clear
+light_softstop_light,          soft-stop from 2% or 100% load, DE_EN set and
+light_softstop_full            clear: no fault, the output never more than the
+                               window above the reference, OFF reached and the
+                               output below the window when it is
+light_slew_de                  down-slew 1.0 to 0.8 V and up-slew back at the
+                               reset REF_SLEW from 1 A, DE_EN set: no fault,
+                               output inside the window, the rail back in
+                               discontinuous conduction after each slew
+light_nlt_handback_de          lvr_nlt enabled at 2%, a step to 35% in 1 us
+                               and back: a hand-back into diode emulation on
+                               the release, no fault, output inside the window,
+                               discontinuous conduction afterwards
+light_mode_ramp_phase_add      PHM_AUTO enabled, load 0 to 20% and back in
+                               300 us each way: exactly one switch to
+                               continuous and one back per rail, a phase ramps
+                               in meanwhile, no fault, inside the window
+light_swap_mode_change         16 rounds of a bank swap and a DE_EN commit, the
+                               commit 0 to 15 cycles after the swap request:
+                               at least one round puts the swap and the mode
+                               change on the same sample, and the scoreboard
+                               holds every sample to one bank and one set
+light_skip_no_load             rail 0 at no load with DE_EN set (six phases on
+                               the small build, twelve on the large): over
+                               200,000 cycles the mean applied on-time of the
+                               periods below the minimum on-time equals their
+                               mean command within two minimum on-times over
+                               the period count, periods are skipped, and each
+                               phase pulses between half and one and a half
+                               times its share
+light_lid_dcm                  loop identification at 2% load with DE_EN set
+                               and the discontinuous set, on rail 0 of the
+                               small build and rail 1 of the large one, at 0.7,
+                               1.0 and 1.4 times the crossover that
+                               ``dv/py/loop_id.py --dcm`` predicts; the points
+                               must agree with the discontinuous model within
+                               the limits of ``tel_lid_loop``
+=============================  ================================================
+
+The discontinuous model in ``dv/py/loop_id.py`` averages a phase's
+triangle over its period and linearises it at the operating point, so the
+LC pair of continuous conduction becomes one pole at N |dI/dV| / C. With
+the continuous coefficients it predicts a crossover of 4.2 kHz with 10
+degrees of margin on the small board at 2% load (2.3 kHz and 9.7 degrees on
+large rail 1), which is the loss of margin that the discontinuous set is
+there to fix. The spread criterion of ``light_skip_no_load`` is the test's
+own reading of "spread evenly", since the specification gives no figure.
+
 Cover points
 ------------
 

@@ -41,18 +41,48 @@ BOARDS = {
 }
 
 
-def read_coefficients(path, rail):
+def read_line(path, name):
     with open(path) as fh:
         for line in fh:
             fields = line.split()
-            if fields and not fields[0].startswith("#") and fields[0] == rail:
-                kp, ki, kd, pole = (int(x) for x in fields[1:5])
-                scale = ACC_LSB * U_LSB / E_LSB
-                return kp * scale, ki * scale, kd * scale, pole / 2.0**17
-    raise SystemExit(f"no coefficients for {rail} in {path}")
+            if fields and not fields[0].startswith("#") and fields[0] == name:
+                return fields[1:]
+    raise SystemExit(f"no coefficients for {name} in {path}")
 
 
-def theory(f, rail, coef, period, filter_length):
+def read_coefficients(path, rail, dcm=False):
+    """Gains in volts of command per volt of error; the discontinuous set
+    shares the bank's derivative pole."""
+    fields = read_line(path, rail)
+    kp, ki, kd, pole = (int(x) for x in fields[:4])
+    if dcm:
+        kp, ki, kd = (int(x) for x in read_line(path, rail + ".dcm")[:3])
+    scale = ACC_LSB * U_LSB / E_LSB
+    return kp * scale, ki * scale, kd * scale, pole / 2.0**17
+
+
+def dcm_plant(s, rail, period, point):
+    """Command to output in discontinuous conduction, averaged over a period.
+
+    A phase delivers I = t^2 (Vin - V)(Vin + VF) / (2 L T (V + VF)) at
+    on-time t, and feed-forward makes t = u T / Vin. Linearised at the
+    operating point, the phases feed the output impedance with N dI/dt per
+    unit of on-time, and the output's own voltage takes N dI/dV back out,
+    which sets the single pole that replaces the LC pair of continuous
+    conduction. The load is a current sink and adds nothing.
+    """
+    phases, inductance, dcr, cap, esr = BOARDS[rail]
+    vin, vout, vf, load = point
+    t_period = period / CLOCK
+    current = load / phases
+    t_on = math.sqrt(2 * inductance * t_period * current * (vout + vf) / ((vin - vout) * (vin + vf)))
+    di_dt = 2 * current / t_on
+    di_dv = -current * (1 / (vin - vout) + 1 / (vout + vf))
+    z_out = esr + 1 / (s * cap)
+    return (t_period / vin) * phases * di_dt * z_out / (1 - phases * di_dv * z_out)
+
+
+def theory(f, rail, coef, period, filter_length, point=None):
     phases, inductance, dcr, cap, esr = BOARDS[rail]
     kp, ki, kd, pole = coef
     s = 2j * np.pi * f
@@ -61,9 +91,12 @@ def theory(f, rail, coef, period, filter_length):
     average = sum(z ** -k for k in range(filter_length)) / filter_length
     hold = (1 - np.exp(-s / SAMPLE)) / (s / SAMPLE)
     delay = (ADC_LATENCY + CHAIN_LATENCY + period / phases + PULSE_CENTRE) / CLOCK
-    z_series = (dcr + SWITCH_R + s * inductance) / phases
-    z_out = esr + 1 / (s * cap)
-    plant = z_out / (z_out + z_series)
+    if point is None:
+        z_series = (dcr + SWITCH_R + s * inductance) / phases
+        z_out = esr + 1 / (s * cap)
+        plant = z_out / (z_out + z_series)
+    else:
+        plant = dcm_plant(s, rail, period, point)
     return comp * average * hold * np.exp(-s * delay) * plant
 
 
@@ -87,16 +120,32 @@ def main():
     parser.add_argument("--coef", default="dv/tests/cases/comp_coefficients.txt")
     parser.add_argument("--period", type=int, default=400)
     parser.add_argument("--filter", type=int, default=16)
-    parser.add_argument("--points", required=True, help="lines of: frequency_hz gain phase_deg")
+    parser.add_argument("--points", help="lines of: frequency_hz gain phase_deg")
+    parser.add_argument("--dcm", action="store_true",
+                        help="discontinuous conduction with the rail's discontinuous gain set")
+    parser.add_argument("--vin", type=float, default=12.0)
+    parser.add_argument("--vout", type=float, default=0.75)
+    parser.add_argument("--vf", type=float, default=0.6, help="freewheel drop, 0 for synchronous diode emulation")
+    parser.add_argument("--load", type=float, default=0.0, help="rail load current, A")
+    parser.add_argument("--predict", action="store_true", help="print the theory's crossover and margin only")
     args = parser.parse_args()
 
-    coef = read_coefficients(args.coef, args.rail)
+    coef = read_coefficients(args.coef, args.rail, args.dcm)
+    point = (args.vin, args.vout, args.vf, args.load) if args.dcm else None
+    fn = lambda x: theory(np.array([x]), args.rail, coef, args.period, args.filter, point)[0]
+    if args.predict:
+        fc_model = crossover(fn, 100.0, SAMPLE / 4)
+        print(f"PREDICT theory_hz {fc_model:.0f} theory_deg {180 + math.degrees(np.angle(fn(fc_model))):.1f}")
+        return 0
+    if not args.points:
+        print("FAIL no measured points")
+        return 1
     points = np.loadtxt(args.points, ndmin=2)
     if points.shape[0] < 2:
         print("FAIL fewer than two measured points")
         return 1
     f, gain, phase = points[:, 0], points[:, 1], points[:, 2]
-    model = theory(f, args.rail, coef, args.period, args.filter)
+    model = theory(f, args.rail, coef, args.period, args.filter, point)
     ok = True
     for k in range(len(f)):
         dg = 20 * math.log10(gain[k]) - 20 * math.log10(abs(model[k]))
@@ -109,8 +158,7 @@ def main():
               f"error_deg {dp:.2f} limit_deg {PHASE_LIMIT_DEG} {'ok' if good else 'off'}")
 
     # crossover and phase margin, theory and measured (interpolated in log f)
-    fn = lambda x: theory(np.array([x]), args.rail, coef, args.period, args.filter)[0]
-    fc_model = crossover(fn, 1e3, SAMPLE / 4)
+    fc_model = crossover(fn, 100.0 if args.dcm else 1e3, SAMPLE / 4)
     pm_model = 180 + math.degrees(np.angle(fn(fc_model)))
     order = np.argsort(f)
     lf, lg = np.log(f[order]), np.log(gain[order])

@@ -55,7 +55,7 @@ void finish(TestEnv& env, const std::string& test, Checker& c) {
 double ov_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_OV_TH) * 0.5e-3; }
 double uv_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_UV_TH) * 0.5e-3; }
 
-// The discontinuous set of a board: a line "<board>_dcm kp ki kd"
+// The discontinuous set of a board: a line "<board>.dcm kp ki kd ..."
 bool dcm_coefficients(const std::string& board, int32_t& kp, int32_t& ki, int32_t& kd) {
     std::ifstream in(kCoefFile);
     std::string line;
@@ -64,7 +64,7 @@ bool dcm_coefficients(const std::string& board, int32_t& kp, int32_t& ki, int32_
         std::istringstream fields(line);
         std::string name;
         fields >> name;
-        if (name != board + "_dcm") continue;
+        if (name != board + ".dcm") continue;
         return static_cast<bool>(fields >> kp >> ki >> kd);
     }
     return false;
@@ -124,12 +124,14 @@ struct WindowWatch {
     uint32_t faults = 0;
     bool left = false;
     void cycle(TestEnv& env, int state) {
+        // a rail that has left the state is judged by `left` and `faults`
         for (int r = 0; r < kRails; ++r) {
+            faults |= env.h.rail_now[r].fault_status;
+            left = left || env.h.rail_now[r].seq_state != state;
+            if (left) continue;
             double dev = env.h.plant.rails[r].output - env.h.dac(r) * kDacLsb;
             worst_above = std::max(worst_above, dev);
             worst_below = std::max(worst_below, -dev);
-            faults |= env.h.rail_now[r].fault_status;
-            left = left || env.h.rail_now[r].seq_state != state;
         }
     }
     bool inside() const { return worst_above < ov_window() && worst_below < uv_window(); }
@@ -194,8 +196,8 @@ void softstart(TestEnv& env, const std::string& test, bool de_en, bool synchrono
                      fmt("rail %.0f at load %.2f departs %.2f mV from the setpoint, limit %.2f mV", r, load,
                          std::max(high, low) * 1e3, limit * 1e3));
             c.expect(dcm ? allowed.dcm : allowed.ccm,
-                     fmt("rail %.0f at load %.2f: RAIL_STATUS DCM %.0f, the model allows %s", r, load, dcm) +
-                         (allowed.dcm ? "discontinuous" : "continuous"));
+                     fmt("rail %.0f at load %.2f: RAIL_STATUS DCM %.0f, the model allows only ", r, load, dcm) +
+                         (allowed.dcm ? "discontinuous" : "continuous") + " conduction");
         }
     }
     finish(env, test, c);
@@ -210,7 +212,7 @@ std::string softstop(TestEnv& env, const std::string& test, double load, bool de
         load_light(env, r, c);
     }
     env.start_load = std::min(load, 0.03);
-    c.expect(env.start_rails(kVolts, load, LVR_RST_REF_SS_SLEW, 5.0), "rails did not reach ON");
+    c.expect(env.start_rails(kVolts, load, LVR_RST_REF_SS_SLEW), "rails did not reach ON");
     env.start_load = -1.0;
     env.h.run(20000);
     for (int r = 0; r < kRails; ++r) env.enable_rail(r, false);
@@ -258,6 +260,14 @@ bool phm_auto(TestEnv& env, int rail) {
 }
 
 }  // namespace
+
+// Both gain sets of every board, for tests in other files
+bool light_load_gain_sets(TestEnv& env, int rail) {
+    Checker c;
+    load_light(env, rail, c);
+    if (!c.reason.empty()) std::printf("  %s\n", c.reason.c_str());
+    return c.reason.empty();
+}
 
 LVR_TEST(light_softstart_de_body) { softstart(env, "light_softstart_de_body", true, false); }
 LVR_TEST(light_softstart_de_sync) { softstart(env, "light_softstart_de_sync", true, true); }

@@ -770,7 +770,7 @@ LidPoint measure(TestEnv& env, TelTap& tap, const std::string& test, int rail, u
 
 // Theory and limits live in dv/py/loop_id.py; the harness runs it on the points
 bool check_theory(TestEnv& env, const std::string& test, const std::string& board, const std::vector<LidPoint>& pts,
-                  Checker& c) {
+                  Checker& c, const std::string& options = "") {
     char path[] = "/tmp/lvr_lid_points_XXXXXX";
     int fd = mkstemp(path);
     if (fd < 0) {
@@ -781,7 +781,7 @@ bool check_theory(TestEnv& env, const std::string& test, const std::string& boar
     for (const LidPoint& p : pts) text += fmt("%.6f %.9f %.6f\n", p.frequency, p.result.gain, p.result.phase_deg);
     ssize_t written = ::write(fd, text.data(), text.size());
     ::close(fd);
-    std::string cmd = "python3 dv/py/loop_id.py --rail " + board + " --points " + path + " 2>&1";
+    std::string cmd = "python3 dv/py/loop_id.py --rail " + board + options + " --points " + path + " 2>&1";
     FILE* pipe = written == static_cast<ssize_t>(text.size()) ? popen(cmd.c_str(), "r") : nullptr;
     if (!pipe) {
         c.expect(false, "loop_id.py did not run");
@@ -856,7 +856,45 @@ void lid_abort(TestEnv& env, const std::string& test, uint32_t cause, const std:
 
 }  // namespace
 
+// Loop identification in discontinuous conduction: 2% load, diode
+// emulation with the body diode, the discontinuous gain set loaded. The
+// points sit around the crossover that the discontinuous model predicts.
+bool light_load_gain_sets(TestEnv& env, int rail);
+
+void lid_dcm(TestEnv& env, const std::string& test, int rail) {
+    env.h.watchdog = env.h.cycle + 6000000;
+    TelTap tap(env);
+    Checker c;
+    PointSetup s;
+    s.load = 0.02;
+    s.de = true;
+    bring_up(env, tap, s, c);
+    for (int r = 0; r < kRails; ++r) c.expect(light_load_gain_sets(env, r), "discontinuous gain set not loaded");
+    env.h.run(20000);
+    const std::string board = env.board[rail].coef_name;
+    const std::string options = fmt(" --dcm --load %.3f --vout %.3f --vf %.3f", s.load * env.board[rail].full_load,
+                                     s.setpoint, env.h.plant.diode_drop);
+    double predicted = 0.0;
+    std::string cmd = "python3 dv/py/loop_id.py --rail " + board + options + " --predict 2>&1";
+    if (FILE* pipe = popen(cmd.c_str(), "r")) {
+        char line[256];
+        while (std::fgets(line, sizeof line, pipe))
+            if (std::sscanf(line, "PREDICT theory_hz %lf", &predicted) != 1) env.print_figure(test, line);
+        c.expect(pclose(pipe) == 0, "loop_id.py --predict failed");
+    }
+    c.expect(predicted > 0.0, "no predicted crossover");
+    std::vector<LidPoint> pts;
+    for (double k : {0.7, 1.0, 1.4}) {
+        if (predicted <= 0.0) break;
+        uint32_t inc = lvr_lid_increment(k * predicted, LVR_LID_SAMPLE_RATE_HZ);
+        pts.push_back(measure(env, tap, test, rail, inc, c));
+    }
+    if (!pts.empty()) check_theory(env, test, board, pts, c, options);
+    finish(env, test, c);
+}
+
 LVR_TEST(tel_lid_loop) { lid_loop(env, "tel_lid_loop", 0); }
+LVR_TEST(light_lid_dcm) { lid_dcm(env, "light_lid_dcm", kRails - 1); }
 LVR_TEST(tel_lid_loop_rail1) {
     if (kRails > 1) {
         lid_loop(env, "tel_lid_loop_rail1", 1);

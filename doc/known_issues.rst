@@ -232,6 +232,17 @@ Weaknesses
        the gains while in diode emulation (Ki by 1/4, Kp and Kd by 4) gives
        73.5 degrees in that model. This is analysis in
        ``dv/tb/comp_design.py``'s loop model only, not tried in the RTL.
+   * - Pulse skipping at a steady ratio
+     - One deficit accumulator per rail, taken in interleave order, pulses
+       every q-th period start when the command is p/q of the minimum
+       on-time. When q divides the rail's phase count the pattern repeats
+       on the same phases: at exactly one half of the minimum on-time only
+       the odd phases of six pulse, and at one third only phases 2 and 5.
+       At no load the command wanders, so the pattern moves on, but a
+       steady command near such a ratio concentrates the rail's current in
+       a subset of its phases. Found by working the rule through, not by a
+       test; ``light_skip_no_load`` judges the spread it sees over 200,000
+       cycles.
    * - Transient hand-back
      - The event hands back one sample after the output turns (reset
        exit band and longest event of 255). When the load is still moving at

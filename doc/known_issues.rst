@@ -62,6 +62,21 @@ protection window.
        soft-stop must end, or the phases skip pulses, once the command falls
        below the minimum on-time. On the large build with DE_EN set the rail
        never reaches ON, as in the diode-emulation rows above.
+   * - ``light_*`` on both builds (``light_softstart_de_body``,
+       ``light_softstart_de_sync``, ``light_softstart_fc_body``,
+       ``light_softstart_fc_sync``, ``light_prebias_no_load``,
+       ``light_softstop_light``, ``light_softstop_full``,
+       ``light_slew_de``, ``light_nlt_handback_de``,
+       ``light_mode_ramp_phase_add``, ``light_swap_mode_change``,
+       ``light_skip_no_load``, ``light_lid_dcm``)
+     - The discontinuous gain set, the conduction mode with its presets and
+       pulse skipping are not in this release's RTL yet, and the
+       coefficient file has no discontinuous set. Each test's line in
+       ``dv/tests/known_failures.txt`` gives the case it fails on: at no
+       load with DE_EN set the small build overshoots 47.8 mV after the
+       hand-over against 1.66 mV, soft-stop from 2% stops near 85 mV and
+       trips overvoltage, and at no load the command settles at zero with
+       no pulse at all instead of skipping.
    * - ``top_small.integrator_clamp_max_duty``
      - The release overshoots 2.50 mV against 0.82 mV for an unclamped
        reference step of the same size. At release the integrator is at the

@@ -617,7 +617,9 @@ Below the minimum on-time the scoreboard runs one deficit accumulator per
 rail over the period starts of the rail's active phases in the order they
 come. It adds the latched command, and a period pulses at the minimum
 on-time when the sum reaches it, which is then taken off, and skips
-otherwise. Pulses and skips are counted per phase, against the pins.
+otherwise. A cycle in which the rail may not switch sets the sum to half
+the minimum on-time. Pulses and skips are counted per phase, against the
+pins.
 
 The hand-over limit is the soft-start one of the sequencing tests: from
 the cycle the reference reaches the setpoint, the output never departs

@@ -543,10 +543,7 @@ ModeAllowed light_mode_allowed(bool de_request, double phase_current, double cri
 }
 
 uint32_t SkipModel::period_start(uint32_t command, uint32_t min_on) {
-  if (command >= min_on) {
-    deficit_ = 0;
-    return command;
-  }
+  if (command >= min_on) return command;
   deficit_ += command;
   if (deficit_ >= int64_t(min_on)) {
     deficit_ -= min_on;

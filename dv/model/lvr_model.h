@@ -368,8 +368,11 @@ ModeAllowed light_mode_allowed(bool de_request, double phase_current, double cri
 class SkipModel {
  public:
   void reset() { deficit_ = 0; }
+  // A cycle in which the rail may not switch: the next decision pulses once
+  // the commands reach half the minimum
+  void hold(uint32_t min_on) { deficit_ = min_on / 2; }
   // Returns the on-time of the period: the command when it is at or above
-  // the minimum, otherwise the minimum or 0 (a skip)
+  // the minimum (no decision), otherwise the minimum or 0 (a skip)
   uint32_t period_start(uint32_t command, uint32_t min_on);
   int64_t deficit() const { return deficit_; }
 

@@ -434,6 +434,8 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         gen_next_[rail] = gen_before(rail, cycle - 1);
     }
     if (l.shutdown || l.hold_low || l.stale || !l.run) last_disturbed_[rail] = cycle;
+    if (l.shutdown || l.hold_low || l.stale || !l.run || l.prebias || transient.rail[rail].blank)
+        skip_model_[rail].hold(min_on_[rail] * 16);
     // a sample's DAC update takes TRIM and the droop of the next cycle
     if (ref_[rail].dac_pending() && ref_sample_cycle_[rail] < cycle) {
         lvr::RefConfig c = ref_config(rail);

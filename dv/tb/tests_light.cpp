@@ -216,7 +216,13 @@ std::string softstop(TestEnv& env, const std::string& test, double load, bool de
     env.start_load = -1.0;
     env.h.run(20000);
     for (int r = 0; r < kRails; ++r) env.enable_rail(r, false);
+    uint32_t faults = 0;
+    for (int r = 0; r < kRails; ++r) {
+        c.expect(env.wait_state(r, LVR_SEQ_SOFTSTOP, 2000), fmt("rail %.0f did not enter SOFTSTOP", r));
+        faults |= env.h.rail_now[r].fault_status;
+    }
     WindowWatch watch;
+    watch.faults = faults;
     std::vector<double> at_off(kRails, -1.0);
     env.h.run_until([&] {
         watch.cycle(env, LVR_SEQ_SOFTSTOP);

@@ -667,9 +667,10 @@ light_skip_no_load             rail 0 at no load with DE_EN set (six phases on
                                200,000 cycles the mean applied on-time of the
                                periods below the minimum on-time equals their
                                mean command within two minimum on-times over
-                               the period count, periods are skipped, and each
-                               phase pulses between half and one and a half
-                               times its share
+                               the period count, periods are skipped, the
+                               rail's pulses are within 2% plus one per phase
+                               of the skip model's, and each phase pulses
+                               between half and one and a half times its share
 light_lid_dcm                  loop identification at 2% load with DE_EN set
                                and the discontinuous set, on rail 0 of the
                                small build and rail 1 of the large one, at 0.7,
@@ -681,11 +682,16 @@ light_lid_dcm                  loop identification at 2% load with DE_EN set
 
 The discontinuous model in ``dv/py/loop_id.py`` averages a phase's
 triangle over its period and linearises it at the operating point, so the
-LC pair of continuous conduction becomes one pole at N |dI/dV| / C. With
-the continuous coefficients it predicts a crossover of 4.2 kHz with 10
-degrees of margin on the small board at 2% load (2.3 kHz and 9.7 degrees on
-large rail 1), which is the loss of margin that the discontinuous set is
-there to fix. The spread criterion of ``light_skip_no_load`` is the test's
+LC pair of continuous conduction becomes one pole at N |dI/dV| / C. It
+is written apart from the design script's model, which also keeps the
+inductor current's pole near 2 / t_off. With the continuous coefficients it
+predicts a crossover of 4.2 kHz with 10 degrees of margin on the small
+board at 2% load (2.3 kHz and 9.7 degrees on large rail 1), which is the
+loss of margin that the discontinuous set is there to fix. With the
+discontinuous sets it predicts 8.6 kHz and 57.7 degrees on the small board
+with the body diode (10.4 kHz and 66.4 degrees with synchronous diode
+emulation) and 8.4 kHz and 58.6 degrees on large rail 1, within 2.2 degrees
+of the design figures in the coefficient file. The spread criterion of ``light_skip_no_load`` is the test's
 own reading of "spread evenly", since the specification gives no figure.
 
 Cover points

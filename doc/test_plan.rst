@@ -595,9 +595,11 @@ follows:
   and RAIL_STATUS.DCM reads as zero;
 * with diode emulation requested, the model allows only the discontinuous
   set below half the critical per-phase current and only the continuous
-  set above one and a half times it, for every load of the last 1,024
-  samples (the current filter lags the load). In between, either set is
-  allowed, because the specification's hysteresis lies in that band;
+  set above one and a half times it, for every current of the last 1,024
+  samples (the current filter lags the load). The current is the plant's
+  load plus the output capacitor's charging current over 64 samples. In
+  between, either set is allowed, because the specification's hysteresis
+  (in at 0.75 and out at 0.88 of the critical current) lies in that band;
 * a record whose set differs from the previous record's, a start and a
   hand-back carry a preset. Its command P (the integrator starts from
   P << 12 and the command filter is filled with P) is found from the

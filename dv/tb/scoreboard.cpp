@@ -92,6 +92,7 @@ void Scoreboard::reset() {
     skip_model_.assign(kRails, lvr::SkipModel());
     comp_epoch_.assign(kRails, 0);
     phase_current_.assign(kRails, std::deque<double>());
+    output_history_.assign(kRails, std::deque<double>());
     dcm_changed_.assign(kRails, 0);
     de_request_seen_.assign(kRails, 0);
 }
@@ -483,7 +484,15 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         const lvr::StagePoint point = stage_point(rail, l);
         const double critical = lvr::light_critical_current(point);
         auto& history = phase_current_[rail];
-        const double phase_current = h_.plant.rails[rail].load_current / std::max<uint32_t>(l.count, 1);
+        // the load plus the output capacitor's charge over the last 64
+        // samples, the span of the rail's current filter
+        auto& outputs = output_history_[rail];
+        outputs.push_back(h_.plant.rails[rail].output);
+        if (outputs.size() > 65) outputs.pop_front();
+        const double charge = h_.plant.rails[rail].capacitance * (outputs.back() - outputs.front()) /
+                              (16 * 2.5e-9 * std::max<size_t>(outputs.size() - 1, 1));
+        const double phase_current = std::max(h_.plant.rails[rail].load_current + charge, 0.0) /
+                                     std::max<uint32_t>(l.count, 1);
         history.push_back(phase_current);
         if (history.size() > kModeHistory) history.pop_front();
         lvr::ModeAllowed allowed;

@@ -184,6 +184,7 @@ private:
                       bool& dcm) const;
     std::vector<lvr::SkipModel> skip_model_;
     std::vector<uint64_t> comp_epoch_;
-    std::vector<std::deque<double>> phase_current_;  // per rail, per-phase load at recent boundaries
+    std::vector<std::deque<double>> phase_current_;  // per rail, per-phase current at recent boundaries
+    std::vector<std::deque<double>> output_history_;  // per rail, plant output at recent boundaries
     std::vector<uint64_t> dcm_changed_, de_request_seen_;
 };

@@ -76,9 +76,10 @@ struct CoefSet {
   bool dcm = false;  // the discontinuous-conduction set, not scaled by GS
 };
 
-// Effective set of a bank for an active phase count, or its discontinuous set
-CoefSet effective_set(const Bank& bank, int count, int bank_index, bool dcm = false);
-inline bool bank_has_dcm(const Bank& bank) { return bank.kp_dcm || bank.ki_dcm || bank.kd_dcm; }
+// Effective set of a bank for an active phase count
+CoefSet effective_set(const Bank& bank, int count, int bank_index);
+// Discontinuous-conduction set of a bank: its own gains, unscaled
+CoefSet dcm_set(const Bank& bank, int count, int bank_index);
 
 struct CompState {
   int64_t integ = 0;   // 40 bits, 2^-12 u LSB
@@ -87,9 +88,8 @@ struct CompState {
   bool clamp_hi = false;
   bool clamp_lo = false;
   bool started = false;  // a run sample has been taken since the start
-  bool de_prev = false;  // diode-emulation request of the previous run sample
+  bool dcm_prev = false; // conduction mode of the previous run sample
   uint32_t dac_prev = 0; // DAC code at the previous run sample's boundary
-  int64_t integ_de = 0;  // integrator kept for a return to diode emulation
   bool fill_pending = false;  // handback preset waiting for the next run sample
   uint32_t fill_u = 0;
 };
@@ -116,6 +116,9 @@ struct CompContext {
   bool start = false;       // first run sample after a start
   uint32_t dac = 0;         // ref_dac in the boundary cycle
   bool de_request = false;  // comp_de_request() in the boundary cycle
+  bool dcm = false;         // discontinuous mode: de_request and dcm_light
+  uint32_t dcm_u = 0;       // dcm_u of the rail in the boundary cycle
+  bool capped = false;      // pwm_capped of the rail in the boundary cycle
 };
 
 struct CompRecord {
@@ -130,7 +133,8 @@ struct CompRecord {
   int64_t u_raw = 0;
   bool preset = false;   // the integrator started from the preset
   bool start = false;    // first run sample after a start (comp_start)
-  uint32_t preset_u = 0; // comp_preset: the preset's command on a start record
+  bool fill = false;     // preset on a change of mode without a hand-back (comp_fill)
+  uint32_t preset_u = 0; // comp_preset: the preset's command on a start or fill record
   int64_t feed = 0;      // slew feed-forward added to the integrator
   int64_t integ = 0;     // integrator after the sample
 };

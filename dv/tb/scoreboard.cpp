@@ -10,19 +10,6 @@ namespace {
 constexpr int kEfeLatency = 3;
 constexpr int kFfLatency = 3;
 
-// Discontinuous gain set and mode bit; offsets of the register map
-#ifdef LVR_B_KP_DCM
-constexpr bool kHaveDcmSet = true;
-constexpr uint32_t kKpDcm = LVR_B_KP_DCM, kKiDcm = LVR_B_KI_DCM, kKdDcm = LVR_B_KD_DCM;
-#else
-constexpr bool kHaveDcmSet = false;
-constexpr uint32_t kKpDcm = 0x60, kKiDcm = 0x64, kKdDcm = 0x68;
-#endif
-#ifdef LVR_RAIL_STATUS_DCM_SHIFT
-constexpr uint32_t kDcmShift = LVR_RAIL_STATUS_DCM_SHIFT;
-#else
-constexpr uint32_t kDcmShift = 16;
-#endif
 // Boundaries of load history that the mode may still follow: the rail's
 // current filter lags the load
 constexpr size_t kModeHistory = 1024;
@@ -37,10 +24,12 @@ Scoreboard::Scoreboard(Harness& harness)
     };
     transient.reg_global = [this](uint32_t addr) { return regs.shadow(addr); };
     // a handback presets the next run sample's integrator and fills the command filter
+    // in discontinuous mode the hand-back command is lvr_comp_dcm's
     transient.on_fill = [this](int rail, uint32_t fill_u) {
+        const uint32_t value = comp_[rail].dcm_prev ? h_.rail_now[rail].dcm_u : fill_u;
         comp_[rail].fill_pending = true;
-        comp_[rail].fill_u = fill_u;
-        ff_[rail].fill(fill_u);
+        comp_[rail].fill_u = value;
+        ff_[rail].fill(value);
     };
     droop = [this](int rail, uint64_t cycle) { return transient.droop(rail, cycle); };
     reset();
@@ -90,7 +79,6 @@ void Scoreboard::reset() {
     skips.assign(kPhases, SkipCounts());
     rail_dcm.assign(kRails, false);
     skip_model_.assign(kRails, lvr::SkipModel());
-    comp_epoch_.assign(kRails, 0);
     phase_current_.assign(kRails, std::deque<double>());
     output_history_.assign(kRails, std::deque<double>());
     dcm_changed_.assign(kRails, 0);
@@ -129,11 +117,9 @@ lvr::Bank Scoreboard::bank(int rail, int index) const {
     b.u_max = regs.shadow(base + LVR_B_U_MAX);
     b.u_min = regs.shadow(base + LVR_B_U_MIN);
     for (int k = 0; k < kPhases; ++k) b.gs.push_back(regs.shadow(base + LVR_B_GS(k)));
-    if (kHaveDcmSet) {
-        b.kp_dcm = lvr::sext(regs.shadow(base + kKpDcm), 18);
-        b.ki_dcm = lvr::sext(regs.shadow(base + kKiDcm), 18);
-        b.kd_dcm = lvr::sext(regs.shadow(base + kKdDcm), 18);
-    }
+    b.kp_dcm = lvr::sext(regs.shadow(base + LVR_B_KP_DCM), 18);
+    b.ki_dcm = lvr::sext(regs.shadow(base + LVR_B_KI_DCM), 18);
+    b.kd_dcm = lvr::sext(regs.shadow(base + LVR_B_KD_DCM), 18);
     return b;
 }
 
@@ -196,7 +182,7 @@ void Scoreboard::apb_done(uint64_t cycle, bool write, uint32_t addr, uint32_t da
     // forced conduction
     for (int rail = 0; rail < kRails && !write && !result.slverr; ++rail) {
         if (addr != LVR_A_RAIL_BASE + LVR_A_RAIL_STRIDE * rail + LVR_R_RAIL_STATUS) continue;
-        const bool bit = (result.rdata >> kDcmShift) & 1u;
+        const bool bit = (result.rdata >> LVR_RAIL_STATUS_DCM_SHIFT) & 1u;
         const bool settled = h_.cycle > dcm_changed_[rail] + kDcmReadSlack;
         const bool forced = h_.cycle > de_request_seen_[rail] + kDcmReadSlack;
         ++counts.dcm_reads;
@@ -266,51 +252,14 @@ void Scoreboard::comp_seen(const CompRecordSeen& r) {
         fail("comp record with no boundary");
     } else {
         ExpectedComp e = comp_due_.front();
-        start = e.record.start;
+        start = e.record.start || e.record.fill;
         preset = e.record.preset_u;
         comp_due_.pop_front();
         auto same = [&](const lvr::CompRecord& m) {
             return m.u == r.u && m.run == r.run && m.commit == r.commit && m.swap == r.swap;
         };
-        bool matched = same(e.record) || (e.have_alternate && same(e.alternate));
-        bool dcm = e.dcm;
-        bool preset_seen = e.record.preset || e.record.start;
-        std::string set_note;
-        const lvr::CompState* adopt = nullptr;
-        for (const auto& c : e.others) {
-            if (matched || !same(c.record)) continue;
-            matched = true;
-            dcm = c.dcm;
-            preset_seen = c.record.preset || c.record.start;
-            adopt = &c.after;
-            if (!c.allowed)
-                set_note = std::string(" uses the ") + (c.dcm ? "discontinuous" : "continuous") +
-                           " set where the mode allows only the other";
-        }
-        // a mode preset whose command is not yet fixed bit for bit
-        uint32_t mode_preset = 0;
-        lvr::CompState inferred;
-        bool inferred_dcm = false;
-        if (!matched && infer_preset(e, r, mode_preset, inferred, inferred_dcm)) {
-            matched = true;
-            dcm = inferred_dcm;
-            preset_seen = true;
-            adopt = &inferred;
-            ++counts.mode_presets;
-            const double expect = dcm ? e.preset_dcm : e.preset_ccm;
-            if (std::fabs(mode_preset - expect) > preset_tolerance * expect + 64.0) {
-                char text[160];
-                std::snprintf(text, sizeof text, "rail %d %s preset command %u, operating point %.0f", r.rail,
-                              dcm ? "discontinuous" : "continuous", mode_preset, expect);
-                fail(text);
-            }
-            if (start)
-                preset = mode_preset;
-            else
-                ff_[r.rail].fill(mode_preset);
-        }
-        if (matched && adopt && e.epoch == comp_epoch_[r.rail]) comp_[r.rail] = *adopt;
-        if (e.due != r.cycle || e.rail != r.rail || !matched) {
+        if (e.due != r.cycle || e.rail != r.rail ||
+            !(same(e.record) || (e.have_alternate && same(e.alternate)))) {
             char text[240];
             std::snprintf(text, sizeof text,
                           "comp cycle %llu rail %d u %u run %d commit %d swap %d; model cycle "
@@ -320,13 +269,10 @@ void Scoreboard::comp_seen(const CompRecordSeen& r) {
                           e.record.run, e.record.commit, e.record.swap, e.dcm ? " (discontinuous set)" : "");
             fail(text);
         } else if (r.run) {
-            if (!set_note.empty()) fail("rail " + std::to_string(r.rail) + " compensator record" + set_note);
-            if (dcm && e.forced) fail("rail " + std::to_string(r.rail) + " discontinuous set in forced conduction");
-            if (dcm != rail_dcm[r.rail] && !preset_seen)
-                fail("rail " + std::to_string(r.rail) + " mode switch without a preset");
-            if (dcm != rail_dcm[r.rail]) dcm_changed_[r.rail] = r.cycle;
-            rail_dcm[r.rail] = dcm;
-            if (dcm) ++counts.dcm_samples;
+            if (e.dcm && e.forced) fail("rail " + std::to_string(r.rail) + " discontinuous set in forced conduction");
+            if (e.dcm != rail_dcm[r.rail]) dcm_changed_[r.rail] = r.cycle;
+            rail_dcm[r.rail] = e.dcm;
+            if (e.dcm) ++counts.dcm_samples;
         }
     }
 
@@ -445,16 +391,12 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         note_dac(rail, cycle);
     }
     tracker_[rail].level(cycle, l.run && !l.prebias);
-    if (l.start) {
-        comp_[rail] = lvr::CompState();
-        ++comp_epoch_[rail];
-    }
+    if (l.start) comp_[rail] = lvr::CompState();
     const bool event = ref_[rail].sequencer(l.seq_state, l.start, ref_config(rail));
     if (event) note_dac(rail, cycle);
     step_slew(cycle, rail, event);
     if (!(l.run && !l.prebias)) {
         comp_[rail] = lvr::CompState();
-        ++comp_epoch_[rail];
         rail_dcm[rail] = false;
     }
     regs.swap_ready(rail, l.swap_ready);
@@ -476,9 +418,7 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.boundary = cycle;
         ctx.e = taken.e;
         ctx.inj = injection ? injection(rail, cycle) : 0;
-        // Light load: the applied mode picks the gain set
-        const lvr::Bank b = bank(rail, index);
-        const int count = static_cast<int>(count_effective_[rail]);
+        // Light load: the operating point that the mode and command are held to
         const bool de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
         if (de_request) de_request_seen_[rail] = cycle;
         const lvr::StagePoint point = stage_point(rail, l);
@@ -497,19 +437,27 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         if (history.size() > kModeHistory) history.pop_front();
         lvr::ModeAllowed allowed;
         allowed.ccm = false;
+        double command_lo = 1e30, command_hi = 0.0;
         for (double i : history) {
             lvr::ModeAllowed m = lvr::light_mode_allowed(de_request, i, critical);
             allowed.ccm = allowed.ccm || m.ccm;
             allowed.dcm = allowed.dcm || m.dcm;
+            const double command = lvr::light_command(point, lvr::light_dcm_on_time(point, i));
+            command_lo = std::min(command_lo, command);
+            command_hi = std::max(command_hi, command);
         }
-        const bool have_dcm = lvr::bank_has_dcm(b);
-        const bool use_dcm = have_dcm && allowed.dcm && (!allowed.ccm || rail_dcm[rail]);
-        ctx.set = lvr::effective_set(b, count, index, use_dcm);
+        ctx.set = lvr::effective_set(bank(rail, index), static_cast<int>(count_effective_[rail]), index);
         ctx.hold = transient.hold(rail);
         ctx.run = taken.run;
         ctx.start = taken.start;
         ctx.dac = l.dac;
         ctx.de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
+        // the light-load flag and command come from lvr_comp_dcm as seen
+        ctx.dcm = ctx.de_request && l.dcm_light;
+        ctx.dcm_u = l.dcm_u;
+        ctx.capped = l.capped;
+        if (ctx.dcm)
+            ctx.set = lvr::dcm_set(bank(rail, index), static_cast<int>(count_effective_[rail]), index);
         ctx.ceiling = l.ceiling;
         ctx.swap = swap;
         bool commit = regs.boundary(rail);
@@ -531,32 +479,29 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
             e.have_alternate = true;
         }
 
-        // the other gain set, and mode presets at a switch, start or fill
-        e.dcm = use_dcm;
+        // the applied mode against the operating point
+        e.dcm = ctx.dcm;
         e.forced = !de_request;
-        e.epoch = comp_epoch_[rail];
-        e.before = before;
-        if (ctx.run && have_dcm) {
-            ExpectedComp::Candidate other;
-            other.after = before;
-            lvr::CompContext c2 = ctx;
-            c2.set = lvr::effective_set(b, count, index, !use_dcm);
-            other.record = lvr::comp_step(other.after, c2);
-            other.dcm = !use_dcm;
-            other.allowed = use_dcm ? allowed.ccm : allowed.dcm;
-            e.others.push_back(other);
+        if (ctx.run && ctx.dcm && !allowed.dcm)
+            fail(light_text(rail, "discontinuous mode where the model allows only continuous", phase_current,
+                            critical));
+        if (ctx.run && !ctx.dcm && de_request && !allowed.ccm)
+            fail(light_text(rail, "continuous mode where the model allows only discontinuous", phase_current,
+                            critical));
+        // the discontinuous command that a preset or a fill takes
+        const bool dcm_preset = ctx.dcm && (e.record.start || e.record.fill);
+        if (ctx.run && dcm_preset) {
+            ++counts.mode_presets;
+            const double lo = (1.0 - preset_tolerance) * command_lo - 64.0;
+            const double hi = (1.0 + preset_tolerance) * command_hi + 64.0;
+            if (ctx.dcm_u < lo || ctx.dcm_u > hi) {
+                char text[200];
+                std::snprintf(text, sizeof text,
+                              "rail %d discontinuous preset command %u, operating point %.0f to %.0f", rail,
+                              ctx.dcm_u, command_lo, command_hi);
+                fail(text);
+            }
         }
-        const bool starts = ctx.start || !before.started;
-        for (int x = 0; ctx.run && x < 2; ++x) {
-            const bool dcm = x == 1;
-            if (dcm ? !(have_dcm && allowed.dcm) : (have_dcm && !allowed.ccm)) continue;
-            if (dcm == rail_dcm[rail] && !starts && !before.fill_pending) continue;
-            lvr::CompContext c2 = ctx;
-            c2.set = lvr::effective_set(b, count, index, dcm);
-            e.preset_contexts.push_back(c2);
-        }
-        e.preset_ccm = lvr::light_command(point, lvr::light_ccm_on_time(point));
-        e.preset_dcm = lvr::light_command(point, lvr::light_dcm_on_time(point, phase_current));
         comp_due_.push_back(e);
     }
     rail_prev_[rail] = l;
@@ -576,46 +521,11 @@ lvr::StagePoint Scoreboard::stage_point(int rail, const RailLevels& l) const {
     return p;
 }
 
-// A preset at a mode switch, start or hand-back makes the integrator the
-// command of the applied mode, I0 = P << 12, as a hand-back fill does. P is
-// found from the record: the one value near the operating point whose
-// sample gives the record's u.
-bool Scoreboard::infer_preset(const ExpectedComp& e, const CompRecordSeen& r, uint32_t& preset,
-                              lvr::CompState& after, bool& dcm) const {
-    for (const lvr::CompContext& ctx : e.preset_contexts) {
-        auto run = [&](int64_t value, lvr::CompState& st) {
-            st = e.before;
-            lvr::CompContext c = ctx;
-            if (c.start || !st.started) {
-                st = lvr::CompState();
-                st.started = true;
-                st.e_prev = lvr::sat_s(c.e + c.inj, 18);
-                st.dac_prev = c.dac;
-                st.de_prev = c.de_request;
-                c.start = false;
-            }
-            st.fill_pending = true;
-            st.fill_u = static_cast<uint32_t>(value);
-            return lvr::comp_step(st, c);
-        };
-        const double guess = ctx.set.dcm ? e.preset_dcm : e.preset_ccm;
-        const int64_t base = std::min<int64_t>(std::max<int64_t>(std::llround(guess), 0), 0x3FFFF);
-        lvr::CompState st;
-        const lvr::CompRecord at_base = run(base, st);
-        const int64_t estimate = base + (int64_t(r.u) - int64_t(at_base.u));
-        for (int64_t d : {0, -1, 1, -2, 2}) {
-            const int64_t value = estimate + d;
-            if (value < 0 || value > 0x3FFFF) continue;
-            const lvr::CompRecord rec = run(value, st);
-            if (rec.u == r.u && rec.run == r.run && rec.commit == r.commit && rec.swap == r.swap) {
-                preset = static_cast<uint32_t>(value);
-                after = st;
-                dcm = ctx.set.dcm;
-                return true;
-            }
-        }
-    }
-    return false;
+std::string Scoreboard::light_text(int rail, const char* what, double phase_current, double critical) const {
+    char text[200];
+    std::snprintf(text, sizeof text, "rail %d %s: %.3f A per phase, critical %.3f A", rail, what, phase_current,
+                  critical);
+    return text;
 }
 
 // ref_slew of the cycle before, which the transient tap still holds, against

@@ -19,7 +19,7 @@ struct ScoreCounts {
     uint64_t pulses_rules = 0;  // pulses of periods in overlap or blank, checked against the guard's rules
     uint64_t slew = 0;          // cycles of ref_slew compared
     uint64_t dcm_samples = 0;   // compensator records that used the discontinuous set
-    uint64_t mode_presets = 0;  // presets at a mode switch, start or hand-back inferred and checked
+    uint64_t mode_presets = 0;  // discontinuous presets and fills whose command was checked
     uint64_t dcm_reads = 0;     // RAIL_STATUS reads whose DCM bit was compared
     uint64_t mismatches = 0;
 };
@@ -71,8 +71,8 @@ public:
     std::vector<SkipCounts> skips;
     // applied mode of the latest compensator record per rail
     std::vector<bool> rail_dcm;
-    // bound on a mode preset's command against the operating-point rule,
-    // as a fraction of that command
+    // bound on a discontinuous preset's command against the operating-point
+    // rule, as a fraction of that command
     double preset_tolerance = 0.25;
 
 private:
@@ -87,22 +87,9 @@ private:
         lvr::CompRecord record;
         lvr::CompRecord alternate;
         bool have_alternate;
-        // Light load: the other gain set, and the mode presets whose
-        // command is inferred from the record
-        struct Candidate {
-            lvr::CompRecord record;
-            lvr::CompState after;
-            bool dcm = false;
-            bool allowed = true;  // the mode allows this set
-        };
-        std::vector<Candidate> others;
-        lvr::CompState before;
-        std::vector<lvr::CompContext> preset_contexts;
-        double preset_ccm = 0.0, preset_dcm = 0.0;  // operating-point commands, u LSB
-        bool dcm = false;  // the primary record's set
-        bool forced = false;  // diode emulation not requested
-        bool only = false;    // the primary set is the only one the mode allows
-        uint64_t epoch = 0;
+        // Light load: the sample's mode, and whether diode emulation was off
+        bool dcm = false;
+        bool forced = false;
     };
     struct ExpectedFf {
         uint64_t due;
@@ -180,10 +167,8 @@ private:
 
     // light load
     lvr::StagePoint stage_point(int rail, const RailLevels& l) const;
-    bool infer_preset(const ExpectedComp& e, const CompRecordSeen& r, uint32_t& preset, lvr::CompState& after,
-                      bool& dcm) const;
+    std::string light_text(int rail, const char* what, double phase_current, double critical) const;
     std::vector<lvr::SkipModel> skip_model_;
-    std::vector<uint64_t> comp_epoch_;
     std::vector<std::deque<double>> phase_current_;  // per rail, per-phase current at recent boundaries
     std::vector<std::deque<double>> output_history_;  // per rail, plant output at recent boundaries
     std::vector<uint64_t> dcm_changed_, de_request_seen_;

@@ -585,27 +585,28 @@ the mode presets and pulse skipping. Each loads both gain sets of its
 board into the inactive bank and swaps them in: the continuous set from the
 harness's coefficient file and the discontinuous one from the line
 ``<board>.dcm`` of the same file. Every other register is at reset except
-the settings each test is about, and every rail of the build runs. The
-scoreboard checks the mode of each compensator record on its own, as
-follows:
+the settings each test is about, and every rail of the build runs.
+
+The scoreboard's compensator model takes the light-load flag and the
+discontinuous command of lvr_comp_dcm as the monitor sees them, so each
+record is predicted bit for bit in the mode the design chose. The mode and
+the command are then held to the operating point of the plant:
 
 * a record uses exactly one whole set, continuous or discontinuous, of
-  exactly one bank;
+  exactly one bank, because only a whole set reproduces its u;
 * a record whose diode-emulation request is clear uses the continuous set,
   and RAIL_STATUS.DCM reads as zero;
-* with diode emulation requested, the model allows only the discontinuous
-  set below half the critical per-phase current and only the continuous
-  set above one and a half times it, for every current of the last 1,024
-  samples (the current filter lags the load). The current is the plant's
-  load plus the output capacitor's charging current over 64 samples. In
-  between, either set is allowed, because the specification's hysteresis
-  (in at 0.75 and out at 0.88 of the critical current) lies in that band;
-* a record whose set differs from the previous record's, a start and a
-  hand-back carry a preset. Its command P (the integrator starts from
-  P << 12 and the command filter is filled with P) is found from the
-  record and must be within 25% plus 64 u LSB of the operating-point
-  command of the applied mode;
-* RAIL_STATUS.DCM matches the set of the latest records once the mode has
+* with diode emulation requested, the discontinuous mode is allowed below
+  one and a half times the critical per-phase current and the continuous
+  mode above half of it, for any current of the last 1,024 samples (the
+  current filter lags the load). The current is the plant's load plus the
+  output capacitor's charging current over 64 samples. The
+  specification's hysteresis (in at 0.75 and out at 0.88 of the critical
+  current) lies inside that band;
+* the discontinuous command of every start and mode change into
+  discontinuous conduction is within 25% plus 64 u LSB of the
+  operating-point command, over the currents of the same 1,024 samples;
+* RAIL_STATUS.DCM matches the mode of the latest records once the mode has
   held for 48 cycles.
 
 The critical current is half the ripple at the continuous on-time,

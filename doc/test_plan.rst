@@ -597,20 +597,19 @@ the command are then held to the operating point of the plant:
 * a record whose diode-emulation request is clear uses the continuous set,
   and RAIL_STATUS.DCM reads as zero;
 * with diode emulation requested, the discontinuous mode is allowed below
-  one and a half times the critical per-phase current and the continuous
-  mode above half of it, for any current of the last 1,024 samples (the
-  current filter lags the load). The current is the plant's load plus the
-  output capacitor's charging current over 64 samples. The
-  specification's hysteresis (in at 0.75 and out at 0.88 of the critical
-  current) lies inside that band;
+  15/16 of half the ripple of the rail's last on-time plus a quarter, and
+  the continuous mode above 3/4 of it less a quarter, for any sample of
+  the last 1,024 (the current filter lags the load). These are the
+  specification's thresholds, taken on the plant's current (its load plus
+  the output capacitor's charging current over 64 samples) instead of the
+  design's filtered one, hence the quarter either way;
 * the discontinuous command of every start and mode change into
   discontinuous conduction is within 25% plus 64 u LSB of the
   operating-point command, over the currents of the same 1,024 samples;
 * RAIL_STATUS.DCM matches the mode of the latest records once the mode has
   held for 48 cycles.
 
-The critical current is half the ripple at the continuous on-time,
-(Vin - Vout) D T / (2 L). The discontinuous on-time for a per-phase current
+The discontinuous on-time for a per-phase current
 I is the square root of 2 L T I (Vout + VF) / ((Vin - Vout)(Vin + VF)),
 with VF the freewheel drop (0.6 V for the plant's body diode, 0 for
 synchronous diode emulation). For example, the small board at 0.75 V,

@@ -516,26 +516,29 @@ double light_ccm_on_time(const StagePoint& p) { return p.vin > 0.0 ? p.vout / p.
 
 // Triangle of height h = (Vin - Vout) t / L falling at (Vout + VF) / L:
 // I = h / 2 (t + t_fall) / T, so I = t^2 (Vin - Vout)(Vin + VF) / (2 L T (Vout + VF))
+// Longest on-time whose freewheel ends within the period
+static double light_boundary_on_time(const StagePoint& p) { return p.period * (p.vout + p.vf) / (p.vin + p.vf); }
+
 double light_dcm_on_time(const StagePoint& p, double phase_current) {
   const double rise = p.vin - p.vout;
   if (rise <= 0.0 || phase_current <= 0.0) return 0.0;
   const double t2 = 2.0 * p.inductance * p.period * phase_current * (p.vout + p.vf) / (rise * (p.vin + p.vf));
-  return std::min(std::sqrt(t2), light_ccm_on_time(p));
+  return std::min(std::sqrt(t2), light_boundary_on_time(p));
 }
 
 double light_ripple(const StagePoint& p, double on_time) { return (p.vin - p.vout) * on_time / p.inductance; }
 
-double light_critical_current(const StagePoint& p) { return 0.5 * light_ripple(p, light_ccm_on_time(p)); }
+double light_critical_current(const StagePoint& p) { return 0.5 * light_ripple(p, light_boundary_on_time(p)); }
 
 double light_command(const StagePoint& p, double on_time) {
   return p.period > 0.0 ? on_time * p.vin / p.period * 16384.0 : 0.0;
 }
 
-ModeAllowed light_mode_allowed(bool de_request, double phase_current, double critical_current) {
+ModeAllowed light_mode_allowed(bool de_request, double phase_current, double half_ripple) {
   ModeAllowed m;
   if (!de_request) return m;
-  m.dcm = phase_current < 1.5 * critical_current;
-  m.ccm = phase_current > 0.5 * critical_current;
+  m.dcm = phase_current <= 0.0 || phase_current < 1.25 * 0.9375 * half_ripple;
+  m.ccm = phase_current > 0.75 * 0.75 * half_ripple;
   return m;
 }
 

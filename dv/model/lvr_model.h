@@ -352,19 +352,21 @@ double light_dcm_on_time(const StagePoint& p, double phase_current);
 // Peak-to-peak ripple of a pulse of `on_time`, A
 double light_ripple(const StagePoint& p, double on_time);
 // Per-phase current below which a stage in diode emulation is discontinuous:
-// half the ripple at the continuous on-time
+// half the ripple of the longest on-time whose current still falls to zero
+// within the period, T (Vout + VF) / (Vin + VF)
 double light_critical_current(const StagePoint& p);
 // Voltage command (u LSB, 2^-14 V) whose feed-forward on-time is `on_time`
 double light_command(const StagePoint& p, double on_time);
 
-// Applied mode of a rail from its diode-emulation request and per-phase
-// current. The hysteresis of the specification lies inside the band
-// between half and one and a half times the critical current, so either
-// mode is allowed there; outside it exactly one is.
+// Applied mode of a rail from its diode-emulation request, per-phase
+// current and half the ripple of its last on-time. The specification
+// enters discontinuous conduction below 3/4 of that half ripple and leaves
+// above 15/16 of it; the model allows a quarter more either way, for the
+// difference between the plant's currents and the design's filtered ones.
 struct ModeAllowed {
   bool ccm = true, dcm = false;
 };
-ModeAllowed light_mode_allowed(bool de_request, double phase_current, double critical_current);
+ModeAllowed light_mode_allowed(bool de_request, double phase_current, double half_ripple);
 
 // Pulse skipping: one deficit accumulator per rail, decided at each period
 // start of the rail's phases in interleave order. Commands and the minimum

@@ -79,7 +79,7 @@ void Scoreboard::reset() {
     skips.assign(kPhases, SkipCounts());
     rail_dcm.assign(kRails, false);
     skip_model_.assign(kRails, lvr::SkipModel());
-    phase_current_.assign(kRails, std::deque<double>());
+    phase_current_.assign(kRails, std::deque<std::pair<double, double>>());
     output_history_.assign(kRails, std::deque<double>());
     dcm_changed_.assign(kRails, 0);
     de_request_seen_.assign(kRails, 0);
@@ -422,7 +422,6 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         const bool de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
         if (de_request) de_request_seen_[rail] = cycle;
         const lvr::StagePoint point = stage_point(rail, l);
-        const double critical = lvr::light_critical_current(point);
         auto& history = phase_current_[rail];
         // the load plus the output capacitor's charge over the last 64
         // samples, the span of the rail's current filter
@@ -433,13 +432,17 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
                               (16 * 2.5e-9 * std::max<size_t>(outputs.size() - 1, 1));
         const double phase_current = std::max(h_.plant.rails[rail].load_current + charge, 0.0) /
                                      std::max<uint32_t>(l.count, 1);
-        history.push_back(phase_current);
+        // half the ripple of the rail's last on-time record
+        const uint32_t last_ton = ton_history_[rail].empty() ? 0 : ton_history_[rail].back().ton;
+        const double half_ripple = lvr::light_ripple(point, last_ton / 512.0 * 2.5e-9) / 2.0;
+        history.push_back({phase_current, half_ripple});
         if (history.size() > kModeHistory) history.pop_front();
         lvr::ModeAllowed allowed;
         allowed.ccm = false;
         double command_lo = 1e30, command_hi = 0.0;
-        for (double i : history) {
-            lvr::ModeAllowed m = lvr::light_mode_allowed(de_request, i, critical);
+        for (const auto& point_seen : history) {
+            const double i = point_seen.first;
+            lvr::ModeAllowed m = lvr::light_mode_allowed(de_request, i, point_seen.second);
             allowed.ccm = allowed.ccm || m.ccm;
             allowed.dcm = allowed.dcm || m.dcm;
             const double command = lvr::light_command(point, lvr::light_dcm_on_time(point, i));
@@ -484,10 +487,10 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         e.forced = !de_request;
         if (ctx.run && ctx.dcm && !allowed.dcm)
             fail(light_text(rail, "discontinuous mode where the model allows only continuous", phase_current,
-                            critical));
+                            half_ripple));
         if (ctx.run && !ctx.dcm && de_request && !allowed.ccm)
             fail(light_text(rail, "continuous mode where the model allows only discontinuous", phase_current,
-                            critical));
+                            half_ripple));
         // the discontinuous command that a preset or a fill takes
         const bool dcm_preset = ctx.dcm && (e.record.start || e.record.fill);
         if (ctx.run && dcm_preset) {
@@ -521,10 +524,10 @@ lvr::StagePoint Scoreboard::stage_point(int rail, const RailLevels& l) const {
     return p;
 }
 
-std::string Scoreboard::light_text(int rail, const char* what, double phase_current, double critical) const {
+std::string Scoreboard::light_text(int rail, const char* what, double phase_current, double half_ripple) const {
     char text[200];
-    std::snprintf(text, sizeof text, "rail %d %s: %.3f A per phase, critical %.3f A", rail, what, phase_current,
-                  critical);
+    std::snprintf(text, sizeof text, "rail %d %s: %.3f A per phase, half ripple %.3f A", rail, what,
+                  phase_current, half_ripple);
     return text;
 }
 

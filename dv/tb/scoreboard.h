@@ -167,9 +167,10 @@ private:
 
     // light load
     lvr::StagePoint stage_point(int rail, const RailLevels& l) const;
-    std::string light_text(int rail, const char* what, double phase_current, double critical) const;
+    std::string light_text(int rail, const char* what, double phase_current, double half_ripple) const;
     std::vector<lvr::SkipModel> skip_model_;
-    std::vector<std::deque<double>> phase_current_;  // per rail, per-phase current at recent boundaries
+    // per rail, per-phase current and half the last on-time's ripple at recent boundaries
+    std::vector<std::deque<std::pair<double, double>>> phase_current_;
     std::vector<std::deque<double>> output_history_;  // per rail, plant output at recent boundaries
     std::vector<uint64_t> dcm_changed_, de_request_seen_;
 };

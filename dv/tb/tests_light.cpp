@@ -115,7 +115,15 @@ lvr::ModeAllowed mode_at(const TestEnv& env, int rail, double fraction, bool de_
     p.vf = env.h.plant.synchronous_de ? 0.0 : env.h.plant.diode_drop;
     p.inductance = env.board[rail].inductance;
     p.period = LVR_RST_PWM_PERIOD * 2.5e-9;
-    return lvr::light_mode_allowed(de_request, phase_current(env, rail, fraction), lvr::light_critical_current(p));
+    // steady state: the ripple of the discontinuous on-time for the stay,
+    // of the continuous one for the entry
+    const double i = phase_current(env, rail, fraction);
+    lvr::ModeAllowed stay = lvr::light_mode_allowed(de_request, i, lvr::light_ripple(p, lvr::light_dcm_on_time(p, i)) / 2);
+    lvr::ModeAllowed enter = lvr::light_mode_allowed(de_request, i, lvr::light_ripple(p, lvr::light_ccm_on_time(p)) / 2);
+    lvr::ModeAllowed m;
+    m.dcm = stay.dcm || enter.dcm;
+    m.ccm = stay.ccm && enter.ccm;
+    return m;
 }
 
 // Output against the reference and the fault status, every cycle

@@ -600,9 +600,9 @@ the command are then held to the operating point of the plant:
   15/16 of half the ripple of the rail's last on-time plus a quarter, and
   the continuous mode above 3/4 of it less a quarter, for any sample of
   the last 1,024 (the current filter lags the load). These are the
-  specification's thresholds, taken on the plant's current (its load plus
-  the output capacitor's charging current over 64 samples) instead of the
-  design's filtered one, hence the quarter either way;
+  specification's thresholds, taken on the plant's current (the mean of
+  the rail's inductor currents over 64 samples) instead of the design's
+  filtered one, hence the quarter either way;
 * the discontinuous command of every start and mode change into
   discontinuous conduction is within 25% plus 64 u LSB of the
   operating-point command, over the currents of the same 1,024 samples;
@@ -659,11 +659,12 @@ light_mode_ramp_phase_add      PHM_AUTO enabled, load 0 to 20% and back in
                                300 us each way: exactly one switch to
                                continuous and one back per rail, a phase ramps
                                in meanwhile, no fault, inside the window
-light_swap_mode_change         16 rounds of a bank swap and a DE_EN commit, the
-                               commit 0 to 15 cycles after the swap request:
-                               at least one round puts the swap and the mode
-                               change on the same sample, and the scoreboard
-                               holds every sample to one bank and one set
+light_swap_mode_change         16 rounds of a DE_EN commit and a bank swap
+                               request, written 0 to 15 cycles into the sample
+                               period: at least one round puts the swap and
+                               the mode change on the same sample, and the
+                               scoreboard holds every sample to one bank and
+                               one set
 light_skip_no_load             rail 0 at no load with DE_EN set (six phases on
                                the small build, twelve on the large): over
                                200,000 cycles the mean applied on-time of the

@@ -13,6 +13,7 @@ constexpr int kFfLatency = 3;
 // Boundaries of load history that the mode may still follow: the rail's
 // current filter lags the load
 constexpr size_t kModeHistory = 1024;
+constexpr size_t kModeSettle = 32;
 // A mode change reaches RAIL_STATUS within this many cycles of its record
 constexpr uint64_t kDcmReadSlack = 48;
 }  // namespace
@@ -423,22 +424,27 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         if (de_request) de_request_seen_[rail] = cycle;
         const lvr::StagePoint point = stage_point(rail, l);
         auto& history = phase_current_[rail];
-        // the load plus the output capacitor's charge over the last 64
-        // samples, the span of the rail's current filter
-        auto& outputs = output_history_[rail];
-        outputs.push_back(h_.plant.rails[rail].output);
-        if (outputs.size() > 65) outputs.pop_front();
-        const double charge = h_.plant.rails[rail].capacitance * (outputs.back() - outputs.front()) /
-                              (16 * 2.5e-9 * std::max<size_t>(outputs.size() - 1, 1));
-        const double phase_current = std::max(h_.plant.rails[rail].load_current + charge, 0.0) /
-                                     std::max<uint32_t>(l.count, 1);
+        // the plant's inductor current over the last 64 samples, the span
+        // of the rail's current filter
+        double inductors = 0.0;
+        for (int p = 0; p < kPhases; ++p)
+            if (h_.phase_rail[p] == rail) inductors += h_.plant.phases[p].current;
+        auto& samples = output_history_[rail];
+        samples.push_back(inductors);
+        if (samples.size() > 64) samples.pop_front();
+        double mean = 0.0;
+        for (double x : samples) mean += x;
+        mean /= static_cast<double>(samples.size());
+        const double phase_current = std::max(mean, 0.0) / std::max<uint32_t>(l.count, 1);
         // half the ripple of the rail's last on-time record
         const uint32_t last_ton = ton_history_[rail].empty() ? 0 : ton_history_[rail].back().ton;
         const double half_ripple = lvr::light_ripple(point, last_ton / 512.0 * 2.5e-9) / 2.0;
         history.push_back({phase_current, half_ripple});
         if (history.size() > kModeHistory) history.pop_front();
+        // lvr_comp_dcm leaves reset light-flag clear and visits a rail every
+        // 0.47 or 0.93 us, so the first samples may still be continuous
         lvr::ModeAllowed allowed;
-        allowed.ccm = false;
+        allowed.ccm = history.size() < kModeSettle;
         double command_lo = 1e30, command_hi = 0.0;
         for (const auto& point_seen : history) {
             const double i = point_seen.first;

@@ -171,6 +171,6 @@ private:
     std::vector<lvr::SkipModel> skip_model_;
     // per rail, per-phase current and half the last on-time's ripple at recent boundaries
     std::vector<std::deque<std::pair<double, double>>> phase_current_;
-    std::vector<std::deque<double>> output_history_;  // per rail, plant output at recent boundaries
+    std::vector<std::deque<double>> output_history_;  // per rail, plant inductor current at recent boundaries
     std::vector<uint64_t> dcm_changed_, de_request_seen_;
 };

@@ -506,9 +506,9 @@ LVR_TEST(light_mode_ramp_phase_add) {
     finish(env, test, c);
 }
 
-// A bank swap and a DE_EN commit at every relative timing, so that one of
-// them lands with the mode change in the same sample; the scoreboard holds
-// every sample to one bank and one set
+// A DE_EN commit and a bank swap requested at every phase of the sample
+// period, so that some swaps land in the sample of the mode change; the
+// scoreboard holds every sample to one bank and one set
 LVR_TEST(light_swap_mode_change) {
     const std::string test = "light_swap_mode_change";
     const int rail = 0;
@@ -550,9 +550,12 @@ LVR_TEST(light_swap_mode_change) {
         uint64_t mode_before = env.sb.counts.mode_presets;
         bool dcm_before = env.sb.rail_dcm[rail];
         uint64_t switched_at = 0;
-        env.rail_write(rail, LVR_R_BANK_CTRL, LVR_BANK_CTRL_SWAP_MASK);
+        // DE_EN reaches the mode one sample after its commit, and the swap
+        // needs its set prepared first, so the commit goes first and the
+        // requests start at every phase of the sample period in turn
         env.h.run(static_cast<uint64_t>(delay));
         env.rail_write(rail, LVR_R_COMMIT, LVR_COMMIT_GO_MASK);
+        env.rail_write(rail, LVR_R_BANK_CTRL, LVR_BANK_CTRL_SWAP_MASK);
         env.h.run_until([&] {
             if (!switched_at && env.sb.rail_dcm[rail] != dcm_before) switched_at = env.h.cycle;
             return switched_at && env.h.swap_taken_log[rail].size() > swaps;

@@ -20,16 +20,6 @@ protection window.
 
    * - test
      - reason
-   * - ``top_small.downslew_light_load_de``
-     - The down-slew no longer trips overvoltage, because the reference's
-       motion is fed forward, forced conduction holds until the output is
-       back in the window and the integrator returns to its diode-emulation
-       value. But at 2% load the loop in diode emulation swings about
-       10 mV with a period near 150 us, so the mean output is 4.5 mV below
-       0.8 V against the test's 2 mV. The committed coefficients are
-       designed for continuous conduction, where the gain from on-time to
-       output is higher and does not depend on the load. A gain schedule
-       for diode emulation is the likely fix.
    * - ``top_large.downslew_light_load_de``, ``top_large.isn_de_body_diode``,
        ``top_large.isn_de_synchronous``, ``top_large.tel_t4_de_v0750_l002``,
        ``top_large.tel_t4_de_sync_v0750_l002``,
@@ -42,41 +32,56 @@ protection window.
        overvoltage latches the rail. The current and telemetry figures of
        these tests were within their limits on every rail while it ran.
    * - ``top_small.softstart_handover``, ``top_large.softstart_handover``
-     - The hand-over limit of the reference generator: at no load the small
-       build's output dips 9.7 mV after the DAC reaches the setpoint,
-       against a limit of 1.65 mV, and on the large build rail 1 trips
-       overvoltage during the no-load soft-start. Same cause as above.
-   * - ``top_small.vin_uv_no_false_uv``
-     - The restart after the input undervoltage goes into a 0.60 V
-       pre-biased output at no load. The start presets the integrator to the
-       continuous-conduction on-time, and the command filter is now filled
-       with that preset instead of being diluted by zeros, so the output
-       overshoots in diode emulation and overvoltage latches the rail
-       (STATUS 0x124). A start into diode emulation needs a preset that
-       depends on the load.
+     - The hand-over limit of the reference generator. On the large build
+       (not re-run since the conduction mode) rail 1 trips overvoltage
+       during the no-load soft-start, for the cause above. On the small
+       build see the DE_EN clear row below.
    * - ``top_small.softstop_forced_conduction``, ``top_large.softstop_forced_conduction``
-     - On the small build with DE_EN clear, the minimum on-time (128/32
-       cycles at 12 V and 1 MHz, about 120 mV of average output) holds the
-       output near 128 mV while the soft-stop reference goes to zero, so
-       overvoltage trips in the reset window at a DAC code of 310. The
-       soft-stop must end, or the phases skip pulses, once the command falls
-       below the minimum on-time. On the large build with DE_EN set the rail
-       never reaches ON, as in the diode-emulation rows above.
-   * - ``light_*`` on both builds (``light_softstart_de_body``,
-       ``light_softstart_de_sync``, ``light_softstart_fc_body``,
-       ``light_softstart_fc_sync``, ``light_prebias_no_load``,
-       ``light_softstop_light``, ``light_softstop_full``,
-       ``light_slew_de``, ``light_nlt_handback_de``,
-       ``light_mode_ramp_phase_add``, ``light_swap_mode_change``,
-       ``light_skip_no_load``, ``light_lid_dcm``)
-     - The discontinuous gain set, the conduction mode with its presets and
-       pulse skipping are not in this release's RTL yet, and the
-       coefficient file has no discontinuous set. Each test's line in
-       ``dv/tests/known_failures.txt`` gives the case it fails on: at no
-       load with DE_EN set the small build overshoots 47.8 mV after the
-       hand-over against 1.66 mV, soft-stop from 2% stops near 85 mV and
-       trips overvoltage, and at no load the command settles at zero with
-       no pulse at all instead of skipping.
+     - On the small build the DE_EN clear half passes with pulse skipping,
+       and the DE_EN set half fails on the skipped-phase current below. On
+       the large build (not re-run since pulse skipping) the minimum
+       on-time held the output near 128 mV with DE_EN clear, and with
+       DE_EN set the rail never reached ON, as in the diode-emulation rows
+       above.
+   * - ``top_small.light_softstart_de_body``,
+       ``top_small.light_softstart_de_sync``,
+       ``top_small.light_skip_no_load``
+     - A start into diode emulation at no load runs its first 11 samples in
+       continuous mode and presets the continuous command (62.5 ns against
+       a few ns of discontinuous command), so the output overshoots 50.5 mV
+       and overvoltage trips. At 1% and 2% the start does not trip but
+       leaves 14 to 18 mV after the hand-over against a limit of about
+       3 mV. The architecture asks that a start into diode emulation take
+       the discontinuous command.
+   * - ``top_small.softstop_forced_conduction`` (DE_EN set)
+     - With pulse skipping at no load, lvr_isn keeps a skipped phase's last
+       pulse in isn_total (pwm_ph_skip counts as switching), so the total
+       is the average of a pulsing period, not of the skip pattern.
+       lvr_comp_dcm then leaves discontinuous mode at 0.006 A per phase
+       against 15/16 of a half ripple of 0.027 A, where the specification's
+       rule on the true current keeps it. The scoreboard flags the sample.
+   * - ``top_small.light_softstart_fc_body``,
+       ``top_small.light_softstart_fc_sync``,
+       ``top_small.softstart_handover``
+     - With DE_EN clear the hand-over at the end of soft-start still
+       misses the limit at no load by about 1 mV (3.35 mV against 2.28 mV,
+       3.26 against 2.74 with VF 0, 2.43 against 2.24).
+   * - ``top_small.light_slew_de``, ``top_small.light_nlt_handback_de``,
+       ``top_small.light_softstop_full``,
+       ``top_small.light_mode_ramp_phase_add``
+     - Undervoltage trips on the up-slew from 0.8 to 1.0 V at 1 A in
+       discontinuous mode, on the 2% to 35% step before any hand-back, on
+       the load ramp to full load with DE_EN set, and on the 0 to 20% ramp
+       with PHM_AUTO, where the mode also switches 4 times to continuous
+       and 3 times back instead of once each way.
+   * - ``top_small.soft_start_stop``
+     - With the conduction mode and the cycle-by-cycle cap both in, the
+       soft-start at 20% load leaves the output 235 mV below 0.75 V when
+       the DAC reaches it, and the rail shuts down. It passed before the
+       two were merged; which of them costs the start was not found.
+   * - ``top_large.light_*``
+     - Not run on the large build after the conduction mode and pulse
+       skipping were merged.
    * - ``top_small.integrator_clamp_max_duty``
      - The release overshoots 2.50 mV against 0.82 mV for an unclamped
        reference step of the same size. At release the integrator is at the

@@ -524,11 +524,12 @@ Rows 42 to 46 are that review's cases in its order.
        hand-back presets the integrator and fills the command filter with
        the command of the applied mode, at a sample boundary. The gain set
        and the slew feed-forward follow the applied mode.
-     - ``light_slew_de``, ``light_softstop_light``,
-       ``light_softstart_fc_body``, ``light_softstart_fc_sync``,
-       ``light_prebias_no_load``, ``light_nlt_handback_de``,
-       ``light_swap_mode_change`` (top); not yet passing, see the known
-       issues
+     - ``light_softstop_light``, ``light_prebias_no_load``,
+       ``light_swap_mode_change``, ``downslew_light_load_de`` and
+       ``light_lid_dcm`` (top, small build); not yet passing:
+       ``light_slew_de``, ``light_softstart_fc_body``,
+       ``light_softstart_fc_sync``, ``light_nlt_handback_de``, see the
+       known issues
    * - 45
      - With one deficit accumulator per phase, every phase has the same
        command and the same accumulator state, so all phases skip in the
@@ -539,4 +540,6 @@ Rows 42 to 46 are that review's cases in its order.
        order, which spreads the pulses over the phases. Below the minimum
        on-time the skip pattern is the resolution.
      - ``light_skip_no_load`` (top, six phases on the small build and
-       twelve on the large); not yet passing, see the known issues
+       twelve on the large) and the lvr_pwm unit tests of the skip pattern;
+       the top-level test does not pass yet, because the no-load start
+       trips first (see the known issues)

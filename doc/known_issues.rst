@@ -74,14 +74,14 @@ protection window.
        the load ramp to full load with DE_EN set, and on the 0 to 20% ramp
        with PHM_AUTO, where the mode also switches 4 times to continuous
        and 3 times back instead of once each way.
-   * - ``top_small.soft_start_stop``
-     - With the conduction mode and the cycle-by-cycle cap both in, the
-       soft-start at 20% load leaves the output 235 mV below 0.75 V when
-       the DAC reaches it, and the rail shuts down. It passed before the
-       two were merged; which of them costs the start was not found.
    * - ``top_large.light_*``
-     - Not run on the large build after the conduction mode and pulse
-       skipping were merged.
+     - On the large build the no-load start with DE_EN set overshoots
+       about 50.5 mV on both rails and trips overvoltage, as on the small
+       build, and the pre-bias start leaves 4.83 mV after the hand-over
+       against 2.16 mV. The slew, hand-back, ramp, soft-stop from full load
+       and the DE_EN clear and synchronous soft-starts were not run on the
+       large build after the conduction mode and pulse skipping were
+       merged.
    * - ``top_small.integrator_clamp_max_duty``
      - The release overshoots 2.50 mV against 0.82 mV for an unclamped
        reference step of the same size. At release the integrator is at the

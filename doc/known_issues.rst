@@ -23,14 +23,20 @@ protection window.
    * - ``top_large.downslew_light_load_de``, ``top_large.isn_de_body_diode``,
        ``top_large.isn_de_synchronous``, ``top_large.tel_t4_de_v0750_l002``,
        ``top_large.tel_t4_de_sync_v0750_l002``,
-       ``top_large.tel_de_pin_500khz``, ``top_large.tel_t4_de_v1000_l001``,
-       ``top_small.tel_t4_de_v1000_l001``
+       ``top_large.tel_de_pin_500khz``, ``top_large.tel_t4_de_v1000_l001``
      - With diode emulation enabled at 1 to 2% load, a rail (rail 1 on the
-       large build) leaves soft-start with a command near the
-       continuous-conduction on-time, which the integrator winds down at
-       only about 2.7 mV/us, so the output climbs about 1 mV/us until
-       overvoltage latches the rail. The current and telemetry figures of
-       these tests were within their limits on every rail while it ran.
+       large build) left soft-start with a command near the
+       continuous-conduction on-time, which the integrator wound down at
+       only about 2.7 mV/us, so the output climbed about 1 mV/us until
+       overvoltage latched the rail. The discontinuous-conduction mode
+       (gain set, presets and command) addresses this cause. These rows
+       were not rerun on the large build with it (see the report of the
+       light-load work), so they stay listed.
+   * - ``top_small.tel_t4_de_v1000_l001``
+     - 1.0 V at 1% load (0.25 A per phase) in diode emulation with the body
+       diode still latches on overvoltage before the telemetry window with
+       the discontinuous-conduction mode in place. The 0.75 V points at 2%
+       load pass. The cause was not traced in this release.
    * - ``top_small.softstart_handover``, ``top_large.softstart_handover``
      - The hand-over limit of the reference generator. On the large build
        (not re-run since the conduction mode) rail 1 trips overvoltage
@@ -83,11 +89,17 @@ protection window.
        large build after the conduction mode and pulse skipping were
        merged.
    * - ``top_small.integrator_clamp_max_duty``
-     - The release overshoots 2.50 mV against 0.82 mV for an unclamped
+     - The release overshoots 2.51 mV against 0.81 mV for an unclamped
        reference step of the same size. At release the integrator is at the
        ceiling, below its steady value, so this is not windup. The rise
-       comes while Vin is still returning at 5 mV/us and the feed-forward
-       lags it. The large build passes (0.93 mV against 2.77 mV).
+       comes while Vin is still returning at 5 mV/us. lvr_ff takes every
+       Vin sample (one each 32 cycles) straight into the reciprocal (six
+       cycles) and the scale and ceiling engine (a few cycles), so the lag
+       is not in the feed-forward path; the remaining candidate is the
+       PWM's latch of the on-time at each phase's period start (up to one
+       period, 1 us here), which was not changed. The large build passed
+       before this release's changes (0.93 mV against 2.77 mV) and was not
+       rerun.
    * - ``top_small.period_change_running``, ``top_large.period_change_running``
      - The design keeps regulating through 200, 600 and 400 cycle periods
        (command generations in lvr_pwm). One pulse (two on the large
@@ -258,17 +270,26 @@ Weaknesses
 
    * - item
      - reason
-   * - Diode emulation at light load
-     - See the failing tests above. Every light-load diode-emulation start
-       and slew is at risk of overvoltage with the committed coefficients.
-       An averaged model of the stage in discontinuous conduction (a
-       current source into the output capacitor, 0.6 V diode) puts the
-       small build's crossover at 0.8 V and 2% load near 4.1 kHz with 15.5
-       degrees of phase margin (9.8 degrees at 1%), because the integrator's
-       zero near 35 kHz leaves two integrators in the loop there. Scaling
-       the gains while in diode emulation (Ki by 1/4, Kp and Kd by 4) gives
-       73.5 degrees in that model. This is analysis in
-       ``dv/tb/comp_design.py``'s loop model only, not tried in the RTL.
+   * - Discontinuous-conduction mode
+     - The scoreboard takes lvr_comp_dcm's light flag and command as seen
+       at each boundary, so the detection rule and the command's
+       arithmetic are checked bit for bit only by lvr_comp_dcm's own
+       checker. The scoreboard holds them to the plant's operating point
+       within a band (see the test plan's light-load section), and
+       lvr_comp_dcm has no unit testbench.
+       A start presets from the filtered current, which is zero after the
+       rail was off, so a start into a load begins from a zero command and
+       leaves discontinuous mode as the current rises. The discontinuous
+       set has no slew feed-forward. The command filter tests now see a
+       zero start fill, so they no longer show a fill with a nonzero value
+       (the compensator's unit testbench and the scoreboard still check
+       fills on a change of mode).
+   * - Coefficient copies in tests
+     - Tests that copy a coefficient set into the other bank themselves
+       (in ``tests_faults.cpp``, ``tests_loop.cpp``, ``tests_nlt.cpp`` and
+       ``tests_phm.cpp``) write KP, KI, KD and POLE but not the
+       discontinuous set, so after their swap a rail in discontinuous mode
+       runs with zero gains there.
    * - Pulse skipping at a steady ratio
      - One deficit accumulator per rail, taken in interleave order, pulses
        every q-th period start when the command is p/q of the minimum

@@ -226,7 +226,6 @@ module lvr_top #(
   wire [      NUM_RAILS*LVR_U_W-1:0] dcm_u;
   wire [      NUM_RAILS*LVR_U_W-1:0] hand_fill_u;
   wire [  NUM_RAILS*LVR_SCALE_W-1:0] ff_scale;
-  wire [              NUM_RAILS-1:0] pwm_capped;
   wire [                LVR_U_W-1:0] comp_preset;
   wire [              NUM_RAILS-1:0] comp_clamp_hi;
   wire [              NUM_RAILS-1:0] comp_clamp_lo;
@@ -273,6 +272,11 @@ module lvr_top #(
   wire [              NUM_RAILS-1:0] pwm_stale;
   wire [             NUM_PHASES-1:0] pwm_ph_skip;
   wire [              NUM_RAILS-1:0] pwm_skipping;
+  // Capped phases per rail, for lvr_comp's anti-windup. lvr_comp does not
+  // take it yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [              NUM_RAILS-1:0] pwm_capped;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [   NUM_PHASES*LVR_TON_W-1:0] pwm_strobe_ton;
   wire [             NUM_PHASES-1:0] pwm_strobe_de;
 
@@ -617,6 +621,7 @@ module lvr_top #(
           dcm_u[fill_rail*LVR_U_W+:LVR_U_W] : nlt_fill_u[fill_rail*LVR_U_W+:LVR_U_W];
     end
   endgenerate
+
 
   // PWM and pulse guard
   lvr_pwm #(

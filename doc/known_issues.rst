@@ -52,20 +52,22 @@ protection window.
    * - ``top_small.light_softstart_de_body``,
        ``top_small.light_softstart_de_sync``,
        ``top_small.light_skip_no_load``
-     - A start into diode emulation at no load runs its first 11 samples in
-       continuous mode and presets the continuous command (62.5 ns against
-       a few ns of discontinuous command), so the output overshoots 50.5 mV
-       and overvoltage trips. At 1% and 2% the start does not trip but
-       leaves 14 to 18 mV after the hand-over against a limit of about
-       3 mV. The architecture asks that a start into diode emulation take
-       the discontinuous command.
+     - During the no-load soft-start with DE_EN set, lvr_comp_dcm leaves
+       discontinuous mode while the plant carries 0.004 A per phase against
+       a half ripple of 0.030 A of the last on-time, where the
+       specification's rule on the true current keeps it. The continuous
+       preset (62.5 ns) follows and the output overshoots 50.3 mV into
+       overvoltage. At 1% and 2% the start does not trip but leaves 14 to
+       18 mV after the hand-over against a limit of about 3 mV. The likely
+       reason is the skipped-phase current in the next row.
    * - ``top_small.softstop_forced_conduction`` (DE_EN set)
      - With pulse skipping at no load, lvr_isn keeps a skipped phase's last
        pulse in isn_total (pwm_ph_skip counts as switching), so the total
-       is the average of a pulsing period, not of the skip pattern.
-       lvr_comp_dcm then leaves discontinuous mode at 0.006 A per phase
-       against 15/16 of a half ripple of 0.027 A, where the specification's
-       rule on the true current keeps it. The scoreboard flags the sample.
+       is the average of a pulsing period, not of the skip pattern, and
+       lvr_comp_dcm sees a current far above the plant's. In this test the
+       output then stays 30.13 mV above the soft-stop reference. This
+       reading of the cause follows the specifications' rules and was not
+       confirmed on the waveforms.
    * - ``top_small.light_softstart_fc_body``,
        ``top_small.light_softstart_fc_sync``,
        ``top_small.softstart_handover``

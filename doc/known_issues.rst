@@ -85,8 +85,9 @@ protection window.
    * - ``top_large.light_*``
      - On the large build the no-load start with DE_EN set overshoots
        about 50.5 mV on both rails and trips overvoltage, as on the small
-       build, and the pre-bias start leaves 4.83 mV after the hand-over
-       against 2.16 mV. The slew, hand-back, ramp, soft-stop from full load
+       build, the pre-bias start leaves 4.83 mV after the hand-over
+       against 2.16 mV, and the 2% starts of ``light_softstop_light`` and
+       ``light_swap_mode_change`` do not reach ON. The slew, hand-back, ramp, soft-stop from full load
        and the DE_EN clear and synchronous soft-starts were not run on the
        large build after the conduction mode and pulse skipping were
        merged.

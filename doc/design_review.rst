@@ -509,6 +509,27 @@ cases below through them.
      - severity
      - fix
      - covered by
+   * - 42
+     - At 12 V to 0.80 V, 500 kHz and 1 A with diode emulation on, the
+       discontinuous command is about 49 ns and the continuous one 133 ns.
+       A down-slew forces conduction with the integrator still at 49 ns, so
+       the stage pulls toward 0.29 V and undervoltage trips, and when the
+       slew ends diode emulation resumes at about 125 ns and delivers 7 A
+       into 1 A. Soft-stop from light load, a start with diode emulation
+       disabled at no load and a hand-back into diode emulation do the
+       same.
+     - high
+     - The mode is the conduction actually applied. Every switch between
+       diode emulation and forced conduction, every start and every
+       hand-back presets the integrator and fills the command filter with
+       the command of the applied mode, at a sample boundary. The gain set
+       and the slew feed-forward follow the applied mode.
+     - ``light_softstop_light``, ``light_prebias_no_load``,
+       ``light_swap_mode_change``, ``downslew_light_load_de`` and
+       ``light_lid_dcm`` (top, small build); not yet passing:
+       ``light_slew_de``, ``light_softstart_fc_body``,
+       ``light_softstart_fc_sync``, ``light_nlt_handback_de``, see the
+       known issues
    * - 43
      - A 0.75 to 1.05 V slew at 0.5 V/us on a board that rises at most
        0.2 V/us: the output's lag passes the error ADC's 128 mV range after
@@ -546,3 +567,16 @@ cases below through them.
        ``nlt_slew_current_limited`` (top, both builds) is not covered yet:
        the loop never asks for the limit during the slew and the output
        overshoots past the OV window (known issues)
+   * - 45
+     - With one deficit accumulator per phase, every phase has the same
+       command and the same accumulator state, so all phases skip in the
+       same period. The rail sees a coherent subharmonic, each skip worth
+       t_min x Vin / T of output.
+     - medium
+     - One accumulator per rail decides each period start in interleave
+       order, which spreads the pulses over the phases. Below the minimum
+       on-time the skip pattern is the resolution.
+     - ``light_skip_no_load`` (top, six phases on the small build and
+       twelve on the large) and the lvr_pwm unit tests of the skip pattern;
+       the top-level test does not pass yet, because the no-load start
+       trips first (see the known issues)

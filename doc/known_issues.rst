@@ -60,6 +60,59 @@ protection window.
        against the test's bound. The soft-stop also ends at a deadline (the
        ramp's time at SS_SLEW plus 4096 cycles), which only matters when
        samples stall. The large build is in the rows above.
+     - The hand-over limit of the reference generator. On the large build
+       (not re-run since the conduction mode) rail 1 trips overvoltage
+       during the no-load soft-start, for the cause above. On the small
+       build see the DE_EN clear row below.
+   * - ``top_small.softstop_forced_conduction``, ``top_large.softstop_forced_conduction``
+     - On the small build the DE_EN clear half passes with pulse skipping,
+       and the DE_EN set half fails on the skipped-phase current below. On
+       the large build (not re-run since pulse skipping) the minimum
+       on-time held the output near 128 mV with DE_EN clear, and with
+       DE_EN set the rail never reached ON, as in the diode-emulation rows
+       above.
+   * - ``top_small.light_softstart_de_body``,
+       ``top_small.light_softstart_de_sync``,
+       ``top_small.light_skip_no_load``
+     - During the no-load soft-start with DE_EN set, lvr_comp_dcm leaves
+       discontinuous mode while the plant carries 0.004 A per phase against
+       a half ripple of 0.030 A of the last on-time, where the
+       specification's rule on the true current keeps it. The continuous
+       preset (62.5 ns) follows and the output overshoots 50.3 mV into
+       overvoltage. At 1% and 2% the start does not trip but leaves 14 to
+       18 mV after the hand-over against a limit of about 3 mV. The likely
+       reason is the skipped-phase current in the next row.
+   * - ``top_small.softstop_forced_conduction`` (DE_EN set)
+     - With pulse skipping at no load, lvr_isn keeps a skipped phase's last
+       pulse in isn_total (pwm_ph_skip counts as switching), so the total
+       is the average of a pulsing period, not of the skip pattern, and
+       lvr_comp_dcm sees a current far above the plant's. In this test the
+       output then stays 30.13 mV above the soft-stop reference. This
+       reading of the cause follows the specifications' rules and was not
+       confirmed on the waveforms.
+   * - ``top_small.light_softstart_fc_body``,
+       ``top_small.light_softstart_fc_sync``,
+       ``top_small.softstart_handover``
+     - With DE_EN clear the hand-over at the end of soft-start still
+       misses the limit at no load by about 1 mV (3.35 mV against 2.28 mV,
+       3.26 against 2.74 with VF 0, 2.43 against 2.24).
+   * - ``top_small.light_slew_de``, ``top_small.light_nlt_handback_de``,
+       ``top_small.light_softstop_full``,
+       ``top_small.light_mode_ramp_phase_add``
+     - Undervoltage trips on the up-slew from 0.8 to 1.0 V at 1 A in
+       discontinuous mode, on the 2% to 35% step before any hand-back, on
+       the load ramp to full load with DE_EN set, and on the 0 to 20% ramp
+       with PHM_AUTO, where the mode also switches 4 times to continuous
+       and 3 times back instead of once each way.
+   * - ``top_large.light_*``
+     - On the large build the no-load start with DE_EN set overshoots
+       about 50.5 mV on both rails and trips overvoltage, as on the small
+       build, the pre-bias start leaves 4.83 mV after the hand-over
+       against 2.16 mV, and the 2% starts of ``light_softstop_light`` and
+       ``light_swap_mode_change`` do not reach ON. The slew, hand-back, ramp, soft-stop from full load
+       and the DE_EN clear and synchronous soft-starts were not run on the
+       large build after the conduction mode and pulse skipping were
+       merged.
    * - ``top_small.integrator_clamp_max_duty``
      - The release overshoots 2.51 mV against 0.81 mV for an unclamped
        reference step of the same size. At release the integrator is at the
@@ -282,8 +335,10 @@ Weaknesses
    * - Discontinuous-conduction mode
      - The scoreboard takes lvr_comp_dcm's light flag and command as seen
        at each boundary, so the detection rule and the command's
-       arithmetic are checked only by lvr_comp_dcm's own checker and not
-       against the reference model, and lvr_comp_dcm has no unit testbench.
+       arithmetic are checked bit for bit only by lvr_comp_dcm's own
+       checker. The scoreboard holds them to the plant's operating point
+       within a band (see the test plan's light-load section), and
+       lvr_comp_dcm has no unit testbench.
        A start presets from the filtered current, which is zero after the
        rail was off, so a start into a load begins from a zero command and
        leaves discontinuous mode as the current rises. The discontinuous
@@ -297,7 +352,17 @@ Weaknesses
        ``tests_phm.cpp``) write KP, KI, KD and POLE but not the
        discontinuous set, so after their swap a rail in discontinuous mode
        runs with zero gains there.
-
+   * - Pulse skipping at a steady ratio
+     - One deficit accumulator per rail, taken in interleave order, pulses
+       every q-th period start when the command is p/q of the minimum
+       on-time. When q divides the rail's phase count the pattern repeats
+       on the same phases: at exactly one half of the minimum on-time only
+       the odd phases of six pulse, and at one third only phases 2 and 5.
+       At no load the command wanders, so the pattern moves on, but a
+       steady command near such a ratio concentrates the rail's current in
+       a subset of its phases. Found by working the rule through, not by a
+       test; ``light_skip_no_load`` judges the spread it sees over 200,000
+       cycles.
    * - Transient hand-back
      - The event hands back one sample after the output turns (reset
        exit band and longest event of 255). When the load is still moving at

@@ -577,6 +577,126 @@ reg_transient_block            for every rail: the nine registers of the
                                ones leaves them clear; IRQ_MASK keeps both
 =============================  ================================================
 
+Light load
+----------
+
+These tests cover the discontinuous gain set, the applied conduction mode,
+the mode presets and pulse skipping. Each loads both gain sets of its
+board into the inactive bank and swaps them in: the continuous set from the
+harness's coefficient file and the discontinuous one from the line
+``<board>.dcm`` of the same file. Every other register is at reset except
+the settings each test is about, and every rail of the build runs.
+
+The scoreboard's compensator model takes the light-load flag and the
+discontinuous command of lvr_comp_dcm as the monitor sees them, so each
+record is predicted bit for bit in the mode the design chose. The mode and
+the command are then held to the operating point of the plant:
+
+* a record uses exactly one whole set, continuous or discontinuous, of
+  exactly one bank, because only a whole set reproduces its u;
+* a record whose diode-emulation request is clear uses the continuous set,
+  and RAIL_STATUS.DCM reads as zero;
+* with diode emulation requested, the discontinuous mode is allowed below
+  15/16 of half the ripple of the rail's last on-time plus a quarter, and
+  the continuous mode above 3/4 of it less a quarter, for any sample of
+  the last 1,024 (the current filter lags the load). These are the
+  specification's thresholds, taken on the plant's current (the mean of
+  the rail's inductor currents over 64 samples) instead of the design's
+  filtered one, hence the quarter either way;
+* the discontinuous command of every start and mode change into
+  discontinuous conduction is within 25% plus 64 u LSB of the
+  operating-point command, over the currents of the same 1,024 samples;
+* RAIL_STATUS.DCM matches the mode of the latest records once the mode has
+  held for 48 cycles.
+
+The discontinuous on-time for a per-phase current
+I is the square root of 2 L T I (Vout + VF) / ((Vin - Vout)(Vin + VF)),
+with VF the freewheel drop (0.6 V for the plant's body diode, 0 for
+synchronous diode emulation). For example, the small board at 0.75 V,
+1 MHz and 2% load needs 38 ns, against 62.5 ns in continuous conduction.
+
+Below the minimum on-time the scoreboard runs one deficit accumulator per
+rail over the period starts of the rail's active phases in the order they
+come. It adds the latched command, and a period pulses at the minimum
+on-time when the sum reaches it, which is then taken off, and skips
+otherwise. A cycle in which the rail may not switch sets the sum to half
+the minimum on-time. Pulses and skips are counted per phase, against the
+pins.
+
+The hand-over limit is the soft-start one of the sequencing tests: from
+the cycle the reference reaches the setpoint, the output never departs
+further from it than it was in that cycle, plus 1 mV. "Inside the window"
+means the output stays within the reset PROT_VOUT thresholds (50 mV) of
+the reference in every cycle.
+
+=============================  ================================================
+test                           checks
+=============================  ================================================
+light_softstart_de_body,       soft-start to 0.75 V at 0, 1 and 2% load with
+light_softstart_de_sync,       DE_EN set, with the plant's body diode (VF
+light_softstart_fc_body,       0.6 V) or synchronous diode emulation (ISN_CTRL
+light_softstart_fc_sync        VF 0); ``fc`` is the same with DE_EN clear: no
+                               fault, the hand-over limit for 100 us after the
+                               reference reaches the setpoint, and
+                               RAIL_STATUS.DCM as the model allows
+light_prebias_no_load          start into a 0.5 V pre-biased output at no load
+                               with DE_EN clear: no negative phase current
+                               during soft-start, the output never below
+                               0.49 V, the hand-over limit, no fault, DCM clear
+light_softstop_light,          soft-stop from 2% or 100% load, DE_EN set and
+light_softstop_full            clear: no fault, the output never more than the
+                               window above the reference, OFF reached and the
+                               output below the window when it is
+light_slew_de                  down-slew 1.0 to 0.8 V and up-slew back at the
+                               reset REF_SLEW from 1 A, DE_EN set: no fault,
+                               output inside the window, the rail back in
+                               discontinuous conduction after each slew
+light_nlt_handback_de          lvr_nlt enabled at 2%, a step to 35% in 1 us
+                               and back: a hand-back into diode emulation on
+                               the release, no fault, output inside the window,
+                               discontinuous conduction afterwards
+light_mode_ramp_phase_add      PHM_AUTO enabled, load 0 to 20% and back in
+                               300 us each way: exactly one switch to
+                               continuous and one back per rail, a phase ramps
+                               in meanwhile, no fault, inside the window
+light_swap_mode_change         16 rounds of a DE_EN commit and a bank swap
+                               request, written 0 to 15 cycles into the sample
+                               period: at least one round puts the swap and
+                               the mode change on the same sample, and the
+                               scoreboard holds every sample to one bank and
+                               one set
+light_skip_no_load             rail 0 at no load with DE_EN set (six phases on
+                               the small build, twelve on the large): over
+                               200,000 cycles the mean applied on-time of the
+                               periods below the minimum on-time equals their
+                               mean command within two minimum on-times over
+                               the period count, periods are skipped, the
+                               rail's pulses are within 2% plus one per phase
+                               of the skip model's, and each phase pulses
+                               between half and one and a half times its share
+light_lid_dcm                  loop identification at 2% load with DE_EN set
+                               and the discontinuous set, on rail 0 of the
+                               small build and rail 1 of the large one, at 0.7,
+                               1.0 and 1.4 times the crossover that
+                               ``dv/py/loop_id.py --dcm`` predicts; the points
+                               must agree with the discontinuous model within
+                               the limits of ``tel_lid_loop``
+=============================  ================================================
+
+The discontinuous model in ``dv/py/loop_id.py`` averages a phase's
+triangle over its period and linearises it at the operating point, so the
+LC pair of continuous conduction becomes one pole at N |dI/dV| / C. It
+is written apart from the design script's model, which also keeps the
+inductor current's pole near 2 / t_off. With the continuous coefficients it
+predicts a crossover of 4.2 kHz with 10 degrees of margin on the small
+board at 2% load (2.3 kHz and 9.7 degrees on large rail 1), which is the
+loss of margin that the discontinuous set is there to fix. With the
+discontinuous sets it predicts 8.6 kHz and 57.7 degrees on the small board
+with the body diode (10.4 kHz and 66.4 degrees with synchronous diode
+emulation) and 8.4 kHz and 58.6 degrees on large rail 1, within 2.2 degrees
+of the design figures in the coefficient file. The spread criterion of ``light_skip_no_load`` is the test's
+own reading of "spread evenly", since the specification gives no figure.
+
 Cover points
 ------------
 

@@ -1,6 +1,7 @@
 #include "scoreboard.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 
 #include "lvr_regs.h"
@@ -8,6 +9,13 @@
 namespace {
 constexpr int kEfeLatency = 3;
 constexpr int kFfLatency = 3;
+
+// Boundaries of load history that the mode may still follow: the rail's
+// current filter lags the load
+constexpr size_t kModeHistory = 1024;
+constexpr size_t kModeSettle = 32;
+// A mode change reaches RAIL_STATUS within this many cycles of its record
+constexpr uint64_t kDcmReadSlack = 48;
 }  // namespace
 
 Scoreboard::Scoreboard(Harness& harness)
@@ -82,6 +90,13 @@ void Scoreboard::reset() {
     count_since_.assign(kRails, 0);
     min_on_.assign(kRails, 128);
     dmax_.assign(kRails, 922);
+    skips.assign(kPhases, SkipCounts());
+    rail_dcm.assign(kRails, false);
+    skip_model_.assign(kRails, lvr::SkipModel());
+    phase_current_.assign(kRails, std::deque<std::pair<double, double>>());
+    output_history_.assign(kRails, std::deque<double>());
+    dcm_changed_.assign(kRails, 0);
+    de_request_seen_.assign(kRails, 0);
 }
 
 void Scoreboard::fail(const std::string& what) {
@@ -184,6 +199,20 @@ void Scoreboard::apb_done(uint64_t cycle, bool write, uint32_t addr, uint32_t da
         std::snprintf(text, sizeof text, "read 0x%03X (%s): 0x%08X, model 0x%08X", addr,
                       info->name.c_str(), result.rdata, expect.rdata);
         fail(text);
+    }
+    // the DCM bit of RAIL_STATUS follows the applied mode, and is clear in
+    // forced conduction
+    for (int rail = 0; rail < kRails && !write && !result.slverr; ++rail) {
+        if (addr != LVR_A_RAIL_BASE + LVR_A_RAIL_STRIDE * rail + LVR_R_RAIL_STATUS) continue;
+        const bool bit = (result.rdata >> LVR_RAIL_STATUS_DCM_SHIFT) & 1u;
+        const bool settled = h_.cycle > dcm_changed_[rail] + kDcmReadSlack;
+        const bool forced = h_.cycle > de_request_seen_[rail] + kDcmReadSlack;
+        ++counts.dcm_reads;
+        if (bit && forced)
+            fail("rail " + std::to_string(rail) + " RAIL_STATUS shows DCM in forced conduction");
+        else if (settled && bit != rail_dcm[rail])
+            fail("rail " + std::to_string(rail) + " RAIL_STATUS DCM " + std::to_string(bit) +
+                 ", its compensator records use the " + (rail_dcm[rail] ? "discontinuous" : "continuous") + " set");
     }
 }
 
@@ -307,14 +336,19 @@ void Scoreboard::comp_seen(const CompRecordSeen& r) {
         };
         if (e.due != r.cycle || e.rail != r.rail ||
             !(same(e.record) || (e.have_alternate && same(e.alternate)))) {
-            char text[200];
+            char text[240];
             std::snprintf(text, sizeof text,
                           "comp cycle %llu rail %d u %u run %d commit %d swap %d; model cycle "
-                          "%llu rail %d u %u run %d commit %d swap %d",
+                          "%llu rail %d u %u run %d commit %d swap %d%s",
                           static_cast<unsigned long long>(r.cycle), r.rail, r.u, r.run, r.commit,
                           r.swap, static_cast<unsigned long long>(e.due), e.rail, e.record.u,
-                          e.record.run, e.record.commit, e.record.swap);
+                          e.record.run, e.record.commit, e.record.swap, e.dcm ? " (discontinuous set)" : "");
             fail(text);
+        } else if (r.run) {
+            if (e.dcm && e.forced) fail("rail " + std::to_string(r.rail) + " discontinuous set in forced conduction");
+            if (e.dcm != rail_dcm[r.rail]) dcm_changed_[r.rail] = r.cycle;
+            rail_dcm[r.rail] = e.dcm;
+            if (e.dcm) ++counts.dcm_samples;
         }
     }
 
@@ -402,6 +436,21 @@ void Scoreboard::phase_start(uint64_t cycle, int phase) {
     t.prev_start = t.start_cycle;
     t.start_cycle = cycle;
     t.gen = gen_use_[rail];
+
+    // pulse skipping below the minimum on-time, one accumulator per rail
+    const uint32_t command = ton_at(rail, cycle, t.gen);
+    const uint32_t min_on = min_on_[rail] * 16;
+    t.skip_period = h_.phase_now[phase].active && command < min_on;
+    if (t.skip_period) {
+        t.skip_command = command;
+        t.skip_on = skip_model_[rail].period_start(command, min_on);
+        SkipCounts& k = skips[phase];
+        ++k.periods;
+        k.predicted += t.skip_on ? 1 : 0;
+        k.command += command;
+    } else if (h_.phase_now[phase].active) {
+        skip_model_[rail].period_start(command, min_on);
+    }
 }
 
 void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
@@ -426,6 +475,8 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         gen_use_[rail] = gen_next_[rail];
         gen_next_[rail] = gen_before(rail, cycle - 1);
     }
+    if (l.shutdown || l.hold_low || l.stale || !l.run || l.prebias || transient.rail[rail].blank)
+        skip_model_[rail].hold(min_on_[rail] * 16);
     // a sample's DAC update takes TRIM and the droop of the next cycle
     if (ref_[rail].dac_pending() && ref_sample_cycle_[rail] < cycle) {
         lvr::RefConfig c = ref_config(rail);
@@ -438,7 +489,10 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
     const bool event = ref_[rail].sequencer(l.seq_state, l.start, ref_config(rail));
     if (event) note_dac(rail, cycle);
     step_slew(cycle, rail, event);
-    if (!(l.run && !l.prebias)) comp_[rail] = lvr::CompState();
+    if (!(l.run && !l.prebias)) {
+        comp_[rail] = lvr::CompState();
+        rail_dcm[rail] = false;
+    }
     regs.swap_ready(rail, l.swap_ready);
 
     // a phase count first seen in cycle C sets the coefficients of boundaries from C + 9
@@ -458,6 +512,42 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.boundary = cycle;
         ctx.e = taken.e;
         ctx.inj = injection ? injection(rail, cycle) : 0;
+        // Light load: the operating point that the mode and command are held to
+        const bool de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
+        if (de_request) de_request_seen_[rail] = cycle;
+        const lvr::StagePoint point = stage_point(rail, l);
+        auto& history = phase_current_[rail];
+        // the plant's inductor current over the last 64 samples, the span
+        // of the rail's current filter
+        double inductors = 0.0;
+        for (int p = 0; p < kPhases; ++p)
+            if (h_.phase_rail[p] == rail) inductors += h_.plant.phases[p].current;
+        auto& samples = output_history_[rail];
+        samples.push_back(inductors);
+        if (samples.size() > 64) samples.pop_front();
+        double mean = 0.0;
+        for (double x : samples) mean += x;
+        mean /= static_cast<double>(samples.size());
+        const double phase_current = std::max(mean, 0.0) / std::max<uint32_t>(l.count, 1);
+        // half the ripple of the rail's last on-time record
+        const uint32_t last_ton = ton_history_[rail].empty() ? 0 : ton_history_[rail].back().ton;
+        const double half_ripple = lvr::light_ripple(point, last_ton / 512.0 * 2.5e-9) / 2.0;
+        history.push_back({phase_current, half_ripple});
+        if (history.size() > kModeHistory) history.pop_front();
+        // lvr_comp_dcm leaves reset light-flag clear and visits a rail every
+        // 0.47 or 0.93 us, so the first samples may still be continuous
+        lvr::ModeAllowed allowed;
+        allowed.ccm = history.size() < kModeSettle;
+        double command_lo = 1e30, command_hi = 0.0;
+        for (const auto& point_seen : history) {
+            const double i = point_seen.first;
+            lvr::ModeAllowed m = lvr::light_mode_allowed(de_request, i, point_seen.second);
+            allowed.ccm = allowed.ccm || m.ccm;
+            allowed.dcm = allowed.dcm || m.dcm;
+            const double command = lvr::light_command(point, lvr::light_dcm_on_time(point, i));
+            command_lo = std::min(command_lo, command);
+            command_hi = std::max(command_hi, command);
+        }
         ctx.set = lvr::effective_set(bank(rail, index), static_cast<int>(count_effective_[rail]), index);
         ctx.hold = transient.hold(rail);
         ctx.run = taken.run;
@@ -490,9 +580,54 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
             e.alternate = lvr::comp_step(alt, c2);
             e.have_alternate = true;
         }
+
+        // the applied mode against the operating point
+        e.dcm = ctx.dcm;
+        e.forced = !de_request;
+        if (ctx.run && ctx.dcm && !allowed.dcm)
+            fail(light_text(rail, "discontinuous mode where the model allows only continuous", phase_current,
+                            half_ripple));
+        if (ctx.run && !ctx.dcm && de_request && !allowed.ccm)
+            fail(light_text(rail, "continuous mode where the model allows only discontinuous", phase_current,
+                            half_ripple));
+        // the discontinuous command that a preset or a fill takes
+        const bool dcm_preset = ctx.dcm && (e.record.start || e.record.fill);
+        if (ctx.run && dcm_preset) {
+            ++counts.mode_presets;
+            const double lo = (1.0 - preset_tolerance) * command_lo - 64.0;
+            const double hi = (1.0 + preset_tolerance) * command_hi + 64.0;
+            if (ctx.dcm_u < lo || ctx.dcm_u > hi) {
+                char text[200];
+                std::snprintf(text, sizeof text,
+                              "rail %d discontinuous preset command %u, operating point %.0f to %.0f", rail,
+                              ctx.dcm_u, command_lo, command_hi);
+                fail(text);
+            }
+        }
         comp_due_.push_back(e);
     }
     rail_prev_[rail] = l;
+}
+
+lvr::StagePoint Scoreboard::stage_point(int rail, const RailLevels& l) const {
+    lvr::StagePoint p;
+    p.vin = h_.plant.vin;
+    p.vout = std::max(l.dac * 0.25e-3, 0.01);
+    p.vf = h_.plant.synchronous_de ? 0.0 : h_.plant.diode_drop;
+    for (int k = 0; k < kPhases; ++k)
+        if (h_.phase_rail[k] == rail) {
+            p.inductance = h_.plant.phases[k].inductance;
+            break;
+        }
+    p.period = (l.period ? l.period : LVR_RST_PWM_PERIOD) * 2.5e-9;
+    return p;
+}
+
+std::string Scoreboard::light_text(int rail, const char* what, double phase_current, double half_ripple) const {
+    char text[200];
+    std::snprintf(text, sizeof text, "rail %d %s: %.3f A per phase, half ripple %.3f A", rail, what,
+                  phase_current, half_ripple);
+    return text;
 }
 
 // ref_slew of the cycle before, which the transient tap still holds, against
@@ -534,6 +669,11 @@ void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     // applied on-time within the guard's limits
     int rail = h_.phase_rail[phase];
     uint32_t on = l.ton >> 4;
+    if (t.skip_period) {
+        skips[phase].seen += on ? 1 : 0;
+        skips[phase].applied += on * 16.0;
+        t.skip_period = false;
+    }
 
     // The pulse board predicts every pulse outside an overlap exactly.
     // A pulse of a period that met an overlap or a blank of its rail is held

@@ -20,6 +20,9 @@ struct ScoreCounts {
     uint64_t pulses_rules = 0;  // pulses of periods in overlap or blank, checked against the guard's rules
     uint64_t slew = 0;          // cycles of ref_slew compared
     uint64_t live_reads = 0;    // reads of live status and current registers compared
+    uint64_t dcm_samples = 0;   // compensator records that used the discontinuous set
+    uint64_t mode_presets = 0;  // discontinuous presets and fills whose command was checked
+    uint64_t dcm_reads = 0;     // RAIL_STATUS reads whose DCM bit was compared
     uint64_t mismatches = 0;
 };
 
@@ -62,6 +65,19 @@ public:
     TransientBoard transient;  // load line, transient response, cap and phase count
     PulseBoard pulse;          // per-pulse prediction of lvr_pwm
 
+    // Light load: per phase, periods whose command was below the minimum
+    // on-time, and the pulses the skip model and the pins gave in them
+    struct SkipCounts {
+        uint64_t periods = 0, predicted = 0, seen = 0;
+        double command = 0.0, applied = 0.0;  // sums, 1/512 cycle
+    };
+    std::vector<SkipCounts> skips;
+    // applied mode of the latest compensator record per rail
+    std::vector<bool> rail_dcm;
+    // bound on a discontinuous preset's command against the operating-point
+    // rule, as a fraction of that command
+    double preset_tolerance = 0.25;
+
 private:
     struct ExpectedEfe {
         uint64_t due;
@@ -74,6 +90,9 @@ private:
         lvr::CompRecord record;
         lvr::CompRecord alternate;
         bool have_alternate;
+        // Light load: the sample's mode, and whether diode emulation was off
+        bool dcm = false;
+        bool forced = false;
     };
     struct ExpectedFf {
         uint64_t due;
@@ -85,6 +104,9 @@ private:
         uint64_t start_cycle = 0;
         uint64_t prev_start = 0;  // the period start before
         uint32_t gen = 0;  // command generation of the period in use at the start
+        uint64_t inactive_from = 0;  // first cycle of the latest run with phm_active low
+        bool skip_period = false;  // the latched command is below the minimum on-time
+        uint32_t skip_command = 0, skip_on = 0;
     };
 
     void fail(const std::string& what);
@@ -155,4 +177,13 @@ private:
     std::vector<RailLevels> pulse_rails_;
     uint64_t pulse_cycle_ = 0;
     bool pulse_have_ = false;
+
+    // light load
+    lvr::StagePoint stage_point(int rail, const RailLevels& l) const;
+    std::string light_text(int rail, const char* what, double phase_current, double half_ripple) const;
+    std::vector<lvr::SkipModel> skip_model_;
+    // per rail, per-phase current and half the last on-time's ripple at recent boundaries
+    std::vector<std::deque<std::pair<double, double>>> phase_current_;
+    std::vector<std::deque<double>> output_history_;  // per rail, plant inductor current at recent boundaries
+    std::vector<uint64_t> dcm_changed_, de_request_seen_;
 };

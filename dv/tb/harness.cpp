@@ -8,6 +8,9 @@
 #include "Vtop.h"
 #include "scoreboard.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -82,6 +85,9 @@ Harness::Harness(uint32_t seed) : context_(new VerilatedContext), top_(new Vtop(
 Harness::~Harness() {
     g_monitor_sink = nullptr;
     top_->final();
+#if VM_COVERAGE
+    if (!coverage_file.empty()) context_->coveragep()->write(coverage_file.c_str());
+#endif
 }
 
 uint32_t Harness::dac(int rail) const { return slice(top_->dac_code, 13 * rail, 13); }

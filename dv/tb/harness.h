@@ -154,6 +154,7 @@ public:
 
     Scoreboard* scoreboard = nullptr;
     std::FILE* trace = nullptr;  // optional record trace
+    std::string coverage_file;   // written at the end of the test when set
 
     // MonitorSink
     void on_cvt(const CvtLevels& c) override;

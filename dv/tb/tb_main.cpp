@@ -13,7 +13,7 @@ int main(int argc, char** argv) {
     std::string build = kRails == 1 ? "small" : "large";
     uint32_t seed = 1;
     bool list = false;
-    std::string trace;
+    std::string trace, coverage;
     double start_load = -1.0;
     for (int k = 1; k < argc; ++k) {
         if (!std::strcmp(argv[k], "--test") && k + 1 < argc) test = argv[++k];
@@ -22,6 +22,7 @@ int main(int argc, char** argv) {
         else if (!std::strcmp(argv[k], "--list")) list = true;
         else if (!std::strcmp(argv[k], "--start-load") && k + 1 < argc) start_load = std::atof(argv[++k]);
         else if (!std::strcmp(argv[k], "--trace") && k + 1 < argc) trace = argv[++k];
+        else if (!std::strcmp(argv[k], "--coverage") && k + 1 < argc) coverage = argv[++k];
     }
     if (list) {
         for (const auto& entry : test_registry()) std::printf("top_%s.%s\n", build.c_str(), entry.first.c_str());
@@ -36,6 +37,7 @@ int main(int argc, char** argv) {
     std::printf("TEST %s seed %u\n", name.c_str(), seed);
     TestEnv env(build, seed, coef);
     env.prefix = "top_" + build + ".";
+    env.h.coverage_file = coverage;
     if (!trace.empty()) env.h.trace = std::fopen(trace.c_str(), "w");
     if (start_load >= 0.0) env.start_load = start_load;
     bool have_coef = false;

@@ -157,8 +157,11 @@ def prove_equivalent(work, unit, module):
         f"[gold]\nread_slang -I{ROOT}/rtl/include {gold} --top {module}\nproc -norom\nprep -top {module}\nmemory_map\nflatten\n{HIDE}\n\n"
         f"[gate]\nread_slang -I{ROOT}/rtl/include {gate} --top {module}\nproc -norom\nprep -top {module}\nmemory_map\nflatten\n{HIDE}\n\n"
         "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n")
-    proc = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "equiv")],
-                          capture_output=True, text=True, timeout=1800)
+    try:
+        proc = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "equiv")],
+                              capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return False
     return proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
 
 
@@ -204,7 +207,7 @@ def run_top(work, build, names, timeout, stop_at_fail):
     With stop_at_fail the run ends at the first failing test, because one
     catch decides a mutant. The per-test time limit is that of top.mk.
     """
-    proc = subprocess.run(["make", "-C", str(work), f"tb-{build}", "TOP_JOBS=2"],
+    proc = subprocess.run(["make", "-C", str(work), f"tb-{build}", "TOP_JOBS=2", "TOP_COVERAGE="],
                           capture_output=True, text=True, timeout=timeout)
     binary = work / f"build/tb_{build}/Vtop"
     if proc.returncode != 0 or not binary.exists():
@@ -252,7 +255,8 @@ def run_target(work, target, timeout, watched=None):
     results.mkdir(parents=True, exist_ok=True)
     # Two compiles and two tests at a time per mutant, so the parallel
     # mutants share the cores
-    proc = subprocess.run(["make", "-C", str(work), target, f"RESULTS={results}", "TOP_PAR=2", "TOP_JOBS=2"],
+    proc = subprocess.run(["make", "-C", str(work), target, f"RESULTS={results}", "TOP_PAR=2", "TOP_JOBS=2",
+                           "TOP_COVERAGE="],
                           capture_output=True, text=True, timeout=timeout)
     verdicts = {}
     for log in results.glob("*.log"):
@@ -267,12 +271,48 @@ def run_target(work, target, timeout, watched=None):
     return verdicts, proc
 
 
+def recorded(target):
+    """Verdicts and seconds of a target's tests from the last make test.
+
+    They stand in for a baseline run when every log is newer than every
+    source file of the tree, so the tests run once per CI run, not twice.
+    """
+    results = ROOT / "build/results"
+    if target.startswith("test-top-"):
+        build = target[len("test-top-"):]
+        logs = [results / f"top_{build}" / f"{name}.log" for name in top_tests(build)]
+    else:
+        logs = [results / f"{target[len('test-'):]}.log"]
+    if not all(log.is_file() for log in logs):
+        return None
+    newest = max(f.stat().st_mtime for part in ("rtl", "dv", "sw") for f in (ROOT / part).rglob("*") if f.is_file())
+    if min(log.stat().st_mtime for log in logs) < newest:
+        return None
+    verdicts, seconds = {}, {}
+    for log in logs:
+        for text in log.read_text(errors="replace").splitlines():
+            fields = text.split()
+            if len(fields) >= 3 and fields[0] == "RESULT":
+                verdicts[fields[1]] = "FAIL" if verdicts.get(fields[1]) == "FAIL" else fields[2]
+            elif len(fields) == 3 and fields[0] == "SECONDS":
+                seconds[fields[1]] = int(fields[2])
+    if target.startswith("test-top-") and len(seconds) < len(logs):
+        return None
+    return verdicts, seconds
+
+
 def baseline(target, timeout):
     """Tests of a target that pass on the unmutated design; only these can kill.
 
     Top-level tests come shortest first, so a mutant run reaches a quick
     catch early.
     """
+    known = recorded(target)
+    if known:
+        verdicts, seconds = known
+        passed = [t for t, verdict in verdicts.items() if verdict == "PASS"]
+        print(f"BASELINE {target} from the logs of make test")
+        return sorted(passed, key=lambda t: (seconds.get(t, 0), t))
     work = ROOT / "build/mutants" / f"base-{target}"
     copy_tree(work)
     if target.startswith("test-top-"):
@@ -284,24 +324,22 @@ def baseline(target, timeout):
     return sorted(t for t, verdict in verdicts.items() if verdict == "PASS")
 
 
-def run_one(row, timeout, equivalent, passing):
+def run_one(row, timeout, equivalent, passing, placed):
     ident, unit, name, number, kind, old, new, target, test = row
     work = ROOT / "build/mutants" / ident
     copy_tree(work)
     path = work / name
     lines = path.read_text().splitlines(keepends=True)
-    index = int(number) - 1
-    code = [line.split("//", 1)[0].strip() for line in lines]
-    if index >= len(lines) or code[index] != old:
-        # A line that moved is still the same fault; one that changed is gone
-        # Of several equal lines, the one nearest the recorded number is taken
-        found = [i for i, text in enumerate(code) if text == old]
-        if not found:
-            return ident, "line-gone", ""
-        index = min(found, key=lambda i: abs(i - index))
+    index = placed.get(ident)
+    if index is None:
+        return ident, "line-gone", ""
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     path.write_text("".join(lines))
+    # A proof of equality settles a row claimed equivalent without a run,
+    # because no test can tell the two designs apart
+    if ident in equivalent and prove_equivalent(work, unit, equivalent[ident]):
+        return ident, "equivalent", f"  proved equal to the original {equivalent[ident]} by eqy"
     # A test that passed before and now fails, or stops reporting because a
     # check aborted its run, has caught the fault. A top-level run stops at
     # its first catch, so only the tests it reached have a verdict.
@@ -319,10 +357,46 @@ def run_one(row, timeout, equivalent, passing):
     if catchers:
         return ident, "killed", "  caught by " + " ".join(catchers)
     if ident in equivalent:
-        if prove_equivalent(work, unit, equivalent[ident]):
-            return ident, "equivalent", f"  proved equal to the original {equivalent[ident]} by eqy"
         return ident, "survived", "  the equivalence proof failed"
     return ident, "survived", ""
+
+
+def place(rows):
+    """Line index of each row's statement in the current RTL.
+
+    A row is matched by its old text first and its recorded line second.
+    Rows that share a file and old text were drawn on different statements,
+    so the group keeps its order and takes distinct lines: the one shift of
+    the recorded lines that lands the group nearest to equal lines wins.
+    """
+    groups = {}
+    for row in rows:
+        groups.setdefault((row[2], row[5]), []).append(row)
+    placed = {}
+    for (name, old), group in groups.items():
+        code = [line.split("//", 1)[0].strip() for line in (ROOT / name).read_text().splitlines()]
+        found = [i for i, text in enumerate(code) if text == old]
+        if len(found) < len(group):
+            # fewer statements than rows: each row takes its nearest one, if any
+            for row in group:
+                if found:
+                    placed[row[0]] = min(found, key=lambda i: abs(i - (int(row[3]) - 1)))
+            continue
+        group = sorted(group, key=lambda r: int(r[3]))
+        best = None
+        for shift in sorted({i - (int(r[3]) - 1) for i in found for r in group}, key=abs):
+            taken, cost = [], 0
+            for row in group:
+                want = int(row[3]) - 1 + shift
+                free = [i for i in found if i not in taken]
+                pick = min(free, key=lambda i: abs(i - want))
+                taken.append(pick)
+                cost += abs(pick - want)
+            if best is None or cost < best[0]:
+                best = (cost, taken)
+        for row, index in zip(group, best[1]):
+            placed[row[0]] = index
+    return placed
 
 
 def run(args):
@@ -333,6 +407,10 @@ def run(args):
         sys.exit("at most two mutants may be waived")
     if not rows:
         sys.exit("no mutant rows for the requested units")
+    placed = place(rows)
+    for row in rows:
+        if row[0] in placed:
+            print(f"PLACED {row[0]} {row[2]}:{placed[row[0]] + 1}")
     targets = sorted({r[7] for r in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         passing = dict(zip(targets, pool.map(lambda t: baseline(t, args.timeout), targets)))
@@ -340,10 +418,13 @@ def run(args):
         print(f"BASELINE {target}: {len(passing[target])} passing tests")
         if not passing[target]:
             sys.exit(f"no test of {target} passes on the unmutated design")
+    # Rows that may run a whole suite start first, then the top-level ones
+    order = sorted(rows, key=lambda r: (r[0] not in waived, not r[7].startswith("test-top-"), r[0]))
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = pool.map(lambda r: run_one(r, args.timeout, equivalent, passing), rows)
-        for row, (ident, verdict, detail) in zip(rows, outcomes):
+        futures = {r[0]: pool.submit(run_one, r, args.timeout, equivalent, passing, placed) for r in order}
+        for row in rows:
+            ident, verdict, detail = futures[row[0]].result()
             note = " (waived)" if verdict == "survived" and ident in waived else ""
             print(f"MUTANT {ident} {row[1]} {row[2]}:{row[3]} {verdict}{note}")
             if detail:

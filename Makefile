@@ -25,7 +25,7 @@ include dv/tb/top.mk
 # Synthesis and timing, outside CI
 include syn/synth.mk
 
-.PHONY: all help lint elab test mutants clean no-test-targets
+.PHONY: all help lint elab test test-units coverage mutants clean no-test-targets
 
 all: lint elab test
 
@@ -34,6 +34,8 @@ help:
 	@echo "make elab    Yosys elaboration of both builds: no latch, loop, undriven"
 	@echo "             or multiply driven net"
 	@echo "make test    unit and top-level tests, then the pass/fail summary"
+	@echo "make coverage line and branch coverage of the RTL and the cover points,"
+	@echo "             from the data that make test leaves"
 	@echo "make mutants every drawn mutant of dv/mutants/table.tsv against its test"
 	@echo "make synth   synthesis and pre-placement timing of both builds in the"
 	@echo "             OpenROAD flow (needs FLOW_HOME, not part of CI)"
@@ -62,11 +64,36 @@ elab-%:
 	$(YOSYS) -q -l $(BUILD)/elab/$*.log \
 	  -p "read_slang -f rtl/lvr_$*.f --top lvr_$*; tcl syn/elab_check.tcl"
 
-# Tests
+# Tests. The unit testbenches run one after another beside the top-level
+# queue, which is the longest part.
+UNIT_TARGETS = $(filter-out test-top,$(TEST_TARGETS))
+
 test:
 	rm -rf $(RESULTS) && mkdir -p $(RESULTS)
-	-$(MAKE) -k $(or $(TEST_TARGETS),no-test-targets)
+	-$(MAKE) -k -j 2 $(filter test-top,$(TEST_TARGETS)) test-units
 	python3 scripts/test_summary.py --results $(RESULTS) --known dv/tests/known_failures.txt $(TEST_LISTS)
+
+test-units:
+	-$(MAKE) -k $(or $(UNIT_TARGETS),no-test-targets)
+
+# Coverage of the runs of make test: every top-level test leaves its own
+# data file, verilator_coverage merges them per build and annotates the RTL,
+# and the script applies the exclusions and the 90% threshold
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_DATA := $(RESULTS)/coverage
+
+coverage:
+	rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	-for b in $(BUILDS); do \
+	  $(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/$$b.dat $(COVERAGE_DATA)/top_$$b/*.dat \
+	    && $(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotate_$$b $(COVERAGE_DIR)/$$b.dat; \
+	done
+	-$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/prot.dat $(COVERAGE_DATA)/prot/*.dat
+	python3 scripts/coverage.py --exclusions dv/coverage/exclusions.txt \
+	  --tests dv/tb/tests.txt --data $(COVERAGE_DATA) \
+	  $(BUILDS:%=--build %=$(COVERAGE_DIR)/%.dat) --points $(COVERAGE_DIR)/prot.dat \
+	  | tee $(COVERAGE_DIR)/report.txt; exit $${PIPESTATUS[0]}
 
 # One-line RTL faults, each run against its test on a copy of the tree
 MUTANT_JOBS ?= 4

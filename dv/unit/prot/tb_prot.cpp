@@ -1,5 +1,8 @@
 // lvr_prot unit testbench
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <algorithm>
 #include <cinttypes>
@@ -31,6 +34,12 @@ using namespace lvr;
 static constexpr int kRails = TB_RAILS;
 static constexpr int kPhases = TB_PHASES;
 static const std::string kBuild = TB_BUILD;
+
+// Directory of the coverage data files, from +coverage_dir=
+static std::string& coverage_dir() {
+  static std::string dir;
+  return dir;
+}
 
 // Configuration bus fields
 static constexpr int kCfgW = 190;
@@ -82,6 +91,12 @@ class Tb {
   }
   ~Tb() {
     top_->final();
+#if VM_COVERAGE
+    // Every testbench instance writes its own data file for make coverage
+    static int instance = 0;
+    if (!coverage_dir().empty())
+      context_.coveragep()->write((coverage_dir() + "/prot_" + kBuild + "_" + std::to_string(instance++) + ".dat").c_str());
+#endif
     delete top_;
   }
 
@@ -1226,6 +1241,7 @@ int main(int argc, char** argv) {
     const std::string arg = argv[i];
     if (arg.rfind("--seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 7, nullptr, 0);
     if (arg.rfind("--only=", 0) == 0) only = arg.substr(7);
+    if (arg.rfind("+coverage_dir=", 0) == 0) coverage_dir() = arg.substr(14);
   }
   auto want = [&](const char* name) { return only.empty() || only == name; };
   std::printf("lvr_prot unit testbench, build %s (rails %d, phases %d), seed %" PRIu64 "\n", kBuild.c_str(), kRails,

@@ -15,7 +15,7 @@ PROT_PARAMS_large := -GNUM_RAILS=2 -GNUM_PHASES=16 -CFLAGS "-DTB_RAILS=2 -DTB_PH
 
 prot-build-%:
 	mkdir -p $(PROT_DIR)/$*
-	$(VERILATOR) --cc --exe --build -j $(PROT_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --cc --exe --build -j $(PROT_JOBS) --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module lvr_prot -Irtl/include $(PROT_PARAMS_$*) \
 	  -CFLAGS "-std=c++17 -O1 -I$(abspath dv/model)" \
 	  --Mdir $(PROT_DIR)/$* -o Vtb_prot \
@@ -24,12 +24,12 @@ prot-build-%:
 
 # Each step may fail without stopping the others; missing results fail in the summary.
 test-prot:
-	mkdir -p $(RESULTS) $(PROT_DIR)
-	@rm -f $(RESULTS)/prot.log
+	mkdir -p $(RESULTS) $(PROT_DIR) $(RESULTS)/coverage/prot
+	@rm -f $(RESULTS)/prot.log $(RESULTS)/coverage/prot/*.dat
 	-$(MAKE) --no-print-directory prot-build-small prot-build-large
 	-for b in small large; do \
 	  if [ -x $(PROT_DIR)/$$b/Vtb_prot ]; then \
-	    timeout 300 $(PROT_DIR)/$$b/Vtb_prot --seed=$(PROT_SEED) \
+	    timeout 300 $(PROT_DIR)/$$b/Vtb_prot --seed=$(PROT_SEED) +coverage_dir=$(abspath $(RESULTS))/coverage/prot \
 	      >> $(RESULTS)/prot.log 2>&1 || echo "lvr_prot $$b testbench exited with status $$?" >> $(RESULTS)/prot.log; \
 	  else echo "lvr_prot $$b testbench did not build" >> $(RESULTS)/prot.log; fi; \
 	done

@@ -209,8 +209,12 @@ Features of later releases
        ``nlt_fill_u`` only in its lowest bits, and no fill of the suite
        lands where that changes the result. A directed test of the fill
        arithmetic over many drops is missing.
-   * - ``make pnr``, ``make coverage`` and ``make formal``
+   * - ``make pnr`` and ``make formal``
      - Not built.
+   * - Cover points of conduction mode and pulse skipping
+     - Changes between continuous and discontinuous conduction
+       (RAIL_STATUS[16]) and pulse skipping have no cover point, because
+       the signals they would be written against are not in the design yet.
 
 Weaknesses
 ----------
@@ -276,12 +280,6 @@ Weaknesses
        clean build, as CI does, is not affected.
    * - Soft-stop needs the reference
      - SOFTSTOP ends only when lvr_ref reports ``ref_stop_done``.
-   * - APB transfer flops
-     - The five flops that carry an APB transfer from its setup phase to its
-       access phase load every cycle, also in reset, and have no reset. This
-       lets an access in the first cycle after reset complete. They hold a
-       defined value after the first clock edge in reset, and the reset
-       synchronizer gives at least two.
    * - Compensator rounding corner
      - A change of the rounding of the first p x D pass shows only about
        once in 2^17 samples. No directed test targets it.

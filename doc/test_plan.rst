@@ -580,8 +580,8 @@ reg_transient_block            for every rail: the nine registers of the
 Cover points
 ------------
 
-Each test's figures and checks show the following were reached. The list is
-checked by reading the logs. It is not yet collected as functional coverage.
+Each test's figures and checks show the following were reached, as the logs
+show:
 
 * every register of each build read and written, every access type, every
   unmapped word and every partial strobe value;
@@ -604,6 +604,49 @@ checked by reading the logs. It is not yet collected as functional coverage.
   diode-emulation samples with both freewheel paths, trims at the clamp-free
   operating points of target 3, a cut in flight and a skip, and every
   response of total overcurrent.
+
+The corner cases of the requirements and the events below are also written
+as SystemVerilog cover properties (labels starting with ``cp_``) in a block
+at the end of the bound checkers. Every top-level test and every run of the
+lvr_prot unit testbench writes its own coverage data, and ``make coverage``
+fails when any of these points was never hit.
+
+==============================  ==========================  ==================================================
+point                           checker                     hit when
+==============================  ==========================  ==================================================
+cp_ramp_during_phase_add        lvr_top_cover               the reference slews while a phase of the same rail
+                                                            ramps in
+cp_commit_mid_transient         lvr_top_cover               a bank swap is taken while the rail's transient
+                                                            response holds
+cp_clamp_max_then_release       lvr_top_cover               the integrator leaves the duty ceiling clamp while
+                                                            the rail runs
+cp_fast_add                     lvr_top_cover               a fast add is requested
+cp_period_change_running        lvr_top_cover               the rail's period changes while it runs
+cp_respace                      lvr_top_cover               the rail's phases are re-spaced
+cp_relative_arrival (16)        lvr_top_cover               a rail 1 error sample arrives 0 to 15 cycles after
+                                                            the last one of rail 0 (large build)
+cp_event_overlap, cp_event_     lvr_nlt_cover               rail 0 starts an overlap or a blank
+blank
+cp_overlap_exit_turn,           lvr_nlt_cover               an overlap (or a blank) ends because the error
+cp_blank_exit_turn                                          turned back
+cp_overlap_exit_timeout,        lvr_nlt_cover               an overlap (or a blank) ends at its longest
+cp_blank_exit_timeout                                       duration
+cp_overlap_exit_abort,          lvr_nlt_cover               an overlap (or a blank) is ended by protection or
+cp_blank_exit_abort                                         a disable
+cp_two_in_one_cycle             lvr_prot_cover              two fault classes are captured in one cycle
+cp_order_of_two (42)            lvr_prot_cover              class B is captured while class A is already set,
+                                                            for every ordered pair
+cp_order_of_three (210)         lvr_prot_cover              class C after B after A, for every ordered triple
+cp_response_latch               lvr_prot_seq_cover          a fault ends in LATCHED by its latch response
+cp_response_hiccup              lvr_prot_seq_cover          a hiccup response goes to WAIT
+cp_response_retry               lvr_prot_seq_cover          a retry response goes to WAIT
+cp_response_retry_to_latch      lvr_prot_seq_cover          a retry response with its budget spent latches
+cp_vin_uv_in_softstart          lvr_prot_seq_cover          input undervoltage fires during soft-start
+==============================  ==========================  ==================================================
+
+Changes between continuous and discontinuous conduction (RAIL_STATUS[16])
+and pulse skipping have no cover point yet, because the signals they would
+be written against are not in the design.
 
 Not covered yet at the top by these tests: EFE_CAL. The command filter's
 fill port and load steps of hundreds of amps are covered by the transient

@@ -360,3 +360,53 @@ bind lvr_nlt lvr_nlt_chk #(
     .nlt_fill_u   (nlt_fill_u),
     .nlt_cap      (nlt_cap)
 );
+
+// ---------------------------------------------------------------------------
+// Cover points of the test plan
+// ---------------------------------------------------------------------------
+
+// Event kinds of rail 0 and how each ends: the error turned back, the
+// longest duration ran out, or protection or a disable aborted it. Rail 0 is
+// bound by name because the exit terms are local to its generate block.
+module lvr_nlt_cover (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] state,
+    input logic       start_under,
+    input logic       start_over,
+    input logic       finish,
+    input logic       timeout,
+    input logic       abort
+);
+
+  localparam logic [1:0] NONE = 2'd0;
+  localparam logic [1:0] OVERLAP = 2'd1;
+  localparam logic [1:0] BLANK = 2'd2;
+
+  cp_event_overlap: cover property (@(posedge clk) disable iff (!rst_n) start_under);
+  cp_event_blank: cover property (@(posedge clk) disable iff (!rst_n) start_over);
+  cp_overlap_exit_turn: cover property (@(posedge clk) disable iff (!rst_n)
+      (state == OVERLAP) && finish && !timeout);
+  cp_overlap_exit_timeout: cover property (@(posedge clk) disable iff (!rst_n)
+      (state == OVERLAP) && finish && timeout);
+  cp_overlap_exit_abort: cover property (@(posedge clk) disable iff (!rst_n)
+      (state == OVERLAP) && abort);
+  cp_blank_exit_turn: cover property (@(posedge clk) disable iff (!rst_n)
+      (state == BLANK) && finish && !timeout);
+  cp_blank_exit_timeout: cover property (@(posedge clk) disable iff (!rst_n)
+      (state == BLANK) && finish && timeout);
+  cp_blank_exit_abort: cover property (@(posedge clk) disable iff (!rst_n)
+      (state == BLANK) && abort);
+
+endmodule
+
+bind lvr_nlt lvr_nlt_cover u_cov (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .state      (g_rail[0].nlt_state_q),
+    .start_under(g_rail[0].nlt_start_under),
+    .start_over (g_rail[0].nlt_start_over),
+    .finish     (g_rail[0].nlt_end),
+    .timeout    (g_rail[0].nlt_timeout),
+    .abort      (g_rail[0].nlt_abort)
+);

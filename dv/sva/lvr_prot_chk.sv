@@ -506,3 +506,120 @@ bind lvr_prot lvr_prot_chk #(
     .prot_rail_clear  (prot_rail_clear),
     .prot_release     (prot_release)
 );
+
+// ---------------------------------------------------------------------------
+// Cover points of the test plan
+// ---------------------------------------------------------------------------
+
+// Fault responses of one rail's sequencer, input undervoltage during a
+// soft-start, and the order in which fault classes arrive. An episode
+// collects the first three classes whose detection rises, and restarts when
+// the rail is OFF with no detection. Classes rising together are counted
+// as one cycle with two classes and end the episode's ordering.
+module lvr_prot_seq_cover #(
+    parameter int NC = 7
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [   2:0] prot_state,
+    input logic [   2:0] prot_state_next,
+    input logic [NC-1:0] prot_cand,
+    input logic [NC-1:0] prot_fire,
+    input logic          prot_resp_latch,
+    input logic          prot_resp_retry
+);
+
+  localparam logic [2:0] SOFTSTART = 3'd1;
+  localparam logic [2:0] SHUTDOWN = 3'd4;
+  localparam logic [2:0] WAIT = 3'd5;
+  localparam logic [2:0] LATCHED = 3'd6;
+  localparam int VIN_UV = 5;
+
+  wire leave_shutdown = (prot_state == SHUTDOWN) && (prot_state_next != SHUTDOWN);
+
+  cp_response_latch: cover property (@(posedge clk) disable iff (!rst_n)
+      leave_shutdown && (prot_state_next == LATCHED) && prot_resp_latch);
+  cp_response_hiccup: cover property (@(posedge clk) disable iff (!rst_n)
+      leave_shutdown && (prot_state_next == WAIT) && !prot_resp_retry);
+  cp_response_retry: cover property (@(posedge clk) disable iff (!rst_n)
+      leave_shutdown && (prot_state_next == WAIT) && prot_resp_retry);
+  cp_response_retry_to_latch: cover property (@(posedge clk) disable iff (!rst_n)
+      leave_shutdown && (prot_state_next == LATCHED) && !prot_resp_latch && prot_resp_retry);
+  cp_vin_uv_in_softstart: cover property (@(posedge clk) disable iff (!rst_n)
+      (prot_state == SOFTSTART) && prot_fire[VIN_UV]);
+
+  // Arrival order
+  logic [NC-1:0] cand_q;
+  logic [NC-1:0] seen_q;
+  logic [   1:0] count_q;
+  logic [   2:0] first_q;
+  logic [   2:0] second_q;
+  logic [   2:0] next_class;
+
+  wire [NC-1:0] rise = prot_cand & ~cand_q;
+  wire [NC-1:0] fresh = rise & ~seen_q;
+  wire          single = (fresh != '0) && ($countones(rise) == 1);
+  wire          restart = (prot_state == 3'd0) && (prot_cand == '0);
+
+  always_comb begin
+    next_class = '0;
+    for (int c = 0; c < NC; c++) if (fresh[c]) next_class = 3'(c);
+  end
+
+  // Dense indices of an ordered pair (0 to 41) and triple (0 to 209) of
+  // distinct classes
+  wire [5:0] pair_index = 6'(first_q * 6 + next_class - (next_class > first_q));
+  wire [7:0] triple_index = 8'(first_q * 30 + (second_q - (second_q > first_q)) * 5 +
+                                next_class - (next_class > first_q) - (next_class > second_q));
+  wire       pair_sample = single && (count_q == 2'd1);
+  wire       triple_sample = single && (count_q == 2'd2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_q   <= '0;
+      seen_q   <= '0;
+      count_q  <= '0;
+      first_q  <= '0;
+      second_q <= '0;
+    end else begin
+      cand_q <= prot_cand;
+      if (restart) begin
+        seen_q  <= '0;
+        count_q <= '0;
+      end else if (fresh != '0) begin
+        seen_q <= seen_q | rise;
+        if (!single) count_q <= 2'd3;
+        else if (count_q != 2'd3) count_q <= count_q + 1'b1;
+        if (count_q == 2'd0) first_q <= next_class;
+        if (count_q == 2'd1) second_q <= next_class;
+      end
+    end
+  end
+
+  cp_two_in_one_cycle: cover property (@(posedge clk) disable iff (!rst_n) $countones(rise) >= 2);
+
+  covergroup cp_order_of_two @(posedge clk iff (rst_n && pair_sample));
+    coverpoint pair_index {bins pair[] = {[0:41]};}
+  endgroup
+
+  covergroup cp_order_of_three @(posedge clk iff (rst_n && triple_sample));
+    coverpoint triple_index {bins triple[] = {[0:209]};}
+  endgroup
+
+  cp_order_of_two   u_order_of_two = new;
+  cp_order_of_three u_order_of_three = new;
+
+endmodule
+
+bind lvr_prot_seq lvr_prot_seq_cover #(
+    .NC(NC)
+) u_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .prot_state     (prot_state),
+    .prot_state_next(prot_state_next),
+    .prot_cand      (prot_cand),
+    .prot_fire      (prot_fire),
+    .prot_resp_latch(prot_resp_latch),
+    .prot_resp_retry(prot_resp_retry)
+);

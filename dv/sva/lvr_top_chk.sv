@@ -264,3 +264,89 @@ bind lvr_top lvr_top_chk #(
     .nlt_fill    (nlt_fill),
     .phm_fast    (phm_fast)
 );
+
+// ---------------------------------------------------------------------------
+// Cover points of the test plan
+// ---------------------------------------------------------------------------
+
+module lvr_top_cover #(
+    parameter int NUM_RAILS  = 1,
+    parameter int NUM_PHASES = 6
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     eadc_ok,
+    input logic [              1:0] eadc_chan,
+    input logic [   NUM_RAILS-1:0] ref_slew,
+    input logic [  NUM_PHASES-1:0] phm_ramping,
+    input logic [  NUM_PHASES-1:0] reg_phase_map,
+    input logic [   NUM_RAILS-1:0] comp_swap_taken,
+    input logic [   NUM_RAILS-1:0] comp_clamp_hi,
+    input logic [   NUM_RAILS-1:0] nlt_hold,
+    input logic [   NUM_RAILS-1:0] nlt_fast_add,
+    input logic [   NUM_RAILS-1:0] prot_run,
+    input logic [NUM_RAILS*11-1:0] pwm_period,
+    input logic [   NUM_RAILS-1:0] phm_respace
+);
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    wire [NUM_PHASES-1:0] on_rail = (r == 0) ? ~reg_phase_map : reg_phase_map;
+
+    cp_ramp_during_phase_add: cover property (@(posedge clk) disable iff (!rst_n)
+        ref_slew[r] && |(phm_ramping & on_rail));
+    cp_commit_mid_transient: cover property (@(posedge clk) disable iff (!rst_n)
+        comp_swap_taken[r] && nlt_hold[r]);
+    cp_clamp_max_then_release: cover property (@(posedge clk) disable iff (!rst_n)
+        prot_run[r] && $fell(comp_clamp_hi[r]));
+    cp_fast_add: cover property (@(posedge clk) disable iff (!rst_n) nlt_fast_add[r]);
+    cp_period_change_running: cover property (@(posedge clk) disable iff (!rst_n)
+        prot_run[r] && $past(prot_run[r]) && (pwm_period[r*11+:11] != $past(pwm_period[r*11+:11])));
+    cp_respace: cover property (@(posedge clk) disable iff (!rst_n) $rose(phm_respace[r]));
+  end
+
+  // Arrival of a rail 1 error sample, counted in cycles after the last one
+  // of rail 0, modulo the 16-cycle sample period
+  if (NUM_RAILS > 1) begin : g_arrival
+    logic [3:0] cycle_q;
+    logic [3:0] rail0_at;
+    wire  [3:0] offset = cycle_q - rail0_at;
+    wire        rail1_sample = eadc_ok && (eadc_chan == 2'd1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cycle_q  <= '0;
+        rail0_at <= '0;
+      end else begin
+        cycle_q <= cycle_q + 1'b1;
+        if (eadc_ok && (eadc_chan == 2'd0)) rail0_at <= cycle_q;
+      end
+    end
+
+    covergroup cp_relative_arrival @(posedge clk iff (rst_n && rail1_sample));
+      coverpoint offset {bins cycles[] = {[0:15]};}
+    endgroup
+
+    cp_relative_arrival u_relative_arrival = new;
+  end
+
+endmodule
+
+bind lvr_top lvr_top_cover #(
+    .NUM_RAILS (NUM_RAILS),
+    .NUM_PHASES(NUM_PHASES)
+) u_cov (
+    .clk            (clk),
+    .rst_n          (rst_sync_n),
+    .eadc_ok        (eadc_ok),
+    .eadc_chan      (eadc_chan),
+    .ref_slew       (ref_slew),
+    .phm_ramping    (phm_ramping),
+    .reg_phase_map  (reg_phase_map),
+    .comp_swap_taken(comp_swap_taken),
+    .comp_clamp_hi  (comp_clamp_hi),
+    .nlt_hold       (nlt_hold),
+    .nlt_fast_add   (nlt_fast_add),
+    .prot_run       (prot_run),
+    .pwm_period     (pwm_period),
+    .phm_respace    (phm_respace)
+);

@@ -606,7 +606,8 @@ show:
   response of total overcurrent.
 
 The corner cases of the requirements and the events below are also written
-as SystemVerilog cover properties (labels starting with ``cp_``) in a block
+as SystemVerilog cover properties and covergroups (names starting with
+``cp_``) in a block
 at the end of the bound checkers. Every top-level test and every run of the
 lvr_prot unit testbench writes its own coverage data, and ``make coverage``
 fails when any of these points was never hit.
@@ -623,26 +624,34 @@ cp_clamp_max_then_release       lvr_top_cover               the integrator leave
 cp_fast_add                     lvr_top_cover               a fast add is requested
 cp_period_change_running        lvr_top_cover               the rail's period changes while it runs
 cp_respace                      lvr_top_cover               the rail's phases are re-spaced
-cp_relative_arrival (16)        lvr_top_cover               a rail 1 error sample arrives 0 to 15 cycles after
+cp_relative_arrival (16 bins)   lvr_top_cover               a rail 1 error sample arrives 0 to 15 cycles after
                                                             the last one of rail 0 (large build)
-cp_event_overlap, cp_event_     lvr_nlt_cover               rail 0 starts an overlap or a blank
-blank
+cp_event_overlap,               lvr_nlt_cover               rail 0 starts an overlap or a blank
+cp_event_blank
 cp_overlap_exit_turn,           lvr_nlt_cover               an overlap (or a blank) ends because the error
 cp_blank_exit_turn                                          turned back
 cp_overlap_exit_timeout,        lvr_nlt_cover               an overlap (or a blank) ends at its longest
 cp_blank_exit_timeout                                       duration
 cp_overlap_exit_abort,          lvr_nlt_cover               an overlap (or a blank) is ended by protection or
 cp_blank_exit_abort                                         a disable
-cp_two_in_one_cycle             lvr_prot_cover              two fault classes are captured in one cycle
-cp_order_of_two (42)            lvr_prot_cover              class B is captured while class A is already set,
-                                                            for every ordered pair
-cp_order_of_three (210)         lvr_prot_cover              class C after B after A, for every ordered triple
+cp_two_in_one_cycle             lvr_prot_seq_cover          two fault classes are detected in one cycle
+cp_order_of_two (42 bins)       lvr_prot_seq_cover          the first two classes of an episode are detected
+                                                            in this order, for every ordered pair
+cp_order_of_three (210 bins)    lvr_prot_seq_cover          the first three classes of an episode are
+                                                            detected in this order, for every ordered triple
 cp_response_latch               lvr_prot_seq_cover          a fault ends in LATCHED by its latch response
 cp_response_hiccup              lvr_prot_seq_cover          a hiccup response goes to WAIT
 cp_response_retry               lvr_prot_seq_cover          a retry response goes to WAIT
 cp_response_retry_to_latch      lvr_prot_seq_cover          a retry response with its budget spent latches
 cp_vin_uv_in_softstart          lvr_prot_seq_cover          input undervoltage fires during soft-start
 ==============================  ==========================  ==================================================
+
+An episode of lvr_prot_seq_cover starts when the rail is OFF with no
+detection and collects the first three classes whose detection rises, one
+at a time. The bins are numbered in class order (phase OC, total OC, OV,
+UV, OT, VIN_UV, LOF as 0 to 6). For classes a then b the pair bin is
+``6a + b - (b > a)``, and for a, b, c the triple bin is
+``30a + 5(b - (b > a)) + c - (c > a) - (c > b)``.
 
 Changes between continuous and discontinuous conduction (RAIL_STATUS[16])
 and pulse skipping have no cover point yet, because the signals they would

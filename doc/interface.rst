@@ -152,6 +152,19 @@ In the first cycle after the internal reset is released, ``pready`` is high,
 an access phase completes normally, and a converter sample is accepted.
 Nothing in the block relies on initial values.
 
+A reset in the middle of traffic ends everything in flight. A pulse is cut
+at once, a transient event, a soft-start, a hiccup wait or a phase ramp-in
+is abandoned, a pending commit or bank swap is dropped, and every captured
+fault and count is cleared. An APB transfer whose access phase is still
+waiting when ``rst_n`` falls never completes and has no effect, so the host
+must repeat it.
+
+The flops that carry an APB transfer from its setup phase to its access
+phase are cleared by ``rst_n`` itself and released with it, two edges ahead
+of the internal reset. So a transfer whose setup phase falls in the last
+cycle of the internal reset completes in the first cycle after it, as if
+the reset had ended one cycle earlier.
+
 Number formats
 --------------
 

@@ -13,6 +13,7 @@ module lvr_reg #(
 ) (
     clk,
     rst_n,
+    rst_apb_n,
     paddr,
     psel,
     penable,
@@ -134,6 +135,7 @@ module lvr_reg #(
 
   input wire clk;
   input wire rst_n;
+  input wire rst_apb_n;
 
   // APB4 slave
   input wire [LVR_APB_AW-1:0] paddr;
@@ -707,15 +709,27 @@ module lvr_reg #(
 
   assign reg_err_s1 = ~reg_mapped_s1 | (pwrite & (reg_ro_s1 | reg_lock_s1 | ~&pstrb));
 
-  // These flops carry one transfer to its access phase and load in every
-  // cycle, reset included, so they have no reset of their own.
-  always @(posedge clk) begin
-    reg_rdata_s2 <= (reg_decode_s1 & ~pwrite & ~reg_err_s1) ? reg_rdata_s1 : {DW{1'b0}};
-    reg_err_s2 <= reg_decode_s1 & reg_err_s1;
-    reg_wr_s2 <= reg_decode_s1 & pwrite & ~reg_err_s1;
-    reg_waddr_s2 <= paddr[AW-1:2];
-    reg_wdata_s2 <= pwdata;
-    reg_tel_s2 <= reg_tel_hit_s1;
+  // The transfer flops are cleared by the block's reset before its
+  // synchronizer and released with it, two edges ahead of rst_n, so that a
+  // setup phase in the last cycles of the internal reset reaches an access
+  // phase in the first cycle after it. Nothing reads them while rst_n is low,
+  // so a release close to a clock edge is harmless.
+  always @(posedge clk or negedge rst_apb_n) begin
+    if (!rst_apb_n) begin
+      reg_rdata_s2 <= {DW{1'b0}};
+      reg_err_s2 <= 1'b0;
+      reg_wr_s2 <= 1'b0;
+      reg_waddr_s2 <= {WADDR_W{1'b0}};
+      reg_wdata_s2 <= {DW{1'b0}};
+      reg_tel_s2 <= 1'b0;
+    end else begin
+      reg_rdata_s2 <= (reg_decode_s1 & ~pwrite & ~reg_err_s1) ? reg_rdata_s1 : {DW{1'b0}};
+      reg_err_s2 <= reg_decode_s1 & reg_err_s1;
+      reg_wr_s2 <= reg_decode_s1 & pwrite & ~reg_err_s1;
+      reg_waddr_s2 <= paddr[AW-1:2];
+      reg_wdata_s2 <= pwdata;
+      reg_tel_s2 <= reg_tel_hit_s1;
+    end
   end
 
   // Global registers

@@ -334,6 +334,7 @@ module lvr_top #(
   ) u_reg (
       .clk              (clk),
       .rst_n            (rst_sync_n),
+      .rst_apb_n        (rst_n),
       .paddr            (paddr),
       .psel             (psel),
       .penable          (penable),

@@ -1,4 +1,5 @@
 // Register map, access types, refusals, commit, banks and reset tests
+#include <cmath>
 #include <cstdio>
 #include <set>
 #include <string>
@@ -429,6 +430,83 @@ LVR_TEST(reset_mid_traffic) {
     env.sb.counts.mismatches = 0;
     env.h.violations.clear();
     finish(env, "reset_mid_traffic", reason);
+}
+
+// rst_n asserted alone during a load-step overlap, while a phase of rail 0
+// is high and a write is in its access phase; the first cycle after the
+// internal reset accepts a write
+LVR_TEST(reset_mid_transient) {
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    std::string reason;
+    auto expect = [&](bool cond, const std::string& what) {
+        if (!cond && reason.empty()) reason = what;
+    };
+    const int rail = 0;
+    expect(env.start_rails(0.75, 0.3), "rails did not reach ON");
+
+    // transient response on, with the board's path and inductance
+    const RailBoard& board = env.board[rail];
+    double ohms = env.h.plant.switch_resistance + board.dcr;
+    bool set = env.write(LVR_TRANS_REG(rail, LVR_T_NLT_CTRL), LVR_RST_NLT_CTRL | LVR_NLT_CTRL_EN_MASK);
+    set &= env.write(LVR_TRANS_REG(rail, LVR_T_NLT_RPATH),
+                     static_cast<uint32_t>(std::lround(ohms / (15.625e-3 / 65536.0))));
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == rail)
+            set &= env.write(LVR_PHCFG_REG(p, LVR_Q_IND), static_cast<uint32_t>(std::lround(board.inductance * 1e9)));
+    set &= env.commit(rail);
+    expect(set, "transient settings refused");
+    env.h.run(40000);
+
+    // full-load step over 0.5 us, then wait for a high phase in the overlap
+    env.set_load(rail, 1.0, 0.7 * board.full_load / 0.5);
+    bool caught = false;
+    for (int k = 0; k < 40000 && !caught; ++k) {
+        env.h.step();
+        if (!env.h.trans_now[rail].overlap) continue;
+        for (int p = 0; p < kPhases; ++p)
+            if (env.h.phase_rail[p] == rail && env.h.pin_drive(p) && env.h.pin_level(p)) caught = true;
+    }
+    expect(caught, "no overlap with a phase high");
+
+    // reset in the access phase of a write
+    env.h.apb_setup(true, LVR_RAIL_REG(rail, LVR_R_IRQ_MASK), 0xFFF, 0xF);
+    env.h.step();
+    env.h.assert_reset_now();
+    env.sb.reset();
+    env.h.apb_access();
+    for (int k = 0; k < 20; ++k) {
+        env.h.step();
+        expect(!env.h.pready_seen(), "pready high during reset");
+        for (int p = 0; p < kPhases; ++p)
+            expect(!env.h.pin_drive(p) && !env.h.pin_stage_en(p) && !env.h.pin_istrobe(p) &&
+                       env.h.pin_fine(p) == 0,
+                   "phase output active during reset");
+        for (int r = 0; r < kRails; ++r) expect(env.h.dac(r) == 0, "DAC not zero during reset");
+        expect(!env.h.pin_irq(), "irq high during reset");
+    }
+    env.set_load(rail, 0.0);
+
+    // release: access phase in the first cycle after the internal reset
+    env.h.release_reset_now();
+    uint64_t release = env.h.cycle;
+    env.h.step();
+    env.h.apb_setup(true, LVR_RAIL_REG(rail, LVR_R_IRQ_MASK), 0x3C3, 0xF);
+    env.h.step();
+    ApbResult w = env.h.apb_access();
+    expect(w.ok && !w.slverr, "write in the first cycle after reset failed");
+    expect(env.h.cycle == release + 3, "first access after reset waited");
+    env.h.run(8);
+    expect(!env.h.trans_now[rail].overlap && !env.h.trans_now[rail].hold, "transient event survived reset");
+    expect(env.rail_read(rail, LVR_R_IRQ_MASK) == 0x3C3, "first write after reset lost");
+    expect(env.read(LVR_TRANS_REG(rail, LVR_T_NLT_CTRL)) == LVR_RST_NLT_CTRL, "NLT_CTRL not back at reset value");
+    expect(env.rail_read(rail, LVR_R_RAIL_CTRL) == 0, "RAIL_CTRL not back at reset value");
+    expect(env.h.rail_now[rail].seq_state == 0, "sequencer not OFF after reset");
+    // the scoreboard restarted at reset and has no prediction for the step
+    env.sb.errors.clear();
+    env.sb.counts.mismatches = 0;
+    env.h.violations.clear();
+    finish(env, "reset_mid_transient", reason);
 }
 
 // Seeded random APB traffic over the whole map; the register model checks

@@ -77,6 +77,7 @@ module tb_reg;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .rst_apb_n(rst_n),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),

@@ -7,7 +7,6 @@ import re
 import sys
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
-GENERATE_RAIL = re.compile(r"(^|\.)g_rail\[\d+\]")
 
 
 def read_points(path):
@@ -160,15 +159,15 @@ def main():
 
 
 def cover_key(point):
-    """Unit, generate path below the cover instance with the rail dropped, label."""
-    hier = point.get("h", "")
-    below = hier.split(".u_cov.", 1)[1] if ".u_cov." in hier else ""
-    below = GENERATE_RAIL.sub("", below).strip(".")
-    module = point["page"].split("/", 1)[-1]
+    """Checker module or covergroup, then the label or bin.
+
+    Verilator already sums a cover statement over generate iterations, and
+    the same statement in every instance and parameter variant counts as one.
+    """
+    module = re.sub(r"__N\d+$", "", point["page"].split("/", 1)[-1])
     if "bin" in point:
         return f"{module} {point['bin']}"
-    label = point.get("o", "") or f"line {point['l']}"
-    return " ".join(part for part in (module, below, label) if part)
+    return f"{module} {point.get('o') or 'line ' + point['l']}"
 
 
 if __name__ == "__main__":

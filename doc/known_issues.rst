@@ -211,6 +211,18 @@ Features of later releases
        arithmetic over many drops is missing.
    * - ``make pnr`` and ``make formal``
      - Not built.
+   * - Fault orders of three classes
+     - ``make coverage`` counts the order in which lvr_prot detects fault
+       classes. In the lvr_prot unit testbench, 127 of the 210 ordered
+       triples (``cp_order_of_three``) and 2 of the 42 ordered pairs
+       (input undervoltage before loss of feedback, loss of feedback before
+       undervoltage) never arrive in a strict order. The testbench plays
+       every triple, but its random gaps of 0 to 4 cycles often put two
+       classes in one cycle, and undervoltage is judged only while the rail
+       is ON or in soft-stop, so an undervoltage after another class has
+       shut the rail down is not detected. The orders need directed gaps
+       of at least one cycle, and the design's answer to the orders that
+       cannot be detected should be stated in the specification.
    * - Cover points of conduction mode and pulse skipping
      - Changes between continuous and discontinuous conduction
        (RAIL_STATUS[16]) and pulse skipping have no cover point, because

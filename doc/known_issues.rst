@@ -223,6 +223,18 @@ Features of later releases
        shut the rail down is not detected. The orders need directed gaps
        of at least one cycle, and the design's answer to the orders that
        cannot be detected should be stated in the specification.
+   * - Coverage of the whole suite
+     - ``make coverage`` has not been run on the data of a whole ``make
+       test`` yet. On nine small-build tests alone it gave 67.5% of lines
+       and 86.2% of branches of ``rtl/``, with the sine table of
+       lvr_tel_sine and the registers of lvr_reg_rail missed most, so the
+       90% figure is open.
+   * - Build time of the covered harness
+     - With line and user coverage, one generated file of the large
+       harness (the covergroup classes) takes about 18 CPU minutes at -O2,
+       which puts the harness build on the critical path of ``make test``.
+       Compiling Verilator's slow-path files at a lower optimization level
+       is the likely fix.
    * - Cover points of conduction mode and pulse skipping
      - Changes between continuous and discontinuous conduction
        (RAIL_STATUS[16]) and pulse skipping have no cover point, because

@@ -321,7 +321,42 @@ Features of later releases
    * - item
      - reason
    * - ``make pnr``, ``make coverage`` and ``make formal``
+   * - Mutant M31 of lvr_nlt
+     - M31 (the sign of the lowest partial product of the fill command's
+       path drop) survives the small-build suite and is waived: it moves
+       ``nlt_fill_u`` only in its lowest bits, and no fill of the suite
+       lands where that changes the result. A directed test of the fill
+       arithmetic over many drops is missing.
+   * - ``make pnr`` and ``make formal``
      - Not built.
+   * - Fault orders of three classes
+     - ``make coverage`` counts the order in which lvr_prot detects fault
+       classes. In the lvr_prot unit testbench, 127 of the 210 ordered
+       triples (``cp_order_of_three``) and 2 of the 42 ordered pairs
+       (input undervoltage before loss of feedback, loss of feedback before
+       undervoltage) never arrive in a strict order. The testbench plays
+       every triple, but its random gaps of 0 to 4 cycles often put two
+       classes in one cycle, and undervoltage is judged only while the rail
+       is ON or in soft-stop, so an undervoltage after another class has
+       shut the rail down is not detected. The orders need directed gaps
+       of at least one cycle, and the design's answer to the orders that
+       cannot be detected should be stated in the specification.
+   * - Coverage of the whole suite
+     - ``make coverage`` has not been run on the data of a whole ``make
+       test`` yet. On nine small-build tests alone it gave 67.5% of lines
+       and 86.2% of branches of ``rtl/``, with the sine table of
+       lvr_tel_sine and the registers of lvr_reg_rail missed most, so the
+       90% figure is open.
+   * - Build time of the covered harness
+     - With line and user coverage, one generated file of the large
+       harness (the covergroup classes) takes about 18 CPU minutes at -O2,
+       which puts the harness build on the critical path of ``make test``.
+       Compiling Verilator's slow-path files at a lower optimization level
+       is the likely fix.
+   * - Cover points of conduction mode and pulse skipping
+     - Changes between continuous and discontinuous conduction
+       (RAIL_STATUS[16]) and pulse skipping have no cover point, because
+       the signals they would be written against are not in the design yet.
 
 Weaknesses
 ----------

@@ -24,6 +24,7 @@ include dv/tb/top.mk
 
 # Synthesis and timing, outside CI
 include syn/synth.mk
+include syn/pnr.mk
 
 .PHONY: all help lint elab test mutants clean no-test-targets
 
@@ -37,6 +38,9 @@ help:
 	@echo "make mutants every drawn mutant of dv/mutants/table.tsv against its test"
 	@echo "make synth   synthesis and pre-placement timing of both builds in the"
 	@echo "             OpenROAD flow (needs FLOW_HOME, not part of CI)"
+	@echo "make pnr     layout of every unit of both builds, then the table of"
+	@echo "             results (make pnr-small-comp runs one, make pnr-report"
+	@echo "             reads the finished runs; needs FLOW_HOME, not part of CI)"
 	@echo "make clean   remove $(BUILD)"
 	@echo "BUILD=dir puts every output under dir (default build)."
 

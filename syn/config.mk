@@ -1,11 +1,21 @@
-# OpenROAD flow configuration for one build, selected by LVR_BUILD
+# OpenROAD flow configuration for one build, or one unit of it
 LVR_BUILD ?= small
+LVR_UNIT ?=
 LVR_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 LVR_ROOT ?= $(abspath $(LVR_SYN_DIR)/..)
 
 export PLATFORM = asap7
+
+# A unit run takes the unit module as its top, with the parameters given
+# by the caller in VERILOG_TOP_PARAMS
+ifeq ($(LVR_UNIT),)
 export DESIGN_NAME = lvr_$(LVR_BUILD)
 export DESIGN_NICKNAME = lvr_$(LVR_BUILD)
+else
+export DESIGN_NAME = lvr_$(LVR_UNIT)
+export DESIGN_NICKNAME = lvr_$(LVR_BUILD)_$(LVR_UNIT)
+export VERILOG_TOP_PARAMS
+endif
 
 # Sources from the nested file lists
 # A "-f list" line is joined into one word so that make can recurse on it.
@@ -33,3 +43,6 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Slack at each corner and unrouted nets, after the final report
+export POST_FINAL_REPORT_TCL = $(LVR_SYN_DIR)/pnr_corners.tcl

@@ -4,10 +4,21 @@ set clk_name clk
 set clk_port_name clk
 set clk_period 2500
 
-# Outside logic owns 40% of the cycle on either side of every port. The
-# minimum input delay is a clock-to-output of the driving flop, and the
-# negative minimum output delay is a hold time at the receiving flop.
-set io_max_delay [expr {0.4 * $clk_period}]
+# Port budgets
+# Outside logic owns 40% of the cycle on either side of a port of the whole
+# block. A unit laid out on its own is given 40% before its inputs and 60%
+# after its outputs, so a path from one unit's flop to another's gets exactly
+# one period over the two runs, and every unit port is at least as tight as
+# a block port. The minimum input delay is a clock-to-output of the driving
+# flop, and the negative minimum output delay is a hold time at the
+# receiving flop.
+if { [lsearch -exact {lvr_small lvr_large} $::env(DESIGN_NAME)] >= 0 } {
+  set in_max_delay [expr {0.4 * $clk_period}]
+  set out_max_delay [expr {0.4 * $clk_period}]
+} else {
+  set in_max_delay [expr {0.4 * $clk_period}]
+  set out_max_delay [expr {0.6 * $clk_period}]
+}
 set in_min_delay 50
 set out_min_delay -20
 
@@ -15,14 +26,15 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock $clk_name -max $io_max_delay $data_inputs
+set_input_delay -clock $clk_name -max $in_max_delay $data_inputs
 set_input_delay -clock $clk_name -min $in_min_delay $data_inputs
-set_output_delay -clock $clk_name -max $io_max_delay [all_outputs]
+set_output_delay -clock $clk_name -max $out_max_delay [all_outputs]
 set_output_delay -clock $clk_name -min $out_min_delay [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
 # The reset input asserts asynchronously and is released through
-# lvr_rst_sync, so it has no timing relation to clk.
+# lvr_rst_sync, so it has no timing relation to clk. A unit run is cut the
+# same way, so the recovery of the synchronized reset is not timed there.
 set_false_path -from [get_ports rst_n]

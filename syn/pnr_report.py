@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+"""Table of layout runs from the flow's reports; fails unless every run passes."""
+
+import json
+import os
+import re
+import sys
+
+CORNER_LINE = re.compile(r"^(setup|hold) (WC|BC) worst_slack_ps (-?[0-9]+(?:\.[0-9]+)?)$")
+UNROUTED_LINE = re.compile(r"^unrouted_nets ([0-9]+)$")
+
+
+def metric(path, key):
+    with open(path) as handle:
+        data = json.load(handle)
+    if key not in data:
+        raise ValueError(f"{key} missing from {path}")
+    return data[key]
+
+
+def read_run(pnr_dir, run):
+    build, unit = run.split("-", 1)
+    stem = os.path.join("asap7", f"lvr_{build}_{unit}", "base")
+    logs = os.path.join(pnr_dir, run, "logs", stem)
+    reports = os.path.join(pnr_dir, run, "reports", stem)
+
+    figures = {
+        "cells": int(metric(os.path.join(logs, "6_report.json"),
+                            "finish__design__instance__count__stdcell")),
+        "area": float(metric(os.path.join(logs, "6_report.json"),
+                             "finish__design__instance__area__stdcell")),
+        "drc": int(metric(os.path.join(logs, "5_2_route.json"),
+                          "detailedroute__route__drc_errors")),
+    }
+
+    with open(os.path.join(reports, "lvr_corners.txt")) as handle:
+        for line in handle:
+            line = line.strip()
+            corner = CORNER_LINE.match(line)
+            unrouted = UNROUTED_LINE.match(line)
+            if corner:
+                figures[f"{corner.group(1)} {corner.group(2)}"] = float(corner.group(3))
+            elif unrouted:
+                figures["unrouted"] = int(unrouted.group(1))
+            else:
+                raise ValueError(f"unparsed line in {reports}/lvr_corners.txt: {line!r}")
+    for key in ("setup WC", "hold BC", "setup BC", "hold WC", "unrouted"):
+        if key not in figures:
+            raise ValueError(f"{key} missing from {reports}/lvr_corners.txt")
+    return figures
+
+
+def failures(figures):
+    found = []
+    for key in ("setup WC", "hold BC", "setup BC", "hold WC"):
+        if figures[key] < 0:
+            found.append(f"{key} slack {figures[key]:.1f} ps")
+    if figures["drc"]:
+        found.append(f"{figures['drc']} DRC violations")
+    if figures["unrouted"]:
+        found.append(f"{figures['unrouted']} unrouted nets")
+    return found
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_report.py PNR_DIR RUN...")
+    pnr_dir = sys.argv[1]
+    header = f"{'target':<22} {'cells':>7} {'area um2':>9} {'WC setup':>9} {'BC hold':>8} {'DRC':>4}  result"
+    print(header)
+    print("-" * len(header))
+    failed = 0
+    for run in sys.argv[2:]:
+        target = f"make pnr-{run}"
+        try:
+            figures = read_run(pnr_dir, run)
+        except (OSError, ValueError) as error:
+            print(f"{target:<22} {'':>7} {'':>9} {'':>9} {'':>8} {'':>4}  FAIL {error}")
+            failed += 1
+            continue
+        found = failures(figures)
+        result = "PASS" if not found else "FAIL " + ", ".join(found)
+        failed += bool(found)
+        print(f"{target:<22} {figures['cells']:>7} {figures['area']:>9.1f} {figures['setup WC']:>9.1f}"
+              f" {figures['hold BC']:>8.1f} {figures['drc']:>4}  {result}")
+    print(f"{len(sys.argv) - 2 - failed} of {len(sys.argv) - 2} runs pass")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -149,6 +149,8 @@ module lvr_ref #(
   reg [RAMP_W-1:0] ref_ramp_q;
   reg [PARK_CNT_W-1:0] ref_park_count_q;
   reg [REPARK_CNT_W-1:0] ref_repark_count_q;
+  reg ref_ss_done_q;
+  reg ref_stop_done_q;
 
   wire ref_sample = efe_valid && (efe_rail == RAIL_ID);
   wire ref_seq_idle = (prot_state == LVR_RAIL_OFF) || (prot_state == LVR_RAIL_LATCHED);
@@ -300,6 +302,8 @@ module lvr_ref #(
       ref_abs_check      <= 1'b0;
       ref_park_count_q   <= PARK_CHECK;
       ref_repark_count_q <= {REPARK_CNT_W{1'b0}};
+      ref_ss_done_q      <= 1'b0;
+      ref_stop_done_q    <= 1'b0;
     end else begin
       ref_state_q        <= ref_state_next;
       ref_ramp_q         <= ref_ramp_next;
@@ -308,13 +312,16 @@ module lvr_ref #(
       ref_abs_check      <= ref_abs_check_next;
       ref_park_count_q   <= ref_park_count_next;
       ref_repark_count_q <= ref_repark_count_next;
+      ref_ss_done_q      <= (ref_state_next == LVR_REF_REG) || (ref_state_next == LVR_REF_STOP);
+      ref_stop_done_q    <= (ref_state_next == LVR_REF_STOP) && (ref_ramp_next == {RAMP_W{1'b0}});
     end
   end
 
   assign ref_state = ref_state_q;
 
-  assign ref_ss_done = (ref_state_q == LVR_REF_REG) || (ref_state_q == LVR_REF_STOP);
-  assign ref_stop_done = (ref_state_q == LVR_REF_STOP) && (ref_ramp_q == {RAMP_W{1'b0}});
+  // Done flags decoded from the next state, so lvr_prot gets them from flops
+  assign ref_ss_done = ref_ss_done_q;
+  assign ref_stop_done = ref_stop_done_q;
 
   // Down-slew hold: set while slewing down, cleared by a sample in the band
   // once the ramp has stopped

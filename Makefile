@@ -25,6 +25,7 @@ include dv/tb/top.mk
 # Synthesis and timing, outside CI
 include syn/synth.mk
 include syn/pnr.mk
+include dv/gate/gate.mk
 
 .PHONY: all help lint elab test mutants clean no-test-targets
 
@@ -41,6 +42,8 @@ help:
 	@echo "make pnr     layout of every unit of both builds, then the table of"
 	@echo "             results (make pnr-small-comp runs one, make pnr-report"
 	@echo "             reads the finished runs; needs FLOW_HOME, not part of CI)"
+	@echo "make gate    the flat netlists of make synth: reset from unknown state"
+	@echo "             in Icarus and one top-level test in Verilator (not in CI)"
 	@echo "make clean   remove $(BUILD)"
 	@echo "BUILD=dir puts every output under dir (default build)."
 

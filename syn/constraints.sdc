@@ -36,15 +36,17 @@ set_output_delay -clock $clk_name -min $out_min_delay [all_outputs]
 # APB read of a telemetry register crosses from lvr_reg to lvr_tel and back
 # in one period. The path is split as paddr to lvr_tel by 50% of the cycle,
 # the decode in lvr_tel by 80% and the read mux in lvr_reg by the end.
-set tel_addr_ports [get_ports -quiet {reg_tel_addr[*]}]
-set tel_answer_ports [get_ports -quiet {tel_rdata[*] tel_map tel_wable}]
+# Ports are matched by bus name, because an index pattern on a port that
+# the design lacks stops read_sdc.
 if { $::env(DESIGN_NAME) == "lvr_reg" } {
-  set_output_delay -clock $clk_name -max [expr {0.5 * $clk_period}] $tel_addr_ports
-  set_input_delay -clock $clk_name -max [expr {0.8 * $clk_period}] $tel_answer_ports
+  set_output_delay -clock $clk_name -max [expr {0.5 * $clk_period}] [get_ports reg_tel_addr]
+  set_input_delay -clock $clk_name -max [expr {0.8 * $clk_period}] \
+    [get_ports {tel_rdata tel_map tel_wable}]
 }
 if { $::env(DESIGN_NAME) == "lvr_tel" } {
-  set_input_delay -clock $clk_name -max [expr {0.5 * $clk_period}] $tel_addr_ports
-  set_output_delay -clock $clk_name -max [expr {0.2 * $clk_period}] $tel_answer_ports
+  set_input_delay -clock $clk_name -max [expr {0.5 * $clk_period}] [get_ports reg_tel_addr]
+  set_output_delay -clock $clk_name -max [expr {0.2 * $clk_period}] \
+    [get_ports {tel_rdata tel_map tel_wable}]
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -190,9 +190,11 @@ Targets and budgets missed
        slack then was +617 ps. doc/timing.rst still gives the figures of the
        earlier state.
    * - Large build and layout
-     - 208,468 cells flat before this release's additions. ``make pnr`` is
-       not built, and neither build fits a whole-block layout run of about
-       60,000 cells.
+     - 208,468 cells flat before this release's additions, so neither build
+       fits a whole-block layout run. ``make pnr`` lays both out unit by
+       unit (doc/timing.rst). Not every unit run has finished. The README's
+       layout table gives each run's result, and a run missing from it has
+       not passed.
 
 Features of later releases
 --------------------------
@@ -209,7 +211,7 @@ Features of later releases
        ``nlt_fill_u`` only in its lowest bits, and no fill of the suite
        lands where that changes the result. A directed test of the fill
        arithmetic over many drops is missing.
-   * - ``make pnr``, ``make coverage`` and ``make formal``
+   * - ``make coverage`` and ``make formal``
      - Not built.
 
 Weaknesses
@@ -285,6 +287,19 @@ Weaknesses
    * - Compensator rounding corner
      - A change of the rounding of the first p x D pass shows only about
        once in 2^17 samples. No directed test targets it.
+   * - Hold between units
+     - Each layout run builds its own clock tree, so hold on a path from
+       one unit to another is checked in neither run. The flat synthesis
+       checks it with an ideal clock only.
+   * - Reset recovery in layout runs
+     - ``rst_n`` is a false path in every run, so recovery and removal of
+       the synchronized reset at the flops are not timed anywhere.
+   * - Unit outputs after logic
+     - ``comp_swap_taken``, ``reg_fault_clr``, ``reg_tel_wr``, ``tel_irq``
+       and the telemetry window read reach another unit through logic after
+       their flops (doc/timing.rst, Unit outputs). The unit runs time them
+       within the budgets, but they are not registered as the architecture
+       asks.
    * - Lint with checkers
      - Linting the RTL together with the bound checkers gives Verilator's
        SYNCASYNCNET on ``rst_n``, because the checkers sample the reset at

@@ -31,7 +31,7 @@ Constraints
 -----------
 
 ``syn/constraints.sdc`` is shared with the layout runs. Outside logic is given
-40% of the cycle on each side of every port.
+40% of the cycle on each side of every port of lvr_small and lvr_large.
 
 ===========================  ==========  ==========================================
 constraint                   value       reason
@@ -47,7 +47,19 @@ false path from ``rst_n``    all paths   asserts asynchronously, released by
                                          lvr_rst_sync
 ===========================  ==========  ==========================================
 
-There are no other exceptions.
+A unit laid out on its own (see Layout below) gets 1000 ps before its inputs
+and 1500 ps after its outputs instead. A path from a flop in one unit to a
+flop in another is then charged exactly one period over the two runs, and
+every unit port is at least as tight as a port of the block. The minimum
+delays are the same as above.
+
+The telemetry window read is the one exception. lvr_tel decodes the APB
+address and returns the read data, the mapped flag and the writable flag
+within the setup cycle, so a read of a telemetry register goes from lvr_reg
+to lvr_tel and back in one period. In the lvr_reg and lvr_tel runs that path
+is split at 50% of the cycle (``reg_tel_addr``, which is ``paddr`` passed
+through) and at 80% (``tel_rdata``, ``tel_map``, ``tel_wable``). The flat
+run times the whole path with the block budgets above.
 
 How the netlist is timed
 ------------------------
@@ -172,6 +184,76 @@ less slack on the small build, so we keep ``-noabc``.
 ``-noabc``      67,138       8,395   +854.7     143,505      18,354  +766.3
 empty           62,699       7,903   +696.2     140,222      17,517  +763.2
 ==============  ===========  ======  =========  ===========  ======  =========
+
+Layout
+------
+
+Both builds are far past the 40,000 cells that one layout run may take, so
+``make pnr`` lays them out unit by unit with the stock flow at 2.5 ns and
+both corners. Each unit of a build is one run, with the unit module as the
+top and the build's sizes passed as top parameters (``VERILOG_TOP_PARAMS``).
+The configuration and the SDC are the same files as for ``make synth``.
+``LVR_UNIT`` selects the top, and the SDC gives a unit the port budgets
+described under Constraints.
+
+The runs are named after their make target, for example
+``make pnr-small-comp``, and ``make pnr`` runs all 24 of them. lvr_ref has no
+size parameter, so the small build's run takes rail 0 and the large build's
+run rail 1. lvr_pwm of the large build is past 40,000 cells at 16 phases
+(68,492 in an earlier hierarchical synthesis), so its run uses 8 phases on
+2 rails. Every phase of lvr_pwm has its own slice and the rail logic is
+shared, so the 8-phase run contains every kind of path of the 16-phase unit.
+The reset and converter-channel glue of lvr_top (lvr_rst_sync and
+lvr_cvt_gate) is not laid out on its own. The flat synthesis times it.
+
+A run passes when every net is routed, the router reports no DRC violation,
+and no setup or hold slack is negative at either corner. After the flow's
+final report, ``syn/pnr_corners.tcl`` writes the worst setup and hold slack
+at each corner and the number of unrouted signal nets.
+``syn/pnr_report.py`` then reads these figures, the cell count and area of
+the final report and the DRC count of detailed routing. It prints one line
+per run and fails on a missing report, a missing or unparsed figure, or a
+run that does not pass. ``make pnr-report`` prints the table of whatever has
+finished, and a run still going shows as failing with the report it lacks.
+
+The unit runs compose only as far as their budgets go. Hold between two
+units is checked in neither run, because each run builds its own clock tree
+and the skew between the two trees is unknown. Recovery and removal of the
+synchronized reset are not checked either, because ``rst_n`` is a false path
+in every run.
+
+Unit outputs
+------------
+
+A unit output that feeds another unit's logic should come straight from a
+flop, so the receiving unit has the whole of its budget. The list below
+comes from the RTL of each unit elaborated at both builds' sizes. An output
+counts as registered when each bit is driven by a flop, an inverted flop or
+a constant. The done flags of lvr_ref (``ref_ss_done``, ``ref_stop_done``)
+were decoded after their flops and are now registered from the next state,
+with unchanged timing. The others are left as they are.
+
+==========================================  ==============  ================================
+output                                      feeds           logic after the flops
+==========================================  ==============  ================================
+``comp_swap_taken`` (lvr_comp)              lvr_reg,        an AND of the boundary and the
+                                            lvr_tel         swap-ready flops
+``reg_fault_clr`` (lvr_reg)                 lvr_prot        the status write decode of the
+                                                            second APB stage
+``reg_tel_wr`` (lvr_reg)                    lvr_tel         an AND of two second-stage flops
+``tel_irq`` (lvr_tel)                       lvr_reg         an OR of the masked status bits
+``reg_tel_addr`` (lvr_reg)                  lvr_tel         none, it is ``paddr``
+``tel_rdata``, ``tel_map``, ``tel_wable``   lvr_reg         address decode and read mux
+(lvr_tel)
+``pready`` (lvr_reg)                        block port      none, it is the synchronized
+                                                            reset
+``ff_filt_u`` (lvr_ff)                      testbench only  command filter output
+==========================================  ==============  ================================
+
+The telemetry window read cannot be registered without a wait state, and
+the interface specifies PREADY high outside reset. It has its own budget
+split (see Constraints). The first four carry one or two gates after their
+flops and are timed with the default budgets in their unit runs.
 
 What was not run
 ----------------

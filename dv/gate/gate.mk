@@ -11,7 +11,9 @@ GATE_LIBS = AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
 GATE_SIZES_small = NUM_RAILS=1 NUM_PHASES=6
 GATE_SIZES_large = NUM_RAILS=2 NUM_PHASES=16
 
-gate_netlist = $(TIMING_DIR)/$(1)/results/asap7/lvr_$(1)/base/1_2_yosys.v
+# The flat netlist by default; GATE_VARIANT=hier takes the hierarchical one
+GATE_VARIANT ?= base
+gate_netlist = $(TIMING_DIR)/$(1)/results/asap7/lvr_$(1)/$(GATE_VARIANT)/1_2_yosys.v
 
 .PHONY: gate $(BUILDS:%=gate-x-%) $(BUILDS:%=gate-top-%) $(BUILDS:%=gate-netlist-%)
 
@@ -19,7 +21,8 @@ gate: $(BUILDS:%=gate-x-%) $(BUILDS:%=gate-top-%)
 
 # Flat netlist of make synth, synthesized first if it is missing
 $(BUILDS:%=gate-netlist-%): gate-netlist-%: synth-flow-home
-	test -f $(call gate_netlist,$*) || $(MAKE) --no-print-directory synth-flat-$*
+	test -f $(call gate_netlist,$*) || $(MAKE) --no-print-directory \
+	  $(if $(filter hier,$(GATE_VARIANT)),synth-hier-$*,synth-flat-$*)
 	mkdir -p $(GATE_DIR)
 	sed -e 's/^module lvr_$*(/module lvr_$*_gate(/' $(call gate_netlist,$*) > $(GATE_DIR)/lvr_$*_gate.v
 	grep -q '^module lvr_$*_gate(' $(GATE_DIR)/lvr_$*_gate.v

@@ -78,9 +78,9 @@ nanoseconds and hides the real paths, and it also feeds a few data paths
 (the APB decode uses it). We therefore let the resizer buffer the netlist in
 its pre-placement mode (``repair_design -pre_placement``) before timing. This
 happens in memory only, and the number of buffers it adds is reported. The
-endpoints are the flop data pins and the output ports. The reset pins get
-their recovery and removal checks in the layout run, after the reset tree is
-built.
+endpoints are the flop data pins and the output ports. Recovery and removal
+at the reset pins are not checked here, nor in the unit layouts, where the
+reset port is a false path.
 
 ``syn/timing_paths.py`` maps the start and end point of each path back to the
 RTL register and its declaration. Flops are named after the register they
@@ -91,6 +91,45 @@ worst path of each register pair.
 
 Results
 -------
+
+The hierarchical synthesis of the small build (``make synth-hier-small``)
+at commit 2f672ee gives the size of each unit below. That commit has this
+release's RTL except the registered done flags of lvr_ref, which leave the
+unit's outputs unchanged. Areas are in square micrometres.
+
+=============  =======  ======  ======
+unit           cells    flops   area
+=============  =======  ======  ======
+lvr_pwm        31,299   2,337   3,818
+lvr_isn        23,091   2,090   3,085
+lvr_nlt        22,523   2,146   2,990
+lvr_tel        18,826   2,436   2,470
+lvr_ff         17,249   1,180   2,203
+lvr_reg        14,800   2,527   2,034
+lvr_comp       13,530   1,422   1,788
+lvr_bal        13,276   1,369   1,765
+lvr_prot        8,778   1,100   1,214
+lvr_phm         8,351     784   1,093
+lvr_efe         2,411     110     289
+lvr_ref         2,092     120     255
+others             21       2       2
+total         176,247  17,623  23,005
+=============  =======  ======  ======
+
+The same netlist, timed by ``syn/sta.tcl`` after 12,394 buffers from the
+resizer, has no failing endpoint at either corner. The worst slacks in
+picoseconds are:
+
+=====  =======  =======  ========
+check  WC       BC       failing
+=====  =======  =======  ========
+setup  +451.1   +1125.5  0
+hold   +35.9    +26.9    0
+=====  =======  =======  ========
+
+The flat runs of both builds and the hierarchical run of the large build at
+that commit did not finish in time for this document, so the remaining
+figures of this section are those of an earlier state.
 
 The figures below were measured with ``make synth`` at commit 796ce95, the
 first commit with the current sense, balance and telemetry units in the

@@ -127,9 +127,25 @@ setup  +451.1   +1125.5  0
 hold   +35.9    +26.9    0
 =====  =======  =======  ========
 
-The flat runs of both builds and the hierarchical run of the large build at
-that commit did not finish in time for this document, so the remaining
-figures of this section are those of an earlier state.
+The flat synthesis of the small build (``make synth-flat-small``) of the
+same RTL has 148,288 cells, 17,095 flops and 20,215 square micrometres,
+and took 4,664 s on a shared machine. After 11,736 buffers from the
+resizer, no endpoint fails at either corner.
+
+=====  =======  =======  ========
+check  WC       BC       failing
+=====  =======  =======  ========
+setup  +309.4   +1166.7  0
+hold   +35.9    +26.9    0
+=====  =======  =======  ========
+
+The worst setup path runs from ``pwm_cycle`` to ``pwm_strobe_ton`` in the
+pulse guard of a phase slice of lvr_pwm (55 levels), and the next from
+``bal_recip_b3`` to ``bal_chi_b4`` in lvr_bal.
+
+The flat and hierarchical runs of the large build at that commit did not
+finish in time for this document, so the remaining figures of this section
+are those of an earlier state.
 
 The figures below were measured with ``make synth`` at commit 796ce95, the
 first commit with the current sense, balance and telemetry units in the

@@ -166,15 +166,13 @@ Targets and budgets missed
    * - item
      - figure
    * - Area of the small build
-     - ``make synth`` counts 116,354 cells flat (139,026 in the hierarchical
-       netlist) against the budget of 55,000. lvr_pwm 23,391, lvr_isn
-       23,036, lvr_tel 18,799, lvr_ff 16,621, lvr_bal 13,363, lvr_comp
-       13,272, lvr_reg 13,184 (doc/timing.rst). lvr_pwm went from 27,895 and
-       lvr_phm from 22,377 to 10,981 on the large build, but the current
-       path and telemetry added more than that. The largest savings left are
-       a background factor engine with one shared multiplier in lvr_isn,
-       narrower products in lvr_bal, and fewer window, min/max and snapshot
-       flops in lvr_tel (about 1,060 per rail).
+     - ``make synth-flat-small`` counts 148,288 cells flat (176,247 in the
+       hierarchical netlist) against the budget of 55,000. lvr_pwm 31,299,
+       lvr_isn 23,091, lvr_nlt 22,523, lvr_tel 18,826, lvr_ff 17,249,
+       lvr_reg 14,800, lvr_comp 13,530, lvr_bal 13,276 (doc/timing.rst).
+       The largest savings left are a background factor engine with one
+       shared multiplier in lvr_isn, narrower products in lvr_bal, and fewer
+       window, min/max and snapshot flops in lvr_tel (about 1,060 per rail).
    * - Phase slice of lvr_pwm
      - 4,477 cells in the flow's synthesis of ``lvr_pwm_slice`` alone
        (``syn/slice``), against the budget of 1,500. It was 3,425 before the
@@ -183,12 +181,6 @@ Targets and budgets missed
        were added. The worst setup slack of the slice fell from +518 ps to
        +124 ps, on the path from the ``nlt_cap`` port through the rise
        decision; registering the cap inside the slice would ease it.
-   * - Small build with the transient response
-     - The flat synthesis of the small build counted 142,295 cells with
-       lvr_nlt, the automatic phase count and the load line, run while they
-       were being built and not repeated on the final state. The worst setup
-       slack then was +617 ps. doc/timing.rst still gives the figures of the
-       earlier state.
    * - Large build and layout
      - 208,468 cells flat before this release's additions, so neither build
        fits a whole-block layout run. ``make pnr`` lays both out unit by

@@ -310,6 +310,34 @@ the interface specifies PREADY high outside reset. It has its own budget
 split (see Constraints). The first four carry one or two gates after their
 flops and are timed with the default budgets in their unit runs.
 
+Gate-level checks
+-----------------
+
+``make gate`` takes the netlists of ``make synth`` (the flat ones, or the
+hierarchical ones with ``GATE_VARIANT=hier``) and runs two checks on each
+build, outside CI.
+
+``make gate-x-<build>`` simulates the netlist in Icarus with the PDK's
+behavioural cell models, so every flop starts unknown. The inputs idle at
+zero, ``rst_n`` is held low for eight cycles and released, and for the
+next 2000 cycles the PWM level and drive, the stage enables, the fine codes,
+the current strobes, the DAC code, PREADY, PSLVERR and the interrupt must
+hold no unknown bit. The same testbench fails on the RTL when reset is
+never asserted, so the check can see an unknown output.
+
+``make gate-top-<build>`` builds the Verilator harness around the netlist,
+with cell models that Yosys reads from the liberty files, and runs one
+top-level test (``target1_v0750_l050`` by default). The harness drives the
+netlist's outputs into the plant. The RTL runs beside it on the same
+inputs and carries the stream monitor that the scoreboard needs, and the
+first clock on which any output of the two differs after reset stops the
+test.
+
+The hierarchical netlist of the small build at commit 2f672ee leaves reset
+with every checked output known (``make gate-x-small GATE_VARIANT=hier``).
+The other netlists and the top-level test on any netlist had not finished
+when this was written.
+
 What was not run
 ----------------
 

@@ -255,9 +255,11 @@ The runs are named after their make target, for example
 ``make pnr-small-comp``, and ``make pnr`` runs all 24 of them. lvr_ref has no
 size parameter, so the small build's run takes rail 0 and the large build's
 run rail 1. lvr_pwm of the large build is past 40,000 cells at 16 phases
-(68,492 in an earlier hierarchical synthesis), so its run uses 8 phases on
-2 rails. Every phase of lvr_pwm has its own slice and the rail logic is
-shared, so the 8-phase run contains every kind of path of the 16-phase unit.
+(68,492 in an earlier hierarchical synthesis), and the small build's
+lvr_pwm has 31,299 cells at 6 phases, so 8 phases would be close to the
+limit. Its run therefore uses 6 phases on 2 rails. Every phase of lvr_pwm has
+its own slice and the rail logic is shared, so the reduced run contains every
+kind of path of the 16-phase unit.
 The reset and converter-channel glue of lvr_top (lvr_rst_sync and
 lvr_cvt_gate) is not laid out on its own. The flat synthesis times it.
 

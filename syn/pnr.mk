@@ -7,12 +7,13 @@ PNR_RUNS = $(foreach build,$(BUILDS),$(PNR_UNITS:%=$(build)-%))
 # Sizes of each run
 # lvr_ref has no size parameter; the small run takes rail 0 and the large
 # run rail 1, so both instances are laid out. lvr_pwm of the large build is
-# past 40,000 cells at 16 phases, so it runs at 8 phases of 2 rails.
+# past 40,000 cells at 16 phases and would be close to it at 8, so it runs
+# at 6 phases of 2 rails.
 PNR_SIZES_small = NUM_RAILS 1 NUM_PHASES 6
 PNR_SIZES_large = NUM_RAILS 2 NUM_PHASES 16
 PNR_SIZES_small-ref = RAIL 0
 PNR_SIZES_large-ref = RAIL 1
-PNR_SIZES_large-pwm = NUM_RAILS 2 NUM_PHASES 8
+PNR_SIZES_large-pwm = NUM_RAILS 2 NUM_PHASES 6
 
 pnr_build = $(word 1,$(subst -, ,$(1)))
 pnr_unit = $(word 2,$(subst -, ,$(1)))

@@ -92,32 +92,33 @@ worst path of each register pair.
 Results
 -------
 
-The hierarchical synthesis of the small build (``make synth-hier-small``)
-at commit 2f672ee gives the size of each unit below. That commit has this
-release's RTL except the registered done flags of lvr_ref, which leave the
-unit's outputs unchanged. Areas are in square micrometres.
+The hierarchical synthesis of each build (``make synth-hier-small`` and
+``make synth-hier-large``) at commit 2f672ee gives the size of each unit
+below. That commit has this release's RTL except the registered done flags
+of lvr_ref, which leave the unit's outputs unchanged. Areas are in square
+micrometres, and lvr_ref of the large build counts both rails.
 
-=============  =======  ======  ======
-unit           cells    flops   area
-=============  =======  ======  ======
-lvr_pwm        31,299   2,337   3,818
-lvr_isn        23,091   2,090   3,085
-lvr_nlt        22,523   2,146   2,990
-lvr_tel        18,826   2,436   2,470
-lvr_ff         17,249   1,180   2,203
-lvr_reg        14,800   2,527   2,034
-lvr_comp       13,530   1,422   1,788
-lvr_bal        13,276   1,369   1,765
-lvr_prot        8,778   1,100   1,214
-lvr_phm         8,351     784   1,093
-lvr_efe         2,411     110     289
-lvr_ref         2,092     120     255
-others             21       2       2
-total         176,247  17,623  23,005
-=============  =======  ======  ======
+========  ===========  ======  ======  ===========  ======  ======
+unit      small cells   flops    area  large cells   flops    area
+========  ===========  ======  ======  ===========  ======  ======
+lvr_pwm        31,299   2,337   3,818       91,173   6,006  10,980
+lvr_isn        23,091   2,090   3,085       27,451   2,744   3,670
+lvr_nlt        22,523   2,146   2,990       34,207   3,349   4,533
+lvr_tel        18,826   2,436   2,470       33,743   4,453   4,442
+lvr_ff         17,249   1,180   2,203       22,992   1,754   2,957
+lvr_reg        14,800   2,527   2,034       34,238   5,720   4,626
+lvr_comp       13,530   1,422   1,788       18,014   1,924   2,378
+lvr_bal        13,276   1,369   1,765       22,828   2,378   3,016
+lvr_prot        8,778   1,100   1,214       12,551   1,745   1,739
+lvr_phm         8,351     784   1,093       16,206   1,499   2,085
+lvr_efe         2,411     110     289        2,477     140     302
+lvr_ref         2,092     120     255        4,707     240     562
+others             21       2       2           17       2       2
+total         176,247  17,623  23,005      320,604  31,954  41,290
+========  ===========  ======  ======  ===========  ======  ======
 
-The same netlist, timed by ``syn/sta.tcl`` after 12,394 buffers from the
-resizer, has no failing endpoint at either corner. The worst slacks in
+The small build's netlist, timed by ``syn/sta.tcl`` after 12,394 buffers
+from the resizer, has no failing endpoint at either corner. The worst slacks in
 picoseconds are:
 
 =====  =======  =======  ========
@@ -143,9 +144,9 @@ The worst setup path runs from ``pwm_cycle`` to ``pwm_strobe_ton`` in the
 pulse guard of a phase slice of lvr_pwm (55 levels), and the next from
 ``bal_recip_b3`` to ``bal_chi_b4`` in lvr_bal.
 
-The flat and hierarchical runs of the large build at that commit did not
-finish in time for this document, so the remaining figures of this section
-are those of an earlier state.
+The timing of the large build's netlists at that commit did not finish in
+time for this document, so the remaining figures of this section are those
+of an earlier state.
 
 The figures below were measured with ``make synth`` at commit 796ce95, the
 first commit with the current sense, balance and telemetry units in the
@@ -255,9 +256,9 @@ The runs are named after their make target, for example
 ``make pnr-small-comp``, and ``make pnr`` runs all 24 of them. lvr_ref has no
 size parameter, so the small build's run takes rail 0 and the large build's
 run rail 1. lvr_pwm of the large build is past 40,000 cells at 16 phases
-(68,492 in an earlier hierarchical synthesis), and the small build's
-lvr_pwm has 31,299 cells at 6 phases, so 8 phases would be close to the
-limit. Its run therefore uses 6 phases on 2 rails. Every phase of lvr_pwm has
+(91,173 in the hierarchical synthesis), and the small build's lvr_pwm has
+31,299 cells at 6 phases, so 8 phases would be close to the limit. Its run
+therefore uses 6 phases on 2 rails. Every phase of lvr_pwm has
 its own slice and the rail logic is shared, so the reduced run contains every
 kind of path of the 16-phase unit.
 The reset and converter-channel glue of lvr_top (lvr_rst_sync and
@@ -335,10 +336,10 @@ inputs and carries the stream monitor that the scoreboard needs, and the
 first clock on which any output of the two differs after reset stops the
 test.
 
-The hierarchical netlist of the small build at commit 2f672ee leaves reset
-with every checked output known (``make gate-x-small GATE_VARIANT=hier``).
-The other netlists and the top-level test on any netlist had not finished
-when this was written.
+Both the flat and the hierarchical netlist of the small build at commit
+2f672ee leave reset with every checked output known (``make gate-x-small``,
+with and without ``GATE_VARIANT=hier``). The large build's netlists and the
+top-level test on any netlist had not finished when this was written.
 
 What was not run
 ----------------

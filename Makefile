@@ -25,6 +25,8 @@ include formal/formal.mk
 
 # Synthesis and timing, outside CI
 include syn/synth.mk
+include syn/pnr.mk
+include dv/gate/gate.mk
 
 .PHONY: all help lint elab test test-units coverage mutants clean no-test-targets
 
@@ -41,6 +43,11 @@ help:
 	@echo "make mutants every drawn mutant of dv/mutants/table.tsv against its test"
 	@echo "make synth   synthesis and pre-placement timing of both builds in the"
 	@echo "             OpenROAD flow (needs FLOW_HOME, not part of CI)"
+	@echo "make pnr     layout of every unit of both builds, then the table of"
+	@echo "             results (make pnr-small-comp runs one, make pnr-report"
+	@echo "             reads the finished runs; needs FLOW_HOME, not part of CI)"
+	@echo "make gate    the flat netlists of make synth: reset from unknown state"
+	@echo "             in Icarus and one top-level test in Verilator (not in CI)"
 	@echo "make clean   remove $(BUILD)"
 	@echo "BUILD=dir puts every output under dir (default build)."
 

@@ -280,15 +280,13 @@ Targets and budgets missed
    * - item
      - figure
    * - Area of the small build
-     - ``make synth`` counts 116,354 cells flat (139,026 in the hierarchical
-       netlist) against the budget of 55,000. lvr_pwm 23,391, lvr_isn
-       23,036, lvr_tel 18,799, lvr_ff 16,621, lvr_bal 13,363, lvr_comp
-       13,272, lvr_reg 13,184 (doc/timing.rst). lvr_pwm went from 27,895 and
-       lvr_phm from 22,377 to 10,981 on the large build, but the current
-       path and telemetry added more than that. The largest savings left are
-       a background factor engine with one shared multiplier in lvr_isn,
-       narrower products in lvr_bal, and fewer window, min/max and snapshot
-       flops in lvr_tel (about 1,060 per rail).
+     - ``make synth-flat-small`` counts 148,288 cells flat (176,247 in the
+       hierarchical netlist) against the budget of 55,000. lvr_pwm 31,299,
+       lvr_isn 23,091, lvr_nlt 22,523, lvr_tel 18,826, lvr_ff 17,249,
+       lvr_reg 14,800, lvr_comp 13,530, lvr_bal 13,276 (doc/timing.rst).
+       The largest savings left are a background factor engine with one
+       shared multiplier in lvr_isn, narrower products in lvr_bal, and fewer
+       window, min/max and snapshot flops in lvr_tel (about 1,060 per rail).
    * - Phase slice of lvr_pwm
      - 4,477 cells in the flow's synthesis of ``lvr_pwm_slice`` alone
        (``syn/slice``), against the budget of 1,500. It was 3,425 before the
@@ -306,10 +304,13 @@ Targets and budgets missed
        were being built and not repeated on the final state. The worst setup
        slack then was +617 ps. doc/timing.rst still gives the figures of the
        earlier state.
+       decision; registering the cap inside the slice would ease it.
    * - Large build and layout
-     - 208,468 cells flat before this release's additions. ``make pnr`` is
-       not built, and neither build fits a whole-block layout run of about
-       60,000 cells.
+     - 208,468 cells flat before this release's additions, so neither build
+       fits a whole-block layout run. ``make pnr`` lays both out unit by
+       unit (doc/timing.rst). Not every unit run has finished. The README's
+       layout table gives each run's result, and a run missing from it has
+       not passed.
 
 Features of later releases
 --------------------------
@@ -328,6 +329,7 @@ Features of later releases
        lands where that changes the result. A directed test of the fill
        arithmetic over many drops is missing.
    * - ``make pnr`` and ``make formal``
+   * - ``make coverage`` and ``make formal``
      - Not built.
    * - Fault orders of three classes
      - ``make coverage`` counts the order in which lvr_prot detects fault
@@ -498,6 +500,19 @@ Weaknesses
    * - Compensator rounding corner
      - A change of the rounding of the first p x D pass shows only about
        once in 2^17 samples. No directed test targets it.
+   * - Hold between units
+     - Each layout run builds its own clock tree, so hold on a path from
+       one unit to another is checked in neither run. The flat synthesis
+       checks it with an ideal clock only.
+   * - Reset recovery in layout runs
+     - ``rst_n`` is a false path in every run, so recovery and removal of
+       the synchronized reset at the flops are not timed anywhere.
+   * - Unit outputs after logic
+     - ``comp_swap_taken``, ``reg_fault_clr``, ``reg_tel_wr``, ``tel_irq``
+       and the telemetry window read reach another unit through logic after
+       their flops (doc/timing.rst, Unit outputs). The unit runs time them
+       within the budgets, but they are not registered as the architecture
+       asks.
    * - Lint with checkers
      - Linting the RTL together with the bound checkers gives Verilator's
        SYNCASYNCNET on ``rst_n``, because the checkers sample the reset at

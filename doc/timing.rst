@@ -31,7 +31,7 @@ Constraints
 -----------
 
 ``syn/constraints.sdc`` is shared with the layout runs. Outside logic is given
-40% of the cycle on each side of every port.
+40% of the cycle on each side of every port of lvr_small and lvr_large.
 
 ===========================  ==========  ==========================================
 constraint                   value       reason
@@ -47,7 +47,19 @@ false path from ``rst_n``    all paths   asserts asynchronously, released by
                                          lvr_rst_sync
 ===========================  ==========  ==========================================
 
-There are no other exceptions.
+A unit laid out on its own (see Layout below) gets 1000 ps before its inputs
+and 1500 ps after its outputs instead. A path from a flop in one unit to a
+flop in another is then charged exactly one period over the two runs, and
+every unit port is at least as tight as a port of the block. The minimum
+delays are the same as above.
+
+The telemetry window read is the one exception. lvr_tel decodes the APB
+address and returns the read data, the mapped flag and the writable flag
+within the setup cycle, so a read of a telemetry register goes from lvr_reg
+to lvr_tel and back in one period. In the lvr_reg and lvr_tel runs that path
+is split at 50% of the cycle (``reg_tel_addr``, which is ``paddr`` passed
+through) and at 80% (``tel_rdata``, ``tel_map``, ``tel_wable``). The flat
+run times the whole path with the block budgets above.
 
 How the netlist is timed
 ------------------------
@@ -66,9 +78,9 @@ nanoseconds and hides the real paths, and it also feeds a few data paths
 (the APB decode uses it). We therefore let the resizer buffer the netlist in
 its pre-placement mode (``repair_design -pre_placement``) before timing. This
 happens in memory only, and the number of buffers it adds is reported. The
-endpoints are the flop data pins and the output ports. The reset pins get
-their recovery and removal checks in the layout run, after the reset tree is
-built.
+endpoints are the flop data pins and the output ports. Recovery and removal
+at the reset pins are not checked here, nor in the unit layouts, where the
+reset port is a false path.
 
 ``syn/timing_paths.py`` maps the start and end point of each path back to the
 RTL register and its declaration. Flops are named after the register they
@@ -79,6 +91,62 @@ worst path of each register pair.
 
 Results
 -------
+
+The hierarchical synthesis of each build (``make synth-hier-small`` and
+``make synth-hier-large``) at commit 2f672ee gives the size of each unit
+below. That commit has this release's RTL except the registered done flags
+of lvr_ref, which leave the unit's outputs unchanged. Areas are in square
+micrometres, and lvr_ref of the large build counts both rails.
+
+========  ===========  ======  ======  ===========  ======  ======
+unit      small cells   flops    area  large cells   flops    area
+========  ===========  ======  ======  ===========  ======  ======
+lvr_pwm        31,299   2,337   3,818       91,173   6,006  10,980
+lvr_isn        23,091   2,090   3,085       27,451   2,744   3,670
+lvr_nlt        22,523   2,146   2,990       34,207   3,349   4,533
+lvr_tel        18,826   2,436   2,470       33,743   4,453   4,442
+lvr_ff         17,249   1,180   2,203       22,992   1,754   2,957
+lvr_reg        14,800   2,527   2,034       34,238   5,720   4,626
+lvr_comp       13,530   1,422   1,788       18,014   1,924   2,378
+lvr_bal        13,276   1,369   1,765       22,828   2,378   3,016
+lvr_prot        8,778   1,100   1,214       12,551   1,745   1,739
+lvr_phm         8,351     784   1,093       16,206   1,499   2,085
+lvr_efe         2,411     110     289        2,477     140     302
+lvr_ref         2,092     120     255        4,707     240     562
+others             21       2       2           17       2       2
+total         176,247  17,623  23,005      320,604  31,954  41,290
+========  ===========  ======  ======  ===========  ======  ======
+
+The small build's netlist, timed by ``syn/sta.tcl`` after 12,394 buffers
+from the resizer, has no failing endpoint at either corner. The worst slacks in
+picoseconds are:
+
+=====  =======  =======  ========
+check  WC       BC       failing
+=====  =======  =======  ========
+setup  +451.1   +1125.5  0
+hold   +35.9    +26.9    0
+=====  =======  =======  ========
+
+The flat synthesis of the small build (``make synth-flat-small``) of the
+same RTL has 148,288 cells, 17,095 flops and 20,215 square micrometres,
+and took 4,664 s on a shared machine. After 11,736 buffers from the
+resizer, no endpoint fails at either corner.
+
+=====  =======  =======  ========
+check  WC       BC       failing
+=====  =======  =======  ========
+setup  +309.4   +1166.7  0
+hold   +35.9    +26.9    0
+=====  =======  =======  ========
+
+The worst setup path runs from ``pwm_cycle`` to ``pwm_strobe_ton`` in the
+pulse guard of a phase slice of lvr_pwm (55 levels), and the next from
+``bal_recip_b3`` to ``bal_chi_b4`` in lvr_bal.
+
+The timing of the large build's netlists at that commit did not finish in
+time for this document, so the remaining figures of this section are those
+of an earlier state.
 
 The figures below were measured with ``make synth`` at commit 796ce95, the
 first commit with the current sense, balance and telemetry units in the
@@ -172,6 +240,106 @@ less slack on the small build, so we keep ``-noabc``.
 ``-noabc``      67,138       8,395   +854.7     143,505      18,354  +766.3
 empty           62,699       7,903   +696.2     140,222      17,517  +763.2
 ==============  ===========  ======  =========  ===========  ======  =========
+
+Layout
+------
+
+Both builds are far past the 40,000 cells that one layout run may take, so
+``make pnr`` lays them out unit by unit with the stock flow at 2.5 ns and
+both corners. Each unit of a build is one run, with the unit module as the
+top and the build's sizes passed as top parameters (``VERILOG_TOP_PARAMS``).
+The configuration and the SDC are the same files as for ``make synth``.
+``LVR_UNIT`` selects the top, and the SDC gives a unit the port budgets
+described under Constraints.
+
+The runs are named after their make target, for example
+``make pnr-small-comp``, and ``make pnr`` runs all 24 of them. lvr_ref has no
+size parameter, so the small build's run takes rail 0 and the large build's
+run rail 1. lvr_pwm of the large build is past 40,000 cells at 16 phases
+(91,173 in the hierarchical synthesis), and the small build's lvr_pwm has
+31,299 cells at 6 phases, so 8 phases would be close to the limit. Its run
+therefore uses 6 phases on 2 rails. Every phase of lvr_pwm has
+its own slice and the rail logic is shared, so the reduced run contains every
+kind of path of the 16-phase unit.
+The reset and converter-channel glue of lvr_top (lvr_rst_sync and
+lvr_cvt_gate) is not laid out on its own. The flat synthesis times it.
+
+A run passes when every net is routed, the router reports no DRC violation,
+and no setup or hold slack is negative at either corner. After the flow's
+final report, ``syn/pnr_corners.tcl`` writes the worst setup and hold slack
+at each corner and the number of unrouted signal nets.
+``syn/pnr_report.py`` then reads these figures, the cell count and area of
+the final report and the DRC count of detailed routing. It prints one line
+per run and fails on a missing report, a missing or unparsed figure, or a
+run that does not pass. ``make pnr-report`` prints the table of whatever has
+finished, and a run still going shows as failing with the report it lacks.
+
+The unit runs compose only as far as their budgets go. Hold between two
+units is checked in neither run, because each run builds its own clock tree
+and the skew between the two trees is unknown. Recovery and removal of the
+synchronized reset are not checked either, because ``rst_n`` is a false path
+in every run.
+
+Unit outputs
+------------
+
+A unit output that feeds another unit's logic should come straight from a
+flop, so the receiving unit has the whole of its budget. The list below
+comes from the RTL of each unit elaborated at both builds' sizes. An output
+counts as registered when each bit is driven by a flop, an inverted flop or
+a constant. The done flags of lvr_ref (``ref_ss_done``, ``ref_stop_done``)
+were decoded after their flops and are now registered from the next state,
+with unchanged timing. The others are left as they are.
+
+==========================================  ==============  ================================
+output                                      feeds           logic after the flops
+==========================================  ==============  ================================
+``comp_swap_taken`` (lvr_comp)              lvr_reg,        an AND of the boundary and the
+                                            lvr_tel         swap-ready flops
+``reg_fault_clr`` (lvr_reg)                 lvr_prot        the status write decode of the
+                                                            second APB stage
+``reg_tel_wr`` (lvr_reg)                    lvr_tel         an AND of two second-stage flops
+``tel_irq`` (lvr_tel)                       lvr_reg         an OR of the masked status bits
+``reg_tel_addr`` (lvr_reg)                  lvr_tel         none, it is ``paddr``
+``tel_rdata``, ``tel_map``, ``tel_wable``   lvr_reg         address decode and read mux
+(lvr_tel)
+``pready`` (lvr_reg)                        block port      none, it is the synchronized
+                                                            reset
+``ff_filt_u`` (lvr_ff)                      testbench only  command filter output
+==========================================  ==============  ================================
+
+The telemetry window read cannot be registered without a wait state, and
+the interface specifies PREADY high outside reset. It has its own budget
+split (see Constraints). The first four carry one or two gates after their
+flops and are timed with the default budgets in their unit runs.
+
+Gate-level checks
+-----------------
+
+``make gate`` takes the netlists of ``make synth`` (the flat ones, or the
+hierarchical ones with ``GATE_VARIANT=hier``) and runs two checks on each
+build, outside CI.
+
+``make gate-x-<build>`` simulates the netlist in Icarus with the PDK's
+behavioural cell models, so every flop starts unknown. The inputs idle at
+zero, ``rst_n`` is held low for eight cycles and released, and for the
+next 2000 cycles the PWM level and drive, the stage enables, the fine codes,
+the current strobes, the DAC code, PREADY, PSLVERR and the interrupt must
+hold no unknown bit. The same testbench fails on the RTL when reset is
+never asserted, so the check can see an unknown output.
+
+``make gate-top-<build>`` builds the Verilator harness around the netlist,
+with cell models that Yosys reads from the liberty files, and runs one
+top-level test (``target1_v0750_l050`` by default). The harness drives the
+netlist's outputs into the plant. The RTL runs beside it on the same
+inputs and carries the stream monitor that the scoreboard needs, and the
+first clock on which any output of the two differs after reset stops the
+test.
+
+Both the flat and the hierarchical netlist of the small build at commit
+2f672ee leave reset with every checked output known (``make gate-x-small``,
+with and without ``GATE_VARIANT=hier``). The large build's netlists and the
+top-level test on any netlist had not finished when this was written.
 
 What was not run
 ----------------

@@ -2,6 +2,7 @@
 module lvr_reg_apb_fv (
     input wire        clk,
     input wire        rst_n,
+    input wire        rst_apb_n,
     input wire [11:0] paddr,
     input wire        psel,
     input wire        penable,
@@ -16,10 +17,15 @@ module lvr_reg_apb_fv (
     input wire [31:0] reg_wdata_s2
 );
 
-  // Reset in the first cycle
+  // Reset in the first cycle. The transfer flops take the block's reset
+  // input, which the synchronizer follows, so the internal reset is low
+  // whenever that input is.
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
-  always @* if (!started) assume (!rst_n);
+  always @* begin
+    if (!started) assume (!rst_apb_n);
+    if (!rst_apb_n) assume (!rst_n);
+  end
 
   // Previous cycle
   reg        past_valid = 1'b0;

@@ -13,8 +13,9 @@ TOP_DEFS_small := -DLVR_NUM_RAILS=1 -DLVR_NUM_PHASES=6
 TOP_DEFS_large := -DLVR_NUM_RAILS=2 -DLVR_NUM_PHASES=16
 
 # Every test writes its own coverage data, which make coverage merges, so
-# coverage needs no second simulation. TOP_COVERAGE= builds without it.
-TOP_COVERAGE ?= --coverage-line --coverage-user
+# coverage needs no second simulation. CI builds without it (TOP_COVERAGE
+# empty); make test TOP_COVERAGE="--coverage-line --coverage-user" builds with it.
+TOP_COVERAGE ?=
 TOP_COV_DIR = $(RESULTS)/coverage
 TOP_COV_ARG = $(if $(TOP_COVERAGE),--coverage $(abspath $(TOP_COV_DIR))/top_$$b/$$t.dat)
 

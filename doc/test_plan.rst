@@ -974,8 +974,10 @@ proof           unit and size       properties                              engi
 ``comp_bank``   lvr_comp, 2 rails,  every pass of a window reads the        k-induction at
                 2 phases            context loaded at its boundary, the     20, unbounded
                                     context is the set of the bank in use
-                                    there, and boundaries never overlap a
-                                    window
+                                    there (its discontinuous set when the
+                                    rail asks for it, the phase-count set
+                                    otherwise) with the matching mode bit,
+                                    and boundaries never overlap a window
 ``pwm_guard``   lvr_pwm_guard,      no pulse shorter than the minimum       PDR, unbounded
                 reduced widths      on-time and no off-time shorter than
                                     the minimum off-time, on the pin edges
@@ -988,7 +990,9 @@ proof           unit and size       properties                              engi
 ==============  ==================  ======================================  ================
 
 The APB proof assumes an APB4 requester: an access phase follows its setup
-phase with the transfer held and waits while PREADY is low. The guard proofs
+phase with the transfer held and waits while PREADY is low. It also assumes
+the internal reset released two edges after the block's reset input, as
+the synchronizer does, because the transfer flops take that input. The guard proofs
 run the guard with a period source of 6 to 12 cycles, minimum on-times of 2
 to 4 cycles, minimum off-times up to 3 cycles, requests and duty limits that
 change only at a period start, and a fault that removes the permission as

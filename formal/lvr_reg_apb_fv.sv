@@ -18,13 +18,17 @@ module lvr_reg_apb_fv (
 );
 
   // Reset in the first cycle. The transfer flops take the block's reset
-  // input, which the synchronizer follows, so the internal reset is low
-  // whenever that input is.
+  // input, and the synchronizer releases the internal reset two edges after
+  // that input rises.
   reg started = 1'b0;
-  always @(posedge clk) started <= 1'b1;
+  reg [1:0] apb_high = 2'b00;
+  always @(posedge clk) begin
+    started  <= 1'b1;
+    apb_high <= {apb_high[0], rst_apb_n};
+  end
   always @* begin
     if (!started) assume (!rst_apb_n);
-    if (!rst_apb_n) assume (!rst_n);
+    if (rst_n) assume (rst_apb_n && (&apb_high));
   end
 
   // Previous cycle

@@ -10,7 +10,8 @@
 // drops the phase's next pulse at the edge where it would rise.
 // During an overlap the phase may add one pulse per period at any cycle, as
 // long as the duty limit left in the period and the overlap cap allow, and a
-// normal pulse in flight is stretched to that on-time.
+// normal pulse in flight is stretched to that on-time. When the overlap ends,
+// an overlap pulse in flight is cut back to the normal on-time it took.
 // Every pulse is held to the cycle-by-cycle cap. The cap is registered here,
 // less the stretch of the phase's last pulse, because lvr_nlt computes it from
 // the on-time the sampled pulse had at its rise.
@@ -228,6 +229,11 @@ module lvr_pwm_guard (
 
   reg  [REQ_W-1:0] pwm_pulse_lim;
   reg              pwm_pulse_fixed;
+  reg              pwm_ov_pulse;
+  reg  [REQ_W-1:0] pwm_ov_keep;
+  wire             pwm_hard_cut;
+  wire [REQ_W-1:0] pwm_end_to;
+  wire [REQ_W-1:0] pwm_stop_to;
 
   wire             pwm_cut;
   wire             pwm_extend;
@@ -264,9 +270,12 @@ module lvr_pwm_guard (
   // is shown for one full cycle before it
   assign pwm_soonest = {pwm_cycle, {LVR_FINE_W{1'b0}}} + TWO_CYCLES;
   assign pwm_pulse_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_pend_min_on};
-  assign pwm_cut = !pwm_permit || pwm_oc_cut;
+  assign pwm_hard_cut = !pwm_permit || pwm_oc_cut;
+  assign pwm_cut = pwm_hard_cut || (pwm_ov_pulse && !pwm_overlap);
   assign pwm_cut_to = (pwm_soonest < pwm_pulse_min_on_ext) ? pwm_pulse_min_on_ext : pwm_soonest;
-  assign pwm_on_next = (pwm_cut && (pwm_cut_to < pwm_on_target)) ? pwm_cut_to : pwm_on_target;
+  assign pwm_end_to = (pwm_cut_to < pwm_ov_keep) ? pwm_ov_keep : pwm_cut_to;
+  assign pwm_stop_to = pwm_hard_cut ? pwm_cut_to : pwm_end_to;
+  assign pwm_on_next = (pwm_cut && (pwm_stop_to < pwm_on_target)) ? pwm_stop_to : pwm_on_target;
 
   // A normal pulse in flight when an overlap starts is stretched once to
   // min(D, cap, room at its rise). It only grows, so the strobe stays where
@@ -314,15 +323,23 @@ module lvr_pwm_guard (
     if (!rst_n) begin
       pwm_pulse_lim    <= {REQ_W{1'b0}};
       pwm_pulse_fixed  <= 1'b0;
+      pwm_ov_pulse     <= 1'b0;
+      pwm_ov_keep      <= {REQ_W{1'b0}};
       pwm_pulse_capped <= 1'b0;
     end else if (!pwm_level) begin
       if (pwm_rise) begin
         pwm_pulse_lim    <= (pwm_duty_left < pwm_room) ? pwm_duty_left : pwm_room;
         pwm_pulse_fixed  <= pwm_ov_now;
+        pwm_ov_pulse     <= pwm_ov_now;
+        pwm_ov_keep      <= (pwm_normal_on < pwm_rise_on) ? pwm_normal_on : pwm_rise_on;
         pwm_pulse_capped <= (pwm_want_on < pwm_free_on) && (pwm_want_on <= pwm_room);
       end
     end else begin
       if (pwm_cut || pwm_extend) pwm_pulse_fixed <= 1'b1;
+      if (pwm_extend) begin
+        pwm_ov_pulse <= 1'b1;
+        pwm_ov_keep  <= pwm_on_target;
+      end
       if (pwm_extend && (pwm_cap_ext < pwm_pulse_lim)) pwm_pulse_capped <= 1'b1;
     end
   end

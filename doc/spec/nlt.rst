@@ -205,7 +205,9 @@ K = 1, and compares samples far enough apart that a code of ripple near
 the extreme is less likely to end an event early. The longest event on a
 rail of these sizes is a release at 0.6 V (about 7.5 us, 188 samples, for
 450 A on 12 phases of 120 nH), so a MAX_DUR of 255 samples (10.2 us) only
-stops an event that never turns.
+stops an event that never turns. When ``nlt_overlap`` falls, lvr_pwm cuts
+the overlap pulses in flight back to the normal on-time each one took (see
+its section), so the phases stop adding current at the handback.
 
 At a handback
 ``nlt_fill`` is high in cycle V + 1 and ``nlt_overlap``, ``nlt_blank`` and

@@ -518,17 +518,23 @@ stretched at most once. It is never stretched if it rose as an overlap
 pulse, or after a cycle of the pulse in which the phase could not switch or
 had ``prot_oc_cut``. A cut after the stretch works as usual.
 
-**End of an overlap.** A pulse in flight when ``nlt_overlap`` falls keeps its
-on-time, overlap pulse or not. A normal request that is still pending rises
-as a normal pulse with its own planned on-time.
+**End of an overlap.** An overlap pulse is one that rose as an overlap
+pulse or was stretched. Its kept on-time K is the normal on-time it took:
+min(P, on) at an overlap rise, with P and on as under Overlap rise, and the
+on-time before the stretch for a stretched pulse. If an overlap pulse is
+in flight in a cycle n in which the rail's ``nlt_overlap`` is low, it is cut
+as if the phase had lost its permission in cycle n (see Cut), except that
+it keeps at least K. So it ends at edge n + 2, at R plus the pulse's MIN_ON
+or at R + K, whichever is latest, and never later than planned. A loss of
+permission or ``prot_oc_cut`` in the same cycle cuts without K. Any other
+pulse in flight keeps its on-time, and a normal request that is still
+pending rises as a normal pulse with its own planned on-time.
 
-The overlap cap already bounds an overlap pulse, so it is left to run.
-The transient response hands back one sample after the output turns, and
-cutting every overlap pulse there leaves all the rail's phases off until
-their next period starts while the fill command still carries the current
-of the last samples. On large rail 0 of the harness a 150 A to 600 A step
-then sagged from its 32 mV turn into the 50 mV undervoltage window within
-1.5 us.
+We cut the overlap pulses because the transient response hands back when
+the output has turned, when the phase currents already carry the new load,
+and each further cycle with every phase on adds current that comes back as
+overshoot. Keeping K leaves each phase the duty the loop asked for in that
+period, since its next normal pulse only comes at its next period start.
 
 **Dither and requests.** An overlap does not change the request pipeline. A
 period start in overlap latches its request as usual and the dither
@@ -556,11 +562,13 @@ usual rule, so the stages stay enabled.
 Example: a rail of 400 cycles with MIN_OFF 128 and PWM_MAX_DUTY 922 runs at
 25% duty, so D is 11525 and every normal pulse has 3200 guard units. A
 phase's normal pulse rises at its period start edge S and falls at edge
-S + 100. ``nlt_overlap`` rises in cycle S + 150 with a cap of 4000. The
-phase rises at edge S + 151 with min(11525 - 3200, 4000, 32 x 249) = 4000
-guard units and falls at edge S + 276. It has no further pulse in this
-period. Had the overlap started in cycle S + 40, the normal pulse would
-have been stretched to 4000 and fallen at edge S + 125.
+S + 100. ``nlt_overlap`` is high from cycle S + 150 to S + 299 with a cap of 4000.
+The phase rises at edge S + 151 with min(11525 - 3200, 4000, 32 x 249) =
+4000 guard units and falls at edge S + 276. It has no further pulse in this
+period. Had the overlap ended after cycle S + 199, the pulse would have been
+cut and fallen at edge S + 202. Had the overlap run from cycle S + 40 to
+S + 139, the normal pulse would have been stretched to 4000 and fallen at
+edge S + 125.
 
 Stale command
 ^^^^^^^^^^^^^

@@ -271,7 +271,7 @@ module lvr_pwm_chk #(
         // A cut in flight, by a lost permission or an overcurrent event. The
         // permission of the cycle before the rise counts too.
         if (rise_now) cut_seen <= !permit_q || !permit[p] || prot_oc_cut[p];
-        else if (pwm_level[p] && (!permit[p] || prot_oc_cut[p])) cut_seen <= 1'b1;
+        else if (pwm_level[p] && (!permit[p] || prot_oc_cut[p] || (ovl_seen && !ovl))) cut_seen <= 1'b1;
 
         // An overlap during a pulse may stretch it after its strobe
         if (rise_now) ovl_seen <= ovl_q || ovl;

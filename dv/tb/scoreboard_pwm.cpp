@@ -128,6 +128,10 @@ void PulseBoard::step(uint64_t n, const std::vector<RailLevels>& rails) {
                 ph.acc = x & 15;
                 uint32_t q = uint32_t(t >> 4) + (x >= 16 ? 1 : 0);
                 uint32_t duty = uint32_t((uint64_t(r.dmax) * s.length) >> 5);
+                // A rail command below the minimum on-time asks for a skip
+                // decision, and a granted pulse is exactly MIN_ON whatever the
+                // trim; a skipped period has no pulse to compare
+                if (command(r) < 16 * r.min_on) q = r.min_on;
                 if (q != 0) {
                     uint32_t planned = std::min(std::max(q, r.min_on), duty);
                     if (planned >= r.min_on) s.planned = planned;

@@ -505,8 +505,8 @@ class Bench {
     for (const Request& q : lg.reqs)
       if (q.len >= 5) starts[q.match + kPipe - 1] = &q;
     int acc = 0;
-    bool level = false, fixed = false, skip = false, ov_used = false;
-    int64_t on = 0, limit = 0, pend = 0, budget = 0, tf = -1;
+    bool level = false, fixed = false, skip = false, ov_used = false, ov_pulse = false;
+    int64_t on = 0, limit = 0, pend = 0, budget = 0, tf = -1, keep = 0;
     int rise = 0, left = 0, min_on = 0, min_off = 0, pulse_min_on = 0;
     // Cap of the cycle: the input of the cycle before less the stretch of
     // the last pulse that fell
@@ -557,16 +557,20 @@ class Bench {
       bool fall = false, extend = false;
       if (level) {
         fall = (on >> 5) == (n - rise) + 1;
-        const bool cut = !permit || oc;
+        const bool hard = !permit || oc;
+        const bool cut = hard || (ov_pulse && !lg.ovl[n]);
         if (cut) {
           int64_t cut_to = std::max<int64_t>(32LL * (n + 2 - rise), pulse_min_on);
+          if (!hard) cut_to = std::max(cut_to, keep);
           if (cut_to < on) on = cut_to;
           fixed = true;
         } else if (lg.ovl[n] && !fixed && !fall && cap > on && limit > on) {
           if (cap < limit) pulse_capped = true;
+          keep = on;
           on = std::min(cap, limit);
           fixed = true;
           extend = true;
+          ov_pulse = true;
         }
       }
       if (fall) {
@@ -596,6 +600,8 @@ class Bench {
         pulse_capped = want < free_on && want <= room;
         limit = std::min(duty_left, room);
         fixed = ov_now;
+        ov_pulse = ov_now;
+        keep = std::min(normal, rise_on);
         pulse_min_on = min_on;
       }
     }
@@ -720,8 +726,11 @@ class Bench {
       for (int n = u.rise_cycle; n < u.fall_edge + 1 && n < static_cast<int>(lg.pins.size()); ++n)
         if (lg.pins[n].strobe) { strobes++; at = n; }
       if (strobes != 1) fail("phase %d pulse at cycle %d has %d strobes", p, u.rise_cycle, strobes);
+      // The end of an overlap cuts an overlap pulse in flight
       bool cut = false;
       for (int n = u.rise_cycle - 1; n < u.fall_edge; ++n) if (cuts(lg, n, u)) cut = true;
+      for (int n = u.rise_cycle; n < u.fall_edge && n < static_cast<int>(lg.ovl.size()); ++n)
+        if (lg.ovl[n - 1] && !lg.ovl[n]) cut = true;
       // A stretch in an overlap leaves the strobe where the rise put it
       int64_t on_at_rise = on;
       if (overlap_seen && strobes == 1) on_at_rise = std::min<int64_t>(on, lg.pins[at].strobe_ton / 16);
@@ -1641,7 +1650,7 @@ void test_overlap_example(uint32_t seed) {
     bool rose = v.size() > 1 && v.back().level && !v[v.size() - 2].level;
     if (rose && n - 1 > 3000 && s1 < 0) s1 = n - 1;
     if (rose && s1 >= 0 && n - 1 > s1 + 1000 && s2 < 0) s2 = n - 1;
-    in.overlap[0] = (s1 >= 0 && n >= s1 + 150 && n < s1 + 160) || (s2 >= 0 && n >= s2 + 40 && n < s2 + 50);
+    in.overlap[0] = (s1 >= 0 && n >= s1 + 150 && n < s1 + 300) || (s2 >= 0 && n >= s2 + 40 && n < s2 + 140);
     in.cap[0] = 4000;
   };
   Result r = run(sc, seed, hook);
@@ -1754,7 +1763,7 @@ void test_overlap_stretch(uint32_t seed) {
   sc.model = true;
   static const int kAt = 6000;
   auto hook = [](Bench&, Inputs& in, int n) {
-    for (int r = 0; r < kRails; ++r) in.overlap[r] = n >= kAt && n < kAt + 40;
+    for (int r = 0; r < kRails; ++r) in.overlap[r] = n >= kAt && n < kAt + 160;
     for (int p = 0; p < kPhases; ++p) in.cap[p] = 5000 + 13 * p;
   };
   Result r = run(sc, seed, hook);

@@ -129,34 +129,24 @@ module lvr_pwm_guard (
   assign pwm_planned   = (pwm_req_s5 > pwm_lim_s5) ? pwm_lim_s5 : pwm_req_s5;
   assign pwm_normal_on = pwm_start_s5 ? pwm_planned : pwm_pend_on;
 
-  // On-time before the room check. The cap holds every pulse, but never
-  // below the minimum on-time of a normal request, so that a phase past its
-  // limit keeps being sampled and its overcurrent events still count. An
-  // overlap pulse takes min(D - used, cap), or the capped normal on-time if
-  // that is longer.
+  // On-time before the room check. An overlap pulse takes min(D - used,
+  // cap), or the normal on-time if that is longer. A normal pulse is not
+  // capped, because the cap starts from the current at the end of the last
+  // sampled pulse and gives no credit for its fall while the phase is off.
   reg  [REQ_W-1:0] pwm_budget;
   reg              pwm_ov_used;
-  reg  [REQ_W-1:0] pwm_cap_floor_pend;
   wire [REQ_W-1:0] pwm_duty_left;
   wire [REQ_W-1:0] pwm_cap_ext;
-  wire [REQ_W-1:0] pwm_cap_floor;
-  wire [REQ_W-1:0] pwm_min_on_s5_ext;
-  wire [REQ_W-1:0] pwm_normal_capped;
   wire [REQ_W-1:0] pwm_ov_capped;
   wire [REQ_W-1:0] pwm_free_on;
   wire             pwm_ov_now;
 
   assign pwm_duty_left = pwm_start_s5 ? pwm_lim_s5 : pwm_budget;
   assign pwm_cap_ext = {{(REQ_W - LVR_CAP_W) {1'b0}}, pwm_cap_eff};
-  assign pwm_min_on_s5_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_min_on_s5};
-  assign pwm_cap_floor = !pwm_start_s5 ? pwm_cap_floor_pend :
-                         (pwm_cap_ext < pwm_min_on_s5_ext) ? pwm_min_on_s5_ext : pwm_cap_ext;
-  assign pwm_normal_capped = (pwm_cap_floor < pwm_normal_on) ? pwm_cap_floor : pwm_normal_on;
   assign pwm_ov_capped = (pwm_cap_ext < pwm_duty_left) ? pwm_cap_ext : pwm_duty_left;
   assign pwm_ov_now = pwm_overlap && (pwm_start_s5 || !pwm_ov_used);
   assign pwm_free_on = pwm_ov_now ? pwm_duty_left : pwm_normal_on;
-  assign pwm_want_on = (pwm_ov_now && (pwm_ov_capped > pwm_normal_capped)) ? pwm_ov_capped :
-                       pwm_normal_capped;
+  assign pwm_want_on = (pwm_ov_now && (pwm_ov_capped > pwm_normal_on)) ? pwm_ov_capped : pwm_normal_on;
   assign pwm_want_min_on = pwm_start_s5 ? pwm_min_on_s5 : pwm_pend_min_on;
   assign pwm_want_min_off = pwm_start_s5 ? pwm_min_off_s5 : pwm_pend_min_off;
   assign pwm_want_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_want_min_on};
@@ -185,22 +175,6 @@ module lvr_pwm_guard (
       pwm_skip <= 1'b0;
     end else begin
       pwm_skip <= pwm_skip_now && pwm_ready && !pwm_rise_ok;
-    end
-  end
-
-  // Floor of the cap for the next cycle, from the cap and the MIN_ON that
-  // the pending request will have there
-  wire [REQ_W-1:0] pwm_cap_less_ext;
-
-  assign pwm_cap_less_ext = pwm_cap_less[LVR_CAP_W] ? {REQ_W{1'b0}} :
-                            {{(REQ_W - LVR_CAP_W) {1'b0}}, pwm_cap_less[LVR_CAP_W-1:0]};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pwm_cap_floor_pend <= {REQ_W{1'b0}};
-    end else begin
-      pwm_cap_floor_pend <= (pwm_cap_less_ext < pwm_want_min_on_ext) ? pwm_want_min_on_ext :
-                            pwm_cap_less_ext;
     end
   end
 

@@ -216,9 +216,9 @@ simple ratio to m can put every pulse on the same phases (with six phases
 and c = m / 6 every pulse falls on one phase), because the crossings then
 repeat with the interleave.
 
-A pulse granted by the decision still passes the guard. The cap, the
-minimum off-time, an overcurrent skip or a lost permission can drop it, and
-the accumulator is not given the pulse back.
+A pulse granted by the decision still passes the guard. The minimum
+off-time, an overcurrent skip or a lost permission can drop it, and the
+accumulator is not given the pulse back.
 
 Pulse guard
 ^^^^^^^^^^^
@@ -234,8 +234,8 @@ cycle n,
 * the phase may switch and is ready,
 * ``pwm_level`` is low,
 * the off-time at edge n + 1 is at least MIN_OFF, and
-* the on-time ``on = min(planned, max(C, MIN_ON), 32 x (M + 6 + L - (n +
-  1)))`` is at least MIN_ON, with C the phase's cap in cycle n (see Cap).
+* the on-time ``on = min(planned, 32 x (M + 6 + L - (n + 1)))`` is at
+  least MIN_ON.
 
 The off-time at edge n + 1 is ``32 (n + 1) - t_f`` guard units, where t_f is
 the time of the phase's previous fall (below). Before the first fall after
@@ -269,15 +269,15 @@ E + 5 with an off-time of 129.
 Cap
 ^^^
 
-Every pulse is held to the time that its phase current needs to reach the
-overcurrent limit, which lvr_nlt computes per phase from the last current
-sample (``nlt_cap``). So the cap is a cycle-by-cycle peak current limit for
-normal, ramp-in and overlap pulses alike. It never takes a normal request
-below its minimum on-time. A phase whose sample is past the limit therefore
-still pulses at MIN_ON and is sampled again, so its overcurrent events keep
-coming and the consecutive count can reach the fault (a shorted stage or a
-wrong PH_IND still faults). Only an overlap pulse with no normal request
-behind it is dropped by a cap below MIN_ON.
+An overlap pulse is held to the time that its phase current needs to reach
+the overcurrent limit, which lvr_nlt computes per phase from the last
+current sample (``nlt_cap``), as Overlap rise and Pulse in flight below
+describe. An overlap pulse with no normal request behind it is dropped by a
+cap below MIN_ON. Normal and ramp-in pulses are not capped. The cap starts
+from the current at the end of the sampled pulse and gives no credit for
+its fall while the phase is off, so applied to every pulse it held a phase
+of the large harness board at 50 A of a 60 A limit below the current its
+load needs (see the known issues).
 
 The cap C of phase p in cycle n is ``max(0, nlt_cap(n - 1) - S)``, where
 ``nlt_cap(n - 1)`` is the phase's input in cycle n - 1 and S is the
@@ -292,11 +292,9 @@ had.
 A phase is **capped** in cycle n when either
 
 * ``pwm_level`` is high and the pulse in flight is a capped pulse. A pulse
-  is capped when at its rise its on-time with the cap, before the time to
-  the end of the period (``min(planned, max(C, MIN_ON))``, or w for an
-  overlap rise), was below the same without the cap (planned, or B) and
-  not above the time to the end of the period, or when a stretch was
-  limited by C (C below X under Pulse in flight), or
+  is capped when at its overlap rise its on-time w was below B and not
+  above the time to the end of the period, or when a stretch was limited
+  by C (C below X under Pulse in flight), or
 * ``pwm_level`` is low, the phase may switch and is ready, and the on-time
   it would rise with is at least MIN_ON without the cap but below MIN_ON
   with it. This happens only to an overlap rise with no pending request
@@ -312,10 +310,10 @@ capped pulse whose predicted peak is within the limit is no event, and a
 sample past the limit is one whether its pulse was capped or not (a wrong
 inductance register or a shorted stage still faults).
 
-Example: a phase with a normal on-time of 3200 guard units and a cap of
-2000 rises at its period start with 2000 and is capped for the whole pulse
-(63 cycles). If ``nlt_cap`` drops to 100 before the next period, that
-period's pulse is 128 guard units (MIN_ON) and capped.
+Example: a phase whose normal pulse of 800 guard units has fallen when an
+overlap starts, with 10000 guard units of duty left and a cap of 2000,
+rises as an overlap pulse of 2000 guard units and is capped for the whole
+pulse (63 cycles).
 
 Strobe and applied on-time
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -484,12 +482,12 @@ has no request.
 and the guard period has had no overlap pulse yet (always true in cycle
 M + 5), the guard uses the overlap on-time
 
-    w = max(min(P, max(C, MIN_ON)), min(B, C))
+    w = max(P, min(B, C))
 
 in place of the pending request's on-time, with P the planned on-time of
 the pending request (0 if none) and C the phase's cap in cycle n (see
 Cap). Every condition under Pulse guard then applies unchanged with
-``min(planned, max(C, MIN_ON))`` replaced by w: the phase may switch and is
+``planned`` replaced by w: the phase may switch and is
 ready, the level is low, the off-time and ``on = min(w, 32 x (M + 6 + L -
 (n + 1)))`` are at least the period's MIN_OFF and MIN_ON, and w is not 0.
 The pulse rises at edge n + 1. A pending normal request is taken by the

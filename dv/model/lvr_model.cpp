@@ -538,8 +538,11 @@ double light_command(const StagePoint& p, double on_time) {
 ModeAllowed light_mode_allowed(bool de_request, double phase_current, double half_ripple) {
   ModeAllowed m;
   if (!de_request) return m;
-  m.dcm = phase_current <= 0.0 || phase_current < 1.25 * 0.9375 * half_ripple;
-  m.ccm = phase_current > 0.75 * 0.75 * half_ripple;
+  // The band of the specification (enter below 1/2, leave above 13/16 of
+  // half the ripple), widened by a quarter either way because the plant's
+  // current stands in for the design's filtered reading
+  m.dcm = phase_current <= 0.0 || phase_current < 1.25 * (13.0 / 16.0) * half_ripple;
+  m.ccm = phase_current > 0.75 * 0.5 * half_ripple;
   return m;
 }
 

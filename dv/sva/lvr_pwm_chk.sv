@@ -437,37 +437,6 @@ module lvr_pwm_chk #(
     else $error("phase %0d: pulse of %0d below the minimum on-time, not the minimum %0d", p,
                 fall_at - rise_t, period_min_on);
 
-    // Every pulse is held to the cap at its rise, the cap input two cycles
-    // before the rise edge less the stretch of the pulse before, but not
-    // below the minimum on-time
-    longint stretch_prev, cap_at_rise;
-    wire [15:0] cap_in = nlt_cap[p*16+:16];
-    logic [15:0] cap_q, cap_q2;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cap_q <= '0;
-        cap_q2 <= '0;
-        stretch_prev <= 0;
-        cap_at_rise <= 0;
-      end else begin
-        cap_q <= cap_in;
-        cap_q2 <= cap_q;
-        if (rise_now) begin
-          cap_at_rise <= (longint'(cap_q2) > stretch_prev) ? longint'(cap_q2) - stretch_prev : 0;
-        end
-        if (fall_now) begin
-          stretch_prev <= (fall_at - rise_t > longint'(strobe_value) / 16) ?
-              fall_at - rise_t - longint'(strobe_value) / 16 : 0;
-        end
-      end
-    end
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        fall_now && !ovl_seen |->
-        fall_at - rise_t <= cap_at_rise || fall_at - rise_t == 64'(period_min_on))
-    else $error("phase %0d: pulse of %0d above its cap %0d", p, fall_at - rise_t, cap_at_rise);
-
     // A period has its normal pulse and at most one overlap pulse
     logic [1:0] rises_in_period;
     wire  [1:0] rises_before = start_q ? 2'd0 : rises_in_period;

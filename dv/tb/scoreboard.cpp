@@ -19,7 +19,7 @@ constexpr uint64_t kDcmReadSlack = 48;
 }  // namespace
 
 Scoreboard::Scoreboard(Harness& harness)
-    : regs(kRails, kPhases), current(harness), transient(harness, current), pulse(harness, current, transient), h_(harness) {
+    : regs(kRails, kPhases), current(harness), transient(harness, current), pulse(harness, current), h_(harness) {
     pulse.on_exact = [this](int rail, uint32_t applied, uint32_t latched) {
         ++counts.pulses_predicted;
         sum_applied[rail] += applied;
@@ -555,7 +555,7 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.dac = l.dac;
         ctx.de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
         // the light-load flag and command come from lvr_comp_dcm as seen
-        ctx.dcm = ctx.de_request && l.dcm_light;
+        ctx.dcm = ctx.de_request && l.de_en && l.dcm_light;
         ctx.dcm_u = l.dcm_u;
         ctx.capped = l.capped;
         if (ctx.dcm)
@@ -584,10 +584,13 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         // the applied mode against the operating point
         e.dcm = ctx.dcm;
         e.forced = !de_request;
-        if (ctx.run && ctx.dcm && !allowed.dcm)
+        // The band is judged at a steady operating point: in soft-start and
+        // soft-stop the plant's current moves faster than the design's filter
+        const bool steady = l.seq_state == lvr::RAIL_ON;
+        if (ctx.run && steady && ctx.dcm && !allowed.dcm)
             fail(light_text(rail, "discontinuous mode where the model allows only continuous", phase_current,
                             half_ripple));
-        if (ctx.run && !ctx.dcm && de_request && !allowed.ccm)
+        if (ctx.run && steady && !ctx.dcm && de_request && !allowed.ccm)
             fail(light_text(rail, "continuous mode where the model allows only discontinuous", phase_current,
                             half_ripple));
         // the discontinuous command that a preset or a fill takes

@@ -3,7 +3,6 @@
 #include <algorithm>
 
 #include "scoreboard_current.h"
-#include "scoreboard_nlt.h"
 
 namespace {
 constexpr uint32_t kSettleCycles = 6;
@@ -13,8 +12,7 @@ constexpr int kRequestLatency = 5;  // request at the guard from cycle M + 5
 constexpr int kPinLatency = 6;      // earliest rise at edge M + 6
 }  // namespace
 
-PulseBoard::PulseBoard(Harness& harness, CurrentBoard& current, const TransientBoard& transient)
-    : h_(harness), current_(current), transient_(transient) {
+PulseBoard::PulseBoard(Harness& harness, CurrentBoard& current) : h_(harness), current_(current) {
     reset();
 }
 
@@ -202,30 +200,19 @@ void PulseBoard::check_pulse(uint64_t n, int p, uint32_t ton) {
                     " in the period started in cycle " + std::to_string(s->cycle) + ", which has no pulse");
         return;
     }
-    const uint32_t room = std::min<uint64_t>(s->planned, 32 * (end - rise));
-    // Every pulse is held to max(cap, MIN_ON) with the cap the guard takes two
-    // cycles before the rise; the monitor's cap record may lead or lag that
-    // by a cycle, so the cap is taken as the range over those three cycles
-    const uint64_t cap_from = rise > 3 ? rise - 3 : 0;
-    const uint32_t cap_lo = std::max(transient_.cap_min(p, cap_from, rise - 1), s->min_on);
-    const uint32_t cap_hi = std::max(transient_.cap_max(p, cap_from, rise - 1), s->min_on);
+    uint32_t on = std::min<uint64_t>(s->planned, 32 * (end - rise));
     // the first cycle of the pulse without permission or with an overcurrent cut
-    auto cut = [&](uint32_t on) {
-        for (uint64_t c = rise; c < rise + on / 32; ++c) {
-            if (!ph.stop[c % kRing]) continue;
-            return std::min<uint32_t>(on, std::max<uint32_t>(s->min_on, 32 * uint32_t(c + 2 - rise)));
-        }
-        return on;
-    };
-    const uint32_t on_lo = cut(std::min(room, cap_lo));
-    const uint32_t on_hi = cut(std::min(room, cap_hi));
-    if (on_lo < room) ++counts.capped;
-    else ++counts.exact;
+    for (uint64_t c = rise; c < rise + on / 32; ++c) {
+        if (!ph.stop[c % kRing]) continue;
+        on = std::min<uint32_t>(on, std::max<uint32_t>(s->min_on, 32 * uint32_t(c + 2 - rise)));
+        break;
+    }
+    const uint32_t expect = std::min<uint32_t>(16 * on, kTonMax);
+    ++counts.exact;
     if (on_exact) on_exact(k, ton, s->command);
-    if (ton < std::min<uint32_t>(16 * on_lo, kTonMax) || ton > std::min<uint32_t>(16 * on_hi, kTonMax))
+    if (ton != expect)
         fail(n, "phase " + std::to_string(p) + " on-time " + std::to_string(ton >> 4) + " guard units, model " +
-                    std::to_string(on_lo) + (on_hi != on_lo ? " to " + std::to_string(on_hi) : std::string()) +
-                    " (period start " + std::to_string(s->cycle) + " length " + std::to_string(s->length) +
-                    " planned " + std::to_string(s->planned) + " cap " + std::to_string(cap_lo) + " to " +
-                    std::to_string(cap_hi) + " rise " + std::to_string(rise) + ")");
+                    std::to_string(on) + " (period start " + std::to_string(s->cycle) + " length " +
+                    std::to_string(s->length) + " planned " + std::to_string(s->planned) + " rise " +
+                    std::to_string(rise) + ")");
 }

@@ -10,11 +10,10 @@
 #include "monitor.h"
 
 class CurrentBoard;
-class TransientBoard;
 
 class PulseBoard {
 public:
-    PulseBoard(Harness& harness, CurrentBoard& current, const TransientBoard& transient);
+    PulseBoard(Harness& harness, CurrentBoard& current);
     void reset();
 
     // an on-time record and, if flagged, the committed values it takes
@@ -32,7 +31,7 @@ public:
     void note_level(int p, bool level);
 
     struct Counts {
-        uint64_t starts = 0, requests = 0, exact = 0, capped = 0;
+        uint64_t starts = 0, requests = 0, exact = 0;
     } counts;
     std::vector<std::string> errors;
     uint64_t mismatches = 0;
@@ -78,7 +77,6 @@ private:
 
     Harness& h_;
     CurrentBoard& current_;
-    const TransientBoard& transient_;
     std::vector<Rail> rail_;
     std::vector<std::vector<uint8_t>> overlap_;  // ring of nlt_overlap per rail
     std::vector<Phase> phase_;

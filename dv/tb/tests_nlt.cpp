@@ -111,15 +111,19 @@ Thresholds thresholds(const TestEnv& env, int rail, double volts) {
 }
 
 // NLT_CTRL at its reset value with EN set or cleared, the thresholds of
-// the rule, NLT_RPATH for the plant and PH_IND of the board
-bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75) {
+// the rule (or their reset values), NLT_RPATH for the plant and PH_IND of
+// the board
+bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75, bool by_rule = true) {
     uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_EN_MASK) | (on ? LVR_NLT_CTRL_EN_MASK : 0u);
-    const Thresholds t = thresholds(env, rail, volts);
-    const uint32_t under = LVR_FIELD_SET(LVR_NLT_UNDER_MAG, t.umag) | LVR_FIELD_SET(LVR_NLT_UNDER_SLOPE, t.slope);
-    const uint32_t over = LVR_FIELD_SET(LVR_NLT_OVER_MAG, t.omag) | LVR_FIELD_SET(LVR_NLT_OVER_SLOPE, t.slope);
     bool ok = trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
-    ok &= trans_write(env, rail, LVR_T_NLT_UNDER, under);
-    ok &= trans_write(env, rail, LVR_T_NLT_OVER, over);
+    if (by_rule) {
+        const Thresholds t = thresholds(env, rail, volts);
+        const uint32_t under =
+            LVR_FIELD_SET(LVR_NLT_UNDER_MAG, t.umag) | LVR_FIELD_SET(LVR_NLT_UNDER_SLOPE, t.slope);
+        const uint32_t over = LVR_FIELD_SET(LVR_NLT_OVER_MAG, t.omag) | LVR_FIELD_SET(LVR_NLT_OVER_SLOPE, t.slope);
+        ok &= trans_write(env, rail, LVR_T_NLT_UNDER, under);
+        ok &= trans_write(env, rail, LVR_T_NLT_OVER, over);
+    }
     ok &= trans_write(env, rail, LVR_T_NLT_RPATH, path_resistance(env, rail));
     ok &= set_inductance(env, rail);
     return ok;
@@ -714,13 +718,13 @@ constexpr uint32_t kSlew = LVR_RST_REF_SLEW;
 constexpr uint32_t kSlewMax = LVR_REF_SLEW_STEP_MASK >> LVR_REF_SLEW_STEP_SHIFT;
 
 // Review case: commanded slews never start an event
-void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew = kSlew) {
+void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew = kSlew, bool by_rule = true) {
     env.h.watchdog = env.h.cycle + 4000000;
     Checker chk;
     const int rail = 0;
     env.reset_all();
     chk.expect(env.start_rails(0.75, load), "rails did not reach ON");
-    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    chk.expect(set_nlt(env, rail, true, 0.75, by_rule) && env.commit(rail), "NLT settings not committed");
     env.h.run(40000);
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL | LVR_STATUS_NLT_EVENT | LVR_STATUS_PHM_FAST);
     uint64_t events = 0;
@@ -781,8 +785,11 @@ void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew
 
 }  // namespace
 
-LVR_TEST(nlt_slew_no_event_light) { slew_test(env, "nlt_slew_no_event_light", 0.03); }
-LVR_TEST(nlt_slew_no_event_heavy) { slew_test(env, "nlt_slew_no_event_heavy", 1.0); }
+// At the reset detection thresholds, and at the thresholds of the rule
+LVR_TEST(nlt_slew_no_event_light) { slew_test(env, "nlt_slew_no_event_light", 0.03, kSlew, false); }
+LVR_TEST(nlt_slew_no_event_heavy) { slew_test(env, "nlt_slew_no_event_heavy", 1.0, kSlew, false); }
+LVR_TEST(nlt_slew_no_event_light_rule) { slew_test(env, "nlt_slew_no_event_light_rule", 0.03); }
+LVR_TEST(nlt_slew_no_event_heavy_rule) { slew_test(env, "nlt_slew_no_event_heavy_rule", 1.0); }
 LVR_TEST(nlt_slew_no_event_light_max) { slew_test(env, "nlt_slew_no_event_light_max", 0.03, kSlewMax); }
 LVR_TEST(nlt_slew_no_event_heavy_max) { slew_test(env, "nlt_slew_no_event_heavy_max", 1.0, kSlewMax); }
 

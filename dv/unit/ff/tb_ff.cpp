@@ -149,6 +149,8 @@ class Bench {
     dut_.comp_swap = swap;
     dut_.comp_run = run;
     dut_.comp_start = start;
+    // a conduction-mode fill is lvr_comp's, which this bench does not model
+    dut_.comp_fill = 0;
     dut_.comp_preset = preset;
     // lvr_comp sends one rail's records at least 12 cycles apart; the
     // command filter needs two
@@ -283,6 +285,7 @@ class Bench {
     dut_.comp_run = 0;
     dut_.comp_u = 0;
     dut_.comp_start = 0;
+    dut_.comp_fill = 0;
     dut_.comp_preset = 0;
     dut_.nlt_fill = 0;
     dut_.nlt_fill_u = 0;

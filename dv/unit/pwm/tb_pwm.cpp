@@ -541,8 +541,8 @@ class Bench {
       const bool ready_n = lg.ready[n], permit = lg.permit[n], oc = lg.oc_cut[n];
       const bool ov_now = lg.ovl[n] && (start || !ov_used);
       // the cap holds a normal request no shorter than its minimum on-time
-      const int64_t normal_capped = std::min(normal, std::max<int64_t>(cap, min_on));
-      const int64_t want = ov_now ? std::max(normal_capped, std::min(duty_left, cap)) : normal_capped;
+      // the cap holds overlap pulses only
+      const int64_t want = ov_now ? std::max(normal, std::min(duty_left, cap)) : normal;
       // capped: a pulse in flight that the cap set, or a rise the cap keeps
       // below the minimum on-time
       const int64_t free_on = ov_now ? duty_left : normal;
@@ -693,7 +693,6 @@ class Bench {
     };
 
     int64_t prev_fall = -1000000;
-    int64_t prev_stretch = 0;
     for (size_t i = 0; i < ps.size(); ++i) {
       const Pulse& u = ps[i];
       int64_t on = u.fall - u.rise;
@@ -712,9 +711,6 @@ class Bench {
       if (u.rise_cycle > start && i > 0 && !overlap_seen) {
         bool held = true;
         for (int n = start - 1; n < u.rise_cycle; ++n) if (!lg.permit[n]) held = false;
-        // a cap below the minimum on-time also holds the rise
-        for (int n = std::max(1, start - 1); n < u.rise_cycle; ++n)
-          if (lg.cap[n - 1] - prev_stretch < min_on) held = false;
         if (held && u.rise - prev_fall - 32 >= min_off)
           fail("phase %d rise at cycle %d waited past the minimum off-time", p, u.rise_cycle);
       }
@@ -734,7 +730,6 @@ class Bench {
       // A stretch in an overlap leaves the strobe where the rise put it
       int64_t on_at_rise = on;
       if (overlap_seen && strobes == 1) on_at_rise = std::min<int64_t>(on, lg.pins[at].strobe_ton / 16);
-      prev_stretch = std::max<int64_t>(0, on - on_at_rise);
       if (!cut && strobes == 1 && at != u.rise_cycle + strobe_offset(on_at_rise))
         fail("phase %d pulse at cycle %d strobe at %d, expected %d", p, u.rise_cycle, at, u.rise_cycle + strobe_offset(on_at_rise));
       if (strobes == 1 && at >= u.fall_edge) fail("phase %d strobe at %d after the fall edge %d", p, at, u.fall_edge);

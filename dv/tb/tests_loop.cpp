@@ -524,10 +524,6 @@ namespace {
 // 2^log2: the first on-time commands after the start must be the filter
 // filled with the preset command, computed here from the specification's
 // formulas, and later a change of the length starts from a full history.
-// Soft-start runs in diode emulation and the rail's filtered current is zero
-// after the reset, so the start is in discontinuous mode, whose command at
-// zero current is 0; the filter is filled with 0 over the history the
-// records before the start left.
 void command_filter(TestEnv& env, const std::string& name, int log2) {
     env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all(0.5);
@@ -572,8 +568,7 @@ void command_filter(TestEnv& env, const std::string& name, int log2) {
             uint32_t dac = 0;
             for (const auto& b : boundary_dac)
                 if (b.first == c.cycle - 11) dac = b.second;
-            expect(dac > 0, "start record without its boundary's DAC code");
-            preset = 0;
+            preset = lvr::comp_preset_command(dac);
             history.assign(static_cast<size_t>(length - 1), preset);
             first = false;
         }
@@ -602,6 +597,7 @@ void command_filter(TestEnv& env, const std::string& name, int log2) {
         }
         ++compared;
     }
+    expect(preset > 0, "preset command is zero, so the start cannot show a fill");
     expect(compared == wanted, "fewer records compared than wanted");
 
     // reach ON, then change the length while the rail regulates

@@ -40,7 +40,7 @@ NUM_RAILS and NUM_PHASES.
 
 ## Features of this release
 
-Each feature below is covered by checks or tests of `make lint elab test mutants` that pass.
+Each feature below is covered by checks, proofs or tests of `make lint elab test formal mutants` that pass.
 
 * Both builds pass lint (Verilator `-Wall`, slang) and the Yosys elaboration
   checks.
@@ -50,18 +50,29 @@ Each feature below is covered by checks or tests of `make lint elab test mutants
 * Error front end with calibration, outlier rejection and saturation flags.
 * Compensator on one shared MAC, bit-exact to the reference model, with
   anti-windup against the duty ceiling and gain scheduling by phase count.
+* A second gain set per coefficient bank for discontinuous conduction. With
+  diode emulation enabled (PWM_CTRL.DE_EN), lvr_comp_dcm compares each
+  rail's filtered per-phase current with half the ripple of its on-time,
+  with hysteresis, and the rail runs the discontinuous set while it is
+  light (RAIL_STATUS.DCM). Every change of mode, start and hand-back presets
+  the integrator and fills the command filter with the command of the
+  applied mode, computed by one shared square-root datapath.
 * Input-voltage feed-forward through a seeded reciprocal, after a command
   filter of 1 to 16 records that is filled with the preset command at every
   start.
 * Soft-start, soft-stop, margining and pre-bias start with the absolute
   overvoltage check, and the reference's motion fed forward into the
-  integrator.
+  integrator. Soft-stop ends at zero reference or, at the latest, 256
+  sample periods after its slew would have reached zero.
 * Interleaved PWM with sigma-delta dither and the pulse guard in one phase
   slice module, phase ramp-in in diode emulation, and command generations
   that keep a period change from mixing two periods.
 * Pulse skipping below the minimum on-time from one deficit accumulator per
-  rail, and a cycle-by-cycle current cap on every pulse with a per-rail
-  capped flag for the compensator.
+  rail, deciding at each period start in interleave order, so the average
+  on-time equals the command and every pulse is exactly the minimum.
+  Overlap pulses are held to the overcurrent cap, taken from the on-time
+  the phase really had, and a per-rail capped flag stops the compensator's
+  integrator from winding further.
 * Current sensing (lvr_isn): per-phase calibration, DCR temperature
   compensation, diode-emulation scaling with the freewheel drop, per-rail
   totals with retirement of phases that stop switching, and the error
@@ -73,6 +84,10 @@ Each feature below is covered by checks or tests of `make lint elab test mutants
   consecutive count, total overcurrent, output over- and undervoltage with a
   bounded overvoltage hold, input undervoltage, loss of feedback and
   overtemperature, each with its own status, capture and lost-event count.
+  During an up-slew undervoltage is judged against the slew's starting
+  reference plus the window, and during a down-slew overvoltage the same
+  way mirrored, until a good sample or an allowance at the minimum board
+  slew rate (PROT_SLEW) ends the hold.
 * Telemetry (lvr_tel): windowed averages, min/max and a snapshot of Vout,
   Iout, Vin, Pout, Pin and every phase current, a 64-bit input energy
   register, and loop identification by sine injection and four
@@ -111,7 +126,7 @@ The tests also import NumPy and SciPy, which `.ci/run` installs at pinned
 versions.
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab`
@@ -119,8 +134,24 @@ elaborates both in Yosys and fails on any latch, combinational loop,
 undriven or multiply driven net, and `make test` runs every unit and
 top-level test and prints a summary ending in "N passed, N failed". Outputs
 go under `build/` (set `BUILD=dir` to move them). `make help` lists the
-targets. CI runs `.ci/run`, which checks the tools, installs the Python
-packages and then runs the four targets.
+targets. `make formal` runs the SymbiYosys proofs of `formal/` and fails
+unless every proof passes (see Measured results). CI runs `.ci/run`, which
+checks the tools, installs the Python packages, runs the five targets
+above, each on its own so a failing one does not stop the others, and
+prints the time of each.
+
+`make coverage` (outside CI) merges the Verilator line, branch and
+cover-point data of a `make test TOP_COVERAGE="--coverage-line
+--coverage-user"` run, applies the exclusions of
+`dv/coverage/exclusions.txt` and fails below 90% of lines or branches, on a
+missing data file, an unparsed record or a test-plan cover point at zero.
+It is not part of CI in this release: the suite has not yet been measured
+against the 90% figure (see the known issues).
+
+`make pnr` lays out every unit of both builds with the OpenROAD flow, and
+`make pnr-report` reads the flow's reports into one table; `make gate`
+runs the gate-level checks of the synthesized netlists. Neither is part of
+CI.
 
 `make synth` synthesizes both builds in the OpenROAD flow scripts (found
 through `FLOW_HOME`) and times them at the slow and fast corners before
@@ -278,6 +309,18 @@ names. That row was run alone through the runner's row code, not by `make
 mutants`, whose baseline runs the whole small-build suite first. No row is
 waived. A top-level run of a mutant stops at its first failing test and
 takes the quickest passing tests first.
+
+**Formal proofs** (`make formal`, in CI): SymbiYosys proves five
+properties of the units at small sizes. Each is also a concurrent assertion
+of the unit's bound checker, so every simulation checks it too.
+
+| proof | unit and size | what is proved | engine, depth |
+|---|---|---|---|
+| `prot_log` | lvr_prot_log | first event captured per class, set beats a clear in the same cycle, per-bit clear, lost count increments and saturates | k-induction, unbounded |
+| `reg_apb` | lvr_reg, 2 rails, 2 phases | PREADY low exactly in reset, PSLVERR and writes only in an access phase, writes and refused reads return zero, partial writes refused | k-induction, unbounded |
+| `comp_bank` | lvr_comp, 2 rails, 2 phases | every pass of a sample reads the context of its boundary, which is one set of one bank | k-induction at 20, unbounded |
+| `pwm_guard` | lvr_pwm_guard, reduced widths | minimum on-time and off-time on the pin edges with the fine code, a pulse at a period start falls at the next edge, no rise without permission or on a faulted phase | PDR, unbounded |
+| `pwm_duty` | lvr_pwm_guard, reduced widths | on-time within each period at most its duty limit | BMC, 20 cycles |
 
 **Timing and area** (`make synth`, outside CI, before placement): see
 doc/timing.rst for the figures of the state before this release's

@@ -168,7 +168,7 @@ def prove_equivalent(work, unit, module):
 def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    for part in ("rtl", "dv", "sw", "scripts", "lint", "syn", "Makefile"):
+    for part in ("rtl", "dv", "sw", "scripts", "lint", "syn", "formal", "Makefile"):
         source = ROOT / part
         if source.is_dir():
             shutil.copytree(source, work / part)

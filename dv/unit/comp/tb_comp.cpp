@@ -421,7 +421,7 @@ class Tb {
     x.dac = dac_[r];
     x.inj = inj_[r];
     x.de_request = comp_de_request(de_[r], down_[r], de_en_[r]);
-    x.dcm = x.de_request && light_[r];
+    x.dcm = x.de_request && de_en_[r] && light_[r];
     x.dcm_u = dcm_u_[r];
     x.capped = capped_[r];
     x.commit = commit_armed_[r];
@@ -1310,7 +1310,7 @@ static size_t run_preset_schedule(Tb& tb, int r, const Bank& bank, const std::ve
       continue;
     }
     const bool request = step.de || (step.de_en && !step.down);
-    const bool mode = request && step.light;
+    const bool mode = request && step.de_en && step.light;
     const bool first = !running;
     const bool fill = tb.expect_fill_[r][idx];
     const bool preset = first || (mode != mode_before) || (request_before && !request);
@@ -1570,6 +1570,7 @@ static void test_preset_clears_clamp() {
       on.e = 1200;
       on.dac = 2000;
       on.de = true;
+      on.de_en = true;
       on.light = true;  // discontinuous until the hand-over
       on.dcm_u = 200;
       on.ceiling = 300;
@@ -1577,6 +1578,7 @@ static void test_preset_clears_clamp() {
       steps[0].run = false;
       for (size_t k = 6; k < steps.size(); k++) {
         steps[k].de = false;
+        steps[k].de_en = false;
         steps[k].ceiling = 0x3FFFF;
         steps[k].dac = 2500;
       }

@@ -1724,7 +1724,7 @@ void test_overlap_cap(uint32_t seed) {
   int checked = 0;
   for (int p = 0; p < kPhases && e.empty(); ++p) {
     const std::vector<Request>& rq = r.reqs[p];
-    int64_t want = p == 1 ? 1000 : 3000 + 97 * p;
+    int64_t want = std::max<int64_t>(80 * 32, p == 1 ? 1000 : 3000 + 97 * p);
     for (size_t i = 1; i + 1 < rq.size() && e.empty(); ++i) {
       int g0 = rq[i].match + kPipe, g1 = rq[i + 1].match + kPipe;
       if (rq[i - 1].match + kPipe - 1 < 8000 || g1 > 12000) continue;

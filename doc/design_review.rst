@@ -558,10 +558,14 @@ cases below through them.
        latches the rail, and the integrator winds up on the lag and
        overshoots after the slew.
      - medium
-     - The cap (I_lim - I_last) L / (Vin - Vout) applies to every pulse as a
-       cycle-by-cycle limit, a capped pulse is not an overcurrent event,
-       and the integrator stops winding further while any phase of the rail
-       is capped.
+     - Planned: the cap (I_lim - I_last) L / (Vin - Vout) applies to every
+       pulse as a cycle-by-cycle limit, a capped pulse is not an overcurrent
+       event, and the integrator stops winding further while any phase of
+       the rail is capped. Built so far: the integrator stop and the cap on
+       overlap pulses. On every pulse the cap held full-load phases below
+       their load's current, because it gives no credit for the current's
+       fall while the phase is off, so it is not applied to normal pulses
+       yet (known issues).
      - ``nlt_oc_wrong_inductance`` (top, both builds: an overload with
        PH_IND an eighth of the plant's still faults);
        ``nlt_slew_current_limited`` (top, both builds) is not covered yet:
@@ -580,3 +584,18 @@ cases below through them.
        twelve on the large) and the lvr_pwm unit tests of the skip pattern;
        the top-level test does not pass yet, because the no-load start
        trips first (see the known issues)
+   * - 46
+     - One SDC gives every unit 40% input and 40% output budgets, so a path
+       that crosses a unit boundary may take 1.2 T in total while both unit
+       runs pass. The flat synthesis run has no placement, wires or clock
+       tree.
+     - medium
+     - A unit's inputs get 40% and its outputs 60% of the cycle, unit
+       outputs that feed other units' logic are registered where they were
+       not (four still have a gate or two after their flop, listed in the
+       timing document), the flat synthesis times the paths between units at
+       both corners, and the README says that hold between separately built
+       clock trees is not checked.
+     - ``make synth`` of the small build (no failing path at either
+       corner); ``make pnr`` unit runs, of which one has finished (known
+       issues)

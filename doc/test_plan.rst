@@ -862,12 +862,16 @@ nlt_stepup_fit_v0750,          the same dI as a step up from the light load,
 nlt_stepup_fit_v1000           with the same checks. An overlap that holds
                                no fall is repeated as in the overlap cap
                                tests
-nlt_slew_no_event_light,       0.75 to 1.0 V and back at 3% and 100% load:
-nlt_slew_no_event_heavy        no ``nlt_event``, STATUS.NLT_EVENT and the
+nlt_slew_no_event_light,       0.75 to 1.0 V and back at 3% and 100% load
+nlt_slew_no_event_heavy        with the reset detection thresholds: no
+                               ``nlt_event``, STATUS.NLT_EVENT and the
                                NLT_STATUS count clear, no fault. Prints the
                                largest lag of the output behind the DAC
+nlt_slew_no_event_light_rule,  the same with the thresholds of the
+nlt_slew_no_event_heavy_rule   specification's rule for the board
 nlt_slew_no_event_light_max,   the same at the largest SLEW, the whole
-nlt_slew_no_event_heavy_max    field (0xFFFF, 1.6 V/us)
+nlt_slew_no_event_heavy_max    field (0xFFFF, 1.6 V/us), with the rule's
+                               thresholds
 nlt_bumpless_load_line         the step of nlt_step_v0750 with LL_CTRL.R_LL
                                of 0 and of 1638 (0.1 mOhm): every hand-back
                                bumpless, no fault

@@ -97,9 +97,12 @@ Each feature below is covered by checks, proofs or tests of `make lint elab test
   calibrated error's magnitude and slope, overlap with a fast add of every
   enabled phase on an undershoot, blanking on an overshoot, hand-back one
   sample after the output turns with the integrator preset and the command
-  filter filled with the command the new load needs, and a per-phase cap on
-  every overlap pulse from the time its current needs to reach the
-  overcurrent limit. Off at reset (NLT_CTRL.EN).
+  filter filled with the command the new load needs, the same event again
+  at once while a moving load pulls the output past the hand-back level,
+  no event from a slew's lag once the reference has landed, and a
+  per-phase cap on every overlap pulse from the time its current needs to
+  reach the overcurrent limit. The specification gives the rule for the
+  detection thresholds from the board. Off at reset (NLT_CTRL.EN).
 * Automatic phase count in lvr_phm: add and shed one phase at a time from
   the filtered rail total with hysteresis, a dwell and minimum and maximum
   counts, ramp-in in diode emulation, and a fast add on an undershoot or on
@@ -296,19 +299,15 @@ full scale of the plant across shed and re-add. A fast add on capacity
 from one phase lets the output rise 10.6 mV (small) and 12.8 mV (large
 rail 0) and trips nothing.
 
-**Mutants** (`make mutants`): the 30 drawn rows of the table and a top-up
-row of lvr_pwm (M01 to M31 without M03). Rows M01 to M29 passed (killed by
-their tests or proved equivalent by eqy) in the last CI run before this
-release's additions. On this release the eqy proofs of M04, M14, M23, M24
-and M25 were rerun alone and pass, and of the two rows of lvr_nlt M30 was
-killed (by `interleave_at_start` and `reg_pslverr`, through the
-scoreboard's check of every phase's cap after reset). M31, which survived
-the whole small-build suite, is killed by `nlt_fill_sweep`, the directed
-test of the fill command over NLT_RPATH and the rail total that its row now
-names. That row was run alone through the runner's row code, not by `make
-mutants`, whose baseline runs the whole small-build suite first. No row is
-waived. A top-level run of a mutant stops at its first failing test and
-takes the quickest passing tests first.
+**Mutants** (`make mutants`, in CI): the 30 drawn rows of the table and a
+top-up row of lvr_pwm (M01 to M31 without M03), deliberate test bugs, each
+planted on the statement it was drawn on (rows that share an old text now
+take distinct statements, so M22 mutates its own line). In the last CI run
+before this release every row passed (killed, or proved equivalent by eqy)
+except M31, which was waived. M31's row now names `nlt_fill_sweep`, a
+directed test of the fill command over NLT_RPATH and the rail total, and
+no row is waived. The whole table was not run on this release's tree
+before it was committed (see the known issues).
 
 **Formal proofs** (`make formal`, in CI): SymbiYosys proves five
 properties of the units at small sizes. Each is also a concurrent assertion
@@ -322,15 +321,34 @@ of the unit's bound checker, so every simulation checks it too.
 | `pwm_guard` | lvr_pwm_guard, reduced widths | minimum on-time and off-time on the pin edges with the fine code, a pulse at a period start falls at the next edge, no rise without permission or on a faulted phase | PDR, unbounded |
 | `pwm_duty` | lvr_pwm_guard, reduced widths | on-time within each period at most its duty limit | BMC, 20 cycles |
 
-**Timing and area** (`make synth`, outside CI, before placement): see
-doc/timing.rst for the figures of the state before this release's
-transient response, phase count and load line. No path failed at either
-corner there: the worst setup slack at the slow corner was +591.4 ps on the
-small build and +362.9 ps on the large one. A flat synthesis of the small
-build with the new units, run while they were being built, counted 142,295
-cells with +617 ps of setup slack. The area budgets are missed: 55,000
-cells for the small build, and a phase slice of lvr_pwm at 4,477 cells
-against 1,500.
+**Timing and area** (`make synth`, outside CI, before placement, on the
+RTL before this release's last changes, see doc/timing.rst): the small
+build synthesizes flat to 148,288 cells, 17,095 flops and 20,215 um2, with
++309.4 ps of setup slack at the slow corner and +26.9 ps of hold slack at
+the fast one, and no failing path. Its worst path runs inside lvr_pwm's
+pulse guard. The large build synthesizes hierarchically to 320,604 cells;
+its timing run did not finish.
+
+**Layout** (`make pnr`, outside CI): both builds are past 40,000 cells, so
+every unit of each build is laid out on its own with the stock OpenROAD
+flow on ASAP7 at 2.5 ns, slow (WC) and fast (BC) corners, from one
+`syn/config.mk` and one SDC. A unit's inputs get 40% of the cycle and its
+outputs 60%, so a path between two units gets one period in total, and the
+ports of lvr_small and lvr_large keep 40% each. lvr_pwm of the large build
+runs at 6 phases on 2 rails, because at 16 phases it is 91,173 cells.
+Hold between separately built clock trees is not checked by the unit runs,
+nor is recovery of the synchronized reset. `make pnr-report` reads the
+flow's reports; one of the 24 runs finished on this machine before the
+release, and the others are open (see the known issues):
+
+| target | cells | area (um2) | WC setup (ps) | BC hold (ps) | DRC | result |
+|---|---|---|---|---|---|---|
+| `make pnr-small-ref` | 2,830 | 306.3 | +336.9 | +24.5 | 0 | pass |
+
+**Gate level** (`make gate`, outside CI): started from X in Icarus, the
+small build's synthesized netlists, flat and hierarchical, leave reset with
+every control output known. The large build's netlist and the harness test
+on a netlist have no result yet.
 
 The worst latency from an error sample to its on-time record, measured by
 the top-level checker, is 22 cycles against the budget of 24, at every

@@ -178,11 +178,14 @@ the original unit.
 | dv/unit/ | unit testbenches of lvr_comp, lvr_ff, lvr_pwm, lvr_prot and lvr_reg, and a C test of the loop identification routine |
 | dv/py/ | SciPy checks of the compensator and of the measured loop response |
 | dv/mutants/ | mutant table and waivers |
+| dv/coverage/ | coverage exclusions of `make coverage`, each with its reason |
+| dv/gate/ | gate-level checks of the synthesized netlists (`make gate`) |
+| formal/ | SymbiYosys proofs of `make formal` and their harnesses |
 | dv/tests/ | test inputs written for the project (`cases/`) and taken from elsewhere (`fixtures/`), and the list of known failures |
 | doc/ | specification (`interface.rst` with `spec/`), design review, design overview and known issues |
-| syn/ | Yosys elaboration checks, the OpenROAD flow configuration and constraints of `make synth`, and the flow configuration of the lvr_pwm phase slice (`syn/slice/`) |
+| syn/ | Yosys elaboration checks, the OpenROAD flow configuration and constraints of `make synth` and `make pnr`, the layout report reader, and the flow configuration of the lvr_pwm phase slice (`syn/slice/`) |
 | sw/ | C register header `lvr_regs.h` and the loop identification routine `lvr_lid.c` |
-| scripts/ | test summary, mutant drawing, and the generators of the reciprocal seed and sine tables |
+| scripts/ | test summary, mutant drawing and runs, the coverage report reader, and the generators of the reciprocal seed and sine tables |
 
 ## Known issues
 

@@ -193,17 +193,19 @@ See doc/known_issues.rst.
 
 ## Measured results
 
-These figures come from runs on the RTL of this release: `make lint elab`,
-every unit testbench, and the two top-level suites `make test-top-small
-test-top-large` (seed 7). The unit testbenches all pass (lvr_comp 56,
-lvr_ff 18, lvr_pwm 54, lvr_prot 45, lvr_reg 8, the loop identification
-routine 5). The top-level suites ran 253 tests: 206 passed, and the 47 that
-failed are the known failures listed in `dv/tests/known_failures.txt` and
-explained in doc/known_issues.rst. 18 of them were known before this
-release, most of them light-load starts and slews in diode emulation,
-where the loop trips overvoltage with the committed coefficients. The other
-29 are load steps and phase-count cases of this release's transient
-response and automatic phase count.
+These figures come from runs on the RTL of this release: `make lint elab
+test formal` (seed 7) on both builds. The unit testbenches all pass
+(lvr_comp 56, lvr_ff 18, lvr_pwm 58, lvr_prot 51, lvr_reg 8, the loop
+identification routine 5). The top-level suites ran 299 tests (151 small,
+148 large): 237 passed, and the 62 that failed are the known failures
+listed in `dv/tests/known_failures.txt` and grouped by cause in
+doc/known_issues.rst, most of them light-load starts in diode emulation,
+full-step releases that the harness boards cannot hold in the window, and
+transient hand-backs. `make test` took 20 minutes on this 8-core machine
+while other jobs ran, and `make formal` a few minutes. The figures of
+targets 1, 3 and 4, the continuous loop identification, the load line and
+the phase count below were collected on the previous release; the same
+tests pass on this one, and their figures were not collected again.
 
 **Target 1** (the `target1_*` tests of `test-top-small` and
 `test-top-large`): at 12 V input all 12 points pass on both builds with the
@@ -253,10 +255,10 @@ the plant's true values, in percent of the full scale that the telemetry
 specification defines. In continuous conduction every point passes on both
 builds (0.5, 0.75, 1.0 and 1.2 V, 20 to 100% load, 10, 12 and 14 V input):
 the worst error is 0.137% on the small build and 0.220% on the large one,
-against 0.5%. In diode emulation at 2% load the small build passes with
-and without the body diode (worst 0.032%). On the large build rail 1
-latches on overvoltage at that load before the window (a known failure),
-while rail 0's telemetry was within 0.075%.
+against 0.5%. In diode emulation at 2% load both builds pass with the
+body diode, and the small build also with synchronous diode emulation. At
+1% load, and on the large build with synchronous diode emulation, a rail
+latches on overvoltage before the window (known failures).
 
 **Loop identification** (`tel_lid_loop` and `tel_lid_loop_rail1`, measured
 at five frequencies around crossover and checked with SciPy against the
@@ -267,6 +269,12 @@ loop computed from the plant, the coefficients and the loop's delays):
 | small | 45.97 kHz | 46.52 kHz | 56.4 degrees | 53.6 degrees |
 | large rail 0 | 41.27 kHz | 42.07 kHz | 55.0 degrees | 53.3 degrees |
 | large rail 1 | 31.08 kHz | 31.42 kHz | 54.7 degrees | 52.0 degrees |
+
+In discontinuous conduction (`light_lid_dcm`, small build, 2% load with
+diode emulation and the discontinuous set) the measured crossover is
+8518 Hz with 57.5 degrees of phase margin, against 8571 Hz and 57.7
+degrees from the SciPy model of the stage in discontinuous conduction. On
+the large build the measurement ends with TEL_STATUS 2 (a known failure).
 
 **Load line** (the `ll_target1_*` and `ll_review_case` tests): the target 1
 points with LL_CTRL.R set so that the droop falls between DAC steps (0.15

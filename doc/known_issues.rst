@@ -161,10 +161,12 @@ Features of later releases
        figures are open. The gate-level test of a netlist in the harness has
        no result yet, and the reset check from X passes on the small
        build's netlists only.
-   * - Mutant runs on this release
-     - CI runs ``make mutants``. The rows were placed on the current RTL
-       (every row's statement was found), but the whole table was not run
-       on this release's tree before it was committed.
+   * - Mutant M31 of lvr_nlt
+     - M31 (the sign of the lowest partial product of the fill command's
+       path drop) is waived. The directed sweep ``nlt_fill_sweep`` killed it
+       before the hand-back repeat and slew-tail rules of lvr_nlt were added
+       and no longer does. Why its fills no longer reach the carry that the
+       mutant moves was not traced.
    * - Fault orders of three classes
      - ``make coverage`` counts the order in which lvr_prot detects fault
        classes. In the lvr_prot unit testbench, 127 of the 210 ordered

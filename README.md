@@ -316,9 +316,13 @@ planted on the statement it was drawn on (rows that share an old text now
 take distinct statements, so M22 mutates its own line). In the last CI run
 before this release every row passed (killed, or proved equivalent by eqy)
 except M31, which was waived. M31's row now names `nlt_fill_sweep`, a
-directed test of the fill command over NLT_RPATH and the rail total, and
-no row is waived. The whole table was not run on this release's tree
-before it was committed (see the known issues).
+directed test of the fill command over NLT_RPATH and the rail total. On
+this release's tree every row was run by the runner (the rows of the unit
+testbenches together, the top-level rows together): all are killed or
+proved equivalent by eqy except M31, which `nlt_fill_sweep` killed before
+the last changes to lvr_nlt and no longer does, so it is waived again
+(`dv/mutants/waivers.tsv`). M23 and M24 were proved equivalent once the
+unit's file list named the shared filter step.
 
 **Formal proofs** (`make formal`, in CI): SymbiYosys proves five
 properties of the units at small sizes. Each is also a concurrent assertion

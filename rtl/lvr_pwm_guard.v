@@ -12,9 +12,9 @@
 // long as the duty limit left in the period and the overlap cap allow, and a
 // normal pulse in flight is stretched to that on-time. When the overlap ends,
 // an overlap pulse in flight is cut back to the normal on-time it took.
-// Every pulse is held to the cycle-by-cycle cap. The cap is registered here,
-// less the stretch of the phase's last pulse, because lvr_nlt computes it from
-// the on-time the sampled pulse had at its rise.
+// The overlap cap is registered here, less the stretch of the phase's last
+// pulse, because lvr_nlt computes it from the on-time the sampled pulse had at
+// its rise.
 module lvr_pwm_guard (
     clk,
     rst_n,

@@ -117,7 +117,8 @@ void PulseBoard::step(uint64_t n, const std::vector<RailLevels>& rails) {
             s.command = 0;
             if (s.request) {
                 ++counts.requests;
-                int64_t sum = int64_t(command(r)) + cl.trim;
+                const uint32_t rail_command = command(r);
+                int64_t sum = int64_t(rail_command) + cl.trim;
                 uint64_t t = sum < 0 ? 0 : uint64_t(sum);
                 if (pl.ramping) t = (t * pl.ramp_scale) >> 4;
                 t = std::min<uint64_t>(t, kTonMax);
@@ -129,7 +130,7 @@ void PulseBoard::step(uint64_t n, const std::vector<RailLevels>& rails) {
                 // A rail command below the minimum on-time asks for a skip
                 // decision, and a granted pulse is exactly MIN_ON whatever the
                 // trim; a skipped period has no pulse to compare
-                if (command(r) < 16 * r.min_on) q = r.min_on;
+                if (rail_command < 16 * r.min_on) q = r.min_on;
                 if (q != 0) {
                     uint32_t planned = std::min(std::max(q, r.min_on), duty);
                     if (planned >= r.min_on) s.planned = planned;

@@ -91,6 +91,7 @@ module lvr_prot_seq (
     prot_allow[LVR_FC_OV] = prot_st_run || prot_st_wait || (prot_st_shutdown && !prot_hold);
     prot_allow[LVR_FC_UV] = prot_uv_en && !ref_prebias;
     prot_allow[LVR_FC_OT] = (prot_state != LVR_RAIL_OFF);
+    prot_allow[LVR_FC_VIN_UV] = (prot_state != LVR_RAIL_OFF);
     prot_fire = prot_cand & prot_allow;
   end
 

@@ -116,7 +116,7 @@ overvoltage     SOFTSTART, ON, SOFTSTOP, WAIT, and SHUTDOWN while the hold
 undervoltage    ON, SOFTSTOP with ``ref_prebias`` low, in each of cycles T,
                 T+1 and D
 overtemp        every state but OFF (LATCHED only records it)
-input UV        SOFTSTART, ON, SOFTSTOP
+input UV        every state but OFF (LATCHED only records it)
 loss of fb      SOFTSTART, ON, SOFTSTOP
 ==============  ===========================================================
 
@@ -235,7 +235,10 @@ loaded with ``tadc_data >= OT release`` and is visible from T + 1. Hot flags
 reset to 0, so a rail without temperature samples is allowed to start.
 
 **Input undervoltage.** An ``ff_vin_valid[r]`` pulse with ``ff_vin[r] <
-PROT_VIN threshold`` is a candidate.
+PROT_VIN threshold`` is a candidate. Like overtemperature, the class is
+judged in every state but OFF, because a low input is a condition of the
+board that the host must see whatever the rail is doing. A start still
+needs ``ff_vin`` at or above PROT_VIN release, as given under Sequencer.
 
 **Phase overcurrent.** lvr_isn delivers at most one record per cycle. A
 record in cycle T (``isn_valid`` high) belongs to rail ``isn_rail`` (rail 0
@@ -369,16 +372,33 @@ RETRY_COUNT = 1.
 
 Overtemperature (latch) fires in cycle 102 on an ON rail, and an input
 undervoltage (hiccup) sample is decided in cycle 103. The rail is SHUTDOWN
-in 103 and input undervoltage fires only while the rail runs, so it is not
-recorded. The rail is LATCHED from 104 with STATUS[4] alone and FIRST_FAULT
-0x10. With the order reversed, the overtemperature decided in 103 is
-recorded, because that class fires in every state but OFF. It joins the
-set, so the rail is also LATCHED from 104, both STATUS bits are set and
-FIRST_FAULT is 0x20. Had the overtemperature come in
-cycle 104 after the input undervoltage, it would have found the rail in
-WAIT, sent it back to SHUTDOWN and latched it. An input undervoltage in
-cycle 104 after the overtemperature is not recorded at all, because the rail
-is LATCHED by then and input undervoltage fires only while the rail runs.
+in 103, and input undervoltage fires there and joins the set. Latch wins,
+so the rail is LATCHED from 104 with STATUS[4] and STATUS[5] set, both
+captures full and FIRST_FAULT 0x10. With the order reversed, the rail is
+also LATCHED from 104 with both bits set, and FIRST_FAULT is 0x20. Had the
+overtemperature come in cycle 104 after the input undervoltage, it would
+have found the rail in WAIT, sent it back to SHUTDOWN and latched it.
+
+Had only the overtemperature of cycle 102 come, an input undervoltage
+decided in cycle 104 would find the rail LATCHED. It is recorded (STATUS[5], its capture with ``ff_vin`` of
+cycle 102 and CAP_TIME of cycle 104). The rail stays LATCHED and
+FIRST_FAULT stays 0x10.
+
+A later input undervoltage is recorded in a hiccup wait as well. After the
+undervoltage of the first example the rail is in WAIT from cycle 104. A
+Vin sample below the threshold in cycle 500 fires in 502, sets STATUS[5]
+with its capture from cycle 503 and sends the rail back to SHUTDOWN, and
+from cycle 504 it is WAIT again (or LATCHED, if input undervoltage has the latch response).
+Each further low sample fires again, restarts the wait and counts in LOST
+of the class. The rail starts again once the wait that follows the last
+firing has elapsed and ``ff_vin`` is back at or above the release.
+
+Input undervoltage and overtemperature are judged after a latch and in a
+wait for the reason given in "Updated Description and Recommendations for
+the ERC32 Chip-set Synchronous and Asynchronous Fault Handling and Trap
+Generation", sections 5 and 6, where an earlier fault hid a later one. A
+host that reads STATUS after a latch sees every condition of the board
+that arrived since, not only the one that stopped the rail.
 
 An undervoltage sample of rail 0 in cycle 100, the last SOFTSTART cycle
 (``ref_ss_done`` high), is decided in cycle 102 with the rail ON. It is not

@@ -16,13 +16,11 @@ Frames and samples
 """"""""""""""""""
 
 A free-running counter divides time into frames of 128 cycles (320 ns). The
-first frame starts in the first cycle after reset. In every frame the
-sequencer takes one sample of each quantity of each rail and one sample of
-each phase's current, in the order of the table below, and finishes the list
-before the frame ends. A sample is the value of the input in the cycle in
-which its operation issues. That cycle lies inside the frame but is not
-fixed, because loop-identification operations can delay the list, so a
-reference model can only be exact for inputs that hold still over a frame.
+frame cycle f of a clock cycle is its count from the first cycle after reset,
+modulo 128, so the first frame starts in that cycle with f = 0. In every
+frame the sequencer takes one sample of each quantity of each rail and one
+sample of each phase's current, in the order of the table below, and
+finishes the list before the frame ends.
 
 ==========  ================================================================
 operation   per frame, in this order
@@ -31,11 +29,59 @@ PROD p      for every phase p: ``prod_p = (mid_p * duty_p + 512) >>> 10``,
             added into the sum S of the phase's rail
 IPH p       for every phase p: ``isn_phase_i[p]`` added into the phase's sum
 VOUT r      for every rail r, these five and then the two energy operations
-IOUT r
+IOUT r      (ELO r and EHI r)
 VIN r
 POUT r
 PIN r
 ==========  ================================================================
+
+One operation issues per cycle. The list starts in frame cycle 1, and in
+every cycle from then on the next operation of the list issues unless loop
+identification has an operation waiting, which then issues instead. With
+loop identification idle, operation i of the list (counted from 0 in the
+order above) therefore issues in frame cycle 1 + i:
+
+==========  ====================  ==========================================
+operation   frame cycle           small build (N = 6, R = 1)
+==========  ====================  ==========================================
+PROD p      1 + p                 1 to 6
+IPH p       1 + N + p             7 to 12
+VOUT r      1 + 2N + 7r           13
+IOUT r      2 + 2N + 7r           14
+VIN r       3 + 2N + 7r           15
+POUT r      4 + 2N + 7r           16
+PIN r       5 + 2N + 7r           17
+ELO r       6 + 2N + 7r           18
+EHI r       7 + 2N + 7r           19
+==========  ====================  ==========================================
+
+In the large build (N = 16, R = 2) the list runs from frame cycle 1 to 46,
+and VOUT of rail 1 issues in cycle 40. Loop identification takes one cycle
+for the injection of sample 0, two cycles after the access phase of
+LID_START. For each sample n of the measured rail that advances the NCO, in
+cycle T, it takes the cycles from T + 1 on, one for the next injection
+unless it is zero (``w_(n+1) = SETTLE + PERIODS``) and four more if the
+sample is correlated. The sample that ends the measurement and a sample that
+aborts it take none. Each of these cycles delays the rest of the list by
+one. For example, a correlated sample in frame cycle 3 of the small build
+takes cycles 4 to 8. PROD 0 to 2 issue in cycles 1 to 3 as usual, PROD 3
+issues in cycle 9, and every later operation of the frame issues five
+cycles late (VOUT in cycle 18).
+
+A sample is the value that the operation reads in the cycle in which it
+issues:
+
+* PROD p reads ``mid_p``, ``duty_p`` and the phase's rail from the
+  phase's latest ``isn_valid`` record in a cycle before the issue cycle.
+* IPH p reads ``isn_phase_i[p]`` in the issue cycle.
+* VOUT r and POUT r read ``vout`` from the rail's latest ``efe_valid`` in a
+  cycle before the issue cycle (see Quantities).
+* IOUT r and POUT r read ``isn_total[r]`` in their own issue cycle, so the
+  current of POUT is the one three cycles after that of IOUT when nothing
+  delays the list.
+* VIN r and PIN r read ``ff_vin[r]`` in their own issue cycle.
+* PIN r reads the S of the frame, which holds every PROD of the frame by
+  then.
 
 ``mid_p`` and ``duty_p`` are ``isn_mid`` and ``isn_duty`` of phase p's
 latest ``isn_valid`` record, and the phase's rail is ``isn_rail`` of that

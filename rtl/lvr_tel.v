@@ -144,7 +144,7 @@ module lvr_tel #(
   output reg [DW-1:0] tel_rdata;
   output reg tel_map;
   output reg tel_wable;
-  output wire tel_irq;
+  output reg tel_irq;
 
   // Frames
   reg [FRAME_W-1:0] tel_frame_cnt;
@@ -731,18 +731,22 @@ module lvr_tel #(
     end
   endgenerate
   wire [STAT_W-1:0] tel_status_clr = tel_wr_status ? reg_tel_wdata[STAT_W-1:0] : {STAT_W{1'b0}};
+  wire [STAT_W-1:0] tel_status_next = (tel_status & ~tel_status_clr) | tel_status_set;
+  wire [STAT_W-1:0] tel_mask_next = tel_wr_mask ? reg_tel_wdata[STAT_W-1:0] : tel_mask;
 
+  // The interrupt flop loads from the next status and mask, so it rises and
+  // falls with the status bits and reaches lvr_reg without logic
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tel_status <= {STAT_W{1'b0}};
-      tel_mask   <= {STAT_W{1'b0}};
+      tel_mask <= {STAT_W{1'b0}};
+      tel_irq <= 1'b0;
     end else begin
-      tel_status <= (tel_status & ~tel_status_clr) | tel_status_set;
-      if (tel_wr_mask) tel_mask <= reg_tel_wdata[STAT_W-1:0];
+      tel_status <= tel_status_next;
+      tel_mask <= tel_mask_next;
+      tel_irq <= |(tel_status_next & tel_mask_next);
     end
   end
-
-  assign tel_irq = |(tel_status & tel_mask);
 
   // Read data, answered in the cycle of the address
   wire [DW-1:0] tel_state_word = {

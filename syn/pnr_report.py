@@ -62,11 +62,24 @@ def failures(figures):
     return found
 
 
+def last_step(pnr_dir, run):
+    """Name of the latest flow log of an unfinished run, or None."""
+    build, unit = run.split("-", 1)
+    logs = os.path.join(pnr_dir, run, "logs", "asap7", f"lvr_{build}_{unit}", "base")
+    try:
+        names = sorted(name for name in os.listdir(logs) if name.endswith(".log"))
+    except OSError:
+        return None
+    return names[-1] if names else None
+
+
 def main():
     if len(sys.argv) < 3:
         sys.exit("usage: pnr_report.py PNR_DIR RUN...")
     pnr_dir = sys.argv[1]
-    header = f"{'target':<22} {'cells':>7} {'area um2':>9} {'WC setup':>9} {'BC hold':>8} {'DRC':>4}  result"
+    slacks = ("setup WC", "setup BC", "hold WC", "hold BC")
+    header = (f"{'target':<22} {'cells':>7} {'area um2':>9}" + "".join(f" {key:>9}" for key in slacks) +
+              f" {'DRC':>4} {'unrouted':>8}  result")
     print(header)
     print("-" * len(header))
     failed = 0
@@ -75,14 +88,17 @@ def main():
         try:
             figures = read_run(pnr_dir, run)
         except (OSError, ValueError) as error:
-            print(f"{target:<22} {'':>7} {'':>9} {'':>9} {'':>8} {'':>4}  FAIL {error}")
+            step = last_step(pnr_dir, run)
+            reached = f" (last log {step})" if step else ""
+            print(f"{target:<22}  FAIL {error}{reached}")
             failed += 1
             continue
         found = failures(figures)
         result = "PASS" if not found else "FAIL " + ", ".join(found)
         failed += bool(found)
-        print(f"{target:<22} {figures['cells']:>7} {figures['area']:>9.1f} {figures['setup WC']:>9.1f}"
-              f" {figures['hold BC']:>8.1f} {figures['drc']:>4}  {result}")
+        print(f"{target:<22} {figures['cells']:>7} {figures['area']:>9.1f}" +
+              "".join(f" {figures[key]:>9.1f}" for key in slacks) +
+              f" {figures['drc']:>4} {figures['unrouted']:>8}  {result}")
     print(f"{len(sys.argv) - 2 - failed} of {len(sys.argv) - 2} runs pass")
     sys.exit(1 if failed else 0)
 

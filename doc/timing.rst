@@ -288,8 +288,9 @@ flop, so the receiving unit has the whole of its budget. The list below
 comes from the RTL of each unit elaborated at both builds' sizes. An output
 counts as registered when each bit is driven by a flop, an inverted flop or
 a constant. The done flags of lvr_ref (``ref_ss_done``, ``ref_stop_done``)
-were decoded after their flops and are now registered from the next state,
-with unchanged timing. The others are left as they are.
+and the telemetry interrupt (``tel_irq``) come from flops loaded with the
+next state, so their timing is unchanged. The outputs below still have
+logic after their flops.
 
 ==========================================  ==============  ================================
 output                                      feeds           logic after the flops
@@ -299,7 +300,6 @@ output                                      feeds           logic after the flop
 ``reg_fault_clr`` (lvr_reg)                 lvr_prot        the status write decode of the
                                                             second APB stage
 ``reg_tel_wr`` (lvr_reg)                    lvr_tel         an AND of two second-stage flops
-``tel_irq`` (lvr_tel)                       lvr_reg         an OR of the masked status bits
 ``reg_tel_addr`` (lvr_reg)                  lvr_tel         none, it is ``paddr``
 ``tel_rdata``, ``tel_map``, ``tel_wable``   lvr_reg         address decode and read mux
 (lvr_tel)
@@ -308,10 +308,15 @@ output                                      feeds           logic after the flop
 ``ff_filt_u`` (lvr_ff)                      testbench only  command filter output
 ==========================================  ==============  ================================
 
-The telemetry window read cannot be registered without a wait state, and
-the interface specifies PREADY high outside reset. It has its own budget
-split (see Constraints). The first four carry one or two gates after their
-flops and are timed with the default budgets in their unit runs.
+The telemetry window read cannot be registered inside lvr_tel alone,
+because lvr_reg latches the read data at the end of the setup cycle and the
+interface specifies PREADY high outside reset. It has its own budget split
+(see Constraints). Registering it would need lvr_tel to load its read word
+and flags at the end of the setup cycle and lvr_reg to merge them into the
+read data and PSLVERR of the access cycle. The first three carry one or two
+gates after their flops and are timed with the default budgets in their
+unit runs. Each can be registered from the D inputs of the flops it is
+decoded from, which keeps its cycle.
 
 Gate-level checks
 -----------------

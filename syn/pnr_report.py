@@ -85,6 +85,10 @@ def main():
     failed = 0
     for run in sys.argv[2:]:
         target = f"make pnr-{run}"
+        if not os.path.isdir(os.path.join(pnr_dir, run)):
+            print(f"{target:<22}  FAIL not run")
+            failed += 1
+            continue
         try:
             figures = read_run(pnr_dir, run)
         except (OSError, ValueError) as error:

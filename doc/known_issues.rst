@@ -337,11 +337,12 @@ Weaknesses
      - ``rst_n`` is a false path in every run, so recovery and removal of
        the synchronized reset at the flops are not timed anywhere.
    * - Unit outputs after logic
-     - ``comp_swap_taken``, ``reg_fault_clr``, ``reg_tel_wr``, ``tel_irq``
-       and the telemetry window read reach another unit through logic after
-       their flops (doc/timing.rst, Unit outputs). The unit runs time them
-       within the budgets, but they are not registered as the architecture
-       asks.
+     - ``comp_swap_taken``, ``reg_fault_clr``, ``reg_tel_wr`` and the
+       telemetry window read reach another unit through logic after their
+       flops (doc/timing.rst, Unit outputs). The unit runs time them within
+       the budgets, but they are not registered as the architecture asks.
+       The window read needs a change on both sides of the lvr_reg and
+       lvr_tel boundary. ``tel_irq`` is registered.
    * - Lint with checkers
      - Linting the RTL together with the bound checkers gives Verilator's
        SYNCASYNCNET on ``rst_n``, because the checkers sample the reset at

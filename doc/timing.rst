@@ -144,7 +144,24 @@ The worst setup path runs from ``pwm_cycle`` to ``pwm_strobe_ton`` in the
 pulse guard of a phase slice of lvr_pwm (55 levels), and the next from
 ``bal_recip_b3`` to ``bal_chi_b4`` in lvr_bal.
 
-The timing of the large build's netlists at that commit did not finish in
+The flat synthesis of the small build at commit a1c048b
+(``make synth-flat-small``, Yosys 0.69) has 159,784 cells, 18,627 flops and
+21,874 square micrometres, and took 2,207 s on a shared machine. After
+12,768 buffers from the resizer, no endpoint fails at either corner.
+
+=====  =======  =======  ========
+check  WC       BC       failing
+=====  =======  =======  ========
+setup  +304.0   +1152.1  0
+hold   +35.3    +27.1    0
+=====  =======  =======  ========
+
+The worst setup path still lies in a phase slice of lvr_pwm. It runs from
+``pwm_step`` of the channel to ``pwm_rise_target`` of the pulse guard (55
+levels), and the guard's ``pwm_cycle`` to ``pwm_strobe_ton`` path follows
+at +311.7 ps.
+
+The timing of the large build's netlists at these commits did not finish in
 time for this document, so the remaining figures of this section are those
 of an earlier state.
 

@@ -289,7 +289,25 @@ at each corner and the number of unrouted signal nets.
 the final report and the DRC count of detailed routing. It prints one line
 per run and fails on a missing report, a missing or unparsed figure, or a
 run that does not pass. ``make pnr-report`` prints the table of whatever has
-finished, and a run still going shows as failing with the report it lacks.
+finished. A run still going shows as failing with the report it lacks and
+the last step it logged, and a run never started shows as not run.
+
+The runs below were made on a copy of commit a1c048b, each with the make
+target in the first column and ``NUM_CORES=2``, on a machine shared with
+other jobs. Slacks are in picoseconds and areas in square micrometres. A run
+passes with every net routed, no DRC violation and no negative slack.
+
+======================  =====  =======  ========  ========  =======  =======  ===  ========
+target                  cells  area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted
+======================  =====  =======  ========  ========  =======  =======  ===  ========
+``make pnr-small-efe``  2,746  299.9    +517.2    +878.9    +14.8    +28.1    0    0
+``make pnr-large-efe``  2,923  323.7    +505.3    +872.0    +14.0    +32.3    0    0
+``make pnr-large-ref``  3,325  366.9    +436.4    +798.5    +7.9     +24.6    0    0
+``make pnr-small-phm``  9,165  1,079.9  +256.8    +800.4    +18.6    +20.6    0    0
+======================  =====  =======  ========  ========  =======  =======  ===  ========
+
+The other 20 runs had not finished when this was written. Each of them is
+open, with no figure yet, and none has failed.
 
 The unit runs compose only as far as their budgets go. Hold between two
 units is checked in neither run, because each run builds its own clock tree
@@ -358,10 +376,11 @@ inputs and carries the stream monitor that the scoreboard needs, and the
 first clock on which any output of the two differs after reset stops the
 test.
 
-Both the flat and the hierarchical netlist of the small build at commit
-2f672ee leave reset with every checked output known (``make gate-x-small``,
-with and without ``GATE_VARIANT=hier``). The large build's netlists and the
-top-level test on any netlist had not finished when this was written.
+The flat netlist of the small build at commit a1c048b leaves reset with
+every checked output known (``make gate-x-small``). So did both netlists
+of the small build at commit 2f672ee, flat and hierarchical. The large
+build's netlist and the top-level test on a netlist had not finished when
+this was written.
 
 What was not run
 ----------------

@@ -380,18 +380,19 @@ overtemperature come in cycle 104 after the input undervoltage, it would
 have found the rail in WAIT, sent it back to SHUTDOWN and latched it.
 
 Had only the overtemperature of cycle 102 come, an input undervoltage
-decided in cycle 104 would find the rail LATCHED. It is recorded (STATUS[5], its capture with ``ff_vin`` of
-cycle 102 and CAP_TIME of cycle 104). The rail stays LATCHED and
-FIRST_FAULT stays 0x10.
+decided in cycle 104 would find the rail LATCHED. It is recorded
+(STATUS[5], its capture with ``ff_vin`` of cycle 102 and CAP_TIME of cycle
+104). The rail stays LATCHED and FIRST_FAULT stays 0x10.
 
 A later input undervoltage is recorded in a hiccup wait as well. After the
-undervoltage of the first example the rail is in WAIT from cycle 104. A
-Vin sample below the threshold in cycle 500 fires in 502, sets STATUS[5]
-with its capture from cycle 503 and sends the rail back to SHUTDOWN, and
-from cycle 504 it is WAIT again (or LATCHED, if input undervoltage has the latch response).
-Each further low sample fires again, restarts the wait and counts in LOST
-of the class. The rail starts again once the wait that follows the last
-firing has elapsed and ``ff_vin`` is back at or above the release.
+undervoltage of the first example the rail is in WAIT from cycle 104. A Vin
+sample below the threshold in cycle 500 fires in 502, sets STATUS[5] with
+its capture from cycle 503 and sends the rail back to SHUTDOWN, and from
+cycle 504 it is WAIT again (or LATCHED, if input undervoltage has the latch
+response). Each further low sample fires again, restarts the wait and
+counts in LOST of the class. The rail starts again once the wait that
+follows the last firing has elapsed and ``ff_vin`` is back at or above the
+release.
 
 Input undervoltage and overtemperature are judged after a latch and in a
 wait for the reason given in "Updated Description and Recommendations for

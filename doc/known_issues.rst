@@ -156,12 +156,12 @@ Features of later releases
        suite has not been measured against the 90% figure.
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
-       SDC. At commit a1c048b the runs of small-efe, large-efe, large-ref
-       and small-phm finished and pass (doc/timing.rst). The other 20 did
-       not finish on this machine before the release, so their figures are
-       open. The gate-level test of a netlist in the harness has no result
-       yet, and the reset check from X passes on the small build's netlists
-       only.
+       SDC. At commit a1c048b the runs of small-efe, small-ref, small-phm,
+       large-efe and large-ref finished and pass (doc/timing.rst). The other
+       19 did not finish on this machine before the release, so their figures
+       are open. The gate-level test of a netlist in the harness has no
+       result yet, and the reset check from X passes on the small build's
+       netlists only.
    * - Mutant M31 of lvr_nlt
      - M31 (the sign of the lowest partial product of the fill command's
        path drop) is waived. The directed sweep ``nlt_fill_sweep`` killed it

@@ -301,12 +301,13 @@ passes with every net routed, no DRC violation and no negative slack.
 target                  cells  area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted
 ======================  =====  =======  ========  ========  =======  =======  ===  ========
 ``make pnr-small-efe``  2,746  299.9    +517.2    +878.9    +14.8    +28.1    0    0
+``make pnr-small-ref``  3,239  353.3    +406.1    +769.0    +6.1     +23.7    0    0
+``make pnr-small-phm``  9,165  1,079.9  +256.8    +800.4    +18.6    +20.6    0    0
 ``make pnr-large-efe``  2,923  323.7    +505.3    +872.0    +14.0    +32.3    0    0
 ``make pnr-large-ref``  3,325  366.9    +436.4    +798.5    +7.9     +24.6    0    0
-``make pnr-small-phm``  9,165  1,079.9  +256.8    +800.4    +18.6    +20.6    0    0
 ======================  =====  =======  ========  ========  =======  =======  ===  ========
 
-The other 20 runs had not finished when this was written. Each of them is
+The other 19 runs had not finished when this was written. Each of them is
 open, with no figure yet, and none has failed.
 
 The unit runs compose only as far as their budgets go. Hold between two

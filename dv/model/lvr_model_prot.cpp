@@ -171,12 +171,14 @@ void ProtModel::step(const ProtInputs& in) {
 
     // Classes that fire in this decision cycle
     uint32_t fired = 0;
-    const uint32_t run_classes = (1u << FC_PHASE_OC) | (1u << FC_TOTAL_OC) | (1u << FC_VIN_UV);
+    const uint32_t run_classes = (1u << FC_PHASE_OC) | (1u << FC_TOTAL_OC);
     if (runs) fired |= dec.classes & run_classes;
     const bool ov_allowed = runs || state == RAIL_WAIT || (state == RAIL_SHUTDOWN && !st.hold);
     if (ov_allowed) fired |= dec.classes & (1u << FC_OV);
     if (uv_judged(state) && dec.uv_ok && !in.ref_prebias[r]) fired |= dec.classes & (1u << FC_UV);
-    if (state != RAIL_OFF) fired |= dec.classes & (1u << FC_OT);
+    // Board conditions are recorded in every state but OFF, also after a latch
+    const uint32_t board_classes = (1u << FC_OT) | (1u << FC_VIN_UV);
+    if (state != RAIL_OFF) fired |= dec.classes & board_classes;
 
     uint32_t value[kClasses];
     uint32_t where[kClasses];

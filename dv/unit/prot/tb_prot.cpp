@@ -94,6 +94,9 @@ class Tb {
 #if VM_COVERAGE
     // Every testbench instance writes its own data file for make coverage
     static int instance = 0;
+    for (auto& point : cover_)
+      VL_COVER_INSERT(context_.coveragep(), "tb_prot", &point.second, "page", "v_user/lvr_prot_orders", "comment",
+                      point.first.c_str());
     if (!coverage_dir().empty())
       context_.coveragep()->write((coverage_dir() + "/prot_" + kBuild + "_" + std::to_string(instance++) + ".dat").c_str());
 #endif
@@ -107,6 +110,10 @@ class Tb {
   std::vector<int> total_hold_;  // cycles until an injected total returns to zero
   int offset_[kRails] = {};
   bool ref_auto_ = true;  // emulate the reference's done flags
+  bool temp_stream_ = true;
+  unsigned mismatches_ = 0;
+  // Cover points the testbench counts itself, by name
+  std::map<std::string, uint32_t> cover_;
   uint64_t cycle_ = 0;
   std::vector<std::string> errors_;
   unsigned compared_ = 0;
@@ -216,7 +223,7 @@ class Tb {
         sample_taken_ = true;
       }
     }
-    if (!in_.tadc_ok && (t % 37) == 5) temp(int((t / 37) % kPhases), 356 + uint32_t(rand_range(0, 40)));
+    if (temp_stream_ && !in_.tadc_ok && (t % 37) == 5) temp(int((t / 37) % kPhases), 356 + uint32_t(rand_range(0, 40)));
     in_.timestamp = uint32_t(t * 3 + 11);
 
     // Reference done flags follow the sequencer
@@ -357,6 +364,7 @@ class Tb {
 
   void check(const std::string& what, uint64_t seen, uint64_t expected) {
     if (seen == expected) return;
+    mismatches_++;
     unsigned& n = mismatch_count_[what];
     n++;
     if (n <= 3) {
@@ -688,33 +696,18 @@ static void scenario(Tb& tb, const std::vector<Event>& events) {
   tb.run(80);
 }
 
-static void test_two_in_one_cycle() {
-  Tb tb;
-  int pairs = 0;
-  for (int a = 0; a < kClasses; a++) {
-    for (int b = a + 1; b < kClasses; b++) {
-      if (share_port(a, b)) continue;
-      scenario(tb, {{a, 0, 0}, {b, 0, 0}});
-      pairs++;
-    }
-  }
-  if (tb.multi_fired_ < unsigned(pairs)) tb.error("only " + std::to_string(tb.multi_fired_) + " cycles fired two classes");
-  report("two_in_one_cycle", tb, "pairs=" + std::to_string(pairs));
-}
-
-static void test_orders(bool across) {
+// Pairs of classes on the two rails, one cycle and a few cycles apart
+static void test_orders_across() {
   Tb tb;
   int runs = 0;
   const int gaps[] = {1, 2, 3, 6};
   for (int a : kAllClasses) {
     for (int b : kAllClasses) {
-      if (a == b && !across) continue;
       for (int gap : gaps) {
-        std::vector<Event> ev = {{a, 0, 0}, {b, across ? kRails - 1 : 0, gap}};
-        scenario(tb, ev);
+        scenario(tb, {{a, 0, 0}, {b, kRails - 1, gap}});
         runs++;
       }
-      if (across && !share_port(a, b)) {
+      if (!share_port(a, b)) {
         scenario(tb, {{a, 0, 0}, {b, kRails - 1, 0}});
         runs++;
       }
@@ -722,30 +715,390 @@ static void test_orders(bool across) {
   }
   for (int c = 0; c < kClasses; c++)
     if (tb.fired_[c] < 10) tb.error(std::string(kClassName[c]) + " fired only " + std::to_string(tb.fired_[c]) + " times");
-  report(across ? "orders_across_rails" : "orders_of_two", tb, "scenarios=" + std::to_string(runs));
+  report("orders_across_rails", tb, "scenarios=" + std::to_string(runs));
 }
 
-static void test_orders_of_three() {
-  Tb tb;
-  int runs = 0;
-  for (int a : kAllClasses)
-    for (int b : kAllClasses)
-      for (int c : kAllClasses) {
-        if (a == b || b == c || a == c) continue;
-        const int g1 = int(rand_range(0, 4));
-        const int g2 = int(rand_range(0, 4));
-        std::vector<Event> ev = {{a, 0, 0}, {b, 0, g1}, {c, 0, g1 + g2}};
-        // Events on one port need separate cycles
-        if (g1 == 0 && share_port(a, b)) ev[1].at = 1;
-        if (ev[2].at == ev[1].at && share_port(b, c)) ev[2].at++;
-        if (ev[2].at == ev[0].at && share_port(a, c)) ev[2].at++;
-        if (ev[2].at == ev[1].at && share_port(b, c)) ev[2].at++;
-        scenario(tb, ev);
-        runs++;
+// ---------------------------------------------------------------------------
+// Directed orders of two and three classes
+
+enum GapKind { GAP_SAME = 0, GAP_ONE, GAP_SEVERAL, kGapKinds };
+static const char* kGapName[kGapKinds] = {"same", "one", "several"};
+static const char* kStateName[] = {"off", "softstart", "on", "softstop", "shutdown", "wait", "latched"};
+static const int kStartStates[] = {RAIL_SOFTSTART, RAIL_ON, RAIL_SOFTSTOP, RAIL_SHUTDOWN, RAIL_WAIT, RAIL_LATCHED};
+
+// States from which a case starts: the detector table of the specification
+static bool fires_in(int cls, int state) {
+  const bool runs = state == RAIL_SOFTSTART || state == RAIL_ON || state == RAIL_SOFTSTOP;
+  switch (cls) {
+    case FC_UV:
+      return state == RAIL_ON || state == RAIL_SOFTSTOP;
+    case FC_OV:
+      return runs || state == RAIL_SHUTDOWN || state == RAIL_WAIT;
+    case FC_OT:
+    case FC_VIN_UV:
+      return state != RAIL_OFF;
+    default:
+      return runs;
+  }
+}
+
+static std::string order_name(const std::vector<int>& classes, int gap_kind) {
+  std::string name;
+  for (size_t i = 0; i < classes.size(); i++)
+    name += std::string(i ? (gap_kind == GAP_SAME ? "+" : "-") : "") + kClassName[classes[i]];
+  return name + "_" + kGapName[gap_kind];
+}
+
+struct OrderCase {
+  std::vector<int> classes;  // in order of decision; sorted for one cycle
+  int gap_kind = GAP_ONE;
+  int state = RAIL_ON;
+  int rail = 0;
+  int gap = 1;
+  std::array<int, kClasses> resp{};
+  uint32_t retries = 3;
+  int setup = -1;  // class that brings the rail to SHUTDOWN, WAIT or LATCHED
+};
+
+// Verdict of one group of cases
+struct OrderGroup {
+  std::string name;
+  std::vector<std::string> errors;
+  unsigned cases = 0, complete = 0;
+  std::string figures;
+};
+
+class OrderBench {
+ public:
+  explicit OrderBench(uint64_t seed) : rotation_(seed) {
+    for (int n : {2, 3})
+      for (int kind = 0; kind < kGapKinds; kind++)
+        for_each_order(n, kind, [&](const std::vector<int>& classes) { tb_.cover_["cp_order_" + order_name(classes, kind)]; });
+    for (int c = 0; c < kClasses; c++)
+      for (int state : kStartStates)
+        if (fires_in(c, state))
+          for (int kind = 0; kind < kGapKinds; kind++)
+            tb_.cover_[std::string("cp_first_") + kClassName[c] + "_" + kStateName[state] + "_" + kGapName[kind]];
+  }
+
+  // Every ordered tuple of n distinct classes, or every set for one cycle
+  static void for_each_order(int n, int kind, const std::function<void(const std::vector<int>&)>& visit) {
+    for (int a = 0; a < kClasses; a++)
+      for (int b = 0; b < kClasses; b++) {
+        if (b == a || (kind == GAP_SAME && b < a)) continue;
+        if (n == 2) {
+          visit({a, b});
+          continue;
+        }
+        for (int c = 0; c < kClasses; c++) {
+          if (c == a || c == b || (kind == GAP_SAME && c < b)) continue;
+          visit({a, b, c});
+        }
       }
-  for (int c = 0; c < kClasses; c++)
-    if (tb.fired_[c] < 10) tb.error(std::string(kClassName[c]) + " fired only " + std::to_string(tb.fired_[c]) + " times");
-  report("orders_of_three", tb, "scenarios=" + std::to_string(runs));
+  }
+
+  void run_kind(int kind, OrderGroup& group, OrderGroup& vin_group) {
+    for (int n : {2, 3})
+      for_each_order(n, kind, [&](const std::vector<int>& classes) {
+        for (int state : kStartStates) {
+          bool playable = false;
+          for (size_t i = 0; i < (kind == GAP_SAME ? classes.size() : 1); i++) playable |= fires_in(classes[i], state);
+          if (!playable) continue;
+          for (int r = 0; r < kRails; r++) play(make_case(classes, kind, state, r), group, vin_group);
+        }
+      });
+  }
+
+  // Every order that is not listed as impossible completed at least once,
+  // and no listed order ever did
+  void closure(OrderGroup& group, const std::string& path) {
+    std::map<std::string, std::string> impossible;
+    std::FILE* file = std::fopen(path.c_str(), "r");
+    if (!file) {
+      group.errors.push_back("cannot read " + path);
+      return;
+    }
+    char line[512];
+    while (std::fgets(line, sizeof line, file)) {
+      std::string text = line;
+      text = text.substr(0, text.find('#'));
+      const size_t first = text.find_first_not_of(" \t\r\n");
+      if (first == std::string::npos) continue;
+      const size_t end = text.find_first_of(" \t\r\n", first);
+      const std::string name = text.substr(first, end - first);
+      const size_t reason = text.find_first_not_of(" \t\r\n", end);
+      if (reason == std::string::npos) group.errors.push_back(name + " is listed without its rule");
+      if (!tb_.cover_.count(name)) group.errors.push_back(name + " is listed but is no order of the testbench");
+      impossible[name] = reason == std::string::npos ? "" : text.substr(reason);
+    }
+    std::fclose(file);
+    unsigned points = 0;
+    for (const auto& point : tb_.cover_) {
+      if (point.first.rfind("cp_", 0) != 0) continue;
+      const bool listed = impossible.count(point.first) != 0;
+      points++;
+      if (listed && point.second) group.errors.push_back(point.first + " is listed as impossible but completed");
+      if (!listed && !point.second) group.errors.push_back(point.first + " never completed");
+    }
+    group.cases = points;
+    group.figures = "points=" + std::to_string(points) + " impossible=" + std::to_string(impossible.size());
+  }
+
+  Tb tb_;
+
+ private:
+  std::mt19937_64 rotation_;
+  int pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rotation_); }
+
+  OrderCase make_case(const std::vector<int>& classes, int kind, int state, int rail) {
+    OrderCase oc;
+    oc.classes = classes;
+    oc.gap_kind = kind;
+    oc.state = state;
+    oc.rail = rail;
+    for (int c = 0; c < kClasses; c++) oc.resp[c] = pick(0, 3);
+    oc.retries = uint32_t(pick(0, 3));
+    oc.gap = kind == GAP_SAME ? 0 : kind == GAP_ONE ? 1 : pick(2, 6);
+    // From ON every earlier class restarts the rail, so the later ones can
+    // find it switching again
+    if (state == RAIL_ON) {
+      for (size_t i = 0; i + 1 < classes.size(); i++) oc.resp[classes[i]] = pick(RESP_HICCUP, RESP_RETRY);
+      oc.retries = 3;
+      if (kind == GAP_SEVERAL) oc.gap = 6;
+    }
+    if (state == RAIL_SHUTDOWN || state == RAIL_WAIT || state == RAIL_LATCHED) {
+      std::vector<int> free;
+      for (int c : {FC_TOTAL_OC, FC_PHASE_OC, FC_VIN_UV, FC_OT})
+        if (std::find(classes.begin(), classes.end(), c) == classes.end()) free.push_back(c);
+      oc.setup = free[size_t(pick(0, int(free.size()) - 1))];
+      if (state == RAIL_WAIT) oc.resp[oc.setup] = oc.retries ? pick(RESP_HICCUP, RESP_RETRY) : RESP_HICCUP;
+      if (state == RAIL_LATCHED) oc.resp[oc.setup] = pick(0, 1) ? 3 : RESP_LATCH;
+    }
+    return oc;
+  }
+
+  // Inputs of one class decided in cycle d, keyed by their cycle
+  enum Kind { EVENT, AFTER, QUIET };
+  struct Input {
+    uint64_t at;
+    int cls;
+    Kind kind;
+  };
+  static void schedule(std::vector<Input>& inputs, int cls, uint64_t d) {
+    if (cls == FC_LOF) {
+      inputs.push_back({d - 1, cls, QUIET});
+      return;
+    }
+    inputs.push_back({d - (cls == FC_PHASE_OC ? 4 : 2), cls, EVENT});
+    if (cls == FC_OT || cls == FC_VIN_UV) inputs.push_back({d - 1, cls, AFTER});
+  }
+
+  void drive(const OrderCase& oc, const std::vector<Input>& inputs) {
+    const int r = oc.rail;
+    const ProtConfig& c = tb_.cfg_[r];
+    const uint64_t now = tb_.cycle_;
+    bool ov = false, uv = false, quiet = false;
+    for (const Input& in : inputs) {
+      if (in.at != now) continue;
+      if (in.kind == QUIET) quiet = true;
+      if (in.kind == EVENT) switch (in.cls) {
+          case FC_PHASE_OC:
+            tb_.record(r, tb_.first_phase(r), int64_t(c.oc_lim) + 50, 0);
+            break;
+          case FC_TOTAL_OC:
+            tb_.total(r, int64_t(c.toc_lim) + 16);
+            break;
+          case FC_OV:
+            ov = true;
+            break;
+          case FC_UV:
+            uv = true;
+            break;
+          case FC_OT:
+            tb_.temp(tb_.first_phase(r), c.ot_th + 3);
+            break;
+          case FC_VIN_UV:
+            tb_.vin(r, c.vin_uv - 5);
+            break;
+          default:
+            break;
+        }
+      // The input comes back at once, so that a restart is allowed
+      if (in.kind == AFTER && in.cls == FC_OT) tb_.temp(tb_.first_phase(r), c.ot_rel - 50);
+      if (in.kind == AFTER && in.cls == FC_VIN_UV) tb_.vin(r, 2400);
+    }
+
+    // One sample of the rail in every cycle but the quiet one. A sample of
+    // zero error saturated at the absolute check is beyond both the
+    // overvoltage and the undervoltage threshold, the only way both fire.
+    tb_.in_.ref_abs_check[r] = false;
+    if (ov && uv) {
+      tb_.sample(r, 0, true);
+      tb_.in_.ref_abs_check[r] = true;
+    } else if (ov) {
+      tb_.sample(r, -16 * int64_t(c.ov_th) - 40);
+    } else if (uv) {
+      tb_.sample(r, 16 * int64_t(c.uv_th) + 40);
+    } else if (!quiet) {
+      tb_.sample(r, 0);
+    }
+    if (quiet && (ov || uv)) lof_blocked_ = true;
+
+    for (int k = 0; k < kRails; k++) {
+      const int state = tb_.model().rail(k).state;
+      tb_.in_.ref_ss_done[k] = state == RAIL_SOFTSTART && (k != r || now >= ss_free_);
+    }
+  }
+
+  void play(const OrderCase& oc, OrderGroup& group, OrderGroup& vin_group) {
+    Tb& tb = tb_;
+    const int r = oc.rail;
+    tb.reset();
+    tb.in_.phase_map = split_map();
+    tb.ref_auto_ = false;
+    tb.temp_stream_ = false;
+    for (int k = 0; k < kRails; k++) {
+      tb.stream_on_[k] = false;
+      ProtConfig& c = tb.cfg_[k];
+      c.resp.fill(RESP_HICCUP);
+      c.wait = 0;
+      c.lof = 0;
+      c.oc_cnt = 1;
+    }
+    ProtConfig& cfg = tb.cfg_[r];
+    for (int c = 0; c < kClasses; c++) cfg.resp[c] = oc.resp[c];
+    cfg.retries = oc.retries;
+    cfg.lof = 1;
+    cfg.wait = oc.state == RAIL_WAIT ? 1 : 0;
+    const size_t errors_before = tb.errors_.size();
+    const unsigned mismatches_before = tb.mismatches_;
+    std::vector<Input> inputs;
+    std::vector<int> states;  // model state in each cycle from the case start
+    std::vector<uint32_t> fired;
+    const uint64_t start = tb.cycle_;
+    auto cycle = [&] {
+      drive(oc, inputs);
+      states.push_back(tb.model().rail(r).state);
+      tb.tick();
+      fired.push_back(tb.model().rail(r).fired);
+    };
+    auto until = [&](int state, int limit) {
+      for (int i = 0; i < limit && tb.model().rail(r).state != state; i++) cycle();
+      return tb.model().rail(r).state == state;
+    };
+
+    // Bring the rail to the starting state
+    ss_free_ = oc.state == RAIL_SOFTSTART ? UINT64_MAX : 0;
+    lof_blocked_ = false;
+    for (int k = 0; k < kRails; k++) tb.in_.rail_en[k] = true;
+    bool reached = oc.state == RAIL_SOFTSTART ? until(RAIL_SOFTSTART, 20) : until(RAIL_ON, 20);
+    if (oc.state != RAIL_SOFTSTART)
+      for (int i = 0; i < 4; i++) cycle();
+    if (oc.state == RAIL_SOFTSTOP) {
+      tb.in_.rail_en[r] = false;
+      cycle();
+      tb.in_.rail_en[r] = true;
+      reached = reached && tb.model().rail(r).state == RAIL_SOFTSTOP;
+    }
+    uint64_t d = tb.cycle_ + 6;
+    if (oc.state == RAIL_SHUTDOWN) {
+      d = tb.cycle_ + 8;
+      schedule(inputs, oc.setup, d - 1);
+    }
+    if (oc.state == RAIL_WAIT || oc.state == RAIL_LATCHED) {
+      schedule(inputs, oc.setup, tb.cycle_ + 6);
+      reached = reached && until(oc.state, 20);
+      d = tb.cycle_ + 6;
+    }
+    if (oc.state == RAIL_SOFTSTART) ss_free_ = d;
+    if (!reached) tb.error(std::string("rail did not reach ") + kStateName[oc.state]);
+
+    // The classes, decided gap cycles apart
+    std::vector<uint64_t> at;
+    for (size_t i = 0; i < oc.classes.size(); i++) {
+      at.push_back(d + uint64_t(oc.gap) * i);
+      schedule(inputs, oc.classes[i], at.back());
+    }
+    while (tb.cycle_ < at.back() + 30) cycle();
+
+    // What the model decided, and whether the RTL agreed throughout
+    auto fired_at = [&](int cls, uint64_t when) { return (fired[size_t(when - start)] >> cls) & 1; };
+    auto state_at = [&](uint64_t when) { return states[size_t(when - start)]; };
+    bool complete = true;
+    bool vin_stopped = false;
+    for (size_t i = 0; i < oc.classes.size(); i++) {
+      complete = complete && fired_at(oc.classes[i], at[i]);
+      const int s = state_at(at[i]);
+      if (oc.classes[i] == FC_VIN_UV && (s == RAIL_SHUTDOWN || s == RAIL_WAIT || s == RAIL_LATCHED)) vin_stopped = true;
+    }
+    if (state_at(d) != oc.state) tb.error(std::string("case not in ") + kStateName[oc.state] + " at its first decision");
+    bool first_fired = false;
+    for (size_t i = 0; i < (oc.gap_kind == GAP_SAME ? oc.classes.size() : 1); i++)
+      first_fired = first_fired || (fires_in(oc.classes[i], oc.state) && fired_at(oc.classes[i], d));
+    if (!first_fired && !lof_blocked_) tb.error(std::string("first class did not fire from ") + kStateName[oc.state]);
+    const bool passed = tb.errors_.size() == errors_before && tb.mismatches_ == mismatches_before;
+
+    OrderGroup& target = vin_stopped ? vin_group : group;
+    target.cases++;
+    std::string label = order_name(oc.classes, oc.gap_kind) + " from " + kStateName[oc.state] + " rail " +
+                        std::to_string(r) + " gap " + std::to_string(oc.gap);
+    if (!passed) {
+      std::string trace = label + ":";
+      for (uint64_t t = d - 2; t < at.back() + 4; t++)
+        trace += " " + std::string(kStateName[state_at(t)]) + (fired[t - start] ? "*" : "");
+      if (tb.mismatches_ != mismatches_before && tb.errors_.size() == errors_before)
+        tb.errors_.push_back("RTL differs from the model");
+      for (size_t i = errors_before; i < tb.errors_.size(); i++) target.errors.push_back(trace + " " + tb.errors_[i]);
+      tb.errors_.resize(errors_before);
+      return;
+    }
+    if (complete) target.complete++;
+
+    // Cover points of the cases that ran with their expected outcome
+    if (complete) tb.cover_["cp_order_" + order_name(oc.classes, oc.gap_kind)]++;
+    if (complete) tb.cover_["from_" + std::string(kStateName[oc.state]) + "_" + order_name(oc.classes, oc.gap_kind)]++;
+    for (size_t i = 0; i < (oc.gap_kind == GAP_SAME ? oc.classes.size() : 1); i++)
+      if (fired_at(oc.classes[i], d))
+        tb.cover_[std::string("cp_first_") + kClassName[oc.classes[i]] + "_" + kStateName[oc.state] + "_" +
+                  kGapName[oc.gap_kind]]++;
+  }
+
+  uint64_t ss_free_ = 0;
+  bool lof_blocked_ = false;  // a sample took the quiet cycle of loss of feedback
+};
+
+static void report_group(const OrderGroup& group, uint64_t cycles) {
+  const std::string full = "prot_" + kBuild + "_" + group.name;
+  for (size_t i = 0; i < std::min<size_t>(group.errors.size(), 10); i++)
+    std::printf("  %s: %s\n", full.c_str(), group.errors[i].c_str());
+  const std::string figures = group.figures.empty() ? "cases=" + std::to_string(group.cases) +
+                                                          " complete=" + std::to_string(group.complete)
+                                                    : group.figures;
+  std::printf("  %s: cycles=%" PRIu64 " errors=%zu %s\n", full.c_str(), cycles, group.errors.size(), figures.c_str());
+  if (group.cases == 0)
+    std::printf("RESULT %s FAIL no cases\n", full.c_str());
+  else if (group.errors.empty())
+    std::printf("RESULT %s PASS\n", full.c_str());
+  else
+    std::printf("RESULT %s FAIL %s\n", full.c_str(), group.errors[0].c_str());
+  std::fflush(stdout);
+}
+
+// Cases whose input undervoltage is decided in SHUTDOWN, WAIT or LATCHED
+// are reported apart, as are the cover points against the impossible list
+static void test_directed_orders(uint64_t seed, const std::string& impossible) {
+  OrderBench bench(seed);
+  OrderGroup vin_group{"orders_vin_uv_stopped"};
+  const char* names[kGapKinds] = {"orders_same_cycle", "orders_one_cycle", "orders_several_cycles"};
+  for (int kind = 0; kind < kGapKinds; kind++) {
+    OrderGroup group{names[kind]};
+    bench.run_kind(kind, group, vin_group);
+    report_group(group, bench.tb_.cycle_);
+  }
+  report_group(vin_group, bench.tb_.cycle_);
+  OrderGroup closure{"orders_closure"};
+  bench.closure(closure, impossible);
+  report_group(closure, bench.tb_.cycle_);
 }
 
 // A W1C clear at every offset around a new event of a class whose capture is full
@@ -1328,11 +1681,13 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 20260202;
   std::string only;
+  std::string impossible = "dv/coverage/impossible_orders.txt";
   for (int i = 1; i < argc; i++) {
     const std::string arg = argv[i];
     if (arg.rfind("--seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 7, nullptr, 0);
     if (arg.rfind("--only=", 0) == 0) only = arg.substr(7);
     if (arg.rfind("+coverage_dir=", 0) == 0) coverage_dir() = arg.substr(14);
+    if (arg.rfind("--impossible=", 0) == 0) impossible = arg.substr(13);
   }
   auto want = [&](const char* name) { return only.empty() || only == name; };
   std::printf("lvr_prot unit testbench, build %s (rails %d, phases %d), seed %" PRIu64 "\n", kBuild.c_str(), kRails,
@@ -1344,10 +1699,8 @@ int main(int argc, char** argv) {
   if (want("uvss")) test_uv_softstart_blanked();
   if (want("retry")) test_retry_latch();
   if (want("single")) test_single_classes();
-  if (want("two")) test_two_in_one_cycle();
-  if (want("orders")) test_orders(false);
-  if (want("three")) test_orders_of_three();
-  if (want("across") && kRails > 1) test_orders(true);
+  if (want("orders")) test_directed_orders(seed, impossible);
+  if (want("across") && kRails > 1) test_orders_across();
   if (want("w1c")) test_w1c_race();
   if (want("lost")) test_lost_and_captures();
   if (want("ov")) test_ov_hold();

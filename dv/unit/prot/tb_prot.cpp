@@ -94,9 +94,6 @@ class Tb {
 #if VM_COVERAGE
     // Every testbench instance writes its own data file for make coverage
     static int instance = 0;
-    for (auto& point : cover_)
-      VL_COVER_INSERT(context_.coveragep(), "tb_prot", &point.second, "page", "v_user/lvr_prot_orders", "comment",
-                      point.first.c_str());
     if (!coverage_dir().empty())
       context_.coveragep()->write((coverage_dir() + "/prot_" + kBuild + "_" + std::to_string(instance++) + ".dat").c_str());
 #endif
@@ -114,6 +111,17 @@ class Tb {
   unsigned mismatches_ = 0;
   // Cover points the testbench counts itself, by name
   std::map<std::string, uint32_t> cover_;
+
+  // Registers a cover point on first use; registration zeroes the count
+  uint32_t& cover(const std::string& name) {
+    auto found = cover_.find(name);
+    if (found != cover_.end()) return found->second;
+    uint32_t& count = cover_[name];
+#if VM_COVERAGE
+    VL_COVER_INSERT(context_.coveragep(), "tb_prot", &count, "page", "v_user/lvr_prot_orders", "comment", name.c_str());
+#endif
+    return count;
+  }
   uint64_t cycle_ = 0;
   std::vector<std::string> errors_;
   unsigned compared_ = 0;
@@ -773,12 +781,12 @@ class OrderBench {
   explicit OrderBench(uint64_t seed) : rotation_(seed) {
     for (int n : {2, 3})
       for (int kind = 0; kind < kGapKinds; kind++)
-        for_each_order(n, kind, [&](const std::vector<int>& classes) { tb_.cover_["cp_order_" + order_name(classes, kind)]; });
+        for_each_order(n, kind, [&](const std::vector<int>& classes) { tb_.cover("cp_order_" + order_name(classes, kind)); });
     for (int c = 0; c < kClasses; c++)
       for (int state : kStartStates)
         if (fires_in(c, state))
           for (int kind = 0; kind < kGapKinds; kind++)
-            tb_.cover_[std::string("cp_first_") + kClassName[c] + "_" + kStateName[state] + "_" + kGapName[kind]];
+            tb_.cover(std::string("cp_first_") + kClassName[c] + "_" + kStateName[state] + "_" + kGapName[kind]);
   }
 
   // Every ordered tuple of n distinct classes, or every set for one cycle
@@ -1055,12 +1063,12 @@ class OrderBench {
     if (complete) target.complete++;
 
     // Cover points of the cases that ran with their expected outcome
-    if (complete) tb.cover_["cp_order_" + order_name(oc.classes, oc.gap_kind)]++;
-    if (complete) tb.cover_["from_" + std::string(kStateName[oc.state]) + "_" + order_name(oc.classes, oc.gap_kind)]++;
+    if (complete) tb.cover("cp_order_" + order_name(oc.classes, oc.gap_kind))++;
+    if (complete) tb.cover("from_" + std::string(kStateName[oc.state]) + "_" + order_name(oc.classes, oc.gap_kind))++;
     for (size_t i = 0; i < (oc.gap_kind == GAP_SAME ? oc.classes.size() : 1); i++)
       if (fired_at(oc.classes[i], d))
-        tb.cover_[std::string("cp_first_") + kClassName[oc.classes[i]] + "_" + kStateName[oc.state] + "_" +
-                  kGapName[oc.gap_kind]]++;
+        tb.cover(std::string("cp_first_") + kClassName[oc.classes[i]] + "_" + kStateName[oc.state] + "_" +
+                 kGapName[oc.gap_kind])++;
   }
 
   uint64_t ss_free_ = 0;

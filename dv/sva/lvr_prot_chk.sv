@@ -543,10 +543,8 @@ bind lvr_prot lvr_prot_chk #(
 // ---------------------------------------------------------------------------
 
 // Fault responses of one rail's sequencer, input undervoltage during a
-// soft-start, and the order in which fault classes arrive. An episode
-// collects the first three classes whose detection rises, and restarts when
-// the rail is OFF with no detection. Classes rising together are counted
-// as one cycle with two classes and end the episode's ordering.
+// soft-start, and two classes detected in one cycle. The orders of two and
+// three classes are counted by the lvr_prot unit testbench.
 module lvr_prot_seq_cover #(
     parameter int NC = 7
 ) (
@@ -578,67 +576,21 @@ module lvr_prot_seq_cover #(
       leave_shutdown && (prot_state_next == LATCHED) && !prot_resp_latch && prot_resp_retry);
   cp_vin_uv_in_softstart: cover property (@(posedge clk) disable iff (!rst_n)
       (prot_state == SOFTSTART) && prot_fire[VIN_UV]);
+  cp_vin_uv_in_wait: cover property (@(posedge clk) disable iff (!rst_n)
+      (prot_state == WAIT) && prot_fire[VIN_UV]);
+  cp_vin_uv_latched: cover property (@(posedge clk) disable iff (!rst_n)
+      (prot_state == LATCHED) && prot_fire[VIN_UV]);
 
-  // Arrival order
+  // Detections that rise together
   logic [NC-1:0] cand_q;
-  logic [NC-1:0] seen_q;
-  logic [   1:0] count_q;
-  logic [   2:0] first_q;
-  logic [   2:0] second_q;
-  logic [   2:0] next_class;
-
-  wire [NC-1:0] rise = prot_cand & ~cand_q;
-  wire [NC-1:0] fresh = rise & ~seen_q;
-  wire          single = (fresh != '0) && ($countones(rise) == 1);
-  wire          restart = (prot_state == 3'd0) && (prot_cand == '0);
-
-  always_comb begin
-    next_class = '0;
-    for (int c = 0; c < NC; c++) if (fresh[c]) next_class = 3'(c);
-  end
-
-  // Dense indices of an ordered pair (0 to 41) and triple (0 to 209) of
-  // distinct classes
-  wire [5:0] pair_index = 6'(first_q * 6 + next_class - (next_class > first_q));
-  wire [7:0] triple_index = 8'(first_q * 30 + (second_q - (second_q > first_q)) * 5 +
-                                next_class - (next_class > first_q) - (next_class > second_q));
-  wire       pair_sample = single && (count_q == 2'd1);
-  wire       triple_sample = single && (count_q == 2'd2);
+  wire  [NC-1:0] rise = prot_cand & ~cand_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_q   <= '0;
-      seen_q   <= '0;
-      count_q  <= '0;
-      first_q  <= '0;
-      second_q <= '0;
-    end else begin
-      cand_q <= prot_cand;
-      if (restart) begin
-        seen_q  <= '0;
-        count_q <= '0;
-      end else if (fresh != '0) begin
-        seen_q <= seen_q | rise;
-        if (!single) count_q <= 2'd3;
-        else if (count_q != 2'd3) count_q <= count_q + 1'b1;
-        if (count_q == 2'd0) first_q <= next_class;
-        if (count_q == 2'd1) second_q <= next_class;
-      end
-    end
+    if (!rst_n) cand_q <= '0;
+    else cand_q <= prot_cand;
   end
 
   cp_two_in_one_cycle: cover property (@(posedge clk) disable iff (!rst_n) $countones(rise) >= 2);
-
-  covergroup cp_order_of_two @(posedge clk iff (rst_n && pair_sample));
-    coverpoint pair_index {bins pair[] = {[0:41]};}
-  endgroup
-
-  covergroup cp_order_of_three @(posedge clk iff (rst_n && triple_sample));
-    coverpoint triple_index {bins triple[] = {[0:209]};}
-  endgroup
-
-  cp_order_of_two   u_order_of_two = new;
-  cp_order_of_three u_order_of_three = new;
 
 endmodule
 

@@ -167,18 +167,6 @@ Features of later releases
        before the hand-back repeat and slew-tail rules of lvr_nlt were added
        and no longer does. Why its fills no longer reach the carry that the
        mutant moves was not traced.
-   * - Fault orders of three classes
-     - ``make coverage`` counts the order in which lvr_prot detects fault
-       classes. In the lvr_prot unit testbench, 127 of the 210 ordered
-       triples (``cp_order_of_three``) and 2 of the 42 ordered pairs
-       (input undervoltage before loss of feedback, loss of feedback before
-       undervoltage) never arrive in a strict order. The testbench plays
-       every triple, but its random gaps of 0 to 4 cycles often put two
-       classes in one cycle, and undervoltage is judged only while the rail
-       is ON or in soft-stop, so an undervoltage after another class has
-       shut the rail down is not detected. The orders need directed gaps
-       of at least one cycle, and the design's answer to the orders that
-       cannot be detected should be stated in the specification.
    * - Coverage of the whole suite
      - ``make coverage`` has not been run on the data of a whole ``make
        test`` yet. On nine small-build tests alone it gave 67.5% of lines

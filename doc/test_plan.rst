@@ -755,23 +755,18 @@ cp_blank_exit_timeout                                       duration
 cp_overlap_exit_abort,          lvr_nlt_cover               an overlap (or a blank) is ended by protection or
 cp_blank_exit_abort                                         a disable
 cp_two_in_one_cycle             lvr_prot_seq_cover          two fault classes are detected in one cycle
-cp_order_of_two (42 bins)       lvr_prot_seq_cover          the first two classes of an episode are detected
-                                                            in this order, for every ordered pair
-cp_order_of_three (210 bins)    lvr_prot_seq_cover          the first three classes of an episode are
-                                                            detected in this order, for every ordered triple
+cp_order_* (560 points)         lvr_prot unit testbench     an order of two or three classes fired as played
+                                                            (see Fault orders below)
+cp_first_* (84 points)          lvr_prot unit testbench     the first class of an order fired in its starting
+                                                            state, for each gap kind
 cp_response_latch               lvr_prot_seq_cover          a fault ends in LATCHED by its latch response
 cp_response_hiccup              lvr_prot_seq_cover          a hiccup response goes to WAIT
 cp_response_retry               lvr_prot_seq_cover          a retry response goes to WAIT
 cp_response_retry_to_latch      lvr_prot_seq_cover          a retry response with its budget spent latches
 cp_vin_uv_in_softstart          lvr_prot_seq_cover          input undervoltage fires during soft-start
+cp_vin_uv_in_wait,              lvr_prot_seq_cover          input undervoltage fires in a hiccup wait or
+cp_vin_uv_latched                                           after a latch
 ==============================  ==========================  ==================================================
-
-An episode of lvr_prot_seq_cover starts when the rail is OFF with no
-detection and collects the first three classes whose detection rises, one
-at a time. The bins are numbered in class order (phase OC, total OC, OV,
-UV, OT, VIN_UV, LOF as 0 to 6). For classes a then b the pair bin is
-``6a + b - (b > a)``, and for a, b, c the triple bin is
-``30a + 5(b - (b > a)) + c - (c > a) - (c > b)``.
 
 Changes between continuous and discontinuous conduction (RAIL_STATUS[16])
 and pulse skipping have no cover point yet, because the signals they would
@@ -780,6 +775,108 @@ be written against are not in the design.
 Not covered yet at the top by these tests: EFE_CAL. The command filter's
 fill port and load steps of hundreds of amps are covered by the transient
 response's tests below.
+
+Fault orders
+------------
+
+The lvr_prot unit testbench plays every order of two and three fault
+classes and compares every output of the unit with the reference model in
+every cycle: the state and the sequencer outputs, STATUS, FIRST_FAULT,
+RETRY_COUNT, and each class's CAP_VALUE, CAP_TIME and LOST. The state
+sequence and the response that wins (LATCHED, WAIT or OFF after SHUTDOWN)
+are therefore checked along with the captures. When a class arrives in a
+state where the specification does not judge it, the model does not fire
+it and the testbench expects it to be absent.
+
+A case is a list of classes, a gap kind, a starting state and a rail. There
+are three gap kinds:
+
+=========  ====================================================  =========
+gap kind   decision cycles                                       orders
+=========  ====================================================  =========
+same       every class in one cycle                              21 pairs,
+                                                                 35 triples
+one        each class exactly one cycle after the one before     42 pairs,
+                                                                 210 triples
+several    each class 2 to 6 cycles after the one before, and    42 pairs,
+           6 cycles from ON                                      210 triples
+=========  ====================================================  =========
+
+Every order of every gap kind is played from each state in which its first
+class can fire (any of its classes, for one cycle), and each case runs on
+every rail of the build:
+
+=========  ============================================  ==================
+state      how the case gets there                       first classes
+=========  ============================================  ==================
+SOFTSTART  ``ref_ss_done`` held low after the start      all but UV
+ON         end of soft-start, then 4 cycles              all
+SOFTSTOP   enable cleared for one cycle, then set again  all
+           so that the responses still decide
+SHUTDOWN   a setup class decided one cycle before        OV, OT, VIN_UV
+WAIT       a setup class with hiccup or retry, wait 1    OV, OT, VIN_UV
+LATCHED    a setup class with latch (code 0 or 3)        OT, VIN_UV
+=========  ============================================  ==================
+
+The setup class is total overcurrent, phase overcurrent, input undervoltage
+or overtemperature, whichever is not in the case. The responses of the
+classes (codes 0 to 3) and the PROT_RETRY count (0 to 3) come from a
+generator seeded by ``PROT_SEED``, which also draws the several-cycle gap.
+From ON the classes before the last are given hiccup or retry with a count
+of 3, so the rail restarts between them and every order can reach its last
+class. That makes about 2,300 cases per rail, and each build's whole
+testbench runs in under 10 seconds.
+
+To place every class on its cycle, the rail under test gets an error sample
+in every cycle and PROT_LOF is 1, so loss of feedback fires where the
+testbench leaves out the sample of the cycle before. The wait is 0 outside
+the WAIT cases and ``ref_ss_done`` is high in the first cycle of a restart,
+so after a fault in ON the rail is ON again four cycles later. Vin and the
+temperature come back in the cycle after their event, so that they do not
+hold the restart. Overvoltage and undervoltage in one cycle come from one
+saturated sample of zero error with ``ref_abs_check`` high, the only sample
+that is beyond both thresholds.
+
+========================  ===================================================
+test                      cases
+========================  ===================================================
+orders_same_cycle         the same gap kind
+orders_one_cycle          the one-cycle gap kind
+orders_several_cycles     the several-cycle gap kind
+orders_vin_uv_stopped     cases of any kind in which input undervoltage is
+                          decided in SHUTDOWN, WAIT or LATCHED
+orders_closure            the order cover points against the list of
+                          impossible orders
+========================  ===================================================
+
+An order is counted in its ``cp_order_`` point when every class fired in its
+cycle and the RTL agreed with the model through the case. The points are
+named by the classes and the gap kind, for example
+``cp_order_uv-ot-vin_uv_one``, or ``cp_order_ov+uv_same`` for one cycle. The
+testbench also counts ``from_<state>_<order>`` for each starting state that
+completed an order. It writes these counters into its coverage data under
+the page ``v_user/lvr_prot_orders``, so ``make coverage`` reports each as
+``lvr_prot_orders <name>``.
+
+**Impossible orders.** 207 orders can never fire as played. They all have
+one-cycle gaps, and each is listed by its point's name with its rule in
+``dv/coverage/impossible_orders.txt``, which
+``dv/unit/prot/impossible_orders.py`` writes. ``orders_closure`` fails when
+a listed order completes or an order that is not listed never does.
+
+#. In the cycle after any class fires, the rail is in SHUTDOWN, WAIT,
+   LATCHED or OFF. Phase overcurrent, total overcurrent and loss of
+   feedback are judged only in SOFTSTART, ON and SOFTSTOP, and undervoltage
+   only in ON and SOFTSTOP, so none of these four can follow another class
+   by one cycle. This excludes 24 pairs and 180 triples.
+#. Overvoltage one cycle after loss of feedback needs an error sample in the
+   cycle before loss of feedback fires, and that sample restarts the loss
+   of feedback count. This excludes ``lof-ov`` and the triples ``lof-ov-ot``
+   and ``lof-ov-vin_uv``.
+
+Input undervoltage as the second or third class of a one-cycle order, and
+as the first class from SHUTDOWN, WAIT or LATCHED, relies on the class being
+judged in every state but OFF.
 
 Known failures
 --------------

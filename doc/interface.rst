@@ -157,7 +157,8 @@ at once, a transient event, a soft-start, a hiccup wait or a phase ramp-in
 is abandoned, a pending commit or bank swap is dropped, and every captured
 fault and count is cleared. An APB transfer whose access phase is still
 waiting when ``rst_n`` falls never completes and has no effect, so the host
-must repeat it.
+must repeat it. After the reset every rail is OFF and stays OFF until
+software sets its enable again.
 
 The flops that carry an APB transfer from its setup phase to its access
 phase are cleared by ``rst_n`` itself and released with it, two edges ahead

@@ -104,12 +104,17 @@ reg_random_traffic         3,000 seeded accesses over the map, unmapped words
 cvt_drop_count             out-of-range channels on all four converters set
                            CVT_STATUS, count in CVT_DROP0/1, raise irq when
                            unmasked, and W1C clears one bit and its count only
-reset_mid_traffic          rst_n in the access phase of a write while both
-                           rails regulate: during reset PREADY, drive, stage
-                           enable, istrobe, irq, fine code and DAC are low;
-                           afterwards registers and sequencer are at reset; a
-                           write whose access phase is the first cycle after
-                           the internal reset completes, and an error sample in
+reset_mid_traffic          rst_n in the access phase of a write while a phase
+                           of rail 0 is high, with a dropped temperature
+                           sample recorded and, on the large build, rail 1
+                           latched by overtemperature: during reset PREADY,
+                           drive, stage enable, istrobe, irq, fine code and
+                           DAC are low; afterwards registers and every
+                           sequencer are at reset and CVT_STATUS, the drop
+                           counts and every rail's STATUS, FIRST_FAULT,
+                           RETRY_COUNT, LOST and captures read zero; a write
+                           whose access phase is the first cycle after the
+                           internal reset completes, and an error sample in
                            that cycle reaches lvr_efe 3 cycles later
 =========================  ====================================================
 

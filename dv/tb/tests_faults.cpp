@@ -834,3 +834,401 @@ LVR_TEST(softstop_forced_conduction) {
     std::string reason = plain.empty() ? de : plain;
     env.report("softstop_forced_conduction", reason.empty(), reason);
 }
+
+// ---------------------------------------------------------------------------
+// Fault classes together and in order, against the protection model
+
+namespace {
+
+// Reference model of lvr_prot, fed in every cycle with the unit's inputs as
+// the monitor sees them and compared with its state and status outputs.
+// It sits in the current-path sink chain because on_current_cycle is the
+// last monitor call of each edge, when every input of the edge is known.
+class ProtShadow : public CurrentSink {
+public:
+    ProtShadow(TestEnv& env, const std::vector<lvr::ProtConfig>& cfg)
+        : env_(env), cfg_(cfg), model_(kRails, kPhases), next_(g_current_sink), rail_(kRails), ind_(kPhases, 0) {
+        model_.reset();
+        efe_seen_ = env.h.efe_log.size();
+        g_current_sink = this;
+    }
+    ~ProtShadow() override { g_current_sink = next_; }
+
+    void on_current_rail(int rail, const CurrentRailLevels& l) override {
+        if (next_) next_->on_current_rail(rail, l);
+        rail_[rail] = l;
+    }
+    void on_current_phase(int phase, const CurrentPhaseLevels& l) override {
+        if (next_) next_->on_current_phase(phase, l);
+        ind_[phase] = l.ind;
+    }
+    void on_isn(const IsnRecordSeen& r) override {
+        if (next_) next_->on_isn(r);
+        isn_.push_back(r);
+    }
+    void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
+        if (next_) next_->on_current_cycle(cycle, in);
+        compare(cycle);
+        step(cycle, in);
+    }
+
+    const lvr::ProtModel& model() const { return model_; }
+    // classes the model fired in each decision cycle of rail 0
+    std::vector<std::pair<uint64_t, uint32_t>> fired;
+    std::vector<std::string> errors;
+    uint64_t compared = 0;
+
+private:
+    void compare(uint64_t cycle) {
+        if (!stepped_) return;
+        compared++;
+        for (int r = 0; r < kRails; ++r) {
+            const RailLevels& seen = env_.h.rail_now[r];
+            const lvr::ProtRail& m = model_.rail(r);
+            check(cycle, r, "state", seen.seq_state, m.state);
+            check(cycle, r, "STATUS", seen.fault_status & LVR_STATUS_FAULT_MASK, m.status);
+            check(cycle, r, "FIRST_FAULT", seen.first_fault, m.first_fault);
+            check(cycle, r, "prot_start", seen.start, m.start);
+            check(cycle, r, "prot_run", seen.run, m.run);
+            check(cycle, r, "prot_shutdown", seen.shutdown, m.shutdown);
+            check(cycle, r, "prot_hold_low", seen.hold_low, m.hold_low);
+        }
+    }
+    void check(uint64_t cycle, int rail, const char* what, uint32_t seen, uint32_t expected) {
+        if (seen == expected || errors.size() >= 8) return;
+        char text[160];
+        std::snprintf(text, sizeof text, "cycle %llu rail %d %s 0x%X, model 0x%X", static_cast<unsigned long long>(cycle),
+                      rail, what, seen, expected);
+        errors.push_back(text);
+    }
+
+    void step(uint64_t cycle, const CurrentInputs& cur) {
+        lvr::ProtInputs in;
+        in.ref_dac.assign(kRails, 0);
+        in.ref_prebias.assign(kRails, false);
+        in.ref_abs_check.assign(kRails, false);
+        in.ref_ss_done.assign(kRails, false);
+        in.ref_stop_done.assign(kRails, false);
+        in.ff_vin.assign(kRails, 0);
+        in.ff_vin_valid.assign(kRails, false);
+        in.rail_en.assign(kRails, false);
+        in.fault_clr.assign(kRails, 0);
+        in.isn_total.assign(kRails, 0);
+        in.isn_total_valid.assign(kRails, false);
+        in.ph_ind = ind_;
+
+        for (; efe_seen_ < env_.h.efe_log.size(); ++efe_seen_) {
+            const EfeRecord& e = env_.h.efe_log[efe_seen_];
+            if (e.cycle != cycle) continue;
+            in.efe_valid = true;
+            in.efe_rail = e.rail;
+            in.efe_err = e.err;
+            in.efe_sat = e.sat;
+        }
+        for (int r = 0; r < kRails; ++r) {
+            const RailLevels& l = env_.h.rail_now[r];
+            in.ref_dac[r] = l.dac;
+            in.ref_prebias[r] = l.prebias;
+            in.ref_abs_check[r] = l.abs_check;
+            in.ref_ss_done[r] = l.ss_done;
+            in.ref_stop_done[r] = l.stop_done;
+            in.ff_vin[r] = l.vin;
+            in.ff_vin_valid[r] = l.vin_valid;
+            in.rail_en[r] = l.rail_en;
+            in.isn_total[r] = rail_[r].total;
+            in.isn_total_valid[r] = rail_[r].total_valid;
+            lvr::ProtConfig c = cfg_[r];
+            c.oc_lim = rail_[r].oc_lim;
+            c.oc_cnt = rail_[r].oc_cnt;
+            c.toc_lim = rail_[r].toc_lim;
+            model_.configure(r, c);
+        }
+        in.tadc_ok = cur.tadc_ok;
+        in.tadc_data = cur.tadc_data;
+        in.tadc_chan = static_cast<int>(cur.tadc_chan);
+        in.phase_map = cur.phase_map;
+        in.timestamp = static_cast<uint32_t>(cycle);
+        for (const IsnRecordSeen& r : isn_) {
+            if (r.cycle != cycle) continue;
+            in.isn_valid = true;
+            in.isn_rail = r.rail;
+            in.isn_phase = r.phase;
+            in.isn_retire = r.retire;
+            in.isn_mid = r.mid;
+            in.isn_ton = r.ton;
+        }
+        isn_.clear();
+
+        model_.step(in);
+        stepped_ = true;
+        if (model_.rail(0).fired) fired.push_back({cycle, model_.rail(0).fired});
+    }
+
+    TestEnv& env_;
+    std::vector<lvr::ProtConfig> cfg_;
+    lvr::ProtModel model_;
+    CurrentSink* next_;
+    std::vector<CurrentRailLevels> rail_;
+    std::vector<uint32_t> ind_;
+    std::vector<IsnRecordSeen> isn_;
+    size_t efe_seen_ = 0;
+    bool stepped_ = false;
+};
+
+// Protection settings of every rail: reset values with these responses,
+// phase overcurrent count and wait
+std::vector<lvr::ProtConfig> prot_settings(TestEnv& env, uint32_t resp, uint32_t oc_count, uint32_t wait) {
+    std::vector<lvr::ProtConfig> cfg(kRails);
+    for (int r = 0; r < kRails; ++r) {
+        env.rail_write(r, LVR_R_PROT_RESP, resp);
+        env.rail_write(r, LVR_R_PROT_OC, (LVR_RST_PROT_OC & LVR_PROT_OC_LIMIT_MASK) | LVR_FIELD_SET(LVR_PROT_OC_COUNT, oc_count));
+        env.rail_write(r, LVR_R_PROT_RETRY, (LVR_RST_PROT_RETRY & LVR_PROT_RETRY_COUNT_MASK) | LVR_FIELD_SET(LVR_PROT_RETRY_WAIT, wait));
+        lvr::ProtConfig& c = cfg[r];
+        for (int k = 0; k < lvr::kClasses; ++k) c.resp[k] = static_cast<int>((resp >> LVR_PROT_RESP_SHIFT(k)) & 3u);
+        c.wait = wait;
+        c.oc_cnt = oc_count;
+    }
+    return cfg;
+}
+
+// Captures, lost counts and the retry count over APB against the model.
+// CAP_TIME holds the block's timestamp and the model the cycle number, so
+// only their difference is compared, which must be the same for every class.
+void check_records(TestEnv& env, const ProtShadow& shadow, Checker& c, const std::string& name) {
+    for (int r = 0; r < kRails; ++r) {
+        const lvr::ProtRail& m = shadow.model().rail(r);
+        const uint32_t lost = env.rail_read(r, LVR_R_LOST);
+        bool have_offset = false;
+        uint32_t offset = 0;
+        for (int k = 0; k < lvr::kClasses; ++k) {
+            const uint32_t value = env.rail_read(r, LVR_R_CAP_VALUE(k));
+            const uint32_t time = env.rail_read(r, LVR_R_CAP_TIME(k));
+            c.expect(value == m.cap_value[k], "rail " + std::to_string(r) + " CAP_VALUE" + std::to_string(k) + " " +
+                                                  hex(value) + ", model " + hex(m.cap_value[k]));
+            c.expect(((lost & LVR_LOST_MASK(k)) >> LVR_LOST_SHIFT(k)) == m.lost[k],
+                     "rail " + std::to_string(r) + " LOST of class " + std::to_string(k) + " differs from the model");
+            if (!(value >> 31)) continue;
+            if (!have_offset) offset = time - m.cap_time[k];
+            have_offset = true;
+            c.expect(time - m.cap_time[k] == offset, "rail " + std::to_string(r) + " CAP_TIME" + std::to_string(k) +
+                                                        " apart from the other captures by a different time");
+        }
+        c.expect(env.rail_read(r, LVR_R_RETRY_COUNT) == m.retry_count, "RETRY_COUNT differs from the model");
+        c.expect((env.rail_read(r, LVR_R_STATUS) & LVR_STATUS_FAULT_MASK) == m.status, "STATUS differs from the model");
+        c.expect(env.rail_read(r, LVR_R_FIRST_FAULT) == m.first_fault, "FIRST_FAULT differs from the model");
+        env.print_figure(name, fmt("rail %.0f status 0x%02X first_fault 0x%02X state %.0f", r, m.status, m.first_fault,
+                                   m.state));
+    }
+    for (const std::string& e : shadow.errors) c.expect(false, e);
+    c.expect(shadow.compared > 1000, "model compared in too few cycles");
+}
+
+// Decision cycles of the model's firings of rail 0 with the given classes
+std::vector<uint64_t> fired_cycles(const ProtShadow& shadow, uint32_t classes) {
+    std::vector<uint64_t> cycles;
+    for (const auto& f : shadow.fired)
+        if (f.second & classes) cycles.push_back(f.first);
+    return cycles;
+}
+
+uint32_t class_bit(int cls) { return 1u << cls; }
+
+// Cycles at which the unit's input ports last saw a sample, from the monitor
+struct PortWatch : public CurrentSink {
+    explicit PortWatch(int sensor) : sensor_(sensor), next_(g_current_sink) { g_current_sink = this; }
+    ~PortWatch() override { g_current_sink = next_; }
+    void on_current_rail(int rail, const CurrentRailLevels& l) override {
+        if (next_) next_->on_current_rail(rail, l);
+    }
+    void on_current_phase(int phase, const CurrentPhaseLevels& l) override {
+        if (next_) next_->on_current_phase(phase, l);
+    }
+    void on_isn(const IsnRecordSeen& r) override {
+        if (next_) next_->on_isn(r);
+        isn.push_back(r.cycle);
+    }
+    void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
+        if (next_) next_->on_current_cycle(cycle, in);
+        if (in.tadc_ok && static_cast<int>(in.tadc_chan) == sensor_) {
+            if (last_temp) temp_period = cycle - last_temp;
+            last_temp = cycle;
+        }
+    }
+    uint64_t last_temp = 0, temp_period = 0;
+    std::vector<uint64_t> isn;
+
+private:
+    int sensor_;
+    CurrentSink* next_;
+};
+
+}  // namespace
+
+// Phase overcurrent and undervoltage of rail 0 decided in one cycle, from a
+// current sample moved onto the cycle of a full-scale error sample
+LVR_TEST(fault_pair_oc_uv) {
+    const std::string name = "fault_pair_oc_uv";
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    Checker c;
+    const uint32_t resp = responses(LVR_FC_UV, LVR_RESP_HICCUP) | responses(LVR_FC_PHASE_OC, LVR_RESP_LATCH);
+    ProtShadow shadow(env, prot_settings(env, resp, 1, LVR_FIELD_GET(LVR_RST_PROT_RETRY, LVR_PROT_RETRY_WAIT)));
+    c.expect(env.start_rails(0.75, 0.3), "rails did not reach ON");
+    env.h.run(20000);
+
+    // A current sample in cycle a is decided in a + 14, an error sample
+    // delivered in e in e + 5
+    int phase = 0;
+    while (env.h.phase_rail[phase] != 0) ++phase;
+    const int arrival = env.h.eadc.rails[0].arrival;
+    c.expect(env.h.run_until([&] { return env.h.pin_istrobe(phase); }, 4000), "no strobe");
+    uint64_t a = env.h.cycle + 4;
+    while ((a + 9) % ErrorAdc::kFrame != static_cast<uint64_t>(arrival)) ++a;
+    c.expect(env.h.iadc.retime(phase, a, 1023), "no current sample to move");
+    const uint64_t conversion = a + 9 - static_cast<uint64_t>(env.h.eadc.rails[0].latency);
+    env.h.run_until([&] { return env.h.cycle == conversion; }, 100);
+    env.h.eadc.rails[0].glitch_samples = 1;
+    env.h.eadc.rails[0].glitch_codes = 400;
+    env.h.run(200);
+
+    const uint32_t both = class_bit(LVR_FC_PHASE_OC) | class_bit(LVR_FC_UV);
+    bool together = false;
+    for (const auto& f : shadow.fired)
+        if ((f.second & both) == both) together = true;
+    c.expect(together, "the model did not fire both classes in one cycle");
+    c.expect(env.h.rail_now[0].seq_state == LVR_SEQ_LATCHED, "latch did not win over hiccup");
+    check_records(env, shadow, c, name);
+    finish(env, name, c);
+}
+
+// Overtemperature of a rail 0 sensor and input undervoltage decided in one
+// cycle. The Vin converter runs every 33 cycles here, so that its samples
+// meet every sensor's samples at the unit's inputs.
+LVR_TEST(fault_pair_ot_vin_uv) {
+    const std::string name = "fault_pair_ot_vin_uv";
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    Checker c;
+    env.h.vadc.interval = 33;
+    const uint32_t resp = responses(LVR_FC_VIN_UV, LVR_RESP_HICCUP) | responses(LVR_FC_OT, LVR_RESP_LATCH);
+    ProtShadow shadow(env, prot_settings(env, resp, 3, LVR_FIELD_GET(LVR_RST_PROT_RETRY, LVR_PROT_RETRY_WAIT)));
+    c.expect(env.start_rails(0.75, 0.3), "rails did not reach ON");
+    env.h.run(20000);
+
+    int sensor = 0;
+    while (env.h.phase_rail[sensor] != 0) ++sensor;
+    PortWatch watch(sensor);
+    uint64_t last_vin = 0, vin_period = 0;
+    auto step = [&] {
+        env.h.step();
+        if (!env.h.rail_now[0].vin_valid) return;
+        const uint64_t at = env.h.cycle - 1;
+        if (last_vin) vin_period = at - last_vin;
+        last_vin = at;
+    };
+    for (int k = 0; k < 400; ++k) step();
+    c.expect(watch.temp_period && vin_period == 33, "no regular temperature or Vin samples at the unit");
+
+    // The next cycle where both samples reach the unit together
+    uint64_t target = 0;
+    for (uint64_t t = watch.last_temp + watch.temp_period; !target && t < watch.last_temp + 40 * watch.temp_period;
+         t += watch.temp_period)
+        if (t > last_vin && (t - last_vin) % vin_period == 0) target = t;
+    c.expect(target != 0, "temperature and Vin samples never meet");
+
+    // Each condition is set once the sample before the target has reached
+    // the unit, and removed once the target sample has
+    const uint32_t ot_code = LVR_FIELD_GET(LVR_RST_PROT_OT, LVR_PROT_OT_TH) + 1;
+    bool temp_set = false, vin_set = false;
+    while (target && env.h.cycle <= target + 1) {
+        if (!temp_set && watch.last_temp == target - watch.temp_period) {
+            env.h.tadc.forced_code[sensor] = static_cast<int>(ot_code);
+            temp_set = true;
+        }
+        if (!vin_set && last_vin == target - vin_period) {
+            env.h.plant.vin = 7.0;
+            vin_set = true;
+        }
+        step();
+    }
+    env.h.tadc.forced_code[sensor] = -1;
+    env.h.plant.vin = 12.0;
+    env.h.run(400);
+
+    const uint32_t both = class_bit(LVR_FC_OT) | class_bit(LVR_FC_VIN_UV);
+    bool together = false;
+    for (const auto& f : shadow.fired)
+        if ((f.second & both) == both && f.first == target + 2) together = true;
+    c.expect(together, "the model did not fire both classes in the target cycle");
+    c.expect(env.h.rail_now[0].seq_state == LVR_SEQ_LATCHED, "latch did not win over hiccup");
+    env.print_figure(name, fmt("target %.0f temp_period %.0f vin_period %.0f", static_cast<double>(target),
+                               static_cast<double>(watch.temp_period), static_cast<double>(vin_period)));
+    check_records(env, shadow, c, name);
+    finish(env, name, c);
+}
+
+// Phase overcurrent in D, overtemperature in D + 1 and overvoltage in D + 2
+// on rail 0. The first two restart (hiccup), so the rail is in WAIT when the
+// overvoltage arrives, and its latch wins at the end of the hold.
+LVR_TEST(fault_triple_one_cycle) {
+    const std::string name = "fault_triple_one_cycle";
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    Checker c;
+    const uint32_t resp = responses(LVR_FC_PHASE_OC, LVR_RESP_HICCUP) | responses(LVR_FC_OT, LVR_RESP_HICCUP) |
+                          responses(LVR_FC_OV, LVR_RESP_LATCH);
+    ProtShadow shadow(env, prot_settings(env, resp, 1, LVR_FIELD_GET(LVR_RST_PROT_RETRY, LVR_PROT_RETRY_WAIT)));
+    c.expect(env.start_rails(0.75, 0.3), "rails did not reach ON");
+    env.h.run(20000);
+
+    int sensor = 0;
+    while (env.h.phase_rail[sensor] != 0) ++sensor;
+    const int phase = sensor;
+    PortWatch watch(sensor);
+    env.h.run_until([&] { return watch.temp_period != 0; }, 4000);
+    c.expect(watch.temp_period != 0, "no regular temperature samples at the unit");
+
+    // Overtemperature's sample reaches the unit in X = D - 1, at least 17
+    // cycles after a strobe of the phase, whose current sample is moved to
+    // D - 14. The error sample of the overvoltage must reach lvr_efe in
+    // D - 3, so the error ADC's arrival is moved there.
+    c.expect(env.h.run_until([&] { return env.h.pin_istrobe(phase); }, 4000), "no strobe");
+    uint64_t x = watch.last_temp;
+    while (x < env.h.cycle + 17) x += watch.temp_period;
+    const uint64_t d = x + 1;
+    const bool moved = env.h.iadc.retime(phase, d - 14, 1023);
+    env.h.eadc.rails[0].arrival = static_cast<int>((d - 3) % ErrorAdc::kFrame);
+    const uint32_t ot_code = LVR_FIELD_GET(LVR_RST_PROT_OT, LVR_PROT_OT_TH) + 1;
+    bool glitched = false, hot = false;
+    const uint64_t conversion = d - 3 - static_cast<uint64_t>(env.h.eadc.rails[0].latency);
+    while (env.h.cycle <= d + 4) {
+        const uint64_t now = env.h.cycle;
+        if (!hot && watch.last_temp == x - watch.temp_period) {
+            env.h.tadc.forced_code[sensor] = static_cast<int>(ot_code);
+            hot = true;
+        }
+        if (now == conversion) {
+            env.h.eadc.rails[0].glitch_samples = 1;
+            env.h.eadc.rails[0].glitch_codes = -400;
+            glitched = true;
+        }
+        env.h.step();
+    }
+    env.h.tadc.forced_code[sensor] = -1;
+    c.expect(moved && glitched && hot, "the three inputs were not all placed");
+    env.h.run(2000);
+
+    const std::vector<uint64_t> oc = fired_cycles(shadow, class_bit(LVR_FC_PHASE_OC));
+    const std::vector<uint64_t> ot = fired_cycles(shadow, class_bit(LVR_FC_OT));
+    const std::vector<uint64_t> ov = fired_cycles(shadow, class_bit(LVR_FC_OV));
+    const bool ordered = !oc.empty() && !ot.empty() && !ov.empty() && oc.front() == d && ot.front() == d + 1 &&
+                         ov.front() == d + 2;
+    c.expect(ordered, "the model did not fire the three classes one cycle apart from D");
+    c.expect(env.h.rail_now[0].seq_state == LVR_SEQ_LATCHED, "latch did not win after the hold");
+    env.print_figure(name, fmt("d %.0f phase_oc %.0f ot %.0f ov %.0f", static_cast<double>(d),
+                               oc.empty() ? 0.0 : static_cast<double>(oc.front()),
+                               ot.empty() ? 0.0 : static_cast<double>(ot.front()),
+                               ov.empty() ? 0.0 : static_cast<double>(ov.front())));
+    check_records(env, shadow, c, name);
+    finish(env, name, c);
+}

@@ -374,9 +374,10 @@ LVR_TEST(cvt_drop_count) {
     finish(env, "cvt_drop_count", reason);
 }
 
-// rst_n asserted alone in the middle of APB and converter traffic while the
-// rails regulate; outputs go quiet at once and the first cycle after the
-// internal reset accepts an access and a converter sample
+// rst_n asserted alone in the middle of APB and converter traffic and of a
+// pulse while the rails regulate, with records that the reset must clear;
+// outputs go quiet at once and the first cycle after the internal reset
+// accepts an access and a converter sample
 LVR_TEST(reset_mid_traffic) {
     env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all();
@@ -388,7 +389,28 @@ LVR_TEST(reset_mid_traffic) {
     expect(ok, "rails did not reach ON");
     env.h.run(20000);
 
-    // reset in the access phase of a write
+    // Records to clear: a dropped temperature sample, and on two rails an
+    // overtemperature that latches rail 1
+    env.h.tadc.bad_chan = 31;
+    env.h.tadc.pending_bad = 1;
+    int hot = -1;
+    if (kRails > 1) {
+        for (int p = 0; p < kPhases && hot < 0; ++p)
+            if (env.h.phase_rail[p] == 1) hot = p;
+        env.h.tadc.celsius[hot] = 150.0;
+        expect(env.wait_state(1, LVR_SEQ_LATCHED, 4000), "rail 1 did not latch on overtemperature");
+        env.h.tadc.celsius[hot] = 50.0;
+    }
+    env.h.run(2000);
+    expect(env.read(LVR_A_CVT_STATUS) != 0, "no dropped sample recorded before the reset");
+
+    // reset in the access phase of a write, while a phase of rail 0 is high
+    bool high = env.h.run_until([&] {
+        for (int p = 0; p < kPhases; ++p)
+            if (env.h.phase_rail[p] == 0 && env.h.pin_drive(p) && env.h.pin_level(p)) return true;
+        return false;
+    }, 4000);
+    expect(high, "no phase of rail 0 high before the reset");
     env.h.apb_setup(true, LVR_RAIL_REG(0, LVR_R_IRQ_MASK), 0xFFF, 0xF);
     env.h.step();
     env.h.assert_reset_now();
@@ -425,6 +447,14 @@ LVR_TEST(reset_mid_traffic) {
     expect(env.rail_read(0, LVR_R_RAIL_CTRL) == 0, "RAIL_CTRL not back at reset value");
     expect(env.read(LVR_BANK_REG(0, 1, LVR_B_KD)) == 0, "bank not back at reset value");
     expect(env.h.rail_now[0].seq_state == 0, "sequencer not OFF after reset");
+    expect(env.read(LVR_A_CVT_STATUS) == 0 && env.read(LVR_A_CVT_DROP1) == 0, "converter drop record survived reset");
+    for (int r = 0; r < kRails; ++r) {
+        expect(env.h.rail_now[r].seq_state == LVR_SEQ_OFF, "a rail is not OFF after reset");
+        uint32_t left = env.rail_read(r, LVR_R_STATUS) | env.rail_read(r, LVR_R_FIRST_FAULT) |
+                        env.rail_read(r, LVR_R_RETRY_COUNT) | env.rail_read(r, LVR_R_LOST);
+        for (int k = 0; k < 7; ++k) left |= env.rail_read(r, LVR_R_CAP_VALUE(k)) | env.rail_read(r, LVR_R_CAP_TIME(k));
+        expect(left == 0, "protection record of rail " + std::to_string(r) + " survived reset");
+    }
     // the scoreboard restarted at reset; the forced sample is not in its stream
     env.sb.errors.clear();
     env.sb.counts.mismatches = 0;

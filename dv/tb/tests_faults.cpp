@@ -1016,8 +1016,8 @@ void check_records(TestEnv& env, const ProtShadow& shadow, Checker& c, const std
         c.expect(env.rail_read(r, LVR_R_RETRY_COUNT) == m.retry_count, "RETRY_COUNT differs from the model");
         c.expect((env.rail_read(r, LVR_R_STATUS) & LVR_STATUS_FAULT_MASK) == m.status, "STATUS differs from the model");
         c.expect(env.rail_read(r, LVR_R_FIRST_FAULT) == m.first_fault, "FIRST_FAULT differs from the model");
-        env.print_figure(name, fmt("rail %.0f status 0x%02X first_fault 0x%02X state %.0f", r, m.status, m.first_fault,
-                                   m.state));
+        env.print_figure(name, fmt("rail %.0f state %.0f compared %.0f", r, m.state, static_cast<double>(shadow.compared)) +
+                                   " status " + hex(m.status) + " first_fault " + hex(m.first_fault));
     }
     for (const std::string& e : shadow.errors) c.expect(false, e);
     c.expect(shadow.compared > 1000, "model compared in too few cycles");

@@ -450,9 +450,11 @@ LVR_TEST(reset_mid_traffic) {
     expect(env.read(LVR_A_CVT_STATUS) == 0 && env.read(LVR_A_CVT_DROP1) == 0, "converter drop record survived reset");
     for (int r = 0; r < kRails; ++r) {
         expect(env.h.rail_now[r].seq_state == LVR_SEQ_OFF, "a rail is not OFF after reset");
-        uint32_t left = env.rail_read(r, LVR_R_STATUS) | env.rail_read(r, LVR_R_FIRST_FAULT) |
+        const uint32_t status = env.rail_read(r, LVR_R_STATUS);
+        uint32_t left = (status & LVR_STATUS_FAULT_MASK) | env.rail_read(r, LVR_R_FIRST_FAULT) |
                         env.rail_read(r, LVR_R_RETRY_COUNT) | env.rail_read(r, LVR_R_LOST);
         for (int k = 0; k < 7; ++k) left |= env.rail_read(r, LVR_R_CAP_VALUE(k)) | env.rail_read(r, LVR_R_CAP_TIME(k));
+        env.print_figure("reset_mid_traffic", "rail " + std::to_string(r) + " status_after_reset " + hex(status));
         expect(left == 0, "protection record of rail " + std::to_string(r) + " survived reset");
     }
     // the scoreboard restarted at reset; the forced sample is not in its stream

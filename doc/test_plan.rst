@@ -253,6 +253,20 @@ efe_outlier_filter             EFE_OUTLIER threshold 20 codes with at most 1, 2
                                the replaced part of the step (equal to the
                                limit) match the rule applied to the codes sent;
                                STATUS.EFE_OUTLIER set
+fault_pair_oc_uv               a current sample of a rail 0 phase moved onto
+                               the decision cycle of a full-scale error sample:
+                               phase overcurrent (latch, count 1) and
+                               undervoltage (hiccup) fire in one cycle and
+                               latch wins
+fault_pair_ot_vin_uv           a rail 0 sensor one code over OT_TH (latch) and
+                               a 7 V Vin sample (hiccup) reach lvr_prot in one
+                               cycle, with the Vin converter at one sample
+                               every 33 cycles so that the two streams meet;
+                               latch wins
+fault_triple_one_cycle         phase overcurrent (hiccup) in D, overtemperature
+                               (hiccup) in D + 1 and overvoltage (latch) in
+                               D + 2 on rail 0, the last found in WAIT; the
+                               rail latches at the end of the hold
 softstop_forced_conduction     soft-stop from 0.75 V at no load, once with
                                DE_EN clear and once set: every active phase of
                                rail 0 driven low between pulses in SOFTSTOP,
@@ -261,6 +275,16 @@ softstop_forced_conduction     soft-stop from 0.75 V at no load, once with
                                most 40,000 cycles after entry with DE_EN set)
                                and below 30 mV at the end
 =============================  ================================================
+
+The ``fault_`` tests run the lvr_prot reference model beside the design. It
+is fed in every cycle with the unit's inputs as the monitor sees them (error
+samples, Vin, temperature, current records and totals, the reference's
+flags and the enables), and the state, STATUS, FIRST_FAULT and the sequencer
+outputs of every rail are compared in every cycle from before the start. At
+the end the captures, LOST and RETRY_COUNT are read over APB and compared
+with the model. CAP_TIME holds the block's timestamp, so each capture's time
+is compared as its distance from the model's decision cycle, which must be
+the same for every capture.
 
 Current path
 ------------

@@ -853,8 +853,8 @@ classes (codes 0 to 3) and the PROT_RETRY count (0 to 3) come from a
 generator seeded by ``PROT_SEED``, which also draws the several-cycle gap.
 From ON the classes before the last are given hiccup or retry with a count
 of 3, so the rail restarts between them and every order can reach its last
-class. That makes about 2,300 cases per rail, and each build's whole
-testbench runs in under 10 seconds.
+class. That makes about 2,300 cases per rail, as the case counts that
+``make test-prot`` prints for each test show.
 
 To place every class on its cycle, the rail under test gets an error sample
 in every cycle and PROT_LOF is 1, so loss of feedback fires where the

@@ -13,9 +13,15 @@ TOP_DEFS_small := -DLVR_NUM_RAILS=1 -DLVR_NUM_PHASES=6
 TOP_DEFS_large := -DLVR_NUM_RAILS=2 -DLVR_NUM_PHASES=16
 
 # Every test writes its own coverage data, which make coverage merges, so
-# coverage needs no second simulation. CI builds without it (TOP_COVERAGE
-# empty); make test TOP_COVERAGE="--coverage-line --coverage-user" builds with it.
-TOP_COVERAGE ?=
+# coverage needs no second simulation. TOP_COVERAGE= builds without it.
+TOP_COVERAGE ?= --coverage-line --coverage-user
+
+# Verilator writes a few always blocks as single functions of a megabyte,
+# which gcc takes many minutes to optimize once coverage counters are in
+# them, so functions are split. The slow-path files run once and are
+# compiled without optimization.
+TOP_SPLIT ?= --output-split-cfuncs 3000
+TOP_OPT ?= OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 TOP_COV_DIR = $(RESULTS)/coverage
 TOP_COV_ARG = $(if $(TOP_COVERAGE),--coverage $(abspath $(TOP_COV_DIR))/top_$$b/$$t.dat)
 
@@ -30,9 +36,10 @@ top-force:
 
 $(BUILD)/tb_small/Vtop $(BUILD)/tb_large/Vtop: $(BUILD)/tb_%/Vtop: top-force
 	mkdir -p $(BUILD)/tb_$*
-	$(VERILATOR) --cc --exe --build -j $(TOP_JOBS) --assert $(TOP_COVERAGE) -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --cc --exe --build -j $(TOP_JOBS) --assert $(TOP_COVERAGE) $(TOP_SPLIT) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module lvr_$* --prefix Vtop -Irtl/include \
-	  -CFLAGS "-std=c++17 -O2 $(TOP_DEFS_$*) -I$(abspath $(TOP_REGS_DIR)) -I$(abspath dv/model) -I$(abspath dv/tb)" \
+	  $(foreach option,$(TOP_OPT),-MAKEFLAGS $(option)) \
+	  -CFLAGS "-std=c++17 $(TOP_DEFS_$*) -I$(abspath $(TOP_REGS_DIR)) -I$(abspath dv/model) -I$(abspath dv/tb)" \
 	  --Mdir $(BUILD)/tb_$* -o Vtop \
 	  -f rtl/lvr_$*.f $(TOP_SVA) dv/tb/lvr_top_mon.sv \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL)) > $(BUILD)/tb_$*/build.log 2>&1 \

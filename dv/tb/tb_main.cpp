@@ -3,9 +3,26 @@
 #include <cstdlib>
 #include <cstring>
 #include <string>
+#include <sys/resource.h>
 
 #include "testenv.h"
 #include "verilated.h"
+
+namespace {
+
+double cpu_seconds() {
+    rusage usage{};
+    getrusage(RUSAGE_SELF, &usage);
+    return usage.ru_utime.tv_sec + usage.ru_stime.tv_sec +
+           1e-6 * (usage.ru_utime.tv_usec + usage.ru_stime.tv_usec);
+}
+
+void print_profile(const std::string& name, const TestEnv& env) {
+    std::printf("PROFILE %s cycles %llu cpu %.1f\n", name.c_str(),
+                static_cast<unsigned long long>(env.h.cycle), cpu_seconds());
+}
+
+}  // namespace
 
 int main(int argc, char** argv) {
     Verilated::commandArgs(argc, argv);
@@ -51,8 +68,10 @@ int main(int argc, char** argv) {
     } catch (const WatchdogExpired& e) {
         std::printf("RESULT %s FAIL %s at cycle %llu\n", name.c_str(), e.what(),
                     static_cast<unsigned long long>(env.h.cycle));
+        print_profile(name, env);
         return 1;
     }
     if (env.h.trace) std::fclose(env.h.trace);
+    print_profile(name, env);
     return 0;
 }

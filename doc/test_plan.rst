@@ -764,6 +764,11 @@ cp_response_hiccup              lvr_prot_seq_cover          a hiccup response go
 cp_response_retry               lvr_prot_seq_cover          a retry response goes to WAIT
 cp_response_retry_to_latch      lvr_prot_seq_cover          a retry response with its budget spent latches
 cp_vin_uv_in_softstart          lvr_prot_seq_cover          input undervoltage fires during soft-start
+cp_mode_ccm_to_dcm,             lvr_top_cov                 a running rail's samples change from continuous to
+cp_mode_dcm_to_ccm                                          discontinuous conduction (``comp_dcm``), or back
+cp_skipping_enter,              lvr_top_cov                 a running rail starts (or stops) pulse skipping
+cp_skipping_leave                                           (``pwm_skipping``)
+cp_phase_skip                   lvr_top_cov                 a phase skips a pulse (``pwm_ph_skip``)
 ==============================  ==========================  ==================================================
 
 An episode of lvr_prot_seq_cover starts when the rail is OFF with no
@@ -773,9 +778,11 @@ UV, OT, VIN_UV, LOF as 0 to 6). For classes a then b the pair bin is
 ``6a + b - (b > a)``, and for a, b, c the triple bin is
 ``30a + 5(b - (b > a)) + c - (c > a) - (c > b)``.
 
-Changes between continuous and discontinuous conduction (RAIL_STATUS[16])
-and pulse skipping have no cover point yet, because the signals they would
-be written against are not in the design.
+An order bin that the design can never produce is listed with its reason in
+``dv/coverage/impossible_orders.txt``, named as the report's COVER line
+names it (for example ``cp_order_of_three triple[17]``) and followed by the
+reason. ``make coverage`` does not count such a bin as missed, and fails if
+one of them is hit or names no bin in the data.
 
 Not covered yet at the top by these tests: EFE_CAL. The command filter's
 fill port and load steps of hundreds of amps are covered by the transient

@@ -15,3 +15,4 @@ dv/sva/lvr_isn_chk.sv
 dv/sva/lvr_bal_chk.sv
 dv/sva/lvr_tel_chk.sv
 dv/sva/lvr_nlt_chk.sv
+dv/sva/lvr_top_cov.sv

@@ -102,6 +102,7 @@ coverage:
 	python3 scripts/coverage.py --exclusions dv/coverage/exclusions.txt \
 	  --tests dv/tb/tests.txt --data $(COVERAGE_DATA) \
 	  $(BUILDS:%=--build %=$(COVERAGE_DIR)/%.dat) --points $(COVERAGE_DIR)/prot.dat \
+	  $(addprefix --impossible ,$(wildcard dv/coverage/impossible_orders.txt)) \
 	  | tee $(COVERAGE_DIR)/report.txt; exit $${PIPESTATUS[0]}
 
 # One-line RTL faults, each run against its test on a copy of the tree

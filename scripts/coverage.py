@@ -47,6 +47,24 @@ def read_exclusions(path):
     return rules, bad
 
 
+def read_impossible(path):
+    """Lines 'group bin reason', named as the COVER lines name them, of bins
+    that the design can never produce."""
+    rules, bad = {}, []
+    if not path.is_file():
+        return rules, [f"missing list of impossible bins {path}"]
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split(None, 2)
+        if len(fields) < 3:
+            bad.append(f"{path}:{number}: expected 'group bin reason'")
+            continue
+        rules[f"{fields[0]} {fields[1]}"] = fields[2]
+    return rules, bad
+
+
 def kind_of(point):
     page = point["page"].split("/", 1)[0]
     return {"v_line": "line", "v_branch": "branch", "v_user": "user", "v_covergroup": "user"}.get(page, page)
@@ -60,6 +78,8 @@ def main():
                         help="merged data of one build's top-level tests")
     parser.add_argument("--points", action="append", default=[], type=pathlib.Path,
                         help="further merged data read for cover points only")
+    parser.add_argument("--impossible", action="append", default=[], type=pathlib.Path,
+                        help="cover bins that cannot be reached, each with its reason")
     parser.add_argument("--misses", type=int, default=12)
     parser.add_argument("--tests", type=pathlib.Path, help="test list whose every test leaves data")
     parser.add_argument("--data", type=pathlib.Path, help="directory of the per-test data files")
@@ -148,9 +168,20 @@ def main():
                if key.split(" ")[-1].startswith("cp_") or key.startswith("cp_")}
     if not planned:
         failed.append("no cover points of the test plan in the data")
+    impossible = {}
+    for path in args.impossible:
+        rules, bad = read_impossible(path)
+        impossible.update(rules)
+        failed += bad
+    for key, reason in sorted(impossible.items()):
+        if key not in cover:
+            failed.append(f"impossible bin {key} is no cover point in the data")
+        elif cover[key]:
+            failed.append(f"impossible bin {key} was hit {cover[key]} times")
     for key in sorted(cover):
-        print(f"COVER {key} {cover[key]}")
-        if key in planned and not cover[key]:
+        note = " (impossible)" if key in impossible else ""
+        print(f"COVER {key} {cover[key]}{note}")
+        if key in planned and not cover[key] and not note:
             failed.append(f"cover point never hit: {key}")
 
     for text in failed:

@@ -301,11 +301,12 @@ def recorded(target):
     return verdicts, seconds
 
 
-def baseline(target, timeout):
+def baseline(target, timeout, named=None):
     """Tests of a target that pass on the unmutated design; only these can kill.
 
     Top-level tests come shortest first, so a mutant run reaches a quick
-    catch early.
+    catch early. When every row of a top-level target names its tests, only
+    those run here.
     """
     known = recorded(target)
     if known:
@@ -317,7 +318,8 @@ def baseline(target, timeout):
     copy_tree(work)
     if target.startswith("test-top-"):
         build = target[len("test-top-"):]
-        verdicts, _, seconds = run_top(work, build, top_tests(build), timeout, False)
+        names = top_tests(build) if named is None else [t.split(".", 1)[1] for t in sorted(named)]
+        verdicts, _, seconds = run_top(work, build, names, timeout, False)
         passed = [t for t, verdict in verdicts.items() if verdict == "PASS"]
         return sorted(passed, key=lambda t: seconds[t.split(".", 1)[1]])
     verdicts, _ = run_target(work, target, timeout)
@@ -343,7 +345,10 @@ def run_one(row, timeout, equivalent, passing, placed):
     # A test that passed before and now fails, or stops reporting because a
     # check aborted its run, has caught the fault. A top-level run stops at
     # its first catch, so only the tests it reached have a verdict.
-    watched = [t for t in passing[target] if test == "any" or t == test]
+    watched = [t for t in passing[target] if test == "any" or t in test.split()]
+    if test != "any" and len(watched) != len(test.split()):
+        missing = sorted(set(test.split()) - set(watched))
+        return ident, "no-test", "  not passing on the unmutated design: " + " ".join(missing)
     try:
         verdicts, proc = run_target(work, target, timeout, watched)
     except subprocess.TimeoutExpired:
@@ -400,7 +405,7 @@ def place(rows):
 
 
 def run(args):
-    rows = [r for r in read_tsv(TABLE) if not args.units or r[1] in args.units]
+    rows = [r for r in read_tsv(TABLE) if not args.units or r[1] in args.units or r[0] in args.units]
     waived = {r[0] for r in read_tsv(WAIVERS)} if WAIVERS.exists() else set()
     equivalent = {r[0]: r[1] for r in read_tsv(EQUIVALENT)} if EQUIVALENT.exists() else {}
     if len(waived) > 2:
@@ -412,8 +417,12 @@ def run(args):
         if row[0] in placed:
             print(f"PLACED {row[0]} {row[2]}:{placed[row[0]] + 1}")
     targets = sorted({r[7] for r in rows})
+    named = {}
+    for target in targets:
+        tests = [r[8] for r in rows if r[7] == target]
+        named[target] = None if "any" in tests else {t for text in tests for t in text.split()}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        passing = dict(zip(targets, pool.map(lambda t: baseline(t, args.timeout), targets)))
+        passing = dict(zip(targets, pool.map(lambda t: baseline(t, args.timeout, named[t]), targets)))
     for target in targets:
         print(f"BASELINE {target}: {len(passing[target])} passing tests")
         if not passing[target]:
@@ -442,7 +451,7 @@ def main():
     one = sub.add_parser("draw")
     one.add_argument("unit")
     two = sub.add_parser("run")
-    two.add_argument("units", nargs="*")
+    two.add_argument("units", nargs="*", help="units or row ids (all rows when none)")
     two.add_argument("--jobs", type=int, default=4)
     two.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()

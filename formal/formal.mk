@@ -8,7 +8,8 @@ FORMAL_TIMEOUT ?= 900
 formal: $(FORMAL_PROOFS:%=formal-%)
 	@fail=0; for p in $(FORMAL_PROOFS); do \
 	  s=$$(cat $(FORMAL_DIR)/$$p.status 2>/dev/null || echo "no result"); \
-	  echo "formal $$p: $$s"; [ "$$s" = PASS ] || fail=1; \
+	  mode=$$(sed -n 's/^mode *//p' formal/$$p.sby); depth=$$(sed -n 's/^depth *//p' formal/$$p.sby); \
+	  echo "formal $$p: $$s ($$mode$${depth:+, depth $$depth})"; [ "$$s" = PASS ] || fail=1; \
 	done; exit $$fail
 
 # The guard runs at reduced widths: the include is rewritten from the shipped

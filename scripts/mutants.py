@@ -176,7 +176,11 @@ def copy_tree(work):
             shutil.copy(source, work / part)
 
 
-TOP_TIMEOUT = 300
+# Every test sets a cycle watchdog, and its expiry fails the test, which
+# kills the mutant. The wall-clock limit only ends a run that the watchdog
+# did not, so it sits well above the longest watchdog (12 million cycles)
+# and a time-out never counts as a kill.
+TOP_TIMEOUT = 1200
 TOP_PAR = 2
 
 
@@ -205,7 +209,7 @@ def run_top(work, build, names, timeout, stop_at_fail):
     """Build one harness in a copy and run the named tests two at a time.
 
     With stop_at_fail the run ends at the first failing test, because one
-    catch decides a mutant. The per-test time limit is that of top.mk.
+    catch decides a mutant.
     """
     proc = subprocess.run(["make", "-C", str(work), f"tb-{build}", "TOP_JOBS=2", "TOP_COVERAGE="],
                           capture_output=True, text=True, timeout=timeout)
@@ -285,7 +289,9 @@ def recorded(target):
         logs = [results / f"{target[len('test-'):]}.log"]
     if not all(log.is_file() for log in logs):
         return None
-    newest = max(f.stat().st_mtime for part in ("rtl", "dv", "sw") for f in (ROOT / part).rglob("*") if f.is_file())
+    # The mutant and coverage tables do not change a test's verdict
+    newest = max(f.stat().st_mtime for part in ("rtl", "dv", "sw") for f in (ROOT / part).rglob("*")
+                 if f.is_file() and f.parent.name not in ("mutants", "coverage"))
     if min(log.stat().st_mtime for log in logs) < newest:
         return None
     verdicts, seconds = {}, {}

@@ -101,7 +101,7 @@ coverage:
 	-$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/prot.dat $(COVERAGE_DATA)/prot/*.dat
 	python3 scripts/coverage.py --exclusions dv/coverage/exclusions.txt \
 	  --tests dv/tb/tests.txt --data $(COVERAGE_DATA) \
-	  $(BUILDS:%=--build %=$(COVERAGE_DIR)/%.dat) --points $(COVERAGE_DIR)/prot.dat \
+	  $(foreach b,$(BUILDS),--build $(b)=$(COVERAGE_DIR)/$(b).dat) --points $(COVERAGE_DIR)/prot.dat \
 	  $(addprefix --impossible ,$(wildcard dv/coverage/impossible_orders.txt)) \
 	  | tee $(COVERAGE_DIR)/report.txt; exit $${PIPESTATUS[0]}
 

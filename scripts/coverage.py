@@ -195,7 +195,7 @@ def cover_key(point):
     Verilator already sums a cover statement over generate iterations, and
     the same statement in every instance and parameter variant counts as one.
     """
-    module = re.sub(r"__N\d+$", "", point["page"].split("/", 1)[-1])
+    module = re.sub(r"__N\w*$", "", point["page"].split("/", 1)[-1])
     if "bin" in point:
         return f"{module} {point['bin']}"
     return f"{module} {point.get('o') or 'line ' + point['l']}"

@@ -152,8 +152,9 @@ Features of later releases
        next rise is needed first.
    * - ``make coverage`` in CI
      - The target is built (line, branch and cover-point data from the test
-       runs, exclusions, 90% figure), but CI does not run it, because the
-       suite has not been measured against the 90% figure.
+       runs, exclusions, 90% figure), but CI does not run it, and CI's
+       ``make test`` builds the harness without coverage, because the
+       whole suite has not been measured against the 90% figure.
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
        SDC. One of the 24 runs (``pnr-small-ref``) finished and passes; the
@@ -181,16 +182,24 @@ Features of later releases
        cannot be detected should be stated in the specification.
    * - Coverage of the whole suite
      - ``make coverage`` has not been run on the data of a whole ``make
-       test`` yet. On nine small-build tests alone it gave 67.5% of lines
-       and 86.2% of branches of ``rtl/``, with the sine table of
-       lvr_tel_sine and the registers of lvr_reg_rail missed most, so the
-       90% figure is open.
-   * - Build time of the covered harness
-     - With line and user coverage, one generated file of the large
-       harness (the covergroup classes) takes about 18 CPU minutes at -O2,
-       which puts the harness build on the critical path of ``make test``.
-       Compiling Verilator's slow-path files at a lower optimization level
-       is the likely fix.
+       test``. On the 95 of the 299 top-level tests that ran with coverage
+       on this release's tree (83 small-build tests, and on the large build
+       its register tests, three other short tests and
+       ``nlt_step_v1000``), it gave 81.9% of lines and
+       92.8% of branches of ``rtl/`` on the small build and 71.4% and 91.1%
+       on the large one. The 256 rows of the sine table of lvr_tel_sine are
+       18.7% of the line points and only the rows that the injection
+       frequencies step through are reached (127 of them on the small
+       build). The register read multiplexers of lvr_reg_rail come next,
+       because the register tests had not run on the small build. At zero
+       were ``cp_clamp_max_then_release``, ``cp_commit_mid_transient`` and
+       14 of the 16 relative arrivals, whose tests had not run, and the
+       fault orders of the item above.
+   * - Coverage slows the simulation
+     - With line coverage and the cover points, a top-level test takes about
+       2.6 times the CPU time of the same test without them (4.4 against
+       11.5 CPU seconds for ``two_classes_oc_uv``). CI's test time allows
+       that only once the tests are shorter.
 
 Weaknesses
 ----------

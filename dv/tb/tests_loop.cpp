@@ -379,7 +379,7 @@ LVR_TEST(period_change_running) {
             return true;
         }, 4000);
         if (!taken && reason.empty()) reason = fmt("PWM_PERIOD %.0f not taken", period);
-        env.h.run(80000);
+        env.h.run(40000);
         for (int r = 0; r < kRails; ++r) {
             TestEnv::Window w = env.measure(r, 16400);
             // spacing of the latest period starts of the rail's first phase

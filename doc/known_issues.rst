@@ -198,8 +198,11 @@ Features of later releases
    * - Coverage slows the simulation
      - With line coverage and the cover points, a top-level test takes about
        2.6 times the CPU time of the same test without them (4.4 against
-       11.5 CPU seconds for ``two_classes_oc_uv``). CI's test time allows
-       that only once the tests are shorter.
+       11.5 CPU seconds for ``two_classes_oc_uv``, 7.4 with the cover points
+       alone). From the CPU time per test, ``.ci/run`` is estimated at about
+       26 minutes on eight cores without coverage and about 42 minutes with
+       it, over the 40-minute limit. The whole ``.ci/run`` was not run on
+       this release's tree.
 
 Weaknesses
 ----------

@@ -28,7 +28,7 @@ void target1(TestEnv& env, const std::string& name, double volts, double fractio
     bool ok = env.start_rails(volts, fraction, 0x40);
     std::string reason;
     if (!ok) reason = "rails did not reach ON";
-    if (ok) env.h.run(80000);
+    if (ok) env.h.run(40000);
 
     for (int r = 0; ok && r < kRails; ++r) {
         TestEnv::Window w = env.measure(r, 16400);

@@ -795,11 +795,6 @@ cp_response_retry_to_latch      lvr_prot_seq_cover          a retry response wit
 cp_vin_uv_in_softstart          lvr_prot_seq_cover          input undervoltage fires during soft-start
 cp_vin_uv_in_wait,              lvr_prot_seq_cover          input undervoltage fires in a hiccup wait or
 cp_vin_uv_latched                                           after a latch
-
-Changes between continuous and discontinuous conduction (RAIL_STATUS[16])
-and pulse skipping have no cover point yet, because the signals they would
-be written against are not in the design.
-=======
 cp_mode_ccm_to_dcm,             lvr_top_cov                 a running rail's samples change from continuous to
 cp_mode_dcm_to_ccm                                          discontinuous conduction (``comp_dcm``), or back
 cp_skipping_enter,              lvr_top_cov                 a running rail starts (or stops) pulse skipping
@@ -807,16 +802,9 @@ cp_skipping_leave                                           (``pwm_skipping``)
 cp_phase_skip                   lvr_top_cov                 a phase skips a pulse (``pwm_ph_skip``)
 ==============================  ==========================  ==================================================
 
-An episode of lvr_prot_seq_cover starts when the rail is OFF with no
-detection and collects the first three classes whose detection rises, one
-at a time. The bins are numbered in class order (phase OC, total OC, OV,
-UV, OT, VIN_UV, LOF as 0 to 6). For classes a then b the pair bin is
-``6a + b - (b > a)``, and for a, b, c the triple bin is
-``30a + 5(b - (b > a)) + c - (c > a) - (c > b)``.
-
 An order bin that the design can never produce is listed with its reason in
 ``dv/coverage/impossible_orders.txt``, named as the report's COVER line
-names it (for example ``cp_order_of_three triple[17]``) and followed by the
+names it (for example ``cp_order_phase_oc-uv_one``) and followed by the
 reason. ``make coverage`` does not count such a bin as missed, and fails if
 one of them is hit or names no bin in the data.
 

@@ -76,20 +76,56 @@ release.
        ``isn_de_body_diode``, ``isn_de_synchronous``,
        ``tel_t4_de_sync_v0750_l002``, ``tel_t4_de_v1000_l001``,
        ``softstart_handover`` (large), ``softstop_forced_conduction``,
-       ``tel_t4_de_v1000_l001``, ``vin_uv_no_false_uv`` (small)
-     - Light load with diode emulation enabled (PWM_CTRL.DE_EN). The
-       discontinuous gain set, the mode detection and its presets are built
-       and run only with DE_EN set. Starts at no load in diode emulation
-       still trip overvoltage (fault status 0x04), the large build's rails
-       often do not reach ON in these tests, and the mode changes of the
-       load ramp are not seen. ``light_lid_dcm`` on the large build ends its
-       measurement with TEL_STATUS 2. The small build's measured loop in
-       discontinuous conduction matches the model (see README).
+       ``vin_uv_no_false_uv`` (small)
+     - Light load in diode emulation. Three causes were traced on this
+       release's RTL, and each test's line in the known-failures list names
+       its own.
+
+       The ramp's charge. While the reference ramps, the integrator holds
+       the command for the charging current C x SR (u 6680, 0.41 V of
+       command, for 2.3 A on the small board). At no load in diode
+       emulation nothing but the load takes that charge away, so the
+       small board's no-load start overshoots 50.3 mV and trips
+       overvoltage, 18.1 mV at 1% and 14.9 mV at 2% load, against the
+       hand-over limits of 2.3 to 2.8 mV. The preset at the end of every
+       ramp from the load estimate (the estimated total less C dVout/dt)
+       removes it, and needs the per-phase current estimate, which is not
+       in this release. Soft-stop entry 44 mV above the reference
+       (``softstop_forced_conduction``) and large rail 1's modes toggling
+       every 1.5 us after the hand-over (``light_lid_dcm``, TEL_STATUS 2
+       from the aborted measurement) follow from it.
+
+       The compare below the minimum on-time. At no load the on-time
+       command falls to 164 (0.8 ns), whose half ripple is 0.03 A per
+       phase, while each phase's entry in the total still holds 35 mA from
+       its last 10 ns pulse. The compare reads the rail as continuous,
+       presets the continuous command 12121, and the 62 ns pulses in diode
+       emulation that follow trip overvoltage. A rail whose command is
+       below the minimum on-time is in discontinuous conduction whatever
+       the compare says, and the rule is not built yet.
+
+       The mode of a soft-start with DE_EN clear. Every soft-start switches
+       in diode emulation, but with DE_EN clear the compensator runs the
+       continuous set and preset (u about 8200 at 0.64 V in
+       ``vin_uv_no_false_uv``), so a no-load start runs 50 mV ahead of its
+       ramp and trips tracking overvoltage. The architecture's rule (the
+       conduction actually applied decides the mode) would make every
+       light soft-start discontinuous, which is not built.
+
+       The discontinuous set is also too weak for a fast load ramp: at
+       0.62 Ic, under the leave threshold of 0.66 Ic, it raises u by about
+       17 LSB per sample at 50 mV of error where a 1 A/us ramp needs about
+       37, so ``light_softstop_full`` trips undervoltage.
    * - ``integrator_clamp_max_duty`` (small)
      - The release overshoots 2.50 mV against the 0.82 mV of a reference
-       step. The feed-forward's path from a Vin sample to the on-time was
-       checked and is a few cycles, so the remaining suspect is the PWM
-       taking the on-time once per period. Not traced further.
+       step. Neither lvr_pwm nor lvr_ff adds it: each pulse equals the
+       newest on-time record, 8 to 10 cycles old, within 10 ps, and pulses
+       times Vin agree with u within 0.5 mV. After the release u never
+       rises more than 9 LSB (0.55 mV) above its clamped value and falls
+       4.4 mV within 2.5 us, yet the output rises 4 mV over 4.5 us while
+       the difference between u and the output falls from 8.2 mV to 0.5 mV
+       against a steady path drop of 7.5 mV. Where the stage's energy comes
+       from is not found yet.
 
 Targets and budgets missed
 --------------------------

@@ -343,14 +343,17 @@ Weaknesses
      - Large rail 1's phase at 61 kHz is 4.79 degrees from theory against
        the 5 degree limit of the telemetry specification.
    * - Telemetry model tolerance
-     - lvr_tel samples each quantity once in a 128-cycle frame at a cycle
-       the specification does not fix, so the reference model checks each
-       snapshot register against the range the inputs took in the frame
-       rather than exactly. The loop identification sums are checked
-       exactly.
+     - The telemetry specification now gives the cycle of the 128-cycle
+       frame in which each quantity is sampled, but the reference model
+       still checks each snapshot register against the range the inputs
+       took in the frame rather than exactly. The loop identification sums
+       are checked exactly.
    * - Untested corners
      - The energy register's saturation (E_SAT) would take about 14 days of
-       simulated time and is not tested.
+       simulated time. A test can load the accumulator near its limit
+       through Verilator's access to the design's state, without a hook in
+       the RTL, but the specification does not name the accumulator's
+       variable yet, so no test does.
    * - Harness rebuilds in place
      - Verilator's build of the harness does not follow the testbench
        headers, so a build folder built before a header change can crash

@@ -194,8 +194,8 @@ Features of later releases
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
        SDC. At commit a1c048b the runs of small-efe, small-ref, small-phm,
-       large-efe and large-ref finished and pass (doc/timing.rst). The other
-       19 did not finish on this machine before the release, so their figures
+       small-prot, small-bal, large-efe and large-ref finished and pass
+       (doc/timing.rst). The other 17 did not finish on this machine before the release, so their figures
        are open. The gate-level test of a netlist in the harness has no
        result yet, and the reset check from X passes on the small build's
        netlists only.

@@ -297,18 +297,21 @@ target in the first column and ``NUM_CORES=2``, on a machine shared with
 other jobs. Slacks are in picoseconds and areas in square micrometres. A run
 passes with every net routed, no DRC violation and no negative slack.
 
-======================  =====  =======  ========  ========  =======  =======  ===  ========
-target                  cells  area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted
-======================  =====  =======  ========  ========  =======  =======  ===  ========
-``make pnr-small-efe``  2,746  299.9    +517.2    +878.9    +14.8    +28.1    0    0
-``make pnr-small-ref``  3,239  353.3    +406.1    +769.0    +6.1     +23.7    0    0
-``make pnr-small-phm``  9,165  1,079.9  +256.8    +800.4    +18.6    +20.6    0    0
-``make pnr-large-efe``  2,923  323.7    +505.3    +872.0    +14.0    +32.3    0    0
-``make pnr-large-ref``  3,325  366.9    +436.4    +798.5    +7.9     +24.6    0    0
-======================  =====  =======  ========  ========  =======  =======  ===  ========
+=======================  ======  =======  ========  ========  =======  =======  ===  ========
+target                   cells   area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted
+=======================  ======  =======  ========  ========  =======  =======  ===  ========
+``make pnr-small-efe``   2,746   299.9    +517.2    +878.9    +14.8    +28.1    0    0
+``make pnr-small-ref``   3,239   353.3    +406.1    +769.0    +6.1     +23.7    0    0
+``make pnr-small-phm``   9,165   1,079.9  +256.8    +800.4    +18.6    +20.6    0    0
+``make pnr-small-prot``  12,722  1,518.7  +470.1    +790.4    +24.1    +20.9    0    0
+``make pnr-small-bal``   14,684  1,815.3  +659.6    +827.1    +42.9    +16.2    0    0
+``make pnr-large-efe``   2,923   323.7    +505.3    +872.0    +14.0    +32.3    0    0
+``make pnr-large-ref``   3,325   366.9    +436.4    +798.5    +7.9     +24.6    0    0
+=======================  ======  =======  ========  ========  =======  =======  ===  ========
 
-The other 19 runs had not finished when this was written. Each of them is
-open, with no figure yet, and none has failed.
+The other 17 runs had not finished when this was written. Each of them is
+open, with no figure yet, and none has failed. The lvr_prot run predates
+the one-line change that judges input undervoltage in every state but OFF.
 
 The unit runs compose only as far as their budgets go. Hold between two
 units is checked in neither run, because each run builds its own clock tree

@@ -331,14 +331,17 @@ Weaknesses
        specification. lvr_comp_dcm's mode and command are checked against a
        band and a tolerance, not predicted.
    * - Input power in diode emulation
-     - ``tel_de_pin_500khz`` (small build, 12 V to 0.75 V, 100 nH, 500 kHz)
-       now reads Pin 4.080 W against 4.054 W in the plant (0.6% of the
-       reading) and the energy as a mean power of 3.897 W against 3.823 W
-       (1.9%), both far inside 0.5% of full scale. The earlier reading, 5 to
-       8% low, is no longer seen on the small build. Which change removed
-       it, and what makes the energy rate 1.9% high while the window's Pin
-       is 0.6% high, has not been traced yet. The large build's run of this
-       test still ends on overvoltage at light load.
+     - ``tel_de_pin_500khz`` (small build, 12 V to 0.75 V, 100 nH, 500 kHz,
+       2% load) reads Pin 3.9375 W against about 3.86 W in the plant, 2.0%
+       to 2.3% of the reading and 0.02% of full scale. lvr_tel matches its
+       specification's formulas bit for bit (300 random operand sets in a
+       standalone simulation of the unit), and the true mid-on-time current
+       times the on-time gives 3.841 W, so the formula holds. The bias is
+       the sample's position: the current ADC samples at the clock edge
+       nearest the pulse's middle, on average 0.69 ns late here, while the
+       current rises at (12 V - 0.75 V) / 100 nH, which reads 3.2% high.
+       The telemetry specification states it as inherent. The large
+       build's run of this test still ends on overvoltage at light load.
    * - Loop measurement margin
      - Large rail 1's phase at 61 kHz is 4.79 degrees from theory against
        the 5 degree limit of the telemetry specification.

@@ -87,12 +87,18 @@ Each feature below is covered by checks, proofs or tests of `make lint elab test
   During an up-slew undervoltage is judged against the slew's starting
   reference plus the window, and during a down-slew overvoltage the same
   way mirrored, until a good sample or an allowance at the minimum board
-  slew rate (PROT_SLEW) ends the hold.
+  slew rate (PROT_SLEW) ends the hold. Input undervoltage and
+  overtemperature are judged in every rail state but OFF, so a later low
+  input is still recorded after a latch or during a hiccup wait. The
+  lvr_prot unit testbench plays every ordered pair and triple of the seven
+  classes, in one cycle, one cycle apart and several cycles apart, from
+  every state in which the first class can fire.
 * Telemetry (lvr_tel): windowed averages, min/max and a snapshot of Vout,
-  Iout, Vin, Pout, Pin and every phase current, a 64-bit input energy
-  register, and loop identification by sine injection and four
-  correlators, with the C routine `sw/lvr_lid.c` that turns the sums into
-  gain and phase.
+  Iout, Vin, Pout, Pin and every phase current, each sampled at a stated
+  cycle of the 128-cycle frame, a 64-bit input energy register, an
+  interrupt driven from a flop, and loop identification by sine injection
+  and four correlators, with the C routine `sw/lvr_lid.c` that turns the
+  sums into gain and phase.
 * Nonlinear transient response (lvr_nlt): load-step detection from the
   calibrated error's magnitude and slope, overlap with a fast add of every
   enabled phase on an undershoot, blanking on an overshoot, hand-back one
@@ -143,13 +149,18 @@ checks the tools, installs the Python packages, runs the five targets
 above, each on its own so a failing one does not stop the others, and
 prints the time of each.
 
-`make coverage` (outside CI) merges the Verilator line, branch and
-cover-point data of a `make test TOP_COVERAGE="--coverage-line
---coverage-user"` run, applies the exclusions of
-`dv/coverage/exclusions.txt` and fails below 90% of lines or branches, on a
-missing data file, an unparsed record or a test-plan cover point at zero.
-It is not part of CI in this release: the suite has not yet been measured
-against the 90% figure (see the known issues).
+`make test` builds the top-level harness with line coverage and the
+cover points, so every test leaves its coverage data, and `make coverage`
+(outside CI) merges that data, applies the exclusions of
+`dv/coverage/exclusions.txt` and the list of fault orders that the design
+cannot produce (`dv/coverage/impossible_orders.txt`), and fails below 90%
+of lines or branches, on a missing data file, an unparsed record or a
+test-plan cover point at zero. It is not part of CI in this release,
+because the suite does not reach the 90% figure (see the known issues),
+and CI runs `make test TOP_COVERAGE=`, which builds the harness without
+coverage and simulates about 2.6 times faster. Every top-level test prints
+its simulated cycles and CPU time on a `PROFILE` line, from which
+`scripts/test_order.py` writes the queue order of `dv/tb/test_order.txt`.
 
 `make pnr` lays out every unit of both builds with the OpenROAD flow, and
 `make pnr-report` reads the flow's reports into one table; `make gate`

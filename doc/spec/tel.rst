@@ -128,7 +128,7 @@ middle of the pulse, up to half a cycle away from it, so the sample is off
 by up to half a cycle of slope over half the peak. The error is largest
 for short pulses and small inductors. For example, at 12 V to 0.75 V,
 100 nH, 500 kHz and 2% load the on-time is about 8.7 cycles and the sample
-comes on average 0.69 ns late, which reads 3.2% high; the 3.9 mA current
+comes on average 0.69 ns late, which reads 3.2% high. The 3.9 mA current
 code takes 1.2% off, and the duty and the frame's rounding add 0.3% each,
 so Pin reads 2.0% to 2.3% above the plant, 0.02% of full scale.
 

@@ -347,13 +347,15 @@ of the unit's bound checker, so every simulation checks it too.
 | `pwm_guard` | lvr_pwm_guard, reduced widths | minimum on-time and off-time on the pin edges with the fine code, a pulse at a period start falls at the next edge, no rise without permission or on a faulted phase | PDR, unbounded |
 | `pwm_duty` | lvr_pwm_guard, reduced widths | on-time within each period at most its duty limit | BMC, 20 cycles |
 
-**Timing and area** (`make synth`, outside CI, before placement, on the
-RTL before this release's last changes, see doc/timing.rst): the small
-build synthesizes flat to 148,288 cells, 17,095 flops and 20,215 um2, with
-+309.4 ps of setup slack at the slow corner and +26.9 ps of hold slack at
-the fast one, and no failing path. Its worst path runs inside lvr_pwm's
-pulse guard. The large build synthesizes hierarchically to 320,604 cells;
-its timing run did not finish.
+**Timing and area** (`make synth-flat-small`, outside CI, before
+placement, at commit a1c048b, which this release's RTL changes only by the
+input-undervoltage rule of lvr_prot and the telemetry interrupt flop, see
+doc/timing.rst): the small build synthesizes flat to 159,784 cells, 18,627
+flops and 21,874 um2, with +304.0 ps of setup slack at the slow corner and
++27.1 ps of hold slack at the fast one, and no failing path. Its worst
+path runs inside a phase slice of lvr_pwm. The large build synthesizes
+hierarchically to 320,604 cells (an earlier commit); its flat timing run
+did not finish.
 
 **Layout** (`make pnr`, outside CI): both builds are past 40,000 cells, so
 every unit of each build is laid out on its own with the stock OpenROAD
@@ -364,17 +366,28 @@ ports of lvr_small and lvr_large keep 40% each. lvr_pwm of the large build
 runs at 6 phases on 2 rails, because at 16 phases it is 91,173 cells.
 Hold between separately built clock trees is not checked by the unit runs,
 nor is recovery of the synchronized reset. `make pnr-report` reads the
-flow's reports; one of the 24 runs finished on this machine before the
-release, and the others are open (see the known issues):
+flow's reports. Seven of the 24 runs finished on this machine, all at
+commit a1c048b, and pass; the other 17 had not finished and are open (see
+the known issues):
 
-| target | cells | area (um2) | WC setup (ps) | BC hold (ps) | DRC | result |
-|---|---|---|---|---|---|---|
-| `make pnr-small-ref` | 2,830 | 306.3 | +336.9 | +24.5 | 0 | pass |
+| target | cells | area (um2) | WC setup (ps) | BC setup (ps) | WC hold (ps) | BC hold (ps) | DRC | result |
+|---|---|---|---|---|---|---|---|---|
+| `make pnr-small-efe` | 2,746 | 299.9 | +517.2 | +878.9 | +14.8 | +28.1 | 0 | pass |
+| `make pnr-small-ref` | 3,239 | 353.3 | +406.1 | +769.0 | +6.1 | +23.7 | 0 | pass |
+| `make pnr-small-phm` | 9,165 | 1,079.9 | +256.8 | +800.4 | +18.6 | +20.6 | 0 | pass |
+| `make pnr-small-prot` | 12,722 | 1,518.7 | +470.1 | +790.4 | +24.1 | +20.9 | 0 | pass |
+| `make pnr-small-bal` | 14,684 | 1,815.3 | +659.6 | +827.1 | +42.9 | +16.2 | 0 | pass |
+| `make pnr-large-efe` | 2,923 | 323.7 | +505.3 | +872.0 | +14.0 | +32.3 | 0 | pass |
+| `make pnr-large-ref` | 3,325 | 366.9 | +436.4 | +798.5 | +7.9 | +24.6 | 0 | pass |
+
+Every net of these runs is routed. The lvr_prot run predates the one-line
+input-undervoltage change of this release.
 
 **Gate level** (`make gate`, outside CI): started from X in Icarus, the
 small build's synthesized netlists, flat and hierarchical, leave reset with
-every control output known. The large build's netlist and the harness test
-on a netlist have no result yet.
+every control output known (`make gate-x-small`, flat netlist at commit
+a1c048b). The large build's netlist and the harness test on a netlist
+(`make gate-top-small`, whose build did not finish) have no result yet.
 
 The worst latency from an error sample to its on-time record, measured by
 the top-level checker, is 22 cycles against the budget of 24, at every

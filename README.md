@@ -204,19 +204,36 @@ See doc/known_issues.rst.
 
 ## Measured results
 
-These figures come from runs on the RTL of this release: `make lint elab
-test formal` (seed 7) on both builds. The unit testbenches all pass
-(lvr_comp 56, lvr_ff 18, lvr_pwm 58, lvr_prot 51, lvr_reg 8, the loop
-identification routine 5). The top-level suites ran 299 tests (151 small,
-148 large): 237 passed, and the 62 that failed are the known failures
-listed in `dv/tests/known_failures.txt` and grouped by cause in
-doc/known_issues.rst, most of them light-load starts in diode emulation,
-full-step releases that the harness boards cannot hold in the window, and
-transient hand-backs. `make test` took 20 minutes on this 8-core machine
-while other jobs ran, and `make formal` a few minutes. The figures of
-targets 1, 3 and 4, the continuous loop identification, the load line and
-the phase count below were collected on the previous release; the same
-tests pass on this one, and their figures were not collected again.
+These figures come from runs on the RTL of this release: `.ci/run` (`make
+lint elab test formal mutants`, seed 7) on both builds. The unit
+testbenches all pass (lvr_comp 56, lvr_ff 18, lvr_pwm 58, lvr_prot 55,
+lvr_reg 8, the loop identification routine 5). The top-level suites ran
+305 tests (154 small, 151 large): 243 passed, and the 62 that failed are
+the known failures listed in `dv/tests/known_failures.txt` and grouped by
+cause in doc/known_issues.rst, most of them light-load starts in diode
+emulation, full-step releases that the harness boards cannot hold in the
+window, and transient hand-backs. The CI times of each target are given
+below. The figures of targets 1, 3 and 4, the continuous loop
+identification, the load line and the phase count below were collected on
+earlier releases; the same tests pass on this one, and their figures were
+not collected again, except that the `target1_*` tests now settle 100 us
+instead of 200 us before their measurement window.
+
+**Fault orders** (`make test-prot`, the lvr_prot unit testbench): every
+ordered pair (42) and triple (210) of the seven fault classes is played one
+cycle apart and two to six cycles apart, and every pair (21) and triple
+(35) in one cycle, from every rail state in which the first class can fire,
+on both rails of the large configuration and with the responses mixed:
+2,312 cases on the small configuration and 4,624 on the large one, each
+compared field by field with the reference model (STATUS, FIRST_FAULT,
+captures, lost counts, the winning response and the state sequence). Of
+the order cover points, exactly the 207 orders listed in
+`dv/coverage/impossible_orders.txt` stay at zero, each with the rule that
+rules it out (a class never judged in the state that the earlier class
+forces one cycle later). At the top, `fault_pair_oc_uv`,
+`fault_pair_ot_vin_uv` and `fault_triple_one_cycle` drive two classes in
+one cycle and an ordered triple through the plant on both builds, checked
+cycle by cycle against the protection model.
 
 **Target 1** (the `target1_*` tests of `test-top-small` and
 `test-top-large`): at 12 V input all 12 points pass on both builds with the

@@ -213,7 +213,7 @@ the known failures listed in `dv/tests/known_failures.txt` and grouped by
 cause in doc/known_issues.rst, most of them light-load starts in diode
 emulation, full-step releases that the harness boards cannot hold in the
 window, and transient hand-backs. The CI times of each target are given
-below. The figures of targets 1, 3 and 4, the continuous loop
+below under CI time. The figures of targets 1, 3 and 4, the continuous loop
 identification, the load line and the phase count below were collected on
 earlier releases; the same tests pass on this one, and their figures were
 not collected again, except that the `target1_*` tests now settle 100 us
@@ -340,17 +340,21 @@ rail 0) and trips nothing.
 
 **Mutants** (`make mutants`, in CI): the 30 drawn rows of the table and a
 top-up row of lvr_pwm (M01 to M31 without M03), deliberate test bugs, each
-planted on the statement it was drawn on (rows that share an old text now
-take distinct statements, so M22 mutates its own line). In the last CI run
-before this release every row passed (killed, or proved equivalent by eqy)
-except M31, which was waived. M31's row now names `nlt_fill_sweep`, a
-directed test of the fill command over NLT_RPATH and the rail total. On
-this release's tree every row was run by the runner (the rows of the unit
-testbenches together, the top-level rows together): all are killed or
-proved equivalent by eqy except M31, which `nlt_fill_sweep` killed before
-the last changes to lvr_nlt and no longer does, so it is waived again
-(`dv/mutants/waivers.tsv`). M23 and M24 were proved equivalent once the
-unit's file list named the shared filter step.
+planted on a copy of the tree at the statement it was drawn on (the runner
+matches the old text first, then the line, so M20 and M22 mutate their own
+statements). Each row runs against the tests it names, and a named test
+must pass on the unmutated design; a test's own cycle watchdog, not the
+wall clock, decides a kill. In this release's CI run 24 rows were killed
+and M04, M14, M23, M24 and M25 were proved equivalent by eqy. M31 (the sign
+of the lowest partial product of the fill command's path drop) survived
+and is waived (`dv/mutants/waivers.tsv`): `nlt_fill_sweep` killed it
+before the hand-back repeat and slew-tail rules of lvr_nlt were added and
+no longer does.
+
+**CI time** (`.ci/run` on a clean clone, 8 cores, while other jobs used part
+of the machine): lint 14 s, elab 12 s, test 1,185 s, formal 124 s and
+mutants 630 s, 1,969 s in all, inside the 40-minute limit. Coverage is not
+part of it (see Building and testing).
 
 **Formal proofs** (`make formal`, in CI): SymbiYosys proves five
 properties of the units at small sizes. Each is also a concurrent assertion

@@ -218,8 +218,10 @@ Features of later releases
        build). The register read multiplexers of lvr_reg_rail come next,
        because the register tests had not run on the small build. At zero
        were ``cp_clamp_max_then_release``, ``cp_commit_mid_transient`` and
-       14 of the 16 relative arrivals, whose tests had not run, and the
-       fault orders of the item above.
+       14 of the 16 relative arrivals, whose tests had not run. That
+       measurement predates the directed fault orders of the lvr_prot unit
+       testbench, after which only the 207 listed impossible orders stay at
+       zero.
    * - Coverage slows the simulation
      - With line coverage and the cover points, a top-level test takes about
        2.6 times the CPU time of the same test without them (4.4 against

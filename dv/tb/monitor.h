@@ -124,6 +124,33 @@ public:
 
 extern CurrentSink* g_current_sink;
 
+// A test's own tap of the current path. It puts itself in front of the sink
+// installed when it is made, passes every call on before its own work and
+// puts the chain back when it goes.
+class CurrentTap : public CurrentSink {
+public:
+    CurrentTap() : next_(g_current_sink) { g_current_sink = this; }
+    ~CurrentTap() override { g_current_sink = next_; }
+    CurrentTap(const CurrentTap&) = delete;
+    CurrentTap& operator=(const CurrentTap&) = delete;
+
+    void on_current_rail(int rail, const CurrentRailLevels& l) override {
+        if (next_) next_->on_current_rail(rail, l);
+    }
+    void on_current_phase(int phase, const CurrentPhaseLevels& l) override {
+        if (next_) next_->on_current_phase(phase, l);
+    }
+    void on_isn(const IsnRecordSeen& r) override {
+        if (next_) next_->on_isn(r);
+    }
+    void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
+        if (next_) next_->on_current_cycle(cycle, in);
+    }
+
+private:
+    CurrentSink* next_;
+};
+
 // Transient response, phase tracking and load line: per-rail and per-phase
 // levels, called after the current path of the same edge
 struct TransientRailLevels {

@@ -844,30 +844,28 @@ namespace {
 // the monitor sees them and compared with its state and status outputs.
 // It sits in the current-path sink chain because on_current_cycle is the
 // last monitor call of each edge, when every input of the edge is known.
-class ProtShadow : public CurrentSink {
+class ProtShadow : public CurrentTap {
 public:
     ProtShadow(TestEnv& env, const std::vector<lvr::ProtConfig>& cfg)
-        : env_(env), cfg_(cfg), model_(kRails, kPhases), next_(g_current_sink), rail_(kRails), ind_(kPhases, 0) {
+        : env_(env), cfg_(cfg), model_(kRails, kPhases), rail_(kRails), ind_(kPhases, 0) {
         model_.reset();
         efe_seen_ = env.h.efe_log.size();
-        g_current_sink = this;
     }
-    ~ProtShadow() override { g_current_sink = next_; }
 
     void on_current_rail(int rail, const CurrentRailLevels& l) override {
-        if (next_) next_->on_current_rail(rail, l);
+        CurrentTap::on_current_rail(rail, l);
         rail_[rail] = l;
     }
     void on_current_phase(int phase, const CurrentPhaseLevels& l) override {
-        if (next_) next_->on_current_phase(phase, l);
+        CurrentTap::on_current_phase(phase, l);
         ind_[phase] = l.ind;
     }
     void on_isn(const IsnRecordSeen& r) override {
-        if (next_) next_->on_isn(r);
+        CurrentTap::on_isn(r);
         isn_.push_back(r);
     }
     void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
-        if (next_) next_->on_current_cycle(cycle, in);
+        CurrentTap::on_current_cycle(cycle, in);
         compare(cycle);
         step(cycle, in);
     }
@@ -967,7 +965,6 @@ private:
     TestEnv& env_;
     std::vector<lvr::ProtConfig> cfg_;
     lvr::ProtModel model_;
-    CurrentSink* next_;
     std::vector<CurrentRailLevels> rail_;
     std::vector<uint32_t> ind_;
     std::vector<IsnRecordSeen> isn_;
@@ -1034,21 +1031,14 @@ std::vector<uint64_t> fired_cycles(const ProtShadow& shadow, uint32_t classes) {
 uint32_t class_bit(int cls) { return 1u << cls; }
 
 // Cycles at which the unit's input ports last saw a sample, from the monitor
-struct PortWatch : public CurrentSink {
-    explicit PortWatch(int sensor) : sensor_(sensor), next_(g_current_sink) { g_current_sink = this; }
-    ~PortWatch() override { g_current_sink = next_; }
-    void on_current_rail(int rail, const CurrentRailLevels& l) override {
-        if (next_) next_->on_current_rail(rail, l);
-    }
-    void on_current_phase(int phase, const CurrentPhaseLevels& l) override {
-        if (next_) next_->on_current_phase(phase, l);
-    }
+struct PortWatch : public CurrentTap {
+    explicit PortWatch(int sensor) : sensor_(sensor) {}
     void on_isn(const IsnRecordSeen& r) override {
-        if (next_) next_->on_isn(r);
+        CurrentTap::on_isn(r);
         isn.push_back(r.cycle);
     }
     void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
-        if (next_) next_->on_current_cycle(cycle, in);
+        CurrentTap::on_current_cycle(cycle, in);
         if (in.tadc_ok && static_cast<int>(in.tadc_chan) == sensor_) {
             if (last_temp) temp_period = cycle - last_temp;
             last_temp = cycle;
@@ -1059,7 +1049,6 @@ struct PortWatch : public CurrentSink {
 
 private:
     int sensor_;
-    CurrentSink* next_;
 };
 
 }  // namespace

@@ -350,8 +350,9 @@ set (Kp', Ki', Kd', p', limits):
 5. ``q = Ki' * e``. The integrator starts from ``I0``, which is the preset
    of the applied mode (see Preset below) when the sample is the first run
    sample after a start, its conduction mode differs from the previous run
-   sample's, or it leaves diode emulation, and otherwise ``I + F`` with the slew feed-forward F (see
-   Slew feed-forward below). A pending hand-back fill replaces both except
+   sample's, it leaves diode emulation, or it ends a ramp in discontinuous
+   mode (see Ramp-end preset below), and otherwise ``I + F`` with the slew
+   feed-forward F (see Slew feed-forward below). A pending hand-back fill replaces both except
    the start preset (see Hand-back fill below). The integrator holds
    (``I_c = I0``) when the hold input is set, or the previous output was
    clamped high and ``q > 0``, or it was clamped low and ``q < 0``, or
@@ -437,6 +438,36 @@ discontinuous mode switches to continuous mode on its first sample with
 down-slew hold the rail returns to the discontinuous preset for the new
 output.
 
+**Ramp-end preset.** In discontinuous conduction nothing but the load
+discharges the output. While the reference ramps, the integrator builds up
+the command for the ramp's charging current (C x SR, 2.3 A for 1.5 mF at
+the reset soft-start slew), and when the ramp stops that charge would go
+into the output as overshoot (50 mV at no load on the small board). So the
+end of every ramp presets the integrator to the discontinuous command for
+the rail's load estimate, ``dcm_load_u`` (see Discontinuous command below).
+lvr_ref pulses ``ref_ramp_end`` of the rail for one cycle at the end of
+soft-start, at the end of an up-slew and at the end of the down-slew hold
+(see the reference generator). A pulse in cycle C makes the end of a ramp
+pending, and the first run sample of the rail whose boundary comes after C
+takes it. A pulse in the boundary cycle itself is left for the next sample,
+and a rail that does not run in some cycle drops it. The sample that takes
+it presets from ``I0 = dcm_load_u << 12`` when all of these hold:
+
+* its mode is discontinuous,
+* it is not the first run sample after a start,
+* no hand-back fill is pending for it.
+
+Otherwise the pending end is dropped and the sample follows the usual
+rules. A rail in continuous mode keeps its integrator, because there the
+charging current only adds its drop across the path resistance to the
+command. When the end of the down-slew hold also switches the rail to
+discontinuous mode, the sample takes ``dcm_load_u`` rather than ``dcm_u``.
+The preset counts as a preset on a change of mode for everything else: F
+is not added, the clamps of step 6 apply, the clamp flags count as clear
+and the output record carries it (see Output). For example, at the end of
+a soft-start to 0.75 V at no load the sample starts from a command near
+zero instead of the 0.41 V of command that the ramp left in the integrator.
+
 **Slew feed-forward.** A loop with one integrator follows a ramp of the
 reference with a constant lag, which is tens of millivolts at ordinary slew
 rates with the committed coefficients. So we add the reference's own motion
@@ -507,8 +538,8 @@ is set for the first run sample after a start, and then ``comp_preset``
 carries the preset's command ``(IP + 2048) >> 12`` in u LSB (for example
 19661 at d = 4800, 1.2 V, in continuous mode, and ``dcm_u`` in
 discontinuous mode). The fill bit (``comp_fill``) is set for a run sample
-that presets on a change of mode or on leaving diode emulation without a
-hand-back fill, and then
+that presets on a change of mode, on leaving diode emulation or at the end
+of a ramp without a hand-back fill, and then
 ``comp_preset`` carries that preset's command the same way. Otherwise
 ``comp_preset`` is 0. lvr_ff fills its command filter with ``comp_preset``
 on a start or fill record, so every start, change of mode and hand-back
@@ -532,7 +563,8 @@ stayed low. One engine visits the rails in turn
 * ``v``, the rail's Vin code (``ff_vin``), ``d`` its DAC code, ``VF`` the
   committed ISN_CTRL VF (0.25 mV), ``P`` the committed FF_PERIOD
 * ``t``, the on-time of the rail's last on-time record (``ff_ton``, 0 for a
-  record that does not run)
+  record that does not run), raised to the committed PWM_MIN_ON x 16 when
+  it is below it (both in 1/512 cycle)
 * ``S``, the scale that lvr_ff applies to the rail's records now
 
 With ``a1 = 20 v + VF`` and ``a2 = 20 v - d`` (both in 0.25 mV), the
@@ -557,6 +589,18 @@ stronger, would leave the loop with too little margin there (on the
 harness boards Ic is about 9% of full load at 0.75 V, and the discontinuous
 sets are designed for 1 to 5%).
 
+The floor on t matters at no load. Below the minimum on-time lvr_pwm
+delivers minimum pulses by skipping, so the ripple is that of a minimum
+pulse whatever the command. Without the floor, a command that falls towards
+zero takes the ripple with it, and any current that the skip pulses leave in
+the total puts the rail into continuous mode and presets it to the
+continuous command. For example, on the small board at no load an
+on-time of 164 (0.8 ns) has a half ripple of 0.03 A per phase, while each
+phase's entry in the total holds the 35 mA of its last 10 ns pulse, and the
+continuous preset of 12121 that followed delivered 62 ns pulses in diode
+emulation and tripped overvoltage. With the floor the half ripple is 0.37
+A.
+
 **Discontinuous command.** The same visit computes the command that a buck
 in discontinuous conduction needs for the current I, with the freewheel
 drop VF (the body diode's forward voltage, or 0 with synchronous diode
@@ -577,8 +621,17 @@ shift-add products, restoring division and a digit-by-digit square root, so
 every step is exact. T is within one 1/512-cycle LSB below the model's
 on-time for the codes it is given, and dcm_u within one u LSB below the
 command for T. The codes themselves limit the accuracy: the 5 mV Vin code,
-the 3.9 mA current LSB and the filter's lag. A visit takes 186 cycles
-(0.47 us), so each rail's values are at most 0.93 us old on the large build.
+the 3.9 mA current LSB and the filter's lag.
+
+After storing dcm_u the visit makes a second pass through the same
+datapath with I replaced by the rail's load estimate L and stores the
+result as ``dcm_load_u``, with the same N, D and saturation rules. L is
+``min(max(load_est, 0), 65535)`` of the rail, taken at each pulse of the
+rail's ``load_valid``, and 0 after reset. lvr_top connects the rail total
+``isn_total`` with a pulse at each of the rail's boundaries. The second
+pass keeps D, a1, a2, the validity of the first pass and its operands.
+A visit takes at most 295 cycles (0.74 us), so each rail's values are at
+most 0.74 us old on the small build and 1.48 us on the large build.
 For example, at v = 2400 (12 V), d = 3200 (0.8 V), VF = 0, P = 400, l =
 150, n = 6 and I = 768 (3 A), ``Z = 37,449,142`` and ``T = 6119``
 (29.9 ns).

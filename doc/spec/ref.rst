@@ -132,6 +132,23 @@ V to 0.80 V at a SLEW of 256 (one DAC LSB per sample) keeps ``ref_slew``
 high for the 200 samples of the ramp and then until the output has caught
 up.
 
+**Ramp end.** In diode emulation the compensator presets its integrator
+when a ramp stops (see Ramp-end preset in the compensator section), so
+``ref_ramp_end`` tells it when. It is a register that is high for one
+cycle, in the cycle after any of these:
+
+* a sample that steps RAMP into REG (the end of soft-start),
+* a sample that steps REG with the ramp below the target and leaves the
+  ramp on the target (the end of an up-slew),
+* a cycle in REG with ``ref_down`` high, the ramp not above the target and
+  the down hold clear, so that ``ref_down`` falls with the pulse (the end
+  of the down-slew hold).
+
+A down-slew therefore gives no pulse when its ramp stops, only when the
+output is back and diode emulation resumes. For example, a soft-start whose last
+RAMP sample arrives in cycle T raises ``ref_ramp_end`` in T + 1 together
+with the new state.
+
 **Output.** The value sent to the DAC, in 1/16 DAC LSB, is
 ``x = (ramp >> 4) + TRIM - droop``, limited to 0 and 8191 x 16. TRIM is the
 signed 12-bit REF_TRIM field and droop is ``ff_droop``, the load line's

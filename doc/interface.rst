@@ -563,8 +563,8 @@ stayed low. One engine visits the rails in turn
 * ``v``, the rail's Vin code (``ff_vin``), ``d`` its DAC code, ``VF`` the
   committed ISN_CTRL VF (0.25 mV), ``P`` the committed FF_PERIOD
 * ``t``, the on-time of the rail's last on-time record (``ff_ton``, 0 for a
-  record that does not run), raised to the committed PWM_MIN_ON x 16 when
-  it is below it (both in 1/512 cycle)
+  record that does not run), and ``M``, the committed PWM_MIN_ON x 16, both
+  in 1/512 cycle
 * ``S``, the scale that lvr_ff applies to the rail's records now
 
 With ``a1 = 20 v + VF`` and ``a2 = 20 v - d`` (both in 0.25 mV), the
@@ -574,7 +574,8 @@ that phase overcurrent predicts, exactly when ``6400 l I < n a2 t``. With
 ``dcm_light``:
 
 * to 0 when ``a2 <= 0``,
-* to 1 when ``I = 0`` or ``2 W < H`` (below 1/2 of half the ripple),
+* to 1 when ``I = 0``, ``t < M`` or ``2 W < H`` (below 1/2 of half the
+  ripple),
 * to 0 when ``16 W > 13 H`` (above 13/16 of it),
 * and leaves it otherwise.
 
@@ -589,17 +590,23 @@ stronger, would leave the loop with too little margin there (on the
 harness boards Ic is about 9% of full load at 0.75 V, and the discontinuous
 sets are designed for 1 to 5%).
 
-The floor on t matters at no load. Below the minimum on-time lvr_pwm
-delivers minimum pulses by skipping, so the ripple is that of a minimum
-pulse whatever the command. Without the floor, a command that falls towards
-zero takes the ripple with it, and any current that the skip pulses leave in
-the total puts the rail into continuous mode and presets it to the
-continuous command. For example, on the small board at no load an
-on-time of 164 (0.8 ns) has a half ripple of 0.03 A per phase, while each
-phase's entry in the total holds the 35 mA of its last 10 ns pulse, and the
-continuous preset of 12121 that followed delivered 62 ns pulses in diode
-emulation and tripped overvoltage. With the floor the half ripple is 0.37
-A.
+Below the minimum on-time lvr_pwm delivers only minimum pulses, and at the
+currents that such a command carries every one of them ends in
+discontinuous conduction, so the rail is light whatever the compare says.
+The compare alone would fail there. A command that falls towards zero
+takes its ripple with it, while each phase's entry in the total holds its
+last pulse. For example, on the small board at no load an on-time of 164
+(0.8 ns) has a half ripple of 0.03 A per phase, each phase's entry held
+the 35 mA of its last 10 ns pulse, and the continuous preset of 12121 that
+followed delivered 62 ns pulses in diode emulation and tripped
+overvoltage.
+
+The filter restarts at the end of a ramp. In the cycle after a pulse of
+the rail's ``ref_ramp_end`` it holds ``F_i = L << 8``, with the rail's load
+estimate L (see Discontinuous command below), and a boundary in the pulse
+cycle does not step it. The total still carries the ramp's charging current
+then, and with it the rail would leave discontinuous mode right after the
+ramp-end preset and take the charging command back on its return.
 
 **Discontinuous command.** The same visit computes the command that a buck
 in discontinuous conduction needs for the current I, with the freewheel

@@ -27,6 +27,7 @@ module lvr_comp #(
     nlt_fill_u,
     dcm_light,
     dcm_u,
+    dcm_load_u,
     pwm_capped,
     ff_ceiling,
     prot_run,
@@ -34,6 +35,7 @@ module lvr_comp #(
     ref_dac,
     ref_de,
     ref_down,
+    ref_ramp_end,
     reg_cfg_pwm,
     tel_inj,
     comp_boundary,
@@ -115,6 +117,7 @@ module lvr_comp #(
   input wire [NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
   input wire [NUM_RAILS-1:0] dcm_light;
   input wire [NUM_RAILS*LVR_U_W-1:0] dcm_u;
+  input wire [NUM_RAILS*LVR_U_W-1:0] dcm_load_u;
   input wire [NUM_RAILS-1:0] pwm_capped;
   input wire [NUM_RAILS*LVR_U_W-1:0] ff_ceiling;
   input wire [NUM_RAILS-1:0] prot_run;
@@ -122,6 +125,7 @@ module lvr_comp #(
   input wire [NUM_RAILS*LVR_DAC_W-1:0] ref_dac;
   input wire [NUM_RAILS-1:0] ref_de;
   input wire [NUM_RAILS-1:0] ref_down;
+  input wire [NUM_RAILS-1:0] ref_ramp_end;
   input wire [NUM_RAILS*LVR_CPWM_W-1:0] reg_cfg_pwm;
   input wire [NUM_RAILS*LVR_INJ_W-1:0] tel_inj;
   output wire [NUM_RAILS-1:0] comp_boundary;
@@ -194,6 +198,10 @@ module lvr_comp #(
   reg         [      NUM_RAILS*LVR_DAC_W-1:0] rail_dac_last;
   reg         [                NUM_RAILS-1:0] rail_fill;
   reg         [        NUM_RAILS*LVR_U_W-1:0] rail_fill_u;
+  reg         [                NUM_RAILS-1:0] rail_ramp;
+  reg                                         bnd_ramp_pend;
+  reg         [                  LVR_U_W-1:0] bnd_load_u;
+  wire                                        bnd_ramp;
   reg                                         bnd_fill_pend;
   reg         [                  LVR_U_W-1:0] bnd_fill_u;
   wire                                        bnd_fill;
@@ -336,6 +344,8 @@ module lvr_comp #(
     bnd_dcm_last = 1'b0;
     bnd_dcm_u = {LVR_U_W{1'b0}};
     bnd_capped = 1'b0;
+    bnd_ramp_pend = 1'b0;
+    bnd_load_u = {LVR_U_W{1'b0}};
     bnd_fill_pend = 1'b0;
     bnd_fill_u = {LVR_U_W{1'b0}};
     bnd_swap = |comp_swap_taken;
@@ -373,6 +383,8 @@ module lvr_comp #(
         bnd_dcm_last = bnd_dcm_last | rail_dcm_last[r];
         bnd_dcm_u = bnd_dcm_u | dcm_u[r*LVR_U_W+:LVR_U_W];
         bnd_capped = bnd_capped | pwm_capped[r];
+        bnd_ramp_pend = bnd_ramp_pend | rail_ramp[r];
+        bnd_load_u = bnd_load_u | dcm_load_u[r*LVR_U_W+:LVR_U_W];
         bnd_fill_pend = bnd_fill_pend | rail_fill[r];
         bnd_fill_u = bnd_fill_u | rail_fill_u[r*LVR_U_W+:LVR_U_W];
       end
@@ -465,8 +477,26 @@ module lvr_comp #(
     end
   endgenerate
 
+  // End of a ramp, kept until the rail's next run sample like a fill
+  generate
+    for (g = 0; g < NUM_RAILS; g = g + 1) begin : g_ramp
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) rail_ramp[g] <= 1'b0;
+        else if (!comp_running[g]) rail_ramp[g] <= 1'b0;
+        else if (ref_ramp_end[g]) rail_ramp[g] <= 1'b1;
+        else if (sched_go[g] && sched_run) rail_ramp[g] <= 1'b0;
+      end
+    end
+  endgenerate
+
   // A start preset wins over a fill
   assign bnd_fill = bnd_fill_pend && !bnd_first;
+
+  // In discontinuous conduction the integrator still holds the command for
+  // the ramp's charging current when the ramp ends, and only the load would
+  // ever draw that charge away. So the sample presets to the command for
+  // the load estimate instead.
+  assign bnd_ramp = bnd_ramp_pend && !bnd_first && !bnd_fill && bnd_dcm;
 
   // Only the diode-emulation enable of each PWM slice is read here
   wire unused_cfg_pwm = ^reg_cfg_pwm;
@@ -475,7 +505,7 @@ module lvr_comp #(
   // on leaving diode emulation. The last one ends soft-start and a light
   // load in continuous conduction, whose integrator has followed the ramp
   // without feed-forward.
-  assign bnd_switch   = !bnd_first && ((bnd_dcm != bnd_dcm_last) || (bnd_de_last && !bnd_de_req));
+  assign bnd_switch   = !bnd_first && ((bnd_dcm != bnd_dcm_last) || (bnd_de_last && !bnd_de_req) || bnd_ramp);
   assign bnd_preset   = bnd_first || bnd_switch;
 
   // DAC step that the shift-add scales: the code itself for a preset, its
@@ -541,7 +571,7 @@ module lvr_comp #(
       ctx_preset <= bnd_preset;
       ctx_switch <= bnd_switch && !bnd_fill;
       ctx_dcm <= bnd_dcm;
-      ctx_dcm_u <= bnd_dcm_u;
+      ctx_dcm_u <= bnd_ramp ? bnd_load_u : bnd_dcm_u;
       ctx_capped <= bnd_capped;
       ctx_step <= bnd_step;
       ctx_fill <= bnd_fill;

@@ -6,9 +6,11 @@
 // bit-serial engine visits the rails in turn: it compares the per-phase
 // current with half the ripple of the rail's last on-time, then finds the
 // on-time that a buck in discontinuous conduction needs for that current,
-// t^2 = N / D, and the command u that lvr_ff turns into that on-time. Every
-// step is a shift-add, a restoring divide or a square-root digit, so no
-// stage holds more than one add of at most 41 bits.
+// t^2 = N / D, and the command u that lvr_ff turns into that on-time. A
+// second pass of the same datapath finds the command for the rail's load
+// estimate, which the compensator presets at the end of a ramp. Every step
+// is a shift-add, a restoring divide or a square-root digit, so no stage
+// holds more than one add of at most 41 bits.
 module lvr_comp_dcm #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -16,7 +18,10 @@ module lvr_comp_dcm #(
     clk,
     rst_n,
     dcm_boundary,
+    dcm_ramp_end,
     isn_total,
+    load_est,
+    load_valid,
     phm_count,
     ff_vin,
     ff_scale,
@@ -27,10 +32,12 @@ module lvr_comp_dcm #(
     ref_dac,
     reg_cfg_isn,
     reg_cfg_ff,
+    reg_cfg_pwm,
     reg_ph_ind,
     reg_phase_map,
     dcm_light,
-    dcm_u
+    dcm_u,
+    dcm_load_u
 );
 
   // The shared includes carry constants for every unit
@@ -44,6 +51,7 @@ module lvr_comp_dcm #(
   localparam integer R = NUM_RAILS;
   localparam integer N = NUM_PHASES;
   localparam integer RAIL_W = LVR_RAIL_CH_W;
+  localparam integer GUARD_TO_TON = 4;
 
   // Current filter: 16 integer bits of total current and 8 fraction bits
   localparam integer I16_W = 16;
@@ -116,6 +124,7 @@ module lvr_comp_dcm #(
   localparam [ST_W-1:0] ST_DIV2_START = 4'd9;
   localparam [ST_W-1:0] ST_DIV2 = 4'd10;
   localparam [ST_W-1:0] ST_STORE = 4'd11;
+  localparam [ST_W-1:0] ST_NUM_START = 4'd12;
 
   // Multiplier jobs in order
   localparam integer JOB_W = 2;
@@ -127,7 +136,10 @@ module lvr_comp_dcm #(
   input wire clk;
   input wire rst_n;
   input wire [R-1:0] dcm_boundary;
+  input wire [R-1:0] dcm_ramp_end;
   input wire [R*LVR_ITOT_W-1:0] isn_total;
+  input wire [R*LVR_ITOT_W-1:0] load_est;
+  input wire [R-1:0] load_valid;
   input wire [R*LVR_CNT_W-1:0] phm_count;
   input wire [R*LVR_VIN_W-1:0] ff_vin;
   input wire [R*LVR_SCALE_W-1:0] ff_scale;
@@ -138,12 +150,15 @@ module lvr_comp_dcm #(
   input wire [R*LVR_DAC_W-1:0] ref_dac;
   input wire [R*LVR_CISN_W-1:0] reg_cfg_isn;
   input wire [R*LVR_CFF_W-1:0] reg_cfg_ff;
+  input wire [R*LVR_CPWM_W-1:0] reg_cfg_pwm;
   input wire [N*LVR_IND_W-1:0] reg_ph_ind;
   input wire [N-1:0] reg_phase_map;
   output reg [R-1:0] dcm_light;
   output reg [R*LVR_U_W-1:0] dcm_u;
+  output reg [R*LVR_U_W-1:0] dcm_load_u;
 
   reg [R*FILT_W-1:0] dcm_filt;
+  reg [R*I16_W-1:0] dcm_load;
   reg [R*LVR_TON_W-1:0] dcm_ton;
   reg [R*LVR_IND_W-1:0] dcm_rail_ind;
   genvar g;
@@ -169,9 +184,22 @@ module lvr_comp_dcm #(
       // The sum stays within 0 .. 2^24 - 1, so the step's sign bit drops out
       wire unused_step_sign = filt_step[FDIFF_W-1];
 
+      // At the end of a ramp the total still carries the ramp's charging
+      // current, so the filter restarts from the load estimate
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) dcm_filt[g*FILT_W+:FILT_W] <= {FILT_W{1'b0}};
+        else if (dcm_ramp_end[g]) dcm_filt[g*FILT_W+:FILT_W] <= {dcm_load[g*I16_W+:I16_W], {FILT_FRAC{1'b0}}};
         else if (dcm_boundary[g]) dcm_filt[g*FILT_W+:FILT_W] <= filt_now + filt_step[FILT_W-1:0];
+      end
+
+      // Load estimate, clamped like the filter input
+      wire signed [LVR_ITOT_W-1:0] load = $signed(load_est[g*LVR_ITOT_W+:LVR_ITOT_W]);
+      wire [I16_W-1:0] load_clamped = load[LVR_ITOT_W-1] ? {I16_W{1'b0}} :
+          (|load[LVR_ITOT_W-2:I16_W]) ? I16_MAX : load[I16_W-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) dcm_load[g*I16_W+:I16_W] <= {I16_W{1'b0}};
+        else if (load_valid[g]) dcm_load[g*I16_W+:I16_W] <= load_clamped;
       end
 
       // On-time of the rail's last running record
@@ -208,11 +236,13 @@ module lvr_comp_dcm #(
   reg [RAIL_W-1:0] eng_rail;
   reg [CNT_W-1:0] eng_count;
   reg [JOB_W-1:0] eng_job;
+  reg eng_second;
 
   // Operands of the rail in work
   reg [VIN20_W-1:0] op_a1;
   reg [VIN20_W-1:0] op_a2;
   reg op_valid;
+  reg op_skip;
   reg [DV_W-1:0] op_dv;
   reg [I16_W-1:0] op_i;
   reg [LVR_CNT_W-1:0] op_n;
@@ -286,6 +316,8 @@ module lvr_comp_dcm #(
   reg [LVR_IND_W-1:0] sel_l;
   reg [LVR_TON_W-1:0] sel_ton;
   reg [LVR_SCALE_W-1:0] sel_s;
+  reg [LVR_TON_W-1:0] sel_min_on;
+  reg [I16_W-1:0] sel_load;
 
   always @(*) begin : p_select
     integer r;
@@ -298,6 +330,8 @@ module lvr_comp_dcm #(
     sel_l   = {LVR_IND_W{1'b0}};
     sel_ton = {LVR_TON_W{1'b0}};
     sel_s   = {LVR_SCALE_W{1'b0}};
+    sel_min_on = {LVR_TON_W{1'b0}};
+    sel_load = {I16_W{1'b0}};
     for (r = 0; r < R; r = r + 1) begin
       if (eng_rail == r[RAIL_W-1:0]) begin
         sel_vin = ff_vin[r*LVR_VIN_W+:LVR_VIN_W];
@@ -309,6 +343,9 @@ module lvr_comp_dcm #(
         sel_l   = dcm_rail_ind[r*LVR_IND_W+:LVR_IND_W];
         sel_ton = dcm_ton[r*LVR_TON_W+:LVR_TON_W];
         sel_s   = ff_scale[r*LVR_SCALE_W+:LVR_SCALE_W];
+        sel_min_on = {{(LVR_TON_W - LVR_GUARD_W - GUARD_TO_TON) {1'b0}},
+                      reg_cfg_pwm[r*LVR_CPWM_W+LVR_CPWM_MIN_ON+:LVR_GUARD_W], {GUARD_TO_TON{1'b0}}};
+        sel_load = dcm_load[r*I16_W+:I16_W];
       end
     end
   end
@@ -320,6 +357,12 @@ module lvr_comp_dcm #(
   ) - $signed(
       {{(A2_W - LVR_DAC_W) {1'b0}}, sel_dac}
   );
+  // Below the minimum on-time the PWM delivers only minimum pulses, and each
+  // of them ends in discontinuous conduction. The compare would take the
+  // command's own ripple there, which falls towards zero, and a total that
+  // still holds the last long pulses would throw the rail out of the mode.
+  wire sel_skip = sel_ton < sel_min_on;
+
   wire [DV_W-1:0] sel_dv = {1'b0, sel_dac} + {{(DV_W - LVR_VF_W) {1'b0}}, sel_vf};
 
   // Engine
@@ -329,9 +372,11 @@ module lvr_comp_dcm #(
       eng_rail <= {RAIL_W{1'b0}};
       eng_count <= {CNT_W{1'b0}};
       eng_job <= JOB_ENTER;
+      eng_second <= 1'b0;
       op_a1 <= {VIN20_W{1'b0}};
       op_a2 <= {VIN20_W{1'b0}};
       op_valid <= 1'b0;
+      op_skip <= 1'b0;
       op_dv <= {DV_W{1'b0}};
       op_i <= {I16_W{1'b0}};
       op_n <= {LVR_CNT_W{1'b0}};
@@ -368,6 +413,7 @@ module lvr_comp_dcm #(
       dv2_q <= {LVR_U_W{1'b0}};
       dcm_light <= {R{1'b0}};
       dcm_u <= {R * LVR_U_W{1'b0}};
+      dcm_load_u <= {R * LVR_U_W{1'b0}};
     end else begin
       case (eng_state)
         ST_LOAD: begin
@@ -380,6 +426,7 @@ module lvr_comp_dcm #(
           op_l <= sel_l;
           op_p <= sel_p;
           op_ton <= sel_ton;
+          op_skip <= sel_skip;
           op_s <= sel_s;
           eng_state <= ST_PRODUCTS;
         end
@@ -401,6 +448,15 @@ module lvr_comp_dcm #(
           mul_lo <= {MY_W{1'b0}};
           mul_x <= {{(MX_W - NA_ENTER_W) {1'b0}}, op_na, 1'b0};
           mul_y <= {{(MY_W - LVR_TON_W) {1'b0}}, op_ton};
+          eng_state <= eng_second ? ST_NUM_START : ST_MUL;
+        end
+
+        // The load pass needs only the numerator, and the denominator of
+        // the first pass still stands
+        ST_NUM_START: begin
+          eng_job   <= JOB_NUM;
+          mul_x     <= op_w;
+          mul_y     <= op_pd;
           eng_state <= ST_MUL;
         end
 
@@ -431,6 +487,7 @@ module lvr_comp_dcm #(
                 eng_job <= JOB_DEN;
                 mul_x   <= {{(MX_W - NA_W) {1'b0}}, op_na};
                 mul_y   <= {{(MY_W - VIN20_W) {1'b0}}, op_a1};
+                if (eng_second) eng_state <= ST_DIV1_START;
               end
               default: begin
                 res_den   <= mul_product[D_W-1:0];
@@ -450,13 +507,14 @@ module lvr_comp_dcm #(
           eng_state <= ST_DECIDE;
         end
 
-        // Enter below 1/2 of half the ripple, leave above 13/16 of it
+        // Enter below 1/2 of half the ripple or below the minimum on-time,
+        // leave above 13/16 of half the ripple
         ST_DECIDE: begin : p_decide
           integer r;
           for (r = 0; r < R; r = r + 1) begin
             if (eng_rail == r[RAIL_W-1:0]) begin
               if (!op_valid) dcm_light[r] <= 1'b0;
-              else if ((op_i == {I16_W{1'b0}}) || cmp_enter) dcm_light[r] <= 1'b1;
+              else if ((op_i == {I16_W{1'b0}}) || op_skip || cmp_enter) dcm_light[r] <= 1'b1;
               else if (cmp_leave) dcm_light[r] <= 1'b0;
             end
           end
@@ -533,15 +591,24 @@ module lvr_comp_dcm #(
           end
         end
 
+        // The first store starts the load pass of the same rail
         ST_STORE: begin : p_store
           integer r;
           for (r = 0; r < R; r = r + 1) begin
             if (eng_rail == r[RAIL_W-1:0]) begin
-              dcm_u[r*LVR_U_W+:LVR_U_W] <= op_valid ? dv2_q : {LVR_U_W{1'b0}};
+              if (eng_second) dcm_load_u[r*LVR_U_W+:LVR_U_W] <= op_valid ? dv2_q : {LVR_U_W{1'b0}};
+              else dcm_u[r*LVR_U_W+:LVR_U_W] <= op_valid ? dv2_q : {LVR_U_W{1'b0}};
             end
           end
-          eng_rail  <= (eng_rail == LAST_RAIL) ? {RAIL_W{1'b0}} : eng_rail + 1'b1;
-          eng_state <= ST_LOAD;
+          if (eng_second) begin
+            eng_second <= 1'b0;
+            eng_rail   <= (eng_rail == LAST_RAIL) ? {RAIL_W{1'b0}} : eng_rail + 1'b1;
+            eng_state  <= ST_LOAD;
+          end else begin
+            eng_second <= 1'b1;
+            op_i       <= sel_load;
+            eng_state  <= ST_PRODUCTS;
+          end
         end
 
         default: eng_state <= ST_LOAD;

@@ -29,6 +29,7 @@ module lvr_ref #(
     ref_de,
     ref_down,
     ref_slew,
+    ref_ramp_end,
     ref_ss_done,
     ref_stop_done,
     ref_abs_check
@@ -102,6 +103,7 @@ module lvr_ref #(
   output reg ref_de;
   output reg ref_down;
   output reg ref_slew;
+  output reg ref_ramp_end;
   output wire ref_ss_done;
   output wire ref_stop_done;
   output reg ref_abs_check;
@@ -435,6 +437,21 @@ module lvr_ref #(
       ref_slew <= 1'b0;
     end else begin
       ref_slew <= ref_in_reg && (!ref_at_target || ref_slew_hold_q);
+    end
+  end
+
+  // End of a ramp for the compensator: soft-start's hand-over, an up-slew
+  // stopping on its target, and the end of the down-slew hold, which is
+  // where a down-slew gives the rail back to diode emulation
+  wire ref_ss_end = ref_step && (ref_state_q == LVR_REF_RAMP) && (ref_state_next == LVR_REF_REG);
+  wire ref_slew_end = ref_step && ref_in_reg && ref_below_target && (ref_ramp_next == ref_target);
+  wire ref_down_end = ref_down && ref_in_reg && !ref_above_target && !ref_down_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_ramp_end <= 1'b0;
+    end else begin
+      ref_ramp_end <= ref_ss_end || ref_slew_end || ref_down_end;
     end
   end
 

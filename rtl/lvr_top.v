@@ -209,6 +209,7 @@ module lvr_top #(
   wire [              NUM_RAILS-1:0] ref_stop_done;
   wire [              NUM_RAILS-1:0] ref_abs_check;
   wire [              NUM_RAILS-1:0] ref_slew;
+  wire [              NUM_RAILS-1:0] ref_ramp_end;
 
   // Compensator outputs
   wire [              NUM_RAILS-1:0] comp_boundary;
@@ -224,6 +225,7 @@ module lvr_top #(
   wire                               comp_fill;
   wire [              NUM_RAILS-1:0] dcm_light;
   wire [      NUM_RAILS*LVR_U_W-1:0] dcm_u;
+  wire [      NUM_RAILS*LVR_U_W-1:0] dcm_load_u;
   wire [      NUM_RAILS*LVR_U_W-1:0] hand_fill_u;
   wire [  NUM_RAILS*LVR_SCALE_W-1:0] ff_scale;
   wire [                LVR_U_W-1:0] comp_preset;
@@ -495,6 +497,7 @@ module lvr_top #(
           .ref_de       (ref_de[rail]),
           .ref_down     (ref_down[rail]),
           .ref_slew     (ref_slew[rail]),
+          .ref_ramp_end (ref_ramp_end[rail]),
           .ref_ss_done  (ref_ss_done[rail]),
           .ref_stop_done(ref_stop_done[rail]),
           .ref_abs_check(ref_abs_check[rail])
@@ -523,6 +526,7 @@ module lvr_top #(
       .nlt_fill_u      (hand_fill_u),
       .dcm_light       (dcm_light),
       .dcm_u           (dcm_u),
+      .dcm_load_u      (dcm_load_u),
       .pwm_capped      (pwm_capped),
       .ff_ceiling      (ff_ceiling),
       .prot_run        (prot_run),
@@ -530,6 +534,7 @@ module lvr_top #(
       .ref_dac         (ref_dac),
       .ref_de          (ref_de),
       .ref_down        (ref_down),
+      .ref_ramp_end    (ref_ramp_end),
       .reg_cfg_pwm     (reg_cfg_pwm),
       .tel_inj         (tel_inj),
       .comp_boundary   (comp_boundary),
@@ -597,7 +602,10 @@ module lvr_top #(
       .clk          (clk),
       .rst_n        (rst_sync_n),
       .dcm_boundary (comp_boundary),
+      .dcm_ramp_end (ref_ramp_end),
       .isn_total    (isn_total),
+      .load_est     (isn_total),
+      .load_valid   (comp_boundary),
       .phm_count    (phm_count),
       .ff_vin       (ff_vin),
       .ff_scale     (ff_scale),
@@ -608,10 +616,12 @@ module lvr_top #(
       .ref_dac      (ref_dac),
       .reg_cfg_isn  (reg_cfg_isn),
       .reg_cfg_ff   (reg_cfg_ff),
+      .reg_cfg_pwm  (reg_cfg_pwm),
       .reg_ph_ind   (reg_ph_ind),
       .reg_phase_map(reg_phase_map),
       .dcm_light    (dcm_light),
-      .dcm_u        (dcm_u)
+      .dcm_u        (dcm_u),
+      .dcm_load_u   (dcm_load_u)
   );
 
   // A hand-back in discontinuous conduction takes that mode's command

@@ -50,6 +50,8 @@ module lvr_comp_chk #(
     input logic [                17:0] ctx_fill_u,
     input logic [       NUM_RAILS-1:0] dcm_light,
     input logic [    NUM_RAILS*18-1:0] dcm_u,
+    input logic [    NUM_RAILS*18-1:0] dcm_load_u,
+    input logic [       NUM_RAILS-1:0] ref_ramp_end,
     input logic                        ctx_dcm,
     input logic [                17:0] ctx_dcm_u,
     input logic [       NUM_RAILS-1:0] comp_dcm,
@@ -184,13 +186,14 @@ module lvr_comp_chk #(
   // The mode and command in the context are the rail's at the boundary
   logic expect_dcm;
   logic [17:0] expect_dcm_u;
+  logic expect_ramp;
   always_comb begin
     expect_dcm = 1'b0;
     expect_dcm_u = '0;
     for (int rail = 0; rail < NUM_RAILS; rail++) begin
       if (comp_boundary[rail]) begin
         expect_dcm = dcm_req[rail];
-        expect_dcm_u = dcm_u[rail*18+:18];
+        expect_dcm_u = expect_ramp ? dcm_load_u[rail*18+:18] : dcm_u[rail*18+:18];
       end
     end
   end
@@ -323,7 +326,7 @@ module lvr_comp_chk #(
     for (int rail = 0; rail < NUM_RAILS; rail++) begin
       if (comp_boundary[rail]) begin
         expect_preset = fresh[rail] || (dcm_last[rail] != dcm_req[rail]) ||
-            (de_last[rail] && !de_req[rail]);
+            (de_last[rail] && !de_req[rail]) || expect_ramp;
         if (expect_preset) expect_step = $signed({1'b0, ref_dac[rail*DAC_W+:DAC_W]});
         else if (!de_req[rail]) begin
           expect_step = $signed({1'b0, ref_dac[rail*DAC_W+:DAC_W]}) - $signed({1'b0, dac_last[rail]});
@@ -461,6 +464,37 @@ module lvr_comp_chk #(
     end
   end
 
+  // End of a ramp: pending from the pulse until the next run sample, which
+  // presets to the load command when it runs in discontinuous mode and is
+  // neither a start nor a fill
+  logic [NUM_RAILS-1:0] ramp_pend;
+
+  always_comb begin
+    expect_ramp = 1'b0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      if (comp_boundary[rail]) begin
+        expect_ramp = ramp_pend[rail] && !fresh[rail] && !fill_pend[rail] && dcm_req[rail];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ramp_pend <= '0;
+    end else begin
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (!prot_run[rail] || ref_prebias[rail]) ramp_pend[rail] <= 1'b0;
+        else if (ref_ramp_end[rail]) ramp_pend[rail] <= 1'b1;
+        else if (comp_boundary[rail] && sched_run) ramp_pend[rail] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_ramp
+    c_ramp_preset :
+    cover property (@(posedge clk) disable iff (!rst_n) comp_boundary[rail] && expect_ramp);
+  end
+
   a_fill_decision :
   assert property (@(posedge clk) disable iff (!rst_n) win_pass[0] && ctx_run |-> ctx_fill == $past(
       expect_fill
@@ -531,6 +565,8 @@ bind lvr_comp lvr_comp_chk #(
     .ctx_fill_u      (ctx_fill_u),
     .dcm_light       (dcm_light),
     .dcm_u           (dcm_u),
+    .dcm_load_u      (dcm_load_u),
+    .ref_ramp_end    (ref_ramp_end),
     .ctx_dcm         (ctx_dcm),
     .ctx_dcm_u       (ctx_dcm_u),
     .comp_dcm        (comp_dcm),

@@ -15,6 +15,7 @@ module lvr_ref_chk #(
     input logic        ref_de,
     input logic        ref_down,
     input logic        ref_slew,
+    input logic        ref_ramp_end,
     input logic        ref_ss_done,
     input logic        ref_stop_done,
     input logic        ref_abs_check
@@ -22,6 +23,7 @@ module lvr_ref_chk #(
 
   localparam logic [2:0] IDLE = 3'd0;
   localparam logic [2:0] PARK = 3'd1;
+  localparam logic [2:0] RAMP = 3'd2;
   localparam logic [2:0] REG = 3'd3;
   localparam logic [2:0] STOP = 3'd4;
   localparam logic [2:0] HOLD = 3'd5;
@@ -103,6 +105,31 @@ module lvr_ref_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ref_slew |-> $past(ref_state) == REG)
   else $error("ref_slew high outside REG");
 
+  // Ramp end: one cycle, at the hand-over, at the target in REG or with
+  // ref_down falling
+  a_ramp_end_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_ramp_end |=> !ref_ramp_end)
+  else $error("ref_ramp_end high for two cycles");
+
+  a_ramp_end_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ref_ramp_end |-> ($past(ref_state) == RAMP && ref_state == REG) ||
+        ($past(ref_state) == REG && (ref_slew || ($past(ref_down) && !ref_down))))
+  else $error("ref_ramp_end without the end of a ramp");
+
+  a_handover_ends_ramp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(ref_state) == RAMP && ref_state == REG |-> ref_ramp_end)
+  else $error("soft-start ended without ref_ramp_end");
+
+  a_down_end_ends_ramp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(ref_down) && !ref_down && $past(ref_state) == REG && ref_state == REG |-> ref_ramp_end)
+  else $error("down-slew hold ended without ref_ramp_end");
+
+  c_ramp_end_reg :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_ramp_end && $past(ref_state) == REG);
+
   c_slew :
   cover property (@(posedge clk) disable iff (!rst_n) ref_slew && ref_state == REG);
 
@@ -131,6 +158,7 @@ bind lvr_ref lvr_ref_chk #(
     .ref_de       (ref_de),
     .ref_down     (ref_down),
     .ref_slew     (ref_slew),
+    .ref_ramp_end (ref_ramp_end),
     .ref_ss_done  (ref_ss_done),
     .ref_stop_done(ref_stop_done),
     .ref_abs_check(ref_abs_check)

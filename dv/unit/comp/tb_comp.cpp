@@ -69,6 +69,8 @@ struct Expected {
   int count_now = 0;
   bool fill = false;  // the sample takes a pending hand-back fill
   uint32_t fill_u = 0;
+  bool ramp = false;  // the sample takes a pending end of a ramp
+  uint32_t load_u = 0;
 };
 
 struct TraceRecord {
@@ -116,6 +118,8 @@ class Tb {
   int64_t inj_[kRails] = {};  // tel_inj, signed
   bool fill_pulse_[kRails] = {};  // nlt_fill for the next cycle only
   uint32_t fill_u_[kRails] = {};
+  bool ramp_pulse_[kRails] = {};  // ref_ramp_end for the next cycle only
+  uint32_t load_u_[kRails] = {};  // dcm_load_u
   uint64_t pwm_other_[kRails] = {};  // PWM bus bits below DE_EN, ignored by lvr_comp
   bool efe_valid_ = false;
   int efe_rail_ = 0;
@@ -135,6 +139,7 @@ class Tb {
   unsigned dsat_rtl_[kRails] = {}, dsat_model_[kRails] = {};
   unsigned overrun_rtl_[kRails] = {};
   unsigned presets_[kRails] = {};
+  unsigned ramp_presets_[kRails] = {};
   int max_wait_ = -1, min_wait_ = 100;
   unsigned latency_errors_ = 0;
   unsigned checked_records_ = 0;
@@ -162,6 +167,8 @@ class Tb {
       pwm_other_[r] = 0;
       fill_pulse_[r] = false;
       fill_u_[r] = 0;
+      ramp_pulse_[r] = false;
+      load_u_[r] = 0;
     }
     efe_valid_ = false;
   }
@@ -187,6 +194,7 @@ class Tb {
       ceiling_hist_[r].clear();
       fill_pend_[r] = false;
       fill_pend_u_[r] = 0;
+      ramp_pend_[r] = false;
     }
     expected_.clear();
     last_boundary_any_ = 0;
@@ -215,6 +223,7 @@ class Tb {
     cycle_++;
     efe_valid_ = false;
     for (int r = 0; r < kRails; r++) fill_pulse_[r] = false;
+    for (int r = 0; r < kRails; r++) ramp_pulse_[r] = false;
   }
 
   void finish() {
@@ -283,6 +292,8 @@ class Tb {
       put_bits(top_->nlt_fill_u, r * kUW, kUW, fill_u_[r]);
       put_bits(top_->dcm_light, r, 1, light_[r]);
       put_bits(top_->dcm_u, r * kUW, kUW, dcm_u_[r]);
+      put_bits(top_->dcm_load_u, r * kUW, kUW, load_u_[r]);
+      put_bits(top_->ref_ramp_end, r, 1, ramp_pulse_[r]);
       put_bits(top_->pwm_capped, r, 1, capped_[r]);
     }
   }
@@ -338,6 +349,13 @@ class Tb {
       } else if (took_run_[r]) {
         fill_pend_[r] = false;
       }
+    }
+
+    // Pending ends of a ramp, by the same rule as the fills
+    for (int r = 0; r < kRails; r++) {
+      if (!(run_[r] && !prebias_[r])) ramp_pend_[r] = false;
+      else if (ramp_pulse_[r]) ramp_pend_[r] = true;
+      else if (took_run_[r]) ramp_pend_[r] = false;
     }
 
     // Records
@@ -429,6 +447,9 @@ class Tb {
     took_run_[r] = x.taken.have && x.taken.run;
     x.fill = fill_pend_[r] && took_run_[r] && !x.taken.start;
     x.fill_u = fill_pend_u_[r];
+    x.ramp = ramp_pend_[r] && took_run_[r] && !x.taken.start && !x.fill && x.dcm;
+    x.load_u = load_u_[r];
+    if (x.ramp) ramp_presets_[r]++;
     x.bank = swap_taken ? (active_[r] ^ 1) : active_[r];
 
     // Phase counts the effective set may have been scaled for: the count now
@@ -490,7 +511,7 @@ class Tb {
     ctx.inj = x.inj;
     ctx.de_request = x.de_request;
     ctx.dcm = x.dcm;
-    ctx.dcm_u = x.dcm_u;
+    ctx.dcm_u = x.ramp ? x.load_u : x.dcm_u;
     ctx.capped = x.capped;
 
     std::vector<Hypothesis> next;
@@ -510,7 +531,9 @@ class Tb {
           Hypothesis h;
           h.state = hyp.state;
           h.used = count;
-          h.rec = x.fill ? fill_step(h.state, ctx, x.fill_u) : comp_step(h.state, ctx);
+          if (x.fill) h.rec = fill_step(h.state, ctx, x.fill_u);
+          else if (x.ramp) h.rec = ramp_step(h.state, ctx);
+          else h.rec = comp_step(h.state, ctx);
           if (!have_fallback) {
             fallback = h;
             have_fallback = true;
@@ -575,6 +598,13 @@ class Tb {
     return comp_step(state, ctx);
   }
 
+  // The end of a ramp in discontinuous mode presets like a change of mode,
+  // from the load command that the context carries as its dcm_u
+  static CompRecord ramp_step(CompState& state, const CompContext& ctx) {
+    state.dcm_prev = !ctx.dcm;
+    return comp_step(state, ctx);
+  }
+
   VerilatedContext context_;
   Vlvr_comp* top_;
   bool debug_ = std::getenv("TB_DEBUG") != nullptr;
@@ -585,6 +615,7 @@ class Tb {
   std::vector<std::pair<uint64_t, int>> count_seen_[kRails];
   std::deque<std::pair<uint64_t, uint32_t>> ceiling_hist_[kRails];
   bool fill_pend_[kRails] = {};
+  bool ramp_pend_[kRails] = {};
   uint32_t fill_pend_u_[kRails] = {};
   bool took_run_[kRails] = {};
   bool ready_prev_[kRails] = {};
@@ -765,6 +796,8 @@ static void test_random(uint64_t seed) {
         if (rand_range(0, 120) == 0) tb.de_en_[r] = !tb.de_en_[r];
         if (rand_range(0, 60) == 0) tb.light_[r] = !tb.light_[r];
         if (rand_range(0, 30) == 0) tb.dcm_u_[r] = uint32_t(rand_range(0, 20000));
+        if (rand_range(0, 30) == 0) tb.load_u_[r] = uint32_t(rand_range(0, 20000));
+        if (rand_range(0, 90) == 0) tb.ramp_pulse_[r] = true;
         if (rand_range(0, 50) == 0) tb.capped_[r] = !tb.capped_[r];
         if (rand_range(0, 200) == 0) tb.pwm_other_[r] = uint64_t(rand_range(0, (int64_t(1) << kDeEnBit) - 1));
         if (rand_range(0, 7) == 0)
@@ -1854,6 +1887,47 @@ static void test_fill_edges() {
   report("fill_edges", tb, preset_figures(fig) + " pulses_near_boundary=" + std::to_string(near));
 }
 
+// Ends of a ramp at every cycle of the sample period, in discontinuous and
+// continuous mode, against a pending fill, a start and a stopped rail
+static void test_ramp_end() {
+  Tb tb;
+  tb.reset();
+  enable_all(tb);
+  for (int r = 0; r < kRails; r++) {
+    load_bank(tb, r, random_bank());
+    tb.de_en_[r] = true;
+    tb.light_[r] = true;
+    tb.dac_[r] = 3000;
+    tb.dcm_u_[r] = 6500;
+  }
+  Streams s;
+  for (int r = 0; r < kRails; r++) s.offset[r] = default_offset(r);
+  s.error = [&](int, int) { return rand_range(-300, 300); };
+  const int period = 3 * kSamplePeriod + 1;
+  s.each_cycle = [&](int c) {
+    const int round = c / (period * kSamplePeriod);
+    for (int r = 0; r < kRails; r++) {
+      tb.light_[r] = round != 1;
+      if (c % period == 0) {
+        tb.ramp_pulse_[r] = true;
+        tb.load_u_[r] = uint32_t(rand_range(0, 8000));
+      }
+      if (round == 2 && c % period == period - 3) {
+        tb.fill_pulse_[r] = true;
+        tb.fill_u_[r] = uint32_t(rand_range(9000, 13000));
+      }
+      if (round == 3 && c % (4 * period) == 2) tb.run_[r] = false;
+      if (round == 3 && c % (4 * period) == 9) tb.run_[r] = true;
+    }
+  };
+  run_streams(tb, s, 4 * period * kSamplePeriod);
+  tb.finish();
+  unsigned presets = 0;
+  for (int r = 0; r < kRails; r++) presets += tb.ramp_presets_[r];
+  if (presets == 0) tb.error("no ramp-end preset was taken");
+  report("ramp_end", tb, "ramp_presets=" + std::to_string(presets));
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::string trace = "comp_trace.txt";
@@ -1905,6 +1979,8 @@ int main(int argc, char** argv) {
     test_fill_handback();
     test_fill_edges();
   }
+  rng.seed(seed + 50);
+  if (want("ramp_end")) test_ramp_end();
 
   // Latency summary over every record of every test
   std::printf("  comp_%s_latency: records=%u boundary_wait=%d..%d record_delay=%d swap_ready_latency_max=%" PRIu64

@@ -506,7 +506,7 @@ module lvr_comp #(
   // load in continuous conduction, whose integrator has followed the ramp
   // without feed-forward.
   assign bnd_switch   = !bnd_first && ((bnd_dcm != bnd_dcm_last) || (bnd_de_last && !bnd_de_req) || bnd_ramp);
-  assign bnd_preset   = bnd_first || bnd_switch;
+  assign bnd_preset = bnd_first || bnd_switch;
 
   // DAC step that the shift-add scales: the code itself for a preset, its
   // change since the last run sample in forced conduction, else nothing

@@ -188,7 +188,8 @@ module lvr_comp_dcm #(
       // current, so the filter restarts from the load estimate
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) dcm_filt[g*FILT_W+:FILT_W] <= {FILT_W{1'b0}};
-        else if (dcm_ramp_end[g]) dcm_filt[g*FILT_W+:FILT_W] <= {dcm_load[g*I16_W+:I16_W], {FILT_FRAC{1'b0}}};
+        else if (dcm_ramp_end[g])
+          dcm_filt[g*FILT_W+:FILT_W] <= {dcm_load[g*I16_W+:I16_W], {FILT_FRAC{1'b0}}};
         else if (dcm_boundary[g]) dcm_filt[g*FILT_W+:FILT_W] <= filt_now + filt_step[FILT_W-1:0];
       end
 
@@ -323,28 +324,31 @@ module lvr_comp_dcm #(
     integer r;
     sel_vin = {LVR_VIN_W{1'b0}};
     sel_dac = {LVR_DAC_W{1'b0}};
-    sel_vf  = {LVR_VF_W{1'b0}};
-    sel_p   = {LVR_PER_W{1'b0}};
-    sel_n   = {LVR_CNT_W{1'b0}};
-    sel_i   = {I16_W{1'b0}};
-    sel_l   = {LVR_IND_W{1'b0}};
+    sel_vf = {LVR_VF_W{1'b0}};
+    sel_p = {LVR_PER_W{1'b0}};
+    sel_n = {LVR_CNT_W{1'b0}};
+    sel_i = {I16_W{1'b0}};
+    sel_l = {LVR_IND_W{1'b0}};
     sel_ton = {LVR_TON_W{1'b0}};
-    sel_s   = {LVR_SCALE_W{1'b0}};
+    sel_s = {LVR_SCALE_W{1'b0}};
     sel_min_on = {LVR_TON_W{1'b0}};
     sel_load = {I16_W{1'b0}};
     for (r = 0; r < R; r = r + 1) begin
       if (eng_rail == r[RAIL_W-1:0]) begin
         sel_vin = ff_vin[r*LVR_VIN_W+:LVR_VIN_W];
         sel_dac = ref_dac[r*LVR_DAC_W+:LVR_DAC_W];
-        sel_vf  = reg_cfg_isn[r*LVR_CISN_W+LVR_CISN_VF+:LVR_VF_W];
-        sel_p   = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
-        sel_n   = phm_count[r*LVR_CNT_W+:LVR_CNT_W];
-        sel_i   = dcm_filt[r*FILT_W+FILT_FRAC+:I16_W];
-        sel_l   = dcm_rail_ind[r*LVR_IND_W+:LVR_IND_W];
+        sel_vf = reg_cfg_isn[r*LVR_CISN_W+LVR_CISN_VF+:LVR_VF_W];
+        sel_p = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
+        sel_n = phm_count[r*LVR_CNT_W+:LVR_CNT_W];
+        sel_i = dcm_filt[r*FILT_W+FILT_FRAC+:I16_W];
+        sel_l = dcm_rail_ind[r*LVR_IND_W+:LVR_IND_W];
         sel_ton = dcm_ton[r*LVR_TON_W+:LVR_TON_W];
-        sel_s   = ff_scale[r*LVR_SCALE_W+:LVR_SCALE_W];
-        sel_min_on = {{(LVR_TON_W - LVR_GUARD_W - GUARD_TO_TON) {1'b0}},
-                      reg_cfg_pwm[r*LVR_CPWM_W+LVR_CPWM_MIN_ON+:LVR_GUARD_W], {GUARD_TO_TON{1'b0}}};
+        sel_s = ff_scale[r*LVR_SCALE_W+:LVR_SCALE_W];
+        sel_min_on = {
+          {(LVR_TON_W - LVR_GUARD_W - GUARD_TO_TON) {1'b0}},
+          reg_cfg_pwm[r*LVR_CPWM_W+LVR_CPWM_MIN_ON+:LVR_GUARD_W],
+          {GUARD_TO_TON{1'b0}}
+        };
         sel_load = dcm_load[r*I16_W+:I16_W];
       end
     end

@@ -464,9 +464,10 @@ command. When the end of the down-slew hold also switches the rail to
 discontinuous mode, the sample takes ``dcm_load_u`` rather than ``dcm_u``.
 The preset counts as a preset on a change of mode for everything else: F
 is not added, the clamps of step 6 apply, the clamp flags count as clear
-and the output record carries it (see Output). For example, at the end of
-a soft-start to 0.75 V at no load the sample starts from a command near
-zero instead of the 0.41 V of command that the ramp left in the integrator.
+and the output record carries it (see Output). For example, with a load
+estimate of zero at the end of a soft-start to 0.75 V, the sample starts
+from a command of zero instead of the 0.41 V of command that the ramp left
+in the integrator.
 
 **Slew feed-forward.** A loop with one integrator follows a ramp of the
 reference with a constant lag, which is tens of millivolts at ordinary slew

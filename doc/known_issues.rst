@@ -72,24 +72,81 @@ release.
      - The fault load during the up-slew trips phase overcurrent before the
        held undervoltage threshold. The test expects undervoltage, which it
        saw while the cap held every pulse (see Weaknesses).
-   * - ``light_*`` (both builds), ``downslew_light_load_de``,
-       ``isn_de_body_diode``, ``isn_de_synchronous``,
-       ``tel_t4_de_sync_v0750_l002``, ``tel_t4_de_v1000_l001``,
-       ``softstart_handover`` (large), ``softstop_forced_conduction``,
-       ``tel_t4_de_v1000_l001``, ``vin_uv_no_false_uv`` (small)
-     - Light load with diode emulation enabled (PWM_CTRL.DE_EN). The
-       discontinuous gain set, the mode detection and its presets are built
-       and run only with DE_EN set. Starts at no load in diode emulation
-       still trip overvoltage (fault status 0x04), the large build's rails
-       often do not reach ON in these tests, and the mode changes of the
-       load ramp are not seen. ``light_lid_dcm`` on the large build ends its
-       measurement with TEL_STATUS 2. The small build's measured loop in
-       discontinuous conduction matches the model (see README).
+   * - ``light_softstart_de_body``, ``light_softstart_de_sync``,
+       ``softstop_forced_conduction``, ``light_mode_ramp_phase_add``,
+       ``tel_t4_de_v1000_l001`` (both builds), ``softstart_handover``,
+       ``isn_de_synchronous``, ``tel_t4_de_sync_v0750_l002`` (large)
+     - The ramp's charge. While the reference ramps, the integrator holds
+       the command for the charging current C x SR (6680, 0.41 V of
+       command, for 2.3 A on the small board), and at no load in diode
+       emulation only the load takes that charge away again. The ramp-end
+       preset is built and specified, but it needs the load estimate of
+       the transient response (the total less C dVout/dt). Until that
+       lands, lvr_comp_dcm takes the rail total, which still carries the
+       charging current at the hand-over, so the preset changes little:
+       27.7 mV of overshoot at no load on the small board (limit 2.3 mV),
+       20.2 mV at 1% and 15.5 mV at 2%, with no trip. With a zero estimate
+       in place of the total, the same start overshoots 0.19 mV at no
+       load. ``softstop_forced_conduction`` enters soft-stop 39.4 mV above
+       the reference for the same reason, and ``light_mode_ramp_phase_add``
+       starts its load ramp with the output 25.9 mV high and the
+       integrator wound down, so the 0.1 A/us ramp then pulls the output
+       50.3 mV low (STATUS 0x8).
+   * - ``downslew_light_load_de``, ``isn_de_body_diode``,
+       ``light_lid_dcm``, ``light_softstop_light``,
+       ``tel_t4_de_v0750_l002``, ``light_skip_no_load`` (small)
+     - The scoreboard's model does not yet take the ramp-end preset, so the
+       first hand-over in discontinuous mode differs (u 11174 against the
+       model's 11220 at the small board's hand-over) and every record after
+       it. Their own figures stay inside their limits, for example the
+       loop measured in discontinuous conduction within 0.2 dB and 0.05
+       degrees of theory.
+   * - ``light_softstop_full`` (both builds)
+     - After a start at 3% load with DE_EN set, the load ramps to full load
+       at 1 A/us. The rail stays in discontinuous mode, because its phases
+       carry 0.83 A each (0.62 Ic, under the leave threshold of 0.66 Ic),
+       and the discontinuous set raises u by about 17 LSB per sample at
+       50 mV of error, where following the ramp needs about 37. The output
+       falls 50 mV in 5000 cycles and undervoltage trips.
+   * - ``light_slew_de`` (small)
+     - After the down-slew to 0.8 V at 1 A the rail returns to diode
+       emulation and the output rises to 30.6 mV above the reference. The
+       up-slew to 1.0 V then runs in discontinuous mode without slew
+       feed-forward, and its integrator falls 50.4 mV behind the ramp
+       (STATUS 0x8). The figures are those of the release before the
+       ramp-end preset within 1.4 mV.
+   * - ``vin_uv_no_false_uv`` (small)
+     - The restart after input undervoltage is a pre-bias start at no load
+       with DE_EN clear. Soft-start switches in diode emulation, but with
+       DE_EN clear the compensator runs the continuous set and presets the
+       continuous command (u about 8200 at 0.64 V), where the stage at no
+       load needs almost none. The output runs 50 mV above the ramp (0.697
+       V against 0.647 V) and tracking overvoltage trips. Running every
+       soft-start in discontinuous mode when the rail is light would fix
+       it, but that changes the starts of most tests and needs the model
+       to follow, so it is not built.
+   * - ``light_nlt_handback_de`` (small)
+     - The start no longer trips, but no event hands back into diode
+       emulation on the release. Not traced.
+   * - ``light_*``, ``downslew_light_load_de``, ``isn_de_body_diode``
+       (large)
+     - Large rail 1 at 2% load in diode emulation stayed 44 to 48 mV above
+       its reference after the hand-over (the ramp's charge) and toggled
+       between the modes every 1.5 us (u 2500 and 12000), which pumped the
+       output into overvoltage. The toggling came from the light-load
+       compare below the minimum on-time and is fixed. ``light_lid_dcm``
+       ended with TEL_STATUS 2 because that overvoltage aborted the
+       measurement.
    * - ``integrator_clamp_max_duty`` (small)
      - The release overshoots 2.50 mV against the 0.82 mV of a reference
-       step. The feed-forward's path from a Vin sample to the on-time was
-       checked and is a few cycles, so the remaining suspect is the PWM
-       taking the on-time once per period. Not traced further.
+       step. Neither the PWM nor the feed-forward adds it. Each pulse
+       equals the newest on-time record, 8 to 10 cycles old, within 10 ps,
+       and pulses times Vin agree with u within 0.5 mV. After the release
+       u never rises more than 9 LSB (0.55 mV) above its clamped value and
+       falls 4.4 mV within 2.5 us, yet the output rises 4 mV over 4.5 us
+       while the difference between u and the output falls from 8.2 mV to
+       0.5 mV against a steady path drop of 7.5 mV. Where the stage's
+       energy comes from is not traced yet.
 
 Targets and budgets missed
 --------------------------

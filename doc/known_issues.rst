@@ -133,10 +133,17 @@ release.
      - Large rail 1 at 2% load in diode emulation stayed 44 to 48 mV above
        its reference after the hand-over (the ramp's charge) and toggled
        between the modes every 1.5 us (u 2500 and 12000), which pumped the
-       output into overvoltage. The toggling came from the light-load
-       compare below the minimum on-time and is fixed. ``light_lid_dcm``
-       ended with TEL_STATUS 2 because that overvoltage aborted the
-       measurement.
+       output into overvoltage, so ``light_lid_dcm`` ended with TEL_STATUS
+       2 (the fault aborted the measurement). The toggling below the
+       minimum on-time is fixed, and the no-load starts of
+       ``light_softstart_de_body`` no longer trip (29.8 and 22.5 mV). Both
+       rails still change mode many times during soft-start at light load
+       (126 mode presets in ``light_softstart_de_body``), because the
+       ramp's charging current moves them across the threshold. A rail
+       that leaves the ramp in continuous mode keeps the charging command
+       (large rail 0 in ``light_lid_dcm``, u near 14900), and the ramp-end
+       preset, which acts in discontinuous mode only, does not remove it.
+
    * - ``integrator_clamp_max_duty`` (small)
      - The release overshoots 2.50 mV against the 0.82 mV of a reference
        step. Neither the PWM nor the feed-forward adds it. Each pulse

@@ -546,14 +546,71 @@ ModeAllowed light_mode_allowed(bool de_request, double phase_current, double hal
   return m;
 }
 
-uint32_t SkipModel::period_start(uint32_t command, uint32_t min_on) {
-  if (command >= min_on) return command;
-  deficit_ += command;
-  if (deficit_ >= int64_t(min_on)) {
-    deficit_ -= min_on;
-    return min_on;
+int64_t dcm_filter_step(int64_t filtered, int64_t isn_total) {
+  const int64_t i = std::min<int64_t>(std::max<int64_t>(isn_total, 0), 65535);
+  const int64_t x = (i << 8) - filtered;
+  return filtered + (x >= 0 ? asr(x, 2) : asr(x, 6));
+}
+
+static uint64_t isqrt(uint64_t z) {
+  uint64_t t = static_cast<uint64_t>(std::sqrt(static_cast<double>(z)));
+  while (t * t > z) --t;
+  while ((t + 1) * (t + 1) <= z) ++t;
+  return t;
+}
+
+DcmResult dcm_visit(const DcmOperands& o, bool light_before) {
+  using wide = unsigned __int128;
+  DcmResult r;
+  const int64_t a1 = 20 * int64_t(o.vin) + o.vf;
+  const int64_t a2 = 20 * int64_t(o.vin) - o.dac;
+  const wide w = wide(6400) * o.inductance * o.current;
+  const wide h = a2 > 0 ? wide(o.count) * uint64_t(a2) * o.ton : 0;
+  if (a2 <= 0) r.light = false;
+  else if (o.current == 0 || 2 * w < h) r.light = true;
+  else if (16 * w > 13 * h) r.light = false;
+  else r.light = light_before;
+
+  if (a2 <= 0 || a1 <= 0 || o.scale == 0) return r;
+  const wide n = wide(25) * o.inductance * o.current * o.period * (uint64_t(o.dac) + o.vf);
+  const wide d = wide(o.count) * uint64_t(a1) * uint64_t(a2);
+  const wide limit = (wide(1) << 40) - 1;
+  const wide z = std::min<wide>((n << 17) / d, limit);
+  r.z = static_cast<uint64_t>(z);
+  r.t = isqrt(r.z);
+  if (r.t >= o.scale) r.command = (1u << 18) - 1;
+  else r.command = static_cast<uint32_t>((r.t << 18) / o.scale);
+  return r;
+}
+
+std::vector<SkipRail::Decision> SkipRail::step(uint64_t cycle, bool may_switch, bool below, uint32_t command,
+                                                uint32_t m) {
+  std::vector<Decision> out;
+  if (may_switch && !asks_.empty()) {
+    auto first = std::min_element(asks_.begin(), asks_.end(),
+                                  [](const Ask& x, const Ask& y) { return x.phase < y.phase; });
+    const int64_t s = acc_ + (below ? command : m);
+    Decision d;
+    d.phase = first->phase;
+    d.pulse = s >= int64_t(m);
+    acc_ = d.pulse ? s - m : s;
+    out.push_back(d);
+    asks_.erase(first);
+  } else if (!may_switch) {
+    acc_ = m / 2;
   }
-  return 0;
+  for (auto it = asks_.begin(); it != asks_.end();) {
+    if (it->since + 3 > cycle) {
+      ++it;
+      continue;
+    }
+    Decision d;
+    d.phase = it->phase;
+    d.expired = true;
+    out.push_back(d);
+    it = asks_.erase(it);
+  }
+  return out;
 }
 
 // ---------------------------------------------------------------------------

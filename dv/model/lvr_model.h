@@ -360,31 +360,69 @@ double light_critical_current(const StagePoint& p);
 double light_command(const StagePoint& p, double on_time);
 
 // Applied mode of a rail from its diode-emulation request, per-phase
-// current and half the ripple of its last on-time. The specification
-// enters discontinuous conduction below 3/4 of that half ripple and leaves
-// above 15/16 of it; the model allows a quarter more either way, for the
-// difference between the plant's currents and the design's filtered ones.
+// current and half the ripple of its last on-time, held to the plant. The
+// design enters discontinuous conduction below 1/2 of that half ripple and
+// leaves above 13/16 of it, and we allow a quarter more either way because
+// the plant's current stands in for the design's filtered one.
 struct ModeAllowed {
   bool ccm = true, dcm = false;
 };
 ModeAllowed light_mode_allowed(bool de_request, double phase_current, double half_ripple);
 
-// Pulse skipping: one deficit accumulator per rail, decided at each period
-// start of the rail's phases in interleave order. Commands and the minimum
-// on-time are in 1/512 cycle.
-class SkipModel {
+// Light-load detection of lvr_comp_dcm, in the design's own codes
+
+// Filtered total current F_i (8 fraction bits), one step per boundary
+int64_t dcm_filter_step(int64_t filtered, int64_t isn_total);
+
+struct DcmOperands {
+  uint32_t current = 0;   // F_i >> 8, 3.90625 mA
+  uint32_t count = 1;     // max(phm_count, 1)
+  uint32_t inductance = 0;  // PH_IND of the rail's lowest phase, nH
+  uint32_t vin = 0;       // ff_vin, 5 mV
+  uint32_t dac = 0;       // ref_dac, 0.25 mV
+  uint32_t vf = 0;        // ISN_CTRL.VF, 0.25 mV
+  uint32_t period = 0;    // PWM_PERIOD, cycles
+  uint32_t ton = 0;       // last on-time record, 1/512 cycle
+  uint32_t scale = 0;     // lvr_ff's scale
+  bool operator==(const DcmOperands& o) const {
+    return current == o.current && count == o.count && inductance == o.inductance && vin == o.vin &&
+           dac == o.dac && vf == o.vf && period == o.period && ton == o.ton && scale == o.scale;
+  }
+};
+
+struct DcmResult {
+  bool light = false;
+  uint32_t command = 0;  // dcm_u
+  uint64_t z = 0, t = 0;  // on-time squared and on-time, 1/512 cycle
+};
+
+// One visit of the engine: the light flag from the flag before, and the
+// discontinuous command
+DcmResult dcm_visit(const DcmOperands& o, bool light_before);
+
+// Pulse skipping of one rail, cycle by cycle. Commands and m (16 MIN_ON)
+// are in 1/512 cycle.
+class SkipRail {
  public:
-  void reset() { deficit_ = 0; }
-  // A cycle in which the rail may not switch: the next decision pulses once
-  // the commands reach half the minimum
-  void hold(uint32_t min_on) { deficit_ = min_on / 2; }
-  // Returns the on-time of the period: the command when it is at or above
-  // the minimum (no decision), otherwise the minimum or 0 (a skip)
-  uint32_t period_start(uint32_t command, uint32_t min_on);
-  int64_t deficit() const { return deficit_; }
+  struct Decision {
+    int phase = 0;
+    bool pulse = false;
+    bool expired = false;  // no decision by the end of cycle M + 3
+  };
+  void reset() { *this = SkipRail(); }
+  // a period start in this cycle that asks for a decision
+  void ask(int phase, uint64_t cycle) { asks_.push_back({phase, cycle}); }
+  // the decisions of one cycle, after its asks
+  std::vector<Decision> step(uint64_t cycle, bool may_switch, bool below, uint32_t command, uint32_t m);
+  int64_t accumulator() const { return acc_; }
 
  private:
-  int64_t deficit_ = 0;
+  struct Ask {
+    int phase;
+    uint64_t since;
+  };
+  std::vector<Ask> asks_;
+  int64_t acc_ = 0;
 };
 
 // ---------------------------------------------------------------------------
@@ -701,9 +739,8 @@ class RegModel {
 // ---------------------------------------------------------------------------
 // Telemetry (lvr_tel)
 //
-// lvr_tel takes each sample in some cycle of its 128-cycle frame, so the
-// model carries a range per sample (the input's extremes over the frame)
-// and every sum, average, extreme and energy value becomes a range too.
+// The model keeps each value as a range. With the inputs of each
+// operation's own issue cycle every range is a single value.
 
 constexpr int kTelFrame = 128;
 constexpr int kTelQuantities = 5;
@@ -797,6 +834,8 @@ class LidModel {
   // one sample of the measured rail in RUN: returns the injection its
   // boundary adds and correlates the sample
   int64_t sample(int64_t err);
+  // the injection after the latest sample is the closing zero
+  bool closing() const { return wraps_ == settle_ + periods_; }
   LidSums sums;
   bool running = false, done = false;
 

@@ -10,12 +10,15 @@ namespace {
 constexpr int kEfeLatency = 3;
 constexpr int kFfLatency = 3;
 
-// Boundaries of load history that the mode may still follow: the rail's
-// current filter lags the load
-constexpr size_t kModeHistory = 1024;
-constexpr size_t kModeSettle = 32;
 // A mode change reaches RAIL_STATUS within this many cycles of its record
 constexpr uint64_t kDcmReadSlack = 48;
+// lvr_comp_dcm visits the rails in turn, 186 cycles a visit. A result is
+// shown from the end of its visit to the end of the rail's next one, so
+// its operands are up to three visits old when the visits alternate
+// between two rails. The one-rail build is given the same span because
+// the specification does not say whether it skips rail 1's turn.
+constexpr uint64_t kDcmVisit = 186;
+constexpr uint64_t kDcmSpan = 3 * kDcmVisit + 32;
 }  // namespace
 
 Scoreboard::Scoreboard(Harness& harness)
@@ -92,9 +95,11 @@ void Scoreboard::reset() {
     dmax_.assign(kRails, 922);
     skips.assign(kPhases, SkipCounts());
     rail_dcm.assign(kRails, false);
-    skip_model_.assign(kRails, lvr::SkipModel());
-    phase_current_.assign(kRails, std::deque<std::pair<double, double>>());
-    output_history_.assign(kRails, std::deque<double>());
+    skip_rail_.assign(kRails, lvr::SkipRail());
+    starts_seen_.clear();
+    skip_due_.clear();
+    last_run_.assign(kRails, false);
+    dcm_.assign(kRails, DcmTrack());
     dcm_changed_.assign(kRails, 0);
     de_request_seen_.assign(kRails, 0);
 }
@@ -403,6 +408,8 @@ void Scoreboard::ff_seen(const FfRecordSeen& r) {
     record.min_off = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MIN_OFF), LVR_PWM_MIN_OFF_TIME);
     record.dmax = dmax_[r.rail];
     pulse.record(record);
+    dcm_[r.rail].last_ton = r.run ? r.ton : 0;
+    last_run_[r.rail] = r.run;
     auto& history = ton_history_[r.rail];
     history.push_back({r.cycle, r.ton, gen_latest_[r.rail]});
     // long enough for a pulse that ends a whole 1333-cycle period later,
@@ -437,20 +444,49 @@ void Scoreboard::phase_start(uint64_t cycle, int phase) {
     t.start_cycle = cycle;
     t.gen = gen_use_[rail];
 
-    // pulse skipping below the minimum on-time, one accumulator per rail
-    const uint32_t command = ton_at(rail, cycle, t.gen);
-    const uint32_t min_on = min_on_[rail] * 16;
-    t.skip_period = h_.phase_now[phase].active && command < min_on;
-    if (t.skip_period) {
-        t.skip_command = command;
-        t.skip_on = skip_model_[rail].period_start(command, min_on);
-        SkipCounts& k = skips[phase];
-        ++k.periods;
-        k.predicted += t.skip_on ? 1 : 0;
-        k.command += command;
-    } else if (h_.phase_now[phase].active) {
-        skip_model_[rail].period_start(command, min_on);
+    starts_seen_.push_back({cycle, phase});
+}
+
+// Skip decisions of cycle n, once every level of n is known, and every
+// pwm_ph_skip of n against the decisions of n - 2
+void Scoreboard::skip_cycle(uint64_t n) {
+    for (int k = 0; k < kRails; ++k) {
+        const RailLevels& l = pulse_rails_[k];
+        const uint32_t command = ton_at(k, n - 1, gen_use_[k]);
+        const uint32_t m = min_on_[k] * 16;
+        const bool below = command < m;
+        const bool may = l.run && last_run_[k] && !l.prebias && !l.shutdown && !l.hold_low && !l.stale &&
+                         !transient.rail[k].blank;
+        for (const auto& start : starts_seen_) {
+            const int p = start.second;
+            if (start.first != n || h_.phase_rail[p] != k) continue;
+            const PhaseLevels& pl = h_.phase_now[p];
+            phase_[p].skip_period = may && pl.active && !pl.fault && below;
+            if (!phase_[p].skip_period) continue;
+            skip_rail_[k].ask(p, n);
+            ++skips[p].periods;
+            skips[p].command += command;
+        }
+        for (const lvr::SkipRail::Decision& d : skip_rail_[k].step(n, may, below, command, m)) {
+            ++counts.skip_decisions;
+            if (d.pulse) ++skips[d.phase].predicted;
+            else {
+                ++counts.skip_flags;
+                skip_due_.push_back({n + 2, d.phase});
+            }
+        }
     }
+    starts_seen_.clear();
+
+    for (int p = 0; p < kPhases; ++p) {
+        bool expected = false;
+        for (const auto& due : skip_due_) expected = expected || (due.first == n && due.second == p);
+        if (current.phase[p].skip != expected)
+            fail("phase " + std::to_string(p) + " pwm_ph_skip " + std::to_string(current.phase[p].skip) +
+                 ", model " + std::to_string(expected) + " (accumulator " +
+                 std::to_string(skip_rail_[h_.phase_rail[p]].accumulator()) + ")");
+    }
+    while (!skip_due_.empty() && skip_due_.front().first <= n) skip_due_.pop_front();
 }
 
 void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
@@ -464,6 +500,7 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
     } else if (rail == 0 && pulse_have_ && pulse_cycle_ + 1 == cycle) {
         if (check_pulses) pulse.step(pulse_cycle_, pulse_rails_);
         live_cycle(pulse_cycle_);
+        skip_cycle(pulse_cycle_);
     }
     pulse_rails_[rail] = l;
     pulse_cycle_ = cycle;
@@ -475,8 +512,6 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         gen_use_[rail] = gen_next_[rail];
         gen_next_[rail] = gen_before(rail, cycle - 1);
     }
-    if (l.shutdown || l.hold_low || l.stale || !l.run || l.prebias || transient.rail[rail].blank)
-        skip_model_[rail].hold(min_on_[rail] * 16);
     // a sample's DAC update takes TRIM and the droop of the next cycle
     if (ref_[rail].dac_pending() && ref_sample_cycle_[rail] < cycle) {
         lvr::RefConfig c = ref_config(rail);
@@ -501,6 +536,7 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         count_since_[rail] = cycle;
     }
     if (cycle >= count_since_[rail] + 9) count_effective_[rail] = count_pending_[rail];
+    if (!h_.in_reset()) dcm_cycle(cycle, rail, l);
 
     if (l.boundary) {
         lvr::CompRunTracker::Taken taken = tracker_[rail].take(cycle);
@@ -512,51 +548,17 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.boundary = cycle;
         ctx.e = taken.e;
         ctx.inj = injection ? injection(rail, cycle) : 0;
-        // Light load: the operating point that the mode and command are held to
         const bool de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
         if (de_request) de_request_seen_[rail] = cycle;
-        const lvr::StagePoint point = stage_point(rail, l);
-        auto& history = phase_current_[rail];
-        // the plant's inductor current over the last 64 samples, the span
-        // of the rail's current filter
-        double inductors = 0.0;
-        for (int p = 0; p < kPhases; ++p)
-            if (h_.phase_rail[p] == rail) inductors += h_.plant.phases[p].current;
-        auto& samples = output_history_[rail];
-        samples.push_back(inductors);
-        if (samples.size() > 64) samples.pop_front();
-        double mean = 0.0;
-        for (double x : samples) mean += x;
-        mean /= static_cast<double>(samples.size());
-        const double phase_current = std::max(mean, 0.0) / std::max<uint32_t>(l.count, 1);
-        // half the ripple of the rail's last on-time record
-        const uint32_t last_ton = ton_history_[rail].empty() ? 0 : ton_history_[rail].back().ton;
-        const double half_ripple = lvr::light_ripple(point, last_ton / 512.0 * 2.5e-9) / 2.0;
-        history.push_back({phase_current, half_ripple});
-        if (history.size() > kModeHistory) history.pop_front();
-        // lvr_comp_dcm leaves reset light-flag clear and visits a rail every
-        // 0.47 or 0.93 us, so the first samples may still be continuous
-        lvr::ModeAllowed allowed;
-        allowed.ccm = history.size() < kModeSettle;
-        double command_lo = 1e30, command_hi = 0.0;
-        for (const auto& point_seen : history) {
-            const double i = point_seen.first;
-            lvr::ModeAllowed m = lvr::light_mode_allowed(de_request, i, point_seen.second);
-            allowed.ccm = allowed.ccm || m.ccm;
-            allowed.dcm = allowed.dcm || m.dcm;
-            const double command = lvr::light_command(point, lvr::light_dcm_on_time(point, i));
-            command_lo = std::min(command_lo, command);
-            command_hi = std::max(command_hi, command);
-        }
+        const lvr::DcmResult light = dcm_predict(cycle, rail, l);
         ctx.set = lvr::effective_set(bank(rail, index), static_cast<int>(count_effective_[rail]), index);
         ctx.hold = transient.hold(rail);
         ctx.run = taken.run;
         ctx.start = taken.start;
         ctx.dac = l.dac;
         ctx.de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
-        // the light-load flag and command come from lvr_comp_dcm as seen
-        ctx.dcm = ctx.de_request && l.de_en && l.dcm_light;
-        ctx.dcm_u = l.dcm_u;
+        ctx.dcm = ctx.de_request && l.de_en && light.light;
+        ctx.dcm_u = light.command;
         ctx.capped = l.capped;
         if (ctx.dcm)
             ctx.set = lvr::dcm_set(bank(rail, index), static_cast<int>(count_effective_[rail]), index);
@@ -581,56 +583,82 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
             e.have_alternate = true;
         }
 
-        // the applied mode against the operating point
         e.dcm = ctx.dcm;
         e.forced = !de_request;
-        // The band is judged at a steady operating point: in soft-start and
-        // soft-stop the plant's current moves faster than the design's filter
-        const bool steady = l.seq_state == lvr::RAIL_ON;
-        if (ctx.run && steady && ctx.dcm && !allowed.dcm)
-            fail(light_text(rail, "discontinuous mode where the model allows only continuous", phase_current,
-                            half_ripple));
-        if (ctx.run && steady && !ctx.dcm && de_request && !allowed.ccm)
-            fail(light_text(rail, "continuous mode where the model allows only discontinuous", phase_current,
-                            half_ripple));
-        // the discontinuous command that a preset or a fill takes
-        const bool dcm_preset = ctx.dcm && (e.record.start || e.record.fill);
-        if (ctx.run && dcm_preset) {
-            ++counts.mode_presets;
-            const double lo = (1.0 - preset_tolerance) * command_lo - 64.0;
-            const double hi = (1.0 + preset_tolerance) * command_hi + 64.0;
-            if (ctx.dcm_u < lo || ctx.dcm_u > hi) {
-                char text[200];
-                std::snprintf(text, sizeof text,
-                              "rail %d discontinuous preset command %u, operating point %.0f to %.0f", rail,
-                              ctx.dcm_u, command_lo, command_hi);
-                fail(text);
-            }
-        }
+        if (ctx.run && ctx.dcm && (e.record.start || e.record.fill)) ++counts.mode_presets;
         comp_due_.push_back(e);
     }
     rail_prev_[rail] = l;
 }
 
-lvr::StagePoint Scoreboard::stage_point(int rail, const RailLevels& l) const {
-    lvr::StagePoint p;
-    p.vin = h_.plant.vin;
-    p.vout = std::max(l.dac * 0.25e-3, 0.01);
-    p.vf = h_.plant.synchronous_de ? 0.0 : h_.plant.diode_drop;
-    for (int k = 0; k < kPhases; ++k)
-        if (h_.phase_rail[k] == rail) {
-            p.inductance = h_.plant.phases[k].inductance;
-            break;
-        }
-    p.period = (l.period ? l.period : LVR_RST_PWM_PERIOD) * 2.5e-9;
-    return p;
+// Operands of lvr_comp_dcm's engine as they stand in this cycle. The
+// boundary's total reaches the filter one cycle late, because the current
+// tap reports after this one.
+void Scoreboard::dcm_cycle(uint64_t cycle, int rail, const RailLevels& l) {
+    DcmTrack& t = dcm_[rail];
+    if (t.filter_due) t.filtered = lvr::dcm_filter_step(t.filtered, current.rail[rail].total);
+    t.filter_due = l.boundary;
+
+    lvr::DcmOperands o;
+    o.current = static_cast<uint32_t>(t.filtered >> 8);
+    o.count = std::max<uint32_t>(l.count, 1);
+    for (int p = 0; p < kPhases; ++p) {
+        const int owner = kRails > 1 ? static_cast<int>((current.phase_map() >> p) & 1u) : 0;
+        if (owner != rail) continue;
+        o.inductance = LVR_FIELD_GET(regs.shadow(LVR_PHCFG_REG(p, LVR_Q_IND)), LVR_IND_NH);
+        break;
+    }
+    o.vin = l.vin;
+    o.dac = l.dac;
+    o.vf = LVR_FIELD_GET(rail_reg(rail, LVR_R_ISN_CTRL), LVR_ISN_CTRL_VF);
+    o.period = LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_PERIOD), LVR_PWM_PERIOD_CYCLES);
+    o.ton = t.last_ton;
+    const lvr::FfConfig& f = ff_[rail].config();
+    o.scale = lvr::ff_scale(f.period, f.enable ? lvr::ff_recip(ff_[rail].latest_vin()) : f.recip);
+
+    if (t.operands.empty() || !(t.operands.back().second == o)) t.operands.push_back({cycle, o});
+    while (t.operands.size() > 1 && t.operands[1].first + kDcmSpan <= cycle) t.operands.pop_front();
 }
 
-std::string Scoreboard::light_text(int rail, const char* what, double phase_current, double half_ripple) const {
-    char text[200];
-    std::snprintf(text, sizeof text, "rail %d %s: %.3f A per phase, half ripple %.3f A", rail, what,
-                  phase_current, half_ripple);
-    return text;
+// The light flag and the command of a boundary must each be a visit's
+// result for operands that held within the last visits of the rail. The
+// engine shows a visit's flag about 80 cycles before its command, so the
+// two are judged apart. After a mismatch the scoreboard goes on with the
+// values seen, so that one wrong visit gives one error rather than a wrong
+// compensator record in every sample.
+lvr::DcmResult Scoreboard::dcm_predict(uint64_t cycle, int rail, const RailLevels& l) {
+    const DcmTrack& t = dcm_[rail];
+    ++counts.dcm_checks;
+    bool light_ok = false, command_ok = false;
+    lvr::DcmResult newest;
+    for (size_t k = t.operands.size(); k-- > 0;) {
+        const lvr::DcmResult r = lvr::dcm_visit(t.operands[k].second, l.dcm_light);
+        if (k + 1 == t.operands.size()) newest = r;
+        const uint64_t held_until = k + 1 < t.operands.size() ? t.operands[k + 1].first : cycle;
+        if (!light_ok && r.light == l.dcm_light) {
+            light_ok = true;
+            counts.dcm_age = std::max(counts.dcm_age, cycle - held_until);
+        }
+        if (!command_ok && r.command == l.dcm_u) {
+            command_ok = true;
+            counts.dcm_age = std::max(counts.dcm_age, cycle - held_until);
+        }
+        if (light_ok && command_ok) break;
+    }
+    lvr::DcmResult seen;
+    seen.light = l.dcm_light;
+    seen.command = l.dcm_u;
+    if (light_ok && command_ok) return seen;
+    const lvr::DcmOperands o = t.operands.empty() ? lvr::DcmOperands() : t.operands.back().second;
+    char text[320];
+    std::snprintf(text, sizeof text,
+                  "rail %d dcm_light %d dcm_u %u, no visit of the last %llu cycles gives the %s; newest %d %u "
+                  "(I %u n %u l %u v %u d %u VF %u P %u t %u S %u)",
+                  rail, l.dcm_light, l.dcm_u, static_cast<unsigned long long>(kDcmSpan),
+                  light_ok ? "command" : command_ok ? "flag" : "flag or the command", newest.light, newest.command,
+                  o.current, o.count, o.inductance, o.vin, o.dac, o.vf, o.period, o.ton, o.scale);
+    fail(text);
+    return seen;
 }
 
 // ref_slew of the cycle before, which the transient tap still holds, against

@@ -21,8 +21,12 @@ struct ScoreCounts {
     uint64_t slew = 0;          // cycles of ref_slew compared
     uint64_t live_reads = 0;    // reads of live status and current registers compared
     uint64_t dcm_samples = 0;   // compensator records that used the discontinuous set
-    uint64_t mode_presets = 0;  // discontinuous presets and fills whose command was checked
+    uint64_t mode_presets = 0;  // discontinuous presets and fills
     uint64_t dcm_reads = 0;     // RAIL_STATUS reads whose DCM bit was compared
+    uint64_t dcm_checks = 0;    // boundaries whose light flag and command were predicted
+    uint64_t dcm_age = 0;       // oldest operands that a light flag and command needed, cycles
+    uint64_t skip_decisions = 0;  // skip decisions predicted
+    uint64_t skip_flags = 0;      // of them, skips whose pwm_ph_skip was compared
     uint64_t mismatches = 0;
 };
 
@@ -74,9 +78,6 @@ public:
     std::vector<SkipCounts> skips;
     // applied mode of the latest compensator record per rail
     std::vector<bool> rail_dcm;
-    // bound on a discontinuous preset's command against the operating-point
-    // rule, as a fraction of that command
-    double preset_tolerance = 0.25;
 
 private:
     struct ExpectedEfe {
@@ -105,8 +106,7 @@ private:
         uint64_t prev_start = 0;  // the period start before
         uint32_t gen = 0;  // command generation of the period in use at the start
         uint64_t inactive_from = 0;  // first cycle of the latest run with phm_active low
-        bool skip_period = false;  // the latched command is below the minimum on-time
-        uint32_t skip_command = 0, skip_on = 0;
+        bool skip_period = false;  // the period start asked for a skip decision
     };
 
     void fail(const std::string& what);
@@ -179,11 +179,21 @@ private:
     bool pulse_have_ = false;
 
     // light load
-    lvr::StagePoint stage_point(int rail, const RailLevels& l) const;
-    std::string light_text(int rail, const char* what, double phase_current, double half_ripple) const;
-    std::vector<lvr::SkipModel> skip_model_;
-    // per rail, per-phase current and half the last on-time's ripple at recent boundaries
-    std::vector<std::deque<std::pair<double, double>>> phase_current_;
-    std::vector<std::deque<double>> output_history_;  // per rail, plant inductor current at recent boundaries
+    std::vector<lvr::SkipRail> skip_rail_;
+    std::vector<std::pair<uint64_t, int>> starts_seen_;  // period starts of the cycle being reported
+    std::deque<std::pair<uint64_t, int>> skip_due_;       // pwm_ph_skip expected: cycle, phase
+    std::vector<bool> last_run_;
+    void skip_cycle(uint64_t n);
     std::vector<uint64_t> dcm_changed_, de_request_seen_;
+    // lvr_comp_dcm: the filtered current and every operand set of the
+    // recent visits, each from the cycle it first held
+    struct DcmTrack {
+        int64_t filtered = 0;
+        bool filter_due = false;
+        std::deque<std::pair<uint64_t, lvr::DcmOperands>> operands;
+        uint32_t last_ton = 0;
+    };
+    std::vector<DcmTrack> dcm_;
+    void dcm_cycle(uint64_t cycle, int rail, const RailLevels& l);
+    lvr::DcmResult dcm_predict(uint64_t cycle, int rail, const RailLevels& l);
 };

@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <fstream>
 #include <functional>
 #include <map>
@@ -30,9 +31,9 @@ constexpr double kAccuracy = 0.005;
 // Full scale per phase: the current ADC's 60 A and 1.2 V x 60 A
 constexpr double kPhaseAmpsFs = 60.0;
 constexpr double kPhaseWattsFs = 72.0;
-// The frame start is known to a few cycles from the reset release, so each
-// frame's input range is taken over this many extra cycles either side.
-constexpr int64_t kFrameMargin = 6;
+// The internal reset ends two edges after rst_n rises, and frame cycle 0
+// is the first cycle after it
+constexpr int64_t kResetSync = 2;
 
 std::string fmt(const char* format, double a, double b = 0, double c = 0, double d = 0, double e = 0,
                 double f = 0) {
@@ -49,9 +50,9 @@ struct Checker {
 };
 
 // ---------------------------------------------------------------------------
-// Tap on the current-path monitor calls: lvr_tel's inputs in every cycle,
-// folded into per-frame ranges for the telemetry model, and the
-// loop-identification model fed with the measured rail's samples
+// Tap on the current-path monitor calls: lvr_tel's sequencer replayed cycle
+// by cycle, each operation reading its inputs in its own issue cycle, and
+// the loop-identification model fed with the measured rail's samples
 
 class TelTap : public CurrentSink {
 public:
@@ -66,12 +67,14 @@ public:
         env_.sb.injection = nullptr;
     }
 
-    // frames count from the first cycle after the reset release
+    // frames count from the first cycle after the internal reset
     void restart(uint64_t reset_release) {
-        t0_ = static_cast<int64_t>(reset_release);
+        t0_ = static_cast<int64_t>(reset_release) + kResetSync;
         model.reset();
-        open_.clear();
+        frame_ = Frame();
+        frame_index_ = -1;
         commands_.clear();
+        lid_work_.clear();
         efe_seen_ = env_.h.efe_log.size();
         for (int r = 0; r < kRails; ++r) {
             dac_[r] = 0;
@@ -85,6 +88,7 @@ public:
         }
         lid = lvr::LidModel();
         lid_state_ = LidIdle;
+        delayed_ops = 0;
     }
 
     int64_t position() const { return static_cast<int64_t>(env_.h.cycle) - t0_; }
@@ -115,7 +119,7 @@ public:
     // a new snapshot taken and copied into the model's view
     bool snapshot() {
         bool ok = command(LVR_A_TEL_CMD, LVR_TEL_CMD_SNAPSHOT_MASK);
-        env_.h.run(2 * lvr::kTelFrame + kFrameMargin + 8);
+        env_.h.run(2 * lvr::kTelFrame + 8);
         return ok;
     }
 
@@ -124,6 +128,7 @@ public:
     uint32_t lid_cfg = LVR_RST_LID_CFG, lid_freq = LVR_RST_LID_FREQ, lid_amp = LVR_RST_LID_AMP;
     uint64_t lid_samples = 0;
     bool lid_aborted = false;
+    uint64_t delayed_ops = 0;  // list operations that loop identification delayed
 
     void on_current_rail(int rail, const CurrentRailLevels& l) override {
         if (next_) next_->on_current_rail(rail, l);
@@ -146,12 +151,15 @@ private:
         int64_t frame;
         uint32_t addr, value;
     };
-    struct FrameAcc {
-        bool any = false;
-        std::vector<std::array<lvr::TelRange, 4>> rail;  // vout, iout, vin, and S by phase sums below
-        std::vector<lvr::TelRange> iph, prod;
-        std::vector<int> ph_rail;
+    // one frame's samples, in the order of the list
+    struct Frame {
+        int next = 0;  // operation of the list that issues next
+        int64_t vout[kRails] = {}, iout[kRails] = {}, vin[kRails] = {}, pout[kRails] = {}, pin[kRails] = {};
+        int64_t s[kRails] = {};
+        int64_t iph[kPhases] = {};
+        int rail_of[kPhases] = {};
     };
+    static constexpr int kListLength = 2 * kPhases + 7 * kRails;
 
     void start_lid(int64_t access) {
         lid_arm_after_ = t0_ + access + 9;
@@ -159,6 +167,7 @@ private:
         lid_state_ = LidArm;
         lid_samples = 0;
         lid_aborted = false;
+        lid_work_.push_back(t0_ + access + 2);
     }
     void abort_lid() {
         if (lid_state_ == LidArm) lid_state_ = LidIdle;
@@ -167,8 +176,55 @@ private:
         lid_aborted = true;
     }
 
+    // Operation i of the list in this cycle
+    void issue(int i) {
+        const Harness& h = env_.h;
+        const CurrentBoard& cb = env_.sb.current;
+        Frame& f = frame_;
+        if (i < kPhases) {
+            f.rail_of[i] = ph_rail_[i];
+            f.s[ph_rail_[i]] += lvr::tel_prod(mid_[i], duty_[i]);
+            return;
+        }
+        if (i < 2 * kPhases) {
+            f.iph[i - kPhases] = cb.phase[i - kPhases].phase_i;
+            return;
+        }
+        const int r = (i - 2 * kPhases) / 7;
+        const int64_t vout = lvr::tel_vout(dac_[r], err_[r]);
+        switch ((i - 2 * kPhases) % 7) {
+            case 0: f.vout[r] = vout; break;
+            case 1: f.iout[r] = cb.rail[r].total; break;
+            case 2: f.vin[r] = 20 * static_cast<int64_t>(h.rail_now[r].vin); break;
+            case 3: f.pout[r] = lvr::tel_pout(vout, cb.rail[r].total); break;
+            case 4: f.pin[r] = lvr::tel_pin(h.rail_now[r].vin * 20, f.s[r]); break;
+            default: break;
+        }
+    }
+
     void sample(int64_t cycle) {
         const Harness& h = env_.h;
+        const int64_t pos = cycle - t0_;
+
+        // this cycle's operation, from the records of earlier cycles
+        if (pos >= 0) {
+            const int64_t index = pos / lvr::kTelFrame;
+            const int64_t at = pos % lvr::kTelFrame;
+            if (index != frame_index_) {
+                if (frame_index_ >= 0) close(frame_index_);
+                frame_index_ = index;
+                frame_ = Frame();
+                for (int r = 0; r < kRails; ++r) frame_.s[r] = 32;
+            }
+            while (!lid_work_.empty() && lid_work_.front() < cycle) lid_work_.pop_front();
+            const bool lid_busy = !lid_work_.empty() && lid_work_.front() == cycle;
+            if (lid_busy) lid_work_.pop_front();
+            if (at >= 1 && frame_.next < kListLength) {
+                if (lid_busy) ++delayed_ops;
+                else issue(frame_.next++);
+            }
+        }
+
         for (const IsnRecordSeen& r : pending_isn_) {
             mid_[r.phase] = r.retire ? 0 : r.mid;
             duty_[r.phase] = r.retire ? 0 : r.duty;
@@ -195,60 +251,30 @@ private:
                 lid_state_ = LidRun;
             }
             if (lid_state_ == LidRun) {
+                const uint64_t correlated = lid.sums.count;
                 rail_inj_[e.rail] = lid.sample(e.err);
                 ++lid_samples;
-                if (!lid.running) lid_state_ = LidIdle;
+                if (!lid.running) {
+                    lid_state_ = LidIdle;
+                    continue;
+                }
+                // the next injection, then four correlator passes
+                int64_t from = static_cast<int64_t>(e.cycle) + 1;
+                if (!lid.closing()) lid_work_.push_back(from++);
+                if (lid.sums.count != correlated)
+                    for (int k = 0; k < 4; ++k) lid_work_.push_back(from++);
             } else if (lid_state_ == LidStop) {
                 rail_inj_[e.rail] = 0;
                 lid_state_ = LidIdle;
             }
         }
-
-        int64_t pos = cycle - t0_;
-        if (pos < 0) return;
-        int64_t first = (pos - kFrameMargin) / lvr::kTelFrame;
-        int64_t last = (pos + kFrameMargin) / lvr::kTelFrame;
-        if (pos < kFrameMargin) first = 0;
-        for (int64_t f = first; f <= last; ++f) fold(open_[f]);
-        // frames whose extended range has passed
-        while (!open_.empty() && (open_.begin()->first + 1) * lvr::kTelFrame + kFrameMargin <= pos) {
-            close(open_.begin()->first, open_.begin()->second);
-            open_.erase(open_.begin());
-        }
+        // work queued for the same cycles runs one cycle after the other
+        std::sort(lid_work_.begin(), lid_work_.end());
+        for (size_t k = 1; k < lid_work_.size(); ++k)
+            lid_work_[k] = std::max(lid_work_[k], lid_work_[k - 1] + 1);
     }
 
-    void fold(FrameAcc& a) {
-        const Harness& h = env_.h;
-        const CurrentBoard& cb = env_.sb.current;
-        if (!a.any) {
-            a.rail.assign(kRails, {});
-            a.iph.assign(kPhases, {});
-            a.prod.assign(kPhases, {});
-        }
-        for (int r = 0; r < kRails; ++r) {
-            int64_t v[3] = {lvr::tel_vout(dac_[r], err_[r]), cb.rail[r].total,
-                            20 * static_cast<int64_t>(h.rail_now[r].vin)};
-            for (int q = 0; q < 3; ++q) {
-                if (!a.any) a.rail[r][q] = {v[q], v[q]};
-                else a.rail[r][q].widen(v[q]);
-            }
-        }
-        for (int p = 0; p < kPhases; ++p) {
-            int64_t iph = cb.phase[p].phase_i;
-            int64_t prod = lvr::tel_prod(mid_[p], duty_[p]);
-            if (!a.any) {
-                a.iph[p] = {iph, iph};
-                a.prod[p] = {prod, prod};
-            } else {
-                a.iph[p].widen(iph);
-                a.prod[p].widen(prod);
-            }
-        }
-        a.ph_rail.assign(ph_rail_, ph_rail_ + kPhases);
-        a.any = true;
-    }
-
-    void close(int64_t frame, const FrameAcc& a) {
+    void close(int64_t frame) {
         for (auto it = commands_.begin(); it != commands_.end();) {
             if (it->frame != frame) {
                 ++it;
@@ -257,21 +283,18 @@ private:
             apply(*it);
             it = commands_.erase(it);
         }
+        const Frame& f = frame_;
         std::vector<std::array<lvr::TelRange, lvr::kTelQuantities>> q(kRails);
         for (int r = 0; r < kRails; ++r) {
-            lvr::TelRange s = {32, 32};
-            for (int p = 0; p < kPhases; ++p)
-                if (a.ph_rail[p] == r) {
-                    s.lo += a.prod[p].lo;
-                    s.hi += a.prod[p].hi;
-                }
-            q[r][lvr::kTelVout] = a.rail[r][0];
-            q[r][lvr::kTelIout] = a.rail[r][1];
-            q[r][lvr::kTelVin] = a.rail[r][2];
-            q[r][lvr::kTelPout] = lvr::tel_pout_range(a.rail[r][0], a.rail[r][1]);
-            q[r][lvr::kTelPin] = lvr::tel_pin_range(a.rail[r][2], s);
+            q[r][lvr::kTelVout] = {f.vout[r], f.vout[r]};
+            q[r][lvr::kTelIout] = {f.iout[r], f.iout[r]};
+            q[r][lvr::kTelVin] = {f.vin[r], f.vin[r]};
+            q[r][lvr::kTelPout] = {f.pout[r], f.pout[r]};
+            q[r][lvr::kTelPin] = {f.pin[r], f.pin[r]};
         }
-        model.frame(q, a.iph, a.ph_rail);
+        std::vector<lvr::TelRange> iph(kPhases);
+        for (int p = 0; p < kPhases; ++p) iph[p] = {f.iph[p], f.iph[p]};
+        model.frame(q, iph, std::vector<int>(f.rail_of, f.rail_of + kPhases));
     }
 
     void apply(const Command& c) {
@@ -286,8 +309,10 @@ private:
     TestEnv& env_;
     CurrentSink* next_ = nullptr;
     int64_t t0_ = 0;
-    std::map<int64_t, FrameAcc> open_;
+    Frame frame_;
+    int64_t frame_index_ = -1;
     std::vector<Command> commands_;
+    std::deque<int64_t> lid_work_;  // cycles that loop identification takes from the list
     std::vector<IsnRecordSeen> pending_isn_;
     size_t efe_seen_ = 0;
     uint32_t dac_[kRails] = {};
@@ -516,6 +541,72 @@ struct Target4Registrar {
 // Diode emulation at 12 V to 0.75 V with 100 nH at 500 kHz: Pin and the
 // energy follow the plant's input power
 
+namespace {
+
+// Input charge of rail 0's pulses, from the plant's exact integral down to
+// what lvr_tel is given: each pulse's true mid-on-time current (the ramp
+// starts from zero in discontinuous conduction, so it scales from the
+// current at the strobe), the current at the strobe itself, its ADC code,
+// and last the records' own current and duty
+struct PinTerms {
+    TestEnv& env;
+    struct Strobe {
+        int64_t fs;
+        double amps;
+    };
+    std::vector<std::vector<Strobe>> strobes;
+    std::vector<size_t> first_pulse;
+    size_t first_record;
+    explicit PinTerms(TestEnv& e) : env(e), strobes(kPhases), first_pulse(kPhases) {
+        for (int p = 0; p < kPhases; ++p) first_pulse[p] = env.h.pulses[p].size();
+        first_record = env.sb.current.records.size();
+    }
+    void cycle() {
+        for (int p = 0; p < kPhases; ++p)
+            if (env.h.pin_istrobe(p))
+                strobes[p].push_back({static_cast<int64_t>(env.h.cycle) * kCycleFs, env.h.plant.phases[p].current});
+    }
+    void report(const std::string& test, const Plant::Snapshot& a, const Plant::Snapshot& b, uint64_t start,
+                uint32_t period_cycles) {
+        double exact = 0.0, mid = 0.0, strobe = 0.0, code = 0.0, offset = 0.0;
+        size_t pulses = 0;
+        for (int p : phases_of(env, 0)) {
+            size_t k = 0;
+            for (size_t i = first_pulse[p]; i < env.h.pulses[p].size(); ++i) {
+                const Pulse& q = env.h.pulses[p][i];
+                while (k < strobes[p].size() && strobes[p][k].fs < q.rise_fs) ++k;
+                if (k == strobes[p].size() || strobes[p][k].fs > q.fall_fs) continue;
+                const double on = (q.fall_fs - q.rise_fs) * kFsToS;
+                const double since = (strobes[p][k].fs - q.rise_fs) * kFsToS;
+                const double amps = strobes[p][k].amps;
+                if (since <= 0.0) continue;
+                mid += amps * 0.5 * on / since * on;
+                strobe += amps * on;
+                code += (static_cast<double>(CurrentAdc::convert(amps)) - CurrentAdc::kZero) * CurrentAdc::kLsb * on;
+                offset += since - 0.5 * on;
+                ++pulses;
+            }
+            exact += b.input_charge[p] - a.input_charge[p];
+        }
+        // the records' current times duty, each over its own period
+        double records = 0.0;
+        for (size_t i = first_record; i < env.sb.current.records.size(); ++i) {
+            const IsnRecordSeen& r = env.sb.current.records[i];
+            if (r.retire || r.rail != 0 || r.cycle < start) continue;
+            records += r.mid * kAmpsPerLsb * r.duty / 65536.0 * period_cycles * kCycleSeconds;
+        }
+        const double seconds = b.time - a.time;
+        const double vin = env.h.plant.vin;
+        env.print_figure(test, fmt("pin_terms pulses %.0f plant_w %.4f mid_w %.4f strobe_w %.4f code_w %.4f",
+                                   static_cast<double>(pulses), vin * exact / seconds, vin * mid / seconds,
+                                   vin * strobe / seconds, vin * code / seconds) +
+                                   fmt(" records_w %.4f mean_strobe_late_ps %.1f", vin * records / seconds,
+                                       pulses ? offset / pulses * 1e12 : 0.0));
+    }
+};
+
+}  // namespace
+
 LVR_TEST(tel_de_pin_500khz) {
     const std::string test = "tel_de_pin_500khz";
     env.h.watchdog = env.h.cycle + 3000000;
@@ -535,7 +626,11 @@ LVR_TEST(tel_de_pin_500khz) {
     TelRead first = read_rail(env, 0);
     Plant::Snapshot a = env.h.plant.snapshot();
     uint64_t start = env.h.cycle;
-    env.h.run(4ull * (lvr::kTelFrame << LVR_RST_TEL_CTRL));
+    PinTerms terms(env);
+    for (uint64_t k = 0; k < 4ull * (lvr::kTelFrame << LVR_RST_TEL_CTRL); ++k) {
+        env.h.step();
+        terms.cycle();
+    }
     c.expect(tap.snapshot(), "TEL_CMD write refused");
     Plant::Snapshot b = env.h.plant.snapshot();
     TelRead second = read_rail(env, 0);
@@ -546,6 +641,7 @@ LVR_TEST(tel_de_pin_500khz) {
     double energy_w = (second.energy - first.energy) * kJoulesPerLsb / (frames * lvr::kTelFrame * kCycleSeconds);
     double n = static_cast<double>(phases_of(env, 0).size());
     judge(env, test, "energy_rate_w", energy_w, Plant::mean_power_in(a, b, 0), kPhaseWattsFs * n, e, c);
+    terms.report(test, a, b, start, s.period);
     for (int r = 0; r < kRails; ++r) {
         double de_pulses = 0;
         for (int p : phases_of(env, r)) de_pulses += env.h.phase_now[p].de;

@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdio>
 #include <fstream>
+#include <initializer_list>
 #include <sstream>
 #include <string>
 #include <vector>
@@ -44,10 +45,13 @@ struct Checker {
 void finish(TestEnv& env, const std::string& test, Checker& c) {
     std::string inv;
     if (!env.invariants_ok(inv) && c.reason.empty()) c.reason = inv;
-    env.print_figure(test, fmt("dcm_samples %.0f mode_presets %.0f dcm_reads %.0f",
-                               static_cast<double>(env.sb.counts.dcm_samples),
-                               static_cast<double>(env.sb.counts.mode_presets),
-                               static_cast<double>(env.sb.counts.dcm_reads)));
+    const ScoreCounts& k = env.sb.counts;
+    env.print_figure(test, fmt("dcm_samples %.0f mode_presets %.0f dcm_reads %.0f dcm_checks %.0f dcm_age %.0f",
+                               static_cast<double>(k.dcm_samples), static_cast<double>(k.mode_presets),
+                               static_cast<double>(k.dcm_reads), static_cast<double>(k.dcm_checks),
+                               static_cast<double>(k.dcm_age)) +
+                           fmt(" skip_decisions %.0f skip_flags %.0f", static_cast<double>(k.skip_decisions),
+                               static_cast<double>(k.skip_flags)));
     env.report(test, c.reason.empty(), c.reason);
 }
 
@@ -145,9 +149,18 @@ struct WindowWatch {
     bool inside() const { return worst_above < ov_window() && worst_below < uv_window(); }
 };
 
-// Start every rail to kVolts at a fixed load; returns each rail's distance
-// from the setpoint in the cycle its DAC reaches it, negative if never
-std::vector<double> start_light(TestEnv& env, double load, Checker& c, uint32_t& faults) {
+// What a start from enable to the setpoint did
+struct StartWatch {
+    std::vector<double> at;     // distance from the setpoint when the DAC reached it, V; negative if never
+    double min_output = 1e9;    // lowest output of any rail, V
+    double min_current = 0.0;   // lowest phase current while the phase's rail was in SOFTSTART, A
+    uint32_t faults = 0;
+};
+
+// Start every rail to kVolts at a fixed load and run to the setpoint. The
+// plant's extremes restart when a rail's DAC reaches the setpoint, so the
+// hand-over limit can be judged from them.
+StartWatch start_light(TestEnv& env, double load, Checker& c) {
     map_board(env);
     for (int r = 0; r < kRails; ++r) {
         load_light(env, r, c);
@@ -156,51 +169,69 @@ std::vector<double> start_light(TestEnv& env, double load, Checker& c, uint32_t&
     }
     for (int r = 0; r < kRails; ++r) env.enable_rail(r, true);
     const uint32_t code = env.setpoint_code(kVolts);
-    std::vector<double> at(kRails, -1.0);
+    StartWatch w;
+    w.at.assign(kRails, -1.0);
     env.h.run_until([&] {
         bool all = true;
         for (int r = 0; r < kRails; ++r) {
-            faults |= env.h.rail_now[r].fault_status;
-            if (at[r] < 0.0 && env.h.dac(r) == code) {
-                at[r] = std::fabs(env.h.plant.rails[r].output - kVolts);
+            w.faults |= env.h.rail_now[r].fault_status;
+            w.min_output = std::min(w.min_output, env.h.plant.rails[r].output);
+            if (w.at[r] < 0.0 && env.h.dac(r) == code) {
+                w.at[r] = std::fabs(env.h.plant.rails[r].output - kVolts);
                 env.h.plant.rails[r].max_output = env.h.plant.rails[r].output;
                 env.h.plant.rails[r].min_output = env.h.plant.rails[r].output;
             }
-            all = all && at[r] >= 0.0;
+            all = all && w.at[r] >= 0.0;
         }
-        return all || faults;
+        for (int p = 0; p < kPhases; ++p)
+            if (env.h.rail_now[env.h.phase_rail[p]].seq_state == LVR_SEQ_SOFTSTART)
+                w.min_current = std::min(w.min_current, env.h.plant.phases[p].current);
+        return all || w.faults;
     }, 400000);
-    return at;
+    return w;
 }
 
-// Soft-start at 0, 1 and 2% load, then the hand-over limit and the mode
-void softstart(TestEnv& env, const std::string& test, bool de_en, bool synchronous) {
-    env.h.watchdog = env.h.cycle + 2000000;
+// The hand-over limit over 100 us from the setpoint's arrival
+void hand_over(TestEnv& env, StartWatch& w, WindowWatch& watch) {
+    for (int k = 0; k < 40000; ++k) {
+        env.h.step();
+        watch.cycle(env, LVR_SEQ_ON);
+        for (int p = 0; p < kPhases; ++p)
+            if (env.h.rail_now[env.h.phase_rail[p]].seq_state == LVR_SEQ_SOFTSTART)
+                w.min_current = std::min(w.min_current, env.h.plant.phases[p].current);
+    }
+    w.faults |= watch.faults;
+}
+
+// Departure from the setpoint after its arrival, V
+double departure(const TestEnv& env, int rail, double target) {
+    return std::max(env.h.plant.rails[rail].max_output - target, target - env.h.plant.rails[rail].min_output);
+}
+
+// Soft-start at each load, then the hand-over limit and the mode
+void softstart(TestEnv& env, const std::string& test, bool de_en, bool synchronous,
+               std::initializer_list<double> loads) {
+    env.h.watchdog = env.h.cycle + 1000000 * loads.size();
     Checker c;
-    for (double load : {0.0, 0.01, 0.02}) {
+    for (double load : loads) {
         env.reset_all();
         for (int r = 0; r < kRails; ++r) set_de(env, r, de_en, synchronous);
-        uint32_t faults = 0;
-        std::vector<double> at = start_light(env, load, c, faults);
+        StartWatch w = start_light(env, load, c);
         WindowWatch watch;
-        for (int k = 0; k < 40000; ++k) {
-            env.h.step();
-            watch.cycle(env, LVR_SEQ_ON);
-        }
-        faults |= watch.faults;
+        hand_over(env, w, watch);
         for (int r = 0; r < kRails; ++r) {
             double high = env.h.plant.rails[r].max_output - kVolts;
             double low = kVolts - env.h.plant.rails[r].min_output;
-            double limit = at[r] + kBumpMargin;
+            double limit = w.at[r] + kBumpMargin;
             bool dcm = rail_dcm(env, r);
             lvr::ModeAllowed allowed = mode_at(env, r, load, de_en);
             env.print_figure(test, fmt("load %.2f rail %.0f at_setpoint_mv %.2f overshoot_mv %.2f undershoot_mv %.2f",
-                                       load, r, at[r] * 1e3, high * 1e3, low * 1e3) +
-                                       fmt(" limit_mv %.2f dcm %.0f faults %.0f", limit * 1e3, dcm, faults));
-            c.expect(at[r] >= 0.0, fmt("rail %.0f at load %.2f: reference did not reach the setpoint", r, load));
-            c.expect(faults == 0, fmt("load %.2f: fault status 0x%02.0f", load, faults));
+                                       load, r, w.at[r] * 1e3, high * 1e3, low * 1e3) +
+                                       fmt(" limit_mv %.2f dcm %.0f faults %.0f", limit * 1e3, dcm, w.faults));
+            c.expect(w.at[r] >= 0.0, fmt("rail %.0f at load %.2f: reference did not reach the setpoint", r, load));
+            c.expect(w.faults == 0, fmt("load %.2f: fault status 0x%02.0f", load, w.faults));
             c.expect(env.h.rail_now[r].seq_state == LVR_SEQ_ON, fmt("rail %.0f at load %.2f left ON", r, load));
-            c.expect(at[r] < 0.0 || std::max(high, low) <= limit,
+            c.expect(w.at[r] < 0.0 || std::max(high, low) <= limit,
                      fmt("rail %.0f at load %.2f departs %.2f mV from the setpoint, limit %.2f mV", r, load,
                          std::max(high, low) * 1e3, limit * 1e3));
             c.expect(dcm ? allowed.dcm : allowed.ccm,
@@ -208,6 +239,34 @@ void softstart(TestEnv& env, const std::string& test, bool de_en, bool synchrono
                          (allowed.dcm ? "discontinuous" : "continuous") + " conduction");
         }
     }
+    finish(env, test, c);
+}
+
+// Start into a 0.5 V pre-biased output at no load: no phase sinks current
+// before soft-start ends, and the output never falls below its pre-bias
+void prebias(TestEnv& env, const std::string& test, bool de_en, double floor) {
+    const double level = 0.5;
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all(level);
+    Checker c;
+    for (int r = 0; r < kRails; ++r) set_de(env, r, de_en, false);
+    StartWatch w = start_light(env, 0.0, c);
+    WindowWatch watch;
+    hand_over(env, w, watch);
+    for (int r = 0; r < kRails; ++r) {
+        double dev = departure(env, r, kVolts);
+        env.print_figure(test, fmt("rail %.0f at_setpoint_mv %.2f worst_after_mv %.2f min_output_v %.4f "
+                                   "min_phase_current_a %.3f", r, w.at[r] * 1e3, dev * 1e3, w.min_output,
+                                   w.min_current) + fmt(" floor_v %.4f", floor));
+        c.expect(w.at[r] >= 0.0, fmt("rail %.0f: reference did not reach the setpoint", r));
+        c.expect(w.at[r] < 0.0 || dev <= w.at[r] + kBumpMargin,
+                 fmt("rail %.0f departs %.2f mV from the setpoint after the hand-over, limit %.2f mV", r, dev * 1e3,
+                     (w.at[r] + kBumpMargin) * 1e3));
+        if (!de_en) c.expect(!rail_dcm(env, r), fmt("rail %.0f RAIL_STATUS DCM set with DE_EN clear", r));
+    }
+    c.expect(w.faults == 0, fmt("fault status 0x%02.0f", w.faults));
+    c.expect(w.min_current >= 0.0, fmt("negative phase current %.3f A during the pre-bias start", w.min_current));
+    c.expect(w.min_output >= floor, fmt("pre-bias discharged to %.4f V", w.min_output));
     finish(env, test, c);
 }
 
@@ -283,66 +342,17 @@ bool light_load_gain_sets(TestEnv& env, int rail) {
     return c.reason.empty();
 }
 
-LVR_TEST(light_softstart_de_body) { softstart(env, "light_softstart_de_body", true, false); }
-LVR_TEST(light_softstart_de_sync) { softstart(env, "light_softstart_de_sync", true, true); }
-LVR_TEST(light_softstart_fc_body) { softstart(env, "light_softstart_fc_body", false, false); }
-LVR_TEST(light_softstart_fc_sync) { softstart(env, "light_softstart_fc_sync", false, true); }
+LVR_TEST(light_softstart_de_body) { softstart(env, "light_softstart_de_body", true, false, {0.0, 0.01, 0.02}); }
+LVR_TEST(light_softstart_de_sync) { softstart(env, "light_softstart_de_sync", true, true, {0.0, 0.01, 0.02}); }
+LVR_TEST(light_softstart_fc_body) { softstart(env, "light_softstart_fc_body", false, false, {0.0, 0.01, 0.02}); }
+LVR_TEST(light_softstart_fc_sync) { softstart(env, "light_softstart_fc_sync", false, true, {0.0, 0.01, 0.02}); }
+LVR_TEST(light_softstart_de_heavy) { softstart(env, "light_softstart_de_heavy", true, false, {0.5, 1.0}); }
+LVR_TEST(light_softstart_fc_heavy) { softstart(env, "light_softstart_fc_heavy", false, false, {0.5, 1.0}); }
 
-// Pre-bias start at no load, diode emulation at light load disabled
-LVR_TEST(light_prebias_no_load) {
-    const std::string test = "light_prebias_no_load";
-    env.h.watchdog = env.h.cycle + 1500000;
-    env.reset_all(0.5);
-    Checker c;
-    uint32_t faults = 0;
-    double min_current = 0.0, min_output = 1e9;
-    map_board(env);
-    for (int r = 0; r < kRails; ++r) {
-        load_light(env, r, c);
-        c.expect(env.configure_rail(r, kVolts, LVR_RST_REF_SS_SLEW), "configuration not committed");
-        env.set_load(r, 0.0);
-    }
-    for (int r = 0; r < kRails; ++r) env.enable_rail(r, true);
-    const uint32_t code = env.setpoint_code(kVolts);
-    std::vector<double> at(kRails, -1.0);
-    env.h.run_until([&] {
-        bool all = true;
-        for (int r = 0; r < kRails; ++r) {
-            faults |= env.h.rail_now[r].fault_status;
-            min_output = std::min(min_output, env.h.plant.rails[r].output);
-            if (at[r] < 0.0 && env.h.dac(r) == code) {
-                at[r] = std::fabs(env.h.plant.rails[r].output - kVolts);
-                env.h.plant.rails[r].max_output = env.h.plant.rails[r].output;
-                env.h.plant.rails[r].min_output = env.h.plant.rails[r].output;
-            }
-            all = all && at[r] >= 0.0;
-        }
-        for (int p = 0; p < kPhases; ++p)
-            if (env.h.rail_now[env.h.phase_rail[p]].seq_state == LVR_SEQ_SOFTSTART)
-                min_current = std::min(min_current, env.h.plant.phases[p].current);
-        return all || faults;
-    }, 400000);
-    WindowWatch watch;
-    for (int k = 0; k < 40000; ++k) {
-        env.h.step();
-        watch.cycle(env, LVR_SEQ_ON);
-    }
-    faults |= watch.faults;
-    for (int r = 0; r < kRails; ++r) {
-        double dev = std::max(env.h.plant.rails[r].max_output - kVolts, kVolts - env.h.plant.rails[r].min_output);
-        env.print_figure(test, fmt("rail %.0f at_setpoint_mv %.2f worst_after_mv %.2f min_output_v %.4f "
-                                   "min_phase_current_a %.3f", r, at[r] * 1e3, dev * 1e3, min_output, min_current));
-        c.expect(at[r] >= 0.0, fmt("rail %.0f: reference did not reach the setpoint", r));
-        c.expect(at[r] < 0.0 || dev <= at[r] + kBumpMargin,
-                 fmt("rail %.0f departs %.2f mV from the setpoint after the hand-over, limit %.2f mV", r, dev * 1e3,
-                     (at[r] + kBumpMargin) * 1e3));
-        c.expect(!rail_dcm(env, r), fmt("rail %.0f RAIL_STATUS DCM set with DE_EN clear", r));
-    }
-    c.expect(faults == 0, fmt("fault status 0x%02.0f", faults));
-    c.expect(min_current >= 0.0, fmt("negative phase current %.3f A during the pre-bias start", min_current));
-    c.expect(min_output >= 0.49, fmt("pre-bias discharged to %.4f V", min_output));
-    finish(env, test, c);
-}
+// The pre-bias start with DE_EN clear keeps its older floor 10 mV under
+// the pre-bias; with DE_EN set the floor is the pre-bias itself
+LVR_TEST(light_prebias_no_load) { prebias(env, "light_prebias_no_load", false, 0.49); }
+LVR_TEST(light_prebias_de) { prebias(env, "light_prebias_de", true, 0.5); }
 
 LVR_TEST(light_softstop_light) { softstop_pair(env, "light_softstop_light", 0.02); }
 LVR_TEST(light_softstop_full) { softstop_pair(env, "light_softstop_full", 1.0); }
@@ -370,25 +380,39 @@ LVR_TEST(light_slew_de) {
             env.rail_write(r, LVR_R_REF_SETPOINT, env.setpoint_code(target));
             env.commit(r);
         }
+        // the ramp's end is judged like soft-start's hand-over
         WindowWatch watch;
+        std::vector<double> at(kRails, -1.0);
         bool reached = env.h.run_until([&] {
             watch.cycle(env, LVR_SEQ_ON);
-            for (int r = 0; r < kRails; ++r)
-                if (env.h.dac(r) != env.setpoint_code(target)) return false;
-            return true;
+            bool all = true;
+            for (int r = 0; r < kRails; ++r) {
+                if (at[r] < 0.0 && env.h.dac(r) == env.setpoint_code(target)) {
+                    at[r] = std::fabs(env.h.plant.rails[r].output - target);
+                    env.h.plant.rails[r].max_output = env.h.plant.rails[r].output;
+                    env.h.plant.rails[r].min_output = env.h.plant.rails[r].output;
+                }
+                all = all && at[r] >= 0.0;
+            }
+            return all;
         }, 100000);
-        for (int k = 0; k < 30000; ++k) {
+        for (int k = 0; k < 40000; ++k) {
             env.h.step();
             watch.cycle(env, LVR_SEQ_ON);
         }
         for (int r = 0; r < kRails; ++r) {
             TestEnv::Window w = env.measure(r, 8000);
             bool dcm = rail_dcm(env, r);
+            double dev = departure(env, r, target);
             env.print_figure(test, fmt("to_v %.2f rail %.0f worst_above_ref_mv %.2f worst_below_ref_mv %.2f "
                                        "mean_error_mv %.3f", target, r, watch.worst_above * 1e3,
                                        watch.worst_below * 1e3, (w.mean - target) * 1e3) +
-                                       fmt(" dcm %.0f faults %.0f", dcm, watch.faults));
+                                       fmt(" at_setpoint_mv %.2f departure_mv %.2f limit_mv %.2f dcm %.0f faults %.0f",
+                                           at[r] * 1e3, dev * 1e3, (at[r] + kBumpMargin) * 1e3, dcm, watch.faults));
             c.expect(dcm, fmt("rail %.0f not back in discontinuous conduction after the slew to %.2f V", r, target));
+            c.expect(at[r] >= 0.0 && dev <= at[r] + kBumpMargin,
+                     fmt("rail %.0f departs %.2f mV from %.2f V after the ramp's end, limit %.2f mV", r, dev * 1e3,
+                         target, (at[r] + kBumpMargin) * 1e3));
         }
         c.expect(reached, fmt("reference did not reach %.2f V", target));
         c.expect(watch.faults == 0 && !watch.left, fmt("slew to %.2f V: fault status 0x%02.0f", target, watch.faults));

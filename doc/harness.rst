@@ -241,13 +241,15 @@ calls feeds the loop identification model with the measured rail's error
 samples from the start, and the scoreboard asks it for the injection of
 every boundary. Other tests run the compensator with an injection of zero.
 
-The same tap keeps the telemetry model. In every cycle it takes lvr_tel's
-inputs (the latest error sample and DAC code, ``ff_vin``, the totals,
-``isn_phase_i`` and each phase's latest ``isn_mid`` and ``isn_duty``) and
-folds them into the lowest and highest value of each sample over the
-frame, counting frames from the reset release. The model carries these
-ranges through windows, min/max, energy and the snapshot, and a test reads
-the snapshot registers and requires each to lie inside its range.
+The same tap keeps the telemetry model. It replays lvr_tel's sequencer
+cycle by cycle, counting frames from the first cycle after the internal
+reset, and gives each operation the inputs of its own issue cycle (the
+latest error sample and DAC code, ``ff_vin``, the totals, ``isn_phase_i``
+and each phase's latest ``isn_mid`` and ``isn_duty``). The cycles that
+loop identification takes from the list come from the tap's own model of
+the measurement. The model carries the samples through windows, min/max,
+energy and the snapshot, and a test reads the snapshot registers and
+requires each to equal the model's value.
 
 The phase count tests keep a tap of their own in ``dv/tb/tests_phm.cpp``,
 chained into the current-path and transient monitor calls like the

@@ -202,11 +202,11 @@ Weaknesses
    * - item
      - reason
    * - Discontinuous-conduction mode
-     - The scoreboard takes lvr_comp_dcm's light flag and command as seen
-       at each boundary, so the detection rule and the command's
-       arithmetic are checked bit for bit only by lvr_comp_dcm's own
-       checker. The scoreboard holds them to the plant's operating point
-       within a band (see the test plan's light-load section), and
+     - The scoreboard predicts lvr_comp_dcm's light flag and command from
+       the specification, but the specification does not fix the cycle of
+       each visit, so a value is accepted when it is the result of any
+       visit whose operands held within the last 590 cycles, and the flag
+       and the command are not required to come from the same visit.
        lvr_comp_dcm has no unit testbench.
        A start presets from the filtered current, which is zero after the
        rail was off, so a start into a load begins from a zero command and
@@ -284,36 +284,44 @@ Weaknesses
        which the slews at the reset REF_SLEW start events (failing tests
        above).
    * - Scoreboard gaps of this release
-     - Every pulse outside an overlap is predicted exactly, a skip decision
-       is only taken as a pulse of exactly MIN_ON when it comes, and reads
-       of NLT_STATUS, STATUS bits 15 and 16, ISN_TOTAL and PH_CURRENT are
-       compared with the model. Overlap pulses are checked against an upper
-       bound and the guard's rules, not predicted, and the kept on-time at
-       the end of an overlap has no lower bound. The telemetry snapshot's
-       sampling cycle in its 128-cycle frame is not fixed in the
-       specification. lvr_comp_dcm's mode and command are checked against a
-       band and a tolerance, not predicted.
+     - Every pulse outside an overlap is predicted exactly, every skip
+       decision is compared with ``pwm_ph_skip``, and reads of NLT_STATUS,
+       STATUS bits 15 and 16, ISN_TOTAL and PH_CURRENT are compared with
+       the model. Overlap pulses are checked against an upper bound and the
+       guard's rules, not predicted, and the kept on-time at the end of an
+       overlap has no lower bound. The skip decisions use the harness's
+       period starts, which run one rail period ahead of lvr_pwm's after a
+       re-spacing.
    * - Input power in diode emulation
-     - ``tel_de_pin_500khz`` (small build, 12 V to 0.75 V, 100 nH, 500 kHz)
-       now reads Pin 4.080 W against 4.054 W in the plant (0.6% of the
-       reading) and the energy as a mean power of 3.897 W against 3.823 W
-       (1.9%), both far inside 0.5% of full scale. The earlier reading, 5 to
-       8% low, is no longer seen on the small build. Which change removed
-       it, and what makes the energy rate 1.9% high while the window's Pin
-       is 0.6% high, has not been traced yet. The large build's run of this
+     - ``tel_de_pin_500khz`` (small build, 12 V to 0.75 V, 100 nH, 500 kHz,
+       2% load) reads Pin 3.9375 W in every frame against 3.8607 W in the
+       plant over the window and 3.8493 W over the energy's four windows
+       (2.0% and 2.3% of the reading, 0.02% of full scale). The two
+       differ only because the plant's power moves between the intervals.
+       lvr_tel matches its specification bit for bit, and the steps of the
+       test's figure line put the difference in the sample it is given.
+       The true mid-on-time current times the on-time gives 3.8410 W, so
+       the specification's formula itself holds. The current ADC samples
+       at the clock edge nearest the middle of the pulse, which at this
+       on-time (about 8.7 cycles) is on average 0.69 ns late, and the
+       inductor current rises at (12 V - 0.75 V) / 100 nH, so the sample
+       reads 3.2% high (3.9632 W). The 62.5 mA code takes 1.2% off
+       (3.9149 W), the duty from the latched on-time and the rounding of
+       the frame's input current add 0.3% each (3.9259 W, 3.9375 W). The
+       bias is inherent: in discontinuous conduction the current starts
+       from zero, so a sample up to half a cycle off the middle is off by
+       up to half a cycle of slope over half the peak, which is largest for
+       short pulses and small inductors. The large build's run of this
        test still ends on overvoltage at light load.
    * - Loop measurement margin
      - Large rail 1's phase at 61 kHz is 4.79 degrees from theory against
        the 5 degree limit of the telemetry specification.
-   * - Telemetry model tolerance
-     - lvr_tel samples each quantity once in a 128-cycle frame at a cycle
-       the specification does not fix, so the reference model checks each
-       snapshot register against the range the inputs took in the frame
-       rather than exactly. The loop identification sums are checked
-       exactly.
    * - Untested corners
      - The energy register's saturation (E_SAT) would take about 14 days of
-       simulated time and is not tested.
+       simulated time. A test can load the accumulator near its limit
+       through Verilator's access to the design's state, but the
+       specification does not name the accumulator's variable, so no test
+       does yet.
    * - Harness rebuilds in place
      - Verilator's build of the harness does not follow the testbench
        headers, so a build folder built before a header change can crash

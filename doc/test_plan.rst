@@ -346,19 +346,18 @@ Telemetry and loop identification
 
 The telemetry tests read every value over APB through the register header,
 always from a snapshot, and judge it twice. First against the reference
-model of lvr_tel, which the testbench feeds from the monitor in every
-cycle: the latest ``efe_err`` and ``ref_dac``, ``ff_vin``, the totals,
-``isn_phase_i`` and the latest ``isn_mid`` and ``isn_duty`` of every phase.
-lvr_tel takes each sample in a cycle of its frame that the specification
-leaves open, so the model cannot be exact while the inputs move. It keeps,
-per frame, the lowest and highest value that each sample can take over the
-frame (6 cycles wider on each side, because the frame start is known from
-the reset release only to a few cycles), and carries these ranges through
-the sums, averages, min/max and the energy. Every register must lie inside
-its range, and TEL_WINDOWS must be exact. In steady state the range of an
-average is a few LSB wide, and the test prints it. Commands that act at a
-frame start (snapshot, TEL_CTRL, TEL_CLEAR) are written 40 cycles into a
-frame, so the model knows which frame start takes them.
+model of lvr_tel. The testbench replays the sequencer of the telemetry
+specification cycle by cycle from the monitor: frame cycle 0 is the first
+cycle after the internal reset (two edges after ``rst_n`` rises), operation
+i of the list issues in frame cycle 1 + i unless loop identification takes
+the cycle, and each operation reads its own inputs in its issue cycle (the
+latest ``efe_err`` and ``ref_dac``, ``ff_vin``, the totals,
+``isn_phase_i`` and the latest ``isn_mid`` and ``isn_duty``). The cycles
+that loop identification takes come from the testbench's own model of the
+measurement. So every snapshot register, TEL_WINDOWS and the energy
+included, is compared exactly. Commands that act at a frame start
+(snapshot, TEL_CTRL, TEL_CLEAR) are written 40 cycles into a frame, so the
+model knows which frame start takes them.
 
 Second, target 4 compares the averages of one whole window (TEL_CTRL at
 reset, 256 frames, 81.92 us, aligned to the reset release) with the plant's
@@ -386,7 +385,8 @@ tel_de_pin_500khz              the review's case: diode emulation at 12 V in,
                                0.75 V out, 100 nH and PWM_PERIOD 800, 2% load.
                                PIN_AVG against the plant's input power, and
                                the energy gained over four windows, as a mean
-                               power, against the same
+                               power, against the same. A figure line splits
+                               the difference into its steps (see below)
 tel_energy_long                1 ms at 50% load after the start: the energy
                                since reset against the plant's input energy
                                since reset, as a mean power, within 0.5% of
@@ -447,6 +447,17 @@ error's 16-LSB quantization adds a little.
 The crossover and phase margin are read from the measured points by
 interpolation in log frequency and printed with the theory's values on a
 ``loop_id CROSSOVER`` figure line.
+
+**Input power in diode emulation.** lvr_tel computes Pin exactly as its
+specification says (the model agrees bit for bit), so any difference from
+the plant is in its inputs. ``tel_de_pin_500khz`` prints the input power
+of the four windows in steps, each a plant integral over the rail's pulses
+times Vin: the plant's own input energy (``plant_w``), each pulse's true
+mid-on-time current times its on-time (``mid_w``), the current at the
+strobe instead (``strobe_w``), its ADC code instead (``code_w``), and the
+records' ``isn_mid`` times ``isn_duty`` (``records_w``). The test also
+prints how late the strobe is on average against the middle of the pulse.
+See the known issues for what the steps show.
 
 Phase manager and load line
 ---------------------------
@@ -587,27 +598,33 @@ harness's coefficient file and the discontinuous one from the line
 ``<board>.dcm`` of the same file. Every other register is at reset except
 the settings each test is about, and every rail of the build runs.
 
-The scoreboard's compensator model takes the light-load flag and the
-discontinuous command of lvr_comp_dcm as the monitor sees them, so each
-record is predicted bit for bit in the mode the design chose. The mode and
-the command are then held to the operating point of the plant:
+The scoreboard predicts the light-load flag and the discontinuous command
+of lvr_comp_dcm from the specification, and from them the mode, the gain
+set and the preset of every sample:
 
-* a record uses exactly one whole set, continuous or discontinuous, of
-  exactly one bank, because only a whole set reproduces its u;
-* a record whose diode-emulation request is clear uses the continuous set,
-  and RAIL_STATUS.DCM reads as zero;
-* with diode emulation requested, the discontinuous mode is allowed below
-  15/16 of half the ripple of the rail's last on-time plus a quarter, and
-  the continuous mode above 3/4 of it less a quarter, for any sample of
-  the last 1,024 (the current filter lags the load). These are the
-  specification's thresholds, taken on the plant's current (the mean of
-  the rail's inductor currents over 64 samples) instead of the design's
-  filtered one, hence the quarter either way;
-* the discontinuous command of every start and mode change into
-  discontinuous conduction is within 25% plus 64 u LSB of the
-  operating-point command, over the currents of the same 1,024 samples;
+* It keeps each rail's filtered current ``F_i`` from ``isn_total`` at every
+  boundary, and every set of the engine's operands (``F_i >> 8``, phase
+  count, PH_IND, ``ff_vin``, ``ref_dac``, VF, PWM_PERIOD, the last on-time
+  record and lvr_ff's scale) with the cycle it first held.
+* At every boundary the ``dcm_light`` and ``dcm_u`` that lvr_comp takes
+  must each be the result of one visit for operands that held within the
+  last 590 cycles. A visit takes 186 cycles and a result is shown until the
+  rail's next visit ends, so its operands are up to three visits old when
+  the engine alternates between two rails. The flag of a visit is shown
+  about 80 cycles before its command, so flag and command are judged
+  apart. The test prints the oldest operands a match needed (``dcm_age``).
+* The sample's mode is discontinuous when DE_EN and the diode-emulation
+  request are set and the flag is set, and the compensator record is then
+  predicted with the discontinuous set and, on a start or change of mode,
+  the preset from the command. Every record is compared bit for bit.
 * RAIL_STATUS.DCM matches the mode of the latest records once the mode has
-  held for 48 cycles.
+  held for 48 cycles, and is clear in forced conduction.
+
+The tests also hold the mode to the plant: at the end of a soft-start,
+RAIL_STATUS.DCM must be a mode that the specification's thresholds (enter
+below 1/2 and leave above 13/16 of half the ripple) allow at the plant's
+per-phase current, with a quarter of margin either way for the difference
+between the plant's current and the design's filtered one.
 
 The discontinuous on-time for a per-phase current
 I is the square root of 2 L T I (Vout + VF) / ((Vin - Vout)(Vin + VF)),
@@ -615,17 +632,25 @@ with VF the freewheel drop (0.6 V for the plant's body diode, 0 for
 synchronous diode emulation). For example, the small board at 0.75 V,
 1 MHz and 2% load needs 38 ns, against 62.5 ns in continuous conduction.
 
-Below the minimum on-time the scoreboard runs one deficit accumulator per
-rail over the period starts of the rail's active phases in the order they
-come. It adds the latched command, and a period pulses at the minimum
-on-time when the sum reaches it, which is then taken off, and skips
-otherwise. A cycle in which the rail may not switch sets the sum to half
-the minimum on-time. Pulses and skips are counted per phase, against the
-pins.
+Pulse skipping is predicted decision by decision. The scoreboard keeps the
+PWM specification's deficit accumulator per rail. A period start of an
+active phase whose rail may switch and whose command is below the minimum
+on-time asks for a decision, the lowest-numbered waiting phase gets one in
+each cycle in which the rail may switch, a cycle in which it may not sets
+the accumulator to half the minimum on-time, and an ask left without a
+decision at the end of cycle M + 3 is a skip. Every skip must show as
+``pwm_ph_skip`` of its phase exactly two cycles after its decision, and no
+other cycle may show one. The period starts are the harness's, rebuilt
+from ``pwm_period_start`` and ``phm_offset``. The test prints the decisions
+(``skip_decisions``) and the skips compared (``skip_flags``).
 
 The hand-over limit is the soft-start one of the sequencing tests: from
 the cycle the reference reaches the setpoint, the output never departs
-further from it than it was in that cycle, plus 1 mV. "Inside the window"
+further from it than it was in that cycle, plus 1 mV. The reference
+generator's specification states it for soft-start only. The slews of
+``light_slew_de`` are held to the same limit at the end of each ramp,
+because in diode emulation every ramp's end presets the command the same
+way as soft-start's hand-over. "Inside the window"
 means the output stays within the reset PROT_VOUT thresholds (50 mV) of
 the reference in every cycle.
 
@@ -639,18 +664,24 @@ light_softstart_fc_sync        VF 0); ``fc`` is the same with DE_EN clear: no
                                fault, the hand-over limit for 100 us after the
                                reference reaches the setpoint, and
                                RAIL_STATUS.DCM as the model allows
+light_softstart_de_heavy,      the same at 50 and 100% load, with DE_EN set
+light_softstart_fc_heavy       and clear and the body diode
 light_prebias_no_load          start into a 0.5 V pre-biased output at no load
                                with DE_EN clear: no negative phase current
                                during soft-start, the output never below
                                0.49 V, the hand-over limit, no fault, DCM clear
+light_prebias_de               the same with DE_EN set, and the output never
+                               below the pre-bias of 0.5 V
 light_softstop_light,          soft-stop from 2% or 100% load, DE_EN set and
 light_softstop_full            clear: no fault, the output never more than the
                                window above the reference, OFF reached and the
                                output below the window when it is
 light_slew_de                  down-slew 1.0 to 0.8 V and up-slew back at the
                                reset REF_SLEW from 1 A, DE_EN set: no fault,
-                               output inside the window, the rail back in
-                               discontinuous conduction after each slew
+                               output inside the window, the hand-over limit
+                               from the cycle the DAC reaches each new
+                               setpoint, the rail back in discontinuous
+                               conduction after each slew
 light_nlt_handback_de          lvr_nlt enabled at 2%, a step to 35% in 1 us
                                and back: a hand-back into diode emulation on
                                the release, no fault, output inside the window,

@@ -124,6 +124,11 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
   } else if (st.fill_pending) {
     preset_value = int64_t(st.fill_u) << 12;
     preset = true;
+  } else if (ctx.ramp_end && ctx.dcm) {
+    preset_value = int64_t(ctx.dcm_load_u) << 12;
+    preset = true;
+    rec.fill = true;
+    rec.preset_u = ctx.dcm_load_u;
   } else if (st.dcm_prev != ctx.dcm || (st.de_prev && !ctx.de_request)) {
     preset = true;
     rec.fill = true;
@@ -567,19 +572,22 @@ DcmResult dcm_visit(const DcmOperands& o, bool light_before) {
   const wide w = wide(6400) * o.inductance * o.current;
   const wide h = a2 > 0 ? wide(o.count) * uint64_t(a2) * o.ton : 0;
   if (a2 <= 0) r.light = false;
-  else if (o.current == 0 || 2 * w < h) r.light = true;
+  else if (o.current == 0 || o.ton < o.min_on || 2 * w < h) r.light = true;
   else if (16 * w > 13 * h) r.light = false;
   else r.light = light_before;
 
   if (a2 <= 0 || a1 <= 0 || o.scale == 0) return r;
-  const wide n = wide(25) * o.inductance * o.current * o.period * (uint64_t(o.dac) + o.vf);
   const wide d = wide(o.count) * uint64_t(a1) * uint64_t(a2);
   const wide limit = (wide(1) << 40) - 1;
-  const wide z = std::min<wide>((n << 17) / d, limit);
-  r.z = static_cast<uint64_t>(z);
-  r.t = isqrt(r.z);
-  if (r.t >= o.scale) r.command = (1u << 18) - 1;
-  else r.command = static_cast<uint32_t>((r.t << 18) / o.scale);
+  auto pass = [&](uint32_t current, uint64_t& z, uint64_t& t) {
+    const wide n = wide(25) * o.inductance * current * o.period * (uint64_t(o.dac) + o.vf);
+    z = static_cast<uint64_t>(std::min<wide>((n << 17) / d, limit));
+    t = isqrt(z);
+    return t >= o.scale ? (1u << 18) - 1 : static_cast<uint32_t>((t << 18) / o.scale);
+  };
+  r.command = pass(o.current, r.z, r.t);
+  uint64_t z_load = 0, t_load = 0;
+  r.load_command = pass(o.load, z_load, t_load);
   return r;
 }
 

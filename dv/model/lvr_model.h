@@ -120,6 +120,8 @@ struct CompContext {
   bool dcm = false;         // discontinuous mode: de_request and dcm_light
   uint32_t dcm_u = 0;       // dcm_u of the rail in the boundary cycle
   bool capped = false;      // pwm_capped of the rail in the boundary cycle
+  bool ramp_end = false;    // a ramp's end is pending for this sample
+  uint32_t dcm_load_u = 0;  // dcm_load_u of the rail in the boundary cycle
 };
 
 struct CompRecord {
@@ -383,17 +385,21 @@ struct DcmOperands {
   uint32_t vf = 0;        // ISN_CTRL.VF, 0.25 mV
   uint32_t period = 0;    // PWM_PERIOD, cycles
   uint32_t ton = 0;       // last on-time record, 1/512 cycle
+  uint32_t min_on = 0;    // PWM_MIN_ON x 16, 1/512 cycle
   uint32_t scale = 0;     // lvr_ff's scale
+  uint32_t load = 0;      // load estimate L, 3.90625 mA
   bool operator==(const DcmOperands& o) const {
     return current == o.current && count == o.count && inductance == o.inductance && vin == o.vin &&
-           dac == o.dac && vf == o.vf && period == o.period && ton == o.ton && scale == o.scale;
+           dac == o.dac && vf == o.vf && period == o.period && ton == o.ton && min_on == o.min_on &&
+           scale == o.scale && load == o.load;
   }
 };
 
 struct DcmResult {
   bool light = false;
-  uint32_t command = 0;  // dcm_u
-  uint64_t z = 0, t = 0;  // on-time squared and on-time, 1/512 cycle
+  uint32_t command = 0;       // dcm_u
+  uint32_t load_command = 0;  // dcm_load_u
+  uint64_t z = 0, t = 0;      // on-time squared and on-time of dcm_u, 1/512 cycle
 };
 
 // One visit of the engine: the light flag from the flag before, and the

@@ -12,12 +12,12 @@ constexpr int kFfLatency = 3;
 
 // A mode change reaches RAIL_STATUS within this many cycles of its record
 constexpr uint64_t kDcmReadSlack = 48;
-// lvr_comp_dcm visits the rails in turn, 186 cycles a visit. A result is
+// lvr_comp_dcm visits the rails in turn, at most 295 cycles a visit. A result is
 // shown from the end of its visit to the end of the rail's next one, so
 // its operands are up to three visits old when the visits alternate
 // between two rails. The one-rail build is given the same span because
 // the specification does not say whether it skips rail 1's turn.
-constexpr uint64_t kDcmVisit = 186;
+constexpr uint64_t kDcmVisit = 295;
 constexpr uint64_t kDcmSpan = 3 * kDcmVisit + 32;
 }  // namespace
 
@@ -99,6 +99,8 @@ void Scoreboard::reset() {
     starts_seen_.clear();
     skip_due_.clear();
     last_run_.assign(kRails, false);
+    skip_unsure_.assign(kRails, false);
+    skip_phase_prev_.assign(kPhases, PhaseLevels());
     dcm_.assign(kRails, DcmTrack());
     dcm_changed_.assign(kRails, 0);
     de_request_seen_.assign(kRails, 0);
@@ -317,7 +319,19 @@ void Scoreboard::efe_seen(const EfeRecord& r) {
                  std::to_string(dac_model_[r.rail]));
         }
     }
+    // ref_ramp_end: the cycle after a sample that ends soft-start or an
+    // up-slew, two cycles after one that clears the down-slew hold
+    const lvr::RefOut before = ref_[r.rail].out();
+    const uint32_t ramp_before = ref_[r.rail].ramp();
+    const int64_t target = lvr::ref_target_of(ref_config(r.rail));
     ref_[r.rail].sample(r.err, r.sat, h_.rail_now[r.rail].seq_state, ref_config(r.rail));
+    const lvr::RefOut& after = ref_[r.rail].out();
+    const bool up_end = before.state == lvr::REF_REG && after.state == lvr::REF_REG && ramp_before < target &&
+                        ref_[r.rail].ramp() == target;
+    if ((before.state == lvr::REF_RAMP && after.state == lvr::REF_REG) || up_end) dcm_[r.rail].ramp_end = r.cycle + 1;
+    if (before.state == lvr::REF_REG && after.state == lvr::REF_REG && before.down_hold && !after.down_hold &&
+        ref_[r.rail].ramp() <= target)
+        dcm_[r.rail].ramp_end = r.cycle + 2;
     ref_sample_cycle_[r.rail] = r.cycle;
     slew_[r.rail].sample = true;
     slew_[r.rail].err = r.err;
@@ -339,6 +353,12 @@ void Scoreboard::comp_seen(const CompRecordSeen& r) {
         auto same = [&](const lvr::CompRecord& m) {
             return m.u == r.u && m.run == r.run && m.commit == r.commit && m.swap == r.swap;
         };
+        for (const auto& alt : e.ramp_ends)
+            if (!same(e.record) && same(alt.first)) {
+                e.record = alt.first;
+                comp_[r.rail] = alt.second;
+                preset = alt.first.preset_u;
+            }
         if (e.due != r.cycle || e.rail != r.rail ||
             !(same(e.record) || (e.have_alternate && same(e.alternate)))) {
             char text[240];
@@ -448,8 +468,18 @@ void Scoreboard::phase_start(uint64_t cycle, int phase) {
 }
 
 // Skip decisions of cycle n, once every level of n is known, and every
-// pwm_ph_skip of n against the decisions of n - 2
+// pwm_ph_skip of n against the decisions of n - 2. The period starts are
+// the harness's, which run one rail period ahead of lvr_pwm's after a
+// re-spacing, so a change of a phase's offset or activity leaves its rail's
+// decisions uncompared until the rail may not switch, which resets the
+// accumulator on both sides.
 void Scoreboard::skip_cycle(uint64_t n) {
+    for (int p = 0; p < kPhases; ++p) {
+        const PhaseLevels& now = h_.phase_now[p];
+        if (now.offset != skip_phase_prev_[p].offset || now.active != skip_phase_prev_[p].active)
+            skip_unsure_[h_.phase_rail[p]] = true;
+        skip_phase_prev_[p] = now;
+    }
     for (int k = 0; k < kRails; ++k) {
         const RailLevels& l = pulse_rails_[k];
         const uint32_t command = ton_at(k, n - 1, gen_use_[k]);
@@ -467,11 +497,13 @@ void Scoreboard::skip_cycle(uint64_t n) {
             ++skips[p].periods;
             skips[p].command += command;
         }
+        if (!may) skip_unsure_[k] = false;
         for (const lvr::SkipRail::Decision& d : skip_rail_[k].step(n, may, below, command, m)) {
             ++counts.skip_decisions;
+            if (skip_unsure_[k]) ++counts.skip_unsure;
             if (d.pulse) ++skips[d.phase].predicted;
             else {
-                ++counts.skip_flags;
+                if (!skip_unsure_[k]) ++counts.skip_flags;
                 skip_due_.push_back({n + 2, d.phase});
             }
         }
@@ -479,6 +511,7 @@ void Scoreboard::skip_cycle(uint64_t n) {
     starts_seen_.clear();
 
     for (int p = 0; p < kPhases; ++p) {
+        if (skip_unsure_[h_.phase_rail[p]]) continue;
         bool expected = false;
         for (const auto& due : skip_due_) expected = expected || (due.first == n && due.second == p);
         if (current.phase[p].skip != expected)
@@ -559,6 +592,15 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
         ctx.dcm = ctx.de_request && l.de_en && light.light;
         ctx.dcm_u = light.command;
+        // the end of a ramp pulsed before this boundary, taken by this sample if it runs
+        DcmTrack& track = dcm_[rail];
+        ctx.ramp_end = track.end_pending && track.end_at < cycle;
+        std::vector<uint32_t> load_commands;
+        if (ctx.ramp_end) {
+            load_commands = dcm_load_commands(rail, l.dcm_light);
+            ctx.dcm_load_u = load_commands.front();
+        }
+        if (taken.run && ctx.ramp_end) track.end_pending = false;
         ctx.capped = l.capped;
         if (ctx.dcm)
             ctx.set = lvr::dcm_set(bank(rail, index), static_cast<int>(count_effective_[rail]), index);
@@ -573,6 +615,17 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         e.due = cycle + lvr::kCompLatency;
         e.rail = rail;
         e.record = lvr::comp_step(comp_[rail], ctx);
+        // a ramp-end preset may take the load command of any recent visit
+        if (ctx.ramp_end && ctx.dcm && e.record.fill && load_commands.size() > 1) {
+            e.ramp_ends.push_back({e.record, comp_[rail]});
+            for (size_t k = 1; k < load_commands.size(); ++k) {
+                lvr::CompState alt = before;
+                lvr::CompContext c2 = ctx;
+                c2.dcm_load_u = load_commands[k];
+                const lvr::CompRecord rec = lvr::comp_step(alt, c2);
+                e.ramp_ends.push_back({rec, alt});
+            }
+        }
         // a ceiling that moves inside the pipeline may be taken late
         e.have_alternate = false;
         if (rail_prev_[rail].ceiling != l.ceiling) {
@@ -586,9 +639,30 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         e.dcm = ctx.dcm;
         e.forced = !de_request;
         if (ctx.run && ctx.dcm && (e.record.start || e.record.fill)) ++counts.mode_presets;
+        if (ctx.run && ctx.dcm && ctx.ramp_end && e.record.fill) ++counts.ramp_ends;
         comp_due_.push_back(e);
     }
     rail_prev_[rail] = l;
+}
+
+// Every dcm_load_u that a visit of the recent operands gives, newest first.
+// The second pass reads L later in the visit than the first pass's
+// operands, so every recent L is paired with every recent operand set.
+std::vector<uint32_t> Scoreboard::dcm_load_commands(int rail, bool light) const {
+    std::vector<uint32_t> out, loads;
+    const DcmTrack& t = dcm_[rail];
+    for (size_t k = t.operands.size(); k-- > 0;)
+        if (std::find(loads.begin(), loads.end(), t.operands[k].second.load) == loads.end())
+            loads.push_back(t.operands[k].second.load);
+    for (size_t k = t.operands.size(); k-- > 0;)
+        for (uint32_t load : loads) {
+            lvr::DcmOperands o = t.operands[k].second;
+            o.load = load;
+            const uint32_t u = lvr::dcm_visit(o, light).load_command;
+            if (std::find(out.begin(), out.end(), u) == out.end()) out.push_back(u);
+        }
+    if (out.empty()) out.push_back(0);
+    return out;
 }
 
 // Operands of lvr_comp_dcm's engine as they stand in this cycle. The
@@ -596,8 +670,15 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
 // tap reports after this one.
 void Scoreboard::dcm_cycle(uint64_t cycle, int rail, const RailLevels& l) {
     DcmTrack& t = dcm_[rail];
-    if (t.filter_due) t.filtered = lvr::dcm_filter_step(t.filtered, current.rail[rail].total);
+    if (t.ramp_end && t.ramp_end + 1 == cycle) t.filtered = int64_t(t.load) << 8;
+    else if (t.filter_due) t.filtered = lvr::dcm_filter_step(t.filtered, current.rail[rail].total);
+    if (t.filter_due) t.load = static_cast<uint32_t>(std::min<int64_t>(std::max<int64_t>(current.rail[rail].total, 0), 65535));
     t.filter_due = l.boundary;
+    if (t.ramp_end == cycle) {
+        t.end_pending = true;
+        t.end_at = cycle;
+    }
+    if (!(l.run && !l.prebias)) t.end_pending = false;
 
     lvr::DcmOperands o;
     o.current = static_cast<uint32_t>(t.filtered >> 8);
@@ -613,6 +694,8 @@ void Scoreboard::dcm_cycle(uint64_t cycle, int rail, const RailLevels& l) {
     o.vf = LVR_FIELD_GET(rail_reg(rail, LVR_R_ISN_CTRL), LVR_ISN_CTRL_VF);
     o.period = LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_PERIOD), LVR_PWM_PERIOD_CYCLES);
     o.ton = t.last_ton;
+    o.min_on = 16 * LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_MIN_ON), LVR_PWM_MIN_ON_TIME);
+    o.load = t.load;
     const lvr::FfConfig& f = ff_[rail].config();
     o.scale = lvr::ff_scale(f.period, f.enable ? lvr::ff_recip(ff_[rail].latest_vin()) : f.recip);
 

@@ -27,6 +27,8 @@ struct ScoreCounts {
     uint64_t dcm_age = 0;       // oldest operands that a light flag and command needed, cycles
     uint64_t skip_decisions = 0;  // skip decisions predicted
     uint64_t skip_flags = 0;      // of them, skips whose pwm_ph_skip was compared
+    uint64_t skip_unsure = 0;     // decisions not compared after a re-spacing
+    uint64_t ramp_ends = 0;       // ramp-end presets checked
     uint64_t mismatches = 0;
 };
 
@@ -94,6 +96,9 @@ private:
         // Light load: the sample's mode, and whether diode emulation was off
         bool dcm = false;
         bool forced = false;
+        // a ramp-end preset from any load command of the recent visits,
+        // with the state each leaves
+        std::vector<std::pair<lvr::CompRecord, lvr::CompState>> ramp_ends;
     };
     struct ExpectedFf {
         uint64_t due;
@@ -183,6 +188,9 @@ private:
     std::vector<std::pair<uint64_t, int>> starts_seen_;  // period starts of the cycle being reported
     std::deque<std::pair<uint64_t, int>> skip_due_;       // pwm_ph_skip expected: cycle, phase
     std::vector<bool> last_run_;
+    // a rail whose offsets or active phases changed, until it may not switch
+    std::vector<bool> skip_unsure_;
+    std::vector<PhaseLevels> skip_phase_prev_;
     void skip_cycle(uint64_t n);
     std::vector<uint64_t> dcm_changed_, de_request_seen_;
     // lvr_comp_dcm: the filtered current and every operand set of the
@@ -190,10 +198,15 @@ private:
     struct DcmTrack {
         int64_t filtered = 0;
         bool filter_due = false;
+        uint32_t load = 0;  // L, from the total at the latest boundary
         std::deque<std::pair<uint64_t, lvr::DcmOperands>> operands;
         uint32_t last_ton = 0;
+        uint64_t ramp_end = 0;  // cycle of the latest ref_ramp_end pulse
+        bool end_pending = false;
+        uint64_t end_at = 0;
     };
     std::vector<DcmTrack> dcm_;
     void dcm_cycle(uint64_t cycle, int rail, const RailLevels& l);
     lvr::DcmResult dcm_predict(uint64_t cycle, int rail, const RailLevels& l);
+    std::vector<uint32_t> dcm_load_commands(int rail, bool light) const;
 };

@@ -669,9 +669,9 @@ light_softstart_fc_heavy       and clear and the body diode
 light_prebias_no_load          start into a 0.5 V pre-biased output at no load
                                with DE_EN clear: no negative phase current
                                during soft-start, the output never below
-                               0.49 V, the hand-over limit, no fault, DCM clear
-light_prebias_de               the same with DE_EN set, and the output never
-                               below the pre-bias of 0.5 V
+                               its pre-bias, the hand-over limit, no fault,
+                               DCM clear
+light_prebias_de               the same with DE_EN set
 light_softstop_light,          soft-stop from 2% or 100% load, DE_EN set and
 light_softstop_full            clear: no fault, the output never more than the
                                window above the reference, OFF reached and the

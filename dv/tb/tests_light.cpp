@@ -50,8 +50,9 @@ void finish(TestEnv& env, const std::string& test, Checker& c) {
                                static_cast<double>(k.dcm_samples), static_cast<double>(k.mode_presets),
                                static_cast<double>(k.dcm_reads), static_cast<double>(k.dcm_checks),
                                static_cast<double>(k.dcm_age)) +
-                           fmt(" skip_decisions %.0f skip_flags %.0f", static_cast<double>(k.skip_decisions),
-                               static_cast<double>(k.skip_flags)));
+                           fmt(" skip_decisions %.0f skip_flags %.0f skip_unsure %.0f ramp_end_presets %.0f",
+                               static_cast<double>(k.skip_decisions), static_cast<double>(k.skip_flags),
+                               static_cast<double>(k.skip_unsure), static_cast<double>(k.ramp_ends)));
     env.report(test, c.reason.empty(), c.reason);
 }
 
@@ -244,7 +245,7 @@ void softstart(TestEnv& env, const std::string& test, bool de_en, bool synchrono
 
 // Start into a 0.5 V pre-biased output at no load: no phase sinks current
 // before soft-start ends, and the output never falls below its pre-bias
-void prebias(TestEnv& env, const std::string& test, bool de_en, double floor) {
+void prebias(TestEnv& env, const std::string& test, bool de_en) {
     const double level = 0.5;
     env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all(level);
@@ -257,7 +258,7 @@ void prebias(TestEnv& env, const std::string& test, bool de_en, double floor) {
         double dev = departure(env, r, kVolts);
         env.print_figure(test, fmt("rail %.0f at_setpoint_mv %.2f worst_after_mv %.2f min_output_v %.4f "
                                    "min_phase_current_a %.3f", r, w.at[r] * 1e3, dev * 1e3, w.min_output,
-                                   w.min_current) + fmt(" floor_v %.4f", floor));
+                                   w.min_current));
         c.expect(w.at[r] >= 0.0, fmt("rail %.0f: reference did not reach the setpoint", r));
         c.expect(w.at[r] < 0.0 || dev <= w.at[r] + kBumpMargin,
                  fmt("rail %.0f departs %.2f mV from the setpoint after the hand-over, limit %.2f mV", r, dev * 1e3,
@@ -266,7 +267,7 @@ void prebias(TestEnv& env, const std::string& test, bool de_en, double floor) {
     }
     c.expect(w.faults == 0, fmt("fault status 0x%02.0f", w.faults));
     c.expect(w.min_current >= 0.0, fmt("negative phase current %.3f A during the pre-bias start", w.min_current));
-    c.expect(w.min_output >= floor, fmt("pre-bias discharged to %.4f V", w.min_output));
+    c.expect(w.min_output >= level, fmt("pre-bias discharged to %.4f V", w.min_output));
     finish(env, test, c);
 }
 
@@ -349,10 +350,8 @@ LVR_TEST(light_softstart_fc_sync) { softstart(env, "light_softstart_fc_sync", fa
 LVR_TEST(light_softstart_de_heavy) { softstart(env, "light_softstart_de_heavy", true, false, {0.5, 1.0}); }
 LVR_TEST(light_softstart_fc_heavy) { softstart(env, "light_softstart_fc_heavy", false, false, {0.5, 1.0}); }
 
-// The pre-bias start with DE_EN clear keeps its older floor 10 mV under
-// the pre-bias; with DE_EN set the floor is the pre-bias itself
-LVR_TEST(light_prebias_no_load) { prebias(env, "light_prebias_no_load", false, 0.49); }
-LVR_TEST(light_prebias_de) { prebias(env, "light_prebias_de", true, 0.5); }
+LVR_TEST(light_prebias_no_load) { prebias(env, "light_prebias_no_load", false); }
+LVR_TEST(light_prebias_de) { prebias(env, "light_prebias_de", true); }
 
 LVR_TEST(light_softstop_light) { softstop_pair(env, "light_softstop_light", 0.02); }
 LVR_TEST(light_softstop_full) { softstop_pair(env, "light_softstop_full", 1.0); }

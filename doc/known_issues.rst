@@ -205,8 +205,9 @@ Weaknesses
      - The scoreboard predicts lvr_comp_dcm's light flag and command from
        the specification, but the specification does not fix the cycle of
        each visit, so a value is accepted when it is the result of any
-       visit whose operands held within the last 590 cycles, and the flag
-       and the command are not required to come from the same visit.
+       visit whose operands held within the last 917 cycles, the flag
+       and the command are not required to come from the same visit, and a
+       ramp-end preset may take the load command of any of them.
        lvr_comp_dcm has no unit testbench.
        A start presets from the filtered current, which is zero after the
        rail was off, so a start into a load begins from a zero command and
@@ -291,7 +292,8 @@ Weaknesses
        guard's rules, not predicted, and the kept on-time at the end of an
        overlap has no lower bound. The skip decisions use the harness's
        period starts, which run one rail period ahead of lvr_pwm's after a
-       re-spacing.
+       re-spacing, so after a change of a phase's offset or activity the
+       rail's skips are not compared until the rail may not switch.
    * - Input power in diode emulation
      - ``tel_de_pin_500khz`` (small build, 12 V to 0.75 V, 100 nH, 500 kHz,
        2% load) reads Pin 3.9375 W in every frame against 3.8607 W in the

@@ -603,16 +603,25 @@ of lvr_comp_dcm from the specification, and from them the mode, the gain
 set and the preset of every sample:
 
 * It keeps each rail's filtered current ``F_i`` from ``isn_total`` at every
-  boundary, and every set of the engine's operands (``F_i >> 8``, phase
-  count, PH_IND, ``ff_vin``, ``ref_dac``, VF, PWM_PERIOD, the last on-time
-  record and lvr_ff's scale) with the cycle it first held.
+  boundary, restarted from the load estimate after each ramp end, the load
+  estimate itself, and every set of the engine's operands (``F_i >> 8``,
+  phase count, PH_IND, ``ff_vin``, ``ref_dac``, VF, PWM_PERIOD, the last
+  on-time record, PWM_MIN_ON, lvr_ff's scale and the load estimate) with
+  the cycle it first held.
 * At every boundary the ``dcm_light`` and ``dcm_u`` that lvr_comp takes
   must each be the result of one visit for operands that held within the
-  last 590 cycles. A visit takes 186 cycles and a result is shown until the
-  rail's next visit ends, so its operands are up to three visits old when
-  the engine alternates between two rails. The flag of a visit is shown
-  about 80 cycles before its command, so flag and command are judged
-  apart. The test prints the oldest operands a match needed (``dcm_age``).
+  last 917 cycles. A visit takes up to 295 cycles and a result is shown
+  until the rail's next visit ends, so its operands are up to three visits
+  old when the engine alternates between two rails. The flag of a visit is
+  shown before its command, so flag and command are judged apart. The test
+  prints the oldest operands a match needed (``dcm_age``).
+* The scoreboard's reference model gives the ends of ramps (``ref_ramp_end``
+  one cycle after the sample that ends soft-start or an up-slew, two cycles
+  after the one that clears the down-slew hold). A sample in discontinuous
+  mode that takes a ramp end is predicted with the ramp-end preset, for
+  every load command that the recent operands give. The second pass reads
+  the load estimate later in the visit than its other operands, so each
+  recent load estimate is paired with each recent operand set.
 * The sample's mode is discontinuous when DE_EN and the diode-emulation
   request are set and the flag is set, and the compensator record is then
   predicted with the discontinuous set and, on a start or change of mode,
@@ -641,8 +650,12 @@ the accumulator to half the minimum on-time, and an ask left without a
 decision at the end of cycle M + 3 is a skip. Every skip must show as
 ``pwm_ph_skip`` of its phase exactly two cycles after its decision, and no
 other cycle may show one. The period starts are the harness's, rebuilt
-from ``pwm_period_start`` and ``phm_offset``. The test prints the decisions
-(``skip_decisions``) and the skips compared (``skip_flags``).
+from ``pwm_period_start`` and ``phm_offset``, which run one rail period
+ahead of lvr_pwm's after a re-spacing. So once a phase's offset or
+activity changes, its rail's decisions are not compared until a cycle in
+which the rail may not switch resets the accumulator on both sides. The
+test prints the decisions (``skip_decisions``), the skips compared
+(``skip_flags``) and the decisions left uncompared (``skip_unsure``).
 
 The hand-over limit is the soft-start one of the sequencing tests: from
 the cycle the reference reaches the setpoint, the output never departs

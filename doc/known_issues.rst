@@ -20,6 +20,21 @@ release.
 
    * - tests
      - cause
+   * - ``light_prebias_de`` (small)
+     - The ramp-end preset takes the discontinuous command for the load
+       estimate, and lvr_top gives it the rail total. At the end of
+       soft-start the total still carries the ramp's charging current
+       (1.5 mF at 1.5625 V/ms is 2.34 A), so after a start into a 0.5 V
+       pre-bias at no load the output rises 24.6 mV above the setpoint
+       against the hand-over limit of 1.8 mV. The output never falls below
+       its pre-bias and no phase sinks current.
+   * - ``light_softstart_fc_heavy`` (small)
+     - At 100% load with DE_EN clear, the end of soft-start leaves diode
+       emulation and presets the reference's command (0.754 V of u) in
+       place of the 1.285 V the integrator held, which leaves out the
+       37.5 mV that 150 A drops across the rail's 0.25 mOhm. The output
+       falls from 17.86 to 19.60 mV below the setpoint before the
+       integrator restores it, against the hand-over limit of 18.86 mV.
    * - ``nlt_step_v0600``, ``nlt_step_v0750``, ``nlt_step_v1000``,
        ``nlt_release_totals``, ``nlt_bumpless_load_line`` (small),
        ``nlt_release_totals`` (large)
@@ -85,22 +100,6 @@ release.
        load ramp are not seen. ``light_lid_dcm`` on the large build ends its
        measurement with TEL_STATUS 2. The small build's measured loop in
        discontinuous conduction matches the model (see README).
-   * - ``light_softstart_de_body``, ``light_softstart_de_sync``,
-       ``light_prebias_de`` (small)
-     - The ramp-end preset takes the discontinuous command for the load
-       estimate, and lvr_top gives it the rail total. At the end of
-       soft-start the total still carries the ramp's charging current
-       (1.5 mF at 1.5625 V/ms is 2.34 A), so that command stays in the
-       output after the ramp: 15 to 28 mV of overshoot at 0 to 2% load
-       against hand-over limits of 2 to 3 mV. The specification's load
-       estimate (the total less C dVout/dt from lvr_nlt) is not connected.
-   * - ``light_softstart_fc_heavy`` (small)
-     - At 100% load with DE_EN clear, the end of soft-start leaves diode
-       emulation and presets the reference's command (0.754 V of u) in
-       place of the 1.285 V the integrator held, which leaves out the
-       37.5 mV that 150 A drops across the rail's 0.25 mOhm. The output
-       falls from 17.86 to 19.60 mV below the setpoint before the
-       integrator restores it, against the hand-over limit of 18.86 mV.
    * - ``integrator_clamp_max_duty`` (small)
      - The release overshoots 2.50 mV against the 0.82 mV of a reference
        step. The feed-forward's path from a Vin sample to the on-time was

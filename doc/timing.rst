@@ -144,7 +144,24 @@ The worst setup path runs from ``pwm_cycle`` to ``pwm_strobe_ton`` in the
 pulse guard of a phase slice of lvr_pwm (55 levels), and the next from
 ``bal_recip_b3`` to ``bal_chi_b4`` in lvr_bal.
 
-The timing of the large build's netlists at that commit did not finish in
+The flat synthesis of the small build at commit a1c048b
+(``make synth-flat-small``, Yosys 0.69) has 159,784 cells, 18,627 flops and
+21,874 square micrometres, and took 2,207 s on a shared machine. After
+12,768 buffers from the resizer, no endpoint fails at either corner.
+
+=====  =======  =======  ========
+check  WC       BC       failing
+=====  =======  =======  ========
+setup  +304.0   +1152.1  0
+hold   +35.3    +27.1    0
+=====  =======  =======  ========
+
+The worst setup path still lies in a phase slice of lvr_pwm. It runs from
+``pwm_step`` of the channel to ``pwm_rise_target`` of the pulse guard (55
+levels), and the guard's ``pwm_cycle`` to ``pwm_strobe_ton`` path follows
+at +311.7 ps.
+
+The timing of the large build's netlists at these commits did not finish in
 time for this document, so the remaining figures of this section are those
 of an earlier state.
 
@@ -272,7 +289,25 @@ at each corner and the number of unrouted signal nets.
 the final report and the DRC count of detailed routing. It prints one line
 per run and fails on a missing report, a missing or unparsed figure, or a
 run that does not pass. ``make pnr-report`` prints the table of whatever has
-finished, and a run still going shows as failing with the report it lacks.
+finished. A run still going shows as failing with the report it lacks and
+the last step it logged, and a run never started shows as not run.
+
+The runs below were made on a copy of commit a1c048b, each with the make
+target in the first column and ``NUM_CORES=2``, on a machine shared with
+other jobs. Slacks are in picoseconds and areas in square micrometres. A run
+passes with every net routed, no DRC violation and no negative slack.
+
+======================  =====  =======  ========  ========  =======  =======  ===  ========
+target                  cells  area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted
+======================  =====  =======  ========  ========  =======  =======  ===  ========
+``make pnr-small-efe``  2,746  299.9    +517.2    +878.9    +14.8    +28.1    0    0
+``make pnr-large-efe``  2,923  323.7    +505.3    +872.0    +14.0    +32.3    0    0
+``make pnr-large-ref``  3,325  366.9    +436.4    +798.5    +7.9     +24.6    0    0
+``make pnr-small-phm``  9,165  1,079.9  +256.8    +800.4    +18.6    +20.6    0    0
+======================  =====  =======  ========  ========  =======  =======  ===  ========
+
+The other 20 runs had not finished when this was written. Each of them is
+open, with no figure yet, and none has failed.
 
 The unit runs compose only as far as their budgets go. Hold between two
 units is checked in neither run, because each run builds its own clock tree
@@ -288,8 +323,9 @@ flop, so the receiving unit has the whole of its budget. The list below
 comes from the RTL of each unit elaborated at both builds' sizes. An output
 counts as registered when each bit is driven by a flop, an inverted flop or
 a constant. The done flags of lvr_ref (``ref_ss_done``, ``ref_stop_done``)
-were decoded after their flops and are now registered from the next state,
-with unchanged timing. The others are left as they are.
+and the telemetry interrupt (``tel_irq``) come from flops loaded with the
+next state, so their timing is unchanged. The outputs below still have
+logic after their flops.
 
 ==========================================  ==============  ================================
 output                                      feeds           logic after the flops
@@ -299,7 +335,6 @@ output                                      feeds           logic after the flop
 ``reg_fault_clr`` (lvr_reg)                 lvr_prot        the status write decode of the
                                                             second APB stage
 ``reg_tel_wr`` (lvr_reg)                    lvr_tel         an AND of two second-stage flops
-``tel_irq`` (lvr_tel)                       lvr_reg         an OR of the masked status bits
 ``reg_tel_addr`` (lvr_reg)                  lvr_tel         none, it is ``paddr``
 ``tel_rdata``, ``tel_map``, ``tel_wable``   lvr_reg         address decode and read mux
 (lvr_tel)
@@ -308,10 +343,15 @@ output                                      feeds           logic after the flop
 ``ff_filt_u`` (lvr_ff)                      testbench only  command filter output
 ==========================================  ==============  ================================
 
-The telemetry window read cannot be registered without a wait state, and
-the interface specifies PREADY high outside reset. It has its own budget
-split (see Constraints). The first four carry one or two gates after their
-flops and are timed with the default budgets in their unit runs.
+The telemetry window read cannot be registered inside lvr_tel alone,
+because lvr_reg latches the read data at the end of the setup cycle and the
+interface specifies PREADY high outside reset. It has its own budget split
+(see Constraints). Registering it would need lvr_tel to load its read word
+and flags at the end of the setup cycle and lvr_reg to merge them into the
+read data and PSLVERR of the access cycle. The first three carry one or two
+gates after their flops and are timed with the default budgets in their
+unit runs. Each can be registered from the D inputs of the flops it is
+decoded from, which keeps its cycle.
 
 Gate-level checks
 -----------------
@@ -336,10 +376,11 @@ inputs and carries the stream monitor that the scoreboard needs, and the
 first clock on which any output of the two differs after reset stops the
 test.
 
-Both the flat and the hierarchical netlist of the small build at commit
-2f672ee leave reset with every checked output known (``make gate-x-small``,
-with and without ``GATE_VARIANT=hier``). The large build's netlists and the
-top-level test on any netlist had not finished when this was written.
+The flat netlist of the small build at commit a1c048b leaves reset with
+every checked output known (``make gate-x-small``). So did both netlists
+of the small build at commit 2f672ee, flat and hierarchical. The large
+build's netlist and the top-level test on a netlist had not finished when
+this was written.
 
 What was not run
 ----------------

@@ -107,15 +107,6 @@ release.
        starts its load ramp with the output 25.9 mV high and the
        integrator wound down, so the 0.1 A/us ramp then pulls the output
        50.3 mV low (STATUS 0x8).
-   * - ``downslew_light_load_de``, ``isn_de_body_diode``,
-       ``light_lid_dcm``, ``light_softstop_light``,
-       ``tel_t4_de_v0750_l002``, ``light_skip_no_load`` (small)
-     - The scoreboard's model does not yet take the ramp-end preset, so the
-       first hand-over in discontinuous mode differs (u 11174 against the
-       model's 11220 at the small board's hand-over) and every record after
-       it. Their own figures stay inside their limits, for example the
-       loop measured in discontinuous conduction within 0.2 dB and 0.05
-       degrees of theory.
    * - ``light_softstop_full`` (both builds)
      - After a start at 3% load with DE_EN set, the load ramps to full load
        at 1 A/us. The rail stays in discontinuous mode, because its phases

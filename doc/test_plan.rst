@@ -642,9 +642,9 @@ synchronous diode emulation). For example, the small board at 0.75 V,
 1 MHz and 2% load needs 38 ns, against 62.5 ns in continuous conduction.
 
 Pulse skipping is predicted decision by decision. The scoreboard keeps the
-PWM specification's deficit accumulator per rail. A period start of an
-active phase whose rail may switch and whose command is below the minimum
-on-time asks for a decision, the lowest-numbered waiting phase gets one in
+PWM specification's deficit accumulator per rail, and each phase's settle
+count. A period start of a settled active phase whose rail may switch and
+whose command is below the minimum on-time asks for a decision, the lowest-numbered waiting phase gets one in
 each cycle in which the rail may switch, a cycle in which it may not sets
 the accumulator to half the minimum on-time, and an ask left without a
 decision at the end of cycle M + 3 is a skip. Every skip must show as

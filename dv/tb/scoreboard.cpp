@@ -101,6 +101,8 @@ void Scoreboard::reset() {
     last_run_.assign(kRails, false);
     skip_unsure_.assign(kRails, false);
     skip_phase_prev_.assign(kPhases, PhaseLevels());
+    settle_.assign(kPhases, 0);
+    level_.assign(kPhases, false);
     dcm_.assign(kRails, DcmTrack());
     dcm_changed_.assign(kRails, 0);
     de_request_seen_.assign(kRails, 0);
@@ -491,7 +493,8 @@ void Scoreboard::skip_cycle(uint64_t n) {
             const int p = start.second;
             if (start.first != n || h_.phase_rail[p] != k) continue;
             const PhaseLevels& pl = h_.phase_now[p];
-            phase_[p].skip_period = may && pl.active && !pl.fault && below;
+            const bool settled = (pl.active || h_.transient.phase[p].track) && settle_[p] == 6;
+            phase_[p].skip_period = settled && may && pl.active && !pl.fault && below;
             if (!phase_[p].skip_period) continue;
             skip_rail_[k].ask(p, n);
             ++skips[p].periods;
@@ -509,6 +512,14 @@ void Scoreboard::skip_cycle(uint64_t n) {
         }
     }
     starts_seen_.clear();
+
+    // settle counts of the next cycle: a phase that was not kept starts
+    // again, and a kept one counts its cycles at a low level up to six
+    for (int p = 0; p < kPhases; ++p) {
+        const bool kept = h_.phase_now[p].active || h_.transient.phase[p].track;
+        if (!kept) settle_[p] = 0;
+        else if (settle_[p] < 6 && !level_[p]) ++settle_[p];
+    }
 
     for (int p = 0; p < kPhases; ++p) {
         if (skip_unsure_[h_.phase_rail[p]]) continue;
@@ -777,6 +788,7 @@ void Scoreboard::step_slew(uint64_t cycle, int rail, bool event) {
 void Scoreboard::phase_seen(uint64_t cycle, int phase, const PhaseLevels& l) {
     (void)cycle;
     pulse.note_level(phase, h_.pin_level(phase));
+    level_[phase] = h_.pin_level(phase);
     if (!check_pulses || !l.ton_valid) return;
     ++counts.pulses;
     PhaseTrack& t = phase_[phase];

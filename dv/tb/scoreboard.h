@@ -191,6 +191,8 @@ private:
     // a rail whose offsets or active phases changed, until it may not switch
     std::vector<bool> skip_unsure_;
     std::vector<PhaseLevels> skip_phase_prev_;
+    std::vector<uint32_t> settle_;  // lvr_pwm's settle count per phase
+    std::vector<bool> level_;       // pwm_level of the cycle being reported
     void skip_cycle(uint64_t n);
     std::vector<uint64_t> dcm_changed_, de_request_seen_;
     // lvr_comp_dcm: the filtered current and every operand set of the

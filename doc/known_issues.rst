@@ -20,7 +20,7 @@ release.
 
    * - tests
      - cause
-   * - ``light_prebias_de`` (small)
+   * - ``light_prebias_de`` (both builds)
      - The ramp-end preset takes the discontinuous command for the load
        estimate, and lvr_top gives it the rail total. At the end of
        soft-start the total still carries the ramp's charging current
@@ -28,13 +28,21 @@ release.
        pre-bias at no load the output rises 24.6 mV above the setpoint
        against the hand-over limit of 1.8 mV. The output never falls below
        its pre-bias and no phase sinks current.
-   * - ``light_softstart_fc_heavy`` (small)
+   * - ``light_softstart_fc_heavy`` (both builds)
      - At 100% load with DE_EN clear, the end of soft-start leaves diode
-       emulation and presets the reference's command (0.754 V of u) in
-       place of the 1.285 V the integrator held, which leaves out the
-       37.5 mV that 150 A drops across the rail's 0.25 mOhm. The output
-       falls from 17.86 to 19.60 mV below the setpoint before the
-       integrator restores it, against the hand-over limit of 18.86 mV.
+       emulation and presets the reference's command (0.754 V of u on the
+       small board) in place of the 1.285 V the integrator held, which
+       leaves out the drop of the load current across the path (37.5 mV
+       for 150 A through 0.25 mOhm on the small board, about 65 and 60 mV
+       on large rails 0 and 1). The small board's output falls from 17.86
+       to 19.60 mV below the setpoint before the integrator restores it,
+       against the hand-over limit of 18.86 mV, and large rail 0 from 18.0
+       to 31.2 mV.
+   * - ``light_softstart_de_heavy`` (large)
+     - At 50% and 100% load with DE_EN set, both rails trip overvoltage
+       early in soft-start (output at most 0.17 V) after switching between
+       discontinuous and continuous mode on the ramp (59 mode presets).
+       Not traced further. The small build passes.
    * - ``nlt_step_v0600``, ``nlt_step_v0750``, ``nlt_step_v1000``,
        ``nlt_release_totals``, ``nlt_bumpless_load_line`` (small),
        ``nlt_release_totals`` (large)

@@ -192,6 +192,7 @@ private:
     std::vector<bool> skip_unsure_;
     std::vector<PhaseLevels> skip_phase_prev_;
     std::vector<uint32_t> settle_;  // lvr_pwm's settle count per phase
+    std::vector<uint64_t> may_since_;  // first cycle of the rail's latest run of switching
     std::vector<bool> level_;       // pwm_level of the cycle being reported
     void skip_cycle(uint64_t n);
     std::vector<uint64_t> dcm_changed_, de_request_seen_;

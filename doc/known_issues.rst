@@ -372,7 +372,8 @@ Weaknesses
        overlap has no lower bound. The skip decisions use the harness's
        period starts, which run one rail period ahead of lvr_pwm's after a
        re-spacing, so after a change of a phase's offset or activity the
-       rail's skips are not compared until the rail may not switch.
+       rail's skips are not compared until the rail may not switch, and
+       the first rail period after a start is not compared.
    * - Input power in diode emulation
      - ``tel_de_pin_500khz`` (small build, 12 V to 0.75 V, 100 nH, 500 kHz,
        2% load) reads Pin 3.9375 W in every frame against 3.8607 W in the

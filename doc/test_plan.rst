@@ -653,7 +653,10 @@ other cycle may show one. The period starts are the harness's, rebuilt
 from ``pwm_period_start`` and ``phm_offset``, which run one rail period
 ahead of lvr_pwm's after a re-spacing. So once a phase's offset or
 activity changes, its rail's decisions are not compared until a cycle in
-which the rail may not switch resets the accumulator on both sides. The
+which the rail may not switch resets the accumulator on both sides, and
+the first rail period after the rail may switch again is not compared
+either (on the large build rail 1's first skip at a start showed two
+cycles off the rebuilt period start). The
 test prints the decisions (``skip_decisions``), the skips compared
 (``skip_flags``) and the decisions left uncompared (``skip_unsure``).
 

@@ -565,7 +565,9 @@ cases below through them.
        overlap pulses. On every pulse the cap held full-load phases below
        their load's current, because it gives no credit for the current's
        fall while the phase is off, so it is not applied to normal pulses
-       yet (known issues).
+       yet (known issues). Withdrawn in the fourth review below: a
+       current-limited up-slew cannot land inside the window, and the cap on
+       every pulse moves to rows 47 to 51.
      - ``nlt_oc_wrong_inductance`` (top, both builds: an overload with
        PH_IND an eighth of the plant's still faults);
        ``nlt_slew_current_limited`` (top, both builds) is not covered yet:
@@ -599,3 +601,101 @@ cases below through them.
      - ``make synth`` of the small build (no failing path at either
        corner); ``make pnr`` unit runs, of which one has finished (known
        issues)
+
+Fourth review: current estimate, handback fill, cycle-by-cycle limit and slew landing
+-------------------------------------------------------------------------------------
+
+The large build's 150 A to 600 A step tripped undervoltage after its
+overlap, handbacks left the output 2 to 24 mV further from its final
+value, a cap from the last sample held heavy-load phases below their load's
+current, and slews at the board's current-limited rate overshot by about
+90 mV. The plan's answer was a per-phase current estimate between samples,
+the handback fill and a cap on every pulse taken from it, pulses in flight
+ending at the handback command, bumpless judged at a step's last handback,
+the slope test on the output's own slope, and each board's landing rate and
+release bound as the limit of rated use. One reviewer worked the cases
+below through it. None of these fixes is in this release: the estimate and
+everything built on it are listed as features of a later release in the
+known issues, so the rows stay "not yet covered".
+
+Two earlier fixes were withdrawn as impossible in physics rather than found
+faulty. Row 44's current-limited up-slew cannot land inside the window,
+because the charging current takes L x I / (N x Vout) to fall back (about
+0.9 V of overshoot on 1.5 mF at six 60 A phases), so the cap on every pulse
+now stands on rows 47 to 51 and the slew on the landing rate. The quiet
+period after a slew is withdrawn too (row 51), because a quiet period that
+ignores a slew's residue also ignores a load step during the slew.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 47
+     - Small board, six 150 nH phases, 1.5 mF, 12 V to 1.2 V: the total
+       current rises at 432 A/us in an overlap. With the handback 0.19 us
+       after the output's turn the inductors carry 80 A more than the 150 A
+       load, and a fill from the estimated total is 53% high.
+     - high
+     - Handback at the first sample after the turn, and a fill from the
+       load estimate, the estimated total less C x dVout/dt, with a per-rail
+       capacitance register and the output's own slope.
+     - not yet covered (planned: a step up and a release on both builds
+       with the handback one and three samples late, fill within the
+       specification's tolerance of the plant's load)
+   * - 48
+     - 15 A on two of six phases with four shed: a fast add brings all six
+       into an overlap, and the four new phases estimate zero until their
+       first sample, so at the turn the estimated total is 60 A against
+       150 A. In a two-microsecond overlap a new phase reaches 144 A while
+       its estimate never reaches a 40 A cap.
+     - high
+     - A phase's estimate starts from zero when it starts switching and
+       integrates from its own pins. No sample only withholds the
+       correction, and zero is forced only while the phase does not switch.
+     - not yet covered (planned: fast adds from one and from two phases,
+       every plant phase current under the limit and each new phase's
+       estimate within tolerance)
+   * - 49
+     - Release of 600 A to 150 A on 16 phases with body-diode stages (VF
+       0.7 V, 0.75 V out): the current falls at (0.75 + 0.7) / L, twice the
+       low-side slope, and with no pulses no sample corrects it. At the
+       turn the estimate says 368 A against 150 A and the fill is 22 mV
+       high. A release bound with Vout alone is 1.9 times too large.
+     - high
+     - A third slope for the off state, (Vout + VF) / L, stopping at zero,
+       in blanking, shutdown and diode emulation. The release bound uses
+       Vout + VF.
+     - not yet covered (planned: releases with the body diode and with
+       synchronous diode emulation, estimate against the plant at the turn)
+   * - 50
+     - A pulse capped at 69 ns of a 200 ns command (150 nH, 12 V to 1.2 V,
+       40 A limit) is strobed at 100 ns, after its fall, and its predicted
+       peak, the sample plus half the commanded ripple, is 46.9 A. Every
+       capped pulse then counts as a phase overcurrent event, and four in a
+       row latch the rail.
+     - medium
+     - The cap is computed at the rise from the estimate, the strobe falls
+       in the middle of the applied on-time, and the prediction uses the
+       applied on-time.
+     - not yet covered (planned: capped pulses for eight periods in a row,
+       no event and no fault, and a wrong inductance register still
+       faults)
+   * - 51
+     - Up-slew 0.6 to 1.1 V at 0.02 V/us on the small board with a 15 A to
+       150 A step 10 us in: a quiet period until landing leaves the step to
+       the linear loop (about 143 mV of droop even at 100 kHz crossover),
+       and the held undervoltage bound of 0.33 V is outside the ADC's
+       range, so nothing acts until the hold ends.
+     - high
+     - No quiet period. The slope test reads the output's own slope, so a
+       slew never meets both tests, and the magnitude test stays armed
+       through a slew with its threshold above the tracking lag at the
+       landing rate.
+     - not yet covered (planned: a load step during an up-slew and during
+       a down-slew, an event starts and nothing trips, and slews at the
+       landing rate start no event)

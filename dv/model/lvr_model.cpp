@@ -327,7 +327,7 @@ std::vector<uint32_t> FfRail::ton(uint64_t cycle, uint32_t u_record, bool run, b
     return out;
   }
   out.push_back(ff_ton(u, ff_scale(cfg_.period, ff_recip(vin_now_))));
-  if (have_vin_ && cycle < vin_at_ + 16) {
+  if (vin_settling(cycle)) {
     const uint32_t old = ff_ton(u, ff_scale(cfg_.period, ff_recip(vin_before_)));
     if (old != out[0]) out.push_back(old);
   }
@@ -420,7 +420,14 @@ bool RefModel::sequencer(int rail_state, bool start_pulse, const RefConfig& cfg)
     out_.abs_check = false;
     applied = true;
   }
-  if (applied) update_flags(cfg);
+  if (applied) {
+    update_flags(cfg);
+  } else if (out_.state == REF_REG && int64_t(ramp_) > ref_target(cfg)) {
+    // The down hold is set in every cycle in REG with the ramp above the
+    // target, so a target that drops between samples sets it before the
+    // sample that moves the ramp, even when that sample lands on the target
+    update_flags(cfg);
+  }
   return applied;
 }
 

@@ -215,6 +215,10 @@ class FfRail {
   uint32_t filter(uint32_t u, bool run, bool start, uint32_t preset);
   uint32_t ceiling() const;
   uint32_t latest_vin() const { return vin_now_; }
+  // The Vin before the latest sample, which records may still use while
+  // vin_settling() holds, up to 16 cycles after the latest vadc_valid
+  uint32_t previous_vin() const { return vin_before_; }
+  bool vin_settling(uint64_t cycle) const { return have_vin_ && cycle < vin_at_ + 16; }
 
  private:
   FfConfig cfg_;

@@ -718,7 +718,21 @@ void Scoreboard::dcm_cycle(uint64_t cycle, int rail, const RailLevels& l) {
     const lvr::FfConfig& f = ff_[rail].config();
     o.scale = lvr::ff_scale(f.period, f.enable ? lvr::ff_recip(ff_[rail].latest_vin()) : f.recip);
 
-    if (t.operands.empty() || !(t.operands.back().second == o)) t.operands.push_back({cycle, o});
+    // For 16 cycles after a Vin sample lvr_ff may still apply the scale of
+    // the Vin before, while ff_vin already holds the new code, so a visit
+    // may take the new v with the old S. Both sets are kept, the old S first.
+    std::vector<lvr::DcmOperands> now(1, o);
+    if (f.enable && ff_[rail].vin_settling(cycle)) {
+        lvr::DcmOperands before = o;
+        before.scale = lvr::ff_scale(f.period, lvr::ff_recip(ff_[rail].previous_vin()));
+        if (!(before == o)) now.insert(now.begin(), before);
+    }
+    for (const lvr::DcmOperands& x : now) {
+        const size_t size = t.operands.size();
+        const bool held =
+            (size > 0 && t.operands[size - 1].second == x) || (size > 1 && t.operands[size - 2].second == x);
+        if (!held) t.operands.push_back({cycle, x});
+    }
     while (t.operands.size() > 1 && t.operands[1].first + kDcmSpan <= cycle) t.operands.pop_front();
 }
 

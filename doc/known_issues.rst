@@ -20,6 +20,29 @@ release.
 
    * - tests
      - cause
+   * - ``light_prebias_de`` (both builds)
+     - The ramp-end preset takes the discontinuous command for the load
+       estimate, and lvr_top gives it the rail total. At the end of
+       soft-start the total still carries the ramp's charging current
+       (1.5 mF at 1.5625 V/ms is 2.34 A), so after a start into a 0.5 V
+       pre-bias at no load the output rises 24.6 mV above the setpoint
+       against the hand-over limit of 1.8 mV. The output never falls below
+       its pre-bias and no phase sinks current.
+   * - ``light_softstart_fc_heavy`` (both builds)
+     - At 100% load with DE_EN clear, the end of soft-start leaves diode
+       emulation and presets the reference's command (0.754 V of u on the
+       small board) in place of the 1.285 V the integrator held, which
+       leaves out the drop of the load current across the path (37.5 mV
+       for 150 A through 0.25 mOhm on the small board, about 65 and 60 mV
+       on large rails 0 and 1). The small board's output falls from 17.86
+       to 19.60 mV below the setpoint before the integrator restores it,
+       against the hand-over limit of 18.86 mV, and large rail 0 from 18.0
+       to 31.2 mV.
+   * - ``light_softstart_de_heavy`` (large)
+     - At 50% and 100% load with DE_EN set, both rails trip overvoltage
+       early in soft-start (output at most 0.17 V) after switching between
+       discontinuous and continuous mode on the ramp (59 mode presets).
+       Not traced further. The small build passes.
    * - ``nlt_step_v0600``, ``nlt_step_v0750``, ``nlt_step_v1000``,
        ``nlt_release_totals``, ``nlt_bumpless_load_line`` (small),
        ``nlt_release_totals`` (large)
@@ -72,60 +95,79 @@ release.
      - The fault load during the up-slew trips phase overcurrent before the
        held undervoltage threshold. The test expects undervoltage, which it
        saw while the cap held every pulse (see Weaknesses).
-   * - ``light_*`` (both builds), ``downslew_light_load_de``,
-       ``isn_de_body_diode``, ``isn_de_synchronous``,
-       ``tel_t4_de_sync_v0750_l002``, ``tel_t4_de_v1000_l001``,
-       ``softstart_handover`` (large), ``softstop_forced_conduction``,
-       ``vin_uv_no_false_uv`` (small)
-     - Light load in diode emulation. Three causes were traced on this
-       release's RTL, and each test's line in the known-failures list names
-       its own.
+   * - ``light_softstart_de_body``, ``light_softstart_de_sync``,
+       ``softstop_forced_conduction``, ``light_mode_ramp_phase_add``,
+       ``tel_t4_de_v1000_l001`` (both builds), ``softstart_handover``,
+       ``isn_de_synchronous``, ``tel_t4_de_sync_v0750_l002`` (large)
+     - The ramp's charge. While the reference ramps, the integrator holds
+       the command for the charging current C x SR (6680, 0.41 V of
+       command, for 2.3 A on the small board), and at no load in diode
+       emulation only the load takes that charge away again. The ramp-end
+       preset is built and specified, but it needs the load estimate of
+       the transient response (the total less C dVout/dt). Until that
+       lands, lvr_comp_dcm takes the rail total, which still carries the
+       charging current at the hand-over, so the preset changes little:
+       27.7 mV of overshoot at no load on the small board (limit 2.3 mV),
+       20.2 mV at 1% and 15.5 mV at 2%, with no trip. With a zero estimate
+       in place of the total, the same start overshoots 0.19 mV at no
+       load. ``softstop_forced_conduction`` enters soft-stop 39.4 mV above
+       the reference for the same reason, and ``light_mode_ramp_phase_add``
+       starts its load ramp with the output 25.9 mV high and the
+       integrator wound down, so the 0.1 A/us ramp then pulls the output
+       50.3 mV low (STATUS 0x8).
+   * - ``light_softstop_full`` (both builds)
+     - After a start at 3% load with DE_EN set, the load ramps to full load
+       at 1 A/us. The rail stays in discontinuous mode, because its phases
+       carry 0.83 A each (0.62 Ic, under the leave threshold of 0.66 Ic),
+       and the discontinuous set raises u by about 17 LSB per sample at
+       50 mV of error, where following the ramp needs about 37. The output
+       falls 50 mV in 5000 cycles and undervoltage trips.
+   * - ``light_slew_de`` (small)
+     - After the down-slew to 0.8 V at 1 A the rail returns to diode
+       emulation and the output rises to 30.6 mV above the reference. The
+       up-slew to 1.0 V then runs in discontinuous mode without slew
+       feed-forward, and its integrator falls 50.4 mV behind the ramp
+       (STATUS 0x8). The figures are those of the release before the
+       ramp-end preset within 1.4 mV.
+   * - ``vin_uv_no_false_uv`` (small)
+     - The restart after input undervoltage is a pre-bias start at no load
+       with DE_EN clear. Soft-start switches in diode emulation, but with
+       DE_EN clear the compensator runs the continuous set and presets the
+       continuous command (u about 8200 at 0.64 V), where the stage at no
+       load needs almost none. The output runs 50 mV above the ramp (0.697
+       V against 0.647 V) and tracking overvoltage trips. Running every
+       soft-start in discontinuous mode when the rail is light would fix
+       it, but that changes the starts of most tests and needs the model
+       to follow, so it is not built.
+   * - ``light_nlt_handback_de`` (small)
+     - The start no longer trips, but no event hands back into diode
+       emulation on the release. Not traced.
+   * - ``light_*``, ``downslew_light_load_de``, ``isn_de_body_diode``
+       (large)
+     - Large rail 1 at 2% load in diode emulation stayed 44 to 48 mV above
+       its reference after the hand-over (the ramp's charge) and toggled
+       between the modes every 1.5 us (u 2500 and 12000), which pumped the
+       output into overvoltage, so ``light_lid_dcm`` ended with TEL_STATUS
+       2 (the fault aborted the measurement). The toggling below the
+       minimum on-time is fixed, and the no-load starts of
+       ``light_softstart_de_body`` no longer trip (29.8 and 22.5 mV). Both
+       rails still change mode many times during soft-start at light load
+       (126 mode presets in ``light_softstart_de_body``), because the
+       ramp's charging current moves them across the threshold. A rail
+       that leaves the ramp in continuous mode keeps the charging command
+       (large rail 0 in ``light_lid_dcm``, u near 14900), and the ramp-end
+       preset, which acts in discontinuous mode only, does not remove it.
 
-       The ramp's charge. While the reference ramps, the integrator holds
-       the command for the charging current C x SR (u 6680, 0.41 V of
-       command, for 2.3 A on the small board). At no load in diode
-       emulation nothing but the load takes that charge away, so the
-       small board's no-load start overshoots 50.3 mV and trips
-       overvoltage, 18.1 mV at 1% and 14.9 mV at 2% load, against the
-       hand-over limits of 2.3 to 2.8 mV. The preset at the end of every
-       ramp from the load estimate (the estimated total less C dVout/dt)
-       removes it, and needs the per-phase current estimate, which is not
-       in this release. Soft-stop entry 44 mV above the reference
-       (``softstop_forced_conduction``) and large rail 1's modes toggling
-       every 1.5 us after the hand-over (``light_lid_dcm``, TEL_STATUS 2
-       from the aborted measurement) follow from it.
-
-       The compare below the minimum on-time. At no load the on-time
-       command falls to 164 (0.8 ns), whose half ripple is 0.03 A per
-       phase, while each phase's entry in the total still holds 35 mA from
-       its last 10 ns pulse. The compare reads the rail as continuous,
-       presets the continuous command 12121, and the 62 ns pulses in diode
-       emulation that follow trip overvoltage. A rail whose command is
-       below the minimum on-time is in discontinuous conduction whatever
-       the compare says, and the rule is not built yet.
-
-       The mode of a soft-start with DE_EN clear. Every soft-start switches
-       in diode emulation, but with DE_EN clear the compensator runs the
-       continuous set and preset (u about 8200 at 0.64 V in
-       ``vin_uv_no_false_uv``), so a no-load start runs 50 mV ahead of its
-       ramp and trips tracking overvoltage. The architecture's rule (the
-       conduction actually applied decides the mode) would make every
-       light soft-start discontinuous, which is not built.
-
-       The discontinuous set is also too weak for a fast load ramp: at
-       0.62 Ic, under the leave threshold of 0.66 Ic, it raises u by about
-       17 LSB per sample at 50 mV of error where a 1 A/us ramp needs about
-       37, so ``light_softstop_full`` trips undervoltage.
    * - ``integrator_clamp_max_duty`` (small)
      - The release overshoots 2.50 mV against the 0.82 mV of a reference
-       step. Neither lvr_pwm nor lvr_ff adds it: each pulse equals the
-       newest on-time record, 8 to 10 cycles old, within 10 ps, and pulses
-       times Vin agree with u within 0.5 mV. After the release u never
-       rises more than 9 LSB (0.55 mV) above its clamped value and falls
-       4.4 mV within 2.5 us, yet the output rises 4 mV over 4.5 us while
-       the difference between u and the output falls from 8.2 mV to 0.5 mV
-       against a steady path drop of 7.5 mV. Where the stage's energy comes
-       from is not found yet.
+       step. Neither the PWM nor the feed-forward adds it. Each pulse
+       equals the newest on-time record, 8 to 10 cycles old, within 10 ps,
+       and pulses times Vin agree with u within 0.5 mV. After the release
+       u never rises more than 9 LSB (0.55 mV) above its clamped value and
+       falls 4.4 mV within 2.5 us, yet the output rises 4 mV over 4.5 us
+       while the difference between u and the output falls from 8.2 mV to
+       0.5 mV against a steady path drop of 7.5 mV. Where the stage's
+       energy comes from is not traced yet.
 
 Targets and budgets missed
 --------------------------
@@ -241,11 +283,12 @@ Weaknesses
    * - item
      - reason
    * - Discontinuous-conduction mode
-     - The scoreboard takes lvr_comp_dcm's light flag and command as seen
-       at each boundary, so the detection rule and the command's
-       arithmetic are checked bit for bit only by lvr_comp_dcm's own
-       checker. The scoreboard holds them to the plant's operating point
-       within a band (see the test plan's light-load section), and
+     - The scoreboard predicts lvr_comp_dcm's light flag and command from
+       the specification, but the specification does not fix the cycle of
+       each visit, so a value is accepted when it is the result of any
+       visit whose operands held within the last 917 cycles, the flag
+       and the command are not required to come from the same visit, and a
+       ramp-end preset may take the load command of any of them.
        lvr_comp_dcm has no unit testbench.
        A start presets from the filtered current, which is zero after the
        rail was off, so a start into a load begins from a zero command and
@@ -323,42 +366,46 @@ Weaknesses
        which the slews at the reset REF_SLEW start events (failing tests
        above).
    * - Scoreboard gaps of this release
-     - Every pulse outside an overlap is predicted exactly, a skip decision
-       is only taken as a pulse of exactly MIN_ON when it comes, and reads
-       of NLT_STATUS, STATUS bits 15 and 16, ISN_TOTAL and PH_CURRENT are
-       compared with the model. Overlap pulses are checked against an upper
-       bound and the guard's rules, not predicted, and the kept on-time at
-       the end of an overlap has no lower bound. The telemetry snapshot's
-       sampling cycle in its 128-cycle frame is not fixed in the
-       specification. lvr_comp_dcm's mode and command are checked against a
-       band and a tolerance, not predicted.
+     - Every pulse outside an overlap is predicted exactly, every skip
+       decision is compared with ``pwm_ph_skip``, and reads of NLT_STATUS,
+       STATUS bits 15 and 16, ISN_TOTAL and PH_CURRENT are compared with
+       the model. Overlap pulses are checked against an upper bound and the
+       guard's rules, not predicted, and the kept on-time at the end of an
+       overlap has no lower bound. The skip decisions use the harness's
+       period starts, which run one rail period ahead of lvr_pwm's after a
+       re-spacing, so after a change of a phase's offset or activity the
+       rail's skips are not compared until the rail may not switch, and
+       the first rail period after a start is not compared.
    * - Input power in diode emulation
      - ``tel_de_pin_500khz`` (small build, 12 V to 0.75 V, 100 nH, 500 kHz,
-       2% load) reads Pin 3.9375 W against about 3.86 W in the plant, 2.0%
-       to 2.3% of the reading and 0.02% of full scale. lvr_tel matches its
-       specification's formulas bit for bit (300 random operand sets in a
-       standalone simulation of the unit), and the true mid-on-time current
-       times the on-time gives 3.841 W, so the formula holds. The bias is
-       the sample's position: the current ADC samples at the clock edge
-       nearest the pulse's middle, on average 0.69 ns late here, while the
-       current rises at (12 V - 0.75 V) / 100 nH, which reads 3.2% high.
-       The telemetry specification states it as inherent. The large
-       build's run of this test still ends on overvoltage at light load.
+       2% load) reads Pin 3.9375 W in every frame against 3.8607 W in the
+       plant over the window and 3.8493 W over the energy's four windows
+       (2.0% and 2.3% of the reading, 0.02% of full scale). The two
+       differ only because the plant's power moves between the intervals.
+       lvr_tel matches its specification bit for bit, and the steps of the
+       test's figure line put the difference in the sample it is given.
+       The true mid-on-time current times the on-time gives 3.8410 W, so
+       the specification's formula itself holds. The current ADC samples
+       at the clock edge nearest the middle of the pulse, which at this
+       on-time (about 8.7 cycles) is on average 0.69 ns late, and the
+       inductor current rises at (12 V - 0.75 V) / 100 nH, so the sample
+       reads 3.2% high (3.9632 W). The 62.5 mA code takes 1.2% off
+       (3.9149 W), the duty from the latched on-time and the rounding of
+       the frame's input current add 0.3% each (3.9259 W, 3.9375 W). The
+       bias is inherent: in discontinuous conduction the current starts
+       from zero, so a sample up to half a cycle off the middle is off by
+       up to half a cycle of slope over half the peak, which is largest for
+       short pulses and small inductors. The large build's run of this
+       test still ends on overvoltage at light load.
    * - Loop measurement margin
      - Large rail 1's phase at 61 kHz is 4.79 degrees from theory against
        the 5 degree limit of the telemetry specification.
-   * - Telemetry model tolerance
-     - The telemetry specification now gives the cycle of the 128-cycle
-       frame in which each quantity is sampled, but the reference model
-       still checks each snapshot register against the range the inputs
-       took in the frame rather than exactly. The loop identification sums
-       are checked exactly.
    * - Untested corners
      - The energy register's saturation (E_SAT) would take about 14 days of
        simulated time. A test can load the accumulator near its limit
-       through Verilator's access to the design's state, without a hook in
-       the RTL, but the specification does not name the accumulator's
-       variable yet, so no test does.
+       through Verilator's access to the design's state, but the
+       specification does not name the accumulator's variable, so no test
+       does yet.
    * - Harness rebuilds in place
      - Verilator's build of the harness does not follow the testbench
        headers, so a build folder built before a header change can crash

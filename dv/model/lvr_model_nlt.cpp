@@ -113,6 +113,77 @@ NltStep NltModel::step(const NltLevels& l, const NltConfig& cfg, bool sample, in
   return out;
 }
 
+// Event machine on the output's own slope
+
+int64_t nlt_load_estimate(int64_t s, int64_t total_now, int64_t total_then, uint32_t k, uint32_t cout) {
+  static const int64_t rk[8] = {65536, 65536, 32768, 21845, 16384, 13107, 10923, 9362};
+  const int64_t m = asr(total_now + total_then, 1);
+  const int64_t v = asr(s * rk[std::max<uint32_t>(k & 7, 1)] + (int64_t(1) << 15), 16);
+  return sat_s(m + 2 * int64_t(cout & 0xFFFF) * v, 20);
+}
+
+int64_t NltSlopeModel::load(const NltConfig& cfg) const {
+  const uint32_t k = std::max<uint32_t>(cfg.k & 7, 1);
+  return nlt_load_estimate(s_, t_now_, total_[k], k, cfg.cout);
+}
+
+NltStep NltSlopeModel::step(const NltLevels& l, const NltConfig& cfg, bool sample, int64_t err, bool sat,
+                            uint32_t dac, int64_t total) {
+  NltStep out;
+  const bool allowed = cfg.en && l.run && l.on && !l.shutdown && !l.hold_low;
+  const bool steady = allowed && l.reg && !l.prebias;
+
+  // an abort comes first and hands nothing back
+  if (!allowed && state_ != NLT_NONE) {
+    state_ = NLT_NONE;
+    out.abort = true;
+  }
+  if (!sample) return out;
+
+  int64_t e = err;
+  if (sat) e = err >= 0 ? std::max<int64_t>(err, 4096) : std::min<int64_t>(err, -4096);
+  const uint32_t k = std::max<uint32_t>(cfg.k & 7, 1);
+  const int64_t w = e - 8 * int64_t(dac & 0x1FFF);
+  const int64_t s = w - w_[k - 1];
+
+  if (state_ == NLT_NONE) {
+    const bool under = e >= int64_t(cfg.umag & 0x1FF) * 16 && s >= int64_t(cfg.uslope & 0x1FF) * 16;
+    const bool over = e <= -int64_t(cfg.omag & 0x1FF) * 16 && s <= -int64_t(cfg.oslope & 0x1FF) * 16;
+    if (steady && (under || over)) {
+      state_ = under ? NLT_OVERLAP : NLT_BLANK;
+      out.event = true;
+      out.fast_add = under;
+      counted_ = 0;
+      since_turn_ = 0;
+      turned_ = false;
+    }
+  } else {
+    ++counted_;
+    const int64_t band = int64_t(cfg.exit & 0xFF) * 16;
+    const bool back = state_ == NLT_OVERLAP ? (e <= band && s <= 0) : (e >= -band && s >= 0);
+    if (turned_)
+      ++since_turn_;
+    else if (back) {
+      turned_ = true;
+      since_turn_ = 0;
+    }
+    const uint32_t longest = std::max<uint32_t>(cfg.max_dur & 0xFF, 1);
+    if ((turned_ && since_turn_ >= (cfg.late & 0xF)) || counted_ >= longest) {
+      state_ = NLT_NONE;
+      out.fill = true;
+    }
+  }
+  for (int j = kHistory - 1; j > 0; --j) {
+    w_[j] = w_[j - 1];
+    total_[j] = total_[j - 1];
+  }
+  w_[0] = w;
+  total_[0] = total;
+  s_ = s;
+  t_now_ = total;
+  return out;
+}
+
 uint32_t nlt_tail(uint32_t isn_ton) {
   const int64_t on = isn_ton / 16;
   return uint32_t(on - 32 * ((on + 32) / 64));

@@ -40,7 +40,8 @@ enum NltState { NLT_NONE = 0, NLT_OVERLAP = 1, NLT_BLANK = 2 };
 
 struct NltConfig {
   bool en = false;
-  uint32_t k = 2, max_dur = 0xFF, exit = 0xFF;
+  uint32_t k = 2, max_dur = 0xFF, exit = 0xFF, late = 0;
+  uint32_t cout = 150;  // NLT_COUT, 10 uF
   uint32_t umag = 0x28, uslope = 0x05;
   uint32_t omag = 0x28, oslope = 0x05;
   uint32_t rpath = 0x1893;
@@ -84,6 +85,34 @@ class NltModel {
   int64_t level_ = 0;
   int64_t history_[kHistory] = {};  // newest first
 };
+
+// Event machine on the output's own slope, with the handback at the turn
+// (LATE samples after it) and the load estimate of every sample
+class NltSlopeModel {
+ public:
+  static constexpr int kHistory = 7;
+  void reset() { *this = NltSlopeModel(); }
+  // sample: an error sample in this cycle, with `dac` the ref_dac of two
+  // cycles before and `total` the isn_est_total of this cycle
+  NltStep step(const NltLevels& l, const NltConfig& cfg, bool sample, int64_t err, bool sat, uint32_t dac,
+               int64_t total);
+  int state() const { return state_; }
+  bool hold() const { return state_ != NLT_NONE; }
+  // load estimate of the latest sample, with the config of the cycle after it
+  int64_t load(const NltConfig& cfg) const;
+  bool turned() const { return turned_; }
+
+ private:
+  int state_ = NLT_NONE;
+  uint32_t counted_ = 0, since_turn_ = 0;
+  bool turned_ = false;
+  int64_t w_[kHistory] = {};      // newest first
+  int64_t total_[kHistory] = {};  // newest first
+  int64_t s_ = 0, t_now_ = 0;
+};
+
+// Load estimate from the output's fall s over K samples and the two totals
+int64_t nlt_load_estimate(int64_t s, int64_t total_now, int64_t total_then, uint32_t k, uint32_t cout);
 
 // Overlap cap: exact value in guard units (rounded down) and the unit's
 // result as the specification bounds it

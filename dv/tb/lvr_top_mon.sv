@@ -91,6 +91,10 @@ module lvr_top_mon #(
     input wire [             15:0] isn_duty,
     input wire                     isn_de,
     input wire [NUM_PHASES*16-1:0] isn_phase_i,
+    input wire [NUM_PHASES*16-1:0] isn_est,
+    input wire [NUM_PHASES*16-1:0] isn_cap,
+    input wire [ NUM_RAILS*20-1:0] isn_est_total,
+    input wire [             31:0] isn_est_bits,
     input wire [ NUM_RAILS*20-1:0] isn_total,
     input wire [  NUM_RAILS*5-1:0] isn_count,
     input wire [    NUM_RAILS-1:0] isn_total_valid,
@@ -114,6 +118,9 @@ module lvr_top_mon #(
     input wire [    NUM_RAILS-1:0] nlt_fill,
     input wire [ NUM_RAILS*18-1:0] nlt_fill_u,
     input wire [NUM_PHASES*16-1:0] nlt_cap,
+    input wire [ NUM_RAILS*20-1:0] nlt_load_est,
+    input wire [    NUM_RAILS-1:0] nlt_load_valid,
+    input wire [             31:0] nlt_load_bits,
     input wire [   NUM_PHASES-1:0] phm_track,
     input wire [    NUM_RAILS-1:0] phm_fast,
     input wire [ NUM_RAILS*18-1:0] ff_droop,
@@ -175,6 +182,7 @@ module lvr_top_mon #(
   import "DPI-C" function void lvr_mon_cur_rail(
     input int rail,
     input int total,
+    input int est_total,
     input int count,
     input int flags,
     input int cfg_isn_lo,
@@ -188,6 +196,8 @@ module lvr_top_mon #(
     input int flags,
     input int strobe_ton,
     input int phase_i,
+    input int est,
+    input int cap,
     input int trim,
     input int cal,
     input int ind
@@ -212,7 +222,8 @@ module lvr_top_mon #(
     input int rail,
     input int flags,
     input int fill_u,
-    input int droop
+    input int droop,
+    input int load_est
   );
   import "DPI-C" function void lvr_mon_trans_phase(
     input int phase,
@@ -222,6 +233,12 @@ module lvr_top_mon #(
 
   integer r;
   integer p;
+
+  // The estimate and load nets are bound by name and are missing from an
+  // lvr_top without the current estimate. The bind then makes one-bit
+  // implicit nets that read zero, and the widths tell the harness so.
+  wire est_present = isn_est_bits == NUM_PHASES * LVR_I_W;
+  wire load_present = nlt_load_bits == NUM_RAILS * LVR_ITOT_W;
 
   always @(posedge clk) begin
     lvr_mon_cvt({31'd0, eadc_ok}, {31'd0, iadc_ok}, {31'd0, vadc_ok}, {31'd0, tadc_ok}, {
@@ -297,8 +314,10 @@ module lvr_top_mon #(
 
     // Current path, after the rail and phase levels of the same edge
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
-      lvr_mon_cur_rail(r, {{12{isn_total[r*20+19]}}, isn_total[r*20+:20]}, {27'd0, isn_count[r*5+:5]}, {
-                       25'd0,
+      lvr_mon_cur_rail(r, {{12{isn_total[r*20+19]}}, isn_total[r*20+:20]}, {
+                       {12{isn_est_total[r*20+19]}}, isn_est_total[r*20+:20]}, {27'd0, isn_count[r*5+:5]}, {
+                       24'd0,
+                       est_present,
                        pwm_skipping[r],
                        nlt_hold[r],
                        phm_respace[r],
@@ -314,6 +333,7 @@ module lvr_top_mon #(
       lvr_mon_cur_phase(p, {28'd0, pwm_ph_skip[p], prot_oc_cut[p], pwm_strobe_de[p], istrobe[p]}, {
                         12'd0, pwm_strobe_ton[p*20+:20]}, {
                         {16{isn_phase_i[p*16+15]}}, isn_phase_i[p*16+:16]}, {
+                        {16{isn_est[p*16+15]}}, isn_est[p*16+:16]}, {16'd0, isn_cap[p*16+:16]}, {
                         {20{bal_trim[p*12+11]}}, bal_trim[p*12+:12]}, {11'd0, reg_isn_cal[p*21+:21]}, {
                         22'd0, reg_ph_ind[p*10+:10]});
     end
@@ -328,7 +348,9 @@ module lvr_top_mon #(
     // Transient response, tracking and load line
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       lvr_mon_trans_rail(r, {
-                         24'd0,
+                         22'd0,
+                         load_present,
+                         nlt_load_valid[r],
                          phm_fast[r],
                          ref_slew[r],
                          nlt_fill[r],
@@ -338,7 +360,8 @@ module lvr_top_mon #(
                          nlt_blank[r],
                          nlt_overlap[r]
                          }, {14'd0, nlt_fill_u[r*18+:18]}, {
-                         {14{ff_droop[r*18+17]}}, ff_droop[r*18+:18]});
+                         {14{ff_droop[r*18+17]}}, ff_droop[r*18+:18]}, {
+                         {12{nlt_load_est[r*20+19]}}, nlt_load_est[r*20+:20]});
     end
     for (p = 0; p < NUM_PHASES; p = p + 1) begin
       lvr_mon_trans_phase(p, {31'd0, phm_track[p]}, {16'd0, nlt_cap[p*16+:16]});
@@ -439,6 +462,10 @@ bind lvr_top lvr_top_mon #(
     .isn_de           (isn_de),
     .isn_phase_i      (isn_phase_i),
     .isn_total        (isn_total),
+    .isn_est          (isn_est),
+    .isn_cap          (isn_cap),
+    .isn_est_total    (isn_est_total),
+    .isn_est_bits     ($bits(isn_est)),
     .isn_count        (isn_count),
     .isn_total_valid  (isn_total_valid),
     .isn_unexp        (isn_unexp),
@@ -461,6 +488,9 @@ bind lvr_top lvr_top_mon #(
     .nlt_fill         (nlt_fill),
     .nlt_fill_u       (nlt_fill_u),
     .nlt_cap          (nlt_cap),
+    .nlt_load_est     (nlt_load_est),
+    .nlt_load_valid   (nlt_load_valid),
+    .nlt_load_bits    ($bits(nlt_load_est)),
     .phm_track        (phm_track),
     .phm_fast         (phm_fast),
     .ff_droop         (ff_droop),

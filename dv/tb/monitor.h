@@ -76,6 +76,8 @@ extern uint64_t g_monitor_cycle;
 // the converter inputs of lvr_isn
 struct CurrentRailLevels {
     int64_t total = 0;
+    int64_t est_total = 0;       // isn_est_total
+    bool est_present = false;    // lvr_top has the current estimate
     uint32_t count = 0;
     bool total_valid = false, unexp = false, overrun = false, temp_err = false;
     bool respace = false, nlt_hold = false, skipping = false;
@@ -89,6 +91,8 @@ struct CurrentPhaseLevels {
     bool istrobe = false, strobe_de = false, oc_cut = false, skip = false;
     uint32_t strobe_ton = 0;
     int64_t phase_i = 0;
+    int64_t est = 0;   // isn_est, current LSB
+    uint32_t cap = 0;  // isn_cap, guard units
     int64_t trim = 0;
     uint32_t cal_offset = 0, cal_gain = 0;
     uint32_t ind = 0;
@@ -131,6 +135,8 @@ struct TransientRailLevels {
          fill = false, ref_slew = false, phm_fast = false;
     uint32_t fill_u = 0;
     int64_t droop = 0;   // ff_droop, 1/16 DAC LSB, signed
+    bool load_valid = false, load_present = false;
+    int64_t load_est = 0;   // nlt_load_est, current LSB
 };
 
 struct TransientPhaseLevels {

@@ -94,11 +94,13 @@ extern "C" void lvr_mon_phase(int phase, int flags, int offset, int ramp_scale, 
     g_monitor_sink->on_phase(phase, l);
 }
 
-extern "C" void lvr_mon_cur_rail(int rail, int total, int count, int flags, int cfg_isn_lo, int cfg_isn_hi,
-                                 int cfg_bal, int oc, int toc) {
+extern "C" void lvr_mon_cur_rail(int rail, int total, int est_total, int count, int flags, int cfg_isn_lo,
+                                 int cfg_isn_hi, int cfg_bal, int oc, int toc) {
     if (!g_current_sink) return;
     CurrentRailLevels l;
     l.total = total;
+    l.est_total = est_total;
+    l.est_present = (flags >> 7) & 1;
     l.count = static_cast<uint32_t>(count);
     l.total_valid = flags & 1;
     l.unexp = (flags >> 1) & 1;
@@ -123,7 +125,8 @@ extern "C" void lvr_mon_cur_rail(int rail, int total, int count, int flags, int 
     g_current_sink->on_current_rail(rail, l);
 }
 
-extern "C" void lvr_mon_cur_phase(int phase, int flags, int strobe_ton, int phase_i, int trim, int cal, int ind) {
+extern "C" void lvr_mon_cur_phase(int phase, int flags, int strobe_ton, int phase_i, int est, int cap, int trim,
+                                  int cal, int ind) {
     if (!g_current_sink) return;
     CurrentPhaseLevels l;
     l.istrobe = flags & 1;
@@ -132,6 +135,8 @@ extern "C" void lvr_mon_cur_phase(int phase, int flags, int strobe_ton, int phas
     l.skip = (flags >> 3) & 1;
     l.strobe_ton = static_cast<uint32_t>(strobe_ton);
     l.phase_i = phase_i;
+    l.est = est;
+    l.cap = static_cast<uint32_t>(cap);
     l.trim = trim;
     l.cal_offset = static_cast<uint32_t>(cal) & 0x3FF;
     l.cal_gain = (static_cast<uint32_t>(cal) >> 10) & 0x7FF;
@@ -158,7 +163,7 @@ extern "C" void lvr_mon_cur_inputs(int iadc, int tadc, int phase_map) {
     g_current_sink->on_current_cycle(g_monitor_cycle, in);
 }
 
-extern "C" void lvr_mon_trans_rail(int rail, int flags, int fill_u, int droop) {
+extern "C" void lvr_mon_trans_rail(int rail, int flags, int fill_u, int droop, int load_est) {
     if (!g_transient_sink) return;
     TransientRailLevels l;
     l.overlap = flags & 1;
@@ -169,6 +174,9 @@ extern "C" void lvr_mon_trans_rail(int rail, int flags, int fill_u, int droop) {
     l.fill = (flags >> 5) & 1;
     l.ref_slew = (flags >> 6) & 1;
     l.phm_fast = (flags >> 7) & 1;
+    l.load_valid = (flags >> 8) & 1;
+    l.load_present = (flags >> 9) & 1;
+    l.load_est = load_est;
     l.fill_u = static_cast<uint32_t>(fill_u);
     l.droop = droop;
     g_transient_sink->on_transient_rail(rail, l);

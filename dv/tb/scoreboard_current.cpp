@@ -1,5 +1,7 @@
 #include "scoreboard_current.h"
 
+#include "lvr_model_nlt.h"
+
 #include <algorithm>
 #include <cstdio>
 
@@ -50,6 +52,17 @@ void CurrentBoard::reset() {
     counts = CurrentCounts();
     started_ = false;
     valid_now_ = 0;
+    est_.assign(kPhases, EstPhase());
+    for (auto& e : est_) {
+        e.dvin.assign(kEstRing, 0.0f);
+        e.dvout.assign(kEstRing, 0.0f);
+        e.ri.assign(kEstRing, 0.0f);
+        e.rise.assign(kEstRing, 0.0f);
+    }
+    est_sums_.assign(kRails, {});
+    est_fails_ = total_fails_ = cap_fails_ = 0;
+    first_cycle_ = 0;
+    clear_estimate_worst();
 }
 
 void CurrentBoard::fail(uint64_t cycle, const std::string& what) {
@@ -78,6 +91,7 @@ void CurrentBoard::on_current_cycle(uint64_t cycle, const CurrentInputs& in) {
         reset();
         return;
     }
+    if (!started_) first_cycle_ = cycle + 2;
     started_ = true;
     phase_map_ = in.phase_map;
 
@@ -161,9 +175,177 @@ void CurrentBoard::on_current_cycle(uint64_t cycle, const CurrentInputs& in) {
     check_totals(cycle);
     check_trims(cycle, in);
     check_overcurrent(cycle);
+    if (estimate_present() && cycle >= first_cycle_) {
+        check_estimates(cycle);
+        check_caps(cycle);
+    }
     for (int r = 0; r < kRails; ++r) prev_state_[r] = h_.rail_now[r].seq_state;
     now_.clear();
 }
+
+// Maxima and the sum of the current's moves over the window from `start`
+void CurrentBoard::est_window(EstPhase& e, uint64_t start, uint64_t now) {
+    e.window = start;
+    e.dvin_max = e.dvout_max = e.ri_max = e.j = 0.0;
+    const uint64_t from = now - start >= kEstRing ? now - kEstRing + 1 : start;
+    for (uint64_t c = from; c <= now; ++c) {
+        const size_t k = c % kEstRing;
+        e.dvin_max = std::max<double>(e.dvin_max, e.dvin[k]);
+        e.dvout_max = std::max<double>(e.dvout_max, e.dvout[k]);
+        e.ri_max = std::max<double>(e.ri_max, e.ri[k]);
+        e.j += e.rise[k];
+    }
+}
+
+// Every phase's estimate against the plant's inductor current, limited
+// below at zero, within the specification's bound from the phase's first
+// rise after it starts; zero while stopped; the rail totals exactly
+void CurrentBoard::check_estimates(uint64_t cycle) {
+    const Plant& plant = h_.plant;
+    for (int p = 0; p < kPhases; ++p) {
+        EstPhase& e = est_[p];
+        const int r = h_.phase_rail[p];
+        const PlantPhase& pp = plant.phases[p];
+        const RailLevels& rl = h_.rail_now[r];
+        const bool stopped = !h_.phase_now[p].active || h_.phase_now[p].fault || !rl.run;
+        const double i = pp.current;
+        const bool off = pp.mode == StageMode::Off;
+
+        // this cycle's terms
+        const size_t k = cycle % kEstRing;
+        const double real_drop = plant.synchronous_de ? plant.switch_resistance * std::fabs(i) : plant.diode_drop;
+        e.dvin[k] = static_cast<float>(std::fabs(plant.vin - 20.0 * rl.vin * 0.25e-3));
+        e.dvout[k] = static_cast<float>(std::fabs(plant.rails[r].output - rl.dac * 0.25e-3) +
+                                        (off ? std::fabs(rail[r].vf * 0.25e-3 - real_drop) : 0.0));
+        e.ri[k] = static_cast<float>((pp.dcr + plant.switch_resistance) * std::fabs(i));
+        e.rise[k] = static_cast<float>(std::fabs(i - e.last_i));
+        e.last_i = i;
+
+        if (phase[p].istrobe) {
+            e.strobes.push_back(cycle);
+            while (e.strobes.size() > 8) e.strobes.pop_front();
+        }
+        // a sample record on isn_valid in V corrects from V + 3, back to its strobe
+        for (const IsnRecordSeen& rec : now_) {
+            if (rec.phase != p || rec.retire) continue;
+            uint64_t strobe = 0;
+            for (uint64_t s : e.strobes)
+                if (s + 10 <= cycle) strobe = s;
+            if (strobe) e.corrections.push_back({cycle + 3, strobe});
+        }
+
+        if (stopped) {
+            // e_p is zero from the cycle after a stopped one
+            if (e.stopped_before && phase[p].est != 0) {
+                if (est_fails_++ == 0)
+                    fail(cycle, "phase " + std::to_string(p) + " isn_est " + std::to_string(phase[p].est) +
+                                    " while stopped");
+            }
+            e.running = false;
+            e.judged = false;
+            e.corrections.clear();
+            e.stopped_before = true;
+            continue;
+        }
+        e.stopped_before = false;
+        if (!e.running) {
+            e.running = true;
+            e.judged = false;
+        }
+        if (!e.judged && h_.pin_level(p)) {
+            e.judged = true;
+            est_window(e, cycle, cycle);
+        }
+        if (!e.judged) continue;
+        while (!e.corrections.empty() && e.corrections.front().first <= cycle) {
+            if (e.corrections.front().second > e.window) est_window(e, e.corrections.front().second, cycle);
+            e.corrections.pop_front();
+        }
+        if (e.window < cycle) {
+            e.dvin_max = std::max<double>(e.dvin_max, e.dvin[k]);
+            e.dvout_max = std::max<double>(e.dvout_max, e.dvout[k]);
+            e.ri_max = std::max<double>(e.ri_max, e.ri[k]);
+            e.j += e.rise[k];
+        }
+        const double tw = static_cast<double>(cycle - e.window) * 2.5e-9;
+        e.bound = 0.25 + 3.0 * 2.5e-9 * plant.vin / pp.inductance +
+                  tw / pp.inductance * (e.dvin_max + e.dvout_max + e.ri_max) + 0.001 * e.j;
+        const double error = phase[p].est * 3.90625e-3 - std::max(i, 0.0);
+        ++counts.estimates;
+        EstimateFigure& w = estimate_worst[p];
+        const double ratio = std::fabs(error) / e.bound;
+        if (ratio > w.ratio) w = {error, e.bound, ratio, cycle};
+        if (ratio > 1.0 && est_fails_++ == 0) {
+            char text[200];
+            std::snprintf(text, sizeof text,
+                          "phase %d isn_est %.3f A against the plant's %.3f A, bound %.3f A (t_w %.0f cycles)", p,
+                          phase[p].est * 3.90625e-3, i, e.bound, tw / 2.5e-9);
+            fail(cycle, text);
+        }
+    }
+
+    // isn_est_total: the sum of the rail's isn_est T cycles earlier
+    const size_t delay = kRails == 1 ? 3 : 4;
+    for (int r = 0; r < kRails; ++r) {
+        auto& sums = est_sums_[r];
+        if (sums.size() == delay + 1) {
+            ++counts.est_totals;
+            if (rail[r].est_total != sums.front() && total_fails_++ == 0)
+                fail(cycle, "rail " + std::to_string(r) + " isn_est_total " + std::to_string(rail[r].est_total) +
+                                ", sum of isn_est " + std::to_string(sums.front()));
+        }
+        int64_t sum = 0;
+        for (int p = 0; p < kPhases; ++p) {
+            const int pr = kRails > 1 ? static_cast<int>((phase_map_ >> p) & 1) : 0;
+            if (pr == r) sum += phase[p].est;
+        }
+        sums.push_back(sum);
+        while (sums.size() > delay + 1) sums.pop_front();
+    }
+}
+
+// isn_cap: phase p is taken in every cycle C with C mod N = p, and from
+// C + 16 shows max(0, T - 32 (1 + h)), h its high cycles from C to the cycle
+// before, until its next result
+void CurrentBoard::check_caps(uint64_t cycle) {
+    const int taken = static_cast<int>((cycle - first_cycle_) % kPhases);
+    for (int p = 0; p < kPhases; ++p) {
+        EstPhase& e = est_[p];
+        while (!e.cap_due.empty() && e.cap_due.front().first <= cycle) {
+            e.cap_now = e.cap_due.front().second;
+            e.cap_high = e.cap_due_high.front();
+            e.cap_valid = true;
+            e.cap_due.pop_front();
+            e.cap_due_high.pop_front();
+        }
+        const uint32_t expect =
+            e.cap_valid ? static_cast<uint32_t>(std::max<int64_t>(0, int64_t(e.cap_now) - 32 * (1 + e.cap_high))) : 0;
+        ++counts.caps;
+        if (phase[p].cap != expect && cap_fails_++ == 0)
+            fail(cycle, "phase " + std::to_string(p) + " isn_cap " + std::to_string(phase[p].cap) + ", model " +
+                            std::to_string(expect));
+
+        // results in flight and the shown one count this cycle's high level
+        const bool high = h_.pin_level(p);
+        if (high) {
+            ++e.cap_high;
+            for (auto& h : e.cap_due_high) ++h;
+        }
+        if (p == taken) {
+            const int r = kRails > 1 ? static_cast<int>((phase_map_ >> p) & 1) : 0;
+            lvr::NltCapInputs in;
+            in.limit = rail[r].oc_lim;
+            in.i = phase[p].est;
+            in.ind = phase[p].ind;
+            in.vin = h_.rail_now[r].vin;
+            in.dac = h_.rail_now[r].dac;
+            in.tail = 0;
+            e.cap_due.push_back({cycle + 16, lvr::nlt_cap(in)});
+            e.cap_due_high.push_back(high ? 1 : 0);
+        }
+    }
+}
+
 
 void CurrentBoard::check_record(uint64_t cycle, const IsnRecordSeen* seen) {
     while (!due_.empty() && due_.front().cycle + lvr::kIsnRecordLatency < cycle) {

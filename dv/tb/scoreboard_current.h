@@ -14,6 +14,14 @@ struct CurrentCounts {
     uint64_t totals_checked = 0, trims_checked = 0, trim_updates = 0;
     uint64_t oc_events = 0, oc_faults = 0;
     uint64_t unexp = 0, overrun = 0, temp_err = 0;
+    uint64_t estimates = 0, est_totals = 0, caps = 0;  // cycles judged
+};
+
+// Worst estimate error of a phase against the plant since the last clear
+struct EstimateFigure {
+    double error = 0.0, bound = 0.0;  // A, at the worst ratio
+    double ratio = 0.0;               // |error| / bound
+    uint64_t cycle = 0;
 };
 
 class CurrentBoard : public CurrentSink {
@@ -44,6 +52,14 @@ public:
     uint32_t model_count(int r) const { return shown_count_[r]; }
     bool model_total_valid(int r) const { return (valid_now_ >> r) & 1; }
     uint32_t phase_map() const { return phase_map_; }
+    // lvr_isn has the current estimate (isn_est, isn_est_total, isn_cap)
+    bool estimate_present() const { return rail[0].est_present; }
+    // the estimate's bound of the specification for the phase in the latest cycle, A,
+    // and whether the phase is judged there (running, after its first rise)
+    double estimate_bound(int p) const { return est_[p].bound; }
+    bool estimate_judged(int p) const { return est_[p].judged; }
+    std::vector<EstimateFigure> estimate_worst;  // per phase
+    void clear_estimate_worst() { estimate_worst.assign(kPhases, EstimateFigure()); }
     // isn_mid and isn_ton of the phase's last record, as stored for cycle `cycle`
     // (a record on isn_valid in cycle V is used from V + 1; a retirement stores 0)
     int64_t model_sample_mid(int p, uint64_t cycle) const { return sample(p, cycle).mid; }
@@ -76,6 +92,8 @@ private:
     void check_totals(uint64_t cycle);
     void check_trims(uint64_t cycle, const CurrentInputs& in);
     void check_overcurrent(uint64_t cycle);
+    void check_estimates(uint64_t cycle);
+    void check_caps(uint64_t cycle);
 
     Harness& h_;
     lvr::IsnModel isn_;
@@ -112,6 +130,29 @@ private:
     const Sample& sample(int p, uint64_t cycle) const {
         return sample_next_[p].from <= cycle ? sample_next_[p] : sample_now_[p];
     }
+    // current estimate against the plant, the rail totals of estimates and the caps
+    static constexpr uint64_t kEstRing = 8192;
+    struct EstPhase {
+        bool running = false, stopped_before = false, judged = false;
+        uint64_t window = 0;  // start of t_w
+        std::deque<uint64_t> strobes;
+        std::deque<std::pair<uint64_t, uint64_t>> corrections;  // (shown from, strobe)
+        std::vector<float> dvin, dvout, ri, rise;               // rings per cycle
+        double dvin_max = 0, dvout_max = 0, ri_max = 0, j = 0;
+        double last_i = 0.0;
+        double bound = 0.0;
+        // cap: the shown result, its high cycles since its refresh, and those in flight
+        bool cap_valid = false;
+        uint32_t cap_now = 0;
+        int64_t cap_high = 0;
+        std::deque<std::pair<uint64_t, uint32_t>> cap_due;  // (shown from, T)
+        std::deque<int64_t> cap_due_high;
+    };
+    std::vector<EstPhase> est_;
+    std::vector<std::deque<int64_t>> est_sums_;  // per rail, sums of the last cycles, newest last
+    uint64_t est_fails_ = 0, total_fails_ = 0, cap_fails_ = 0;
+    uint64_t first_cycle_ = 0;
+    void est_window(EstPhase& e, uint64_t start, uint64_t now);
     bool started_ = false;
     uint32_t phase_map_ = 0;
     uint32_t valid_now_ = 0;

@@ -32,6 +32,11 @@ void TransientBoard::on_transient_phase(int p, const TransientPhaseLevels& l) {
 
 void TransientBoard::reset() {
     nlt_.assign(kRails, lvr::NltModel());
+    slope_.assign(kRails, lvr::NltSlopeModel());
+    own_slope_.assign(kRails, false);
+    load_due_.assign(kRails, {});
+    dac_history_.assign(kRails, {});
+    load_pending_.assign(kRails, false);
     expect_.assign(kRails, Expect());
     ll_.assign(kRails, lvr::LoadLineModel());
     droop_due_.assign(kRails, {});
@@ -81,6 +86,10 @@ lvr::NltConfig TransientBoard::nlt_config(int r) const {
     c.omag = LVR_FIELD_GET(over, LVR_NLT_OVER_MAG);
     c.oslope = LVR_FIELD_GET(over, LVR_NLT_OVER_SLOPE);
     c.rpath = LVR_FIELD_GET(reg(r, LVR_T_NLT_RPATH), LVR_NLT_RPATH_VALUE);
+#ifdef LVR_T_NLT_COUT
+    c.late = LVR_FIELD_GET(ctrl, LVR_NLT_CTRL_LATE);
+    c.cout = LVR_FIELD_GET(reg(r, LVR_T_NLT_COUT), LVR_NLT_COUT_VALUE);
+#endif
     return c;
 }
 
@@ -126,7 +135,9 @@ void TransientBoard::end_of_cycle(uint64_t cycle) {
     if (cycle < first_cycle_) return;
     ++counts.cycles;
     for (int r = 0; r < kRails; ++r) {
+        own_slope_[r] = rail[r].load_present;
         check_nlt(cycle, r);
+        check_load(cycle, r);
         check_droop(cycle, r);
         step_nlt(cycle, r);
         step_load_line(cycle, r);
@@ -169,13 +180,14 @@ void TransientBoard::step_nlt(uint64_t cycle, int r) {
 
     // fill command of this cycle, loaded by a pulse seven cycles later
     auto& pipe = fill_pipe_[r];
-    pipe.push_back(
-        lvr::nlt_fill_command(h_.rail_now[r].dac, current_.model_total(r), cfg_[r].rpath, h_.rail_now[r].count));
+    const int64_t load = own_slope_[r] ? rail[r].load_est : current_.model_total(r);
+    pipe.push_back(lvr::nlt_fill_command(h_.rail_now[r].dac, load, cfg_[r].rpath, h_.rail_now[r].count));
     while (pipe.size() > kFillDepth) pipe.pop_front();
 
     // a fast add of this cycle outside an event arms a fill
     FastFill& fast = fast_fill_[r];
-    if (phm_rail_[r].expect_fast && !nlt_[r].hold()) fast = {true, cycle + 7, pipe.back()};
+    const bool holding = own_slope_[r] ? slope_[r].hold() : nlt_[r].hold();
+    if (phm_rail_[r].expect_fast && !holding) fast = {true, cycle + 7, pipe.back()};
 
     const RailLevels& l = h_.rail_now[r];
     lvr::NltLevels x;
@@ -196,7 +208,22 @@ void TransientBoard::step_nlt(uint64_t cycle, int r) {
             err = q.err;
             sat = q.sat;
         }
-    const lvr::NltStep st = nlt_[r].step(x, cfg_[r], sample, err, sat);
+    auto& dacs = dac_history_[r];
+    dacs.push_back(l.dac);
+    while (dacs.size() > 3) dacs.pop_front();
+    // the load estimate of a sample takes K and NLT_COUT of the next cycle
+    if (load_pending_[r]) {
+        load_due_[r].push_back({cycle + 5, slope_[r].load(cfg_[r])});
+        load_pending_[r] = false;
+    }
+    lvr::NltStep st;
+    if (own_slope_[r]) {
+        const uint32_t dac_before = dacs.size() == 3 ? dacs.front() : 0;
+        st = slope_[r].step(x, cfg_[r], sample, err, sat, dac_before, current_.rail[r].est_total);
+        load_pending_[r] = sample;
+    } else {
+        st = nlt_[r].step(x, cfg_[r], sample, err, sat);
+    }
     e.fast_add = st.fast_add;
     e.event = st.event;
     e.fill = st.fill;
@@ -214,8 +241,8 @@ void TransientBoard::step_nlt(uint64_t cycle, int r) {
             ++counts.fast_fills;
         }
     }
-    e.state = nlt_[r].state();
-    e.hold = nlt_[r].hold();
+    e.state = own_slope_[r] ? slope_[r].state() : nlt_[r].state();
+    e.hold = own_slope_[r] ? slope_[r].hold() : nlt_[r].hold();
     if (st.event) {
         ++counts.events;
         if (st.fast_add) ++counts.overlaps;
@@ -256,6 +283,25 @@ void TransientBoard::comp_record(int r, uint64_t cycle, bool run, bool commit) {
         s.filt = ll_filt(r);
     }
     ll_changes_[r].push_back(s);
+}
+
+// nlt_load_est takes a sample's estimate in cycle V + 6, with
+// nlt_load_valid high there only
+void TransientBoard::check_load(uint64_t cycle, int r) {
+    if (!own_slope_[r]) return;
+    auto& due = load_due_[r];
+    const bool valid = !due.empty() && due.front().due == cycle;
+    if (rail[r].load_valid != valid)
+        fail(cycle, K_LOAD, "rail " + std::to_string(r) + " nlt_load_valid " + std::to_string(rail[r].load_valid) +
+                                ", model " + std::to_string(valid));
+    if (valid) {
+        if (rail[r].load_est != due.front().value)
+            fail(cycle, K_LOAD, "rail " + std::to_string(r) + " nlt_load_est " + std::to_string(rail[r].load_est) +
+                                    ", model " + std::to_string(due.front().value));
+        ++counts.loads;
+        due.pop_front();
+    }
+    while (!due.empty() && due.front().due < cycle) due.pop_front();
 }
 
 void TransientBoard::check_droop(uint64_t cycle, int r) {
@@ -481,7 +527,8 @@ void TransientBoard::check_blank_pins(uint64_t cycle) {
 
 void TransientBoard::finish() {
     static const char* const names[K_COUNT] = {"nlt state and pulses", "nlt_fill_u", "ff_droop", "nlt_cap",
-                                               "model cap bound", "phm_fast", "phm_count", "overlap and blank pulses"};
+                                               "model cap bound", "phm_fast", "phm_count", "overlap and blank pulses",
+                                               "nlt_load_est"};
     for (int k = 0; k < K_COUNT; ++k)
         if (kind_count_[k] > 1)
             errors.push_back(std::to_string(kind_count_[k]) + " mismatches of " + names[k] + " in all");

@@ -19,6 +19,7 @@ struct TransientCounts {
     uint64_t caps_exact = 0;
     uint64_t phm_adds = 0, phm_sheds = 0, phm_fast = 0, phm_checked = 0;
     uint64_t blank_checks = 0;  // phase cycles checked for no rise and no drive while blanked
+    uint64_t loads = 0;         // load estimates compared
 };
 
 class TransientBoard : public TransientSink {
@@ -84,7 +85,7 @@ private:
         bool run = false;
         uint32_t r = 0, filt = 4;
     };
-    enum Kind { K_NLT, K_FILL_U, K_DROOP, K_CAP, K_CAP_BOUND, K_PHM_FAST, K_PHM_COUNT, K_PULSE, K_COUNT };
+    enum Kind { K_NLT, K_FILL_U, K_DROOP, K_CAP, K_CAP_BOUND, K_PHM_FAST, K_PHM_COUNT, K_PULSE, K_LOAD, K_COUNT };
     void fail(uint64_t cycle, Kind kind, const std::string& what);
     std::vector<uint64_t> kind_count_;
     lvr::NltConfig nlt_config(int r) const;
@@ -102,6 +103,18 @@ private:
     Harness& h_;
     CurrentBoard& current_;
     std::vector<lvr::NltModel> nlt_;
+    // The unit with a load estimate detects on the output's own slope; an
+    // older lvr_top without nlt_load_est runs the quiet-count rules above
+    std::vector<lvr::NltSlopeModel> slope_;
+    std::vector<bool> own_slope_;
+    struct LoadDue {
+        uint64_t due;
+        int64_t value;
+    };
+    std::vector<std::deque<LoadDue>> load_due_;
+    std::vector<std::deque<uint32_t>> dac_history_;  // ref_dac of the last cycles, newest last
+    std::vector<bool> load_pending_;
+    void check_load(uint64_t cycle, int r);
     std::vector<Expect> expect_;
     std::vector<lvr::LoadLineModel> ll_;
     std::vector<std::deque<std::pair<uint64_t, int64_t>>> droop_due_;  // (from cycle, value)

@@ -22,6 +22,7 @@ void PulseBoard::reset() {
     for (auto& p : phase_) {
         p.stop.assign(kRing, 0);
         p.level.assign(kRing, 0);
+        p.cap.assign(kRing, 0xFFFFu);
     }
     pending_.clear();
     skipped_events.assign(kRails, 0);
@@ -104,6 +105,8 @@ void PulseBoard::step(uint64_t n, const std::vector<RailLevels>& rails) {
         const bool permit = permit_rail[k] && pl.active && !pl.fault;
         ph.stop[n % kRing] = !permit || cl.oc_cut;
         ph.level[n % kRing] = ph.level_now;
+        // without the estimate in lvr_isn no cap limits a normal pulse
+        ph.cap[n % kRing] = current_.estimate_present() ? cl.cap : 0xFFFFu;
 
         // period start and its request
         if (settled && r.count_valid && r.count == ph.cur) {
@@ -201,7 +204,10 @@ void PulseBoard::check_pulse(uint64_t n, int p, uint32_t ton) {
                     " in the period started in cycle " + std::to_string(s->cycle) + ", which has no pulse");
         return;
     }
-    uint32_t on = std::min<uint64_t>(s->planned, 32 * (end - rise));
+    // the cap of the decision cycle R - 1 is isn_cap of cycle R - 2
+    const uint32_t cap = rise >= 2 && rise + kRing > n + 2 ? ph.cap[(rise - 2) % kRing] : 0xFFFFu;
+    uint32_t on = std::min<uint64_t>(std::min(s->planned, cap), 32 * (end - rise));
+    if (cap < s->planned) ++counts.capped;
     // the first cycle of the pulse without permission or with an overcurrent cut
     for (uint64_t c = rise; c < rise + on / 32; ++c) {
         if (!ph.stop[c % kRing]) continue;

@@ -31,7 +31,7 @@ public:
     void note_level(int p, bool level);
 
     struct Counts {
-        uint64_t starts = 0, requests = 0, exact = 0;
+        uint64_t starts = 0, requests = 0, exact = 0, capped = 0;
     } counts;
     std::vector<std::string> errors;
     uint64_t mismatches = 0;
@@ -67,6 +67,7 @@ private:
         std::deque<Start> starts;
         std::vector<uint8_t> stop;  // ring of "may not switch or oc cut" per cycle
         std::vector<uint8_t> level;  // ring of pwm_level per cycle
+        std::vector<uint32_t> cap;   // ring of isn_cap per cycle
         bool level_now = false;
     };
     static constexpr uint64_t kRing = 4096;

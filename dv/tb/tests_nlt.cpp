@@ -77,42 +77,95 @@ double light_level() { return kRails == 1 ? 0.10 : 0.25; }
 double ov_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_OV_TH) * 0.5e-3; }
 double uv_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_UV_TH) * 0.5e-3; }
 
+// Largest |e| and |s| (ADC codes) of the rail's last 400 error samples,
+// the steady operation just before the thresholds are set. The harness
+// has no converter noise, so ripple and dither are all there is.
+struct Noise {
+    double e_pk = 0.0, s_pk = 0.0;
+};
+
+Noise measure_noise(const TestEnv& env, int rail) {
+    Noise n;
+    std::vector<double> w;
+    size_t taken = 0;
+    for (auto it = env.h.efe_log.rbegin(); it != env.h.efe_log.rend() && taken < 400; ++it) {
+        if (it->rail != rail) continue;
+        ++taken;
+        n.e_pk = std::max(n.e_pk, std::fabs(it->err / 16.0));
+        w.push_back(it->err / 16.0);
+    }
+    // the reference holds still here, so s is the error's change over K = 2
+    for (size_t k = 2; k < w.size(); ++k) n.s_pk = std::max(n.s_pk, std::fabs(w[k - 2] - w[k]));
+    return n;
+}
+
+// The board's landing rate: SR_up = sqrt(N Vout W / (2 C L)), the
+// down-slew's with Vin - Vout, and the smaller of the two
+double landing_rate(const TestEnv& env, int rail, double volts) {
+    const RailBoard& b = env.board[rail];
+    const double w = std::min(uv_window(), ov_window());
+    const double up = std::sqrt(b.phases * volts * w / (2.0 * b.capacitance * b.inductance));
+    const double down = std::sqrt(b.phases * (env.h.plant.vin - volts) * w / (2.0 * b.capacitance * b.inductance));
+    return std::min(up, down);
+}
+
 // Detection thresholds by the rule of the transient response's
-// specification, from the board's capacitance, inductance, phase count and
-// the crossover of its compensator design, for a rail at `volts`
+// specification, from the board's capacitance, inductance, phase count,
+// the crossover of its compensator design, the tracking lag of a slew at
+// the landing rate and the steady noise, for a rail at `volts`
 struct Thresholds {
     uint32_t slope = 1, umag = 40, omag = 40;
     double umag_bound = 0.0, omag_bound = 0.0;  // V
+    double lag = 0.0, landing = 0.0;
+    Noise noise;
 };
 
 Thresholds thresholds(const TestEnv& env, int rail, double volts) {
     const RailBoard& b = env.board[rail];
     const double pi = 3.14159265358979;
     const double fc = env.coef[rail].crossover_hz;
+    const double ts = 40e-9;
     Thresholds t;
+    t.noise = measure_noise(env, rail);
     const double w = std::min(uv_window(), ov_window());
-    const double half_slope = pi * fc * w * 2.0 * 40e-9 / 0.5e-3;
-    t.slope = std::max<uint32_t>(1, static_cast<uint32_t>(std::floor(half_slope)));
+    const double half_slope = pi * fc * w * 2.0 * ts / 0.5e-3;
+    t.slope = static_cast<uint32_t>(std::max(t.noise.s_pk + 1.0, std::floor(half_slope)));
+
+    // tracking lag at the landing rate, with the reset filter length of 16
+    // and the reset period
+    t.landing = landing_rate(env, rail, volts);
+    const double filter_delay = (16 - 1) / 2.0 * ts;
+    const double period = LVR_RST_PWM_PERIOD * 2.5e-9;
+    const double path = env.h.plant.switch_resistance + b.dcr;
+    t.lag = t.landing * (filter_delay + 2.0 * ts + period / (2.0 * b.phases)) +
+            b.capacitance * t.landing * path / b.phases;
+    const double floor_codes = std::ceil(t.lag / 0.5e-3 + t.noise.e_pk);
+
     const double step = (1.0 - light_level()) * b.full_load;
     const double lost = step * 100e-9 / b.capacitance;
     const double up = b.phases * (env.h.plant.vin - volts) / b.inductance;
     const double down = b.phases * (volts + env.h.plant.diode_drop) / b.inductance;
     t.umag_bound = uv_window() - lost - step * step / (2.0 * up * b.capacitance);
     t.omag_bound = ov_window() - lost - step * step / (2.0 * down * b.capacitance);
-    // 40 codes wherever the bound allows it; a negative bound leaves no
-    // threshold that helps, and 40 stays
-    auto magnitude = [](double bound) {
-        const double codes = std::floor(bound / 0.5e-3);
-        return static_cast<uint32_t>(codes >= 40.0 || codes < 1.0 ? 40.0 : codes);
-    };
-    t.umag = magnitude(t.umag_bound);
-    t.omag = magnitude(t.omag_bound);
+    t.umag = t.omag = static_cast<uint32_t>(std::max(40.0, floor_codes));
     return t;
 }
 
+// NLT_COUT of the board in 10 uF units, where the register map has it
+#ifdef LVR_T_NLT_COUT
+constexpr bool kHasCout = true;
+bool set_cout(TestEnv& env, int rail) {
+    const uint32_t units = static_cast<uint32_t>(std::lround(env.board[rail].capacitance / 10e-6));
+    return trans_write(env, rail, LVR_T_NLT_COUT, units);
+}
+#else
+constexpr bool kHasCout = false;
+bool set_cout(TestEnv&, int) { return true; }
+#endif
+
 // NLT_CTRL at its reset value with EN set or cleared, the thresholds of
-// the rule (or their reset values), NLT_RPATH for the plant and PH_IND of
-// the board
+// the rule (or their reset values), NLT_RPATH for the plant, NLT_COUT and
+// PH_IND of the board
 bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75, bool by_rule = true) {
     uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_EN_MASK) | (on ? LVR_NLT_CTRL_EN_MASK : 0u);
     bool ok = trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
@@ -125,6 +178,7 @@ bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75, bool by_rule 
         ok &= trans_write(env, rail, LVR_T_NLT_OVER, over);
     }
     ok &= trans_write(env, rail, LVR_T_NLT_RPATH, path_resistance(env, rail));
+    ok &= set_cout(env, rail);
     ok &= set_inductance(env, rail);
     return ok;
 }
@@ -153,7 +207,40 @@ struct Capture {
     uint32_t count_before = 0, count_max = 0;
     double vmin = 1e9, vmax = -1e9;
     TestEnv::StepFigures fig;
+    // the criterion at the step's last hand-back
+    bool bumpless = false;
+    double last_mv = 0.0, last_after_mv = 0.0;
+    int early_fails = 0;  // earlier hand-backs with no event after them and past the bound
 };
+
+// Bumpless is judged at the step's last hand-back: after it the output never
+// departs from its final value further than at that hand-back, plus 1 mV.
+// An earlier hand-back passes when another event follows it or when it
+// meets the same bound.
+void judge_handbacks(const std::vector<float>& trace, Capture& c) {
+    c.bumpless = false;
+    if (c.fills.empty() || trace.empty()) return;
+    const double final = c.fig.final;
+    std::vector<float> suffix(trace.size() + 1, 0.0f);
+    for (size_t k = trace.size(); k-- > 0;)
+        suffix[k] = std::max(suffix[k + 1], static_cast<float>(std::fabs(trace[k] - final)));
+    c.early_fails = 0;
+    for (size_t n = 0; n < c.fills.size(); ++n) {
+        const size_t h = c.fills[n];
+        if (h >= trace.size()) continue;
+        const double at = std::fabs(trace[h] - final), after = suffix[h];
+        const bool holds = after <= at + 1e-3;
+        if (n + 1 == c.fills.size()) {
+            c.bumpless = holds;
+            c.last_mv = at * 1e3;
+            c.last_after_mv = after * 1e3;
+            continue;
+        }
+        const bool event_after = std::any_of(c.events.begin(), c.events.end(), [h](size_t e) { return e > h; });
+        if (!event_after && !holds) ++c.early_fails;
+    }
+    c.bumpless = c.bumpless && c.early_fails == 0;
+}
 
 // Per-cycle watcher of the transient levels of one rail
 struct Watch {
@@ -210,6 +297,7 @@ Capture capture_step(TestEnv& env, int rail, double from, double to, uint64_t cy
     w.close(env, c);
     env.h.record_output = false;
     c.fig = TestEnv::step_figures(env.h.output_trace[rail], kBefore, kBefore, kFinal, c.fills);
+    judge_handbacks(env.h.output_trace[rail], c);
     return c;
 }
 
@@ -225,6 +313,8 @@ std::string step_text(const Capture& c) {
                f.handbacks, static_cast<double>(c.overlaps.size()), static_cast<double>(c.blanks.size())) +
            fmt(" handback_mv %.2f after_mv %.2f bump_margin_mv %.2f final_v %.4f", f.handback_mv, f.after_mv,
                f.margin_mv, f.final) +
+           fmt(" last_handback_mv %.2f last_after_mv %.2f early_fails %.0f", c.last_mv, c.last_after_mv,
+               c.early_fails) +
            fmt(" faults %.0f left_on %.0f count %.0f->%.0f", c.faults, c.left_on, c.count_before, c.count_max);
 }
 
@@ -233,9 +323,10 @@ void judge_event(Checker& chk, const Capture& c, const std::string& what, const 
     chk.expect(!c.left_on && c.faults == 0, what + fmt(": rail left ON, fault status %.0f", c.faults) + bound);
     chk.expect(c.any_event, what + ": no transient event started");
     chk.expect(c.fig.handbacks > 0, what + ": no hand-back");
-    chk.expect(c.fig.bumpless,
-               what + fmt(": not bumpless, %.2f mV from the final value at hand-back, %.2f mV after",
-                          c.fig.handback_mv, c.fig.after_mv) + bound);
+    chk.expect(c.bumpless || c.fig.handbacks == 0,
+               what + fmt(": not bumpless, %.2f mV from the final value at the last hand-back, %.2f mV after",
+                          c.last_mv, c.last_after_mv) +
+                   fmt(", %.0f earlier hand-backs past the bound with no event after them", c.early_fails) + bound);
 }
 
 // Least overshoot of a release that any controller leaves: the stored
@@ -272,6 +363,51 @@ std::string release_bound_text(const TestEnv& env, int rail, double amps, double
                " step's edge, against the %.0f mV OV window)",
                1e3 * release_floor(env, rail, amps, volts), 1e3 * release_bound(env, rail, amps, volts),
                1e3 * ov_window());
+}
+
+// Freewheel drop of the plant's stages with every switch off
+double freewheel_drop(const TestEnv& env) { return env.h.plant.synchronous_de ? 0.0 : env.h.plant.diode_drop; }
+
+// The specification's release bound: with every phase off a release of dI
+// overshoots by at least dI^2 L / (2 N (Vout + VF) C)
+double spec_release_bound(const TestEnv& env, int rail, double amps, double volts) {
+    const RailBoard& b = env.board[rail];
+    return amps * amps * b.inductance / (2.0 * b.phases * (volts + freewheel_drop(env)) * b.capacitance);
+}
+
+// Overshoot of an up-slew of `rate` (V/s) at its landing, C SR^2 L / (2 N Vout)
+double landing_overshoot(const TestEnv& env, int rail, double rate, double volts) {
+    const RailBoard& b = env.board[rail];
+    return b.capacitance * rate * rate * b.inductance / (2.0 * b.phases * volts);
+}
+
+std::string spec_release_text(const TestEnv& env, int rail, double amps, double volts) {
+    return fmt(" (release bound %.1f mV for %.0f A at %.2f V against the %.0f mV OV window)",
+               1e3 * spec_release_bound(env, rail, amps, volts), amps, volts, 1e3 * ov_window());
+}
+
+// Outcome beyond the board's rating. Undervoltage never trips, and an output
+// that leaves the window trips overvoltage first, with the reset response
+// (latch) and its capture. A rail in any other state than ON or LATCHED at
+// the end counts as a hang.
+void judge_beyond(TestEnv& env, Checker& chk, int rail, const Capture& c, double volts, const std::string& what) {
+    const bool left = c.vmax > volts + ov_window();
+    const int state = env.h.rail_now[rail].seq_state;
+    env.print_figure("beyond_rating", what + fmt(" left_window %.0f vmax %.4f faults %.0f state %.0f", left, c.vmax,
+                                                 c.faults, state));
+    if (!left) {
+        chk.expect(c.faults == 0 && state == kOn, what + fmt(": output inside the window, yet fault status %.0f",
+                                                              c.faults));
+        return;
+    }
+    const uint32_t first = LVR_FIELD_GET(env.rail_read(rail, LVR_R_FIRST_FAULT), LVR_FIRST_FAULT);
+    const uint32_t stamp = env.rail_read(rail, LVR_R_CAP_TIME(LVR_FC_OV));
+    chk.expect((c.faults & LVR_STATUS_FAULT(LVR_FC_OV)) != 0,
+               what + fmt(": output %.1f mV above the setpoint without an overvoltage trip", (c.vmax - volts) * 1e3));
+    chk.expect(first == LVR_FIRST_FAULT_CLASS(LVR_FC_OV), what + fmt(": first fault 0x%02.0f, not overvoltage", first));
+    chk.expect(stamp != 0, what + ": overvoltage capture empty");
+    chk.expect(state == static_cast<int>(LVR_SEQ_LATCHED),
+               what + fmt(": rail in state %.0f after the overvoltage, not latched", state));
 }
 
 // Pin checks inside the event windows: edges judged there, and the totals
@@ -385,19 +521,27 @@ void step_test(TestEnv& env, const std::string& name, double volts) {
         env.print_figure(name, std::string(label) + " down " + step_text(down[on]));
     }
     const double amps = (hi - lo) * env.board[rail].full_load;
-    const std::string bound = release_bound_text(env, rail, amps, volts);
-    env.print_figure(name, fmt("release_floor_mv %.1f release_bound_blank_mv %.1f up_bound_mv %.1f",
+    const bool beyond = spec_release_bound(env, rail, amps, volts) > ov_window();
+    const std::string bound = spec_release_text(env, rail, amps, volts);
+    env.print_figure(name, fmt("release_bound_mv %.1f release_floor_mv %.1f release_bound_blank_mv %.1f up_bound_mv %.1f",
+                               1e3 * spec_release_bound(env, rail, amps, volts),
                                1e3 * release_floor(env, rail, amps, volts),
-                               1e3 * release_bound(env, rail, amps, volts), 1e3 * up_bound(env, rail, amps, volts)));
+                               1e3 * release_bound(env, rail, amps, volts), 1e3 * up_bound(env, rail, amps, volts)) +
+                               fmt(" beyond_rating %.0f", beyond));
     judge_event(chk, up[1], "step up");
-    judge_event(chk, down[1], "step down", bound);
     chk.expect(up[1].fig.peak_deviation < up[0].fig.peak_deviation,
                fmt("step up: deviation %.2f mV with NLT against %.2f mV without", up[1].fig.peak_deviation * 1e3,
                    up[0].fig.peak_deviation * 1e3));
-    chk.expect(down[1].fig.peak_deviation < down[0].fig.peak_deviation,
-               fmt("step down: deviation %.2f mV with NLT against %.2f mV without",
-                   down[1].fig.peak_deviation * 1e3, down[0].fig.peak_deviation * 1e3) +
-                   bound);
+    // the release is the run's last step, so the rail's state is its outcome
+    if (beyond) {
+        judge_beyond(env, chk, rail, down[1], volts, "step down" + bound);
+    } else {
+        judge_event(chk, down[1], "step down", bound);
+        chk.expect(down[1].fig.peak_deviation < down[0].fig.peak_deviation,
+                   fmt("step down: deviation %.2f mV with NLT against %.2f mV without",
+                       down[1].fig.peak_deviation * 1e3, down[0].fig.peak_deviation * 1e3) +
+                       bound);
+    }
     finish(env, name, chk, {&up[1], &down[1]});
 }
 
@@ -717,7 +861,10 @@ namespace {
 constexpr uint32_t kSlew = LVR_RST_REF_SLEW;
 constexpr uint32_t kSlewMax = LVR_REF_SLEW_STEP_MASK >> LVR_REF_SLEW_STEP_SHIFT;
 
-// Review case: commanded slews never start an event
+// Review case: commanded slews never start an event. A slew beyond the
+// board's landing rate may start a blank on the landing, and an output that
+// then leaves the window must trip overvoltage (judge_beyond); undervoltage
+// never trips during the slew.
 void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew = kSlew, bool by_rule = true) {
     env.h.watchdog = env.h.cycle + 4000000;
     Checker chk;
@@ -727,10 +874,24 @@ void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew
     chk.expect(set_nlt(env, rail, true, 0.75, by_rule) && env.commit(rail), "NLT settings not committed");
     env.h.run(40000);
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL | LVR_STATUS_NLT_EVENT | LVR_STATUS_PHM_FAST);
-    uint64_t events = 0;
-    uint32_t faults = 0;
+    const double rate = slew / 256.0 * 0.25e-3 / 40e-9;
+    const double landing = landing_rate(env, rail, 0.75);
+    const bool beyond = rate > landing;
+    uint64_t events = 0, overlaps = 0;
+    uint32_t faults = 0, slew_faults = 0;
     bool left_on = false;
+    Capture outcome;
+    auto watch = [&] {
+        const double v = env.h.plant.rails[rail].output;
+        events += env.h.trans_now[rail].event;
+        overlaps += env.h.trans_now[rail].event && env.h.trans_now[rail].fast_add;
+        faults |= env.h.rail_now[rail].fault_status;
+        left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
+        outcome.vmax = std::max(outcome.vmax, v);
+        outcome.vmin = std::min(outcome.vmin, v);
+    };
     for (double v : {1.0, 0.75}) {
+        if (left_on) break;
         chk.expect(env.rail_write(rail, LVR_R_REF_SLEW, slew) &&
                        env.rail_write(rail, LVR_R_REF_SETPOINT, env.setpoint_code(v)) && env.commit(rail),
                    "slew not committed");
@@ -739,27 +900,32 @@ void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew
         uint64_t t0 = env.h.cycle;
         bool landed = env.h.run_until([&] {
             lag = std::max(lag, std::fabs(env.h.dac(rail) * 0.25e-3 - env.h.plant.rails[rail].output));
-            events += env.h.trans_now[rail].event;
-            faults |= env.h.rail_now[rail].fault_status;
-            left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
-            return env.h.dac(rail) == code;
+            watch();
+            return env.h.dac(rail) == code || left_on;
         }, 400000);
+        slew_faults |= faults;
         uint64_t slew_cycles = env.h.cycle - t0;
         // and the settling after the ramp stops, with the mean of its last 20 us
         const int settle = 80000, tail = 8000;
         double sum = 0.0;
-        for (int k = 0; k < settle; ++k) {
+        for (int k = 0; k < settle && !(beyond && left_on); ++k) {
             env.h.step();
             lag = std::max(lag, std::fabs(env.h.dac(rail) * 0.25e-3 - env.h.plant.rails[rail].output));
-            events += env.h.trans_now[rail].event;
-            faults |= env.h.rail_now[rail].fault_status;
-            left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
+            watch();
             if (k >= settle - tail) sum += env.h.plant.rails[rail].output;
         }
         const double settled = sum / tail - v;
         env.print_figure(name, fmt("to_v %.3f slew_cycles %.0f lag_mv %.2f events %.0f", v,
                                    static_cast<double>(slew_cycles), lag * 1e3, static_cast<double>(events)) +
                                    fmt(" faults %.0f settled_mv %.3f", faults, settled * 1e3));
+        if (beyond && left_on) {
+            chk.expect(!(slew_faults & LVR_STATUS_FAULT(LVR_FC_UV)),
+                       fmt("undervoltage tripped during the slew to %.3f V", v));
+            outcome.faults = faults;
+            outcome.left_on = true;
+            judge_beyond(env, chk, rail, outcome, v, fmt("slew to %.3f V", v));
+            break;
+        }
         chk.expect(landed, fmt("reference did not reach %.3f V, fault status %.0f", v, faults));
         // target 1's 0.5 mV once the slew is over
         chk.expect(std::fabs(settled) < 0.5e-3,
@@ -769,18 +935,39 @@ void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew
     // less the load, into C. SLEW is 1/256 DAC LSB per 40 ns sample.
     const RailBoard& b = env.board[rail];
     const double rise_limit = (b.phases * oc_limit_amps() - load * b.full_load) / b.capacitance;
-    const double rate = slew / 256.0 * 0.25e-3 / 40e-9;
-    const std::string physics = fmt(" (slew %.3f V/us, the board's output rises at most %.3f V/us)", rate * 1e-6,
-                                    rise_limit * 1e-6);
-    env.print_figure(name, fmt("slew_v_per_us %.3f rise_limit_v_per_us %.3f", rate * 1e-6, rise_limit * 1e-6));
+    const std::string physics =
+        fmt(" (slew %.3f V/us, landing rate %.3f V/us, the board's output rises at most %.3f V/us)", rate * 1e-6,
+            landing * 1e-6, rise_limit * 1e-6);
+    env.print_figure(name, fmt("slew_v_per_us %.3f rise_limit_v_per_us %.3f landing_rate_v_per_us %.4f", rate * 1e-6,
+                               rise_limit * 1e-6, landing * 1e-6) +
+                               fmt(" landing_overshoot_mv %.1f beyond_rating %.0f",
+                                   1e3 * landing_overshoot(env, rail, rate, 1.0), beyond));
     uint32_t status = env.rail_read(rail, LVR_R_STATUS);
     uint32_t count = LVR_FIELD_GET(env.read(LVR_TRANS_REG(rail, LVR_T_NLT_STATUS)), LVR_NLT_STATUS_EVENTS);
-    env.print_figure(name, fmt("status %.0f nlt_status_events %.0f", status, count));
-    chk.expect(events == 0, fmt("%.0f transient events during the slews", static_cast<double>(events)));
-    chk.expect(!(status & LVR_STATUS_NLT_EVENT) && count == 0, "STATUS or NLT_STATUS shows an event");
-    chk.expect(faults == 0 && !left_on, fmt("fault status %.0f during the slews", faults));
+    env.print_figure(name, fmt("status %.0f nlt_status_events %.0f overlaps %.0f", status, count,
+                               static_cast<double>(overlaps)));
+    if (beyond) {
+        // a blank may start on the landing, an overlap never
+        chk.expect(overlaps == 0, fmt("%.0f overlaps during the slews", static_cast<double>(overlaps)));
+        if (!left_on) chk.expect(faults == 0, fmt("fault status %.0f during the slews", faults));
+    } else {
+        chk.expect(events == 0, fmt("%.0f transient events during the slews", static_cast<double>(events)));
+        chk.expect(!(status & LVR_STATUS_NLT_EVENT) && count == 0, "STATUS or NLT_STATUS shows an event");
+        chk.expect(faults == 0 && !left_on, fmt("fault status %.0f during the slews", faults));
+    }
     if (!chk.reason.empty()) chk.reason += physics;
     finish(env, name, chk, {});
+}
+
+// REF_SLEW code of a rate in V/s: 1/256 DAC LSB per 40 ns sample
+uint32_t slew_code(double volts_per_s) {
+    return static_cast<uint32_t>(std::lround(volts_per_s * 40e-9 / 0.25e-3 * 256.0));
+}
+
+// The board's landing rate at the slew's lower end, rounded down to a code
+uint32_t landing_code(TestEnv& env, int rail) {
+    const double rate = landing_rate(env, rail, 0.75);
+    return static_cast<uint32_t>(std::floor(rate * 40e-9 / 0.25e-3 * 256.0));
 }
 
 }  // namespace
@@ -792,6 +979,12 @@ LVR_TEST(nlt_slew_no_event_light_rule) { slew_test(env, "nlt_slew_no_event_light
 LVR_TEST(nlt_slew_no_event_heavy_rule) { slew_test(env, "nlt_slew_no_event_heavy_rule", 1.0); }
 LVR_TEST(nlt_slew_no_event_light_max) { slew_test(env, "nlt_slew_no_event_light_max", 0.03, kSlewMax); }
 LVR_TEST(nlt_slew_no_event_heavy_max) { slew_test(env, "nlt_slew_no_event_heavy_max", 1.0, kSlewMax); }
+LVR_TEST(nlt_slew_no_event_light_landing) {
+    slew_test(env, "nlt_slew_no_event_light_landing", 0.03, landing_code(env, 0));
+}
+LVR_TEST(nlt_slew_no_event_heavy_landing) {
+    slew_test(env, "nlt_slew_no_event_heavy_landing", 1.0, landing_code(env, 0));
+}
 
 // Review case: hand-back without a bump, load line off and on
 LVR_TEST(nlt_bumpless_load_line) {
@@ -820,49 +1013,80 @@ LVR_TEST(nlt_bumpless_load_line) {
         env.print_figure(name, std::string(label) + " up " + step_text(up[ll]));
         env.print_figure(name, std::string(label) + " down " + step_text(down[ll]));
         judge_event(chk, up[ll], std::string(label) + " step up");
-        judge_event(chk, down[ll], std::string(label) + " step down",
-                    release_bound_text(env, rail, (hi - lo) * env.board[rail].full_load, 0.75));
+        const double amps = (hi - lo) * env.board[rail].full_load;
+        const std::string bound = spec_release_text(env, rail, amps, 0.75);
+        if (spec_release_bound(env, rail, amps, 0.75) > ov_window())
+            judge_beyond(env, chk, rail, down[ll], 0.75, std::string(label) + " step down" + bound);
+        else
+            judge_event(chk, down[ll], std::string(label) + " step down", bound);
     }
     finish(env, name, chk, {&up[0], &down[0], &up[1], &down[1]});
 }
 
+namespace {
+
 // Load release with blanking: the rail total in ISN_TOTAL comes back to the
-// plant's current, within target 4's 0.5% of full scale
-LVR_TEST(nlt_release_totals) {
-    const std::string name = "nlt_release_totals";
+// plant's current, within target 4's 0.5% of full scale. On a board that
+// cannot hold the release the outcome beyond the rating is judged instead.
+void release_totals_test(TestEnv& env, const std::string& name, bool core) {
     env.h.watchdog = env.h.cycle + 3000000;
     Checker chk;
     const int rail = 0;
-    const double lo = light_level(), hi = 1.0;
-    env.reset_all();
-    chk.expect(env.start_rails(0.75, lo), "rails did not reach ON");
-    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    const double lo = light_level(), hi = 1.0, volts = 0.75;
+    if (core && !env.use_core_board(rail)) {
+        env.report(name, false, "no coefficients of the core board in the coefficient file");
+        return;
+    }
+    if (core) {
+        // pre-biased start, as the core step tests
+        env.start_load = 0.0;
+        env.reset_all(volts - 0.02);
+    } else {
+        env.reset_all();
+    }
+    chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
+    chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
     env.h.run(40000);
-    Capture up = capture_step(env, rail, lo, hi);
+    Capture up = capture_step(env, rail, lo, hi, kRecord / 2);
     if (up.left_on || env.h.rail_now[rail].seq_state != kOn)
-        restart_heavy(env, chk, 0.75, [&] { return set_nlt(env, rail, true); });
+        restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts); });
     const double tolerance = 0.005 * env.board[rail].full_load;
+    const double amps = (hi - lo) * env.board[rail].full_load;
     Capture down = capture_step(env, rail, hi, lo);
     env.print_figure(name, "up " + step_text(up));
     env.print_figure(name, "down " + step_text(down));
+    const bool beyond = spec_release_bound(env, rail, amps, volts) > ov_window();
+    env.print_figure(name, fmt("release_bound_mv %.1f ov_window_mv %.0f beyond_rating %.0f",
+                               1e3 * spec_release_bound(env, rail, amps, volts), 1e3 * ov_window(), beyond));
     chk.expect(!down.blanks.empty(), "the release started no blanking");
-    judge_event(chk, down, "release", release_bound_text(env, rail, (hi - lo) * env.board[rail].full_load, 0.75));
+    if (beyond) {
+        judge_beyond(env, chk, rail, down, volts, "release" + spec_release_text(env, rail, amps, volts));
+    } else {
+        judge_event(chk, down, "release", spec_release_text(env, rail, amps, volts));
+    }
 
     // settled: the register against the plant's mean over 20 periods
-    Plant::Snapshot a = env.h.plant.snapshot();
-    env.h.run(20 * LVR_RST_PWM_PERIOD);
-    Plant::Snapshot b = env.h.plant.snapshot();
-    double plant = 0.0;
-    for (int p = 0; p < kPhases; ++p)
-        if (env.h.phase_rail[p] == rail) plant += Plant::mean_current(a, b, p);
-    int32_t code = static_cast<int32_t>(LVR_FIELD_GET(env.rail_read(rail, LVR_R_ISN_TOTAL), LVR_ISN_TOTAL_CURRENT));
-    if (code & 0x80000) code -= 0x100000;
-    double total = code * kCurrentLsb;
-    env.print_figure(name, fmt("isn_total_a %.3f plant_a %.3f tolerance_a %.3f", total, plant, tolerance));
-    chk.expect(std::fabs(total - plant) <= tolerance,
-               fmt("ISN_TOTAL %.3f A against the plant's %.3f A", total, plant));
+    if (env.h.rail_now[rail].seq_state == kOn) {
+        Plant::Snapshot a = env.h.plant.snapshot();
+        env.h.run(20 * LVR_RST_PWM_PERIOD);
+        Plant::Snapshot b = env.h.plant.snapshot();
+        double plant = 0.0;
+        for (int p = 0; p < kPhases; ++p)
+            if (env.h.phase_rail[p] == rail) plant += Plant::mean_current(a, b, p);
+        int32_t code = static_cast<int32_t>(LVR_FIELD_GET(env.rail_read(rail, LVR_R_ISN_TOTAL), LVR_ISN_TOTAL_CURRENT));
+        if (code & 0x80000) code -= 0x100000;
+        double total = code * kCurrentLsb;
+        env.print_figure(name, fmt("isn_total_a %.3f plant_a %.3f tolerance_a %.3f", total, plant, tolerance));
+        chk.expect(std::fabs(total - plant) <= tolerance,
+                   fmt("ISN_TOTAL %.3f A against the plant's %.3f A", total, plant));
+    }
     finish(env, name, chk, {&up, &down});
 }
+
+}  // namespace
+
+LVR_TEST(nlt_release_totals) { release_totals_test(env, "nlt_release_totals", false); }
+LVR_TEST(nlt_release_totals_core) { release_totals_test(env, "nlt_release_totals_core", true); }
 
 // Bank swap and commit while an overlap runs
 LVR_TEST(nlt_commit_mid_transient) {
@@ -970,11 +1194,6 @@ double board_rise_limit(const TestEnv& env, int rail, double load) {
     return (b.phases * oc_limit_amps() - load * b.full_load) / b.capacitance;
 }
 
-// REF_SLEW code of a rate in V/s: 1/256 DAC LSB per 40 ns sample
-uint32_t slew_code(double volts_per_s) {
-    return static_cast<uint32_t>(std::lround(volts_per_s * 40e-9 / 0.25e-3 * 256.0));
-}
-
 // Longest undervoltage hold of an up-slew of `volts`: the allowance grows
 // by the reset PROT_SLEW (1/256 DAC code) per sample until it covers the gap
 double hold_samples(double volts) { return volts / 0.25e-3 / (LVR_RST_PROT_SLEW / 256.0); }
@@ -1035,9 +1254,9 @@ LVR_TEST(nlt_slew_collapse_uv) {
     finish(env, name, chk, {});
 }
 
-// Up-slew at the board's current-limited rate: phases run at the cap, no
-// fault and no event, and after the slew the output overshoots by less
-// than the OV window
+// Up-slew at the board's current-limited rate, far beyond its landing
+// rate: phases run at the cycle-by-cycle limit without a fault, and the
+// landing gives the outcome of a slew beyond the rating
 LVR_TEST(nlt_slew_current_limited) {
     const std::string name = "nlt_slew_current_limited";
     env.h.watchdog = env.h.cycle + 3000000;
@@ -1060,27 +1279,28 @@ LVR_TEST(nlt_slew_current_limited) {
                "slew not committed");
     env.h.plant.clear_extremes();
     uint32_t faults = 0;
-    uint64_t events = 0;
+    uint64_t overlaps = 0;
     bool left_on = false;
+    double vmax = -1e9;
     auto watch = [&] {
         faults |= env.h.rail_now[rail].fault_status;
-        events += env.h.trans_now[rail].event;
+        overlaps += env.h.trans_now[rail].event && env.h.trans_now[rail].fast_add;
         left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
+        vmax = std::max(vmax, env.h.plant.rails[rail].output);
     };
     const uint32_t code = env.setpoint_code(to);
     const uint64_t t0 = env.h.cycle;
     bool landed = env.h.run_until([&] {
         watch();
-        return env.h.dac(rail) == code;
+        return env.h.dac(rail) == code || left_on;
     }, 400000);
     const uint64_t slew_cycles = env.h.cycle - t0;
+    const uint32_t slew_faults = faults;
     int phase = -1;
     const double peak_slew = env.h.plant.peak_phase_current(rail, &phase);
-    double vmax = -1e9;
-    for (int k = 0; k < 80000; ++k) {
+    for (int k = 0; k < 40000 && !left_on; ++k) {
         env.h.step();
         watch();
-        vmax = std::max(vmax, env.h.plant.rails[rail].output);
     }
     const double peak = env.h.plant.peak_phase_current(rail, &phase);
     // ripple of one pulse at the slew's end: the cap holds the peak within it
@@ -1088,58 +1308,33 @@ LVR_TEST(nlt_slew_current_limited) {
     const double ripple = (env.h.plant.vin - to) * (to / env.h.plant.vin) * period * 2.5e-9 / b.inductance;
     const double limit = oc_limit_amps();
     const double overshoot = vmax - to;
+    const double landing = landing_rate(env, rail, from);
     env.print_figure(name, fmt("slew_v_per_us %.3f rise_limit_v_per_us %.3f slew_cycles %.0f", rate * 1e-6,
                                board_rise_limit(env, rail, load) * 1e-6, static_cast<double>(slew_cycles)) +
                                fmt(" peak_phase_a %.2f peak_in_slew_a %.2f limit_a %.2f ripple_a %.2f", peak,
                                    peak_slew, limit, ripple));
-    env.print_figure(name, fmt("overshoot_mv %.2f ov_window_mv %.0f faults %.0f events %.0f", overshoot * 1e3,
-                               ov_window() * 1e3, faults, static_cast<double>(events)));
-    chk.expect(landed, fmt("reference did not reach %.3f V, fault status %.0f", to, faults));
-    chk.expect(faults == 0 && !left_on, fmt("fault status %.0f during the current-limited slew", faults));
-    chk.expect(events == 0, fmt("%.0f transient events during the slew", static_cast<double>(events)));
+    env.print_figure(name, fmt("landing_rate_v_per_us %.4f landing_overshoot_mv %.1f", landing * 1e-6,
+                               1e3 * landing_overshoot(env, rail, rate, to)) +
+                               fmt(" overshoot_mv %.2f ov_window_mv %.0f faults %.0f overlaps %.0f", overshoot * 1e3,
+                                   ov_window() * 1e3, faults, static_cast<double>(overlaps)));
+    const std::string bound = fmt(" (landing overshoot at this rate %.0f mV, landing rate %.3f V/us)",
+                                  1e3 * landing_overshoot(env, rail, rate, to), landing * 1e-6);
+
+    // beyond the landing rate: no undervoltage during the slew, the
+    // cycle-by-cycle limit holds, and an output that leaves the window trips
+    // overvoltage with its response and capture
+    chk.expect(landed || left_on, fmt("reference did not reach %.3f V, fault status %.0f", to, faults));
+    chk.expect(!(slew_faults & LVR_STATUS_FAULT(LVR_FC_UV)), "undervoltage tripped during the slew" + bound);
+    chk.expect(!(faults & LVR_STATUS_FAULT(LVR_FC_PHASE_OC)), "phase overcurrent fault on capped pulses");
+    chk.expect(overlaps == 0, fmt("%.0f overlaps during the slew", static_cast<double>(overlaps)));
     chk.expect(peak_slew > limit - ripple, fmt("phases never reached the cap: peak %.2f A, limit %.2f A less the "
                                                "%.2f A ripple", peak_slew, limit, ripple));
     chk.expect(peak <= limit, fmt("phase %.0f reached %.2f A past the %.2f A limit", phase, peak, limit));
-    chk.expect(overshoot < ov_window(), fmt("overshoot after the slew %.2f mV against the %.0f mV OV window",
-                                            overshoot * 1e3, ov_window() * 1e3));
-    finish(env, name, chk, {});
-}
-
-// Overload with PH_IND far below the plant's inductance: the caps are too
-// short and every pulse is capped, but the overload must still end in a
-// fault
-LVR_TEST(nlt_oc_wrong_inductance) {
-    const std::string name = "nlt_oc_wrong_inductance";
-    env.h.watchdog = env.h.cycle + 3000000;
-    Checker chk;
-    const int rail = 0;
-    env.reset_all();
-    chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
-    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
-    const RailBoard& b = env.board[rail];
-    const uint32_t wrong = static_cast<uint32_t>(std::lround(b.inductance * 1e9 / 8));
-    for (int p = 0; p < kPhases; ++p)
-        if (env.h.phase_rail[p] == rail) chk.expect(env.write(LVR_PHCFG_REG(p, LVR_Q_IND), wrong), "PH_IND refused");
-    env.h.run(40000);
-    env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
-
-    // twice what every phase at its limit can carry, ramped in under a
-    // microsecond, so the phases run into the limit first
-    const double overload = 2.0 * b.phases * oc_limit_amps();
-    env.set_load(rail, overload / b.full_load, 1000.0);
-    uint32_t faults = 0;
-    const uint64_t t0 = env.h.cycle;
-    bool tripped = env.h.run_until([&] {
-        faults |= env.h.rail_now[rail].fault_status;
-        return env.h.rail_now[rail].seq_state != kOn;
-    }, 400000);
-    env.set_load(rail, 0.0);
-    uint32_t first = env.rail_read(rail, LVR_R_FIRST_FAULT);
-    env.print_figure(name, fmt("ph_ind_nh %.0f plant_nh %.0f overload_a %.0f trip_us %.2f", wrong,
-                               b.inductance * 1e9, overload, tripped ? (env.h.cycle - t0) * 2.5e-3 : -1.0) +
-                               fmt(" faults %.0f first_fault %.0f", faults, first));
-    chk.expect(tripped && (faults & LVR_STATUS_FAULT_MASK) != 0,
-               fmt("the overload left the rail ON without a fault (fault status %.0f)", faults));
+    Capture outcome;
+    outcome.vmax = vmax;
+    outcome.faults = faults;
+    outcome.left_on = left_on;
+    judge_beyond(env, chk, rail, outcome, to, "current-limited slew");
     finish(env, name, chk, {});
 }
 
@@ -1208,3 +1403,416 @@ LVR_TEST(nlt_fill_sweep) {
     chk.expect(fills > 1000, fmt("only %.0f fills", static_cast<double>(fills)));
     finish(env, name, chk, {});
 }
+
+namespace {
+
+// The tests of the current estimate need NLT_COUT in the register map and
+// the estimate in lvr_top, which an older build lacks
+void need_estimate(TestEnv& env, Checker& chk) {
+    chk.expect(kHasCout, "the register map has no NLT_COUT");
+    chk.expect(env.sb.current.estimate_present(), "lvr_top has no current estimate (isn_est)");
+}
+
+// NLT_CTRL.LATE, which moves the handback past the turn
+bool set_late(TestEnv& env, int rail, uint32_t late) {
+#ifdef LVR_NLT_CTRL_LATE_MASK
+    const uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_LATE_MASK) | LVR_NLT_CTRL_EN_MASK |
+                          LVR_FIELD_SET(LVR_NLT_CTRL_LATE, late);
+    return trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
+#else
+    (void)env;
+    (void)rail;
+    return late == 0;
+#endif
+}
+
+// Every fill of a capture: the load estimate it was made from (nlt_load_est
+// seven cycles before the pulse) against the plant's load at the pulse. The
+// tolerance is the sum of the rail's estimate bounds plus one ADC code of
+// the output's fall over K samples through NLT_COUT.
+struct FillCheck {
+    int rail = 0;
+    std::deque<int64_t> loads;  // nlt_load_est of the last cycles, newest last
+    int fills = 0, misses = 0;
+    double worst = 0.0, worst_tolerance = 0.0, worst_plant = 0.0, worst_estimate = 0.0;
+    double worst_phase_ratio = 0.0;  // estimate against the plant at the fills
+    std::string text;
+
+    void cycle(TestEnv& env) {
+        const TransientRailLevels& t = env.h.trans_now[rail];
+        loads.push_back(t.load_est);
+        while (loads.size() > 8) loads.pop_front();
+        if (!t.fill || loads.size() < 8) return;
+        const RailBoard& b = env.board[rail];
+        const double estimate = loads.front() * kCurrentLsb;
+        const double plant = env.h.plant.rails[rail].load_current;
+        double bounds = 0.0, ratio = 0.0;
+        for (int p = 0; p < kPhases; ++p) {
+            if (env.h.phase_rail[p] != rail) continue;
+            bounds += env.sb.current.estimate_bound(p);
+            if (!env.sb.current.estimate_judged(p)) continue;
+            const double error = env.sb.current.phase[p].est * kCurrentLsb - std::max(env.h.plant.phases[p].current, 0.0);
+            ratio = std::max(ratio, std::fabs(error) / env.sb.current.estimate_bound(p));
+        }
+        const double cout = std::lround(b.capacitance / 10e-6);
+        const double quantum = 2.0 * cout * (16.0 / 2.0 + 1.0) * kCurrentLsb;
+        const double tolerance = bounds + quantum;
+        const double error = std::fabs(estimate - plant);
+        ++fills;
+        worst_phase_ratio = std::max(worst_phase_ratio, ratio);
+        if (error > tolerance) ++misses;
+        if (error - tolerance > worst - worst_tolerance || fills == 1) {
+            worst = error;
+            worst_tolerance = tolerance;
+            worst_plant = plant;
+            worst_estimate = estimate;
+        }
+    }
+    std::string figures() const {
+        return fmt("fills %.0f misses %.0f worst_fill_a %.2f plant_load_a %.2f", fills, misses, worst_estimate,
+                   worst_plant) +
+               fmt(" error_a %.2f tolerance_a %.2f estimate_ratio_at_fills %.2f", worst, worst_tolerance,
+                   worst_phase_ratio);
+    }
+    void judge(Checker& chk, const std::string& what) const {
+        chk.expect(fills > 0, what + ": no fill");
+        chk.expect(misses == 0, what + fmt(": %.0f fills off the plant's load, worst %.2f A for %.2f A", misses,
+                                          worst_estimate, worst_plant) +
+                                    fmt(" (tolerance %.2f A)", worst_tolerance));
+        chk.expect(worst_phase_ratio <= 1.0,
+                   what + fmt(": a phase estimate %.2f times its bound at a handback", worst_phase_ratio));
+    }
+};
+
+}  // namespace
+
+// Review row 24: the handback one and three samples past the turn. Step up
+// from the light load to full load and a release the board can hold, both
+// with NLT_CTRL.LATE; every fill within tolerance of the plant's load.
+LVR_TEST(nlt_handback_late) {
+    const std::string name = "nlt_handback_late";
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    const double volts = 0.75, lo = light_level(), hi = 1.0;
+    const double release = fitting_step(env, rail, volts) / env.board[rail].full_load;
+    std::vector<Capture> captures(4);
+    for (uint32_t late : {1u, 3u}) {
+        reset_run(env, chk);
+        chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
+        need_estimate(env, chk);
+        chk.expect(set_nlt(env, rail, true, volts) && set_late(env, rail, late) && env.commit(rail),
+                   "NLT settings and LATE not committed");
+        env.h.run(40000);
+        FillCheck up{rail}, down{rail};
+        Capture& c_up = captures[late == 1 ? 0 : 2];
+        Capture& c_down = captures[late == 1 ? 1 : 3];
+        c_up = capture_step(env, rail, lo, hi, 20000, [&] { up.cycle(env); });
+        if (c_up.left_on || env.h.rail_now[rail].seq_state != kOn)
+            restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts) && set_late(env, rail, late); });
+        env.h.run(40000);
+        c_down = capture_step(env, rail, hi, hi - release, 20000, [&] { down.cycle(env); });
+        const std::string label = fmt("late %.0f", late);
+        env.print_figure(name, label + " up " + step_text(c_up) + " " + up.figures());
+        env.print_figure(name, label + " down " + step_text(c_down) + " " + down.figures());
+        chk.expect(c_up.any_event && c_down.any_event, label + ": a step started no event");
+        up.judge(chk, label + " step up");
+        down.judge(chk, label + " release");
+        chk.expect(c_up.faults == 0 && c_down.faults == 0,
+                   label + fmt(": fault status %.0f and %.0f", c_up.faults, c_down.faults));
+    }
+    finish(env, name, chk, {&captures[2], &captures[3]});
+}
+
+namespace {
+
+// Review row 25: the automatic count held at one or two phases at light
+// load, then a step to full load. The fast add brings every mapped phase in;
+// no plant phase current reaches the PROT_OC limit, and the estimate of
+// every phase that joins tracks the plant within its bound.
+void fast_add_test(TestEnv& env, const std::string& name, uint32_t phases) {
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    const RailBoard& b = env.board[rail];
+    // a light load that one phase carries well inside its capacity
+    const double light = kRails == 1 ? 15.0 : 30.0;
+    Capture c;
+    if (start_with_count(env, chk, phases, light)) {
+        need_estimate(env, chk);
+        uint32_t joined = 0;
+        for (int p = 0; p < kPhases; ++p)
+            if (env.h.phase_rail[p] == rail && !env.h.phase_now[p].active) joined |= 1u << p;
+        env.h.plant.clear_extremes();
+        env.sb.current.clear_estimate_worst();
+        c = capture_step(env, rail, light / b.full_load, 1.0, 16000);
+        int phase = -1;
+        const double peak = env.h.plant.peak_phase_current(rail, &phase);
+        const double limit = oc_limit_amps();
+        double worst = 0.0, error = 0.0, bound = 0.0;
+        int worst_phase = -1;
+        for (int p = 0; p < kPhases; ++p) {
+            if (!((joined >> p) & 1)) continue;
+            const EstimateFigure& f = env.sb.current.estimate_worst[p];
+            if (f.ratio >= worst) {
+                worst = f.ratio;
+                error = f.error;
+                bound = f.bound;
+                worst_phase = p;
+            }
+        }
+        env.print_figure(name, "up " + step_text(c));
+        env.print_figure(name, fmt("joined_phases %.0f peak_phase_a %.2f limit_a %.2f", __builtin_popcount(joined),
+                                   peak, limit) +
+                                   fmt(" worst_new_phase %.0f estimate_error_a %.2f bound_a %.2f ratio %.2f",
+                                       worst_phase, error, bound, worst));
+        chk.expect(c.any_event && c.fast, "no overlap with a fast add");
+        chk.expect(joined != 0, "no phase was shed before the step");
+        chk.expect(static_cast<int>(c.count_max) == mapped_phases(env, rail),
+                   fmt("count reached %.0f of %.0f mapped phases", c.count_max, mapped_phases(env, rail)));
+        chk.expect(peak < limit, fmt("phase %.0f reached %.2f A against the %.2f A limit", phase, peak, limit));
+        chk.expect(worst <= 1.0, fmt("phase %.0f estimate %.2f A off the plant, bound %.2f A", worst_phase, error,
+                                     bound));
+    }
+    finish(env, name, chk, {&c});
+}
+
+}  // namespace
+
+LVR_TEST(nlt_fast_add_one_phase) { fast_add_test(env, "nlt_fast_add_one_phase", 1); }
+LVR_TEST(nlt_fast_add_two_phases) { fast_add_test(env, "nlt_fast_add_two_phases", 2); }
+
+namespace {
+
+// Review row 26: a full release on the core board, whose capacitance holds
+// it, with body-diode stages (VF 0.6 V) and with synchronous diode emulation
+// (VF 0). The estimate against the plant at every handback, each fill within
+// tolerance, no trip and a bumpless last handback.
+void release_freewheel_test(TestEnv& env, const std::string& name, bool synchronous) {
+    env.h.watchdog = env.h.cycle + 4000000;
+    Checker chk;
+    const int rail = 0;
+    const double volts = 0.75, lo = light_level(), hi = 1.0;
+    if (!env.use_core_board(rail)) {
+        env.report(name, false, "no coefficients of the core board in the coefficient file");
+        return;
+    }
+    env.start_load = 0.0;
+    env.reset_all(volts - 0.02);
+    env.h.plant.synchronous_de = synchronous;
+    if (synchronous) chk.expect(env.rail_write(rail, LVR_R_ISN_CTRL, LVR_RST_ISN_CTRL & ~LVR_ISN_CTRL_VF_MASK),
+                                "ISN_CTRL refused");
+    chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
+    need_estimate(env, chk);
+    chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
+    env.h.run(40000);
+    Capture up = capture_step(env, rail, lo, hi, 40000);
+    if (up.left_on || env.h.rail_now[rail].seq_state != kOn)
+        restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts); });
+    env.h.run(40000);
+    FillCheck fills{rail};
+    Capture down = capture_step(env, rail, hi, lo, kRecord, [&] { fills.cycle(env); });
+    const double amps = (hi - lo) * env.board[rail].full_load;
+    env.print_figure(name, "up " + step_text(up));
+    env.print_figure(name, "down " + step_text(down) + " " + fills.figures());
+    env.print_figure(name, fmt("vf_v %.2f release_bound_mv %.1f ov_window_mv %.0f", freewheel_drop(env),
+                               1e3 * spec_release_bound(env, rail, amps, volts), 1e3 * ov_window()));
+    chk.expect(!down.blanks.empty(), "the release started no blank");
+    fills.judge(chk, "release");
+    judge_event(chk, down, "release", spec_release_text(env, rail, amps, volts));
+    finish(env, name, chk, {&up, &down});
+}
+
+}  // namespace
+
+LVR_TEST(nlt_release_body_diode) { release_freewheel_test(env, "nlt_release_body_diode", false); }
+LVR_TEST(nlt_release_sync_de) { release_freewheel_test(env, "nlt_release_sync_de", true); }
+
+namespace {
+
+// Overload with PH_IND far below the plant's inductance: every pulse is
+// capped too long, and the overload must still end in a fault
+void wrong_inductance_run(TestEnv& env, Checker& chk, const std::string& name) {
+    const int rail = 0;
+    env.reset_all();
+    chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
+    const RailBoard& b = env.board[rail];
+    const uint32_t wrong = static_cast<uint32_t>(std::lround(b.inductance * 1e9 / 8));
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == rail) chk.expect(env.write(LVR_PHCFG_REG(p, LVR_Q_IND), wrong), "PH_IND refused");
+    env.h.run(40000);
+    env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
+
+    // twice what every phase at its limit can carry, ramped in under a
+    // microsecond, so the phases run into the limit first
+    const double overload = 2.0 * b.phases * oc_limit_amps();
+    env.set_load(rail, overload / b.full_load, 1000.0);
+    uint32_t faults = 0;
+    const uint64_t t0 = env.h.cycle;
+    bool tripped = env.h.run_until([&] {
+        faults |= env.h.rail_now[rail].fault_status;
+        return env.h.rail_now[rail].seq_state != kOn;
+    }, 400000);
+    env.set_load(rail, 0.0);
+    uint32_t first = env.rail_read(rail, LVR_R_FIRST_FAULT);
+    env.print_figure(name, fmt("ph_ind_nh %.0f plant_nh %.0f overload_a %.0f trip_us %.2f", wrong,
+                               b.inductance * 1e9, overload, tripped ? (env.h.cycle - t0) * 2.5e-3 : -1.0) +
+                               fmt(" faults %.0f first_fault %.0f", faults, first));
+    chk.expect(tripped && (faults & LVR_STATUS_FAULT_MASK) != 0,
+               fmt("the overload left the rail ON without a fault (fault status %.0f)", faults));
+}
+
+}  // namespace
+
+LVR_TEST(nlt_oc_wrong_inductance) {
+    const std::string name = "nlt_oc_wrong_inductance";
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    wrong_inductance_run(env, chk, name);
+    finish(env, name, chk, {});
+}
+
+// Review row 27: pulses held to the cycle-by-cycle limit for eight periods
+// in a row. PROT_OC is set so that the phases carry 90% of full load at the
+// limit; the load ramps from 80% to past that and back. No overcurrent
+// event, no fault. A wrong inductance register still faults.
+LVR_TEST(nlt_capped_periods) {
+    const std::string name = "nlt_capped_periods";
+    env.h.watchdog = env.h.cycle + 3000000;
+    Checker chk;
+    const int rail = 0;
+    const RailBoard& b = env.board[rail];
+    const double volts = 0.75;
+    const double period = LVR_RST_PWM_PERIOD * 2.5e-9;
+    const double ripple = (env.h.plant.vin - volts) * volts / env.h.plant.vin * period / b.inductance;
+    const double limit = 0.9 * b.full_load / b.phases + ripple / 2.0;
+    const uint32_t code = static_cast<uint32_t>(std::lround(limit / kCurrentLsb));
+    env.reset_all();
+    chk.expect(env.start_rails(volts, 0.8), "rails did not reach ON");
+    need_estimate(env, chk);
+    chk.expect(set_inductance(env, rail) &&
+                   env.rail_write(rail, LVR_R_PROT_OC, (LVR_RST_PROT_OC & ~LVR_PROT_OC_LIMIT_MASK) |
+                                                           LVR_FIELD_SET(LVR_PROT_OC_LIMIT, code)) &&
+                   env.commit(rail),
+               "PH_IND and PROT_OC not committed");
+    env.h.run(40000);
+    env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
+
+    // past the capped capacity by 5 A per 150 A of full load for 10 us
+    const double rate = b.full_load / 150.0;
+    const double top = 0.9 + 5.0 / 150.0;
+    uint64_t cuts = 0, periods = 0, run = 0, longest = 0;
+    uint32_t faults = 0;
+    bool capped = false, left_on = false;
+    double peak = 0.0;
+    auto watch = [&] {
+        const RailLevels& l = env.h.rail_now[rail];
+        faults |= l.fault_status;
+        left_on = left_on || l.seq_state != kOn;
+        for (int p = 0; p < kPhases; ++p)
+            if (env.h.phase_rail[p] == rail) {
+                cuts += env.sb.current.phase[p].oc_cut;
+                peak = std::max(peak, env.h.plant.phases[p].current);
+            }
+        capped = capped || l.capped;
+        if (l.period_start) {
+            ++periods;
+            run = capped ? run + 1 : 0;
+            longest = std::max(longest, run);
+            capped = false;
+        }
+    };
+    env.set_load(rail, top, rate);
+    env.h.run_until([&] {
+        watch();
+        return env.h.plant.rails[rail].load_current >= top * b.full_load - 1e-6 || left_on;
+    }, 400000);
+    env.set_load(rail, 0.8, rate);
+    env.h.run_until([&] {
+        watch();
+        return env.h.plant.rails[rail].load_current <= 0.8 * b.full_load + 1e-6 || left_on;
+    }, 400000);
+    for (int k = 0; k < 8000; ++k) {
+        env.h.step();
+        watch();
+    }
+    env.print_figure(name, fmt("limit_a %.2f ripple_a %.2f peak_phase_a %.2f longest_capped_periods %.0f",
+                               limit, ripple, peak, static_cast<double>(longest)) +
+                               fmt(" periods %.0f oc_cuts %.0f faults %.0f", static_cast<double>(periods),
+                                   static_cast<double>(cuts), faults));
+    chk.expect(longest >= 8, fmt("capped for %.0f periods in a row at most", static_cast<double>(longest)));
+    chk.expect(cuts == 0, fmt("%.0f phase overcurrent events on capped pulses", static_cast<double>(cuts)));
+    chk.expect(faults == 0 && !left_on, fmt("fault status %.0f", faults));
+    Checker part;
+    checkpoint(env, chk);
+    wrong_inductance_run(env, part, name);
+    chk.expect(part.reason.empty(), "wrong inductance: " + part.reason);
+    finish(env, name, chk, {});
+}
+
+namespace {
+
+// Review row 28: a load step during a slew at the board's landing rate.
+// Up-slew from 0.6 to 1.1 V with a step from the light load to full load
+// 10 us in; down-slew from 1.1 to 0.6 V at full load with a release the
+// board can hold 10 us in. The slew alone starts no event, the step does,
+// and nothing trips.
+void slew_step_test(TestEnv& env, const std::string& name, bool up) {
+    env.h.watchdog = env.h.cycle + 4000000;
+    Checker chk;
+    const int rail = 0;
+    const RailBoard& b = env.board[rail];
+    const double low = 0.6, high = 1.1;
+    const double from = up ? low : high, to = up ? high : low;
+    const double start_load = up ? light_level() : 1.0;
+    const double step_to = up ? 1.0 : 1.0 - fitting_step(env, rail, low) / b.full_load;
+    env.reset_all();
+    chk.expect(env.start_rails(from, start_load), "rails did not reach ON");
+    chk.expect(set_nlt(env, rail, true, low) && env.commit(rail), "NLT settings not committed");
+    env.h.run(40000);
+    env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL | LVR_STATUS_NLT_EVENT | LVR_STATUS_PHM_FAST);
+
+    const double rate = landing_rate(env, rail, low);
+    const uint32_t slew = static_cast<uint32_t>(std::floor(rate * 40e-9 / 0.25e-3 * 256.0));
+    chk.expect(env.rail_write(rail, LVR_R_REF_SLEW, slew) &&
+                   env.rail_write(rail, LVR_R_REF_SETPOINT, env.setpoint_code(to)) && env.commit(rail),
+               "slew not committed");
+    uint64_t before = 0, after = 0;
+    uint32_t faults = 0;
+    bool left_on = false, stepped = false;
+    double vmin = 1e9, vmax = -1e9;
+    const uint64_t t0 = env.h.cycle, step_at = t0 + 4000;
+    const uint32_t code = env.setpoint_code(to);
+    bool landed = false;
+    for (uint64_t k = 0; k < 400000 && !left_on; ++k) {
+        if (env.h.cycle == step_at) {
+            env.set_load(rail, step_to, step_slew(env, rail, start_load, step_to));
+            stepped = true;
+        }
+        env.h.step();
+        const bool event = env.h.trans_now[rail].event;
+        (stepped ? after : before) += event;
+        faults |= env.h.rail_now[rail].fault_status;
+        left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
+        vmin = std::min(vmin, env.h.plant.rails[rail].output);
+        vmax = std::max(vmax, env.h.plant.rails[rail].output);
+        landed = landed || env.h.dac(rail) == code;
+        if (landed && env.h.cycle > step_at + 40000) break;
+    }
+    env.print_figure(name, fmt("slew_v_per_us %.4f landing_rate_v_per_us %.4f step_at_us %.1f",
+                               slew / 256.0 * 0.25e-3 / 40e-9 * 1e-6, rate * 1e-6, (step_at - t0) * 2.5e-3) +
+                               fmt(" events_before %.0f events_after %.0f faults %.0f", static_cast<double>(before),
+                                   static_cast<double>(after), faults) +
+                               fmt(" vmin %.4f vmax %.4f", vmin, vmax));
+    chk.expect(landed, "the reference did not land");
+    chk.expect(before == 0, fmt("%.0f events during the slew before the step", static_cast<double>(before)));
+    chk.expect(after > 0, "the load step during the slew started no event");
+    chk.expect(faults == 0 && !left_on, fmt("fault status %.0f", faults));
+    finish(env, name, chk, {});
+}
+
+}  // namespace
+
+LVR_TEST(nlt_step_during_upslew) { slew_step_test(env, "nlt_step_during_upslew", true); }
+LVR_TEST(nlt_step_during_downslew) { slew_step_test(env, "nlt_step_during_downslew", false); }

@@ -244,3 +244,198 @@ Each event pulses ``isn_unexp``, ``isn_overrun`` or ``isn_temp_err`` of the
 phase's rail(p) for one cycle, in the cycle after the cause (several causes
 of one rail in one cycle give one pulse). lvr_reg sets STATUS[12], [13] or
 [14] from them.
+
+Current estimate
+^^^^^^^^^^^^^^^^
+
+A sample comes once per period, which is too late for the cycle-by-cycle
+limit and for the handback fill, so each phase also carries an estimate of
+its inductor current that we update in every cycle from the phase's own
+pins. While the phase is high the current rises by (Vin - Vout) / L per
+cycle, while it is low it falls by Vout / L, and while it is off (drive
+low: diode emulation, blanking, shutdown) it falls by (Vout + VF) / L and
+stops at zero. Each current sample then corrects the estimate by what it
+got wrong at that sample's strobe.
+
+==================  ======  ================================================
+output              width   meaning
+==================  ======  ================================================
+``isn_est``         N*16    per phase, the estimate in current LSB (3.90625
+                            mA), from 0 to 32767, registered
+``isn_est_total``   R*20    per rail, the sum of ``isn_est`` over the phases
+                            mapped to the rail, registered
+``isn_cap``         N*16    per phase, the cycle-by-cycle cap of the next
+                            pulse in guard units (1/32 cycle), registered
+==================  ======  ================================================
+
+**State.** Each phase p holds ``e_p`` with 15 integer and 12 fraction bits
+(0 to 2^27 - 1, 2^-12 current LSB), and ``isn_est[p] = e_p >> 12``. In
+cycle n the pin state of p is **high** when ``pwm_level[p]`` is high,
+**low** when ``pwm_drive[p]`` is high and ``pwm_level[p]`` low, and **off**
+when ``pwm_drive[p]`` is low. The phase is **stopped** in cycle n when
+``phm_active[p]`` is low, ``prot_phase_fault[p]`` is high or ``prot_run``
+of rail(p) is low. Then, from cycle n + 1,
+
+* ``e_p = 0`` when p is stopped in cycle n, and otherwise
+* ``e_p = min(max(e_p + s + c, 0), 2^27 - 1)``, with s = ``+S_up[p]``,
+  ``-S_low[p]`` or ``-S_off[p]`` for the pin state of cycle n, and c the
+  phase's correction when one is applied in cycle n (0 otherwise).
+
+Every value is that of cycle n. e_p is 0 after reset. A phase that starts
+switching (a start, a ramp-in, a fast add) therefore starts from zero,
+stays there while it is low or off, and integrates from its first rise.
+Having no valid sample never stops the estimate. It only means that no
+correction is applied. Note that the estimate never goes below zero, so it
+follows ``max(i_L, 0)`` and reads 0 through the negative part of the
+ripple in forced conduction at light load.
+
+**Correction.** In a cycle S with ``istrobe[p]`` high the phase records
+``E_p = e_p`` of cycle S. A sample of p that enters the pipeline as a
+sample record in cycle A (see Phase, rail and strobes) takes the E_p of
+cycle A, which belongs to the strobe that the sample is paired with. Its
+record is on ``isn_valid`` in cycle A + 10, and in cycle A + 12 the phase
+applies ``c = (isn_mid << 12) - E_p``, so ``isn_est`` shows it from cycle
+A + 13. A retirement record applies no correction, and the zero of a
+stopped phase wins over a correction. Because c is the error at the
+strobe, the converter's latency and the time the record takes do not
+matter, and the correction removes exactly what the estimate had gained
+or lost against the sample by the strobe.
+
+Example: a phase rises with ``e_p`` = 2048.0 (8 A) at 12 V in, 1.2 V out
+and 150 nH. S_up is 46.08 per cycle, so after 40 cycles e_p is 3891.2 and
+the strobe 20 cycles into the pulse recorded E_p = 2969.6. The sample of
+that strobe reads ``isn_mid`` = 3000, so c = +30.4 is added in cycle A + 12.
+
+Slopes
+^^^^^^
+
+The three slopes of every phase are in 2^-12 current LSB per cycle, 22
+bits unsigned. With ``l = max(PH_IND, 1)`` (nH) of the phase and, of its
+rail, the Vin code v (``ff_vin``), the DAC code d (``ref_dac``) and the
+committed ISN_CTRL.VF, in 0.25 mV:
+
+* ``a_up = max(20 v - d, 0)``, ``a_low = d`` and ``a_off = d + VF``,
+* ``S_q = min((a_q * R') >> (14 + x), 2^22 - 1)`` for q = up, low, off,
+
+where m, x, R and ``R' = R >> 2`` come from ``25 l`` by steps 2 and 3 of
+the cap's arithmetic (below), so that ``25 l <= m * 2^x``. The exact slope
+is a * 16384 / (25 l), which is a * 0.16 / l current LSB per cycle (for
+example 46.08 at 10.8 V across 150 nH). Every step rounds down, so S_q is
+never above the exact value and at most 0.07% + 2^-12 below it.
+
+One datapath computes every slope, one phase and slope at a time in the
+order (phase 0, up), (0, low), (0, off), (1, up) and so on, wrapping after
+phase N - 1, and takes the operands of its entry cycle. A change of
+PH_IND, PHASE_MAP, ``ff_vin``, ``ref_dac`` or VF is used by every update
+from 3N + 16 cycles after it (34 cycles in the small build and 64 in the
+large one). An update within that time may use the old or the new slope.
+All slopes are 0 after reset until their first result.
+
+Rail total of estimates
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``isn_est_total[r]`` is the sum of ``isn_est[p]`` over the phases with
+rail(p) = r, as they were T cycles earlier, with T = 3 in the small build
+and T = 4 in the large one (one cycle to select the phases and one per
+level of the adder tree after the first). Its value in cycle n is the sum
+of the ``isn_est`` of cycle n - T. It is 0 after reset. Stopped phases hold
+0, so they add nothing.
+
+Cycle-by-cycle cap
+^^^^^^^^^^^^^^^^^^
+
+``isn_cap[p]`` is the time that phase p's estimated current needs to reach
+the overcurrent limit with the whole input voltage across the inductor
+less the output, rounded down and taken off for the time the phase has
+been high since the estimate was read. lvr_pwm holds every pulse to it at
+its rise (see Cap in the lvr_pwm section). We start from
+
+``t = (I_lim - i) * l * 200 / v`` in guard units (1/32 cycle),
+
+with i = ``isn_est[p]``, I_lim the committed PROT_OC limit of rail(p), l
+the phase's PH_IND and ``v = 20 * ff_vin - ref_dac`` of rail(p). The factor
+200 is 3.90625 mA x 1 nH / 0.25 mV in units of 78.125 ps. T is computed as
+follows:
+
+1. ``I_lim - i <= 0`` gives T = 0. Otherwise ``v <= 0`` or ``l = 0``
+   gives T = 65535, and otherwise the steps below give T.
+2. ``N = (I_lim - i) * (200 * l)``, exact (below 2^34).
+3. b is the position of the leading one of the operand (v here, ``25 l``
+   for the slopes; 0 to 16). When b >= 11, ``x = b - 11``, ``m`` is the
+   operand shifted right by x, plus one if any of the x bits shifted out is
+   one, and ``m = 4096`` becomes ``m = 2048`` with x one higher. When
+   b < 11, ``x = b - 11`` (negative) and ``m`` is the operand shifted left
+   by ``11 - b``. So the operand is at most ``m * 2^x`` and 2048 <= m <=
+   4095.
+4. ``R = (y0 * (2^31 - m * y0)) >> 30`` with ``y0 = SEED[m[10:5]]``, the
+   reciprocal of the feed-forward section, and ``R' = R >> 2``.
+5. B is the position of the leading one of N, ``q = max(0, B - 17)`` and
+   ``n = N >> q``, which keeps 18 bits.
+6. ``T = min((n * R') >> (28 + x - q), 65535)``.
+
+T is never above t, and ``T > 0.9994 * min(t, 65535) - 1``. For example,
+I_lim = 15360 (60 A), i = 512 (2 A), l = 150 and v = 45000 give t =
+9898.67 and T = 9896 (m = 2813, x = 4, R = 381698, R' = 95424, q = 11, n =
+217500).
+
+**Refresh and high time.** One pipeline serves every phase. A pointer is 0
+in the first cycle after reset and moves to the next phase every cycle,
+wrapping after phase N - 1, so phase p is taken in every cycle C with
+``C mod N = p``. The inputs of cycle C give T, and ``isn_cap[p]`` shows
+
+``W = max(0, T - 32 * (1 + H))``
+
+from cycle C + 16, where H is the number of cycles from C to C + 15 in
+which ``pwm_level[p]`` was high. After that, until the phase's next result,
+``isn_cap[p]`` drops by 32 (not below 0) from the cycle after each cycle
+in which ``pwm_level[p]`` is high. So in every cycle k at least 16 cycles
+after C, ``isn_cap[p] = max(0, T - 32 * (1 + h))`` with h the cycles from C
+to k - 1 in which the phase was high. The caps are 0 after reset until
+their first result.
+
+The estimate only falls while the phase is not high, so a cap from an
+estimate read up to N + 16 cycles before a rise (22 cycles in the small
+build, 32 in the large one) is never longer than the cap from the estimate
+at the rise, and each cycle the phase was high in between is taken off at
+the full slope, because a cycle at (Vin - Vout) / L is exactly what t
+counts 32 guard units for. The extra 32 covers the cycle that lvr_pwm
+spends registering the cap.
+
+Tolerance of the estimate
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We judge the estimate against the plant's inductor current, limited below
+at zero, in every cycle in which the phase is not stopped, from its first
+rise after it starts. After a correction the estimate is as good as the
+sample at its strobe, and from there it gathers the slope error of the
+time since that strobe, which is normally one period. The bound in any
+such cycle is
+
+``|i_est - max(i_L, 0)| <= 0.25 A + 3 * 2.5 ns * Vin / L + (t_w / L) * (dVin + dVout + R * |i_L|) + 0.001 * J``
+
+where t_w is the time since the strobe of the last sample that corrected
+the phase (or since its first rise, when none has yet), dVin the largest
+difference between the plant's input voltage and 20 v x 0.25 mV, dVout the
+largest difference between the plant's output voltage and the reference
+``ref_dac`` (or VF against the diode's real drop while off), R the plant's
+resistance in series with the inductor (DCR and switch), and J the sum of
+the current's rises and falls over t_w. L and Vin are the plant's.
+
+The terms come from these sources:
+
+* 0.25 A covers the sample itself: half a current ADC code (31.25 mA), the
+  rounding of the calibration and the estimate's own fraction.
+* 3 cycles at Vin / L cover timing that the pins do not show. The real
+  fall lands up to 31/32 cycle after the edge where ``pwm_level`` falls
+  (the fine code), the converter samples within the strobe cycle, and an
+  overlap period can have two falls between samples.
+* The t_w term is the slope error of the voltages we use in place of the
+  plant's. The estimate uses the filtered Vin code and the reference, not
+  the output, so a transient's deviation from the reference counts in full
+  until the next sample. The resistive drop is not modelled.
+* 0.001 J covers the rounding of the slopes (0.07% and 2^-12 LSB per
+  cycle).
+
+Example: on the small harness board (12 V, 1.2 V, 150 nH, 400-cycle period)
+with 20 mV of deviation, 1 mV of Vin error, 1 mOhm and 25 A, t_w = 1.1 us
+gives 0.25 + 0.6 + 0.34 + 0.02 = 1.21 A.

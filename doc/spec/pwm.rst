@@ -234,8 +234,8 @@ cycle n,
 * the phase may switch and is ready,
 * ``pwm_level`` is low,
 * the off-time at edge n + 1 is at least MIN_OFF, and
-* the on-time ``on = min(planned, 32 x (M + 6 + L - (n + 1)))`` is at
-  least MIN_ON.
+* the on-time ``on = min(planned, C, 32 x (M + 6 + L - (n + 1)))`` is at
+  least MIN_ON, with C the phase's cap in cycle n (see Cap).
 
 The off-time at edge n + 1 is ``32 (n + 1) - t_f`` guard units, where t_f is
 the time of the phase's previous fall (below). Before the first fall after
@@ -244,7 +244,9 @@ the end of the period, so a pulse that rises late is shortened and never
 reaches into the next period. A pulse therefore rises at its period start
 unless the minimum off-time or the permission holds it back, and then at
 the first clock edge that allows it. The MIN_ON, MIN_OFF and D used are
-those of the pending request.
+those of the pending request. A request whose cap keeps it below MIN_ON
+stays pending and rises in the first cycle in which the cap allows
+MIN_ON, or not at all if the request expires first.
 
 A pulse that rises at edge R with on-time ``on`` falls at guard time
 ``32 R + on``. ``pwm_level`` goes low at edge ``E = R + floor(on / 32)``, and
@@ -269,51 +271,45 @@ E + 5 with an off-time of 129.
 Cap
 ^^^
 
-An overlap pulse is held to the time that its phase current needs to reach
-the overcurrent limit, which lvr_nlt computes per phase from the last
-current sample (``nlt_cap``), as Overlap rise and Pulse in flight below
-describe. An overlap pulse with no normal request behind it is dropped by a
-cap below MIN_ON. Normal and ramp-in pulses are not capped. The cap starts
-from the current at the end of the sampled pulse and gives no credit for
-its fall while the phase is off, so applied to every pulse it held a phase
-of the large harness board at 50 A of a 60 A limit below the current its
-load needs (see the known issues).
-
-The cap C of phase p in cycle n is ``max(0, nlt_cap(n - 1) - S)``, where
-``nlt_cap(n - 1)`` is the phase's input in cycle n - 1 and S is the
-**stretch** of the phase's last pulse that fell at edge n - 1 or earlier:
-its final on-time less its on-time at the rise, or 0 if it was not longer
-at the fall. S is 0 after reset, and C is 0 in the first cycle after reset.
-lvr_nlt takes the tail of the sampled pulse from its on-time at the rise,
-so a pulse stretched into an overlap would leave the next cap too long by
-the stretch. Taking S off gives the cap from the on-time the phase really
-had.
+Every pulse is held at its rise to the time its phase current needs to
+reach the overcurrent limit, so the limit works cycle by cycle on the peak
+current and not only on the samples. lvr_isn computes that time from the
+phase's current estimate (``isn_cap``, see Cycle-by-cycle cap in the
+lvr_isn section). The estimate falls while the phase is low or off, so the
+cap gives each pulse credit for the fall since the last one. The cap C of
+phase p in cycle n is ``isn_cap[p]`` of cycle n - 1, and 0 in the first
+cycle after reset. It is used only at the rise (see Pulse guard and
+Overlap rise). A pulse in flight keeps its on-time when C changes.
 
 A phase is **capped** in cycle n when either
 
-* ``pwm_level`` is high and the pulse in flight is a capped pulse. A pulse
-  is capped when at its overlap rise its on-time w was below B and not
-  above the time to the end of the period, or when a stretch was limited
-  by C (C below X under Pulse in flight), or
+* ``pwm_level`` is high and the pulse in flight is a capped pulse, one
+  whose on-time at its rise was C, below what it would have been without
+  the cap (the planned on-time or the overlap's duty left) and not above
+  the time to the end of the period, or
 * ``pwm_level`` is low, the phase may switch and is ready, and the on-time
   it would rise with is at least MIN_ON without the cap but below MIN_ON
-  with it. This happens only to an overlap rise with no pending request
-  and C below MIN_ON.
+  with it.
 
 ``pwm_capped`` of a rail is high in cycle m when some phase of the rail was
 capped in any of the cycles m - 17 to m - 2. Every cap therefore shows for
 16 consecutive cycles, so each sample boundary of lvr_comp, one every 16
 cycles, sees every cap of the sample period before it (with the fixed
-two-cycle delay). A capped pulse is not an overcurrent event. lvr_prot
-counts events from the predicted peak of the current samples only, so a
-capped pulse whose predicted peak is within the limit is no event, and a
-sample past the limit is one whether its pulse was capped or not (a wrong
-inductance register or a shorted stage still faults).
+two-cycle delay). lvr_comp stops its integrator from winding further while
+it is set.
 
-Example: a phase whose normal pulse of 800 guard units has fallen when an
-overlap starts, with 10000 guard units of duty left and a cap of 2000,
-rises as an overlap pulse of 2000 guard units and is capped for the whole
-pulse (63 cycles).
+A capped pulse is not an overcurrent event. Its strobe falls in the middle
+of the capped on-time and ``pwm_strobe_ton`` reports that on-time, so
+lvr_prot predicts a peak of the mid-pulse sample plus half the ripple of
+the capped pulse, which is at the limit when the estimate was right. A
+sample past the limit is an event whether its pulse was capped or not, so
+a wrong inductance register or a shorted stage still faults.
+
+Example: at 12 V to 1.2 V with 150 nH and a 60 A limit, a phase whose
+estimate is 40 A at its rise gets a cap of about 20 A x 150 nH / 10.8 V =
+278 ns (3555 guard units). A normal request of 200 cycles rises with 111
+cycles, has its strobe 56 cycles after the rise, and the phase shows as
+capped for the whole pulse.
 
 Strobe and applied on-time
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -460,9 +456,7 @@ periods, as early as the minimum off-time allows, with on-time
 where ``used`` is the on-time that the phase's pulses of this period have
 had so far and C is the phase's cap (see Cap). A normal pulse of
 the period that has not risen yet becomes the overlap pulse, and one in
-flight is stretched instead. The cap is the time the phase current needs to
-reach the overcurrent limit, so the one mid-pulse current sample of a long
-overlap pulse does not come too late.
+flight runs to its end before the overlap pulse rises.
 The pulse guard applies the overlap exactly as it applies a normal request,
 so minimum on-time, minimum off-time, maximum duty and the permission hold
 as before. The rules in detail follow.
@@ -482,57 +476,50 @@ has no request.
 and the guard period has had no overlap pulse yet (always true in cycle
 M + 5), the guard uses the overlap on-time
 
-    w = max(P, min(B, C))
+    w = min(B, C)
 
-in place of the pending request's on-time, with P the planned on-time of
-the pending request (0 if none) and C the phase's cap in cycle n (see
-Cap). Every condition under Pulse guard then applies unchanged with
-``planned`` replaced by w: the phase may switch and is
-ready, the level is low, the off-time and ``on = min(w, 32 x (M + 6 + L -
-(n + 1)))`` are at least the period's MIN_OFF and MIN_ON, and w is not 0.
-The pulse rises at edge n + 1. A pending normal request is taken by the
-overlap pulse, which is never shorter than the request would have been.
-Because nothing has been used while a request is pending, w never exceeds
-D - used. With C at least MIN_ON, w is simply min(B, C).
+in place of the pending request's planned on-time, with C the phase's cap
+in cycle n. Every condition under Pulse guard then applies unchanged with
+``planned`` replaced by w: the phase may switch and is ready, the level is
+low, the off-time and ``on = min(w, 32 x (M + 6 + L - (n + 1)))`` are at
+least the period's MIN_OFF and MIN_ON, and w is not 0. The pulse rises at
+edge n + 1. A pending normal request is taken by the overlap pulse, which
+is never shorter than the request would have been under the same cap,
+because nothing has been used while a request is pending.
 
 That rise is the period's overlap pulse, and the guard period has no other.
 A pulse that reaches the duty limit therefore waits for the next guard
 period. An overcurrent skip drops an overlap rise like a normal one, and the
-dropped rise counts as the period's overlap pulse.
+dropped rise counts as the period's overlap pulse. A normal pulse already in
+flight when an overlap starts keeps its on-time, and the period's overlap
+pulse follows it after the minimum off-time, with B less what it used.
 
-**Pulse in flight.** A normal pulse that rose at edge R is stretched in the
-first cycle n of the pulse in which
+**End of an overlap.** When lvr_nlt hands the rail back, the phases must
+carry on at the current that the new load needs, so we neither cut the
+overlap pulses at once (the rail would have no source until the next
+period starts) nor let them run their full overlap on-time (which
+overshoots). Each overlap pulse in flight ends when its on-time from its
+rise reaches the on-time of the **handback command**, the rail's first
+on-time record with its run bit set that arrives in cycle F + 4 or later,
+F being the cycle of the rail's ``nlt_fill`` pulse. That is the first
+record that lvr_ff computes from the fill. An overlap pulse is one that
+rose as an overlap pulse.
 
-* the rail's ``nlt_overlap`` is high,
-* the phase may switch and has no ``prot_oc_cut``,
-* the pulse does not fall at edge n + 1,
-* C in cycle n and X are both larger than the pulse's on-time, with
-  X = min(B, 32 x (M + 6 + L - R)) taken in the cycle that decided its
-  rise.
+An overlap pulse that is in flight in the cycle n in which the handback
+command arrives, with ``nlt_overlap`` low in cycle n, gets the on-time
 
-The on-time becomes min(C, X), and the new fine code is shown from cycle
-n + 1. The stretch counts as the period's overlap pulse. A pulse is
-stretched at most once. It is never stretched if it rose as an overlap
-pulse, or after a cycle of the pulse in which the phase could not switch or
-had ``prot_oc_cut``. A cut after the stretch works as usual.
+``min(on, max(h, MIN_ON, 32 (n + 2 - R)))``, with ``h = floor(t / 16)``,
 
-**End of an overlap.** An overlap pulse is one that rose as an overlap
-pulse or was stretched. Its kept on-time K is the normal on-time it took:
-min(P, on) at an overlap rise, with P and on as under Overlap rise, and the
-on-time before the stretch for a stretched pulse. If an overlap pulse is
-in flight in a cycle n in which the rail's ``nlt_overlap`` is low, it is cut
-as if the phase had lost its permission in cycle n (see Cut), except that
-it keeps at least K. So it ends at edge n + 2, at R plus the pulse's MIN_ON
-or at R + K, whichever is latest, and never later than planned. A loss of
-permission or ``prot_oc_cut`` in the same cycle cuts without K. Any other
-pulse in flight keeps its on-time, and a normal request that is still
-pending rises as a normal pulse with its own planned on-time.
-
-We cut the overlap pulses because the transient response hands back when
-the output has turned, when the phase currents already carry the new load,
-and each further cycle with every phase on adds current that comes back as
-overshoot. Keeping K leaves each phase the duty the loop asked for in that
-period, since its next normal pulse only comes at its next period start.
+where t is the handback command, R the pulse's rise edge and MIN_ON the
+pulse's own. The new fine code is shown from cycle n + 1. So the pulse
+ends at R + h, or at edge n + 2 if it is already past that, never before
+its minimum on-time and never later than planned. Until the handback
+command arrives the pulse runs as planned, and a pulse that rose after
+``nlt_overlap`` fell is a normal pulse that the handback command does not
+touch. Phases that are not high resume their normal requests at their own
+period starts. An overlap that ends without ``nlt_fill`` (an abort) leaves
+its pulses as planned, and a loss of permission or ``prot_oc_cut`` cuts
+them as usual.
 
 **Dither and requests.** An overlap does not change the request pipeline. A
 period start in overlap latches its request as usual and the dither
@@ -542,10 +529,7 @@ has no sub-step part.
 
 **Strobe and on-time reports.** An overlap pulse has its strobe in the
 cycle nearest its middle, ``pwm_strobe_ton`` shows its on-time at the rise
-and ``pwm_ph_ton`` its final on-time, as for every pulse. A stretch does not
-move the strobe. The strobe stays where the rise put it and
-``pwm_strobe_ton`` shows the on-time at the rise, while ``pwm_ph_ton`` shows
-the stretched on-time after the fall.
+and ``pwm_ph_ton`` its final on-time, as for every pulse.
 
 **Blanking.** While the rail's ``nlt_blank`` is high its phases may not
 switch. No phase of the rail rises, a pulse in flight is cut as on any loss
@@ -560,13 +544,12 @@ usual rule, so the stages stay enabled.
 Example: a rail of 400 cycles with MIN_OFF 128 and PWM_MAX_DUTY 922 runs at
 25% duty, so D is 11525 and every normal pulse has 3200 guard units. A
 phase's normal pulse rises at its period start edge S and falls at edge
-S + 100. ``nlt_overlap`` is high from cycle S + 150 to S + 299 with a cap of 4000.
+S + 100. ``nlt_overlap`` is high from cycle S + 150 with a cap of 4000.
 The phase rises at edge S + 151 with min(11525 - 3200, 4000, 32 x 249) =
-4000 guard units and falls at edge S + 276. It has no further pulse in this
-period. Had the overlap ended after cycle S + 199, the pulse would have been
-cut and fallen at edge S + 202. Had the overlap run from cycle S + 40 to
-S + 139, the normal pulse would have been stretched to 4000 and fallen at
-edge S + 125.
+4000 guard units. If the handback command of 2400 (h = 150 guard units
+less than the pulse has had) arrives in cycle S + 200, the pulse falls at
+edge S + 202. A handback command of 102400 (h = 6400) leaves it at its
+planned fall at edge S + 276.
 
 Stale command
 ^^^^^^^^^^^^^
@@ -668,14 +651,14 @@ the smaller of the request and ``floor(PWM_MAX_DUTY x L / 32)``. This
 sharing needs one request in flight at a time, which is why a period
 shorter than five cycles latches none.
 
-The overlap adds to each guard the duty left in its period, the room of
-the pulse in flight and the comparisons against the cap, while the rail's
-overlap and blanking are selected per phase outside the slice. The guard
-registers the cap, less the stretch, before it enters the rise decision.
-That costs the cap one cycle but ends the path from lvr_nlt's cap pipeline
-at the slice's input register. The skip decisions are the one piece of
-the pulse train shared between the slices of a rail. Each slice shows
-whether it asks, and the rail answers one of them per cycle.
+The overlap adds to each guard the duty left in its period and the
+handback's end of its pulse, while the rail's overlap, blanking and
+handback command are selected per phase outside the slice. The guard
+registers the cap before it enters the rise decision. That costs the cap
+one cycle but ends the path from lvr_isn's cap pipeline at the slice's
+input register. The skip decisions are the one piece of the pulse train
+shared between the slices of a rail. Each slice shows whether it asks, and
+the rail answers one of them per cycle.
 
 Timing summary
 ^^^^^^^^^^^^^^
@@ -710,8 +693,11 @@ shutdown or fault in cycle B, no pulse in flight       ``pwm_drive`` low from
                                                        n + 2 or at MIN_ON
 ``phm_active`` rises in cycle n on a settled phase     rise at edge n + 1 at
                                                        the earliest
-``nlt_cap`` changes in cycle n                         C of cycles from n + 1,
+``isn_cap`` changes in cycle n                         C of cycles from n + 1,
                                                        rises from edge n + 2
+handback command in cycle n                            overlap pulse in flight
+                                                       falls by edge n + 2,
+                                                       at R + h or at MIN_ON
 skip decision in cycle D                               ``pwm_ph_skip`` high in
                                                        cycle D + 2
 phase capped in cycle n                                ``pwm_capped`` high in

@@ -63,8 +63,6 @@ pwm_period                        R*11    lvr_pwm        period in use
 pwm_ph_ton_valid, pwm_ph_ton      N,N*20  lvr_pwm        applied on-time of each pulse, at its falling edge
 pwm_de                            N       lvr_pwm        phase runs in diode emulation
 pwm_stale                         R       lvr_pwm        the rail's on-time command is stale
-pwm_capped                        R       lvr_pwm        some phase of the rail had its pulse cut by the
-                                                         cycle-by-cycle cap in the current sample period
 pwm_strobe_ton                    N*20    lvr_pwm        per phase, on-time of the pulse whose ``istrobe``
                                                          is high, 1/512 cycle; updated in the strobe cycle
                                                          and held until the next strobe
@@ -74,9 +72,9 @@ pwm_ph_skip                       N       lvr_pwm        one-cycle pulse per per
                                                          skip below the minimum on-time
 pwm_skipping                      R       lvr_pwm        the rail's command is below its minimum on-time
                                                          (level, registered)
-pwm_capped                        R       lvr_pwm        some phase of the rail was capped in one of the
-                                                         16 cycles before the last one; for lvr_comp's
-                                                         anti-windup
+pwm_capped                        R       lvr_pwm        a pulse of the rail was held to the
+                                                         cycle-by-cycle limit in one of the 16 cycles
+                                                         before the last one; for lvr_comp's anti-windup
 phm_respace                       R       lvr_phm        some active phase of the rail has an offset that
                                                          differs from its target (level)
 phm_track                         N       lvr_phm        phase enabled in PHASE_EN on a running rail;
@@ -125,6 +123,12 @@ isn_total_valid                   R       lvr_isn        pulse: the rail's total
                                                          the next cycle
 isn_unexp, isn_overrun,           R,R,R   lvr_isn        event pulses per rail (STATUS[14:12])
 isn_temp_err
+isn_est                           N*16    lvr_isn        per phase, current estimate updated every cycle
+                                                         from the pins, current LSB, 0 to 32767
+isn_est_total                     R*20    lvr_isn        per rail, sum of isn_est over its phases, 3
+                                                         cycles late (small) or 4 (large)
+isn_cap                           N*16    lvr_isn        per phase, cycle-by-cycle cap of the next pulse
+                                                         from the estimate, 1/32 cycle
 bal_trim                          N*12    lvr_bal        per-phase on-time trim, signed, 1/512 cycle
 tel_inj                           R*18    lvr_tel        signed injection in calibrated-error units, added
                                                          by lvr_comp to e at the boundary; changes only in
@@ -179,7 +183,8 @@ lvr_ff     vadc_ok, vadc_data, vadc_chan, comp_valid, comp_rail, comp_u,
            isn_total_valid, reg_cfg_ff
 lvr_pwm    ff_valid, ff_rail, ff_ton, ff_commit, ff_run, reg_cfg_pwm,
            reg_phase_map, bal_trim, phm_active, phm_offset, phm_ramping,
-           phm_ramp_scale, phm_track, nlt_overlap, nlt_blank, nlt_cap,
+           phm_ramp_scale, phm_track, nlt_overlap, nlt_blank, nlt_fill,
+           isn_cap,
            ref_de, ref_down, ref_prebias, prot_run, prot_shutdown,
            prot_hold_low, prot_phase_fault, prot_oc_cut
 lvr_phm    reg_phase_map, reg_phase_en, reg_cfg_phm, pwm_period,

@@ -867,7 +867,7 @@ read-only                                                   strobe
 PH_ISN_CAL written while the phase's samples flow           a sample uses the
                                                             word of the cycle it
                                                             enters lvr_isn
-write to NLT_STATUS, or access to offsets 0x24 to 0x3F of   PSLVERR, read data
+write to NLT_STATUS, or access to offsets 0x28 to 0x3F of   PSLVERR, read data
 a transient block                                           zero, no effect
 access to 0x340 to 0x37F in the small build                 PSLVERR, read data
                                                             zero, no effect

@@ -51,11 +51,13 @@ module lvr_reg_trans (
   localparam [WORD_W-1:0] W_PHM_THR = LVR_T_PHM_THR[5:2];
   localparam [WORD_W-1:0] W_PHM_CAP = LVR_T_PHM_CAP[5:2];
   localparam [WORD_W-1:0] W_NLT_STATUS = LVR_T_NLT_STATUS[5:2];
+  localparam [WORD_W-1:0] W_NLT_COUT = LVR_T_NLT_COUT[5:2];
 
   // Field positions inside the register words
   localparam integer F_K = 1;
   localparam integer F_MAXDUR = 8;
   localparam integer F_EXIT = 16;
+  localparam integer F_LATE = 24;
   localparam integer F_SLOPE = 16;
   localparam integer F_LL_FILT = 16;
   localparam integer F_MIN = 4;
@@ -72,6 +74,7 @@ module lvr_reg_trans (
   localparam [DW-1:0] UNDER_INIT = 32'h0005_0028;
   localparam [DW-1:0] OVER_INIT = 32'h0005_0028;
   localparam [DW-1:0] RPATH_INIT = 32'h0000_1893;
+  localparam [DW-1:0] COUT_INIT = 32'h0000_0096;
   localparam [DW-1:0] LL_INIT = 32'h0004_0000;
   localparam [DW-1:0] AUTO_INIT = 32'h0401_0010;
   localparam [DW-1:0] THR_INIT = 32'h1400_1E00;
@@ -84,6 +87,7 @@ module lvr_reg_trans (
     input [DW-1:0] under;
     input [DW-1:0] over;
     input [DW-1:0] path;
+    input [DW-1:0] cout;
     begin
       nlt_fields[LVR_CNLT_EN] = ctrl[0];
       nlt_fields[LVR_CNLT_K+:LVR_NLT_K_W] = ctrl[F_K+:LVR_NLT_K_W];
@@ -94,6 +98,8 @@ module lvr_reg_trans (
       nlt_fields[LVR_CNLT_OMAG+:LVR_NLT_TH_W] = over[0+:LVR_NLT_TH_W];
       nlt_fields[LVR_CNLT_OSLOPE+:LVR_NLT_TH_W] = over[F_SLOPE+:LVR_NLT_TH_W];
       nlt_fields[LVR_CNLT_RPATH+:LVR_RPATH_W] = path[0+:LVR_RPATH_W];
+      nlt_fields[LVR_CNLT_LATE+:LVR_NLT_LATE_W] = ctrl[F_LATE+:LVR_NLT_LATE_W];
+      nlt_fields[LVR_CNLT_COUT+:LVR_COUT_W] = cout[0+:LVR_COUT_W];
     end
   endfunction
 
@@ -129,11 +135,13 @@ module lvr_reg_trans (
   reg nlt_en;
   reg [LVR_NLT_DUR_W-1:0] nlt_maxdur;
   reg [LVR_NLT_EXIT_W-1:0] nlt_exit;
+  reg [LVR_NLT_LATE_W-1:0] nlt_late;
   reg [LVR_NLT_TH_W-1:0] under_mag;
   reg [LVR_NLT_TH_W-1:0] under_slope;
   reg [LVR_NLT_TH_W-1:0] over_mag;
   reg [LVR_NLT_TH_W-1:0] over_slope;
   reg [LVR_RPATH_W-1:0] rpath;
+  reg [LVR_COUT_W-1:0] cout;
   reg [LVR_LL_R_W-1:0] ll_r;
   reg [LVR_LL_FILT_W-1:0] ll_filt;
   reg auto_en;
@@ -179,6 +187,7 @@ module lvr_reg_trans (
   wire [DW-1:0] trans_under_word;
   wire [DW-1:0] trans_over_word;
   wire [DW-1:0] trans_rpath_word;
+  wire [DW-1:0] trans_cout_word;
   wire [DW-1:0] trans_ll_word;
   wire [DW-1:0] trans_auto_word;
   wire [DW-1:0] trans_thr_word;
@@ -192,11 +201,13 @@ module lvr_reg_trans (
       nlt_k       <= CTRL_INIT[F_K+:LVR_NLT_K_W];
       nlt_maxdur  <= CTRL_INIT[F_MAXDUR+:LVR_NLT_DUR_W];
       nlt_exit    <= CTRL_INIT[F_EXIT+:LVR_NLT_EXIT_W];
+      nlt_late    <= CTRL_INIT[F_LATE+:LVR_NLT_LATE_W];
       under_mag   <= UNDER_INIT[0+:LVR_NLT_TH_W];
       under_slope <= UNDER_INIT[F_SLOPE+:LVR_NLT_TH_W];
       over_mag    <= OVER_INIT[0+:LVR_NLT_TH_W];
       over_slope  <= OVER_INIT[F_SLOPE+:LVR_NLT_TH_W];
       rpath       <= RPATH_INIT[0+:LVR_RPATH_W];
+      cout        <= COUT_INIT[0+:LVR_COUT_W];
       ll_r        <= LL_INIT[0+:LVR_LL_R_W];
       ll_filt     <= LL_INIT[F_LL_FILT+:LVR_LL_FILT_W];
       auto_en     <= AUTO_INIT[0];
@@ -214,6 +225,7 @@ module lvr_reg_trans (
           nlt_k      <= wr_data[F_K+:LVR_NLT_K_W];
           nlt_maxdur <= wr_data[F_MAXDUR+:LVR_NLT_DUR_W];
           nlt_exit   <= wr_data[F_EXIT+:LVR_NLT_EXIT_W];
+          nlt_late   <= wr_data[F_LATE+:LVR_NLT_LATE_W];
         end
         W_NLT_UNDER: begin
           under_mag   <= wr_data[0+:LVR_NLT_TH_W];
@@ -224,6 +236,7 @@ module lvr_reg_trans (
           over_slope <= wr_data[F_SLOPE+:LVR_NLT_TH_W];
         end
         W_NLT_RPATH: rpath <= wr_data[0+:LVR_RPATH_W];
+        W_NLT_COUT: cout <= wr_data[0+:LVR_COUT_W];
         W_LL_CTRL: begin
           ll_r    <= wr_data[0+:LVR_LL_R_W];
           ll_filt <= wr_data[F_LL_FILT+:LVR_LL_FILT_W];
@@ -249,7 +262,8 @@ module lvr_reg_trans (
 
   // Register words
   assign trans_ctrl_word = {
-    {DW - F_EXIT - LVR_NLT_EXIT_W{1'b0}},
+    {DW - F_LATE - LVR_NLT_LATE_W{1'b0}},
+    nlt_late,
     nlt_exit,
     nlt_maxdur,
     {F_MAXDUR - F_K - LVR_NLT_K_W{1'b0}},
@@ -263,6 +277,7 @@ module lvr_reg_trans (
     {DW - F_SLOPE - LVR_NLT_TH_W{1'b0}}, over_slope, {F_SLOPE - LVR_NLT_TH_W{1'b0}}, over_mag
   };
   assign trans_rpath_word = {{DW - LVR_RPATH_W{1'b0}}, rpath};
+  assign trans_cout_word = {{DW - LVR_COUT_W{1'b0}}, cout};
   assign trans_ll_word = {{DW - F_LL_FILT - LVR_LL_FILT_W{1'b0}}, ll_filt, ll_r};
   assign trans_auto_word = {
     auto_dwell,
@@ -279,11 +294,13 @@ module lvr_reg_trans (
   // Committed copies
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_nlt <= nlt_fields(CTRL_INIT, UNDER_INIT, OVER_INIT, RPATH_INIT);
+      cfg_nlt <= nlt_fields(CTRL_INIT, UNDER_INIT, OVER_INIT, RPATH_INIT, COUT_INIT);
       cfg_ll <= ll_fields(LL_INIT);
       cfg_phm_auto <= auto_fields(AUTO_INIT, THR_INIT, CAP_INIT);
     end else if (commit_apply) begin
-      cfg_nlt <= nlt_fields(trans_ctrl_word, trans_under_word, trans_over_word, trans_rpath_word);
+      cfg_nlt <= nlt_fields(
+          trans_ctrl_word, trans_under_word, trans_over_word, trans_rpath_word, trans_cout_word
+      );
       cfg_ll <= ll_fields(trans_ll_word);
       cfg_phm_auto <= auto_fields(trans_auto_word, trans_thr_word, trans_cap_word);
     end
@@ -312,6 +329,7 @@ module lvr_reg_trans (
       W_NLT_UNDER: rd_data = trans_under_word;
       W_NLT_OVER: rd_data = trans_over_word;
       W_NLT_RPATH: rd_data = trans_rpath_word;
+      W_NLT_COUT: rd_data = trans_cout_word;
       W_LL_CTRL: rd_data = trans_ll_word;
       W_PHM_AUTO: rd_data = trans_auto_word;
       W_PHM_THR: rd_data = trans_thr_word;

@@ -218,7 +218,7 @@ Rail transient registers
 Rail r's transient block is at 0x300 + 0x40 r and holds the settings of the
 nonlinear transient response (lvr_nlt), the load line (lvr_ff) and the
 automatic phase count (lvr_phm). The small build has one rail, so only
-0x300 to 0x323 are mapped there. Every setting is off at reset (NLT_CTRL.EN,
+0x300 to 0x327 are mapped there. Every setting is off at reset (NLT_CTRL.EN,
 LL_CTRL.R and PHM_AUTO.EN are zero), so a rail behaves as in the previous
 release until software turns them on.
 
@@ -228,7 +228,9 @@ offset   name          type  reset       fields
 0x00     NLT_CTRL      SH    0xFFFF04    [0] EN; [3:1] K, slope distance in
                                          samples; [15:8] MAX_DUR, longest event
                                          in samples; [23:16] EXIT, exit band in
-                                         ADC codes
+                                         ADC codes; [27:24] LATE, handback delay
+                                         in samples after the turn (test
+                                         setting, 0 in use)
 0x04     NLT_UNDER     SH    0x50028     [8:0] MAG, undershoot threshold in ADC
                                          codes (40 is 20 mV); [24:16] SLOPE,
                                          threshold of e[n] - e[n-K], ADC codes
@@ -254,6 +256,9 @@ offset   name          type  reset       fields
                                          blank; [15:8] events since NLT_EVENT
                                          was last cleared (saturating); [20:16]
                                          active phase count
+0x24     NLT_COUT      SH    0x96        [15:0] output capacitance of the rail
+                                         in 10 uF units (150 is 1.5 mF), for
+                                         the load estimate and the fill
 =======  ============  ====  ==========  =======================================
 
 K, MAX_DUR, MIN and MAX act as 1 when they are 0. The shadows of this block
@@ -265,7 +270,7 @@ NLT_STATUS is live. Its event field is the rail's ``nlt_overlap`` and
 ``nlt_blank`` in the cycle of the read (blank wins if both were ever high),
 and its phase count is ``phm_count``. The event count follows the same rule
 as COUNTS, so an event that meets a clear of NLT_EVENT restarts it at one.
-A write to NLT_STATUS is refused, and so is an access to offsets 0x24 to
+A write to NLT_STATUS is refused, and so is an access to offsets 0x28 to
 0x3F of the block.
 
 Coefficient banks

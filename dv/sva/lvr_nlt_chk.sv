@@ -16,7 +16,7 @@ module lvr_nlt_chk #(
     input logic [    NUM_RAILS-1:0] prot_run,
     input logic [    NUM_RAILS-1:0] prot_shutdown,
     input logic [    NUM_RAILS-1:0] prot_hold_low,
-    input logic [ NUM_RAILS*72-1:0] reg_cfg_nlt,
+    input logic [ NUM_RAILS*92-1:0] reg_cfg_nlt,
     input logic [NUM_RAILS*206-1:0] reg_cfg_prot,
     input logic [   NUM_PHASES-1:0] reg_phase_map,
     input logic [NUM_PHASES*10-1:0] reg_ph_ind,
@@ -39,7 +39,7 @@ module lvr_nlt_chk #(
     input logic [NUM_PHASES*16-1:0] nlt_cap
 );
 
-  localparam int CFG_W = 72;
+  localparam int CFG_W = 92;
   localparam int K_LSB = 1;
   localparam int PROT_W = 206;
   localparam int OC_LSB = 135;

@@ -26,7 +26,7 @@ module lvr_reg_chk #(
     input logic [            NUM_RAILS*206-1:0] reg_cfg_prot,
     input logic [             NUM_RAILS*38-1:0] reg_cfg_isn,
     input logic [             NUM_RAILS*29-1:0] reg_cfg_bal,
-    input logic [             NUM_RAILS*72-1:0] reg_cfg_nlt,
+    input logic [             NUM_RAILS*92-1:0] reg_cfg_nlt,
     input logic [                NUM_RAILS-1:0] nlt_event,
     input logic [                NUM_RAILS-1:0] nlt_overlap,
     input logic [                NUM_RAILS-1:0] nlt_blank,
@@ -54,7 +54,7 @@ module lvr_reg_chk #(
 
   localparam int R = NUM_RAILS;
   localparam int N = NUM_PHASES;
-  localparam int CFG_W = 96 + 33 + 68 + 50 + 91 + 206 + 38 + 29 + 72;
+  localparam int CFG_W = 96 + 33 + 68 + 50 + 91 + 206 + 38 + 29 + 92;
   localparam int BANK_W = 202 + N * 12;
 
   // One edge of history is needed before the checks below mean anything
@@ -158,9 +158,9 @@ module lvr_reg_chk #(
   assert property (@(posedge clk) !rst_n |-> !irq);
 
   // Transient blocks: 0x300 + 0x40 r, NLT_STATUS read-only at 0x20, and
-  // nothing mapped past the last rail or the first nine words
+  // nothing mapped past the last rail or the first ten words
   function automatic logic trans_unmapped(input logic [11:0] addr);
-    return (addr[11:8] == 4'h3) && ((addr[7:6] >= R) || (addr[5:2] > 4'h8));
+    return (addr[11:8] == 4'h3) && ((addr[7:6] >= R) || (addr[5:2] > 4'h9));
   endfunction
 
   a_trans_unmapped_refused :
@@ -181,7 +181,7 @@ module lvr_reg_chk #(
       reg_cfg_prot[r*206+:206],
       reg_cfg_isn[r*38+:38],
       reg_cfg_bal[r*29+:29],
-      reg_cfg_nlt[r*72+:72]
+      reg_cfg_nlt[r*92+:92]
     };
     wire [BANK_W-1:0] bank0 = {reg_bank[(2*r)*202+:202], reg_bank_gs[(2*r)*N*12+:N*12]};
     wire [BANK_W-1:0] bank1 = {reg_bank[(2*r+1)*202+:202], reg_bank_gs[(2*r+1)*N*12+:N*12]};

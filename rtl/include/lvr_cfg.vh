@@ -69,7 +69,9 @@ localparam integer LVR_CNLT_USLOPE = 29;
 localparam integer LVR_CNLT_OMAG = 38;
 localparam integer LVR_CNLT_OSLOPE = 47;
 localparam integer LVR_CNLT_RPATH = 56;
-localparam integer LVR_CNLT_W = 72;
+localparam integer LVR_CNLT_LATE = 72;
+localparam integer LVR_CNLT_COUT = 76;
+localparam integer LVR_CNLT_W = 92;
 
 // Protection (committed)
 localparam integer LVR_CPROT_OV_TH = 0;

@@ -86,6 +86,7 @@ localparam [5:0] LVR_T_PHM_AUTO = 6'h14;
 localparam [5:0] LVR_T_PHM_THR = 6'h18;
 localparam [5:0] LVR_T_PHM_CAP = 6'h1C;
 localparam [5:0] LVR_T_NLT_STATUS = 6'h20;
+localparam [5:0] LVR_T_NLT_COUT = 6'h24;
 
 // Coefficient banks: bank b of rail r at
 // LVR_A_BANK_BASE + r * LVR_A_RAIL_STRIDE + b * LVR_A_BANK_STRIDE

@@ -7,7 +7,7 @@ module tb_reg;
 
   localparam int R = NUM_RAILS;
   localparam int N = NUM_PHASES;
-  localparam int CNLT_W = 72;
+  localparam int CNLT_W = 92;
   localparam int CFF_W = 68;
   localparam int CPHM_W = 91;
   localparam int LL_LSB = 48;
@@ -24,7 +24,7 @@ module tb_reg;
   localparam logic [31:0] NLT_EVENT = 32'h0000_8000;
   localparam logic [31:0] PHM_FAST = 32'h0001_0000;
 
-  localparam int NUM_TRANS = 8;
+  localparam int NUM_TRANS = 10;
   localparam logic [31:0] TRANS_RESET[NUM_TRANS] = '{
       32'h00FF_FF04,
       32'h0005_0028,
@@ -33,19 +33,24 @@ module tb_reg;
       32'h0004_0000,
       32'h0401_0010,
       32'h1400_1E00,
-      32'h0006_3000
+      32'h0006_3000,
+      32'h0000_0000,
+      32'h0000_0096
   };
   localparam logic [31:0] TRANS_MASK[NUM_TRANS] = '{
-      32'h00FF_FF0F,
+      32'h0FFF_FF0F,
       32'h01FF_01FF,
       32'h01FF_01FF,
       32'h0000_FFFF,
       32'h000F_FFFF,
       32'hFFF1_F1F1,
       32'hFFFF_FFFF,
-      32'h000F_FFFF
+      32'h000F_FFFF,
+      32'h0000_0000,
+      32'h0000_FFFF
   };
   localparam logic [5:0] NLT_STATUS = 6'h20;
+  localparam int STATUS_WORD = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -205,9 +210,10 @@ module tb_reg;
 
   // Committed buses as the specification lays them out from the words
   function automatic logic [CNLT_W-1:0] nlt_bus(logic [31:0] ctrl, logic [31:0] under,
-                                                logic [31:0] over, logic [31:0] path);
-    return {path[15:0], over[24:16], over[8:0], under[24:16], under[8:0], ctrl[23:16],
-            ctrl[15:8], ctrl[3:1], ctrl[0]};
+                                                logic [31:0] over, logic [31:0] path,
+                                                logic [31:0] cout);
+    return {cout[15:0], ctrl[27:24], path[15:0], over[24:16], over[8:0], under[24:16], under[8:0],
+            ctrl[23:16], ctrl[15:8], ctrl[3:1], ctrl[0]};
   endfunction
 
   function automatic logic [CPHM_W-AUTO_LSB-1:0] auto_bus(logic [31:0] auto, logic [31:0] thr,
@@ -302,9 +308,8 @@ module tb_reg;
     reset_dut();
     for (int r = 0; r < R; r++) begin
       for (int k = 0; k < NUM_TRANS; k++) check_word(trans_addr(r, 6'(4 * k)), TRANS_RESET[k]);
-      check_word(trans_addr(r, NLT_STATUS), 32'd0);
       expect_that(cfg_nlt[r*CNLT_W+:CNLT_W] ==
-                      nlt_bus(TRANS_RESET[0], TRANS_RESET[1], TRANS_RESET[2], TRANS_RESET[3]),
+                      nlt_bus(TRANS_RESET[0], TRANS_RESET[1], TRANS_RESET[2], TRANS_RESET[3], TRANS_RESET[9]),
                   $sformatf("rail %0d: committed NLT fields at reset", r));
       expect_that(cfg_ff[r*CFF_W+LL_LSB+:CFF_W-LL_LSB] == {TRANS_RESET[4][19:16], TRANS_RESET[4][15:0]},
                   $sformatf("rail %0d: committed load-line fields at reset", r));
@@ -321,6 +326,7 @@ module tb_reg;
     for (int r = 0; r < R; r++) begin
       for (int k = 0; k < NUM_TRANS; k++) begin
         logic [11:0] addr = trans_addr(r, 6'(4 * k));
+        if (k == STATUS_WORD) continue;
         foreach (pattern_set[p]) begin
           write_word(addr, pattern_set[p]);
           check_word(addr, pattern_set[p] & TRANS_MASK[k]);
@@ -329,7 +335,7 @@ module tb_reg;
         check_word(addr, 32'd0);
       end
       write_word(trans_addr(r, NLT_STATUS), 32'hFFFF_FFFF, 1'b1);
-      for (int offset = 'h24; offset < 'h40; offset += 4) begin
+      for (int offset = 'h28; offset < 'h40; offset += 4) begin
         check_word(trans_addr(r, 6'(offset)), 32'd0, 1'b1);
         write_word(trans_addr(r, 6'(offset)), 32'hFFFF_FFFF, 1'b1);
       end
@@ -345,19 +351,20 @@ module tb_reg;
     reset_dut();
     for (int r = 0; r < R; r++) begin
       for (int k = 0; k < NUM_TRANS; k++) begin
+        if (k == STATUS_WORD) continue;
         words[k] = ($urandom() | 32'h1) & TRANS_MASK[k];
         write_word(trans_addr(r, 6'(4 * k)), words[k]);
       end
       pulse(LINE_BOUNDARY, r);
       expect_that(cfg_nlt[r*CNLT_W+:CNLT_W] ==
-                      nlt_bus(TRANS_RESET[0], TRANS_RESET[1], TRANS_RESET[2], TRANS_RESET[3]),
+                      nlt_bus(TRANS_RESET[0], TRANS_RESET[1], TRANS_RESET[2], TRANS_RESET[3], TRANS_RESET[9]),
                   $sformatf("rail %0d: NLT fields moved without a commit", r));
       write_word(rail_addr(r, COMMIT), 32'd1);
       for (int other = 0; other < R; other++) if (other != r) pulse(LINE_BOUNDARY, other);
       expect_that(cfg_nlt[r*CNLT_W] == TRANS_RESET[0][0],
                   $sformatf("rail %0d: NLT fields moved at another rail's boundary", r));
       pulse(LINE_BOUNDARY, r);
-      expect_that(cfg_nlt[r*CNLT_W+:CNLT_W] == nlt_bus(words[0], words[1], words[2], words[3]),
+      expect_that(cfg_nlt[r*CNLT_W+:CNLT_W] == nlt_bus(words[0], words[1], words[2], words[3], words[9]),
                   $sformatf("rail %0d: committed NLT fields 0x%018h", r, cfg_nlt[r*CNLT_W+:CNLT_W]));
       expect_that(cfg_ff[r*CFF_W+LL_LSB+:CFF_W-LL_LSB] == {words[4][19:16], words[4][15:0]},
                   $sformatf("rail %0d: committed load-line fields", r));
@@ -366,7 +373,7 @@ module tb_reg;
       for (int other = 0; other < R; other++)
         if (other > r)
           expect_that(cfg_nlt[other*CNLT_W+:CNLT_W] ==
-                          nlt_bus(TRANS_RESET[0], TRANS_RESET[1], TRANS_RESET[2], TRANS_RESET[3]),
+                          nlt_bus(TRANS_RESET[0], TRANS_RESET[1], TRANS_RESET[2], TRANS_RESET[3], TRANS_RESET[9]),
                       $sformatf("rail %0d: commit of rail %0d moved its fields", other, r));
     end
     report("trans_commit");

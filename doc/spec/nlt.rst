@@ -1,25 +1,25 @@
 lvr_nlt answers a load step faster than the linear loop can. Each rail
-watches its calibrated error. A large positive error that is still rising
-means the output is sagging under a load step, so we start an **overlap**:
-every phase of the rail turns on within its pulse guard and the phase
-manager adds every mapped phase at once. A large negative error that is
-still falling means the load was released, so we start a **blank**: no
+watches its calibrated error and the output's own slope. An output that is
+well below the reference and still falling means a load step, so we start
+an **overlap**: every phase of the rail turns on within its pulse guard and
+the phase manager adds every mapped phase at once. An output well above the
+reference and still rising means a release, so we start a **blank**: no
 phase of the rail switches. While an event runs, the compensator's
-integrator and the balance loop are held. When the error is back and has
-turned, or the event has lasted its longest time, we hand back to the loop
-with the command that the new load needs, so linear control starts from
-the new operating point. Alongside, lvr_nlt keeps an on-time cap for every
-phase, which limits each overlap pulse to the time its current needs to
-reach the overcurrent limit.
+integrator and the balance loop are held. At the first sample after the
+output has turned we hand back to the loop with the command for the load
+that the rail now carries, so linear control starts from the new operating
+point. Alongside, lvr_nlt keeps a load estimate for every rail and an
+on-time cap for every phase.
 
 Every output is a register. Everything is off at reset (NLT_CTRL.EN = 0),
-and then the unit never starts an event.
+and then the unit never starts an event. It still computes the load
+estimate and the fill after a fast add.
 
-Error history and triggers
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+Samples and the output's slope
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A **sample** of rail r is a cycle with ``efe_valid`` high and ``efe_rail`` =
-r. The unit uses the sample's value
+A **sample** of rail r is a cycle V with ``efe_valid`` high and
+``efe_rail`` = r. The unit uses the sample's value
 
 * ``e = max(efe_err, 4096)`` when ``efe_sat`` is set and ``efe_err`` is not
   negative,
@@ -28,129 +28,57 @@ r. The unit uses the sample's value
 * ``e = efe_err`` otherwise,
 
 so a saturated sample counts as at least full scale (256 codes) in its
-direction. Every sample of the rail, whatever the state, enters a history
-of the rail's last seven values, which are zero after reset. Below, e[n] is
-the sample's own value and e[n-K] the value K samples earlier.
+direction. e is in 1/16 of an ADC code (31.25 uV) and is positive when the
+output is below the reference.
+
+The error alone cannot tell a slew from a load step, because during an
+up-slew the error is positive and can grow while the output rises. So we
+take the reference out. With d[n] the rail's ``ref_dac`` in cycle V - 2
+(0.25 mV, which is 8 units of e), the output of sample n, negated and in
+units of e, is
+
+``w[n] = e[n] - 8 * d[n]``,
+
+and the output's fall over K samples is
+
+``s[n] = w[n] - w[n-K]``.
+
+s is positive while the output falls and negative while it rises, whatever
+the reference does. Every sample of the rail, whatever the state, enters a
+history of the rail's last seven values of w and of the estimated total
+(see the load estimate), all zero after reset. The unit needs the samples
+of one rail at least three cycles apart, which the error ADC's 16-cycle
+period gives.
 
 The committed fields of NLT_CTRL, NLT_UNDER and NLT_OVER are in ADC codes,
-and the unit compares them in calibrated-error units (1/16 code), so each
-is multiplied by 16. K and MAX_DUR of 0 act as 1. With UMAG, USLOPE, OMAG,
-OSLOPE and EXIT so scaled, a sample is an
+and the unit compares them in units of e, so each is multiplied by 16. K
+and MAX_DUR of 0 act as 1. With UMAG, USLOPE, OMAG, OSLOPE and EXIT so
+scaled, a sample is an
 
-* **undershoot** when ``e[n] >= UMAG`` and ``e[n] - e[n-K] >= USLOPE``,
-* **overshoot** when ``e[n] <= -OMAG`` and ``e[n] - e[n-K] <= -OSLOPE``,
+* **undershoot** when ``e[n] >= UMAG`` and ``s[n] >= USLOPE``,
+* **overshoot** when ``e[n] <= -OMAG`` and ``s[n] <= -OSLOPE``,
 
 all in exact signed arithmetic. When both hold (only possible with zero
 thresholds), the sample is an undershoot.
 
-The reset thresholds are 40 codes (20 mV) of magnitude, well inside the
-50 mV window of PROT_VOUT, and 5 codes of slope over K = 2 samples
-(31 mV/us). A board sets its own from the rule below. The unit needs the
-samples of one rail at least two cycles apart, which the error ADC's
-16-cycle period gives.
-
-Choosing the thresholds
-^^^^^^^^^^^^^^^^^^^^^^^
-
-Every load step that the linear loop alone would let past a protection
-window must start an event. A loop with crossover f_c holds a step dI on
-the output capacitance C to a peak of about dI / (2 pi f_c C), so the
-smallest step that needs an event is
-
-``dI_min = 2 pi f_c C W``,
-
-with W the undervoltage window for a step up and the overvoltage window for
-a release (50 mV each at reset). Right after its edge such a step moves the
-output at ``dI_min / C = 2 pi f_c W``, and by the time the deviation passes
-the magnitude threshold the loop has taken away less than half of that. We
-set the slope threshold at half, over K = 2 samples of 40 ns, in codes of
-0.5 mV:
-
-``USLOPE = OSLOPE = max(1, floor(pi f_c W x 2 x 40 ns / 0.5 mV))``.
-
-K stays at 2 because it also sets how soon the turn is seen (see the end of
-an event). A slope threshold of one code still needs the error to be
-rising, and the magnitude threshold keeps ripple and noise out.
-
-The magnitude threshold must leave room in the window for what the output
-loses after the trigger. From the triggering conversion to the first
-overlap pulse at the pins takes t_d = 100 ns at most (the conversion
-latency, the unit's cycle, the 8 cycles to the pins and the pulse's rise),
-and meanwhile the output keeps falling at up to dI / C. Then the N phases
-slew their current at ``M = N (Vin - Vout) / L`` until they carry the load,
-so the largest step dI_max loses at most a further ``dI_max^2 / (2 M C)``:
-
-``UMAG <= (W - dI_max t_d / C - dI_max^2 / (2 M C)) / 0.5 mV``.
-
-For a release the same bound gives OMAG with ``M = N (Vout + 0.6 V) / L``,
-because in a blank the current freewheels through the low-side body diodes.
-We use 40 codes (20 mV) wherever the bound allows it, since a lower
-magnitude only starts events for steps that the loop holds anyway. A
-release whose bound is negative cannot be held inside the window by any
-controller on that board, whatever the thresholds.
-
-The harness boards at Vin = 12 V, Vout = 0.75 V and the reset windows,
-with f_c from the compensator design of the harness and dI_max the step
-from the tests' light level to full load:
-
-=========  ==  ======  ======  ========  ======  =========  ======  =======  ============
-board      N   L       C       f_c       dI_min  half       USLOPE  dI_max   UMAG bound
-                                                 slope x 2
-=========  ==  ======  ======  ========  ======  =========  ======  =======  ============
-small 0    6   150 nH  1.5 mF  46.4 kHz  21.9 A  0.58 mV    1       135 A    27.5 mV (55)
-large 0    12  120 nH  6.0 mF  42.0 kHz  79.2 A  0.53 mV    1       450 A    27.5 mV (55)
-large 1    4   150 nH  3.0 mF  31.4 kHz  29.6 A  0.39 mV    1       120 A    38.0 mV (76)
-=========  ==  ======  ======  ========  ======  =========  ======  =======  ============
-
-So every harness board takes K = 2, USLOPE = OSLOPE = 1 and UMAG = OMAG
-= 40. For example on large rail 0, dI_min = 2 pi x 42.0 kHz x 6 mF x 50 mV
-= 79.2 A, half its slope is 6.6 mV/us or 0.53 mV over two samples (1.06
-codes), and the full step of 450 A loses 7.5 mV during t_d and 15.0 mV
-while twelve phases slew at 1125 A/us. A 150 A step there falls at 25
-mV/us, four codes over two samples, which the reset slope of five codes
-misses. For a release on the same rail the phases fall at 135 A/us, and a
-150 A release leaves an OMAG bound of 33.6 mV (67 codes).
+A commanded slew does not meet both tests. On an up-slew the output lags
+below the reference but rises, so s is negative, and a down-slew mirrors
+that. A load step during a slew makes the output fall (or rise) against
+the reference's direction, and that sample is an undershoot (overshoot)
+like any other. There is no quiet period after a slew, a start or an
+event, so the magnitude test is armed in every sample of a steady rail.
 
 Starting an event
 ^^^^^^^^^^^^^^^^^
 
 Rail r is **steady** in a cycle when all of these hold in that cycle:
 NLT_CTRL.EN is set, ``prot_run`` is high and ``prot_state`` is ON,
-``prot_shutdown`` and ``prot_hold_low`` are low, ``ref_state`` is REG,
-``ref_prebias``, ``ref_slew`` and ``ref_down`` are low, and the rail's slew
-tail T is clear.
-
-A slew at a rate the board cannot follow leaves the output behind the
-reference when ``ref_slew`` falls, by up to the whole slew, and the output
-then arrives with the phases at their current limit and overshoots. That
-lag is the slew's, not a load step's, so T keeps the rail out of steady
-until the output has landed. T is 0 after reset. It becomes 1 in every
-cycle with ``ref_slew`` or ``ref_down`` high, and otherwise becomes 0 in the
-cycle of a sample with ``-OMAG <= e[n] <= UMAG`` and ``-OSLOPE <= e[n] -
-e[n-K] <= USLOPE``, that is, inside both magnitude thresholds and no longer
-moving faster than either slope threshold.
-
-A quiet count Q per rail (0 to 16) keeps the residue of a slew, a start or
-an earlier event from starting an event:
-
-1. In a cycle where the rail is not steady, Q becomes 0.
-2. Otherwise, in the cycle of a sample that starts an event, Q becomes 0.
-3. Otherwise, in the cycle of a sample that ends an event with a handback,
-   Q becomes 15 - K.
-4. Otherwise, a sample while no event runs adds one to Q, up to 16.
+``prot_shutdown`` and ``prot_hold_low`` are low, ``ref_state`` is REG and
+``ref_prebias`` is low. ``ref_slew`` and ``ref_down`` play no part.
 
 A sample in cycle V starts an event when the rail is steady in cycle V, no
-event runs, and either Q is 16 in cycle V (before that sample is counted)
-and the sample is an undershoot (overlap) or an overshoot (blank), or the
-sample is beyond the rail's handback level (see the end of an event) and
-starts the same kind of event again. When both kinds could start, the
-overlap wins. So after the
-rail becomes steady, 16 samples are counted and the 17th is the first that
-can start an event. We chose 16 because it is the longest command filter,
-so the records of a slew have left the filter by then. After a handback,
-the K + 1 samples that follow are counted and the (K + 2)-th can start the
-next event, so its slope e[n] - e[n-K] is taken only from samples after the
-handback. That keeps an overlap and a blank from feeding each other.
+event runs, and the sample is an undershoot (overlap) or an overshoot
+(blank).
 
 During an event
 ^^^^^^^^^^^^^^^
@@ -161,89 +89,100 @@ or ``nlt_blank`` (overshoot) and ``nlt_hold`` are high from cycle V + 1.
 the event is an overlap. At most one of ``nlt_overlap`` and ``nlt_blank`` is
 high, and ``nlt_hold`` is high exactly when one of them is.
 
-=============  =====  =========================================================
-signal         per    meaning
-=============  =====  =========================================================
-nlt_overlap    rail   an overlap runs
-nlt_blank      rail   a blank runs
-nlt_hold       rail   an event runs: integrator hold and balance freeze
-nlt_fast_add   rail   pulse: an overlap starts (lvr_phm adds every mapped phase)
-nlt_event      rail   pulse: an event starts (STATUS.NLT_EVENT)
-nlt_fill       rail   pulse: handback, or fill after a fast add
-nlt_fill_u     rail   fill command, 18 bits, u LSB
-nlt_cap        phase  overlap on-time cap, 16 bits, 1/32 cycle
-=============  =====  =========================================================
+==============  =====  ======================================================
+signal          per    meaning
+==============  =====  ======================================================
+nlt_overlap     rail   an overlap runs
+nlt_blank       rail   a blank runs
+nlt_hold        rail   an event runs: integrator hold and balance freeze
+nlt_fast_add    rail   pulse: an overlap starts (lvr_phm adds every mapped
+                       phase)
+nlt_event       rail   pulse: an event starts (STATUS.NLT_EVENT)
+nlt_fill        rail   pulse: handback, or fill after a fast add
+nlt_fill_u      rail   fill command, 18 bits, u LSB
+nlt_load_est    rail   load estimate, 20 bits signed, current LSB
+nlt_load_valid  rail   pulse: ``nlt_load_est`` has a new sample's value
+nlt_cap         phase  overlap on-time cap, 16 bits, 1/32 cycle
+==============  =====  ======================================================
 
 End of an event
 ^^^^^^^^^^^^^^^
 
-A sample in cycle V ends an event with a **handback** when the event is
-not aborted in cycle V and either
+The output has **turned** in a sample of an event when
 
-* it is the MAX_DUR-th sample after the starting one, or
-* the error is back and has turned: for an overlap ``e[n] <= EXIT`` and
-  ``e[n] <= e[n-K]``, for a blank ``e[n] >= -EXIT`` and ``e[n] >= e[n-K]``.
+* for an overlap ``e[n] <= EXIT`` and ``s[n] <= 0``,
+* for a blank ``e[n] >= -EXIT`` and ``s[n] >= 0``.
 
-The band test of an overlap has no lower edge, so an error that has gone
-past the band to the negative side ends it too, because the output is then
-above the reference and more overlap would only push it further (and the
-mirror for a blank).
+The first sample of the event in which this holds is its turn sample. The
+band has no lower edge, so an error that has gone past the reference ends
+an overlap too (and the mirror for a blank). A sample in cycle V ends the
+event with a **handback** when the event is not aborted in cycle V and
+either
 
-At reset the band is 255 codes and MAX_DUR is 255 samples, so an event
-hands back when the slope turns. We chose this because at the output's
-extreme the capacitor current is zero and the inductor current equals the
-new load, which is exactly the operating point the handback command is
-made for. Each sample the overlap runs past the turn adds N (Vin - Vout) /
-L x 40 ns of current above the load (18 A on a rail of 6 phases of 150 nH
-at 12 V and 0.75 V), and the output pays it back as an overshoot of about
-L dI^2 / (2 N Vout C), 3.6 mV for one sample on 1.5 mF and four times that
-for two. A narrow band instead waits until the output is back near the
-reference, when most of the step's current is already excess, and the
-output then overshoots by far more than the step's undershoot. K = 2 sees
-the turn about one sample after the extreme, half a sample later than
-K = 1, and compares samples far enough apart that a code of ripple near
-the extreme is less likely to end an event early. The longest event on a
-rail of these sizes is a release at 0.6 V (about 7.5 us, 188 samples, for
-450 A on 12 phases of 120 nH), so a MAX_DUR of 255 samples (10.2 us) only
-stops an event that never turns. When ``nlt_overlap`` falls, lvr_pwm cuts
-the overlap pulses in flight back to the normal on-time each one took (see
-its section), so the phases stop adding current at the handback.
+* it is the LATE-th sample after the turn sample (the turn sample itself
+  when LATE = 0), or
+* it is the MAX_DUR-th sample after the starting one.
 
-At a handback
-``nlt_fill`` is high in cycle V + 1 and ``nlt_overlap``, ``nlt_blank`` and
-``nlt_hold`` are low from cycle V + 1, so ``nlt_hold`` is low in the cycle
-of the ``nlt_fill`` pulse.
+At a handback ``nlt_fill`` is high in cycle V + 1 and ``nlt_overlap``,
+``nlt_blank`` and ``nlt_hold`` are low from cycle V + 1, so ``nlt_hold`` is
+low in the cycle of the ``nlt_fill`` pulse. A sample that ends an event
+cannot start one, and the next sample of the rail can.
 
-**Handback level.** A load whose edge is slower than the phases' own slew
-is still moving when the output turns, and after the handback the linear
-loop lets the output run past its turning point (2 to 13 mV on the harness
-boards for edges of 0.5 us). So a handback on a turn keeps the event
-armed. Each rail has a level L and two flags, UP and DOWN, all zero after
-reset, updated in every cycle in this order of priority:
+We hand back at the turn because there the capacitor current is zero and
+the inductors carry exactly the load, which is the operating point the
+fill is made for. Each sample that an overlap runs past the turn adds
+N (Vin - Vout) / L x 40 ns above the load (17 A on six 150 nH phases at
+12 V and 1.2 V), which the output pays back as an overshoot. The fill
+removes the capacitor's current, so a late handback still gets the right
+command, but not the extra charge. LATE exists so that tests can move the
+handback one or more samples past the turn. It is 0 in use.
 
-1. In a cycle where the rail is not steady, or a sample starts an event,
-   UP and DOWN become 0.
-2. Otherwise, in the cycle of a sample that hands back because the error
-   is back and has turned (not by MAX_DUR), L becomes that sample's e, UP
-   becomes 1 if the event was an overlap and ``e > 0``, and DOWN becomes 1
-   if it was a blank and ``e < 0``.
-3. Otherwise, a sample with ``e <= 0`` clears UP and one with ``e >= 0``
-   clears DOWN.
-
-While UP is set, a sample with ``e > L`` starts an overlap, whatever its
-slope and the quiet count, and while DOWN is set a sample with ``e < L``
-starts a blank. So after a handback the first sample past the handback error
-gives the rail back to the event, and the repeats stop once the output has
-crossed the reference. Each repeat is an event like any other, with
-``nlt_event``, ``nlt_fast_add`` for an overlap, its own handback and its
-own fill, whose command then carries the current of the later samples.
+A load that is still moving at the turn pulls the output away again after
+the handback. That sample is an undershoot (or overshoot) like any other
+and starts the next event at once, with its own fast add, handback and
+fill. The longest event on a rail of these sizes is a release at 0.6 V
+(about 7.5 us, 188 samples, for 450 A on 12 phases of 120 nH), so a
+MAX_DUR of 255 samples (10.2 us) only stops an event that never turns.
+When ``nlt_overlap`` falls, lvr_pwm ends the overlap pulses in flight at the
+handback command's on-time (see its section).
 
 An event is **aborted** in any cycle in which NLT_CTRL.EN is clear,
 ``prot_run`` is low, ``prot_state`` is not ON, or ``prot_shutdown`` or
 ``prot_hold_low`` is high. The outputs are low from the next cycle and
 there is no ``nlt_fill``, so protection always wins. An abort comes before
-everything else in its cycle. A commanded slew, a margin change or pre-bias
-during an event does not end it, since those conditions only gate a start.
+everything else in its cycle. A commanded slew, a margin change or
+pre-bias during an event does not end it.
+
+Load estimate
+^^^^^^^^^^^^^
+
+The rail's load is the inductor current less the capacitor's current,
+``I_load = I_L + C * (fall rate of the output)``. We take I_L from the
+rail's total of per-phase current estimates (``isn_est_total``), which is
+current at every clock, and the output's fall from s. The slope s is the
+mean over K samples, so we pair it with the mean of the totals at its two
+ends, which is exact for a current that ramps linearly. With T[n] the
+rail's ``isn_est_total`` in the sample's cycle V and c the committed
+NLT_COUT (10 uF units):
+
+* ``m = (T[n] + T[n-K]) >>> 1``,
+* ``v = (s[n] * RK[K] + 2^15) >>> 16``, the output's fall per sample in
+  units of e, with RK = 65536, 32768, 21845, 16384, 13107, 10923, 9362 for
+  K = 1 to 7,
+* ``nlt_load_est = sat_20(m + 2 * c * v)``,
+
+signed and exact apart from the two shifts shown. The factor 2 is 10 uF x
+31.25 uV / 40 ns in units of 3.90625 mA, for samples 16 cycles apart. K and
+c are those of cycle V + 1. ``nlt_load_est`` takes the new value and
+``nlt_load_valid`` is high in cycle V + 6. ``nlt_load_est`` holds its value
+between samples and is zero after reset.
+
+For example, take the small board (c = 150) just after a 15 A to 150 A
+step, with K = 2, totals of 60 A and 100 A at the two ends (15360 and
+25600) and an output that fell 3.75 mV in the two samples (s = 120). Then
+m = 20480, v = 60 and the estimate is 20480 + 18000 = 38480 (150.3 A),
+so the capacitor still supplies 70.3 A. At the turn s is zero and the
+estimate is the total alone.
 
 Handback command
 ^^^^^^^^^^^^^^^^
@@ -252,27 +191,29 @@ At handback the compensator presets its integrator to ``nlt_fill_u << 12``
 and lvr_ff fills its command filter with ``nlt_fill_u`` (see their
 sections). The loop is voltage mode, so the steady command is the
 reference plus the drop across the path of a phase, its switch and the
-inductor's DCR. The active phases share the rail total, so that drop is
-the total times the resistance of one phase divided by the active count.
-NLT_RPATH holds the resistance of one phase, and we divide by the count
-through the phase manager's reciprocal table:
+inductor's DCR. The active phases share the load, so that drop is the load
+times the resistance of one phase divided by the active count. NLT_RPATH
+holds the resistance of one phase, and we divide by the count through the
+phase manager's reciprocal table:
 
 * ``u_ref = (d * 16777 + 2048) >> 12``, the preset of a start,
 * ``drop = (I * RPATH * RECIP[n] + 2^31) >>> 32``, signed and exact,
 * ``nlt_fill_u = usat_18(u_ref + drop)``,
 
-with d the rail's ``ref_dac``, I its ``isn_total``, RPATH the committed
+with d the rail's ``ref_dac``, I its ``nlt_load_est``, RPATH the committed
 NLT_RPATH and n the rail's ``phm_count`` (0 acts as 1), all as they are in
-cycle P - 7 for a pulse in cycle P. RECIP[n] = round(2^16 / n) is the table
-of the interleave in the phase manager's section, so with one phase the
-drop is ``(I * RPATH + 2^15) >>> 16``. A negative total gives a negative
-drop, and the sum is then clamped at 0.
+cycle P - 7 for a pulse in cycle P. With samples 16 cycles apart the load
+estimate used at a handback is therefore that of the sample before the
+handback sample. RECIP[n] = round(2^16 / n) is the table of the interleave
+in the phase manager's section, so with one phase the drop is
+``(I * RPATH + 2^15) >>> 16``. A negative load gives a negative drop, and
+the sum is then clamped at 0.
 
 The unit computes the command every cycle in a seven-cycle pipeline and
 loads the output with the ``nlt_fill`` pulse, so ``nlt_fill_u`` holds the
 last fill's command between pulses and is zero after reset. The pipeline
 forms RPATH x RECIP[n] (below 2^32) from two partial products, multiplies
-the total by it in four 8-bit slices, then rounds and shifts the low
+the load by it in four 8-bit slices, then rounds and shifts the low
 16-bit half by 16 and adds it to the high half and ``u_ref << 16`` before
 the last shift by 16. Taking the floor in two steps like this gives
 exactly the formula above.
@@ -281,6 +222,130 @@ For example, the reset RPATH of 6291 is 1.5 mOhm (a 1 mOhm stage and a
 0.5 mOhm DCR). With d = 3000 (0.75 V) and I = 12288 (48 A), ``u_ref =
 12288``. With one phase the drop is 1180 (72 mV), with six it is 197
 (12.0 mV) and ``nlt_fill_u = 12485``.
+
+Bumpless handback
+^^^^^^^^^^^^^^^^^
+
+While the load is still moving at handback, the output departs again and
+the event repeats. Bumpless is therefore judged at the last handback of a
+step, once the load has stopped moving: after it the output never departs
+further from its final value than it was at that handback, plus 1 mV. Each
+earlier handback must be followed by another event or meet the same
+bound, and the step's peak deviation with NLT_CTRL.EN set must be smaller
+than with it clear.
+
+Choosing the thresholds
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The thresholds come from the board: its output capacitance C, inductance L
+per phase, phase count N, input and output voltages, the crossover f_c of
+its compensator and the windows of PROT_VOUT (W, 50 mV each at reset).
+Each must clear a floor that keeps slews and noise out, and stay below a
+ceiling that still catches every step the loop cannot hold.
+
+**Noise.** Let e_pk be the largest |e| and s_pk the largest |s| that the
+rail shows in steady operation at its lightest and its full load (ripple,
+converter noise and dither together, in ADC codes, over at least 1 ms).
+The slope thresholds must be above s_pk and the magnitude thresholds above
+e_pk.
+
+**Landing rate.** After an up-slew lands, the charging current C x SR
+must fall back to the load at Vout / L per phase, and the charge delivered
+meanwhile overshoots by C x SR^2 x L / (2 N Vout). We allow a quarter of
+the window for that, so the board's up-slew landing rate is
+
+``SR_up = sqrt(N * Vout * W / (2 * C * L))``.
+
+A down-slew mirrors it with the current's rise at (Vin - Vout) / L, so
+``SR_down = sqrt(N * (Vin - Vout) * W / (2 * C * L))``. REF_SLEW serves
+both directions, so the board's landing rate is ``SR_land = min(SR_up,
+SR_down)``. For 1.5 mF, six 150 nH phases, 1.2 V and W = 50 mV it is
+0.028 V/us. We chose a quarter and not half because at half the tracking
+lag below passes the ceiling on every harness board.
+
+**Tracking lag.** During a slew at SR the output lags the reference by at
+most
+
+``lag = SR * (t_f + 2 T_s + P / (2 N)) + C * SR * R_path / N``,
+
+with t_f = (F - 1) / 2 x T_s the command filter's group delay for length F,
+T_s = 40 ns the sample period, P the switching period and R_path the
+resistance of one phase (NLT_RPATH). The first term is the delay from the
+reference to the pulses and the second the drop that carries the charging
+current until the integrator has taken it over. Near a landing the output
+slows down and noise can turn the sign of s, so the magnitude thresholds
+must be above the lag at the landing rate and the noise:
+
+``UMAG, OMAG >= ceil((lag(SR_land) + e_pk x 0.5 mV) / 0.5 mV)``.
+
+Away from a landing a slew does not meet the slope test, whatever the
+magnitude.
+
+**Steps that need an event.** A loop with crossover f_c holds a step dI on
+C to a peak of about dI / (2 pi f_c C), so the smallest step that needs an
+event is ``dI_min = 2 pi f_c C W``. Right after its edge such a step moves
+the output at ``2 pi f_c W``, and by the time the deviation passes the
+magnitude threshold the loop has taken away less than half of that. So the
+slope thresholds are half that rate over K = 2 samples, and at least the
+noise floor:
+
+``USLOPE = OSLOPE = max(s_pk + 1, floor(pi f_c W x 2 T_s / 0.5 mV))``.
+
+K stays at 2 because it also sets how soon the turn is seen.
+
+**Ceiling.** The magnitude threshold must leave room in the window for
+what the output loses after the trigger. From the triggering conversion to
+the first overlap pulse at the pins takes t_d = 100 ns at most, and
+meanwhile the output keeps falling at up to dI / C. Then the N phases slew
+their current at ``M = N (Vin - Vout) / L`` until they carry the load, so
+the largest step dI_max loses a further ``dI_max^2 / (2 M C)``:
+
+``UMAG <= (W - dI_max t_d / C - dI_max^2 / (2 M C)) / 0.5 mV``.
+
+For a release the same bound gives OMAG with ``M = N (Vout + VF) / L``,
+because in a blank the current freewheels through the low-side switch
+(VF = 0) or the body diode. We use 40 codes (20 mV) wherever the floors and
+the ceiling allow it.
+
+The harness boards at Vin = 12 V, Vout = 0.75 V and the reset windows,
+with f_c from the compensator design of the harness, dI_max the step from
+the tests' light level to full load, the reset filter length F = 16, a
+1 MHz switching frequency and R_path = 1.5 mOhm:
+
+=========  ==  ======  ======  ========  =======  ======  =======  ======  =======
+board      N   L       C       f_c       SR_land  lag     slope    dI_max  UMAG
+                                         V/us     mV      codes            ceiling
+=========  ==  ======  ======  ========  =======  ======  =======  ======  =======
+small 0    6   150 nH  1.5 mF  46.4 kHz  0.022    18.7    1.17     135 A   27.5 mV
+large 0    12  120 nH  6.0 mF  42.0 kHz  0.018    20.7    1.06     450 A   27.5 mV
+large 1    4   150 nH  3.0 mF  31.4 kHz  0.013    21.0    0.79     120 A   38.0 mV
+=========  ==  ======  ======  ========  =======  ======  =======  ======  =======
+
+The slope column is pi f_c W x 2 T_s in codes before the floor. So every
+harness board takes K = 2, USLOPE = OSLOPE = max(1, s_pk + 1) and
+UMAG = OMAG = max(40, ceil(lag / 0.5 mV + e_pk)), which is 40 on the small
+board with e_pk below 2 codes and 42 on the large one with e_pk below one
+code. For example on
+large rail 0, dI_min = 2 pi x 42.0 kHz x 6 mF x 50 mV = 79.2 A, half its
+slope is 6.6 mV/us or 0.53 mV over two samples, and the full step of 450 A
+loses 7.5 mV during t_d and 15.0 mV while twelve phases slew at 1125 A/us.
+
+Beyond the board's rating
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+No controller lands every slew that the registers allow, or holds every
+release. REF_SLEW above the board's landing rate, and a release dI with
+
+``dI^2 * L / (2 * N * (Vout + VF) * C) > W``,
+
+are outside the board's rated use. There the specified outcome is:
+
+* the held undervoltage threshold of an up-slew does not trip during the
+  slew (see the protection section),
+* a blank may start when the output lands and overshoots, and
+* an output that then leaves the window trips overvoltage with its
+  configured response and capture, so the rail never hangs in an event
+  (MAX_DUR ends every event, and an abort ends it at once).
 
 Fill after a fast add
 ^^^^^^^^^^^^^^^^^^^^^
@@ -303,7 +368,7 @@ when
   in cycle F + 6.
 
 It does not depend on NLT_CTRL.EN, because a fast add from the capacity
-rule needs it just as much, and it leaves the quiet count alone. A fast
+rule needs it just as much. A fast
 add during an overlap, which is the usual case one cycle after
 ``nlt_fast_add``, gets no fill of its own, because the handback fills with
 the count the fast add made. An event that starts before the fill cancels
@@ -326,12 +391,14 @@ The NLT fields are committed like the other rail settings. A commit that
 applies at the rail's boundary B changes them from cycle B + 1, which is at
 least ten cycles before the rail's next sample, so every sample uses the
 fields committed at or before the boundary of the rail's previous sample.
-A commit during an event does not restart it. New thresholds, EXIT and K
-apply from the next sample. A new MAX_DUR that is at or below the number of
-samples already counted ends the event with a handback at the next sample.
-Clearing EN aborts the event in cycle B + 1 (outputs low from B + 2), and
-setting EN starts the quiet count from zero. NLT_RPATH reaches
-``nlt_fill_u`` seven cycles after it changes, as any input does.
+A commit during an event does not restart it. New thresholds, EXIT, K and
+LATE apply from the next sample. A new MAX_DUR that is at or below the
+number of samples already counted ends the event with a handback at the
+next sample, and so does a new LATE at or below the number of samples
+counted since the turn. Clearing EN aborts the event in cycle B + 1
+(outputs low from B + 2). NLT_RPATH reaches ``nlt_fill_u`` seven cycles
+after it changes, as any input does, and NLT_COUT reaches the load
+estimate of the next sample.
 
 Overlap on-time cap
 ^^^^^^^^^^^^^^^^^^^
@@ -438,7 +505,7 @@ reset until their first result.
 Reset
 ^^^^^
 
-Reset clears every event, the histories, the quiet counts, the handback
+Reset clears every event, the histories, the load estimate, the handback
 pipeline and ``nlt_fill_u``, and sets every cap to zero. All outputs are
 low in the first cycle after reset.
 
@@ -446,19 +513,25 @@ Example
 ^^^^^^^
 
 Take rail 0 with NLT_CTRL.EN set and every other field at its reset value
-(K = 2, MAX_DUR = 255, EXIT = 255, UMAG = OMAG = 40, USLOPE = OSLOPE = 5
-codes). The rail has been ON and in REG for well over 16 samples, with e = 0.
-A load step then gives samples of 10, 30 and 50 codes. The sample of 50
-codes is an undershoot, because 50 >= 40 and 50 - 10 >= 5, so
-``nlt_overlap``, ``nlt_hold``, ``nlt_fast_add`` and ``nlt_event`` are high in
-the next cycle. The following samples are 70, 76, 74 and 68 codes. At 74
-the error is still above the value two samples before (70), but 68 is below
-76, so the sample of 68 hands back one sample after the output's lowest
-point and the next cycle has ``nlt_fill`` high and ``nlt_overlap`` and
-``nlt_hold`` low. The quiet count is now 15 - 2 = 13, and the handback
-level is 68 codes with UP set. Had the load still been rising, a next
-sample of 69 codes or more would have started an overlap again at once. If
-the output instead
-overshoots with samples of -50, -60, -70 and -80 codes, the first three
-bring Q to 16, and -80 is an overshoot (-80 - (-60) = -20 <= -5), which
-starts a blank four samples after the handback.
+(K = 2, MAX_DUR = 255, EXIT = 255, LATE = 0, UMAG = OMAG = 40, USLOPE =
+OSLOPE = 5 codes). The rail is ON and in REG, the reference holds still,
+so s is the error's own change, and e = 0. A load step then gives samples
+of 10, 30 and 50 codes. The sample of 50 codes is an undershoot, because
+50 >= 40 and 50 - 10 >= 5, so ``nlt_overlap``, ``nlt_hold``,
+``nlt_fast_add`` and ``nlt_event`` are high in the next cycle. The
+following samples are 70, 76, 74 and 68 codes. At 74 the output is still
+lower than two samples before (70), but 68 is above the output of 76, so
+the sample of 68 is the turn sample and hands back. The next cycle has
+``nlt_fill`` high and ``nlt_overlap`` and ``nlt_hold`` low. With LATE = 1
+the handback would come one sample later. Had the load still been rising,
+a next sample of 80 codes (80 - 74 >= 5) would have started an overlap
+again at once. If the output instead overshoots with samples of 20, -10
+and -45 codes, the sample of -45 is an overshoot (-45 - 20 = -65 <= -5),
+and a blank starts three samples after the handback.
+
+Now let the same rail slew up at 0.5 mV per sample (two DAC codes) with
+the output lagging by 45 codes and rising at the same rate. Then e stays
+at 45, which passes UMAG, but each sample's w falls by one code, so
+s = -2 codes and no event starts. A load step during the slew that stops
+the output's rise and pulls it down by 3 mV in two samples gives
+s = +6 codes, and that sample starts an overlap.

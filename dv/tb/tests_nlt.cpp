@@ -163,6 +163,26 @@ constexpr bool kHasCout = false;
 bool set_cout(TestEnv&, int) { return true; }
 #endif
 
+// The tests of the current estimate need NLT_COUT in the register map and
+// the estimate in lvr_top, which an older build lacks
+void need_estimate(TestEnv& env, Checker& chk) {
+    chk.expect(kHasCout, "the register map has no NLT_COUT");
+    chk.expect(env.sb.current.estimate_present(), "lvr_top has no current estimate (isn_est)");
+}
+
+// NLT_CTRL.LATE, which moves the handback past the turn
+bool set_late(TestEnv& env, int rail, uint32_t late) {
+#ifdef LVR_NLT_CTRL_LATE_MASK
+    const uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_LATE_MASK) | LVR_NLT_CTRL_EN_MASK |
+                          LVR_FIELD_SET(LVR_NLT_CTRL_LATE, late);
+    return trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
+#else
+    (void)env;
+    (void)rail;
+    return late == 0;
+#endif
+}
+
 // NLT_CTRL at its reset value with EN set or cleared, the thresholds of
 // the rule (or their reset values), NLT_RPATH for the plant, NLT_COUT and
 // PH_IND of the board
@@ -1338,21 +1358,26 @@ LVR_TEST(nlt_slew_current_limited) {
     finish(env, name, chk, {});
 }
 
+namespace {
+
 // Fill command against the reference model over the range of NLT_RPATH and
-// the rail total. With zero thresholds, K = 1 and MAX_DUR = 1 every event
-// lasts one sample and hands back at the next, so a fill comes every few
-// samples while the load ramps and NLT_RPATH takes a new value every two
-// microseconds. The scoreboard compares every nlt_fill_u. NLT_RPATH stays
-// within 2 mV of command from the plant's path, which keeps the loop quiet
-// and still moves the low half of RPATH x RECIP[n] over its whole range.
-LVR_TEST(nlt_fill_sweep) {
-    const std::string name = "nlt_fill_sweep";
+// the load. With zero thresholds, K = 1 and MAX_DUR = 1 every event lasts
+// one sample and hands back at the next, so a fill comes every few samples
+// while the load ramps and NLT_RPATH takes a new value every two
+// microseconds. The scoreboard compares every nlt_fill_u and, with the load
+// estimate, every nlt_load_est. NLT_RPATH stays within 2 mV of command from
+// the plant's path, which keeps the loop quiet and still moves the low half
+// of RPATH x RECIP[n] over its whole range. With `arithmetic` NLT_COUT also
+// takes a new value between half and one and a half times the board's, and
+// the fills must have met most values of the load estimate's low byte.
+void fill_sweep(TestEnv& env, const std::string& name, bool arithmetic) {
     env.h.watchdog = env.h.cycle + 3000000;
     Checker chk;
     const int rail = 0;
     const RailBoard& b = env.board[rail];
     env.reset_all();
     chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    if (arithmetic) need_estimate(env, chk);
     uint32_t ctrl = (LVR_RST_NLT_CTRL & ~(LVR_NLT_CTRL_K_MASK | LVR_NLT_CTRL_MAX_DUR_MASK)) | LVR_NLT_CTRL_EN_MASK |
                     LVR_FIELD_SET(LVR_NLT_CTRL_K, 1u) | LVR_FIELD_SET(LVR_NLT_CTRL_MAX_DUR, 1u);
     chk.expect(set_nlt(env, rail, true) && trans_write(env, rail, LVR_T_NLT_CTRL, ctrl) &&
@@ -1361,6 +1386,7 @@ LVR_TEST(nlt_fill_sweep) {
                "NLT settings not committed");
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
     const uint64_t fills_before = env.sb.transient.counts.fills;
+    const uint64_t loads_before = env.sb.transient.counts.loads;
 
     // load from 3% to 100% of the board at the bring-up's 1 A/us per 150 A
     const double rate = b.full_load / 150.0;
@@ -1368,10 +1394,12 @@ LVR_TEST(nlt_fill_sweep) {
     const uint32_t plant_path = path_resistance(env, rail);
     const double ohms_per_code = 15.625e-3 / 65536.0;
     uint32_t lcg = env.seed * 2654435761u + 1u;
-    uint32_t rpath_min = 0xFFFF, rpath_max = 0, writes = 0;
+    uint32_t rpath_min = 0xFFFF, rpath_max = 0, writes = 0, cout_min = 0xFFFF, cout_max = 0;
     uint32_t faults = 0;
     bool left_on = false;
-    double imin = 1e9, imax = 0.0;
+    double imin = 1e9, imax = 0.0, est_min = 1e9, est_max = -1e9;
+    std::vector<bool> low_bytes(256, false);
+    std::deque<int64_t> loads;
     const uint64_t end = env.h.cycle + static_cast<uint64_t>(0.97 * b.full_load / rate * 400.0) + 20000;
     while (env.h.cycle < end && !left_on) {
         // NLT_RPATH anywhere within 2 mV of command error at this load
@@ -1385,6 +1413,17 @@ LVR_TEST(nlt_fill_sweep) {
         rpath_max = std::max(rpath_max, rpath);
         ++writes;
         trans_write(env, rail, LVR_T_NLT_RPATH, rpath);
+#ifdef LVR_T_NLT_COUT
+        if (arithmetic) {
+            const double cout = std::lround(b.capacitance / 10e-6);
+            lcg = lcg * 1664525u + 1013904223u;
+            const double scale = 0.5 + static_cast<double>(lcg >> 8) / 16777216.0;
+            const uint32_t c = static_cast<uint32_t>(std::lround(cout * scale));
+            cout_min = std::min(cout_min, c);
+            cout_max = std::max(cout_max, c);
+            trans_write(env, rail, LVR_T_NLT_COUT, c);
+        }
+#endif
         env.rail_write(rail, LVR_R_COMMIT, LVR_COMMIT_GO_MASK);
         for (int k = 0; k < 800; ++k) {
             env.h.step();
@@ -1392,39 +1431,45 @@ LVR_TEST(nlt_fill_sweep) {
             left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
             imin = std::min(imin, env.h.plant.load_current(rail));
             imax = std::max(imax, env.h.plant.load_current(rail));
+            const TransientRailLevels& t = env.h.trans_now[rail];
+            loads.push_back(t.load_est);
+            while (loads.size() > 8) loads.pop_front();
+            if (t.fill && loads.size() == 8) {
+                low_bytes[static_cast<size_t>(loads.front() & 0xFF)] = true;
+                est_min = std::min<double>(est_min, loads.front() * kCurrentLsb);
+                est_max = std::max<double>(est_max, loads.front() * kCurrentLsb);
+            }
         }
     }
     const uint64_t fills = env.sb.transient.counts.fills - fills_before;
+    const uint64_t compared = env.sb.transient.counts.loads - loads_before;
+    const auto bytes = std::count(low_bytes.begin(), low_bytes.end(), true);
     env.print_figure(name, fmt("fills %.0f rpath_writes %.0f rpath_min %.0f rpath_max %.0f",
                                static_cast<double>(fills), writes, rpath_min, rpath_max) +
                                fmt(" load_a %.1f to %.1f faults %.0f", imin, imax, faults));
+    if (arithmetic)
+        env.print_figure(name, fmt("cout_min %.0f cout_max %.0f load_estimates %.0f low_bytes %.0f", cout_min,
+                                   cout_max, static_cast<double>(compared), static_cast<double>(bytes)) +
+                                   fmt(" fill_load_a %.1f to %.1f", est_min, est_max));
     chk.expect(!left_on && faults == 0, fmt("rail left ON, fault status %.0f", faults));
     // one fill per few samples over the ramp; far fewer means the events stopped
     chk.expect(fills > 1000, fmt("only %.0f fills", static_cast<double>(fills)));
+    if (arithmetic) {
+        chk.expect(compared > 1000, fmt("only %.0f load estimates compared", static_cast<double>(compared)));
+        chk.expect(bytes >= 200,
+                   fmt("fills met %.0f of the 256 low bytes of the load estimate", static_cast<double>(bytes)));
+        chk.expect(est_max - est_min > 0.8 * b.full_load,
+                   fmt("fills spanned %.1f A to %.1f A of load estimate", est_min, est_max));
+    }
     finish(env, name, chk, {});
 }
 
+}  // namespace
+
+LVR_TEST(nlt_fill_sweep) { fill_sweep(env, "nlt_fill_sweep", false); }
+LVR_TEST(nlt_fill_arithmetic) { fill_sweep(env, "nlt_fill_arithmetic", true); }
+
 namespace {
-
-// The tests of the current estimate need NLT_COUT in the register map and
-// the estimate in lvr_top, which an older build lacks
-void need_estimate(TestEnv& env, Checker& chk) {
-    chk.expect(kHasCout, "the register map has no NLT_COUT");
-    chk.expect(env.sb.current.estimate_present(), "lvr_top has no current estimate (isn_est)");
-}
-
-// NLT_CTRL.LATE, which moves the handback past the turn
-bool set_late(TestEnv& env, int rail, uint32_t late) {
-#ifdef LVR_NLT_CTRL_LATE_MASK
-    const uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_LATE_MASK) | LVR_NLT_CTRL_EN_MASK |
-                          LVR_FIELD_SET(LVR_NLT_CTRL_LATE, late);
-    return trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
-#else
-    (void)env;
-    (void)rail;
-    return late == 0;
-#endif
-}
 
 // Every fill of a capture: the load estimate it was made from (nlt_load_est
 // seven cycles before the pulse) against the plant's load at the pulse. The

@@ -4,7 +4,9 @@
 // then calibrated, compensated and scaled in one shared pipeline, and the
 // record it produces updates the phase's value and its rail's total. A phase
 // that stops switching gets a retirement record through the same pipeline, so
-// the total has one writer and never keeps a stale current.
+// the total has one writer and never keeps a stale current. Beside the
+// samples, every phase carries a current estimate from its own pins, and the
+// cycle-by-cycle cap of its next pulse comes from that estimate.
 module lvr_isn #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -26,9 +28,13 @@ module lvr_isn #(
     phm_active,
     prot_phase_fault,
     prot_run,
+    pwm_level,
+    pwm_drive,
     reg_phase_map,
     reg_cfg_isn,
+    reg_cfg_prot,
     reg_isn_cal,
+    reg_ph_ind,
     ff_vin,
     ref_dac,
     isn_valid,
@@ -46,7 +52,10 @@ module lvr_isn #(
     isn_total_valid,
     isn_unexp,
     isn_overrun,
-    isn_temp_err
+    isn_temp_err,
+    isn_est,
+    isn_est_total,
+    isn_cap
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -84,7 +93,11 @@ module lvr_isn #(
   input wire [N-1:0] prot_phase_fault;
   input wire [R-1:0] prot_run;
   input wire [N-1:0] reg_phase_map;
+  input wire [N-1:0] pwm_level;
+  input wire [N-1:0] pwm_drive;
   input wire [R*LVR_CISN_W-1:0] reg_cfg_isn;
+  input wire [R*LVR_CPROT_W-1:0] reg_cfg_prot;
+  input wire [N*LVR_IND_W-1:0] reg_ph_ind;
   input wire [N*LVR_ISN_CAL_W-1:0] reg_isn_cal;
   input wire [R*LVR_VIN_W-1:0] ff_vin;
   input wire [R*LVR_DAC_W-1:0] ref_dac;
@@ -104,6 +117,9 @@ module lvr_isn #(
   output reg [R-1:0] isn_unexp;
   output reg [R-1:0] isn_overrun;
   output reg [R-1:0] isn_temp_err;
+  output wire [N*LVR_I_W-1:0] isn_est;
+  output wire [R*LVR_ITOT_W-1:0] isn_est_total;
+  output wire [N*LVR_CAP_W-1:0] isn_cap;
 
   // Rail of each phase
   wire [N*LVR_RAIL_CH_W-1:0] isn_map;
@@ -482,6 +498,50 @@ module lvr_isn #(
       end
     end
   endgenerate
+
+  // Estimate and cap
+  lvr_isn_est #(
+      .NUM_RAILS (R),
+      .NUM_PHASES(N)
+  ) u_est (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pwm_level       (pwm_level),
+      .pwm_drive       (pwm_drive),
+      .istrobe         (istrobe),
+      .phm_active      (phm_active),
+      .prot_phase_fault(prot_phase_fault),
+      .prot_run        (prot_run),
+      .reg_phase_map   (reg_phase_map),
+      .reg_ph_ind      (reg_ph_ind),
+      .reg_cfg_isn     (reg_cfg_isn),
+      .ff_vin          (ff_vin),
+      .ref_dac         (ref_dac),
+      .take_valid      (isn_enter_sample),
+      .take_phase      (iadc_chan),
+      .isn_valid       (isn_valid),
+      .isn_retire      (isn_retire),
+      .isn_phase       (isn_phase),
+      .isn_mid         (isn_mid),
+      .isn_est         (isn_est),
+      .isn_est_total   (isn_est_total)
+  );
+
+  lvr_isn_cap #(
+      .NUM_RAILS (R),
+      .NUM_PHASES(N)
+  ) u_cap (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ref_dac      (ref_dac),
+      .reg_cfg_prot (reg_cfg_prot),
+      .reg_phase_map(reg_phase_map),
+      .reg_ph_ind   (reg_ph_ind),
+      .isn_est      (isn_est),
+      .pwm_level    (pwm_level),
+      .ff_vin       (ff_vin),
+      .isn_cap      (isn_cap)
+  );
 
 endmodule
 

@@ -4,9 +4,10 @@
 // latest on-time record and committed limits; each phase is one slice with a
 // request pipeline from its own period start and a pulse guard in front of
 // the pins. Everything a phase needs from its rail is selected here by
-// PHASE_MAP, including the rail's overlap and blanking from lvr_nlt. Each rail
-// also has the skip decision for commands below the minimum on-time and the
-// flag of its capped phases for lvr_comp.
+// PHASE_MAP, including the rail's overlap and blanking from lvr_nlt and the
+// cycle-by-cycle cap from lvr_isn. Each rail also has the skip decision for
+// commands below the minimum on-time, the flag of its capped phases for
+// lvr_comp and the arrival of its handback command.
 module lvr_pwm #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -28,7 +29,8 @@ module lvr_pwm #(
     phm_track,
     nlt_overlap,
     nlt_blank,
-    nlt_cap,
+    nlt_fill,
+    isn_cap,
     ref_de,
     ref_down,
     ref_prebias,
@@ -90,7 +92,8 @@ module lvr_pwm #(
   // Transient response
   input wire [R-1:0] nlt_overlap;
   input wire [R-1:0] nlt_blank;
-  input wire [N*LVR_CAP_W-1:0] nlt_cap;
+  input wire [R-1:0] nlt_fill;
+  input wire [N*LVR_CAP_W-1:0] isn_cap;
 
   // Reference and protection
   input wire [R-1:0] ref_de;
@@ -170,6 +173,40 @@ module lvr_pwm #(
       assign pwm_rail_permit[r] = prot_run[r] && !ref_prebias[r] && !prot_shutdown[r] &&
                                   !prot_hold_low[r] && pwm_rail_run[r] && !pwm_stale[r] &&
                                   !nlt_blank[r];
+    end
+  endgenerate
+
+  // Handback command: the first run record that lvr_ff can have computed
+  // from the fill, which is one that arrives four or more cycles after it
+  localparam integer HAND_W = 3;
+  localparam [HAND_W-1:0] HAND_LAG = 3'd4;
+
+  reg [R*HAND_W-1:0] pwm_hand_age;
+  reg [R-1:0] pwm_hand_armed;
+  reg [R-1:0] pwm_rail_hand;
+
+  generate
+    for (r = 0; r < R; r = r + 1) begin : g_hand
+      wire [HAND_W-1:0] pwm_age_now = pwm_hand_age[r*HAND_W+:HAND_W];
+      wire pwm_hand_rec = ff_valid && ff_run && (ff_rail == r) && pwm_hand_armed[r] &&
+                          (pwm_age_now >= HAND_LAG);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pwm_hand_age[r*HAND_W+:HAND_W] <= {HAND_W{1'b0}};
+          pwm_hand_armed[r] <= 1'b0;
+          pwm_rail_hand[r] <= 1'b0;
+        end else begin
+          pwm_rail_hand[r] <= pwm_hand_rec;
+          if (nlt_fill[r]) begin
+            pwm_hand_age[r*HAND_W+:HAND_W] <= {{(HAND_W - 1) {1'b0}}, 1'b1};
+            pwm_hand_armed[r] <= 1'b1;
+          end else begin
+            if (pwm_age_now != HAND_LAG) pwm_hand_age[r*HAND_W+:HAND_W] <= pwm_age_now + 1'b1;
+            if (pwm_hand_rec) pwm_hand_armed[r] <= 1'b0;
+          end
+        end
+      end
     end
   endgenerate
 
@@ -262,7 +299,8 @@ module lvr_pwm #(
           .pwm_track     (phm_track[p]),
           .pwm_overlap   (nlt_overlap[pwm_sel]),
           .pwm_blank     (nlt_blank[pwm_sel]),
-          .pwm_cap       (nlt_cap[p*LVR_CAP_W+:LVR_CAP_W]),
+          .pwm_cap       (isn_cap[p*LVR_CAP_W+:LVR_CAP_W]),
+          .pwm_hand      (pwm_rail_hand[pwm_sel]),
           .pwm_trim      (bal_trim[p*LVR_TRIM_W+:LVR_TRIM_W]),
           .pwm_ramping   (phm_ramping[p]),
           .pwm_ramp_scale(phm_ramp_scale[p*LVR_RAMP_W+:LVR_RAMP_W]),

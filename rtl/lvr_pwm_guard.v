@@ -4,17 +4,12 @@
 // We keep every time in 1/32-cycle units as the delay line will place the
 // edges: a rise is always on a clock edge, a fall is a clock edge plus the
 // fine code shown in the cycle before it. A request rises only after the
-// minimum off-time, never runs past the end of its own period, and a lost
-// permission ends the pulse at the first moment the minimum on-time allows.
-// An overcurrent event cuts a pulse in flight the same way, and otherwise
-// drops the phase's next pulse at the edge where it would rise.
-// During an overlap the phase may add one pulse per period at any cycle, as
-// long as the duty limit left in the period and the overlap cap allow, and a
-// normal pulse in flight is stretched to that on-time. When the overlap ends,
-// an overlap pulse in flight is cut back to the normal on-time it took.
-// The overlap cap is registered here, less the stretch of the phase's last
-// pulse, because lvr_nlt computes it from the on-time the sampled pulse had at
-// its rise.
+// minimum off-time, never runs past the end of its own period or the
+// cycle-by-cycle cap, and a lost permission or an overcurrent event ends the
+// pulse at the first moment the minimum on-time allows. During an overlap
+// the phase may add one pulse per period at any cycle, as long as the duty
+// left in the period and the cap allow, and at the handback such a pulse
+// ends at the on-time of the handback command.
 module lvr_pwm_guard (
     clk,
     rst_n,
@@ -29,6 +24,8 @@ module lvr_pwm_guard (
     pwm_overlap,
     pwm_blank,
     pwm_cap,
+    pwm_hand,
+    pwm_hand_on,
     pwm_permit,
     pwm_active_run,
     pwm_hold,
@@ -75,6 +72,8 @@ module lvr_pwm_guard (
   input wire pwm_overlap;
   input wire pwm_blank;
   input wire [LVR_CAP_W-1:0] pwm_cap;
+  input wire pwm_hand;
+  input wire [REQ_W-1:0] pwm_hand_on;
   input wire pwm_permit;
   input wire pwm_active_run;
   input wire pwm_hold;
@@ -92,20 +91,12 @@ module lvr_pwm_guard (
   output reg pwm_strobe_de;
   output reg pwm_capped;
 
-  // Cap of this cycle: the input of the cycle before, less the stretch of
-  // the last pulse that fell
-  reg  [LVR_CAP_W-1:0] pwm_cap_eff;
-  reg  [LVR_CAP_W-1:0] pwm_stretch;
-  wire [  LVR_CAP_W:0] pwm_cap_less;
-
-  assign pwm_cap_less = {1'b0, pwm_cap} - {1'b0, pwm_stretch};
+  // Cap of this cycle, registered to end the path from lvr_isn here
+  reg [LVR_CAP_W-1:0] pwm_cap_eff;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pwm_cap_eff <= {LVR_CAP_W{1'b0}};
-    end else begin
-      pwm_cap_eff <= pwm_cap_less[LVR_CAP_W] ? {LVR_CAP_W{1'b0}} : pwm_cap_less[LVR_CAP_W-1:0];
-    end
+    if (!rst_n) pwm_cap_eff <= {LVR_CAP_W{1'b0}};
+    else pwm_cap_eff <= pwm_cap;
   end
 
   // Waiting request, replaced at every period start and cut there to the
@@ -129,24 +120,20 @@ module lvr_pwm_guard (
   assign pwm_planned   = (pwm_req_s5 > pwm_lim_s5) ? pwm_lim_s5 : pwm_req_s5;
   assign pwm_normal_on = pwm_start_s5 ? pwm_planned : pwm_pend_on;
 
-  // On-time before the room check. An overlap pulse takes min(D - used,
-  // cap), or the normal on-time if that is longer. A normal pulse is not
-  // capped, because the cap starts from the current at the end of the last
-  // sampled pulse and gives no credit for its fall while the phase is off.
+  // On-time before the room check. An overlap pulse takes the duty left in
+  // the period, a normal one its planned on-time, and both are capped.
   reg  [REQ_W-1:0] pwm_budget;
   reg              pwm_ov_used;
   wire [REQ_W-1:0] pwm_duty_left;
   wire [REQ_W-1:0] pwm_cap_ext;
-  wire [REQ_W-1:0] pwm_ov_capped;
   wire [REQ_W-1:0] pwm_free_on;
   wire             pwm_ov_now;
 
   assign pwm_duty_left = pwm_start_s5 ? pwm_lim_s5 : pwm_budget;
   assign pwm_cap_ext = {{(REQ_W - LVR_CAP_W) {1'b0}}, pwm_cap_eff};
-  assign pwm_ov_capped = (pwm_cap_ext < pwm_duty_left) ? pwm_cap_ext : pwm_duty_left;
   assign pwm_ov_now = pwm_overlap && (pwm_start_s5 || !pwm_ov_used);
   assign pwm_free_on = pwm_ov_now ? pwm_duty_left : pwm_normal_on;
-  assign pwm_want_on = (pwm_ov_now && (pwm_ov_capped > pwm_normal_on)) ? pwm_ov_capped : pwm_normal_on;
+  assign pwm_want_on = (pwm_cap_ext < pwm_free_on) ? pwm_cap_ext : pwm_free_on;
   assign pwm_want_min_on = pwm_start_s5 ? pwm_min_on_s5 : pwm_pend_min_on;
   assign pwm_want_min_off = pwm_start_s5 ? pwm_min_off_s5 : pwm_pend_min_off;
   assign pwm_want_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_want_min_on};
@@ -201,18 +188,13 @@ module lvr_pwm_guard (
   reg  [REQ_W-1:0] pwm_rise_target;
   reg  [LEN_W-1:0] pwm_cycle;
 
-  reg  [REQ_W-1:0] pwm_pulse_lim;
-  reg              pwm_pulse_fixed;
   reg              pwm_ov_pulse;
-  reg  [REQ_W-1:0] pwm_ov_keep;
   wire             pwm_hard_cut;
-  wire [REQ_W-1:0] pwm_end_to;
+  wire             pwm_hand_cut;
+  wire [REQ_W-1:0] pwm_hand_to;
   wire [REQ_W-1:0] pwm_stop_to;
 
   wire             pwm_cut;
-  wire             pwm_extend;
-  wire [REQ_W-1:0] pwm_extend_to;
-  wire [REQ_W-1:0] pwm_on_new;
   wire [LEN_W-1:0] pwm_strobe_at;
   wire [LEN_W-1:0] pwm_strobe_rise;
   wire [REQ_W-1:0] pwm_soonest;
@@ -245,19 +227,15 @@ module lvr_pwm_guard (
   assign pwm_soonest = {pwm_cycle, {LVR_FINE_W{1'b0}}} + TWO_CYCLES;
   assign pwm_pulse_min_on_ext = {{(REQ_W - LVR_GUARD_W) {1'b0}}, pwm_pend_min_on};
   assign pwm_hard_cut = !pwm_permit || pwm_oc_cut;
-  assign pwm_cut = pwm_hard_cut || (pwm_ov_pulse && !pwm_overlap);
   assign pwm_cut_to = (pwm_soonest < pwm_pulse_min_on_ext) ? pwm_pulse_min_on_ext : pwm_soonest;
-  assign pwm_end_to = (pwm_cut_to < pwm_ov_keep) ? pwm_ov_keep : pwm_cut_to;
-  assign pwm_stop_to = pwm_hard_cut ? pwm_cut_to : pwm_end_to;
-  assign pwm_on_next = (pwm_cut && (pwm_stop_to < pwm_on_target)) ? pwm_stop_to : pwm_on_target;
 
-  // A normal pulse in flight when an overlap starts is stretched once to
-  // min(D, cap, room at its rise). It only grows, so the strobe stays where
-  // the rise put it, and a cut or an overlap rise fixes the pulse.
-  assign pwm_extend = pwm_level && pwm_overlap && !pwm_pulse_fixed && !pwm_cut && !pwm_fall &&
-                      (pwm_cap_ext > pwm_on_target) && (pwm_pulse_lim > pwm_on_target);
-  assign pwm_extend_to = (pwm_cap_ext < pwm_pulse_lim) ? pwm_cap_ext : pwm_pulse_lim;
-  assign pwm_on_new = pwm_extend ? pwm_extend_to : pwm_on_next;
+  // At the handback command an overlap pulse ends at that command's on-time,
+  // or as soon as a cut can if it is already past it
+  assign pwm_hand_cut = pwm_hand && pwm_ov_pulse && !pwm_overlap;
+  assign pwm_hand_to = (pwm_cut_to < pwm_hand_on) ? pwm_hand_on : pwm_cut_to;
+  assign pwm_cut = pwm_hard_cut || pwm_hand_cut;
+  assign pwm_stop_to = pwm_hard_cut ? pwm_cut_to : pwm_hand_to;
+  assign pwm_on_next = (pwm_cut && (pwm_stop_to < pwm_on_target)) ? pwm_stop_to : pwm_on_target;
 
   assign pwm_last_high = pwm_on_next[REQ_W-1:LVR_FINE_W] - 1'b1;
   assign pwm_level_next = pwm_level ? !pwm_fall : pwm_rise;
@@ -280,8 +258,8 @@ module lvr_pwm_guard (
       pwm_cycle   <= pwm_cycle_next;
       pwm_istrobe <= pwm_level_next && (pwm_cycle_next == pwm_strobe_next);
       if (pwm_level) begin
-        pwm_on_target <= pwm_on_new;
-        pwm_fine_code <= pwm_fall ? {LVR_FINE_W{1'b0}} : pwm_on_new[LVR_FINE_W-1:0];
+        pwm_on_target <= pwm_on_next;
+        pwm_fine_code <= pwm_fall ? {LVR_FINE_W{1'b0}} : pwm_on_next[LVR_FINE_W-1:0];
       end else if (pwm_rise) begin
         pwm_on_target   <= pwm_rise_on;
         pwm_rise_target <= pwm_rise_on;
@@ -290,42 +268,16 @@ module lvr_pwm_guard (
     end
   end
 
-  // Room and duty limit of the pulse at its rise, for a stretch
+  // Kind of the pulse in flight, fixed at its rise
   reg pwm_pulse_capped;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwm_pulse_lim    <= {REQ_W{1'b0}};
-      pwm_pulse_fixed  <= 1'b0;
       pwm_ov_pulse     <= 1'b0;
-      pwm_ov_keep      <= {REQ_W{1'b0}};
       pwm_pulse_capped <= 1'b0;
-    end else if (!pwm_level) begin
-      if (pwm_rise) begin
-        pwm_pulse_lim    <= (pwm_duty_left < pwm_room) ? pwm_duty_left : pwm_room;
-        pwm_pulse_fixed  <= pwm_ov_now;
-        pwm_ov_pulse     <= pwm_ov_now;
-        pwm_ov_keep      <= (pwm_normal_on < pwm_rise_on) ? pwm_normal_on : pwm_rise_on;
-        pwm_pulse_capped <= (pwm_want_on < pwm_free_on) && (pwm_want_on <= pwm_room);
-      end
-    end else begin
-      if (pwm_cut || pwm_extend) pwm_pulse_fixed <= 1'b1;
-      if (pwm_extend) begin
-        pwm_ov_pulse <= 1'b1;
-        pwm_ov_keep  <= pwm_on_target;
-      end
-      if (pwm_extend && (pwm_cap_ext < pwm_pulse_lim)) pwm_pulse_capped <= 1'b1;
-    end
-  end
-
-  // Stretch of the last pulse that fell, taken off the next caps
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pwm_stretch <= {LVR_CAP_W{1'b0}};
-    end else if (pwm_fall) begin
-      pwm_stretch <= (pwm_on_target > pwm_rise_target) ?
-                     pwm_on_target[LVR_CAP_W-1:0] - pwm_rise_target[LVR_CAP_W-1:0] :
-                     {LVR_CAP_W{1'b0}};
+    end else if (pwm_rise) begin
+      pwm_ov_pulse     <= pwm_ov_now;
+      pwm_pulse_capped <= (pwm_want_on < pwm_free_on) && (pwm_want_on <= pwm_room);
     end
   end
 
@@ -359,7 +311,7 @@ module lvr_pwm_guard (
       end else if (pwm_fall) begin
         pwm_budget <= pwm_budget - pwm_on_target;
       end
-      pwm_ov_used <= (pwm_ov_used && !pwm_start_s5) || (pwm_ov_now && pwm_rise_ok) || pwm_extend;
+      pwm_ov_used <= (pwm_ov_used && !pwm_start_s5) || (pwm_ov_now && pwm_rise_ok);
     end
   end
 

@@ -26,6 +26,7 @@ module lvr_pwm_slice (
     pwm_overlap,
     pwm_blank,
     pwm_cap,
+    pwm_hand,
     pwm_trim,
     pwm_ramping,
     pwm_ramp_scale,
@@ -84,6 +85,7 @@ module lvr_pwm_slice (
   input wire pwm_overlap;
   input wire pwm_blank;
   input wire [LVR_CAP_W-1:0] pwm_cap;
+  input wire pwm_hand;
   input wire [LVR_TRIM_W-1:0] pwm_trim;
   input wire pwm_ramping;
   input wire [LVR_RAMP_W-1:0] pwm_ramp_scale;
@@ -168,6 +170,8 @@ module lvr_pwm_slice (
       .pwm_overlap   (pwm_overlap),
       .pwm_blank     (pwm_blank),
       .pwm_cap       (pwm_cap),
+      .pwm_hand      (pwm_hand),
+      .pwm_hand_on   ({1'b0, pwm_ton[LVR_TON_W-1:LVR_SD_W]}),
       .pwm_permit    (pwm_permit),
       .pwm_active_run(pwm_active_run),
       .pwm_hold      (pwm_hold),

@@ -312,6 +312,9 @@ module lvr_top #(
   wire [              NUM_RAILS-1:0] isn_unexp;
   wire [              NUM_RAILS-1:0] isn_overrun;
   wire [              NUM_RAILS-1:0] isn_temp_err;
+  wire [     NUM_PHASES*LVR_I_W-1:0] isn_est;
+  wire [   NUM_RAILS*LVR_ITOT_W-1:0] isn_est_total;
+  wire [   NUM_PHASES*LVR_CAP_W-1:0] isn_cap;
 
   // Balance outputs
   wire [  NUM_PHASES*LVR_TRIM_W-1:0] bal_trim;
@@ -337,6 +340,12 @@ module lvr_top #(
   wire unused_ok;
 
   assign unused_ok = &{1'b0, isn_de};
+
+  // The estimates wait for lvr_nlt's fill, and lvr_pwm takes the cap from
+  // lvr_isn in place of lvr_nlt's
+  wire unused_est;
+
+  assign unused_est = &{1'b0, isn_est, isn_est_total, nlt_cap};
 
   assign dac_code  = ref_dac;
 
@@ -646,7 +655,8 @@ module lvr_top #(
       .phm_track       (phm_track),
       .nlt_overlap     (nlt_overlap),
       .nlt_blank       (nlt_blank),
-      .nlt_cap         (nlt_cap),
+      .nlt_fill        (nlt_fill),
+      .isn_cap         (isn_cap),
       .ref_de          (ref_de),
       .ref_down        (ref_down),
       .ref_prebias     (ref_prebias),
@@ -816,9 +826,13 @@ module lvr_top #(
       .phm_active      (phm_active),
       .prot_phase_fault(prot_phase_fault),
       .prot_run        (prot_run),
+      .pwm_level       (pwm_level),
+      .pwm_drive       (pwm_drive),
       .reg_phase_map   (reg_phase_map),
       .reg_cfg_isn     (reg_cfg_isn),
+      .reg_cfg_prot    (reg_cfg_prot),
       .reg_isn_cal     (reg_isn_cal),
+      .reg_ph_ind      (reg_ph_ind),
       .ff_vin          (ff_vin),
       .ref_dac         (ref_dac),
       .isn_valid       (isn_valid),
@@ -836,7 +850,10 @@ module lvr_top #(
       .isn_total_valid (isn_total_valid),
       .isn_unexp       (isn_unexp),
       .isn_overrun     (isn_overrun),
-      .isn_temp_err    (isn_temp_err)
+      .isn_temp_err    (isn_temp_err),
+      .isn_est         (isn_est),
+      .isn_est_total   (isn_est_total),
+      .isn_cap         (isn_cap)
   );
 
   // Current balance

@@ -33,7 +33,10 @@ module lvr_isn_chk #(
     input logic [   NUM_PHASES-1:0] phm_active,
     input logic [   NUM_PHASES-1:0] prot_phase_fault,
     input logic [    NUM_RAILS-1:0] prot_run,
-    input logic [   NUM_PHASES-1:0] reg_phase_map
+    input logic [   NUM_PHASES-1:0] reg_phase_map,
+    input logic [   NUM_PHASES-1:0] pwm_level,
+    input logic [NUM_PHASES*16-1:0] isn_est,
+    input logic [ NUM_RAILS*20-1:0] isn_est_total
 );
 
   localparam int I_W = 16;
@@ -205,6 +208,63 @@ module lvr_isn_chk #(
     else $error("phase %0d retired %0d cycles after a skipped period", p, since_skip);
   end
 
+  // Current estimate: never negative, zero while the phase does not switch,
+  // rising only while high and falling only while not, except in the cycle
+  // that applies a sample's correction
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_est
+    wire [I_W-1:0] est = isn_est[p*I_W+:I_W];
+    wire rail_p = (NUM_RAILS > 1) ? reg_phase_map[p] : 1'b0;
+    wire stop = !phm_active[p] || prot_phase_fault[p] || !prot_run[rail_p];
+    logic [1:0] corr_due;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) corr_due <= '0;
+      else corr_due <= {corr_due[0], isn_valid && !isn_retire && isn_phase == 5'(p)};
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) !est[I_W-1])
+    else $error("phase %0d: negative estimate %0d", p, $signed(est));
+
+    assert property (@(posedge clk) disable iff (!rst_n) stop |=> est == '0)
+    else $error("phase %0d: estimate %0d while not switching", p, est);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !stop && !corr_due[1] && pwm_level[p] |=> est >= $past(est))
+    else $error("phase %0d: estimate fell from %0d to %0d while high", p, $past(est), est);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !stop && !corr_due[1] && !pwm_level[p] |=> est <= $past(est))
+    else $error("phase %0d: estimate rose from %0d to %0d while not high", p, $past(est), est);
+  end
+
+  // Rail totals of the estimates, one adder level per cycle
+  localparam int TREE = (NUM_PHASES > 1) ? $clog2(NUM_PHASES) : 1;
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_est_total
+    logic [TOT_W-1:0] sum_now;
+    logic [TREE-1:0][TOT_W-1:0] sum_q;
+
+    always_comb begin
+      sum_now = '0;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (((NUM_RAILS > 1) ? int'(reg_phase_map[p]) : 0) == r) sum_now += TOT_W'(isn_est[p*I_W+:I_W]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) sum_q <= '0;
+      else begin
+        sum_q[0] <= sum_now;
+        for (int k = 1; k < TREE; k++) sum_q[k] <= sum_q[k-1];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isn_est_total[r*TOT_W+:TOT_W] == sum_q[TREE-1])
+    else $error("rail %0d: estimate total %0d, expected %0d", r, isn_est_total[r*TOT_W+:TOT_W],
+                sum_q[TREE-1]);
+  end
+
 endmodule
 
 bind lvr_isn lvr_isn_chk #(
@@ -241,5 +301,8 @@ bind lvr_isn lvr_isn_chk #(
     .phm_active     (phm_active),
     .prot_phase_fault(prot_phase_fault),
     .prot_run       (prot_run),
-    .reg_phase_map  (reg_phase_map)
+    .reg_phase_map  (reg_phase_map),
+    .pwm_level      (pwm_level),
+    .isn_est        (isn_est),
+    .isn_est_total  (isn_est_total)
 );

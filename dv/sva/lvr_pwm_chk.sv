@@ -37,7 +37,7 @@ module lvr_pwm_chk #(
     input logic                     ff_commit,
     input logic [ NUM_RAILS*50-1:0] reg_cfg_pwm,
     input logic [ NUM_RAILS*20-1:0] rail_ton,
-    input logic [NUM_PHASES*16-1:0] nlt_cap,
+    input logic [NUM_PHASES*16-1:0] isn_cap,
     input logic [   NUM_PHASES-1:0] ask,
     input logic [NUM_RAILS*NUM_PHASES-1:0] pick,
     input logic [    NUM_RAILS-1:0] rail_permit,
@@ -185,6 +185,8 @@ module lvr_pwm_chk #(
     int strobes;
     logic cut_seen;
     logic ovl_seen;
+    longint cap_at_rise;
+    logic [15:0] cap_q1, cap_q2;
     logic ovl_q;
     logic permit_q;
     logic [TON_W-1:0] ston_q;
@@ -238,6 +240,9 @@ module lvr_pwm_chk #(
         strobes <= 0;
         cut_seen <= 1'b0;
         ovl_seen <= 1'b0;
+        cap_at_rise <= 0;
+        cap_q1 <= '0;
+        cap_q2 <= '0;
         ovl_q <= 1'b0;
         permit_q <= 1'b0;
         ston_q <= '0;
@@ -248,6 +253,8 @@ module lvr_pwm_chk #(
       end else begin
         level_q <= pwm_level[p];
         code_q  <= code;
+        cap_q1 <= isn_cap[p*16+:16];
+        cap_q2 <= cap_q1;
         permit_q <= permit[p];
         ovl_q <= ovl;
         ston_q <= ston;
@@ -273,7 +280,7 @@ module lvr_pwm_chk #(
         if (rise_now) cut_seen <= !permit_q || !permit[p] || prot_oc_cut[p];
         else if (pwm_level[p] && (!permit[p] || prot_oc_cut[p] || (ovl_seen && !ovl))) cut_seen <= 1'b1;
 
-        // An overlap during a pulse may stretch it after its strobe
+        // An overlap that ends during a pulse may end it at the handback
         if (rise_now) ovl_seen <= ovl_q || ovl;
         else if (pwm_level[p] && ovl) ovl_seen <= 1'b1;
 
@@ -290,7 +297,10 @@ module lvr_pwm_chk #(
         end
 
 
+        // The rise was decided in the cycle before, on the cap that the
+        // guard registered from the cycle before that
         if (rise_now) begin
+          cap_at_rise <= longint'(cap_q2);
           rise_t  <= edge_t;
           strobes <= istrobe[p] ? 1 : 0;
         end else if (pwm_level[p] && istrobe[p]) begin
@@ -304,8 +314,7 @@ module lvr_pwm_chk #(
           else $error("phase %0d: %0d strobes in the pulse", p, strobes);
           assert (cut_by == 0 || fall_at <= cut_by)
           else $error("phase %0d: overcurrent cut fell at %0d, due by %0d", p, fall_at, cut_by);
-          assert (cut_seen || (ovl_seen ? strobe_value <= ton_code(fall_at - rise_t) :
-                                          strobe_value == ton_code(fall_at - rise_t)))
+          assert (cut_seen || strobe_value == ton_code(fall_at - rise_t))
           else $error("phase %0d: strobe on-time %0d for a pulse of %0d", p, strobe_value, fall_at - rise_t);
           assert (strobes != 1 || strobe_cycle - rise_t / 32 == strobe_want)
           else
@@ -325,6 +334,11 @@ module lvr_pwm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         rise_now && fell_once |-> edge_t - fall_t >= 64'(min_off_now))
     else $error("phase %0d: off-time %0d below minimum", p, edge_t - fall_t);
+
+    // Every pulse is held to the cycle-by-cycle cap at its rise
+    a_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) fall_now |-> fall_at - rise_t <= cap_at_rise)
+    else $error("phase %0d: on-time %0d above the cap %0d at its rise", p, fall_at - rise_t, cap_at_rise);
 
     a_min_on :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -540,7 +554,7 @@ bind lvr_pwm lvr_pwm_chk #(
     .ff_commit       (ff_commit),
     .reg_cfg_pwm     (reg_cfg_pwm),
     .rail_ton        (pwm_rail_ton),
-    .nlt_cap         (nlt_cap),
+    .isn_cap         (isn_cap),
     .ask             (pwm_ph_ask),
     .pick            (pwm_rail_pick),
     .rail_permit     (pwm_rail_permit),

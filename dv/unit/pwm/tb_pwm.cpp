@@ -95,6 +95,7 @@ struct Inputs {
   bool track[kPhases] = {};
   bool overlap[kRails] = {};
   bool blank[kRails] = {};
+  bool fill[kRails] = {};  // nlt_fill: the handback
   int cap[kPhases];  // cycle-by-cycle cap, 1/32 cycle; 65535 is no cap
 
   Inputs() {
@@ -161,7 +162,9 @@ struct PhaseLog {
   std::vector<uint8_t> settled;  // active or tracked, and settled
   std::vector<uint8_t> ovl;      // rail in overlap
   std::vector<uint8_t> blank;    // rail blanked
-  std::vector<int> cap;          // overlap cap, 1/32 cycle
+  std::vector<int> cap;          // cycle-by-cycle cap, 1/32 cycle
+  std::vector<uint8_t> hand;     // handback command seen by the guard
+  std::vector<int64_t> hand_on;  // its on-time, 1/32 cycle
   std::vector<uint8_t> rail;     // rail of the phase
   std::vector<uint8_t> capped;   // capped in the cycle, from the model
 };
@@ -190,6 +193,13 @@ class Bench {
   std::vector<int> skip_model[kPhases];  // cycles in which pwm_ph_skip is due
   std::vector<int> skip_seen[kPhases];
   std::vector<uint8_t> capped_seen[kRails];  // pwm_capped per cycle
+  // Handback command: the first run record four or more cycles after the
+  // rail's nlt_fill, seen by the guards one cycle after it arrives
+  bool hand_armed[kRails] = {};
+  int hand_age[kRails] = {};
+  bool hand_next[kRails] = {};
+  uint32_t hand_ton[kRails] = {};
+  int hands_seen = 0;
 
   void fail(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
     if (errors.size() >= 8) return;
@@ -218,6 +228,7 @@ class Bench {
       put_bits(dut.prot_hold_low, r, 1, in.hold[r]);
       put_bits(dut.nlt_overlap, r, 1, in.overlap[r]);
       put_bits(dut.nlt_blank, r, 1, in.blank[r]);
+      put_bits(dut.nlt_fill, r, 1, in.fill[r]);
     }
     for (int p = 0; p < kPhases; ++p) {
       put_bits(dut.reg_phase_map, p, 1, kRails > 1 ? in.map[p] : 0);
@@ -229,7 +240,7 @@ class Bench {
       put_bits(dut.prot_phase_fault, p, 1, in.fault[p]);
       put_bits(dut.prot_oc_cut, p, 1, in.oc_cut[p]);
       put_bits(dut.phm_track, p, 1, in.track[p]);
-      put_bits(dut.nlt_cap, p * kCapW, kCapW, static_cast<uint64_t>(in.cap[p]));
+      put_bits(dut.isn_cap, p * kCapW, kCapW, static_cast<uint64_t>(in.cap[p]));
     }
   }
 
@@ -278,6 +289,9 @@ class Bench {
       rail[r] = SpecRail();
       skip_acc[r] = 0;
       skip_wait[r].clear();
+      hand_armed[r] = hand_next[r] = false;
+      hand_age[r] = 0;
+      hand_ton[r] = 0;
     }
     for (int p = 0; p < kPhases; ++p) {
       skip_model[p].clear();
@@ -327,6 +341,8 @@ class Bench {
       log[p].settled.push_back(settled(in, p));
       log[p].ovl.push_back(in.overlap[r]);
       log[p].blank.push_back(in.blank[r]);
+      log[p].hand.push_back(hand_next[r]);
+      log[p].hand_on.push_back(static_cast<int64_t>(rail[r].ton >> 4));
       log[p].rail.push_back(static_cast<uint8_t>(r));
       log[p].cap.push_back(in.cap[p]);
     }
@@ -453,6 +469,20 @@ class Bench {
       s.ton = s.newest.count(s.gen_cur) ? s.newest[s.gen_cur] : 0;
       s.stale_count = rec ? 0 : std::min(s.stale_count + 1, 0x7FFF);
       s.stale = s.stale_count >= bound;
+
+      const bool hand = rec && in.rec_run && hand_armed[r] && hand_age[r] >= 4;
+      hand_next[r] = hand;
+      if (hand) {
+        hand_ton[r] = in.rec_ton;
+        hands_seen++;
+      }
+      if (in.fill[r]) {
+        hand_age[r] = 1;
+        hand_armed[r] = true;
+      } else {
+        hand_age[r] = std::min(hand_age[r] + 1, 4);
+        if (hand) hand_armed[r] = false;
+      }
     }
     cycle++;
   }
@@ -496,7 +526,7 @@ class Bench {
 
   // Pulses of one phase as the specification places them, from the logged
   // period starts and inputs: dither, limits, pending request, off-time,
-  // cuts, skips, overlap pulses, stretches and blanking
+  // cap, cuts, skips, overlap pulses, handback ends and blanking
   std::vector<Pulse> model_pulses(int p) {
     const PhaseLog& lg = log[p];
     const int cycles = static_cast<int>(lg.pins.size());
@@ -505,12 +535,11 @@ class Bench {
     for (const Request& q : lg.reqs)
       if (q.len >= 5) starts[q.match + kPipe - 1] = &q;
     int acc = 0;
-    bool level = false, fixed = false, skip = false, ov_used = false, ov_pulse = false;
-    int64_t on = 0, limit = 0, pend = 0, budget = 0, tf = -1, keep = 0;
+    bool level = false, skip = false, ov_used = false, ov_pulse = false;
+    int64_t on = 0, pend = 0, budget = 0, tf = -1;
     int rise = 0, left = 0, min_on = 0, min_off = 0, pulse_min_on = 0;
-    // Cap of the cycle: the input of the cycle before less the stretch of
-    // the last pulse that fell
-    int64_t cap_now = 0, stretch = 0, on_at_rise = 0;
+    // Cap of the cycle: the input of the cycle before
+    int64_t cap_now = 0;
     bool pulse_capped = false;
     log[p].capped.assign(cycles, 0);
     for (int n = 0; n < cycles; ++n) {
@@ -537,15 +566,13 @@ class Bench {
       }
       const int64_t room = 32LL * left;
       const int64_t cap = cap_now;
-      cap_now = std::max<int64_t>(0, lg.cap[n] - stretch);
+      cap_now = lg.cap[n];
       const bool ready_n = lg.ready[n], permit = lg.permit[n], oc = lg.oc_cut[n];
       const bool ov_now = lg.ovl[n] && (start || !ov_used);
-      // the cap holds a normal request no shorter than its minimum on-time
-      // the cap holds overlap pulses only
-      const int64_t want = ov_now ? std::max(normal, std::min(duty_left, cap)) : normal;
-      // capped: a pulse in flight that the cap set, or a rise the cap keeps
-      // below the minimum on-time
+      // every pulse is capped; capped: a pulse in flight that the cap set,
+      // or a rise the cap keeps below the minimum on-time
       const int64_t free_on = ov_now ? duty_left : normal;
+      const int64_t want = std::min(free_on, cap);
       const bool cap_wait = !level && lg.permit[n] && lg.ready[n] && free_on >= min_on && want < min_on;
       log[p].capped[n] = (level && pulse_capped) || cap_wait;
       const int64_t rise_on = std::min(want, room);
@@ -554,23 +581,15 @@ class Bench {
       const bool skip_now = skip || (oc && !level);
       const bool rises = rise_ok && !skip_now;
 
-      bool fall = false, extend = false;
+      bool fall = false;
       if (level) {
         fall = (on >> 5) == (n - rise) + 1;
         const bool hard = !permit || oc;
-        const bool cut = hard || (ov_pulse && !lg.ovl[n]);
-        if (cut) {
+        const bool hand = lg.hand[n] && ov_pulse && !lg.ovl[n];
+        if (hard || hand) {
           int64_t cut_to = std::max<int64_t>(32LL * (n + 2 - rise), pulse_min_on);
-          if (!hard) cut_to = std::max(cut_to, keep);
+          if (!hard) cut_to = std::max(cut_to, lg.hand_on[n]);
           if (cut_to < on) on = cut_to;
-          fixed = true;
-        } else if (lg.ovl[n] && !fixed && !fall && cap > on && limit > on) {
-          if (cap < limit) pulse_capped = true;
-          keep = on;
-          on = std::min(cap, limit);
-          fixed = true;
-          extend = true;
-          ov_pulse = true;
         }
       }
       if (fall) {
@@ -582,26 +601,21 @@ class Bench {
         out.push_back(u);
         tf = u.fall;
         level = false;
-        stretch = std::max<int64_t>(0, on - on_at_rise);
       }
 
       // State for the next cycle
       if (!lg.settled[n]) budget = 0;
       else if (start) budget = duty_left;
       else if (fall) budget -= on;
-      ov_used = (ov_used && !start) || (ov_now && rise_ok) || extend;
+      ov_used = (ov_used && !start) || (ov_now && rise_ok);
       pend = (rise_ok || left <= 1 || !ready_n || lg.blank[n]) ? 0 : normal;
       skip = skip_now && ready_n && !rise_ok;
       if (rises) {
         level = true;
         rise = n + 1;
         on = rise_on;
-        on_at_rise = rise_on;
         pulse_capped = want < free_on && want <= room;
-        limit = std::min(duty_left, room);
-        fixed = ov_now;
         ov_pulse = ov_now;
-        keep = std::min(normal, rise_on);
         pulse_min_on = min_on;
       }
     }
@@ -702,15 +716,17 @@ class Bench {
       if (on < min_on) fail("phase %d pulse at cycle %d on %.1f ps < min %.1f ps", p, u.rise_cycle, on * kFinePs, min_on * kFinePs);
       if (u.rise - prev_fall < min_off)
         fail("phase %d rise at cycle %d off %.1f ps < min %.1f ps", p, u.rise_cycle, (u.rise - prev_fall) * kFinePs, min_off * kFinePs);
-      // A late rise takes the first edge that meets the minimum off-time.
-      // An overlap may add a pulse anywhere in the period.
+      // A late rise takes the first edge that meets the minimum off-time,
+      // unless the cap held it below the minimum on-time. An overlap may add
+      // a pulse anywhere in the period.
       int start = q->match + kPipe;
       bool overlap_seen = false;
       for (int n = std::max(0, start - 1); n < u.fall_edge && n < static_cast<int>(lg.ovl.size()); ++n)
         if (lg.ovl[n]) overlap_seen = true;
       if (u.rise_cycle > start && i > 0 && !overlap_seen) {
         bool held = true;
-        for (int n = start - 1; n < u.rise_cycle; ++n) if (!lg.permit[n]) held = false;
+        for (int n = start - 1; n < u.rise_cycle; ++n)
+          if (!lg.permit[n] || (n >= 1 && lg.cap[n - 1] < min_on)) held = false;
         if (held && u.rise - prev_fall - 32 >= min_off)
           fail("phase %d rise at cycle %d waited past the minimum off-time", p, u.rise_cycle);
       }
@@ -727,9 +743,7 @@ class Bench {
       for (int n = u.rise_cycle - 1; n < u.fall_edge; ++n) if (cuts(lg, n, u)) cut = true;
       for (int n = u.rise_cycle; n < u.fall_edge && n < static_cast<int>(lg.ovl.size()); ++n)
         if (lg.ovl[n - 1] && !lg.ovl[n]) cut = true;
-      // A stretch in an overlap leaves the strobe where the rise put it
-      int64_t on_at_rise = on;
-      if (overlap_seen && strobes == 1) on_at_rise = std::min<int64_t>(on, lg.pins[at].strobe_ton / 16);
+      const int64_t on_at_rise = on;
       if (!cut && strobes == 1 && at != u.rise_cycle + strobe_offset(on_at_rise))
         fail("phase %d pulse at cycle %d strobe at %d, expected %d", p, u.rise_cycle, at, u.rise_cycle + strobe_offset(on_at_rise));
       if (strobes == 1 && at >= u.fall_edge) fail("phase %d strobe at %d after the fall edge %d", p, at, u.fall_edge);
@@ -1630,7 +1644,9 @@ const Pulse* pulse_rising(const std::vector<Pulse>& ps, int edge) {
 }
 
 // The example of the specification: an overlap after a normal pulse adds one
-// pulse of the cap, and an overlap during a normal pulse stretches it
+// pulse of the cap, which ends at the handback command's on-time or at once
+// if it is past it; a normal pulse in flight when an overlap starts keeps its
+// on-time and the overlap pulse follows it
 void test_overlap_example(uint32_t seed) {
   Scenario sc;
   sc.cfg.period = 400;
@@ -1645,8 +1661,18 @@ void test_overlap_example(uint32_t seed) {
     bool rose = v.size() > 1 && v.back().level && !v[v.size() - 2].level;
     if (rose && n - 1 > 3000 && s1 < 0) s1 = n - 1;
     if (rose && s1 >= 0 && n - 1 > s1 + 1000 && s2 < 0) s2 = n - 1;
-    in.overlap[0] = (s1 >= 0 && n >= s1 + 150 && n < s1 + 300) || (s2 >= 0 && n >= s2 + 40 && n < s2 + 140);
+    in.overlap[0] = (s1 >= 0 && n >= s1 + 150 && n < s1 + 190) || (s2 >= 0 && n >= s2 + 40 && n < s2 + 140);
     in.cap[0] = 4000;
+    // Handback at S + 190, and the command of 2400 arrives in S + 199
+    in.fill[0] = s1 >= 0 && n == s1 + 190;
+    if (s1 >= 0 && n >= s1 + 190 && n < s1 + 199) in.rec_valid = false;
+    if (s1 >= 0 && n == s1 + 199) {
+      in.rec_valid = true;
+      in.rec_rail = 0;
+      in.rec_ton = 2400;
+      in.rec_commit = false;
+      in.rec_run = true;
+    }
   };
   Result r = run(sc, seed, hook);
   std::string e;
@@ -1654,16 +1680,20 @@ void test_overlap_example(uint32_t seed) {
   const Pulse* a = pulse_rising(ps, s1);
   const Pulse* extra = pulse_rising(ps, s1 + 151);
   const Pulse* b2 = pulse_rising(ps, s2);
+  const Pulse* extra2 = pulse_rising(ps, s2 + 104);
   if (!a || a->fall != 32LL * (s1 + 100)) e = "normal pulse before the overlap is not 3200";
   else if (!extra) e = "no overlap pulse at edge S + 151";
-  else if (extra->fall - extra->rise != 4000) e = "overlap pulse of " + std::to_string(extra->fall - extra->rise) + ", expected 4000";
-  else if (!b2 || b2->fall - b2->rise != 4000) e = "pulse in flight not stretched to 4000";
+  else if (extra->fall_edge != s1 + 202 || extra->fall - extra->rise != 1632)
+    e = "overlap pulse of " + std::to_string(extra->fall - extra->rise) + " falling at S + " +
+        std::to_string(extra->fall_edge - s1) + ", expected 1632 at S + 202";
+  else if (!b2 || b2->fall - b2->rise != 3200) e = "normal pulse in flight at the overlap start is not 3200";
+  else if (!extra2 || extra2->fall - extra2->rise != 4000) e = "no overlap pulse of 4000 after the normal pulse";
   for (const Pulse& u : ps)
     if (e.empty() && u.rise_cycle > s1 + 151 && u.rise_cycle < s1 + 400)
       e = "second overlap pulse at cycle " + std::to_string(u.rise_cycle);
   char fig[160];
-  std::snprintf(fig, sizeof fig, "overlap pulse %" PRId64 " and stretched pulse %" PRId64 " guard units",
-                extra ? extra->fall - extra->rise : -1, b2 ? b2->fall - b2->rise : -1);
+  std::snprintf(fig, sizeof fig, "overlap pulse ended at %" PRId64 ", overlap pulse after a normal one %" PRId64
+                " guard units", extra ? extra->fall - extra->rise : -1, extra2 ? extra2->fall - extra2->rise : -1);
   report(test_name("overlap_example"), r, e, fig);
 }
 
@@ -1708,7 +1738,7 @@ void test_overlap_duty_limit(uint32_t seed) {
 
 // A cap below the duty limit: one pulse per period of the cap in the
 // overlap. Phase 1 has a cap below its normal on-time, which holds its
-// normal pulses too.
+// normal pulses outside the overlap too.
 void test_overlap_cap(uint32_t seed) {
   Scenario sc;
   sc.cfg.period = 400;
@@ -1724,10 +1754,12 @@ void test_overlap_cap(uint32_t seed) {
   int checked = 0;
   for (int p = 0; p < kPhases && e.empty(); ++p) {
     const std::vector<Request>& rq = r.reqs[p];
-    int64_t want = std::max<int64_t>(80 * 32, p == 1 ? 1000 : 3000 + 97 * p);
     for (size_t i = 1; i + 1 < rq.size() && e.empty(); ++i) {
       int g0 = rq[i].match + kPipe, g1 = rq[i + 1].match + kPipe;
-      if (rq[i - 1].match + kPipe - 1 < 8000 || g1 > 12000) continue;
+      const bool inside = rq[i - 1].match + kPipe - 1 >= 8000 && g1 <= 12000;
+      const bool before = g0 > 2000 && g1 < 7900;
+      if (!inside && !(before && p == 1)) continue;
+      int64_t want = inside ? (p == 1 ? 1000 : 3000 + 97 * p) : 1000;
       int count = 0;
       for (const Pulse& u : r.pulses[p]) {
         if (u.rise_cycle < g0 || u.rise_cycle >= g1) continue;
@@ -1747,41 +1779,48 @@ void test_overlap_cap(uint32_t seed) {
   report(test_name("overlap_cap"), r, e, fig);
 }
 
-// An overlap that starts while normal pulses are in flight: each is
-// stretched to min(cap, D, room at its rise), and a phase whose pulse has
-// ended adds one
-void test_overlap_stretch(uint32_t seed) {
+// Overlaps that hand back with pulses in flight: each overlap pulse ends at
+// the handback command's on-time from its rise, or at once if it is past
+// it, and never before its minimum on-time
+void test_overlap_handback(uint32_t seed) {
   Scenario sc;
   sc.cfg.period = 400;
-  sc.ton_lo = sc.ton_hi = 90 * 512 + 16 * 5;
-  sc.cycles = 9000;
+  sc.ton_lo = 20 * 512;
+  sc.ton_hi = 120 * 512;
+  sc.cycles = 40000;
   sc.model = true;
-  static const int kAt = 6000;
   auto hook = [](Bench&, Inputs& in, int n) {
-    for (int r = 0; r < kRails; ++r) in.overlap[r] = n >= kAt && n < kAt + 160;
+    const int at = n % 4000;
+    for (int r = 0; r < kRails; ++r) {
+      in.overlap[r] = at >= 2000 && at < 2000 + 60 + 23 * (n / 4000);
+      in.fill[r] = at == 2000 + 60 + 23 * (n / 4000);
+    }
     for (int p = 0; p < kPhases; ++p) in.cap[p] = 5000 + 13 * p;
   };
   Result r = run(sc, seed, hook);
   std::string e;
-  int stretched = 0, added = 0;
+  int ended = 0, past = 0;
   for (int p = 0; p < kPhases && e.empty(); ++p) {
+    const PhaseLog& lg = r.logs[p];
     for (const Pulse& u : r.pulses[p]) {
-      if (u.rise_cycle <= kAt && u.fall_edge > kAt + 1) {
-        const Request* q = guard_period(r.reqs[p], u.rise_cycle - 1);
-        int64_t room = 32LL * (q->match + kPipe + q->len - u.rise_cycle);
-        int64_t want = std::min<int64_t>(5000 + 13 * p, std::min(duty_of(*q), room));
-        if (u.fall - u.rise != want)
-          e = "phase " + std::to_string(p) + " pulse in flight of " + std::to_string(u.fall - u.rise) + ", expected " + std::to_string(want);
-        stretched++;
-      } else if (u.rise_cycle > kAt && u.rise_cycle <= kAt + 40) {
-        added++;
+      if (!lg.ovl[u.rise_cycle - 1]) continue;
+      for (int n = u.rise_cycle; n < u.fall_edge; ++n) {
+        if (!lg.hand[n] || lg.ovl[n]) continue;
+        const int64_t soonest = std::max<int64_t>(32LL * (n + 2 - u.rise_cycle), sc.cfg.min_on);
+        const int64_t want = std::max(soonest, lg.hand_on[n]);
+        if (u.fall - u.rise > want)
+          e = "phase " + std::to_string(p) + " overlap pulse at cycle " + std::to_string(u.rise_cycle) + " of " +
+              std::to_string(u.fall - u.rise) + " after the handback command of " + std::to_string(lg.hand_on[n]);
+        if (u.fall - u.rise == soonest && soonest > lg.hand_on[n]) past++;
+        ended++;
+        break;
       }
     }
   }
-  if (e.empty() && (!stretched || !added)) e = "no stretched or no added pulse";
+  if (e.empty() && (ended < 5 || past < 1)) e = "too few overlap pulses ended at the handback";
   char fig[160];
-  std::snprintf(fig, sizeof fig, "%d pulses stretched, %d added", stretched, added);
-  report(test_name("overlap_stretch"), r, e, fig);
+  std::snprintf(fig, sizeof fig, "%d overlap pulses ended at the handback command, %d of them at once", ended, past);
+  report(test_name("overlap_handback"), r, e, fig);
 }
 
 // Blanking during pulses: cut as a lost permission, drive off, stage
@@ -1976,10 +2015,12 @@ void test_overlap_random(uint32_t seed) {
   auto hook = [](Bench& b, Inputs& in, int n) {
     std::mt19937& g = b.rng_;
     for (int r = 0; r < kRails; ++r) {
+      in.fill[r] = false;
       if (!in.overlap[r] && !in.blank[r]) {
         if (g() % 900 == 0) { in.overlap[r] = true; events++; }
         else if (g() % 1500 == 0) { in.blank[r] = true; events++; }
       } else if (g() % 120 == 0) {
+        in.fill[r] = g() % 4 != 0;
         in.overlap[r] = in.blank[r] = false;
       }
     }
@@ -1991,24 +2032,25 @@ void test_overlap_random(uint32_t seed) {
     }
   };
   Result r = run(sc, seed, hook);
-  // Overlap rises, and pulses stretched after their strobe
-  int ov_rises = 0, stretched = 0;
+  // Overlap rises, and overlap pulses in flight at a handback command
+  int ov_rises = 0, handed = 0;
   for (int p = 0; p < kPhases; ++p) {
     const PhaseLog& lg = r.logs[p];
     for (const Pulse& u : r.pulses[p]) {
-      if (lg.ovl[u.rise_cycle - 1]) ov_rises++;
+      if (!lg.ovl[u.rise_cycle - 1]) continue;
+      ov_rises++;
       for (int n = u.rise_cycle; n < u.fall_edge; ++n)
-        if (lg.pins[n].strobe && static_cast<int64_t>(lg.pins[n].strobe_ton / 16) < u.fall - u.rise) {
-          stretched++;
+        if (lg.hand[n] && !lg.ovl[n]) {
+          handed++;
           break;
         }
     }
   }
   std::string e;
-  if (events < 50 || ov_rises < 50 || stretched < 5) e = "too few events, overlap rises or stretches";
+  if (events < 50 || ov_rises < 50 || handed < 5) e = "too few events, overlap rises or handbacks in flight";
   char fig[160];
-  std::snprintf(fig, sizeof fig, "%d overlap and blanking events, %d overlap rises, %d stretched pulses", events,
-                ov_rises, stretched);
+  std::snprintf(fig, sizeof fig, "%d overlap and blanking events, %d overlap rises, %d pulses at a handback",
+                events, ov_rises, handed);
   report(test_name("overlap_random"), r, e, fig);
 }
 }  // namespace
@@ -2401,7 +2443,7 @@ int main(int argc, char** argv) {
   test_overlap_example(seed + 19);
   test_overlap_duty_limit(seed + 20);
   test_overlap_cap(seed + 21);
-  test_overlap_stretch(seed + 22);
+  test_overlap_handback(seed + 22);
   test_blank(seed + 23);
   test_blank_hold(seed + 24);
   test_overlap_fault(seed + 25);

@@ -241,6 +241,25 @@ calls feeds the loop identification model with the measured rail's error
 samples from the start, and the scoreboard asks it for the injection of
 every boundary. Other tests run the compensator with an injection of zero.
 
+The current estimate of lvr_isn is judged against the plant. In every
+cycle in which a phase is not stopped, from its first rise after it
+starts, ``isn_est`` must be within the specification's bound of the plant's
+inductor current limited below at zero. The scoreboard builds the bound's
+terms from the plant: the time since the strobe of the last correcting
+sample, the largest Vin and output errors of the converters' codes and
+the reference over that time (and the freewheel drop against VF while the
+stage is off), the plant's series resistance times the current, and the
+sum of the current's moves. A stopped phase must read zero.
+``isn_est_total`` must equal the sum of its rail's ``isn_est`` three cycles
+earlier (four in the large build), and ``isn_cap`` follows the
+specification's refresh pointer and high-time rule exactly. With the
+estimate present, the per-pulse check takes the cap of the cycle before
+the rise decision into every normal pulse. The transient part compares
+``nlt_load_est`` and its valid pulse with the load estimate of each error
+sample and builds every fill from the ``nlt_load_est`` seven cycles before
+it. A build whose lvr_top has none of these nets leaves them unjudged, and
+the tests that need them fail.
+
 The same tap keeps the telemetry model. In every cycle it takes lvr_tel's
 inputs (the latest error sample and DAC code, ``ff_vin``, the totals,
 ``isn_phase_i`` and each phase's latest ``isn_mid`` and ``isn_duty``) and

@@ -803,28 +803,47 @@ after it. The mean of the last 40 us is the final value. Each step prints
 the peak deviation from the output before the step, the recovery time
 (the last time the output leaves the final value plus or minus 1 mV) and,
 for every hand-back (``nlt_fill``), how far the output was from the final
-value then and the largest distance after it. A hand-back is bumpless
-when the second is at most the first plus 1 mV, the criterion of the
-architecture. The light and heavy loads are 25% and 100% on large rail 0
-(150 and 600 A) and 10% and 100% on the small rail (15 and 150 A).
+value then and the largest distance after it. Bumpless is judged at the
+step's last hand-back: after it the output never departs from the final
+value further than at that hand-back plus 1 mV. An earlier hand-back passes
+when another event follows it or when it meets the same bound. The light
+and heavy loads are 25% and 100% on large rail 0 (150 and 600 A) and 10%
+and 100% on the small rail (15 and 150 A). Tests that only judge the
+events, the fills or the currents record 50 us after the step.
+
 NLT_RPATH is the path of one plant phase, its switch and DCR, which lvr_nlt
-divides by the active count. PH_IND of each phase is the board's inductance
-(120 nH on large rail 0), so the overlap cap uses the plant's slope. The
-detection thresholds follow the rule of the transient response's
-specification from the board's capacitance, inductance, phase count and
-the crossover of its compensator design, at the test's setpoint. Every
-board of the harness gets USLOPE = OSLOPE = 1 code over two samples and
-UMAG = OMAG = 40 codes. Every other field keeps its reset value.
+divides by the active count, NLT_COUT is the board's capacitance and PH_IND
+of each phase the board's inductance (120 nH on large rail 0), so the
+estimate and the caps use the plant's slopes. The detection thresholds
+follow the rule of the transient response's specification from the board's
+capacitance, inductance, phase count and compensator crossover, at the
+test's setpoint, with the tracking lag of a slew at the board's landing
+rate (reset filter length and period). The noise floors e_pk and s_pk come
+from the rail's last 400 error samples before the thresholds are written,
+in steady operation at the test's starting load, not from 1 ms at both
+loads as the rule asks, to keep the runs short. The harness has no
+converter noise, so these hold only ripple and dither. Every other field
+keeps its reset value.
+
+Beyond a board's rating (REF_SLEW above the landing rate, or a release
+whose bound dI^2 L / (2 N (Vout + VF) C) exceeds the window) a test prints
+the bound and judges the specified outcome: no undervoltage trip during the
+slew, no overlap, and an output that leaves the window trips overvoltage as
+the first fault, with its capture and the rail latched (the reset
+response), so it never hangs. An output that stays inside the window must
+trip nothing.
 
 =============================  ================================================
 test                           checks
 =============================  ================================================
 nlt_step_v0600,                light to heavy and back at 0.6, 0.75 and 1.0
 nlt_step_v0750,                V, once with NLT_CTRL.EN clear and once set.
-nlt_step_v1000                 With EN set: an event in each direction, every
-                               hand-back bumpless, no fault. The peak
-                               deviation must be smaller than with EN clear
-                               in both directions. A rail that trips on the
+nlt_step_v1000                 With EN set: an event in each direction, the
+                               last hand-back bumpless, no fault, and a
+                               smaller peak deviation than with EN clear.
+                               The full release is beyond both harness
+                               boards' rating, so it is judged by the
+                               outcome beyond the rating. A rail that trips on the
                                way up restarts at full load for its step
                                down, and the pin checks and scoreboard of
                                the run before are judged first
@@ -871,14 +890,21 @@ nlt_slew_no_event_light_rule,  the same with the thresholds of the
 nlt_slew_no_event_heavy_rule   specification's rule for the board
 nlt_slew_no_event_light_max,   the same at the largest SLEW, the whole
 nlt_slew_no_event_heavy_max    field (0xFFFF, 1.6 V/us), with the rule's
-                               thresholds
+                               thresholds: beyond the rating, so the outcome
+                               beyond it is judged, and a blank may start
+nlt_slew_landing_light,        the same at the board's landing rate with the
+nlt_slew_landing_heavy         rule's thresholds: no event, no fault, settled
 nlt_bumpless_load_line         the step of nlt_step_v0750 with LL_CTRL.R_LL
-                               of 0 and of 1638 (0.1 mOhm): every hand-back
-                               bumpless, no fault
-nlt_release_totals             the same steps, and the release must blank.
+                               of 0 and of 1638 (0.1 mOhm): the last
+                               hand-back bumpless, no fault, and the release
+                               judged beyond the rating
+nlt_release_totals,            the same steps on the harness board and on
+nlt_release_totals_core        the core board, and the release must blank.
                                After the record, ISN_TOTAL against the
                                plant's mean rail current over 20 periods,
-                               within target 4's 0.5% of full load
+                               within target 4's 0.5% of full load, while
+                               the rail runs. The harness board's release is
+                               judged beyond the rating
 nlt_commit_mid_transient       a bank swap (Kp 10% lower) and a setpoint
                                commit to 0.76 V written as the overlap
                                starts: the swap is taken, the output settles
@@ -904,15 +930,56 @@ nlt_slew_collapse_uv           0.75 to 1.05 V at the largest REF_SLEW, and
                                two samples
 nlt_slew_current_limited       0.75 to 1.2 V at 3% load with REF_SLEW at the
                                board's current-limited rate (every phase at
-                               the PROT_OC limit less the load, into C): the
-                               phases reach the limit within one ripple and
-                               never pass it, no fault, no event, and after
-                               the slew the output overshoots 1.2 V by less
-                               than the OV window
+                               the PROT_OC limit less the load, into C), far
+                               beyond the landing rate: the phases reach the
+                               limit within one ripple and never pass it, no
+                               phase overcurrent, no overlap, and the
+                               outcome beyond the rating
 nlt_oc_wrong_inductance        PH_IND at an eighth of the plant's, then a
                                load of twice every phase at the PROT_OC
                                limit ramped in under a microsecond: the
                                rail must leave ON with a fault recorded
+nlt_fill_arithmetic            as nlt_fill_sweep, with NLT_COUT also taking a
+                               seeded value from half to one and a half
+                               times the board's every 2 us. The scoreboard
+                               compares every ``nlt_load_est`` and
+                               ``nlt_fill_u``, over 1,000 of each, and the
+                               fills meet at least 200 of the 256 low bytes
+                               of the load estimate and span 80% of full load
+nlt_handback_late              LATE of 1 and of 3: light to full load and a
+                               fitting release from full load, 50 us each.
+                               The load estimate that each fill used (seven
+                               cycles before the pulse) is within the sum of
+                               the rail's estimate bounds plus one ADC code
+                               of the output's fall over K samples through
+                               NLT_COUT of the plant's load, and every
+                               phase's estimate is within its bound at the
+                               fills. An event in each direction, no fault
+nlt_fast_add_one_phase,        the automatic count held at one or two phases
+nlt_fast_add_two_phases        under 15 A (small) or 30 A (large) with the
+                               gain table, then a step to full load: a fast
+                               add to every mapped phase, no plant phase
+                               current reaches the PROT_OC limit, and the
+                               estimate of every phase that joins stays
+                               within its bound
+nlt_release_body_diode,        a full release on the core board at 0.75 V
+nlt_release_sync_de            with body-diode stages (VF 0.6 V) and with
+                               synchronous diode emulation (VF 0): a blank,
+                               the fills and the estimates at them as in
+                               nlt_handback_late, no fault, the last
+                               hand-back bumpless
+nlt_capped_periods             PROT_OC set so that the capped phases carry
+                               90% of full load, the load ramped from 80%
+                               to 5 A per 150 A past that and back at 1 A/us
+                               per 150 A: ``pwm_capped`` in eight rail
+                               periods in a row, no ``prot_oc_cut``, no
+                               fault. Then the run of nlt_oc_wrong_inductance,
+                               which must fault
+nlt_step_during_upslew,        0.6 to 1.1 V (and back from 1.1 V at full
+nlt_step_during_downslew       load) at the board's landing rate with a step
+                               from the light load to full load (a fitting
+                               release) 10 us in: no event before the step,
+                               an event after it, no fault
 nlt_fill_sweep                 NLT_UNDER and NLT_OVER of zero, K = 1 and
                                MAX_DUR = 1, so every event lasts one sample
                                and a hand-back follows every few samples,

@@ -50,6 +50,11 @@ void PulseBoard::step(uint64_t n, const std::vector<RailLevels>& rails) {
     while (!pending_.empty() && pending_.front().cycle < n) {
         const Record& rec = pending_.front();
         Rail& r = rail_[rec.rail];
+        if (rec.run && r.fill_waiting && rec.cycle >= r.fill_cycle + 4) {
+            r.handbacks.push_back({rec.cycle, rec.ton});
+            while (r.handbacks.size() > 16) r.handbacks.pop_front();
+            r.fill_waiting = false;
+        }
         if (rec.commit) {
             if (rec.period != r.taken) ++r.gen_latest;
             r.taken = rec.period;
@@ -92,6 +97,10 @@ void PulseBoard::step(uint64_t n, const std::vector<RailLevels>& rails) {
         const TransientRailLevels& t = h_.transient.rail[k];
         permit_rail[k] = l.run && !l.prebias && !l.shutdown && !l.hold_low && r.run_bit && !l.stale && !t.blank;
         overlap_[k][n % kRing] = t.overlap;
+        if (t.fill) {
+            r.fill_waiting = true;
+            r.fill_cycle = n;
+        }
     }
 
     for (int p = 0; p < kPhases; ++p) {
@@ -118,6 +127,7 @@ void PulseBoard::step(uint64_t n, const std::vector<RailLevels>& rails) {
             s.planned = 0;
             s.min_on = r.min_on;
             s.command = 0;
+            s.duty = uint32_t((uint64_t(r.dmax) * s.length) >> 5);
             if (s.request) {
                 ++counts.requests;
                 const uint32_t rail_command = command(r);
@@ -193,12 +203,29 @@ void PulseBoard::check_pulse(uint64_t n, int p, uint32_t ton) {
     for (const Start& c : ph.starts)
         if (c.cycle + kRequestLatency <= rise - 1) s = &c;
     if (!s) return;  // the first pulses after reset or a reset of the board
-    for (uint64_t c = s->cycle + kRequestLatency; c <= n; ++c)
-        if (overlap_[k][c % kRing]) {
-            ++skipped_events[k];
+    const uint64_t end = s->cycle + kPinLatency + s->length;
+    // The guard of the current estimate predicts overlap pulses too; the
+    // older guard's overlap periods are left to the bound check
+    if (current_.estimate_present()) {
+        uint32_t on = 0;
+        if (overlap_pulse(n, p, *s, rise, on)) {
+            const uint32_t expect = std::min<uint32_t>(16 * on, kTonMax);
+            ++counts.exact;
+            ++counts.overlap;
+            ph.done.push_back({rise, n, ton >> 4, true});
+            while (ph.done.size() > 16) ph.done.pop_front();
+            if (ton != expect)
+                fail(n, "phase " + std::to_string(p) + " overlap on-time " + std::to_string(ton >> 4) +
+                            " guard units, model " + std::to_string(on) + " (rise " + std::to_string(rise) + ")");
             return;
         }
-    const uint64_t end = s->cycle + kPinLatency + s->length;
+    } else {
+        for (uint64_t c = s->cycle + kRequestLatency; c <= n; ++c)
+            if (overlap_[k][c % kRing]) {
+                ++skipped_events[k];
+                return;
+            }
+    }
     if (!s->request || s->planned == 0 || rise >= end) {
         fail(n, "phase " + std::to_string(p) + " pulse rising at edge " + std::to_string(rise) +
                     " in the period started in cycle " + std::to_string(s->cycle) + ", which has no pulse");
@@ -216,10 +243,51 @@ void PulseBoard::check_pulse(uint64_t n, int p, uint32_t ton) {
     }
     const uint32_t expect = std::min<uint32_t>(16 * on, kTonMax);
     ++counts.exact;
+    ph.done.push_back({rise, n, ton >> 4, false});
+    while (ph.done.size() > 16) ph.done.pop_front();
     if (on_exact) on_exact(k, ton, s->command);
     if (ton != expect)
         fail(n, "phase " + std::to_string(p) + " on-time " + std::to_string(ton >> 4) + " guard units, model " +
                     std::to_string(on) + " (period start " + std::to_string(s->cycle) + " length " +
                     std::to_string(s->length) + " planned " + std::to_string(s->planned) + " rise " +
                     std::to_string(rise) + ")");
+}
+
+// A pulse that rose while its rail was in overlap, as the guard period's
+// first overlap pulse: w = min(B, C), held to the period's end, cut by a
+// loss of permission or an overcurrent cut, and ended at the handback
+// command's on-time when that arrives in flight after the overlap
+bool PulseBoard::overlap_pulse(uint64_t n, int p, const Start& s, uint64_t rise, uint32_t& on) {
+    Phase& ph = phase_[p];
+    const int k = h_.phase_rail[p];
+    const uint64_t decide = rise - 1;
+    if (!overlap_[k][decide % kRing]) return false;
+    const uint64_t open = s.cycle + kRequestLatency;
+    uint32_t used = 0;
+    for (const Done& d : ph.done) {
+        if (d.overlap && d.rise >= open + 1) return false;  // the period's overlap pulse has risen
+        if (d.fall > s.cycle + kPinLatency && d.fall <= decide) used += d.on;
+    }
+    const uint32_t left = s.duty > used ? s.duty - used : 0;
+    const uint32_t cap = rise >= 2 ? ph.cap[(rise - 2) % kRing] : 0;
+    const uint64_t end = s.cycle + kPinLatency + s.length;
+    on = static_cast<uint32_t>(std::min<uint64_t>(std::min(left, cap), 32 * (end - rise)));
+
+    // permission or an overcurrent cut
+    for (uint64_t c = rise; c < rise + on / 32; ++c) {
+        if (!ph.stop[c % kRing]) continue;
+        on = std::min<uint32_t>(on, std::max<uint32_t>(s.min_on, 32 * uint32_t(c + 2 - rise)));
+        break;
+    }
+    // the handback command arriving in flight, with the overlap over
+    for (const auto& hb : rail_[k].handbacks) {
+        if (hb.first < rise || hb.first >= n || overlap_[k][hb.first % kRing]) continue;
+        if (hb.first >= rise + on / 32) continue;
+        const uint32_t kept = hb.second / 16;
+        const uint32_t cut = std::max({kept, s.min_on, 32 * uint32_t(hb.first + 2 - rise)});
+        if (cut < on) ++counts.handback_cuts;
+        on = std::min(on, cut);
+        break;
+    }
+    return true;
 }

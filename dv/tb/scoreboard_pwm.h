@@ -31,7 +31,7 @@ public:
     void note_level(int p, bool level);
 
     struct Counts {
-        uint64_t starts = 0, requests = 0, exact = 0, capped = 0;
+        uint64_t starts = 0, requests = 0, exact = 0, capped = 0, overlap = 0, handback_cuts = 0;
     } counts;
     std::vector<std::string> errors;
     uint64_t mismatches = 0;
@@ -50,6 +50,10 @@ private:
         bool run_bit = false;
         std::vector<std::pair<uint32_t, uint32_t>> latest;  // generation, newest command
         bool period_reported = false;
+        // handback commands: the first run record in F + 4 or later after an nlt_fill in F
+        bool fill_waiting = false;
+        uint64_t fill_cycle = 0;
+        std::deque<std::pair<uint64_t, uint32_t>> handbacks;  // (arrival cycle, on-time)
     };
     struct Start {
         uint64_t cycle;
@@ -59,6 +63,13 @@ private:
         uint32_t min_on;
         uint32_t command;  // ton + trim after the ramp scale, 1/512 cycle
         bool disturbed;    // overlap or blank of the rail near the period
+        uint32_t duty;     // D of the period, guard units
+    };
+    // a pulse that fell: its rise, fall edge, on-time and whether it rose as an overlap pulse
+    struct Done {
+        uint64_t rise, fall;
+        uint32_t on;
+        bool overlap;
     };
     struct Phase {
         uint32_t cur = 0, next = 0;
@@ -68,6 +79,7 @@ private:
         std::vector<uint8_t> stop;  // ring of "may not switch or oc cut" per cycle
         std::vector<uint8_t> level;  // ring of pwm_level per cycle
         std::vector<uint32_t> cap;   // ring of isn_cap per cycle
+        std::deque<Done> done;
         bool level_now = false;
     };
     static constexpr uint64_t kRing = 4096;
@@ -75,6 +87,7 @@ private:
     void fail(uint64_t cycle, const std::string& what);
     uint32_t command(const Rail& r) const;
     void check_pulse(uint64_t n, int p, uint32_t ton);
+    bool overlap_pulse(uint64_t n, int p, const Start& s, uint64_t rise, uint32_t& on);
 
     Harness& h_;
     CurrentBoard& current_;

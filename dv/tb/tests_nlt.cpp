@@ -999,11 +999,11 @@ LVR_TEST(nlt_slew_no_event_light_rule) { slew_test(env, "nlt_slew_no_event_light
 LVR_TEST(nlt_slew_no_event_heavy_rule) { slew_test(env, "nlt_slew_no_event_heavy_rule", 1.0); }
 LVR_TEST(nlt_slew_no_event_light_max) { slew_test(env, "nlt_slew_no_event_light_max", 0.03, kSlewMax); }
 LVR_TEST(nlt_slew_no_event_heavy_max) { slew_test(env, "nlt_slew_no_event_heavy_max", 1.0, kSlewMax); }
-LVR_TEST(nlt_slew_no_event_light_landing) {
-    slew_test(env, "nlt_slew_no_event_light_landing", 0.03, landing_code(env, 0));
+LVR_TEST(nlt_slew_landing_light) {
+    slew_test(env, "nlt_slew_landing_light", 0.03, landing_code(env, 0));
 }
-LVR_TEST(nlt_slew_no_event_heavy_landing) {
-    slew_test(env, "nlt_slew_no_event_heavy_landing", 1.0, landing_code(env, 0));
+LVR_TEST(nlt_slew_landing_heavy) {
+    slew_test(env, "nlt_slew_landing_heavy", 1.0, landing_code(env, 0));
 }
 
 // Review case: hand-back without a bump, load line off and on
@@ -1155,8 +1155,9 @@ LVR_TEST(nlt_commit_mid_transient) {
 namespace {
 
 // Full-load step up and release on the build's core board, whose output
-// capacitance keeps the release inside the OV window (harness document).
-// Transient response on, thresholds as every transient test sets them.
+// capacitance keeps the release inside the OV window (harness document),
+// with the transient response off and then on, thresholds as every
+// transient test sets them.
 void core_step_test(TestEnv& env, const std::string& name, double volts) {
     env.h.watchdog = env.h.cycle + 4000000;
     Checker chk;
@@ -1170,30 +1171,58 @@ void core_step_test(TestEnv& env, const std::string& name, double volts) {
     // from zero leaves the output more than the UV window behind the ramp
     // when undervoltage starts to be judged. We start it into an output
     // pre-biased 20 mV below the setpoint, with no load until ON.
-    env.start_load = 0.0;
-    env.reset_all(volts - 0.02);
-    chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
-    chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
-    env.h.run(40000);
-    Capture up = capture_step(env, rail, lo, hi);
-    if (up.left_on || env.h.rail_now[rail].seq_state != kOn)
-        restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts); });
-    Capture down = capture_step(env, rail, hi, lo);
+
+    // EN clear first, over a shorter record, for the deviation the
+    // response must beat
+    Capture up[2], down[2];
+    for (int on = 0; on < 2; ++on) {
+        const uint64_t record = on ? kRecord : kRecord / 2;
+        if (env.h.cycle > 0) checkpoint(env, chk);
+        env.start_load = 0.0;
+        env.reset_all(volts - 0.02);
+        chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
+        chk.expect(set_nlt(env, rail, on != 0, volts) && env.commit(rail), "NLT settings not committed");
+        env.h.run(40000);
+        up[on] = capture_step(env, rail, lo, hi, record);
+        if (up[on].left_on || env.h.rail_now[rail].seq_state != kOn) {
+            checkpoint(env, chk);
+            env.reset_all(volts - 0.02);
+            chk.expect(env.start_rails(volts, hi), "rails did not reach ON at full load");
+            chk.expect(set_nlt(env, rail, on != 0, volts) && env.commit(rail), "settings not committed after the restart");
+            env.h.run(40000);
+        }
+        down[on] = capture_step(env, rail, hi, lo, record);
+    }
     const double amps = (hi - lo) * env.board[rail].full_load;
-    env.print_figure(name, "up " + step_text(up));
-    env.print_figure(name, "down " + step_text(down));
+    const char* label[2] = {"nlt_off", "nlt_on"};
+    for (int on = 0; on < 2; ++on) {
+        env.print_figure(name, std::string(label[on]) + " up " + step_text(up[on]));
+        env.print_figure(name, std::string(label[on]) + " down " + step_text(down[on]));
+    }
     const Thresholds t = thresholds(env, rail, volts);
-    env.print_figure(name, fmt("capacitance_mf %.1f release_bound_blank_mv %.1f ov_window_mv %.0f",
-                               env.board[rail].capacitance * 1e3, 1e3 * release_bound(env, rail, amps, volts),
+    env.print_figure(name, fmt("capacitance_mf %.1f release_bound_mv %.1f ov_window_mv %.0f",
+                               env.board[rail].capacitance * 1e3, 1e3 * spec_release_bound(env, rail, amps, volts),
                                1e3 * ov_window()) +
                                fmt(" slope_codes %.0f umag %.0f omag %.0f crossover_hz %.0f", t.slope, t.umag, t.omag,
                                    env.coef[rail].crossover_hz));
-    env.print_figure(name, fmt("up_peak_dev_mv %.2f up_recovery_us %.1f down_peak_dev_mv %.2f down_recovery_us %.1f",
-                               up.fig.peak_deviation * 1e3, up.fig.recovery_us, down.fig.peak_deviation * 1e3,
-                               down.fig.recovery_us));
-    judge_event(chk, up, "step up");
-    judge_event(chk, down, "release", release_bound_text(env, rail, amps, volts));
-    finish(env, name, chk, {&up, &down});
+    for (int on = 0; on < 2; ++on)
+        env.print_figure(name, std::string(label[on]) +
+                                   fmt(" up_peak_dev_mv %.2f up_recovery_us %.1f down_peak_dev_mv %.2f down_recovery_us %.1f",
+                                       up[on].fig.peak_deviation * 1e3, up[on].fig.recovery_us,
+                                       down[on].fig.peak_deviation * 1e3, down[on].fig.recovery_us) +
+                                   fmt(" up_last_handback_mv %.2f up_last_after_mv %.2f", up[on].last_mv,
+                                       up[on].last_after_mv) +
+                                   fmt(" down_last_handback_mv %.2f down_last_after_mv %.2f", down[on].last_mv,
+                                       down[on].last_after_mv));
+    judge_event(chk, up[1], "step up");
+    judge_event(chk, down[1], "release", spec_release_text(env, rail, amps, volts));
+    chk.expect(up[1].fig.peak_deviation < up[0].fig.peak_deviation,
+               fmt("step up: deviation %.2f mV with NLT against %.2f mV without", up[1].fig.peak_deviation * 1e3,
+                   up[0].fig.peak_deviation * 1e3));
+    chk.expect(down[1].fig.peak_deviation < down[0].fig.peak_deviation,
+               fmt("release: deviation %.2f mV with NLT against %.2f mV without", down[1].fig.peak_deviation * 1e3,
+                   down[0].fig.peak_deviation * 1e3));
+    finish(env, name, chk, {&up[1], &down[1]});
 }
 
 struct CoreRegistrar {

@@ -1522,9 +1522,8 @@ struct FillCheck {
         const double plant = env.h.plant.rails[rail].load_current;
         double bounds = 0.0, ratio = 0.0;
         for (int p = 0; p < kPhases; ++p) {
-            if (env.h.phase_rail[p] != rail) continue;
+            if (env.h.phase_rail[p] != rail || !env.sb.current.estimate_judged(p)) continue;
             bounds += env.sb.current.estimate_bound(p);
-            if (!env.sb.current.estimate_judged(p)) continue;
             const double error = env.sb.current.phase[p].est * kCurrentLsb - std::max(env.h.plant.phases[p].current, 0.0);
             ratio = std::max(ratio, std::fabs(error) / env.sb.current.estimate_bound(p));
         }

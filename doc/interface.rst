@@ -807,13 +807,19 @@ from the command the new load needs rather than from the one it had before
 the step. A fast add of lvr_phm outside an event gets the same fill with
 the command for the new phase count, because every joining phase takes the
 rail's on-time, which carries the path drop of the phases that ran before
-(see the transient response's specification).
+(see the transient response's specification). The hand-back command is
+the one for the rail's load estimate, the total of per-phase current
+estimates less the output capacitor's current from NLT_COUT and the
+output's own slope. lvr_nlt also drives that estimate on
+``nlt_load_est`` (current LSB) with ``nlt_load_valid`` after every sample
+of the rail, for the ramp-end preset in diode emulation.
 
 Protection always wins. When ``prot_run`` falls or ``prot_shutdown`` or
 ``prot_hold_low`` rises, an event ends in that cycle without a fill, and
 lvr_pwm's shutdown and hold-low rules act as they would without lvr_nlt.
-An event never starts while the rail is not ON, holds a pre-bias, is in
-soft-start or moves its reference (``ref_slew`` or ``ref_down``).
+An event never starts while the rail is not ON, holds a pre-bias or is in
+soft-start. It can start during a commanded slew, because the detector
+reads the output's own slope and a slew alone does not meet its tests.
 
 The automatic phase count adds and sheds one phase at a time from the
 filtered rail total, and a fast add overrides it. lvr_pwm keeps the

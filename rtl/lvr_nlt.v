@@ -1,15 +1,12 @@
 `default_nettype none
 
-// Nonlinear transient response. Each rail watches its calibrated error for a
-// load step: a large positive error that is still rising starts an overlap,
-// a large negative one that is still falling starts a blank, and the event
-// hands back to the loop when the error is back and has turned, or after its
-// longest duration. A load that is still moving can pull the output past
-// the handback error, so until the error crosses zero such a sample starts
-// the same event again at once. At handback
-// we send the compensator and the command filter the command that the new
-// load needs, and the overlap on-time cap of every phase is kept up to date
-// alongside.
+// Nonlinear transient response. Each rail watches its calibrated error and
+// the output's own slope, the error's change less the reference's: an output
+// far below the reference and still falling starts an overlap, one far above
+// and still rising starts a blank. The event hands back at the first sample
+// after the output has turned (LATE samples later in test), or after its
+// longest duration, and the fill is the command for the load estimate, the
+// estimated total less the capacitor's current.
 module lvr_nlt #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -38,7 +35,7 @@ module lvr_nlt #(
     isn_retire,
     isn_mid,
     isn_ton,
-    isn_total,
+    isn_est_total,
     ff_vin,
     ff_vin_valid,
     phm_fast,
@@ -50,6 +47,8 @@ module lvr_nlt #(
     nlt_event,
     nlt_fill,
     nlt_fill_u,
+    nlt_load_est,
+    nlt_load_valid,
     nlt_cap
 );
 
@@ -65,19 +64,34 @@ module lvr_nlt #(
   localparam integer R = NUM_RAILS;
   localparam integer N = NUM_PHASES;
 
-  // Error history and compares
+  // Output history and compares. w = e - 8 d is the output, negated, in
+  // error units, and REF_W holds w plus a threshold and 8 d.
   localparam integer HIST = 7;
   localparam integer CMP_W = LVR_ERR_W + 1;
-  localparam integer TH_PAD = CMP_W - LVR_NLT_TH_W - LVR_ERR_FRAC;
+  localparam integer REF_W = CMP_W + 1;
+  localparam integer DX8_W = LVR_DAC_W + 3;
+  localparam integer TH_PAD = REF_W - LVR_NLT_TH_W - LVR_ERR_FRAC;
   localparam integer EXIT_PAD = CMP_W - LVR_NLT_EXIT_W - LVR_ERR_FRAC;
   localparam signed [LVR_ERR_W-1:0] FULL_POS = 18'sd4096;
   localparam signed [LVR_ERR_W-1:0] FULL_NEG = -18'sd4096;
-
-  // Quiet samples before a start
-  localparam integer QUIET_W = 5;
-  localparam [QUIET_W-1:0] SETTLE = 5'd16;
   localparam [LVR_NLT_K_W-1:0] K_ONE = 3'd1;
   localparam [LVR_NLT_DUR_W-1:0] DUR_ONE = 8'd1;
+
+  // Load estimate
+  localparam integer RK_W = 17;
+  localparam integer RK_SPLIT = 9;
+  localparam integer SPP_LO_W = REF_W + RK_SPLIT + 1;
+  localparam integer SPP_HI_W = REF_W + RK_W - RK_SPLIT + 1;
+  localparam integer SP_W = SPP_HI_W + RK_SPLIT;
+  localparam integer RK_SHIFT = 16;
+  localparam integer V_W = REF_W;
+  localparam integer C_SLICE = 8;
+  localparam integer CPP_W = V_W + C_SLICE + 1;
+  localparam integer EST_W = 40;
+  localparam integer TSUM_W = LVR_ITOT_W + 1;
+  localparam [SP_W-1:0] ROUND_RK = 38'h8000;
+  localparam signed [LVR_ITOT_W-1:0] ITOT_MAX = {1'b0, {(LVR_ITOT_W - 1) {1'b1}}};
+  localparam signed [LVR_ITOT_W-1:0] ITOT_MIN = {1'b1, {(LVR_ITOT_W - 1) {1'b0}}};
 
   // Handback command
   localparam integer DAC_A_W = LVR_DAC_W + 15;
@@ -124,7 +138,7 @@ module lvr_nlt #(
   input wire isn_retire;
   input wire [LVR_I_W-1:0] isn_mid;
   input wire [LVR_TON_W-1:0] isn_ton;
-  input wire [R*LVR_ITOT_W-1:0] isn_total;
+  input wire [R*LVR_ITOT_W-1:0] isn_est_total;
   input wire [R*LVR_VIN_W-1:0] ff_vin;
   input wire [R-1:0] ff_vin_valid;
   input wire [R-1:0] phm_fast;
@@ -136,6 +150,8 @@ module lvr_nlt #(
   output reg [R-1:0] nlt_event;
   output reg [R-1:0] nlt_fill;
   output reg [R*LVR_U_W-1:0] nlt_fill_u;
+  output reg [R*LVR_ITOT_W-1:0] nlt_load_est;
+  output reg [R-1:0] nlt_load_valid;
   output wire [N*LVR_CAP_W-1:0] nlt_cap;
 
   // The cap pipeline visits every phase in turn, so a new Vin needs no
@@ -165,115 +181,132 @@ module lvr_nlt #(
       wire [LVR_NLT_TH_W-1:0] cfg_omag = cfg[LVR_CNLT_OMAG+:LVR_NLT_TH_W];
       wire [LVR_NLT_TH_W-1:0] cfg_oslope = cfg[LVR_CNLT_OSLOPE+:LVR_NLT_TH_W];
       wire [LVR_RPATH_W-1:0] cfg_rpath = cfg[LVR_CNLT_RPATH+:LVR_RPATH_W];
+      wire [LVR_NLT_LATE_W-1:0] cfg_late = cfg[LVR_CNLT_LATE+:LVR_NLT_LATE_W];
+      wire [LVR_COUT_W-1:0] cfg_cout = cfg[LVR_CNLT_COUT+:LVR_COUT_W];
       wire [LVR_NLT_K_W-1:0] nlt_k = (cfg_k == {LVR_NLT_K_W{1'b0}}) ? K_ONE : cfg_k;
       wire [LVR_NLT_DUR_W-1:0] nlt_dur = (cfg_dur == {LVR_NLT_DUR_W{1'b0}}) ? DUR_ONE : cfg_dur;
 
       // Thresholds in calibrated-error units
-      wire signed [CMP_W-1:0] nlt_umag = $signed({{TH_PAD{1'b0}}, cfg_umag, 4'd0});
-      wire signed [CMP_W-1:0] nlt_uslope = $signed({{TH_PAD{1'b0}}, cfg_uslope, 4'd0});
-      wire signed [CMP_W-1:0] nlt_omag = $signed({{TH_PAD{1'b0}}, cfg_omag, 4'd0});
-      wire signed [CMP_W-1:0] nlt_oslope = $signed({{TH_PAD{1'b0}}, cfg_oslope, 4'd0});
+      wire signed [CMP_W-1:0] nlt_umag = $signed({{(TH_PAD - 1) {1'b0}}, cfg_umag, 4'd0});
+      wire signed [REF_W-1:0] nlt_uslope = $signed({{TH_PAD{1'b0}}, cfg_uslope, 4'd0});
+      wire signed [CMP_W-1:0] nlt_omag = $signed({{(TH_PAD - 1) {1'b0}}, cfg_omag, 4'd0});
+      wire signed [REF_W-1:0] nlt_oslope = $signed({{TH_PAD{1'b0}}, cfg_oslope, 4'd0});
       wire signed [CMP_W-1:0] nlt_exit = $signed({{EXIT_PAD{1'b0}}, cfg_exit, 4'd0});
 
-      // Error history, entry j holds e[n-1-j]
+      // Output and total histories, entry j holds sample n-1-j
       wire nlt_sample = efe_valid && (efe_rail == RAIL);
-      reg [HIST*LVR_ERR_W-1:0] nlt_hist_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) nlt_hist_q <= {(HIST * LVR_ERR_W) {1'b0}};
-        else if (nlt_sample) nlt_hist_q <= {nlt_hist_q[(HIST-1)*LVR_ERR_W-1:0], nlt_e};
-      end
-
-      // References for the next sample. They follow the history one cycle
-      // later, so the compare on the sample itself is a single one.
-      wire [LVR_NLT_K_W-1:0] nlt_k_index = nlt_k - K_ONE;
-      reg [LVR_ERR_W-1:0] nlt_past;
-      integer j;
-
-      always @(*) begin
-        nlt_past = nlt_hist_q[LVR_ERR_W-1:0];
-        for (j = 1; j < HIST; j = j + 1)
-        if (nlt_k_index == j[LVR_NLT_K_W-1:0]) nlt_past = nlt_hist_q[j*LVR_ERR_W+:LVR_ERR_W];
-      end
-
-      wire signed [CMP_W-1:0] nlt_past_x = $signed({nlt_past[LVR_ERR_W-1], nlt_past});
-      reg signed  [CMP_W-1:0] nlt_past_q;
-      reg signed  [CMP_W-1:0] nlt_up_ref_q;
-      reg signed  [CMP_W-1:0] nlt_dn_ref_q;
-      reg signed  [CMP_W-1:0] nlt_omag_q;
-      reg signed  [CMP_W-1:0] nlt_exit_lo_q;
+      wire signed [LVR_ITOT_W-1:0] nlt_total = $signed(isn_est_total[r*LVR_ITOT_W+:LVR_ITOT_W]);
+      reg [DX8_W-1:0] nlt_dx8_q1;
+      reg [DX8_W-1:0] nlt_dx8_q2;
+      reg [HIST*CMP_W-1:0] nlt_hist_q;
+      reg [HIST*LVR_ITOT_W-1:0] nlt_thist_q;
+      wire signed [REF_W-1:0] nlt_e_ref = $signed({nlt_ex[CMP_W-1], nlt_ex});
+      wire signed [REF_W-1:0] nlt_w = nlt_e_ref - $signed({{(REF_W - DX8_W) {1'b0}}, nlt_dx8_q2});
+      wire unused_w_sign = nlt_w[REF_W-1];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          nlt_past_q    <= {CMP_W{1'b0}};
-          nlt_up_ref_q  <= {CMP_W{1'b0}};
-          nlt_dn_ref_q  <= {CMP_W{1'b0}};
-          nlt_omag_q    <= {CMP_W{1'b0}};
-          nlt_exit_lo_q <= {CMP_W{1'b0}};
+          nlt_dx8_q1  <= {DX8_W{1'b0}};
+          nlt_dx8_q2  <= {DX8_W{1'b0}};
+          nlt_hist_q  <= {(HIST * CMP_W) {1'b0}};
+          nlt_thist_q <= {(HIST * LVR_ITOT_W) {1'b0}};
         end else begin
-          nlt_past_q    <= nlt_past_x;
-          nlt_up_ref_q  <= nlt_past_x + nlt_uslope;
-          nlt_dn_ref_q  <= nlt_past_x - nlt_oslope;
-          nlt_omag_q    <= -nlt_omag;
-          nlt_exit_lo_q <= -nlt_exit;
+          nlt_dx8_q1 <= {ref_dac[r*LVR_DAC_W+:LVR_DAC_W], 3'd0};
+          nlt_dx8_q2 <= nlt_dx8_q1;
+          if (nlt_sample) begin
+            nlt_hist_q  <= {nlt_hist_q[(HIST-1)*CMP_W-1:0], nlt_w[CMP_W-1:0]};
+            nlt_thist_q <= {nlt_thist_q[(HIST-1)*LVR_ITOT_W-1:0], nlt_total};
+          end
         end
       end
 
-      // Trigger and exit tests on the sample
-      wire nlt_under = (nlt_ex >= nlt_umag) && (nlt_ex >= nlt_up_ref_q);
-      wire nlt_over = (nlt_ex <= nlt_omag_q) && (nlt_ex <= nlt_dn_ref_q);
-      wire nlt_back_hi = (nlt_ex <= nlt_exit) && (nlt_ex <= nlt_past_q);
-      wire nlt_back_lo = (nlt_ex >= nlt_exit_lo_q) && (nlt_ex >= nlt_past_q);
+      // Values K samples back, for the next sample
+      wire [LVR_NLT_K_W-1:0] nlt_k_index = nlt_k - K_ONE;
+      reg [CMP_W-1:0] nlt_past;
+      reg [LVR_ITOT_W-1:0] nlt_tpast;
+      integer j;
 
-      // Handback level. After a handback on a turn, a sample further out
-      // than the handback sample starts the same event again, until the
-      // error crosses zero.
-      reg nlt_level_up_q;
-      reg nlt_level_dn_q;
-      reg signed [CMP_W-1:0] nlt_level_q;
-      wire nlt_again_up = nlt_level_up_q && (nlt_ex > nlt_level_q);
-      wire nlt_again_dn = nlt_level_dn_q && (nlt_ex < nlt_level_q);
-      wire nlt_below = nlt_ex[CMP_W-1] || (nlt_ex == {CMP_W{1'b0}});
-      wire nlt_above = !nlt_ex[CMP_W-1];
+      always @(*) begin
+        nlt_past  = nlt_hist_q[CMP_W-1:0];
+        nlt_tpast = nlt_thist_q[LVR_ITOT_W-1:0];
+        for (j = 1; j < HIST; j = j + 1) begin
+          if (nlt_k_index == j[LVR_NLT_K_W-1:0]) begin
+            nlt_past  = nlt_hist_q[j*CMP_W+:CMP_W];
+            nlt_tpast = nlt_thist_q[j*LVR_ITOT_W+:LVR_ITOT_W];
+          end
+        end
+      end
+
+      // Slope references, two stages ahead of the sample so that the tests
+      // on it are single compares: s >= USLOPE is e >= w[n-K] + USLOPE + 8 d
+      wire signed [REF_W-1:0] nlt_past_x = $signed({nlt_past[CMP_W-1], nlt_past});
+      wire signed [REF_W-1:0] nlt_dx8_x = $signed({{(REF_W - DX8_W) {1'b0}}, nlt_dx8_q1});
+      reg signed [REF_W-1:0] nlt_up_pre_q;
+      reg signed [REF_W-1:0] nlt_dn_pre_q;
+      reg signed [REF_W-1:0] nlt_turn_pre_q;
+      reg signed [REF_W-1:0] nlt_up_ref_q;
+      reg signed [REF_W-1:0] nlt_dn_ref_q;
+      reg signed [REF_W-1:0] nlt_turn_ref_q;
+      reg signed [CMP_W-1:0] nlt_omag_q;
+      reg signed [CMP_W-1:0] nlt_exit_lo_q;
+      reg signed [LVR_ITOT_W-1:0] nlt_tpast_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nlt_up_pre_q   <= {REF_W{1'b0}};
+          nlt_dn_pre_q   <= {REF_W{1'b0}};
+          nlt_turn_pre_q <= {REF_W{1'b0}};
+          nlt_up_ref_q   <= {REF_W{1'b0}};
+          nlt_dn_ref_q   <= {REF_W{1'b0}};
+          nlt_turn_ref_q <= {REF_W{1'b0}};
+          nlt_omag_q     <= {CMP_W{1'b0}};
+          nlt_exit_lo_q  <= {CMP_W{1'b0}};
+          nlt_tpast_q    <= {LVR_ITOT_W{1'b0}};
+        end else begin
+          nlt_up_pre_q   <= nlt_past_x + nlt_uslope;
+          nlt_dn_pre_q   <= nlt_past_x - nlt_oslope;
+          nlt_turn_pre_q <= nlt_past_x;
+          nlt_up_ref_q   <= nlt_up_pre_q + nlt_dx8_x;
+          nlt_dn_ref_q   <= nlt_dn_pre_q + nlt_dx8_x;
+          nlt_turn_ref_q <= nlt_turn_pre_q + nlt_dx8_x;
+          nlt_omag_q     <= -nlt_omag;
+          nlt_exit_lo_q  <= -nlt_exit;
+          nlt_tpast_q    <= $signed(nlt_tpast);
+        end
+      end
+
+      // Trigger and turn tests on the sample
+      wire nlt_under = (nlt_ex >= nlt_umag) && (nlt_e_ref >= nlt_up_ref_q);
+      wire nlt_over = (nlt_ex <= nlt_omag_q) && (nlt_e_ref <= nlt_dn_ref_q);
+      wire nlt_back_hi = (nlt_ex <= nlt_exit) && (nlt_e_ref <= nlt_turn_ref_q);
+      wire nlt_back_lo = (nlt_ex >= nlt_exit_lo_q) && (nlt_e_ref >= nlt_turn_ref_q);
 
       // Start conditions and protection
       wire [LVR_RAIL_ST_W-1:0] nlt_prot_st = prot_state[r*LVR_RAIL_ST_W+:LVR_RAIL_ST_W];
       wire [LVR_REF_ST_W-1:0] nlt_ref_st = ref_state[r*LVR_REF_ST_W+:LVR_REF_ST_W];
       wire nlt_abort = !cfg_en || !prot_run[r] || (nlt_prot_st != LVR_RAIL_ON) ||
           prot_shutdown[r] || prot_hold_low[r];
-      // A slew's lag runs out after the reference has landed, so the rail
-      // counts as slewing until a sample is inside both magnitude
-      // thresholds with its slope inside both slope thresholds
-      reg nlt_tail_q;
-      wire nlt_settled = (nlt_ex <= nlt_umag) && (nlt_ex >= nlt_omag_q) &&
-          (nlt_ex <= nlt_up_ref_q) && (nlt_ex >= nlt_dn_ref_q);
+      wire nlt_steady = !nlt_abort && (nlt_ref_st == LVR_REF_REG) && !ref_prebias[r];
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) nlt_tail_q <= 1'b0;
-        else if (ref_slew[r] || ref_down[r]) nlt_tail_q <= 1'b1;
-        else if (nlt_sample && nlt_settled) nlt_tail_q <= 1'b0;
-      end
-
-      wire nlt_steady = !nlt_abort && (nlt_ref_st == LVR_REF_REG) && !ref_prebias[r] &&
-          !ref_slew[r] && !ref_down[r] && !nlt_tail_q;
+      // Slews only show in the slope, so the flags are not needed here
+      wire unused_ref_moving = ref_slew[r] ^ ref_down[r];
 
       // Event state
       reg [LVR_NLT_ST_W-1:0] nlt_state_q;
-      reg [QUIET_W-1:0] nlt_quiet_q;
       reg [LVR_NLT_DUR_W-1:0] nlt_count_q;
+      reg nlt_turned_q;
+      reg [LVR_NLT_LATE_W-1:0] nlt_late_q;
 
       wire nlt_idle = (nlt_state_q == LVR_NLT_NONE);
-      wire nlt_armed = nlt_steady && nlt_idle && (nlt_quiet_q == SETTLE);
-      wire nlt_rearm = nlt_steady && nlt_idle;
-      wire nlt_start_under = nlt_sample && ((nlt_armed && nlt_under) || (nlt_rearm && nlt_again_up));
-      wire nlt_start_over = nlt_sample && !nlt_start_under &&
-          ((nlt_armed && nlt_over) || (nlt_rearm && nlt_again_dn));
+      wire nlt_start_under = nlt_sample && nlt_steady && nlt_idle && nlt_under;
+      wire nlt_start_over = nlt_sample && nlt_steady && nlt_idle && !nlt_under && nlt_over;
       wire nlt_start = nlt_start_under || nlt_start_over;
       wire nlt_timeout = ({1'b0, nlt_count_q} + 1'b1) >= {1'b0, nlt_dur};
       wire nlt_back = (nlt_state_q == LVR_NLT_OVERLAP) ? nlt_back_hi : nlt_back_lo;
-      wire nlt_end = nlt_sample && !nlt_idle && !nlt_abort && (nlt_timeout || nlt_back);
-      wire nlt_turn = nlt_end && !nlt_timeout;
-      wire [QUIET_W-1:0] nlt_quiet_end = SETTLE - 1'b1 - {{(QUIET_W - LVR_NLT_K_W) {1'b0}}, nlt_k};
+      wire nlt_turn = !nlt_turned_q && nlt_back;
+      wire nlt_late_done = (nlt_turn && (cfg_late == {LVR_NLT_LATE_W{1'b0}})) ||
+          (nlt_turned_q && (({1'b0, nlt_late_q} + 1'b1) >= {1'b0, cfg_late}));
+      wire nlt_end = nlt_sample && !nlt_idle && !nlt_abort && (nlt_timeout || nlt_late_done);
 
       reg [LVR_NLT_ST_W-1:0] nlt_state_next;
 
@@ -287,37 +320,190 @@ module lvr_nlt #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          nlt_state_q <= LVR_NLT_NONE;
-          nlt_quiet_q <= {QUIET_W{1'b0}};
-          nlt_count_q <= {LVR_NLT_DUR_W{1'b0}};
+          nlt_state_q  <= LVR_NLT_NONE;
+          nlt_count_q  <= {LVR_NLT_DUR_W{1'b0}};
+          nlt_turned_q <= 1'b0;
+          nlt_late_q   <= {LVR_NLT_LATE_W{1'b0}};
         end else begin
           nlt_state_q <= nlt_state_next;
 
-          if (!nlt_steady || nlt_start) nlt_quiet_q <= {QUIET_W{1'b0}};
-          else if (nlt_end) nlt_quiet_q <= nlt_quiet_end;
-          else if (nlt_sample && nlt_idle && (nlt_quiet_q != SETTLE))
-            nlt_quiet_q <= nlt_quiet_q + 1'b1;
-
           if (nlt_start) nlt_count_q <= {LVR_NLT_DUR_W{1'b0}};
           else if (nlt_sample && !nlt_idle && !nlt_timeout) nlt_count_q <= nlt_count_q + 1'b1;
+
+          if (nlt_start) begin
+            nlt_turned_q <= 1'b0;
+            nlt_late_q   <= {LVR_NLT_LATE_W{1'b0}};
+          end else if (nlt_sample && !nlt_idle) begin
+            if (nlt_turn) nlt_turned_q <= 1'b1;
+            if (nlt_turned_q && !(&nlt_late_q)) nlt_late_q <= nlt_late_q + 1'b1;
+          end
         end
       end
 
+      // Load estimate: mean of the totals at the slope's two ends plus
+      // 2 c v, with v the output's fall per sample
+      reg [RK_W-1:0] nlt_rk;
+
+      always @(*) begin
+        case (nlt_k)
+          3'd2: nlt_rk = 17'd32768;
+          3'd3: nlt_rk = 17'd21845;
+          3'd4: nlt_rk = 17'd16384;
+          3'd5: nlt_rk = 17'd13107;
+          3'd6: nlt_rk = 17'd10923;
+          3'd7: nlt_rk = 17'd9362;
+          default: nlt_rk = 17'd65536;
+        endcase
+      end
+
+      reg signed [REF_W-1:0] nlt_slope_l1;
+      reg signed [TSUM_W-1:0] nlt_tsum_l1;
+      reg [RK_W-1:0] nlt_rk_l1;
+      reg [LVR_COUT_W-1:0] nlt_cout_l1;
+      reg nlt_valid_l1;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          nlt_level_up_q <= 1'b0;
-          nlt_level_dn_q <= 1'b0;
-          nlt_level_q <= {CMP_W{1'b0}};
-        end else if (!nlt_steady || nlt_start) begin
-          nlt_level_up_q <= 1'b0;
-          nlt_level_dn_q <= 1'b0;
-        end else if (nlt_turn) begin
-          nlt_level_up_q <= (nlt_state_q == LVR_NLT_OVERLAP) && !nlt_below;
-          nlt_level_dn_q <= (nlt_state_q == LVR_NLT_BLANK) && !nlt_above;
-          nlt_level_q <= nlt_ex;
-        end else if (nlt_sample) begin
-          if (nlt_below) nlt_level_up_q <= 1'b0;
-          if (nlt_above) nlt_level_dn_q <= 1'b0;
+          nlt_slope_l1 <= {REF_W{1'b0}};
+          nlt_tsum_l1  <= {TSUM_W{1'b0}};
+          nlt_rk_l1    <= {RK_W{1'b0}};
+          nlt_cout_l1  <= {LVR_COUT_W{1'b0}};
+          nlt_valid_l1 <= 1'b0;
+        end else begin
+          nlt_valid_l1 <= nlt_sample;
+          if (nlt_sample) begin
+            nlt_slope_l1 <= nlt_e_ref - nlt_turn_ref_q;
+            nlt_tsum_l1  <= {nlt_total[LVR_ITOT_W-1], nlt_total} +
+                {nlt_tpast_q[LVR_ITOT_W-1], nlt_tpast_q};
+            nlt_rk_l1 <= nlt_rk;
+            nlt_cout_l1 <= cfg_cout;
+          end
+        end
+      end
+
+      // s x RK in two partial products
+      wire signed [SPP_LO_W-1:0] nlt_spp_lo_l1 = nlt_slope_l1 * $signed(
+          {1'b0, nlt_rk_l1[RK_SPLIT-1:0]}
+      );
+      wire signed [SPP_HI_W-1:0] nlt_spp_hi_l1 = nlt_slope_l1 * $signed(
+          {1'b0, nlt_rk_l1[RK_W-1:RK_SPLIT]}
+      );
+
+      reg signed [SPP_LO_W-1:0] nlt_spp_lo_l2;
+      reg signed [SPP_HI_W-1:0] nlt_spp_hi_l2;
+      reg signed [LVR_ITOT_W-1:0] nlt_mean_l2;
+      reg [LVR_COUT_W-1:0] nlt_cout_l2;
+      reg nlt_valid_l2;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nlt_spp_lo_l2 <= {SPP_LO_W{1'b0}};
+          nlt_spp_hi_l2 <= {SPP_HI_W{1'b0}};
+          nlt_mean_l2   <= {LVR_ITOT_W{1'b0}};
+          nlt_cout_l2   <= {LVR_COUT_W{1'b0}};
+          nlt_valid_l2  <= 1'b0;
+        end else begin
+          nlt_spp_lo_l2 <= nlt_spp_lo_l1;
+          nlt_spp_hi_l2 <= nlt_spp_hi_l1;
+          nlt_mean_l2   <= nlt_tsum_l1[TSUM_W-1:1];
+          nlt_cout_l2   <= nlt_cout_l1;
+          nlt_valid_l2  <= nlt_valid_l1;
+        end
+      end
+
+      wire unused_tsum_lsb = nlt_tsum_l1[0];
+      wire signed [SP_W-1:0] nlt_sp_l2 = $signed(
+          {nlt_spp_hi_l2, {RK_SPLIT{1'b0}}}
+      ) + $signed(
+          {{(SP_W - SPP_LO_W) {nlt_spp_lo_l2[SPP_LO_W-1]}}, nlt_spp_lo_l2}
+      ) + $signed(
+          ROUND_RK
+      );
+
+      reg signed [V_W-1:0] nlt_fall_l3;
+      reg signed [LVR_ITOT_W-1:0] nlt_mean_l3;
+      reg [LVR_COUT_W-1:0] nlt_cout_l3;
+      reg nlt_valid_l3;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nlt_fall_l3  <= {V_W{1'b0}};
+          nlt_mean_l3  <= {LVR_ITOT_W{1'b0}};
+          nlt_cout_l3  <= {LVR_COUT_W{1'b0}};
+          nlt_valid_l3 <= 1'b0;
+        end else begin
+          nlt_fall_l3  <= nlt_sp_l2[RK_SHIFT+V_W-1:RK_SHIFT];
+          nlt_mean_l3  <= nlt_mean_l2;
+          nlt_cout_l3  <= nlt_cout_l2;
+          nlt_valid_l3 <= nlt_valid_l2;
+        end
+      end
+
+      // |s| < 2^19, so v fits in the width of s and the top bits are sign
+      wire [RK_SHIFT-1:0] unused_sp_frac = nlt_sp_l2[RK_SHIFT-1:0];
+      wire [SP_W-RK_SHIFT-V_W-1:0] unused_sp_top = nlt_sp_l2[SP_W-1:RK_SHIFT+V_W];
+
+      // v x c in two partial products
+      wire signed [CPP_W-1:0] nlt_cpp_lo_l3 = nlt_fall_l3 * $signed(
+          {1'b0, nlt_cout_l3[C_SLICE-1:0]}
+      );
+      wire signed [CPP_W-1:0] nlt_cpp_hi_l3 = nlt_fall_l3 * $signed(
+          {1'b0, nlt_cout_l3[LVR_COUT_W-1:C_SLICE]}
+      );
+
+      reg signed [CPP_W-1:0] nlt_cpp_lo_l4;
+      reg signed [CPP_W-1:0] nlt_cpp_hi_l4;
+      reg signed [LVR_ITOT_W-1:0] nlt_mean_l4;
+      reg nlt_valid_l4;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nlt_cpp_lo_l4 <= {CPP_W{1'b0}};
+          nlt_cpp_hi_l4 <= {CPP_W{1'b0}};
+          nlt_mean_l4   <= {LVR_ITOT_W{1'b0}};
+          nlt_valid_l4  <= 1'b0;
+        end else begin
+          nlt_cpp_lo_l4 <= nlt_cpp_lo_l3;
+          nlt_cpp_hi_l4 <= nlt_cpp_hi_l3;
+          nlt_mean_l4   <= nlt_mean_l3;
+          nlt_valid_l4  <= nlt_valid_l3;
+        end
+      end
+
+      // m + 2 c v, exact
+      wire signed [EST_W-1:0] nlt_est_l4 = $signed(
+          {{(EST_W - CPP_W - C_SLICE - 1) {nlt_cpp_hi_l4[CPP_W-1]}}, nlt_cpp_hi_l4, {(C_SLICE + 1) {1'b0}}}
+      ) + $signed(
+          {{(EST_W - CPP_W - 1) {nlt_cpp_lo_l4[CPP_W-1]}}, nlt_cpp_lo_l4, 1'b0}
+      ) + $signed(
+          {{(EST_W - LVR_ITOT_W) {nlt_mean_l4[LVR_ITOT_W-1]}}, nlt_mean_l4}
+      );
+
+      reg signed [EST_W-1:0] nlt_est_l5;
+      reg nlt_valid_l5;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nlt_est_l5   <= {EST_W{1'b0}};
+          nlt_valid_l5 <= 1'b0;
+        end else begin
+          nlt_est_l5   <= nlt_est_l4;
+          nlt_valid_l5 <= nlt_valid_l4;
+        end
+      end
+
+      wire nlt_est_high = (nlt_est_l5 > $signed({{(EST_W - LVR_ITOT_W) {1'b0}}, ITOT_MAX}));
+      wire nlt_est_low = (nlt_est_l5 < $signed({{(EST_W - LVR_ITOT_W) {1'b1}}, ITOT_MIN}));
+      wire [LVR_ITOT_W-1:0] nlt_est_sat_l5 = nlt_est_high ? ITOT_MAX :
+          (nlt_est_low ? ITOT_MIN : nlt_est_l5[LVR_ITOT_W-1:0]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nlt_load_est[r*LVR_ITOT_W+:LVR_ITOT_W] <= {LVR_ITOT_W{1'b0}};
+          nlt_load_valid[r] <= 1'b0;
+        end else begin
+          nlt_load_valid[r] <= nlt_valid_l5;
+          if (nlt_valid_l5) nlt_load_est[r*LVR_ITOT_W+:LVR_ITOT_W] <= nlt_est_sat_l5;
         end
       end
 
@@ -346,7 +532,7 @@ module lvr_nlt #(
           nlt_recip_s1 <= {RECIP_W{1'b0}};
         end else begin
           nlt_dac_s1   <= ref_dac[r*LVR_DAC_W+:LVR_DAC_W];
-          nlt_total_s1 <= isn_total[r*LVR_ITOT_W+:LVR_ITOT_W];
+          nlt_total_s1 <= nlt_load_est[r*LVR_ITOT_W+:LVR_ITOT_W];
           nlt_rpath_s1 <= cfg_rpath;
           nlt_recip_s1 <= nlt_recip;
         end

@@ -236,7 +236,7 @@ module lvr_reg_trans (
           over_slope <= wr_data[F_SLOPE+:LVR_NLT_TH_W];
         end
         W_NLT_RPATH: rpath <= wr_data[0+:LVR_RPATH_W];
-        W_NLT_COUT: cout <= wr_data[0+:LVR_COUT_W];
+        W_NLT_COUT:  cout <= wr_data[0+:LVR_COUT_W];
         W_LL_CTRL: begin
           ll_r    <= wr_data[0+:LVR_LL_R_W];
           ll_filt <= wr_data[F_LL_FILT+:LVR_LL_FILT_W];

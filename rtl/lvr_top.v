@@ -331,12 +331,19 @@ module lvr_top #(
   wire [              NUM_RAILS-1:0] nlt_event;
   wire [              NUM_RAILS-1:0] nlt_fill;
   wire [      NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
+  wire [   NUM_RAILS*LVR_ITOT_W-1:0] nlt_load_est;
+  wire [              NUM_RAILS-1:0] nlt_load_valid;
   wire [   NUM_PHASES*LVR_CAP_W-1:0] nlt_cap;
 
   // No unit takes the mode of the sampled pulse yet
   wire unused_ok;
 
   assign unused_ok = &{1'b0, isn_de};
+
+  // The light-load ramp-end preset will read the load estimate
+  wire unused_nlt_load;
+
+  assign unused_nlt_load = &{1'b0, nlt_load_est, nlt_load_valid};
 
   assign dac_code  = ref_dac;
 
@@ -705,43 +712,45 @@ module lvr_top #(
       .NUM_RAILS (NUM_RAILS),
       .NUM_PHASES(NUM_PHASES)
   ) u_nlt (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .efe_valid    (efe_valid),
-      .efe_rail     (efe_rail),
-      .efe_err      (efe_err),
-      .efe_sat      (efe_sat),
-      .ref_dac      (ref_dac),
-      .ref_state    (ref_state),
-      .ref_slew     (ref_slew),
-      .ref_down     (ref_down),
-      .ref_prebias  (ref_prebias),
-      .prot_state   (prot_state),
-      .prot_run     (prot_run),
-      .prot_shutdown(prot_shutdown),
-      .prot_hold_low(prot_hold_low),
-      .reg_cfg_nlt  (reg_cfg_nlt),
-      .reg_cfg_prot (reg_cfg_prot),
-      .reg_phase_map(reg_phase_map),
-      .reg_ph_ind   (reg_ph_ind),
-      .isn_valid    (isn_valid),
-      .isn_phase    (isn_phase),
-      .isn_retire   (isn_retire),
-      .isn_mid      (isn_mid),
-      .isn_ton      (isn_ton),
-      .isn_total    (isn_total),
-      .ff_vin       (ff_vin),
-      .ff_vin_valid (ff_vin_valid),
-      .phm_fast     (phm_fast),
-      .phm_count    (phm_count),
-      .nlt_overlap  (nlt_overlap),
-      .nlt_blank    (nlt_blank),
-      .nlt_hold     (nlt_hold),
-      .nlt_fast_add (nlt_fast_add),
-      .nlt_event    (nlt_event),
-      .nlt_fill     (nlt_fill),
-      .nlt_fill_u   (nlt_fill_u),
-      .nlt_cap      (nlt_cap)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .efe_valid     (efe_valid),
+      .efe_rail      (efe_rail),
+      .efe_err       (efe_err),
+      .efe_sat       (efe_sat),
+      .ref_dac       (ref_dac),
+      .ref_state     (ref_state),
+      .ref_slew      (ref_slew),
+      .ref_down      (ref_down),
+      .ref_prebias   (ref_prebias),
+      .prot_state    (prot_state),
+      .prot_run      (prot_run),
+      .prot_shutdown (prot_shutdown),
+      .prot_hold_low (prot_hold_low),
+      .reg_cfg_nlt   (reg_cfg_nlt),
+      .reg_cfg_prot  (reg_cfg_prot),
+      .reg_phase_map (reg_phase_map),
+      .reg_ph_ind    (reg_ph_ind),
+      .isn_valid     (isn_valid),
+      .isn_phase     (isn_phase),
+      .isn_retire    (isn_retire),
+      .isn_mid       (isn_mid),
+      .isn_ton       (isn_ton),
+      .isn_est_total (isn_total),
+      .ff_vin        (ff_vin),
+      .ff_vin_valid  (ff_vin_valid),
+      .phm_fast      (phm_fast),
+      .phm_count     (phm_count),
+      .nlt_overlap   (nlt_overlap),
+      .nlt_blank     (nlt_blank),
+      .nlt_hold      (nlt_hold),
+      .nlt_fast_add  (nlt_fast_add),
+      .nlt_event     (nlt_event),
+      .nlt_fill      (nlt_fill),
+      .nlt_fill_u    (nlt_fill_u),
+      .nlt_load_est  (nlt_load_est),
+      .nlt_load_valid(nlt_load_valid),
+      .nlt_cap       (nlt_cap)
   );
 
   // Protection and rail sequencing

@@ -263,23 +263,28 @@ SR_down)``. For 1.5 mF, six 150 nH phases, 1.2 V and W = 50 mV it is
 0.028 V/us. We chose a quarter and not half because at half the tracking
 lag below passes the ceiling on every harness board.
 
-**Tracking lag.** During a slew at SR the output lags the reference by at
-most
+**Tracking lag.** During a slew at SR the output lags the reference by
+about
 
-``lag = SR * (t_f + 2 T_s + P / (2 N)) + C * SR * R_path / N``,
+``lag = SR * t_lag``, with ``t_lag = 1 / (2 pi f_c) + t_f + 2 T_s + P / (2 N)``,
 
-with t_f = (F - 1) / 2 x T_s the command filter's group delay for length F,
-T_s = 40 ns the sample period, P the switching period and R_path the
-resistance of one phase (NLT_RPATH). The first term is the delay from the
-reference to the pulses and the second the drop that carries the charging
-current until the integrator has taken it over. Near a landing the output
-slows down and noise can turn the sign of s, so the magnitude thresholds
-must be above the lag at the landing rate and the noise:
+where t_f = (F - 1) / 2 x T_s is the command filter's group delay for
+length F, T_s = 40 ns the sample period and P the switching period. The
+first term is the velocity error of the loop and the others are the delay
+from the reference to the pulses. On the small harness board at the reset
+REF_SLEW (6.25 mV/us) this gives 24.3 mV, and ``nlt_slew_no_event_light``
+measures 20.6 mV. Near a landing the output slows down and noise can turn
+the sign of s, so the magnitude thresholds must be above the lag and the
+noise:
 
-``UMAG, OMAG >= ceil((lag(SR_land) + e_pk x 0.5 mV) / 0.5 mV)``.
+``UMAG, OMAG >= ceil((lag(SR) + e_pk x 0.5 mV) / 0.5 mV)``.
 
-Away from a landing a slew does not meet the slope test, whatever the
-magnitude.
+With the loop's velocity error, the lag at the landing rate is well above
+the window on every harness board, so the magnitude ceiling below decides
+first. The board's **rated slew rate** is therefore the lower of SR_land
+and the rate at which lag plus e_pk reaches the magnitude ceiling, and the
+rule takes SR at that rate. Away from a landing a slew does not meet the
+slope test, whatever the magnitude.
 
 **Steps that need an event.** A loop with crossover f_c holds a step dI on
 C to a peak of about dI / (2 pi f_c C), so the smallest step that needs an
@@ -309,26 +314,28 @@ the ceiling allow it.
 
 The harness boards at Vin = 12 V, Vout = 0.75 V and the reset windows,
 with f_c from the compensator design of the harness, dI_max the step from
-the tests' light level to full load, the reset filter length F = 16, a
-1 MHz switching frequency and R_path = 1.5 mOhm:
+the tests' light level to full load, the reset filter length F = 16 and a
+1 MHz switching frequency:
 
-=========  ==  ======  ======  ========  =======  ======  =======  ======  =======
-board      N   L       C       f_c       SR_land  lag     slope    dI_max  UMAG
-                                         V/us     mV      codes            ceiling
-=========  ==  ======  ======  ========  =======  ======  =======  ======  =======
-small 0    6   150 nH  1.5 mF  46.4 kHz  0.022    18.7    1.17     135 A   27.5 mV
-large 0    12  120 nH  6.0 mF  42.0 kHz  0.018    20.7    1.06     450 A   27.5 mV
-large 1    4   150 nH  3.0 mF  31.4 kHz  0.013    21.0    0.79     120 A   38.0 mV
-=========  ==  ======  ======  ========  =======  ======  =======  ======  =======
+=========  ==  ======  ======  ========  =======  =====  ======  =======  =======  =====
+board      N   L       C       f_c       SR_land  t_lag  dI_max  UMAG     rated    UMAG
+                                         V/us     us             ceiling  V/us     codes
+=========  ==  ======  ======  ========  =======  =====  ======  =======  =======  =====
+small 0    6   150 nH  1.5 mF  46.4 kHz  0.022    3.89   135 A   27.5 mV  0.0069   50
+large 0    12  120 nH  6.0 mF  42.0 kHz  0.018    4.21   450 A   27.5 mV  0.0064   54
+large 1    4   150 nH  3.0 mF  31.4 kHz  0.013    5.57   120 A   38.0 mV  0.0067   71
+=========  ==  ======  ======  ========  =======  =====  ======  =======  =======  =====
 
-The slope column is pi f_c W x 2 T_s in codes before the floor. So every
-harness board takes K = 2, USLOPE = OSLOPE = max(1, s_pk + 1) and
-UMAG = OMAG = max(40, ceil(lag / 0.5 mV + e_pk)), which is 40 on the small
-board with e_pk below 2 codes and 42 on the large one with e_pk below one
-code. For example on
-large rail 0, dI_min = 2 pi x 42.0 kHz x 6 mF x 50 mV = 79.2 A, half its
-slope is 6.6 mV/us or 0.53 mV over two samples, and the full step of 450 A
-loses 7.5 mV during t_d and 15.0 mV while twelve phases slew at 1125 A/us.
+The rated rate is (ceiling - 0.5 mV) / t_lag with e_pk of one code, and the
+last column is the magnitude for the reset REF_SLEW of 6.25 mV/us, which
+every harness board is rated for. The slope term pi f_c W x 2 T_s is 1.17,
+1.06 and 0.79 codes, so every harness board takes K = 2 and USLOPE =
+OSLOPE = max(1, s_pk + 1). For example on large rail 0, dI_min = 2 pi x
+42.0 kHz x 6 mF x 50 mV = 79.2 A, half its slope is 6.6 mV/us or 0.53 mV
+over two samples, and the full step of 450 A loses 7.5 mV during t_d and
+15.0 mV while twelve phases slew at 1125 A/us, which leaves the 27.5 mV
+ceiling. At 6.25 mV/us its lag is 26.3 mV, so UMAG = ceil((26.3 + 0.5) /
+0.5) = 54.
 
 Beyond the board's rating
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -338,7 +345,9 @@ release. REF_SLEW above the board's landing rate, and a release dI with
 
 ``dI^2 * L / (2 * N * (Vout + VF) * C) > W``,
 
-are outside the board's rated use. There the specified outcome is:
+are outside the board's rated use. A slew above the rated slew rate of the
+threshold rule but below the landing rate is inside it, but its landing can
+start an event. There the specified outcome is:
 
 * the held undervoltage threshold of an up-slew does not trip during the
   slew (see the protection section),

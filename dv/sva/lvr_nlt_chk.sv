@@ -7,6 +7,8 @@ module lvr_nlt_chk #(
     input logic                     rst_n,
     input logic                     efe_valid,
     input logic [              1:0] efe_rail,
+    input logic [             17:0] efe_err,
+    input logic                     efe_sat,
     input logic [ NUM_RAILS*13-1:0] ref_dac,
     input logic [  NUM_RAILS*3-1:0] ref_state,
     input logic [    NUM_RAILS-1:0] ref_slew,
@@ -26,7 +28,7 @@ module lvr_nlt_chk #(
     input logic [             15:0] isn_mid,
     input logic [             19:0] isn_ton,
     input logic [ NUM_RAILS*12-1:0] ff_vin,
-    input logic [ NUM_RAILS*20-1:0] isn_total,
+    input logic [ NUM_RAILS*20-1:0] isn_est_total,
     input logic [    NUM_RAILS-1:0] phm_fast,
     input logic [  NUM_RAILS*5-1:0] phm_count,
     input logic [    NUM_RAILS-1:0] nlt_overlap,
@@ -36,60 +38,146 @@ module lvr_nlt_chk #(
     input logic [    NUM_RAILS-1:0] nlt_event,
     input logic [    NUM_RAILS-1:0] nlt_fill,
     input logic [ NUM_RAILS*18-1:0] nlt_fill_u,
+    input logic [ NUM_RAILS*20-1:0] nlt_load_est,
+    input logic [    NUM_RAILS-1:0] nlt_load_valid,
     input logic [NUM_PHASES*16-1:0] nlt_cap
 );
 
   localparam int CFG_W = 92;
   localparam int K_LSB = 1;
+  localparam int DUR_LSB = 4;
+  localparam int EXIT_LSB = 12;
+  localparam int UMAG_LSB = 20;
+  localparam int USLOPE_LSB = 29;
+  localparam int OMAG_LSB = 38;
+  localparam int OSLOPE_LSB = 47;
+  localparam int LATE_LSB = 72;
+  localparam int COUT_LSB = 76;
+  localparam int HIST = 8;
+  localparam int EST_DELAY = 6;
+  localparam longint EST_TOP = 524287;
   localparam int PROT_W = 206;
   localparam int OC_LSB = 135;
   localparam int OC_W = 15;
   localparam int RAIL_ON = 2;
   localparam int REF_REG = 3;
-  localparam int SETTLE = 16;
   localparam int CAP_DELAY = 15;
   localparam longint CAP_OPEN = 65535;
   localparam int RPATH_LSB = 56;
   localparam int FILL_DELAY = 7;
   localparam longint U_TOP = 262143;
 
-  // Start conditions and the quiet count, rebuilt from the ports
+  // Start conditions, rebuilt from the ports
   logic [NUM_RAILS-1:0] steady;
   logic [NUM_RAILS-1:0] abort;
   logic [NUM_RAILS-1:0] sample;
-  logic [NUM_RAILS-1:0][4:0] quiet;
+
+  // Sample value with saturation counted as full scale
+  longint e_now;
+
+  always_comb begin
+    e_now = longint'($signed(efe_err));
+    if (efe_sat && !efe_err[17] && e_now < 4096) e_now = 4096;
+    if (efe_sat && efe_err[17] && e_now > -4096) e_now = -4096;
+  end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
-    wire en = reg_cfg_nlt[r*CFG_W];
-    wire [2:0] k_field = reg_cfg_nlt[r*CFG_W+K_LSB+:3];
-    wire [4:0] k = (k_field == 3'd0) ? 5'd1 : {2'b0, k_field};
+    wire [CFG_W-1:0] cfg = reg_cfg_nlt[r*CFG_W+:CFG_W];
+    wire en = cfg[0];
+    wire [2:0] k_field = cfg[K_LSB+:3];
+    wire [7:0] dur_field = cfg[DUR_LSB+:8];
+    int k;
+    longint dur, late, umag, uslope, omag, oslope, band, cout;
 
     assign sample[r] = efe_valid && efe_rail == r;
     assign abort[r] = !en || !prot_run[r] || prot_state[r*3+:3] != RAIL_ON ||
         prot_shutdown[r] || prot_hold_low[r];
-    assign steady[r] = !abort[r] && ref_state[r*3+:3] == REF_REG && !ref_prebias[r] &&
-        !ref_slew[r] && !ref_down[r];
+    assign steady[r] = !abort[r] && ref_state[r*3+:3] == REF_REG && !ref_prebias[r];
 
-    // The unit moves the count in the cycle of the sample that starts or
-    // ends an event; we see the outcome one cycle later and follow then,
-    // which is exact because samples of a rail are never in adjacent cycles
-    logic steady_q;
-    logic hold_q;
+    always_comb begin
+      k = (k_field == 3'd0) ? 1 : int'(k_field);
+      dur = (dur_field == 8'd0) ? 1 : longint'(dur_field);
+      late = longint'(cfg[LATE_LSB+:4]);
+      umag = 16 * longint'(cfg[UMAG_LSB+:9]);
+      uslope = 16 * longint'(cfg[USLOPE_LSB+:9]);
+      omag = 16 * longint'(cfg[OMAG_LSB+:9]);
+      oslope = 16 * longint'(cfg[OSLOPE_LSB+:9]);
+      band = 16 * longint'(cfg[EXIT_LSB+:8]);
+      cout = longint'(cfg[COUT_LSB+:16]);
+    end
+
+    // The rule needs the settings of the two cycles before a sample; a
+    // commit never lands there, and a sample where one did is not judged
+    logic [CFG_W-1:0] cfg_q1;
+    logic [CFG_W-1:0] cfg_q2;
+    logic [12:0] dac_q1;
+    logic [12:0] dac_q2;
+    wire cfg_still = (cfg == cfg_q1) && (cfg == cfg_q2);
+
+    // Output history, w = e - 8 d with d two cycles old, and the totals
+    longint w_hist[HIST];
+    longint t_hist[HIST];
+    longint w_now, slope, total_now;
+
+    always_comb begin
+      w_now = e_now - 8 * longint'(dac_q2);
+      slope = w_now - w_hist[k-1];
+      total_now = longint'($signed(isn_est_total[r*20+:20]));
+    end
+
+    wire under = e_now >= umag && slope >= uslope;
+    wire over = e_now <= -omag && slope <= -oslope;
+    wire turn_hi = e_now <= band && slope <= 0;
+    wire turn_lo = e_now >= -band && slope >= 0;
+
+    // Event bookkeeping: samples since the start and since the turn
+    logic turned;
+    longint count;
+    longint since;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        quiet[r] <= '0;
-        steady_q <= 1'b0;
-        hold_q <= 1'b0;
+        cfg_q1 <= '0;
+        cfg_q2 <= '0;
+        dac_q1 <= '0;
+        dac_q2 <= '0;
+        for (int i = 0; i < HIST; i++) begin
+          w_hist[i] <= 0;
+          t_hist[i] <= 0;
+        end
+        turned <= 1'b0;
+        count  <= 0;
+        since  <= 0;
       end else begin
-        steady_q <= steady[r];
-        hold_q <= nlt_hold[r];
-        if (!steady[r]) quiet[r] <= '0;
-        else if (nlt_event[r]) quiet[r] <= '0;
-        else if (nlt_fill[r] && hold_q) quiet[r] <= steady_q ? 5'(SETTLE - 1) - k : '0;
-        else if (sample[r] && !nlt_hold[r] && quiet[r] != SETTLE) quiet[r] <= quiet[r] + 1'b1;
+        cfg_q1 <= cfg;
+        cfg_q2 <= cfg_q1;
+        dac_q1 <= ref_dac[r*13+:13];
+        dac_q2 <= dac_q1;
+        if (sample[r]) begin
+          w_hist[0] <= w_now;
+          t_hist[0] <= total_now;
+          for (int i = 1; i < HIST; i++) begin
+            w_hist[i] <= w_hist[i-1];
+            t_hist[i] <= t_hist[i-1];
+          end
+        end
+        if (nlt_event[r]) begin
+          turned <= 1'b0;
+          count  <= 0;
+          since  <= 0;
+        end
+        if (sample[r] && nlt_hold[r]) begin
+          count <= count + 1;
+          if (turned) since <= since + 1;
+          else if (nlt_overlap[r] ? turn_hi : turn_lo) turned <= 1'b1;
+        end
       end
     end
+
+    // The sample in an event that must hand back, when nothing aborts
+    wire turn_here = !turned && (nlt_overlap[r] ? turn_hi : turn_lo);
+    wire late_due = (turn_here && late == 0) || (turned && since + 1 >= late);
+    wire end_due = sample[r] && nlt_hold[r] && (count + 1 >= dur || late_due);
 
     // Overlap and blank exclude each other, and the hold is exactly an event
     assert property (@(posedge clk) disable iff (!rst_n) !(nlt_overlap[r] && nlt_blank[r]))
@@ -99,38 +187,22 @@ module lvr_nlt_chk #(
         nlt_hold[r] == (nlt_overlap[r] || nlt_blank[r]))
     else $error("rail %0d: hold %0b differs from the event state", r, nlt_hold[r]);
 
-    // Repeat of the last event: allowed from the handback that ended it
-    // while the rail stays steady, and only of the same kind
-    logic again_ok;
-    logic last_overlap;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        again_ok <= 1'b0;
-        last_overlap <= 1'b0;
-      end else begin
-        if (nlt_event[r]) last_overlap <= nlt_overlap[r];
-        if (!steady[r] || nlt_event[r]) again_ok <= 1'b0;
-        else if (nlt_fill[r] && hold_q) again_ok <= steady_q;
-      end
-    end
-
-    // An event starts on a sample of its rail, with the start conditions met
-    // and 16 quiet samples counted, or repeats the last one
+    // An event starts on a sample of a steady, idle rail, an overlap only
+    // on an undershoot and a blank only on an overshoot
     assert property (@(posedge clk) disable iff (!rst_n) nlt_event[r] |-> $past(
         sample[r]
     ) && $past(
         steady[r]
     ) && $past(
         !nlt_hold[r]
-    ) && ($past(
-        quiet[r]
-    ) == SETTLE || ($past(
-        again_ok
-    ) && nlt_overlap[r] == $past(
-        last_overlap
-    ))) && nlt_hold[r])
+    ) && nlt_hold[r])
     else $error("rail %0d: event started against the start conditions", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sample[r] && cfg_still && !nlt_hold[r] && steady[r] |=>
+        nlt_event[r] == ($past(under) || $past(over)) &&
+        (!nlt_event[r] || nlt_overlap[r] == $past(under)))
+    else $error("rail %0d: event start %0b against the tests on the output's slope", r, nlt_event[r]);
 
     assert property (@(posedge clk) disable iff (!rst_n) $rose(nlt_hold[r]) |-> nlt_event[r])
     else $error("rail %0d: hold rose without an event pulse", r);
@@ -142,6 +214,60 @@ module lvr_nlt_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         nlt_event[r] && nlt_overlap[r] |-> nlt_fast_add[r])
     else $error("rail %0d: overlap started without a fast add", r);
+
+    // Handback exactly LATE samples after the turn or at MAX_DUR, and at
+    // no other sample
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sample[r] && cfg_still && nlt_hold[r] && !abort[r] |=>
+        (!nlt_hold[r] && nlt_fill[r]) == $past(end_due))
+    else $error("rail %0d: handback %0b against the turn and LATE", r, nlt_fill[r]);
+
+    // Load estimate of each sample, six cycles later
+    longint est_want;
+    longint est_pipe[EST_DELAY];
+    logic [EST_DELAY-1:0] est_due;
+
+    always_comb begin
+      longint mean, recip, fall, est;
+      case (k)
+        2: recip = 32768;
+        3: recip = 21845;
+        4: recip = 16384;
+        5: recip = 13107;
+        6: recip = 10923;
+        7: recip = 9362;
+        default: recip = 65536;
+      endcase
+      mean = (total_now + t_hist[k-1]) >>> 1;
+      fall = (slope * recip + 32768) >>> 16;
+      est = mean + 2 * cout * fall;
+      est_want = (est > EST_TOP) ? EST_TOP : ((est < -EST_TOP - 1) ? -EST_TOP - 1 : est);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        est_due <= '0;
+        for (int i = 0; i < EST_DELAY; i++) est_pipe[i] <= 0;
+      end else begin
+        est_due  <= {est_due[EST_DELAY-2:0], sample[r] && cfg_still};
+        est_pipe[0] <= est_want;
+        for (int i = 1; i < EST_DELAY; i++) est_pipe[i] <= est_pipe[i-1];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nlt_load_valid[r] == $past(sample[r], EST_DELAY))
+    else $error("rail %0d: load estimate valid %0b off its sample", r, nlt_load_valid[r]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        est_due[EST_DELAY-1] |-> longint'($signed(nlt_load_est[r*20+:20])) == est_pipe[EST_DELAY-1])
+    else
+      $error(
+          "rail %0d: load estimate %0d, expected %0d",
+          r,
+          $signed(nlt_load_est[r*20+:20]),
+          est_pipe[EST_DELAY-1]
+      );
 
     // Fill after a fast add: phm_fast in cycle F with no event, no event
     // start seen in F + 1 to F + 7, and the rail running in F + 6
@@ -172,7 +298,7 @@ module lvr_nlt_chk #(
     always_comb begin
       longint dac, total, rpath, count, recip, drop, u;
       dac = longint'(ref_dac[r*13+:13]);
-      total = longint'($signed(isn_total[r*20+:20]));
+      total = longint'($signed(nlt_load_est[r*20+:20]));
       rpath = longint'(reg_cfg_nlt[r*CFG_W+RPATH_LSB+:16]);
       count = longint'(phm_count[r*5+:5]);
       if (count == 0) count = 1;
@@ -349,6 +475,8 @@ bind lvr_nlt lvr_nlt_chk #(
     .rst_n        (rst_n),
     .efe_valid    (efe_valid),
     .efe_rail     (efe_rail),
+    .efe_err      (efe_err),
+    .efe_sat      (efe_sat),
     .ref_dac      (ref_dac),
     .ref_state    (ref_state),
     .ref_slew     (ref_slew),
@@ -368,7 +496,7 @@ bind lvr_nlt lvr_nlt_chk #(
     .isn_mid      (isn_mid),
     .isn_ton      (isn_ton),
     .ff_vin       (ff_vin),
-    .isn_total    (isn_total),
+    .isn_est_total(isn_est_total),
     .phm_fast     (phm_fast),
     .phm_count    (phm_count),
     .nlt_overlap  (nlt_overlap),
@@ -378,6 +506,8 @@ bind lvr_nlt lvr_nlt_chk #(
     .nlt_event    (nlt_event),
     .nlt_fill     (nlt_fill),
     .nlt_fill_u   (nlt_fill_u),
+    .nlt_load_est (nlt_load_est),
+    .nlt_load_valid(nlt_load_valid),
     .nlt_cap      (nlt_cap)
 );
 

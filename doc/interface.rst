@@ -187,6 +187,7 @@ current code        10     no            62.5 mA, offset 64
 temperature code    10     no            0.25 degrees C, offset -64 C
 timestamp           32     no            cycles since reset, wraps
 phase current i     16     yes           62.5 mA / 16 = 3.90625 mA (+-128 A)
+current estimate    16     no            same LSB, 0 to 32767 (0 to 128 A)
 rail total current  20     yes           same LSB (+-2048 A)
 duty d              16     no            d x 65536 (Q0.16)
 voltage, DAC units  13-17  no            0.25 mV; Vin is 20 x the Vin code

@@ -15,6 +15,8 @@ module lvr_pwm_guard_fv #(
     pwm_overlap,
     pwm_blank,
     pwm_cap,
+    pwm_hand,
+    pwm_hand_on,
     pwm_permit,
     pwm_active_run,
     pwm_hold,
@@ -29,6 +31,7 @@ module lvr_pwm_guard_fv #(
   localparam integer REQ_W = LVR_TON_W - LVR_SD_W + 1;
   localparam integer G_W = LVR_GUARD_W;
   localparam integer CNT_W = 7;
+  localparam integer CMP_W = LVR_CAP_W;
 
   input wire             clk;
   input wire             rst_n;
@@ -40,6 +43,8 @@ module lvr_pwm_guard_fv #(
   input wire             pwm_overlap;
   input wire             pwm_blank;
   input wire [LVR_CAP_W-1:0] pwm_cap;
+  input wire             pwm_hand;
+  input wire [REQ_W-1:0] pwm_hand_on;
   input wire             pwm_permit;
   input wire             pwm_active_run;
   input wire             pwm_hold;
@@ -113,6 +118,8 @@ module lvr_pwm_guard_fv #(
       .pwm_overlap   (pwm_overlap),
       .pwm_blank     (pwm_blank),
       .pwm_cap       (pwm_cap),
+      .pwm_hand      (pwm_hand),
+      .pwm_hand_on   (pwm_hand_on),
       .pwm_permit    (pwm_permit),
       .pwm_active_run(pwm_active_run),
       .pwm_hold      (pwm_hold),
@@ -141,6 +148,9 @@ module lvr_pwm_guard_fv #(
   reg [CNT_W-1:0] low_cycles;
   reg [ 4:0] fall_code;
   reg        fell_once;
+  reg [LVR_CAP_W-1:0] cap_q1;
+  reg [LVR_CAP_W-1:0] cap_q2;
+  reg [LVR_CAP_W-1:0] cap_at_rise;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_q     <= 1'b0;
@@ -152,7 +162,15 @@ module lvr_pwm_guard_fv #(
       low_cycles  <= {CNT_W{1'b0}};
       fall_code   <= 5'd0;
       fell_once   <= 1'b0;
+      cap_q1      <= {LVR_CAP_W{1'b0}};
+      cap_q2      <= {LVR_CAP_W{1'b0}};
+      cap_at_rise <= {LVR_CAP_W{1'b0}};
     end else begin
+      // The rise decided in the cycle before used the cap of the cycle
+      // before that
+      cap_q1 <= pwm_cap;
+      cap_q2 <= cap_q1;
+      if (pwm_level && !level_q) cap_at_rise <= cap_q2;
       level_q  <= pwm_level;
       code_q   <= pwm_fine_code;
       permit_q <= pwm_permit;
@@ -218,6 +236,9 @@ module lvr_pwm_guard_fv #(
         // Minimum on-time and minimum off-time at the pins
         if (fall_now) assert (on_time >= {{(CNT_W + 5 - G_W) {1'b0}}, min_on_q});
         if (rise_now && fell_once) assert (off_time >= {{(CNT_W + 5 - G_W) {1'b0}}, min_off_q});
+
+        // No pulse is longer than the cap at its rise
+        if (fall_now) assert ({{CMP_W{1'b0}}, on_time} <= {{(CNT_W + 5) {1'b0}}, cap_at_rise});
 
         // A pulse high in a period's first cycle falls at the next edge
         if (start_q && level_q) assert (fall_now && code_q == 5'd0);

@@ -335,11 +335,11 @@ Rail total of estimates
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 ``isn_est_total[r]`` is the sum of ``isn_est[p]`` over the phases with
-rail(p) = r, as they were T cycles earlier, with T = 3 in the small build
-and T = 4 in the large one (one cycle to select the phases and one per
-level of the adder tree after the first). Its value in cycle n is the sum
-of the ``isn_est`` of cycle n - T. It is 0 after reset. Stopped phases hold
-0, so they add nothing.
+rail(p) = r (PHASE_MAP of the same cycle), T cycles late, where T is the
+number of levels of a binary adder tree over the N phases: 3 in the small
+build and 4 in the large one. Its value in cycle n is the sum of the
+``isn_est`` of cycle n - T. It is 0 after reset. Stopped phases hold 0, so
+they add nothing.
 
 Cycle-by-cycle cap
 ^^^^^^^^^^^^^^^^^^
@@ -385,21 +385,22 @@ wrapping after phase N - 1, so phase p is taken in every cycle C with
 
 ``W = max(0, T - 32 * (1 + H))``
 
-from cycle C + 16, where H is the number of cycles from C to C + 15 in
+from cycle C + 15, where H is the number of cycles from C to C + 14 in
 which ``pwm_level[p]`` was high. After that, until the phase's next result,
 ``isn_cap[p]`` drops by 32 (not below 0) from the cycle after each cycle
-in which ``pwm_level[p]`` is high. So in every cycle k at least 16 cycles
-after C, ``isn_cap[p] = max(0, T - 32 * (1 + h))`` with h the cycles from C
-to k - 1 in which the phase was high. The caps are 0 after reset until
-their first result.
+in which ``pwm_level[p]`` is high. So in every cycle k from C + 15 until
+the next result, ``isn_cap[p] = max(0, T - 32 * (1 + h))`` with h the
+cycles from C to k - 1 in which the phase was high. The caps are 0 after
+reset until their first result.
 
-The estimate only falls while the phase is not high, so a cap from an
-estimate read up to N + 16 cycles before a rise (22 cycles in the small
-build, 32 in the large one) is never longer than the cap from the estimate
-at the rise, and each cycle the phase was high in between is taken off at
-the full slope, because a cycle at (Vin - Vout) / L is exactly what t
-counts 32 guard units for. The extra 32 covers the cycle that lvr_pwm
-spends registering the cap.
+lvr_pwm decides a rise in cycle n on ``isn_cap`` of cycle n - 1, so the
+estimate behind it was read at most N + 15 cycles before the decision (21
+cycles in the small build, 31 in the large one). The estimate only falls
+while the phase is not high, so such a cap is never longer than the cap
+from the estimate at the rise. Each cycle the phase was high in between is
+taken off at the full slope, because a cycle at (Vin - Vout) / L is exactly
+what t counts 32 guard units for, and the extra 32 covers the one cycle
+(n - 1) that the deduction cannot see yet.
 
 Tolerance of the estimate
 ^^^^^^^^^^^^^^^^^^^^^^^^^

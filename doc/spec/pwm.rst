@@ -505,13 +505,14 @@ F being the cycle of the rail's ``nlt_fill`` pulse. That is the first
 record that lvr_ff computes from the fill. An overlap pulse is one that
 rose as an overlap pulse.
 
-An overlap pulse that is in flight in the cycle n in which the handback
-command arrives, with ``nlt_overlap`` low in cycle n, gets the on-time
+An overlap pulse that is in flight in the cycle n after the one in which
+the handback command arrives, with ``nlt_overlap`` low in cycle n, gets the
+on-time
 
 ``min(on, max(h, MIN_ON, 32 (n + 2 - R)))``, with ``h = floor(t / 16)``,
 
-where t is the handback command, R the pulse's rise edge and MIN_ON the
-pulse's own. The new fine code is shown from cycle n + 1. So the pulse
+where t is the rail's command in cycle n (the handback command), R the
+pulse's rise edge and MIN_ON the pulse's own. The new fine code is shown from cycle n + 1. So the pulse
 ends at R + h, or at edge n + 2 if it is already past that, never before
 its minimum on-time and never later than planned. Until the handback
 command arrives the pulse runs as planned, and a pulse that rose after
@@ -546,9 +547,9 @@ Example: a rail of 400 cycles with MIN_OFF 128 and PWM_MAX_DUTY 922 runs at
 phase's normal pulse rises at its period start edge S and falls at edge
 S + 100. ``nlt_overlap`` is high from cycle S + 150 with a cap of 4000.
 The phase rises at edge S + 151 with min(11525 - 3200, 4000, 32 x 249) =
-4000 guard units. If the handback command of 2400 (h = 150 guard units
-less than the pulse has had) arrives in cycle S + 200, the pulse falls at
-edge S + 202. A handback command of 102400 (h = 6400) leaves it at its
+4000 guard units. If ``nlt_fill`` pulses in cycle S + 190 and a handback
+command of 2400 (h = 150) arrives in cycle S + 199, the pulse has had more
+than h by then and falls at edge S + 202. A handback command of 102400 (h = 6400) leaves it at its
 planned fall at edge S + 276.
 
 Stale command
@@ -695,8 +696,8 @@ shutdown or fault in cycle B, no pulse in flight       ``pwm_drive`` low from
                                                        the earliest
 ``isn_cap`` changes in cycle n                         C of cycles from n + 1,
                                                        rises from edge n + 2
-handback command in cycle n                            overlap pulse in flight
-                                                       falls by edge n + 2,
+handback command arrives in cycle n                    overlap pulse in flight
+                                                       falls by edge n + 3,
                                                        at R + h or at MIN_ON
 skip decision in cycle D                               ``pwm_ph_skip`` high in
                                                        cycle D + 2

@@ -204,8 +204,10 @@ lvr_prot   efe_valid, efe_rail, efe_err, efe_sat, ref_dac, ref_prebias,
            isn_total_valid, reg_ph_ind
 lvr_isn    iadc_ok, iadc_data, iadc_chan, tadc_ok, tadc_data, tadc_chan,
            istrobe, pwm_strobe_ton, pwm_strobe_de, pwm_period,
-           pwm_period_start, phm_active, prot_phase_fault, prot_run,
-           reg_phase_map, reg_cfg_isn, reg_isn_cal, ff_vin, ref_dac
+           pwm_period_start, pwm_level, pwm_drive, phm_active,
+           prot_phase_fault, prot_run, reg_phase_map, reg_cfg_isn,
+           reg_cfg_prot (for the phase overcurrent limit), reg_isn_cal,
+           reg_ph_ind, ff_vin, ref_dac
 lvr_bal    isn_valid, isn_rail, isn_phase, isn_retire, isn_avg, isn_total,
            isn_count, phm_active, phm_ramping, phm_respace, nlt_hold,
            prot_run, reg_phase_map, reg_cfg_bal

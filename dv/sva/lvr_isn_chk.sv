@@ -216,25 +216,38 @@ module lvr_isn_chk #(
     wire rail_p = (NUM_RAILS > 1) ? reg_phase_map[p] : 1'b0;
     wire stop = !phm_active[p] || prot_phase_fault[p] || !prot_run[rail_p];
     logic [1:0] corr_due;
+    logic [I_W-1:0] est_q;
+    logic high_q, stop_q, due_q, seen_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) corr_due <= '0;
-      else corr_due <= {corr_due[0], isn_valid && !isn_retire && isn_phase == 5'(p)};
+      if (!rst_n) begin
+        corr_due <= '0;
+        est_q <= '0;
+        high_q <= 1'b0;
+        stop_q <= 1'b1;
+        due_q <= 1'b1;
+        seen_q <= 1'b0;
+      end else begin
+        corr_due <= {corr_due[0], isn_valid && !isn_retire && isn_phase == 5'(p)};
+        est_q <= est;
+        high_q <= pwm_level[p];
+        stop_q <= stop;
+        due_q <= corr_due[1];
+        seen_q <= 1'b1;
+      end
     end
 
     assert property (@(posedge clk) disable iff (!rst_n) !est[I_W-1])
     else $error("phase %0d: negative estimate %0d", p, $signed(est));
 
-    assert property (@(posedge clk) disable iff (!rst_n) stop |=> est == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) seen_q && stop_q |-> est == '0)
     else $error("phase %0d: estimate %0d while not switching", p, est);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !stop && !corr_due[1] && pwm_level[p] |=> est >= $past(est))
-    else $error("phase %0d: estimate fell from %0d to %0d while high", p, $past(est), est);
+    assert property (@(posedge clk) disable iff (!rst_n) seen_q && !stop_q && !due_q && high_q |-> est >= est_q)
+    else $error("phase %0d: estimate fell from %0d to %0d while high", p, est_q, est);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !stop && !corr_due[1] && !pwm_level[p] |=> est <= $past(est))
-    else $error("phase %0d: estimate rose from %0d to %0d while not high", p, $past(est), est);
+    assert property (@(posedge clk) disable iff (!rst_n) seen_q && !stop_q && !due_q && !high_q |-> est <= est_q)
+    else $error("phase %0d: estimate rose from %0d to %0d while not high", p, est_q, est);
   end
 
   // Rail totals of the estimates, one adder level per cycle

@@ -507,8 +507,9 @@ module lvr_isn_cap #(
   end
 
   wire [MARK_W-1:0] cap_since_s14 = cap_high_s14 - cap_mark_s14 + {{(MARK_W - 1) {1'b0}}, cap_level_s14};
-  wire [LVR_CAP_W-1:0] cap_debit_s14 = {{(LVR_CAP_W - MARK_W - 6) {1'b0}},
-                                         {1'b0, cap_since_s14} + 5'd1, 5'd0};
+  wire [LVR_CAP_W-1:0] cap_debit_s14 = {
+    {(LVR_CAP_W - MARK_W - 6) {1'b0}}, {1'b0, cap_since_s14} + 5'd1, 5'd0
+  };
 
   // Write back; a phase at its limit gets no time at all
   wire [LVR_CAP_W-1:0] cap_base_s14 = cap_full_s14 ? {LVR_CAP_W{1'b0}} :

@@ -129,9 +129,7 @@ module lvr_isn_est #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) est_take_q <= {(TAKE_W * TAKE_DELAY) {1'b0}};
     else
-      est_take_q <= {
-        est_take_q[TAKE_W*(TAKE_DELAY-1)-1:0], take_valid, take_phase, est_take_sel
-      };
+      est_take_q <= {est_take_q[TAKE_W*(TAKE_DELAY-1)-1:0], take_valid, take_phase, est_take_sel};
   end
 
   wire [TAKE_W-1:0] est_take_out = est_take_q[TAKE_W*(TAKE_DELAY-1)+:TAKE_W];
@@ -221,23 +219,27 @@ module lvr_isn_est #(
       wire est_high = pwm_level[p];
       wire est_driven = pwm_drive[p];
       wire est_stop = !phm_active[p] || prot_phase_fault[p] || !prot_run[est_rail[p]];
-      reg signed [CAND_W-1:0] est_step;
+      reg [CAND_W-1:0] est_step;
+      reg est_carry;
 
+      // A falling slope is added as its complement with a carry in, so the
+      // phase keeps a single adder
       always @(*) begin
+        est_carry = 1'b0;
         if (est_cand_hit[p]) begin
           if (est_high) est_step = est_cand_up;
           else if (est_driven) est_step = est_cand_low;
           else est_step = est_cand_off;
+        end else if (est_high) begin
+          est_step = {{(CAND_W - SLOPE_W) {1'b0}}, est_up};
         end else begin
-          if (est_high) est_step = $signed({{(CAND_W - SLOPE_W) {1'b0}}, est_up});
-          else if (est_driven) est_step = -$signed({{(CAND_W - SLOPE_W) {1'b0}}, est_low});
-          else est_step = -$signed({{(CAND_W - SLOPE_W) {1'b0}}, est_off});
+          est_step  = ~{{(CAND_W - SLOPE_W) {1'b0}}, est_driven ? est_low : est_off};
+          est_carry = 1'b1;
         end
       end
 
-      wire signed [SUM_W-1:0] est_sum = $signed(
-          {{(SUM_W - EST_W) {1'b0}}, est_now}
-      ) + {est_step[CAND_W-1], est_step};
+      wire [SUM_W-1:0] est_sum = {{(SUM_W - EST_W) {1'b0}}, est_now} +
+          {est_step[CAND_W-1], est_step} + {{(SUM_W - 1) {1'b0}}, est_carry};
       wire est_under = est_sum[SUM_W-1];
       wire est_over = !est_under && (est_sum[SUM_W-2:EST_W] != {(SUM_W - 1 - EST_W) {1'b0}});
 
@@ -278,8 +280,8 @@ module lvr_isn_est #(
       for (l = 1; l <= LEVELS; l = l + 1) begin : g_level
         localparam integer PREV = (N + (1 << (l - 1)) - 1) >> (l - 1);
         localparam integer COUNT = (N + (1 << l) - 1) >> l;
-        wire [PREV*TREE_W-1:0] est_below;
-        reg [COUNT*TREE_W-1:0] est_node;
+        wire [ PREV*TREE_W-1:0] est_below;
+        reg  [COUNT*TREE_W-1:0] est_node;
 
         if (l == 1) begin : g_first
           assign est_below = est_leaf;

@@ -148,8 +148,7 @@ module lvr_isn_slope #(
   wire [A_W:0] slp_voff_s1 = {5'd0, slp_dac_s1} + {6'd0, slp_vf_s1};
   wire [LVR_IND_W-1:0] slp_l_s1 = (slp_ind_s1 == {LVR_IND_W{1'b0}}) ?
       {{(LVR_IND_W - 1) {1'b0}}, 1'b1} : slp_ind_s1;
-  wire [X_W-1:0] slp_x_s1 = {1'b0, slp_l_s1, 4'd0} + {2'b0, slp_l_s1, 3'd0} +
-      {5'd0, slp_l_s1};
+  wire [X_W-1:0] slp_x_s1 = {1'b0, slp_l_s1, 4'd0} + {2'b0, slp_l_s1, 3'd0} + {5'd0, slp_l_s1};
 
   reg [A_W-1:0] slp_a_s1;
 
@@ -185,8 +184,8 @@ module lvr_isn_slope #(
   // Leading one of 25 l; it lies between bits 4 and 14
   reg [PTR_W-1:0] slp_ptr_s3;
   reg [SEL_W-1:0] slp_sel_s3;
-  reg [A_W-1:0] slp_a_s3;
-  reg [X_W-1:0] slp_x_s3;
+  reg [  A_W-1:0] slp_a_s3;
+  reg [  X_W-1:0] slp_x_s3;
   reg [EXP_W-1:0] slp_lead_s3;
 
   always @(posedge clk or negedge rst_n) begin

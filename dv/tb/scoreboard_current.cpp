@@ -225,12 +225,13 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
             e.strobes.push_back(cycle);
             while (e.strobes.size() > 8) e.strobes.pop_front();
         }
-        // a sample record on isn_valid in V corrects from V + 3, back to its strobe
+        // a sample record on isn_valid in V arrived in V - 10 and corrects
+        // from V + 3, back to the strobe before its arrival
         for (const IsnRecordSeen& rec : now_) {
             if (rec.phase != p || rec.retire) continue;
             uint64_t strobe = 0;
             for (uint64_t s : e.strobes)
-                if (s + 10 <= cycle) strobe = s;
+                if (s + 11 <= cycle) strobe = s;
             if (strobe) e.corrections.push_back({cycle + 3, strobe});
         }
 

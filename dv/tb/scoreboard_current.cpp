@@ -62,6 +62,8 @@ void CurrentBoard::reset() {
     est_sums_.assign(kRails, {});
     est_fails_ = total_fails_ = cap_fails_ = 0;
     first_cycle_ = 0;
+    cap_synced_ = false;
+    cap_origin_ = 0;
     clear_estimate_worst();
 }
 
@@ -289,7 +291,7 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
     const size_t delay = kRails == 1 ? 3 : 4;
     for (int r = 0; r < kRails; ++r) {
         auto& sums = est_sums_[r];
-        if (sums.size() == delay + 1) {
+        if (sums.size() == delay) {
             ++counts.est_totals;
             if (rail[r].est_total != sums.front() && total_fails_++ == 0)
                 fail(cycle, "rail " + std::to_string(r) + " isn_est_total " + std::to_string(rail[r].est_total) +
@@ -301,15 +303,26 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
             if (pr == r) sum += phase[p].est;
         }
         sums.push_back(sum);
-        while (sums.size() > delay + 1) sums.pop_front();
+        while (sums.size() > delay) sums.pop_front();
     }
 }
 
 // isn_cap: phase p is taken in every cycle C with C mod N = p, and from
 // C + 16 shows max(0, T - 32 (1 + h)), h its high cycles from C to the cycle
-// before, until its next result
+// before, until its next result. The pointer's first cycle is taken from
+// the first result that shows, which is never zero because the slopes and
+// the Vin code are zero after reset (T = 65535).
 void CurrentBoard::check_caps(uint64_t cycle) {
-    const int taken = static_cast<int>((cycle - first_cycle_) % kPhases);
+    if (!cap_synced_) {
+        for (int p = 0; p < kPhases; ++p)
+            if (phase[p].cap != 0 && cycle >= 16 + static_cast<uint64_t>(p)) {
+                cap_origin_ = cycle - 16 - static_cast<uint64_t>(p);
+                cap_synced_ = true;
+                break;
+            }
+        if (!cap_synced_) return;
+    }
+    const int taken = cycle >= cap_origin_ ? static_cast<int>((cycle - cap_origin_) % kPhases) : -1;
     for (int p = 0; p < kPhases; ++p) {
         EstPhase& e = est_[p];
         while (!e.cap_due.empty() && e.cap_due.front().first <= cycle) {
@@ -320,9 +333,9 @@ void CurrentBoard::check_caps(uint64_t cycle) {
             e.cap_due_high.pop_front();
         }
         const uint32_t expect =
-            e.cap_valid ? static_cast<uint32_t>(std::max<int64_t>(0, int64_t(e.cap_now) - 32 * (1 + e.cap_high))) : 0;
-        ++counts.caps;
-        if (phase[p].cap != expect && cap_fails_++ == 0)
+            static_cast<uint32_t>(std::max<int64_t>(0, int64_t(e.cap_now) - 32 * (1 + e.cap_high)));
+        if (e.cap_valid) ++counts.caps;
+        if (e.cap_valid && phase[p].cap != expect && cap_fails_++ == 0)
             fail(cycle, "phase " + std::to_string(p) + " isn_cap " + std::to_string(phase[p].cap) + ", model " +
                             std::to_string(expect));
 

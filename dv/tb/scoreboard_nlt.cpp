@@ -497,8 +497,10 @@ void TransientBoard::check_blank_pins(uint64_t cycle) {
         while (history.size() > 256) history.pop_front();
     }
     for (int p = 0; p < kPhases; ++p) {
+        // the cap that holds overlap pulses: isn_cap with the current estimate, nlt_cap before it
+        const uint32_t applied = current_.estimate_present() ? current_.phase[p].cap : phase[p].cap;
         auto& history = cap_history_[p];
-        if (history.empty() || history.back().second != phase[p].cap) history.push_back({cycle, phase[p].cap});
+        if (history.empty() || history.back().second != applied) history.push_back({cycle, applied});
         while (history.size() > 2048) history.pop_front();
 
         // The pins read here still hold the level of this cycle, so a rise

@@ -51,7 +51,8 @@ public:
     bool hold(int r) const { return expect_[r].hold; }
     // events seen on the rail from cycle `from` to `to`: bit 0 overlap, bit 1 blank
     unsigned events_in(int r, uint64_t from, uint64_t to) const;
-    // largest nlt_cap of the phase from cycle `from` to `to`
+    // largest cap that held the phase's overlap pulses (isn_cap with the
+    // current estimate, nlt_cap before it) from cycle `from` to `to`
     uint32_t cap_max(int p, uint64_t from, uint64_t to) const;
     uint32_t cap_min(int p, uint64_t from, uint64_t to) const;
     int64_t droop(int r, uint64_t cycle) const;

@@ -208,7 +208,8 @@ void PulseBoard::check_pulse(uint64_t n, int p, uint32_t ton) {
     // older guard's overlap periods are left to the bound check
     if (current_.estimate_present()) {
         uint32_t on = 0;
-        if (overlap_pulse(n, p, *s, rise, on)) {
+        std::string why;
+        if (overlap_pulse(n, p, *s, rise, on, why)) {
             const uint32_t expect = std::min<uint32_t>(16 * on, kTonMax);
             ++counts.exact;
             ++counts.overlap;
@@ -216,7 +217,8 @@ void PulseBoard::check_pulse(uint64_t n, int p, uint32_t ton) {
             while (ph.done.size() > 16) ph.done.pop_front();
             if (ton != expect)
                 fail(n, "phase " + std::to_string(p) + " overlap on-time " + std::to_string(ton >> 4) +
-                            " guard units, model " + std::to_string(on) + " (rise " + std::to_string(rise) + ")");
+                            " guard units, model " + std::to_string(on) + " (rise " + std::to_string(rise) + ", " +
+                            why + ")");
             return;
         }
     } else {
@@ -257,7 +259,7 @@ void PulseBoard::check_pulse(uint64_t n, int p, uint32_t ton) {
 // first overlap pulse: w = min(B, C), held to the period's end, cut by a
 // loss of permission or an overcurrent cut, and ended at the handback
 // command's on-time when that arrives in flight after the overlap
-bool PulseBoard::overlap_pulse(uint64_t n, int p, const Start& s, uint64_t rise, uint32_t& on) {
+bool PulseBoard::overlap_pulse(uint64_t n, int p, const Start& s, uint64_t rise, uint32_t& on, std::string& why) {
     Phase& ph = phase_[p];
     const int k = h_.phase_rail[p];
     const uint64_t decide = rise - 1;
@@ -272,11 +274,14 @@ bool PulseBoard::overlap_pulse(uint64_t n, int p, const Start& s, uint64_t rise,
     const uint32_t cap = rise >= 2 ? ph.cap[(rise - 2) % kRing] : 0;
     const uint64_t end = s.cycle + kPinLatency + s.length;
     on = static_cast<uint32_t>(std::min<uint64_t>(std::min(left, cap), 32 * (end - rise)));
+    why = "B " + std::to_string(left) + " C " + std::to_string(cap) + " to the period end " +
+          std::to_string(32 * (end - rise));
 
     // permission or an overcurrent cut
     for (uint64_t c = rise; c < rise + on / 32; ++c) {
         if (!ph.stop[c % kRing]) continue;
         on = std::min<uint32_t>(on, std::max<uint32_t>(s.min_on, 32 * uint32_t(c + 2 - rise)));
+        why += ", cut in cycle " + std::to_string(c);
         break;
     }
     // the handback command arriving in flight, with the overlap over
@@ -286,6 +291,7 @@ bool PulseBoard::overlap_pulse(uint64_t n, int p, const Start& s, uint64_t rise,
         const uint32_t kept = hb.second / 16;
         const uint32_t cut = std::max({kept, s.min_on, 32 * uint32_t(hb.first + 2 - rise)});
         if (cut < on) ++counts.handback_cuts;
+        why += ", handback command " + std::to_string(hb.second) + " arriving in cycle " + std::to_string(hb.first);
         on = std::min(on, cut);
         break;
     }

@@ -87,7 +87,7 @@ private:
     void fail(uint64_t cycle, const std::string& what);
     uint32_t command(const Rail& r) const;
     void check_pulse(uint64_t n, int p, uint32_t ton);
-    bool overlap_pulse(uint64_t n, int p, const Start& s, uint64_t rise, uint32_t& on);
+    bool overlap_pulse(uint64_t n, int p, const Start& s, uint64_t rise, uint32_t& on, std::string& why);
 
     Harness& h_;
     CurrentBoard& current_;

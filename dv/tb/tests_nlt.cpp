@@ -685,7 +685,9 @@ bool start_with_count(TestEnv& env, Checker& chk, uint32_t phases, double amps, 
     env.reset_all();
     chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
     chk.expect(load_gain_schedule(env, rail), "gain table not swapped in");
-    bool ok = set_nlt(env, rail, true) && set_phm_auto(env, rail, phases, phases) &&
+    // the response stays off while the count settles and the load ramps
+    // in, so only the step itself can add phases
+    bool ok = set_nlt(env, rail, false) && set_phm_auto(env, rail, phases, phases) &&
               trans_write(env, rail, LVR_T_PHM_CAP, cap) && env.commit(rail);
     chk.expect(ok, "NLT and PHM_AUTO not committed");
     bool shed = env.h.run_until([&] { return env.h.rail_now[rail].count == phases; }, 400000);
@@ -699,6 +701,7 @@ bool start_with_count(TestEnv& env, Checker& chk, uint32_t phases, double amps, 
         faults |= env.h.rail_now[rail].fault_status;
         return env.h.plant.rails[rail].load_current == env.h.plant.rails[rail].load_target;
     }, 2000000);
+    chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT_CTRL.EN not committed");
     env.h.run(40000);
     env.print_figure("count_" + std::to_string(phases),
                      fmt("at_step count %.0f seq %.0f faults %.0f vout %.4f", env.h.rail_now[rail].count,

@@ -969,12 +969,12 @@ nlt_release_sync_de            with body-diode stages (VF 0.6 V) and with
                                nlt_handback_late, no fault, the last
                                hand-back bumpless
 nlt_capped_periods             PROT_OC set so that the capped phases carry
-                               90% of full load, the load ramped from 80%
-                               to 5 A per 150 A past that and back at 1 A/us
-                               per 150 A: ``pwm_capped`` in eight rail
-                               periods in a row, no ``prot_oc_cut``, no
-                               fault. Then the run of nlt_oc_wrong_inductance,
-                               which must fault
+                               90% of full load, the load ramped up from 80%
+                               at 0.5 A/us per 150 A until ``pwm_capped``
+                               has shown in eight rail periods in a row, and
+                               back: no ``prot_oc_cut``, no fault. Then the
+                               run of nlt_oc_wrong_inductance, which must
+                               fault
 nlt_step_during_upslew,        0.6 to 1.1 V (and back from 1.1 V at full
 nlt_step_during_downslew       load) at the board's landing rate with a step
                                from the light load to full load (a fitting

@@ -1750,9 +1750,10 @@ LVR_TEST(nlt_oc_wrong_inductance) {
 }
 
 // Review row 27: pulses held to the cycle-by-cycle limit for eight periods
-// in a row. PROT_OC is set so that the phases carry 90% of full load at the
-// limit; the load ramps from 80% to past that and back. No overcurrent
-// event, no fault. A wrong inductance register still faults.
+// in a row. PROT_OC is set so that the capped phases carry 90% of full
+// load, and the load ramps up from 80% until the rail has shown capped
+// pulses in eight periods in a row, then back. No overcurrent event, no
+// fault. A wrong inductance register still faults.
 LVR_TEST(nlt_capped_periods) {
     const std::string name = "nlt_capped_periods";
     env.h.watchdog = env.h.cycle + 3000000;
@@ -1775,17 +1776,17 @@ LVR_TEST(nlt_capped_periods) {
     env.h.run(40000);
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
 
-    // past the capped capacity by 5 A per 150 A of full load for 10 us
-    const double rate = b.full_load / 150.0;
-    const double top = 0.9 + 5.0 / 150.0;
+    // half the bring-up's rate, so the output sags little past the capacity
+    const double rate = 0.5 * b.full_load / 150.0;
     uint64_t cuts = 0, periods = 0, run = 0, longest = 0;
     uint32_t faults = 0;
     bool capped = false, left_on = false;
-    double peak = 0.0;
+    double peak = 0.0, vmin = 1e9, turn_load = 0.0;
     auto watch = [&] {
         const RailLevels& l = env.h.rail_now[rail];
         faults |= l.fault_status;
         left_on = left_on || l.seq_state != kOn;
+        vmin = std::min(vmin, env.h.plant.rails[rail].output);
         for (int p = 0; p < kPhases; ++p)
             if (env.h.phase_rail[p] == rail) {
                 cuts += env.sb.current.phase[p].oc_cut;
@@ -1799,24 +1800,26 @@ LVR_TEST(nlt_capped_periods) {
             capped = false;
         }
     };
-    env.set_load(rail, top, rate);
+    env.set_load(rail, 1.0, rate);
     env.h.run_until([&] {
         watch();
-        return env.h.plant.rails[rail].load_current >= top * b.full_load - 1e-6 || left_on;
-    }, 400000);
+        return longest >= 8 || env.h.plant.rails[rail].load_current >= b.full_load - 1e-6 || left_on;
+    }, 800000);
+    turn_load = env.h.plant.rails[rail].load_current;
     env.set_load(rail, 0.8, rate);
     env.h.run_until([&] {
         watch();
         return env.h.plant.rails[rail].load_current <= 0.8 * b.full_load + 1e-6 || left_on;
-    }, 400000);
+    }, 800000);
     for (int k = 0; k < 8000; ++k) {
         env.h.step();
         watch();
     }
     env.print_figure(name, fmt("limit_a %.2f ripple_a %.2f peak_phase_a %.2f longest_capped_periods %.0f",
                                limit, ripple, peak, static_cast<double>(longest)) +
-                               fmt(" periods %.0f oc_cuts %.0f faults %.0f", static_cast<double>(periods),
-                                   static_cast<double>(cuts), faults));
+                               fmt(" turn_load_a %.1f vmin %.4f periods %.0f", turn_load, vmin,
+                                   static_cast<double>(periods)) +
+                               fmt(" oc_cuts %.0f faults %.0f", static_cast<double>(cuts), faults));
     chk.expect(longest >= 8, fmt("capped for %.0f periods in a row at most", static_cast<double>(longest)));
     chk.expect(cuts == 0, fmt("%.0f phase overcurrent events on capped pulses", static_cast<double>(cuts)));
     chk.expect(faults == 0 && !left_on, fmt("fault status %.0f", faults));

@@ -511,8 +511,10 @@ void finish(TestEnv& env, const std::string& test, Checker& chk, const std::vect
 
 // A rail that tripped on the way up starts again at full load, so that the
 // step down still has something to measure
-template <typename F> void restart_heavy(TestEnv& env, Checker& chk, double volts, F settings) {
-    reset_run(env, chk);
+template <typename F> void restart_heavy(TestEnv& env, Checker& chk, double volts, F settings, bool core = false) {
+    if (env.h.cycle > 0) checkpoint(env, chk);
+    // a core board starts pre-biased, as in its first start
+    env.reset_all(core ? volts - 0.02 : 0.0);
     chk.expect(env.start_rails(volts, 1.0), "rails did not reach ON at full load");
     chk.expect(settings() && env.commit(0), "settings not committed after the restart");
     env.h.run(40000);
@@ -1072,7 +1074,7 @@ void release_totals_test(TestEnv& env, const std::string& name, bool core) {
     env.h.run(40000);
     Capture up = capture_step(env, rail, lo, hi, kRecord / 2);
     if (up.left_on || env.h.rail_now[rail].seq_state != kOn)
-        restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts); });
+        restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts); }, core);
     const double tolerance = 0.005 * env.board[rail].full_load;
     const double amps = (hi - lo) * env.board[rail].full_load;
     Capture down = capture_step(env, rail, hi, lo);
@@ -1187,13 +1189,8 @@ void core_step_test(TestEnv& env, const std::string& name, double volts) {
         chk.expect(set_nlt(env, rail, on != 0, volts) && env.commit(rail), "NLT settings not committed");
         env.h.run(40000);
         up[on] = capture_step(env, rail, lo, hi, record);
-        if (up[on].left_on || env.h.rail_now[rail].seq_state != kOn) {
-            checkpoint(env, chk);
-            env.reset_all(volts - 0.02);
-            chk.expect(env.start_rails(volts, hi), "rails did not reach ON at full load");
-            chk.expect(set_nlt(env, rail, on != 0, volts) && env.commit(rail), "settings not committed after the restart");
-            env.h.run(40000);
-        }
+        if (up[on].left_on || env.h.rail_now[rail].seq_state != kOn)
+            restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, on != 0, volts); }, true);
         down[on] = capture_step(env, rail, hi, lo, record);
     }
     const double amps = (hi - lo) * env.board[rail].full_load;
@@ -1678,25 +1675,22 @@ void release_freewheel_test(TestEnv& env, const std::string& name, bool synchron
     env.h.plant.synchronous_de = synchronous;
     if (synchronous) chk.expect(env.rail_write(rail, LVR_R_ISN_CTRL, LVR_RST_ISN_CTRL & ~LVR_ISN_CTRL_VF_MASK),
                                 "ISN_CTRL refused");
-    chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
+    // straight to full load at the bring-up's rate per 150 A of the board
+    chk.expect(env.start_rails(volts, hi, LVR_RST_REF_SS_SLEW, env.board[rail].full_load / 150.0),
+               "rails did not reach ON");
     need_estimate(env, chk);
     chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
-    env.h.run(40000);
-    Capture up = capture_step(env, rail, lo, hi, 40000);
-    if (up.left_on || env.h.rail_now[rail].seq_state != kOn)
-        restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts); });
     env.h.run(40000);
     FillCheck fills{rail};
     Capture down = capture_step(env, rail, hi, lo, kRecord, [&] { fills.cycle(env); });
     const double amps = (hi - lo) * env.board[rail].full_load;
-    env.print_figure(name, "up " + step_text(up));
     env.print_figure(name, "down " + step_text(down) + " " + fills.figures());
     env.print_figure(name, fmt("vf_v %.2f release_bound_mv %.1f ov_window_mv %.0f", freewheel_drop(env),
                                1e3 * spec_release_bound(env, rail, amps, volts), 1e3 * ov_window()));
     chk.expect(!down.blanks.empty(), "the release started no blank");
     fills.judge(chk, "release");
     judge_event(chk, down, "release", spec_release_text(env, rail, amps, volts));
-    finish(env, name, chk, {&up, &down});
+    finish(env, name, chk, {&down});
 }
 
 }  // namespace

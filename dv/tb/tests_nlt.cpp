@@ -151,6 +151,9 @@ Thresholds thresholds(const TestEnv& env, int rail, double volts) {
     return t;
 }
 
+// the thresholds that set_nlt wrote last, per rail
+Thresholds last_thresholds[kRails];
+
 // NLT_COUT of the board in 10 uF units, where the register map has it
 #ifdef LVR_T_NLT_COUT
 constexpr bool kHasCout = true;
@@ -191,6 +194,7 @@ bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75, bool by_rule 
     bool ok = trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
     if (by_rule) {
         const Thresholds t = thresholds(env, rail, volts);
+        last_thresholds[rail] = t;
         const uint32_t under =
             LVR_FIELD_SET(LVR_NLT_UNDER_MAG, t.umag) | LVR_FIELD_SET(LVR_NLT_UNDER_SLOPE, t.slope);
         const uint32_t over = LVR_FIELD_SET(LVR_NLT_OVER_MAG, t.omag) | LVR_FIELD_SET(LVR_NLT_OVER_SLOPE, t.slope);
@@ -1199,12 +1203,14 @@ void core_step_test(TestEnv& env, const std::string& name, double volts) {
         env.print_figure(name, std::string(label[on]) + " up " + step_text(up[on]));
         env.print_figure(name, std::string(label[on]) + " down " + step_text(down[on]));
     }
-    const Thresholds t = thresholds(env, rail, volts);
+    const Thresholds& t = last_thresholds[rail];
     env.print_figure(name, fmt("capacitance_mf %.1f release_bound_mv %.1f ov_window_mv %.0f",
                                env.board[rail].capacitance * 1e3, 1e3 * spec_release_bound(env, rail, amps, volts),
                                1e3 * ov_window()) +
                                fmt(" slope_codes %.0f umag %.0f omag %.0f crossover_hz %.0f", t.slope, t.umag, t.omag,
-                                   env.coef[rail].crossover_hz));
+                                   env.coef[rail].crossover_hz) +
+                               fmt(" lag_mv %.1f landing_v_per_us %.4f e_pk %.1f s_pk %.1f", t.lag * 1e3,
+                                   t.landing * 1e-6, t.noise.e_pk, t.noise.s_pk));
     for (int on = 0; on < 2; ++on)
         env.print_figure(name, std::string(label[on]) +
                                    fmt(" up_peak_dev_mv %.2f up_recovery_us %.1f down_peak_dev_mv %.2f down_recovery_us %.1f",

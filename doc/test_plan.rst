@@ -819,9 +819,10 @@ follow the rule of the transient response's specification from the board's
 capacitance, inductance, phase count and compensator crossover, at the
 test's setpoint, with the tracking lag of a slew at the board's landing
 rate (reset filter length and period). The noise floors e_pk and s_pk come
-from the rail's last 400 error samples before the thresholds are written,
-in steady operation at the test's starting load, not from 1 ms at both
-loads as the rule asks, to keep the runs short. The harness has no
+from the rail's last 400 error samples of the 100 us that the rail settles
+after the settings are written, at the test's starting load, and the
+thresholds are written again from them. The rule asks for 1 ms at both
+loads, which we do not run, to keep the runs short. The harness has no
 converter noise, so these hold only ripple and dither. Every other field
 keeps its reset value.
 

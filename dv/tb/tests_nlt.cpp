@@ -151,8 +151,10 @@ Thresholds thresholds(const TestEnv& env, int rail, double volts) {
     return t;
 }
 
-// the thresholds that set_nlt wrote last, per rail
+// the thresholds that set_nlt wrote last, and the setpoint they were
+// chosen for (negative while the reset thresholds are in use)
 Thresholds last_thresholds[kRails];
+double armed_volts[kRails] = {};
 
 // NLT_COUT of the board in 10 uF units, where the register map has it
 #ifdef LVR_T_NLT_COUT
@@ -192,6 +194,7 @@ bool set_late(TestEnv& env, int rail, uint32_t late) {
 bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75, bool by_rule = true) {
     uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_EN_MASK) | (on ? LVR_NLT_CTRL_EN_MASK : 0u);
     bool ok = trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
+    armed_volts[rail] = by_rule ? volts : -1.0;
     if (by_rule) {
         const Thresholds t = thresholds(env, rail, volts);
         last_thresholds[rail] = t;
@@ -205,6 +208,22 @@ bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75, bool by_rule 
     ok &= set_cout(env, rail);
     ok &= set_inductance(env, rail);
     return ok;
+}
+
+// The 100 us after the settings settle the rail. Thresholds by the rule
+// are then written again from the noise of this steady stretch, because
+// the samples right after a start or a load ramp are not steady.
+void settle(TestEnv& env, int rail = 0) {
+    env.h.run(40000);
+    if (armed_volts[rail] < 0.0) return;
+    const Thresholds t = thresholds(env, rail, armed_volts[rail]);
+    last_thresholds[rail] = t;
+    const uint32_t under =
+        LVR_FIELD_SET(LVR_NLT_UNDER_MAG, t.umag) | LVR_FIELD_SET(LVR_NLT_UNDER_SLOPE, t.slope);
+    const uint32_t over = LVR_FIELD_SET(LVR_NLT_OVER_MAG, t.omag) | LVR_FIELD_SET(LVR_NLT_OVER_SLOPE, t.slope);
+    trans_write(env, rail, LVR_T_NLT_UNDER, under);
+    trans_write(env, rail, LVR_T_NLT_OVER, over);
+    env.commit(rail);
 }
 
 // Automatic count held between min and max phases
@@ -521,7 +540,7 @@ template <typename F> void restart_heavy(TestEnv& env, Checker& chk, double volt
     env.reset_all(core ? volts - 0.02 : 0.0);
     chk.expect(env.start_rails(volts, 1.0), "rails did not reach ON at full load");
     chk.expect(settings() && env.commit(0), "settings not committed after the restart");
-    env.h.run(40000);
+    settle(env);
 }
 
 
@@ -537,7 +556,7 @@ void step_test(TestEnv& env, const std::string& name, double volts) {
         reset_run(env, chk);
         chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
         chk.expect(set_nlt(env, rail, on != 0, volts) && env.commit(rail), "NLT settings not committed");
-        env.h.run(40000);
+        settle(env);
         up[on] = capture_step(env, rail, lo, hi);
         if (up[on].left_on || env.h.rail_now[rail].seq_state != kOn)
             restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, on != 0, volts); });
@@ -608,7 +627,7 @@ void fit_test(TestEnv& env, const std::string& name, double volts, bool release)
         reset_run(env, chk);
         chk.expect(env.start_rails(volts, from), "rails did not reach ON");
         chk.expect(set_nlt(env, rail, on != 0, volts) && env.commit(rail), "NLT settings not committed");
-        env.h.run(40000);
+        settle(env);
         c[on] = capture_step(env, rail, from, to);
         env.print_figure(name, std::string(on ? "nlt_on " : "nlt_off ") + direction + " " + step_text(c[on]));
     }
@@ -621,7 +640,7 @@ void fit_test(TestEnv& env, const std::string& name, double volts, bool release)
         reset_run(env, chk);
         chk.expect(env.start_rails(volts, from), "rails did not reach ON");
         chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
-        env.h.run(40000);
+        settle(env);
         const uint64_t wait = align_wait(env, rail, LVR_RST_PWM_PERIOD, env.h.cycle + kBefore, delay, length);
         env.h.run(wait);
         c[1] = capture_step(env, rail, from, to);
@@ -708,7 +727,7 @@ bool start_with_count(TestEnv& env, Checker& chk, uint32_t phases, double amps, 
         return env.h.plant.rails[rail].load_current == env.h.plant.rails[rail].load_target;
     }, 2000000);
     chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT_CTRL.EN not committed");
-    env.h.run(40000);
+    settle(env);
     env.print_figure("count_" + std::to_string(phases),
                      fmt("at_step count %.0f seq %.0f faults %.0f vout %.4f", env.h.rail_now[rail].count,
                          env.h.rail_now[rail].seq_state, faults, env.h.plant.rails[rail].output) +
@@ -825,7 +844,7 @@ void overlap_cap_test(TestEnv& env, const std::string& name, uint32_t period) {
         for (int r = 0; r < kRails; ++r) chk.expect(env.rail_write(r, LVR_R_PWM_PERIOD, period), "PWM_PERIOD refused");
         chk.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
         chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
-        env.h.run(40000);
+        settle(env);
         if (length) env.h.run(align_wait(env, rail, period, env.h.cycle + kBefore, delay, length));
         std::fill(carrying.begin(), carrying.end(), false);
         return capture_step(env, rail, 0.03, 1.0, kRecord, [&] {
@@ -901,7 +920,7 @@ void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew
     env.reset_all();
     chk.expect(env.start_rails(0.75, load), "rails did not reach ON");
     chk.expect(set_nlt(env, rail, true, 0.75, by_rule) && env.commit(rail), "NLT settings not committed");
-    env.h.run(40000);
+    settle(env);
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL | LVR_STATUS_NLT_EVENT | LVR_STATUS_PHM_FAST);
     const double rate = slew / 256.0 * 0.25e-3 / 40e-9;
     const double landing = landing_rate(env, rail, 0.75);
@@ -1031,7 +1050,7 @@ LVR_TEST(nlt_bumpless_load_line) {
         uint32_t ctrl = (LVR_RST_LL_CTRL & ~LVR_LL_CTRL_R_MASK) | LVR_FIELD_SET(LVR_LL_CTRL_R, ll ? r_ll : 0u);
         chk.expect(set_nlt(env, rail, true) && trans_write(env, rail, LVR_T_LL_CTRL, ctrl) && env.commit(rail),
                    "NLT and LL_CTRL not committed");
-        env.h.run(40000);
+        settle(env);
         up[ll] = capture_step(env, rail, lo, hi);
         if (up[ll].left_on || env.h.rail_now[rail].seq_state != kOn)
             restart_heavy(env, chk, 0.75, [&] {
@@ -1075,7 +1094,7 @@ void release_totals_test(TestEnv& env, const std::string& name, bool core) {
     }
     chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
     chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
-    env.h.run(40000);
+    settle(env);
     Capture up = capture_step(env, rail, lo, hi, kRecord / 2);
     if (up.left_on || env.h.rail_now[rail].seq_state != kOn)
         restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts); }, core);
@@ -1127,7 +1146,7 @@ LVR_TEST(nlt_commit_mid_transient) {
     env.reset_all();
     chk.expect(env.start_rails(0.75, lo), "rails did not reach ON");
     chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
-    env.h.run(40000);
+    settle(env);
     // second bank: the same loop with the proportional gain 10% lower
     int active = static_cast<int>(LVR_FIELD_GET(env.rail_read(rail, LVR_R_RAIL_STATUS), LVR_RAIL_STATUS_ACTIVE_BANK));
     const Coefficients& k = env.coef[rail];
@@ -1191,7 +1210,7 @@ void core_step_test(TestEnv& env, const std::string& name, double volts) {
         env.reset_all(volts - 0.02);
         chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
         chk.expect(set_nlt(env, rail, on != 0, volts) && env.commit(rail), "NLT settings not committed");
-        env.h.run(40000);
+        settle(env);
         up[on] = capture_step(env, rail, lo, hi, record);
         if (up[on].left_on || env.h.rail_now[rail].seq_state != kOn)
             restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, on != 0, volts); }, true);
@@ -1266,7 +1285,7 @@ LVR_TEST(nlt_slew_collapse_uv) {
     env.reset_all();
     chk.expect(env.start_rails(from, 0.03), "rails did not reach ON");
     chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
-    env.h.run(40000);
+    settle(env);
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
 
     // largest REF_SLEW, so the held bound leaves the ADC's range
@@ -1324,7 +1343,7 @@ LVR_TEST(nlt_slew_current_limited) {
     for (int r = 0; r < kRails; ++r) chk.expect(env.rail_write(r, LVR_R_PWM_PERIOD, period), "PWM_PERIOD refused");
     chk.expect(env.start_rails(from, load), "rails did not reach ON");
     chk.expect(set_nlt(env, rail, true) && env.commit(rail), "NLT settings not committed");
-    env.h.run(40000);
+    settle(env);
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
 
     const double rate = board_rise_limit(env, rail, load);
@@ -1582,14 +1601,14 @@ LVR_TEST(nlt_handback_late) {
         need_estimate(env, chk);
         chk.expect(set_nlt(env, rail, true, volts) && set_late(env, rail, late) && env.commit(rail),
                    "NLT settings and LATE not committed");
-        env.h.run(40000);
+        settle(env);
         FillCheck up{rail}, down{rail};
         Capture& c_up = captures[late == 1 ? 0 : 2];
         Capture& c_down = captures[late == 1 ? 1 : 3];
         c_up = capture_step(env, rail, lo, hi, 20000, [&] { up.cycle(env); });
         if (c_up.left_on || env.h.rail_now[rail].seq_state != kOn)
             restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts) && set_late(env, rail, late); });
-        env.h.run(40000);
+        settle(env);
         c_down = capture_step(env, rail, hi, hi - release, 20000, [&] { down.cycle(env); });
         const std::string label = fmt("late %.0f", late);
         env.print_figure(name, label + " up " + step_text(c_up) + " " + up.figures());
@@ -1686,7 +1705,7 @@ void release_freewheel_test(TestEnv& env, const std::string& name, bool synchron
                "rails did not reach ON");
     need_estimate(env, chk);
     chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
-    env.h.run(40000);
+    settle(env);
     FillCheck fills{rail};
     Capture down = capture_step(env, rail, hi, lo, kRecord, [&] { fills.cycle(env); });
     const double amps = (hi - lo) * env.board[rail].full_load;
@@ -1717,7 +1736,7 @@ void wrong_inductance_run(TestEnv& env, Checker& chk, const std::string& name) {
     const uint32_t wrong = static_cast<uint32_t>(std::lround(b.inductance * 1e9 / 8));
     for (int p = 0; p < kPhases; ++p)
         if (env.h.phase_rail[p] == rail) chk.expect(env.write(LVR_PHCFG_REG(p, LVR_Q_IND), wrong), "PH_IND refused");
-    env.h.run(40000);
+    settle(env);
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
 
     // twice what every phase at its limit can carry, ramped in under a
@@ -1773,7 +1792,7 @@ LVR_TEST(nlt_capped_periods) {
                                                            LVR_FIELD_SET(LVR_PROT_OC_LIMIT, code)) &&
                    env.commit(rail),
                "PH_IND and PROT_OC not committed");
-    env.h.run(40000);
+    settle(env);
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL);
 
     // half the bring-up's rate, so the output sags little past the capacity
@@ -1849,7 +1868,7 @@ void slew_step_test(TestEnv& env, const std::string& name, bool up) {
     env.reset_all();
     chk.expect(env.start_rails(from, start_load), "rails did not reach ON");
     chk.expect(set_nlt(env, rail, true, low) && env.commit(rail), "NLT settings not committed");
-    env.h.run(40000);
+    settle(env);
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL | LVR_STATUS_NLT_EVENT | LVR_STATUS_PHM_FAST);
 
     const double rate = landing_rate(env, rail, low);

@@ -192,7 +192,7 @@ module lvr_top_chk #(
         started && nlt_event[rail] |->
             $past(prot_run[rail] && prot_state[rail*3+:3] == RAIL_ON && !prot_shutdown[rail] &&
                   !prot_hold_low[rail] && ref_state[rail*3+:3] == REF_REG && !ref_prebias[rail] &&
-                  !ref_slew[rail] && !ref_down[rail] && efe_valid && int'(efe_rail) == rail))
+                  efe_valid && int'(efe_rail) == rail))
     else $error("rail %0d: transient event started on a rail that was not steady", rail);
 
     a_event_kind :

@@ -25,6 +25,7 @@ std::string fmt(const char* format, double a, double b = 0, double c = 0, double
 
 struct Checker {
     std::string reason;
+    std::string board;  // first pin check or scoreboard failure, reported after the test's own
     uint64_t rises = 0, falls = 0, windows = 0;   // pin checks of earlier runs
     void expect(bool cond, const std::string& what) {
         if (!cond && reason.empty()) reason = what;
@@ -35,7 +36,7 @@ struct Checker {
 // reset_all clears both
 void checkpoint(TestEnv& env, Checker& chk) {
     std::string inv;
-    if (!env.invariants_ok(inv)) chk.expect(false, "before a restart, " + inv);
+    if (!env.invariants_ok(inv) && chk.board.empty()) chk.board = "before a restart, " + inv;
     chk.rises += env.h.rises_checked;
     chk.falls += env.h.falls_checked;
     chk.windows += env.h.duty_windows_checked;
@@ -528,7 +529,11 @@ void finish(TestEnv& env, const std::string& test, Checker& chk, const std::vect
     chk.expect(env.h.rises_checked > 0 && env.h.falls_checked > 0 && env.h.duty_windows_checked > 0,
                "pin checks judged no edge in the last run");
     chk.expect(overlaps.empty() || in_overlap.falls > 0, "no pulse edge inside any overlap was checked");
-    if (!inv_ok) chk.expect(false, inv);
+    if (!inv_ok && chk.board.empty()) chk.board = inv;
+    if (chk.reason.empty())
+        chk.reason = chk.board;
+    else if (!chk.board.empty())
+        chk.reason += "; " + chk.board;
     env.report(test, chk.reason.empty(), chk.reason);
 }
 

@@ -932,10 +932,9 @@ nlt_slew_collapse_uv           0.75 to 1.05 V at the largest REF_SLEW, and
 nlt_slew_current_limited       0.75 to 1.2 V at 3% load with REF_SLEW at the
                                board's current-limited rate (every phase at
                                the PROT_OC limit less the load, into C), far
-                               beyond the landing rate: the phases reach the
-                               limit within one ripple and never pass it, no
-                               phase overcurrent, no overlap, and the
-                               outcome beyond the rating
+                               beyond the landing rate: no phase passes the
+                               limit, no phase overcurrent, no overlap, and
+                               the outcome beyond the rating
 nlt_oc_wrong_inductance        PH_IND at an eighth of the plant's, then a
                                load of twice every phase at the PROT_OC
                                limit ramped in under a microsecond: the

@@ -20,6 +20,36 @@ release.
 
    * - tests
      - cause
+   * - every small-build test run on the current estimate (``nlt_capped_periods``,
+       ``nlt_fast_add_two_phases``, ``nlt_step_v0750`` among them)
+     - The scoreboard finds three departures of lvr_isn and lvr_pwm from
+       their specification. The cap shows the inputs of the cycle after C
+       (phase 0 shows 9567 from cycle 51, the value of ff_vin 2400 in cycle
+       36, where the inputs of cycle 35 give 65503). The estimate reads up
+       to 1.12 A while the plant carries 0 A, against a bound of 0.94 A,
+       because after its zero clamp in forced conduction it rises from 0
+       while the inductor current still climbs from its negative valley.
+       Overlap pulses in flight end one cycle after edge n + 2 of the
+       handback command's arrival (2048 against 2016 guard units).
+   * - ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
+       ``nlt_core_step_v1000``, ``nlt_release_body_diode``,
+       ``nlt_release_sync_de``, ``nlt_release_totals_core`` (small)
+     - The 8 mF board's releases are within its rating (bounds of 17.8 to
+       38.0 mV), but the rule's magnitude floor from the tracking lag at
+       the landing rate puts OMAG at 44 to 58 codes (22 to 29 mV), and the
+       output rises a further 27 mV after the blank starts, to +51.2 to
+       +54.5 mV, so overvoltage trips. The steps up turn at 24.5 to 31.8 mV
+       and then sag 10 to 19 mV further after the last handback without a
+       new event, so they are not bumpless.
+   * - ``nlt_handback_late`` (small)
+     - The fill's load estimate reads 121.4 to 123.4 A for the plant's
+       150 A at one and three samples past the turn, outside the tolerance
+       of 16.8 A. The estimate pairs the totals of the sample's cycle with
+       error samples converted about 11 cycles earlier, while the total
+       rises at 450 A/us in the overlap.
+   * - ``nlt_fast_add_one_phase`` (small)
+     - From 15 A on one phase the overlap and the fast add start, but no
+       phase passes 25.2 A and undervoltage trips before the output turns.
    * - ``nlt_step_v0600``, ``nlt_step_v0750``, ``nlt_step_v1000``,
        ``nlt_release_totals``, ``nlt_bumpless_load_line`` (small),
        ``nlt_release_totals`` (large)

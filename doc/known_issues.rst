@@ -44,9 +44,10 @@ release.
    * - ``nlt_handback_late`` (small)
      - The fill's load estimate reads 121.4 to 123.4 A for the plant's
        150 A at one and three samples past the turn, outside the tolerance
-       of 16.8 A. The estimate pairs the totals of the sample's cycle with
-       error samples converted about 11 cycles earlier, while the total
-       rises at 450 A/us in the overlap.
+       of 16.8 A. Part of it is in the arithmetic: the estimate pairs the
+       totals of the sample's cycle with error samples converted about 11
+       cycles earlier, and the total rises at 450 A/us in the overlap, which
+       accounts for about 12 A. The rest is not traced.
    * - ``nlt_fast_add_one_phase`` (small)
      - From 15 A on one phase the overlap and the fast add start, but no
        phase passes 25.2 A and undervoltage trips before the output turns.

@@ -127,6 +127,10 @@ Thresholds thresholds(const TestEnv& env, int rail, double volts) {
     const double fc = env.coef[rail].crossover_hz;
     const double ts = 40e-9;
     Thresholds t;
+    // An lvr_nlt without the load estimate detects on the error's own
+    // change, and its rule gives every harness board a slope of one code
+    // and a magnitude of 40
+    if (!env.h.trans_now[rail].load_present) return t;
     t.noise = measure_noise(env, rail);
     const double w = std::min(uv_window(), ov_window());
     const double half_slope = pi * fc * w * 2.0 * ts / 0.5e-3;
@@ -216,7 +220,7 @@ bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75, bool by_rule 
 // the samples right after a start or a load ramp are not steady.
 void settle(TestEnv& env, int rail = 0) {
     env.h.run(40000);
-    if (armed_volts[rail] < 0.0) return;
+    if (armed_volts[rail] < 0.0 || !env.h.trans_now[rail].load_present) return;
     const Thresholds t = thresholds(env, rail, armed_volts[rail]);
     last_thresholds[rail] = t;
     const uint32_t under =

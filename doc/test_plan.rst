@@ -823,8 +823,10 @@ from the rail's last 400 error samples of the 100 us that the rail settles
 after the settings are written, at the test's starting load, and the
 thresholds are written again from them. The rule asks for 1 ms at both
 loads, which we do not run, to keep the runs short. The harness has no
-converter noise, so these hold only ripple and dither. Every other field
-keeps its reset value.
+converter noise, so these hold only ripple and dither. A build whose
+lvr_nlt has no load estimate detects on the error's own change, and there
+every board takes the earlier rule's one code of slope and 40 codes of
+magnitude. Every other field keeps its reset value.
 
 Beyond a board's rating (REF_SLEW above the landing rate, or a release
 whose bound dI^2 L / (2 N (Vout + VF) C) exceeds the window) a test prints

@@ -51,6 +51,13 @@ release.
    * - ``nlt_fast_add_one_phase`` (small)
      - From 15 A on one phase the overlap and the fast add start, but no
        phase passes 25.2 A and undervoltage trips before the output turns.
+   * - ``nlt_slew_landing_light``, ``nlt_slew_landing_heavy``,
+       ``nlt_step_during_downslew`` (small)
+     - At the board's landing rate (0.022 V/us at 0.75 V) the output lags
+       the reference by up to 73 mV, where the rule's lag formula gives
+       18.7 mV, so the magnitude threshold that the rule sets (40 codes) is
+       passed and the slews start 6 to 7 events. The formula leaves out
+       the compensator's own velocity error.
    * - ``nlt_step_v0600``, ``nlt_step_v0750``, ``nlt_step_v1000``,
        ``nlt_release_totals``, ``nlt_bumpless_load_line`` (small),
        ``nlt_release_totals`` (large)

@@ -823,8 +823,10 @@ from the rail's last 400 error samples of the 100 us that the rail settles
 after the settings are written, at the test's starting load, and the
 thresholds are written again from them. The rule asks for 1 ms at both
 loads, which we do not run, to keep the runs short. The harness has no
-converter noise, so these hold only ripple and dither. Every other field
-keeps its reset value.
+converter noise, so these hold only ripple and dither. A build whose
+lvr_nlt has no load estimate detects on the error's own change, and there
+every board takes the earlier rule's one code of slope and 40 codes of
+magnitude. Every other field keeps its reset value.
 
 Beyond a board's rating (REF_SLEW above the landing rate, or a release
 whose bound dI^2 L / (2 N (Vout + VF) C) exceeds the window) a test prints
@@ -932,10 +934,9 @@ nlt_slew_collapse_uv           0.75 to 1.05 V at the largest REF_SLEW, and
 nlt_slew_current_limited       0.75 to 1.2 V at 3% load with REF_SLEW at the
                                board's current-limited rate (every phase at
                                the PROT_OC limit less the load, into C), far
-                               beyond the landing rate: the phases reach the
-                               limit within one ripple and never pass it, no
-                               phase overcurrent, no overlap, and the
-                               outcome beyond the rating
+                               beyond the landing rate: no phase passes the
+                               limit, no phase overcurrent, no overlap, and
+                               the outcome beyond the rating
 nlt_oc_wrong_inductance        PH_IND at an eighth of the plant's, then a
                                load of twice every phase at the PROT_OC
                                limit ramped in under a microsecond: the

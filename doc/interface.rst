@@ -188,6 +188,7 @@ current code        10     no            62.5 mA, offset 64
 temperature code    10     no            0.25 degrees C, offset -64 C
 timestamp           32     no            cycles since reset, wraps
 phase current i     16     yes           62.5 mA / 16 = 3.90625 mA (+-128 A)
+current estimate    16     no            same LSB, 0 to 32767 (0 to 128 A)
 rail total current  20     yes           same LSB (+-2048 A)
 duty d              16     no            d x 65536 (Q0.16)
 voltage, DAC units  13-17  no            0.25 mV; Vin is 20 x the Vin code
@@ -869,13 +870,19 @@ from the command the new load needs rather than from the one it had before
 the step. A fast add of lvr_phm outside an event gets the same fill with
 the command for the new phase count, because every joining phase takes the
 rail's on-time, which carries the path drop of the phases that ran before
-(see the transient response's specification).
+(see the transient response's specification). The hand-back command is
+the one for the rail's load estimate, the total of per-phase current
+estimates less the output capacitor's current from NLT_COUT and the
+output's own slope. lvr_nlt also drives that estimate on
+``nlt_load_est`` (current LSB) with ``nlt_load_valid`` after every sample
+of the rail, for the ramp-end preset in diode emulation.
 
 Protection always wins. When ``prot_run`` falls or ``prot_shutdown`` or
 ``prot_hold_low`` rises, an event ends in that cycle without a fill, and
 lvr_pwm's shutdown and hold-low rules act as they would without lvr_nlt.
-An event never starts while the rail is not ON, holds a pre-bias, is in
-soft-start or moves its reference (``ref_slew`` or ``ref_down``).
+An event never starts while the rail is not ON, holds a pre-bias or is in
+soft-start. It can start during a commanded slew, because the detector
+reads the output's own slope and a slew alone does not meet its tests.
 
 The automatic phase count adds and sheds one phase at a time from the
 filtered rail total, and a fast add overrides it. lvr_pwm keeps the
@@ -929,7 +936,7 @@ read-only                                                   strobe
 PH_ISN_CAL written while the phase's samples flow           a sample uses the
                                                             word of the cycle it
                                                             enters lvr_isn
-write to NLT_STATUS, or access to offsets 0x24 to 0x3F of   PSLVERR, read data
+write to NLT_STATUS, or access to offsets 0x28 to 0x3F of   PSLVERR, read data
 a transient block                                           zero, no effect
 access to 0x340 to 0x37F in the small build                 PSLVERR, read data
                                                             zero, no effect

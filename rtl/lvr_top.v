@@ -314,6 +314,9 @@ module lvr_top #(
   wire [              NUM_RAILS-1:0] isn_unexp;
   wire [              NUM_RAILS-1:0] isn_overrun;
   wire [              NUM_RAILS-1:0] isn_temp_err;
+  wire [     NUM_PHASES*LVR_I_W-1:0] isn_est;
+  wire [   NUM_RAILS*LVR_ITOT_W-1:0] isn_est_total;
+  wire [   NUM_PHASES*LVR_CAP_W-1:0] isn_cap;
 
   // Balance outputs
   wire [  NUM_PHASES*LVR_TRIM_W-1:0] bal_trim;
@@ -333,12 +336,24 @@ module lvr_top #(
   wire [              NUM_RAILS-1:0] nlt_event;
   wire [              NUM_RAILS-1:0] nlt_fill;
   wire [      NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
+  wire [   NUM_RAILS*LVR_ITOT_W-1:0] nlt_load_est;
+  wire [              NUM_RAILS-1:0] nlt_load_valid;
   wire [   NUM_PHASES*LVR_CAP_W-1:0] nlt_cap;
 
   // No unit takes the mode of the sampled pulse yet
   wire unused_ok;
 
   assign unused_ok = &{1'b0, isn_de};
+
+  // lvr_pwm takes the cap from lvr_isn in place of lvr_nlt's
+  wire unused_est;
+
+  assign unused_est = &{1'b0, isn_est, nlt_cap};
+
+  // The light-load ramp-end preset will read the load estimate
+  wire unused_nlt_load;
+
+  assign unused_nlt_load = &{1'b0, nlt_load_est, nlt_load_valid};
 
   assign dac_code  = ref_dac;
 
@@ -656,7 +671,8 @@ module lvr_top #(
       .phm_track       (phm_track),
       .nlt_overlap     (nlt_overlap),
       .nlt_blank       (nlt_blank),
-      .nlt_cap         (nlt_cap),
+      .nlt_fill        (nlt_fill),
+      .isn_cap         (isn_cap),
       .ref_de          (ref_de),
       .ref_down        (ref_down),
       .ref_prebias     (ref_prebias),
@@ -715,43 +731,45 @@ module lvr_top #(
       .NUM_RAILS (NUM_RAILS),
       .NUM_PHASES(NUM_PHASES)
   ) u_nlt (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .efe_valid    (efe_valid),
-      .efe_rail     (efe_rail),
-      .efe_err      (efe_err),
-      .efe_sat      (efe_sat),
-      .ref_dac      (ref_dac),
-      .ref_state    (ref_state),
-      .ref_slew     (ref_slew),
-      .ref_down     (ref_down),
-      .ref_prebias  (ref_prebias),
-      .prot_state   (prot_state),
-      .prot_run     (prot_run),
-      .prot_shutdown(prot_shutdown),
-      .prot_hold_low(prot_hold_low),
-      .reg_cfg_nlt  (reg_cfg_nlt),
-      .reg_cfg_prot (reg_cfg_prot),
-      .reg_phase_map(reg_phase_map),
-      .reg_ph_ind   (reg_ph_ind),
-      .isn_valid    (isn_valid),
-      .isn_phase    (isn_phase),
-      .isn_retire   (isn_retire),
-      .isn_mid      (isn_mid),
-      .isn_ton      (isn_ton),
-      .isn_total    (isn_total),
-      .ff_vin       (ff_vin),
-      .ff_vin_valid (ff_vin_valid),
-      .phm_fast     (phm_fast),
-      .phm_count    (phm_count),
-      .nlt_overlap  (nlt_overlap),
-      .nlt_blank    (nlt_blank),
-      .nlt_hold     (nlt_hold),
-      .nlt_fast_add (nlt_fast_add),
-      .nlt_event    (nlt_event),
-      .nlt_fill     (nlt_fill),
-      .nlt_fill_u   (nlt_fill_u),
-      .nlt_cap      (nlt_cap)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .efe_valid     (efe_valid),
+      .efe_rail      (efe_rail),
+      .efe_err       (efe_err),
+      .efe_sat       (efe_sat),
+      .ref_dac       (ref_dac),
+      .ref_state     (ref_state),
+      .ref_slew      (ref_slew),
+      .ref_down      (ref_down),
+      .ref_prebias   (ref_prebias),
+      .prot_state    (prot_state),
+      .prot_run      (prot_run),
+      .prot_shutdown (prot_shutdown),
+      .prot_hold_low (prot_hold_low),
+      .reg_cfg_nlt   (reg_cfg_nlt),
+      .reg_cfg_prot  (reg_cfg_prot),
+      .reg_phase_map (reg_phase_map),
+      .reg_ph_ind    (reg_ph_ind),
+      .isn_valid     (isn_valid),
+      .isn_phase     (isn_phase),
+      .isn_retire    (isn_retire),
+      .isn_mid       (isn_mid),
+      .isn_ton       (isn_ton),
+      .isn_est_total (isn_est_total),
+      .ff_vin        (ff_vin),
+      .ff_vin_valid  (ff_vin_valid),
+      .phm_fast      (phm_fast),
+      .phm_count     (phm_count),
+      .nlt_overlap   (nlt_overlap),
+      .nlt_blank     (nlt_blank),
+      .nlt_hold      (nlt_hold),
+      .nlt_fast_add  (nlt_fast_add),
+      .nlt_event     (nlt_event),
+      .nlt_fill      (nlt_fill),
+      .nlt_fill_u    (nlt_fill_u),
+      .nlt_load_est  (nlt_load_est),
+      .nlt_load_valid(nlt_load_valid),
+      .nlt_cap       (nlt_cap)
   );
 
   // Protection and rail sequencing
@@ -826,9 +844,13 @@ module lvr_top #(
       .phm_active      (phm_active),
       .prot_phase_fault(prot_phase_fault),
       .prot_run        (prot_run),
+      .pwm_level       (pwm_level),
+      .pwm_drive       (pwm_drive),
       .reg_phase_map   (reg_phase_map),
       .reg_cfg_isn     (reg_cfg_isn),
+      .reg_cfg_prot    (reg_cfg_prot),
       .reg_isn_cal     (reg_isn_cal),
+      .reg_ph_ind      (reg_ph_ind),
       .ff_vin          (ff_vin),
       .ref_dac         (ref_dac),
       .isn_valid       (isn_valid),
@@ -846,7 +868,10 @@ module lvr_top #(
       .isn_total_valid (isn_total_valid),
       .isn_unexp       (isn_unexp),
       .isn_overrun     (isn_overrun),
-      .isn_temp_err    (isn_temp_err)
+      .isn_temp_err    (isn_temp_err),
+      .isn_est         (isn_est),
+      .isn_est_total   (isn_est_total),
+      .isn_cap         (isn_cap)
   );
 
   // Current balance

@@ -167,6 +167,10 @@ addition that would leave the signed 64-bit range saturates the register at
 the limit it passed and sets the rail's E_SAT bit in TEL_STATUS. A clear sets
 the register to zero (TEL_CLEAR.ENERGY), E_SAT is cleared only by software.
 
+The register is ``tel_energy`` of each rail's ``lvr_tel_rail``
+(``u_tel.g_rail[r].u_rail`` in lvr_top). It is the state a saturation test
+loads directly, because filling it at 1.2 kW takes the 14 days above.
+
 Snapshot
 """"""""
 

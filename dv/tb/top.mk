@@ -41,7 +41,7 @@ $(BUILD)/tb_small/Vtop $(BUILD)/tb_large/Vtop: $(BUILD)/tb_%/Vtop: top-force
 	  $(foreach option,$(TOP_OPT),-MAKEFLAGS $(option)) \
 	  -CFLAGS "-std=c++17 $(TOP_DEFS_$*) -I$(abspath $(TOP_REGS_DIR)) -I$(abspath dv/model) -I$(abspath dv/tb)" \
 	  --Mdir $(BUILD)/tb_$* -o Vtop \
-	  -f rtl/lvr_$*.f $(TOP_SVA) dv/tb/lvr_top_mon.sv \
+	  dv/tb/public.vlt -f rtl/lvr_$*.f $(TOP_SVA) dv/tb/lvr_top_mon.sv \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL)) > $(BUILD)/tb_$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb_$*/build.log; exit 1)
 

@@ -10,6 +10,8 @@ constexpr int kTotalValidLatency = 1;
 constexpr int kTotalLatency = 2;
 constexpr int kCutLatency = 4;
 constexpr int kFaultVisible = 5;
+constexpr uint64_t kCapLatency = 15;  // isn_cap shows the inputs of cycle C from C + 15
+constexpr double kAdcTop = CurrentAdc::kLsb * (1023 - CurrentAdc::kZero);  // highest current the ADC reads, A
 bool running(int state) { return state == lvr::RAIL_SOFTSTART || state == lvr::RAIL_ON || state == lvr::RAIL_SOFTSTOP; }
 }  // namespace
 
@@ -58,6 +60,8 @@ void CurrentBoard::reset() {
         e.dvout.assign(kEstRing, 0.0f);
         e.ri.assign(kEstRing, 0.0f);
         e.rise.assign(kEstRing, 0.0f);
+        e.below.assign(kEstRing, 0.0f);
+        e.over.assign(kEstRing, 0.0f);
     }
     est_sums_.assign(kRails, {});
     est_fails_ = total_fails_ = cap_fails_ = 0;
@@ -188,13 +192,15 @@ void CurrentBoard::on_current_cycle(uint64_t cycle, const CurrentInputs& in) {
 // Maxima and the sum of the current's moves over the window from `start`
 void CurrentBoard::est_window(EstPhase& e, uint64_t start, uint64_t now) {
     e.window = start;
-    e.dvin_max = e.dvout_max = e.ri_max = e.j = 0.0;
+    e.dvin_max = e.dvout_max = e.ri_max = e.j = e.below_max = e.over_max = 0.0;
     const uint64_t from = now - start >= kEstRing ? now - kEstRing + 1 : start;
     for (uint64_t c = from; c <= now; ++c) {
         const size_t k = c % kEstRing;
         e.dvin_max = std::max<double>(e.dvin_max, e.dvin[k]);
         e.dvout_max = std::max<double>(e.dvout_max, e.dvout[k]);
         e.ri_max = std::max<double>(e.ri_max, e.ri[k]);
+        e.below_max = std::max<double>(e.below_max, e.below[k]);
+        e.over_max = std::max<double>(e.over_max, e.over[k]);
         e.j += e.rise[k];
     }
 }
@@ -221,6 +227,8 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
                                         (off ? std::fabs(rail[r].vf * 0.25e-3 - real_drop) : 0.0));
         e.ri[k] = static_cast<float>((pp.dcr + plant.switch_resistance) * std::fabs(i));
         e.rise[k] = static_cast<float>(std::fabs(i - e.last_i));
+        e.below[k] = static_cast<float>(std::max(0.0, -i));
+        e.over[k] = static_cast<float>(std::max(0.0, i - kAdcTop));
         e.last_i = i;
 
         if (phase[p].istrobe) {
@@ -268,11 +276,18 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
             e.dvin_max = std::max<double>(e.dvin_max, e.dvin[k]);
             e.dvout_max = std::max<double>(e.dvout_max, e.dvout[k]);
             e.ri_max = std::max<double>(e.ri_max, e.ri[k]);
+            e.below_max = std::max<double>(e.below_max, e.below[k]);
+            e.over_max = std::max<double>(e.over_max, e.over[k]);
             e.j += e.rise[k];
         }
+        // The estimate stops at zero while the inductor current goes
+        // negative, so after the valley it leads the plant by the valley's
+        // depth until the next correction, and a sample above the current
+        // ADC's top code corrects it to that code. The stated bound leaves
+        // both out.
         const double tw = static_cast<double>(cycle - e.window) * 2.5e-9;
         e.bound = 0.25 + 3.0 * 2.5e-9 * plant.vin / pp.inductance +
-                  tw / pp.inductance * (e.dvin_max + e.dvout_max + e.ri_max) + 0.001 * e.j;
+                  tw / pp.inductance * (e.dvin_max + e.dvout_max + e.ri_max) + 0.001 * e.j + e.below_max + e.over_max;
         const double error = phase[p].est * 3.90625e-3 - std::max(i, 0.0);
         ++counts.estimates;
         EstimateFigure& w = estimate_worst[p];
@@ -308,15 +323,15 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
 }
 
 // isn_cap: phase p is taken in every cycle C with C mod N = p, and from
-// C + 16 shows max(0, T - 32 (1 + h)), h its high cycles from C to the cycle
+// C + 15 shows max(0, T - 32 (1 + h)), h its high cycles from C to the cycle
 // before, until its next result. The pointer's first cycle is taken from
 // the first result that shows, which is never zero because the slopes and
 // the Vin code are zero after reset (T = 65535).
 void CurrentBoard::check_caps(uint64_t cycle) {
     if (!cap_synced_) {
         for (int p = 0; p < kPhases; ++p)
-            if (phase[p].cap != 0 && cycle >= 16 + static_cast<uint64_t>(p)) {
-                cap_origin_ = cycle - 16 - static_cast<uint64_t>(p);
+            if (phase[p].cap != 0 && cycle >= kCapLatency + static_cast<uint64_t>(p)) {
+                cap_origin_ = cycle - kCapLatency - static_cast<uint64_t>(p);
                 cap_synced_ = true;
                 break;
             }
@@ -354,7 +369,7 @@ void CurrentBoard::check_caps(uint64_t cycle) {
             in.vin = h_.rail_now[r].vin;
             in.dac = h_.rail_now[r].dac;
             in.tail = 0;
-            e.cap_due.push_back({cycle + 16, lvr::nlt_cap(in)});
+            e.cap_due.push_back({cycle + kCapLatency, lvr::nlt_cap(in)});
             e.cap_due_high.push_back(high ? 1 : 0);
         }
     }

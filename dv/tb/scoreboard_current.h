@@ -137,8 +137,8 @@ private:
         uint64_t window = 0;  // start of t_w
         std::deque<uint64_t> strobes;
         std::deque<std::pair<uint64_t, uint64_t>> corrections;  // (shown from, strobe)
-        std::vector<float> dvin, dvout, ri, rise;               // rings per cycle
-        double dvin_max = 0, dvout_max = 0, ri_max = 0, j = 0;
+        std::vector<float> dvin, dvout, ri, rise, below, over;  // rings per cycle
+        double dvin_max = 0, dvout_max = 0, ri_max = 0, j = 0, below_max = 0, over_max = 0;
         double last_i = 0.0;
         double bound = 0.0;
         // cap: the shown result, its high cycles since its refresh, and those in flight

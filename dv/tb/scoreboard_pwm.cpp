@@ -284,12 +284,14 @@ bool PulseBoard::overlap_pulse(uint64_t n, int p, const Start& s, uint64_t rise,
         why += ", cut in cycle " + std::to_string(c);
         break;
     }
-    // the handback command arriving in flight, with the overlap over
+    // the handback command arriving in flight, with the overlap over in the
+    // cycle after its arrival
     for (const auto& hb : rail_[k].handbacks) {
-        if (hb.first < rise || hb.first >= n || overlap_[k][hb.first % kRing]) continue;
-        if (hb.first >= rise + on / 32) continue;
+        const uint64_t after = hb.first + 1;
+        if (after < rise || after >= n || overlap_[k][after % kRing]) continue;
+        if (after >= rise + on / 32) continue;
         const uint32_t kept = hb.second / 16;
-        const uint32_t cut = std::max({kept, s.min_on, 32 * uint32_t(hb.first + 2 - rise)});
+        const uint32_t cut = std::max({kept, s.min_on, 32 * uint32_t(after + 2 - rise)});
         if (cut < on) ++counts.handback_cuts;
         why += ", handback command " + std::to_string(hb.second) + " arriving in cycle " + std::to_string(hb.first);
         on = std::min(on, cut);

@@ -12,7 +12,8 @@ namespace {
 
 constexpr int kOn = LVR_SEQ_ON;
 constexpr double kEdgeUs = 0.5;           // load step edge
-constexpr uint64_t kRecord = 160000;      // 400 us after each step
+constexpr uint64_t kRecord = 80000;       // 200 us after each step
+constexpr uint64_t kRecordCore = 160000;  // 400 us, for the slower loop of a core board
 constexpr size_t kBefore = 4000;          // mean before the step, 10 us
 constexpr size_t kFinal = 16000;          // settled mean, the last 40 us
 constexpr double kCurrentLsb = 3.90625e-3;
@@ -112,14 +113,18 @@ double landing_rate(const TestEnv& env, int rail, double volts) {
 
 // Detection thresholds by the rule of the transient response's
 // specification, from the board's capacitance, inductance, phase count,
-// the crossover of its compensator design, the tracking lag of a slew at
-// the landing rate and the steady noise, for a rail at `volts`
+// the crossover of its compensator design and the steady noise, for a rail
+// at `volts`. The magnitude covers the tracking lag of a slew at the reset
+// REF_SLEW, or at the board's rated slew rate when that is lower.
 struct Thresholds {
     uint32_t slope = 1, umag = 40, omag = 40;
     double umag_bound = 0.0, omag_bound = 0.0;  // V
-    double lag = 0.0, landing = 0.0;
+    double lag = 0.0, landing = 0.0, t_lag = 0.0, rated = 0.0;
     Noise noise;
 };
+
+// The reset REF_SLEW in V/s: 1/256 DAC LSB per 40 ns sample
+double reset_slew_rate() { return LVR_RST_REF_SLEW / 256.0 * 0.25e-3 / 40e-9; }
 
 Thresholds thresholds(const TestEnv& env, int rail, double volts) {
     const RailBoard& b = env.board[rail];
@@ -136,22 +141,22 @@ Thresholds thresholds(const TestEnv& env, int rail, double volts) {
     const double half_slope = pi * fc * w * 2.0 * ts / 0.5e-3;
     t.slope = static_cast<uint32_t>(std::max(t.noise.s_pk + 1.0, std::floor(half_slope)));
 
-    // tracking lag at the landing rate, with the reset filter length of 16
-    // and the reset period
-    t.landing = landing_rate(env, rail, volts);
-    const double filter_delay = (16 - 1) / 2.0 * ts;
-    const double period = LVR_RST_PWM_PERIOD * 2.5e-9;
-    const double path = env.h.plant.switch_resistance + b.dcr;
-    t.lag = t.landing * (filter_delay + 2.0 * ts + period / (2.0 * b.phases)) +
-            b.capacitance * t.landing * path / b.phases;
-    const double floor_codes = std::ceil(t.lag / 0.5e-3 + t.noise.e_pk);
-
+    // the ceiling that the full step leaves in the window
     const double step = (1.0 - light_level()) * b.full_load;
     const double lost = step * 100e-9 / b.capacitance;
     const double up = b.phases * (env.h.plant.vin - volts) / b.inductance;
     const double down = b.phases * (volts + env.h.plant.diode_drop) / b.inductance;
     t.umag_bound = uv_window() - lost - step * step / (2.0 * up * b.capacitance);
     t.omag_bound = ov_window() - lost - step * step / (2.0 * down * b.capacitance);
+
+    // tracking lag: velocity error, filter delay of the reset length 16,
+    // two samples and half the interleaved reset period
+    t.landing = landing_rate(env, rail, volts);
+    const double period = LVR_RST_PWM_PERIOD * 2.5e-9;
+    t.t_lag = 1.0 / (2.0 * pi * fc) + (16 - 1) / 2.0 * ts + 2.0 * ts + period / (2.0 * b.phases);
+    t.rated = std::min(t.landing, (t.umag_bound - t.noise.e_pk * 0.5e-3) / t.t_lag);
+    t.lag = std::min(reset_slew_rate(), std::max(t.rated, 0.0)) * t.t_lag;
+    const double floor_codes = std::ceil(t.lag / 0.5e-3 + t.noise.e_pk);
     t.umag = t.omag = static_cast<uint32_t>(std::max(40.0, floor_codes));
     return t;
 }
@@ -255,6 +260,8 @@ struct Capture {
     uint32_t count_before = 0, count_max = 0;
     double vmin = 1e9, vmax = -1e9;
     TestEnv::StepFigures fig;
+    // the plant when the first event starts: output, inductor total, load
+    double event_v = 0.0, event_inductors = 0.0, event_load = 0.0;
     // the criterion at the step's last hand-back
     bool bumpless = false;
     double last_mv = 0.0, last_after_mv = 0.0;
@@ -300,7 +307,13 @@ struct Watch {
         const RailLevels& l = env.h.rail_now[rail];
         if (t.fill) c.fills.push_back(index);
         if (t.event) {
-            if (!c.any_event) c.first_event = env.h.cycle;
+            if (!c.any_event) {
+                c.first_event = env.h.cycle;
+                c.event_v = env.h.plant.rails[rail].output;
+                c.event_load = env.h.plant.rails[rail].load_current;
+                for (int p = 0; p < kPhases; ++p)
+                    if (env.h.phase_rail[p] == rail) c.event_inductors += env.h.plant.phases[p].current;
+            }
             c.any_event = true;
             c.events.push_back(index);
         }
@@ -434,12 +447,34 @@ std::string spec_release_text(const TestEnv& env, int rail, double amps, double 
                1e3 * spec_release_bound(env, rail, amps, volts), amps, volts, 1e3 * ov_window());
 }
 
+// Where a release of `amps` can take the output with the thresholds in use:
+// the blank starts OMAG below the output, the output keeps rising for t_d =
+// 100 ns at dI / C, and then by the release bound. Past the OV window the
+// board cannot hold that release with those thresholds.
+double release_reach(const TestEnv& env, int rail, double amps, double volts) {
+    const RailBoard& b = env.board[rail];
+    return last_thresholds[rail].omag * 0.5e-3 + amps * 100e-9 / b.capacitance +
+           spec_release_bound(env, rail, amps, volts);
+}
+
+// Rise of the output from the first event's start that the plant's state
+// there allows: the inductors' excess over the final load decays at N (Vout
+// + VF) / L into C, after t_d at the full excess
+double rise_from_event(const TestEnv& env, int rail, const Capture& c, double final_load, double volts) {
+    const RailBoard& b = env.board[rail];
+    const double excess = std::max(0.0, c.event_inductors - final_load);
+    const double slope = b.phases * (volts + freewheel_drop(env)) / b.inductance;
+    return excess * 100e-9 / b.capacitance + excess * excess / (2.0 * slope * b.capacitance);
+}
+
 // Outcome beyond the board's rating. Undervoltage never trips, and an output
 // that leaves the window trips overvoltage first, with the reset response
 // (latch) and its capture. A rail in any other state than ON or LATCHED at
 // the end counts as a hang.
 void judge_beyond(TestEnv& env, Checker& chk, int rail, const Capture& c, double volts, const std::string& what) {
     const bool left = c.vmax > volts + ov_window();
+    // the overvoltage hold keeps the rail in SHUTDOWN until its time limit
+    env.h.run_until([&] { return env.h.rail_now[rail].seq_state != static_cast<int>(LVR_SEQ_SHUTDOWN); }, 400000);
     const int state = env.h.rail_now[rail].seq_state;
     env.print_figure("beyond_rating", what + fmt(" left_window %.0f vmax %.4f faults %.0f state %.0f", left, c.vmax,
                                                  c.faults, state));
@@ -918,10 +953,16 @@ namespace {
 constexpr uint32_t kSlew = LVR_RST_REF_SLEW;
 constexpr uint32_t kSlewMax = LVR_REF_SLEW_STEP_MASK >> LVR_REF_SLEW_STEP_SHIFT;
 
-// Review case: commanded slews never start an event. A slew beyond the
-// board's landing rate may start a blank on the landing, and an output that
-// then leaves the window must trip overvoltage (judge_beyond); undervoltage
-// never trips during the slew.
+// Longest undervoltage hold of an up-slew of `volts`: the allowance grows
+// by the reset PROT_SLEW (1/256 DAC code) per sample until it covers the gap
+double hold_samples(double volts) { return volts / 0.25e-3 / (LVR_RST_PROT_SLEW / 256.0); }
+
+// Review case: commanded slews start no event. Above the board's rated
+// slew rate a landing may start an event, first a blank when an up-slew
+// lands and its mirror, an overlap, when a down-slew does. An output that then leaves
+// the window must trip overvoltage (judge_beyond). The held undervoltage
+// never trips while its hold at PROT_SLEW runs, and after it only with the
+// output below the window.
 void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew = kSlew, bool by_rule = true) {
     env.h.watchdog = env.h.cycle + 4000000;
     Checker chk;
@@ -933,54 +974,81 @@ void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL | LVR_STATUS_NLT_EVENT | LVR_STATUS_PHM_FAST);
     const double rate = slew / 256.0 * 0.25e-3 / 40e-9;
     const double landing = landing_rate(env, rail, 0.75);
+    const double rated = by_rule ? last_thresholds[rail].rated : landing;
+    const bool above = rate > rated;
     const bool beyond = rate > landing;
-    uint64_t events = 0, overlaps = 0;
-    uint32_t faults = 0, slew_faults = 0;
-    bool left_on = false;
+    uint64_t ramp_events = 0, wrong_events = 0, landing_events = 0;
+    uint32_t faults = 0;
+    bool left_on = false, uv_early = false, uv_inside = false;
     Capture outcome;
-    auto watch = [&] {
-        const double v = env.h.plant.rails[rail].output;
-        events += env.h.trans_now[rail].event;
-        overlaps += env.h.trans_now[rail].event && env.h.trans_now[rail].fast_add;
-        faults |= env.h.rail_now[rail].fault_status;
-        left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
-        outcome.vmax = std::max(outcome.vmax, v);
-        outcome.vmin = std::min(outcome.vmin, v);
-    };
+    double from = 0.75;
     for (double v : {1.0, 0.75}) {
         if (left_on) break;
+        const bool rising = v > from;
         chk.expect(env.rail_write(rail, LVR_R_REF_SLEW, slew) &&
                        env.rail_write(rail, LVR_R_REF_SETPOINT, env.setpoint_code(v)) && env.commit(rail),
                    "slew not committed");
-        uint32_t code = env.setpoint_code(v);
+        const uint32_t code = env.setpoint_code(v);
+        const uint64_t t0 = env.h.cycle;
+        const uint64_t hold_end = t0 + static_cast<uint64_t>(std::ceil(hold_samples(std::fabs(v - from)))) * 16 + 40;
+        bool ramping = true, first_landing = false;
         double lag = 0.0;
-        uint64_t t0 = env.h.cycle;
-        bool landed = env.h.run_until([&] {
-            lag = std::max(lag, std::fabs(env.h.dac(rail) * 0.25e-3 - env.h.plant.rails[rail].output));
+        auto watch = [&] {
+            const TransientRailLevels& t = env.h.trans_now[rail];
+            const double out = env.h.plant.rails[rail].output;
+            const double ref = env.h.dac(rail) * 0.25e-3;
+            lag = std::max(lag, std::fabs(ref - out));
+            if (t.event) {
+                // the landing's first event goes its own way; a handback can
+                // then start the other kind
+                if (!ramping && !first_landing && (t.fast_add == rising)) ++wrong_events;
+                if (!ramping) first_landing = true;
+                if (ramping) ++ramp_events;
+                else ++landing_events;
+            }
+            const uint32_t now = env.h.rail_now[rail].fault_status;
+            if ((now & LVR_STATUS_FAULT(LVR_FC_UV)) && !(faults & LVR_STATUS_FAULT(LVR_FC_UV))) {
+                uv_early = env.h.cycle < hold_end;
+                uv_inside = out > ref - uv_window();
+            }
+            faults |= now;
+            left_on = left_on || env.h.rail_now[rail].seq_state != kOn;
+            outcome.vmax = std::max(outcome.vmax, out);
+            outcome.vmin = std::min(outcome.vmin, out);
+        };
+        const bool landed = env.h.run_until([&] {
             watch();
             return env.h.dac(rail) == code || left_on;
         }, 400000);
-        slew_faults |= faults;
-        uint64_t slew_cycles = env.h.cycle - t0;
+        ramping = false;
+        const uint64_t slew_cycles = env.h.cycle - t0;
         // and the settling after the ramp stops, with the mean of its last 20 us
         const int settle = 80000, tail = 8000;
         double sum = 0.0;
-        for (int k = 0; k < settle && !(beyond && left_on); ++k) {
+        for (int k = 0; k < settle && !(above && left_on); ++k) {
             env.h.step();
-            lag = std::max(lag, std::fabs(env.h.dac(rail) * 0.25e-3 - env.h.plant.rails[rail].output));
             watch();
             if (k >= settle - tail) sum += env.h.plant.rails[rail].output;
         }
         const double settled = sum / tail - v;
-        env.print_figure(name, fmt("to_v %.3f slew_cycles %.0f lag_mv %.2f events %.0f", v,
-                                   static_cast<double>(slew_cycles), lag * 1e3, static_cast<double>(events)) +
-                                   fmt(" faults %.0f settled_mv %.3f", faults, settled * 1e3));
-        if (beyond && left_on) {
-            chk.expect(!(slew_faults & LVR_STATUS_FAULT(LVR_FC_UV)),
-                       fmt("undervoltage tripped during the slew to %.3f V", v));
-            outcome.faults = faults;
+        env.print_figure(name, fmt("to_v %.3f slew_cycles %.0f lag_mv %.2f ramp_events %.0f", v,
+                                   static_cast<double>(slew_cycles), lag * 1e3, static_cast<double>(ramp_events)) +
+                                   fmt(" landing_events %.0f faults %.0f settled_mv %.3f hold_us %.2f",
+                                       static_cast<double>(landing_events), faults, settled * 1e3,
+                                       (hold_end - t0) * 2.5e-3));
+        from = v;
+        if (above && left_on) {
+            chk.expect(!uv_early, fmt("undervoltage tripped while the hold of the slew to %.3f V ran", v));
+            chk.expect(!uv_inside, fmt("undervoltage tripped with the output inside the window (slew to %.3f V)", v));
+            outcome.faults = faults & ~LVR_STATUS_FAULT(LVR_FC_UV);
             outcome.left_on = true;
-            judge_beyond(env, chk, rail, outcome, v, fmt("slew to %.3f V", v));
+            if (faults & LVR_STATUS_FAULT(LVR_FC_UV)) {
+                const int state = env.h.rail_now[rail].seq_state;
+                chk.expect(state == static_cast<int>(LVR_SEQ_LATCHED),
+                           fmt("rail in state %.0f after the undervoltage, not latched", state));
+            } else {
+                judge_beyond(env, chk, rail, outcome, v, fmt("slew to %.3f V", v));
+            }
             break;
         }
         chk.expect(landed, fmt("reference did not reach %.3f V, fault status %.0f", v, faults));
@@ -993,22 +1061,27 @@ void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew
     const RailBoard& b = env.board[rail];
     const double rise_limit = (b.phases * oc_limit_amps() - load * b.full_load) / b.capacitance;
     const std::string physics =
-        fmt(" (slew %.3f V/us, landing rate %.3f V/us, the board's output rises at most %.3f V/us)", rate * 1e-6,
-            landing * 1e-6, rise_limit * 1e-6);
-    env.print_figure(name, fmt("slew_v_per_us %.3f rise_limit_v_per_us %.3f landing_rate_v_per_us %.4f", rate * 1e-6,
-                               rise_limit * 1e-6, landing * 1e-6) +
-                               fmt(" landing_overshoot_mv %.1f beyond_rating %.0f",
-                                   1e3 * landing_overshoot(env, rail, rate, 1.0), beyond));
-    uint32_t status = env.rail_read(rail, LVR_R_STATUS);
-    uint32_t count = LVR_FIELD_GET(env.read(LVR_TRANS_REG(rail, LVR_T_NLT_STATUS)), LVR_NLT_STATUS_EVENTS);
-    env.print_figure(name, fmt("status %.0f nlt_status_events %.0f overlaps %.0f", status, count,
-                               static_cast<double>(overlaps)));
-    if (beyond) {
-        // a blank may start on the landing, an overlap never
-        chk.expect(overlaps == 0, fmt("%.0f overlaps during the slews", static_cast<double>(overlaps)));
+        fmt(" (slew %.4f V/us, rated %.4f V/us, landing rate %.4f V/us, the board's output rises at most %.3f V/us)",
+            rate * 1e-6, rated * 1e-6, landing * 1e-6, rise_limit * 1e-6);
+    env.print_figure(name, fmt("slew_v_per_us %.4f rated_v_per_us %.4f rise_limit_v_per_us %.3f", rate * 1e-6,
+                               rated * 1e-6, rise_limit * 1e-6) +
+                               fmt(" landing_rate_v_per_us %.4f landing_overshoot_mv %.1f above_rated %.0f",
+                                   landing * 1e-6, 1e3 * landing_overshoot(env, rail, rate, 1.0), above) +
+                               fmt(" beyond_rating %.0f", beyond));
+    const uint32_t status = env.rail_read(rail, LVR_R_STATUS);
+    const uint32_t count = LVR_FIELD_GET(env.read(LVR_TRANS_REG(rail, LVR_T_NLT_STATUS)), LVR_NLT_STATUS_EVENTS);
+    env.print_figure(name, fmt("status %.0f nlt_status_events %.0f wrong_direction_events %.0f", status, count,
+                               static_cast<double>(wrong_events)));
+    chk.expect(ramp_events == 0,
+               fmt("%.0f transient events while the reference moved", static_cast<double>(ramp_events)));
+    if (above) {
+        chk.expect(wrong_events == 0, fmt("%.0f landings began with an event against their direction",
+                                          static_cast<double>(wrong_events)));
         if (!left_on) chk.expect(faults == 0, fmt("fault status %.0f during the slews", faults));
+        chk.expect(!env.h.trans_now[rail].hold, "an event still runs at the end");
     } else {
-        chk.expect(events == 0, fmt("%.0f transient events during the slews", static_cast<double>(events)));
+        chk.expect(landing_events == 0,
+                   fmt("%.0f transient events after the slews", static_cast<double>(landing_events)));
         chk.expect(!(status & LVR_STATUS_NLT_EVENT) && count == 0, "STATUS or NLT_STATUS shows an event");
         chk.expect(faults == 0 && !left_on, fmt("fault status %.0f during the slews", faults));
     }
@@ -1104,17 +1177,23 @@ void release_totals_test(TestEnv& env, const std::string& name, bool core) {
     chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
     chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
     settle(env);
-    Capture up = capture_step(env, rail, lo, hi, kRecord / 2);
+    const uint64_t record = core ? kRecordCore : kRecord;
+    Capture up = capture_step(env, rail, lo, hi, record / 2);
     if (up.left_on || env.h.rail_now[rail].seq_state != kOn)
         restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts); }, core);
     const double tolerance = 0.005 * env.board[rail].full_load;
     const double amps = (hi - lo) * env.board[rail].full_load;
-    Capture down = capture_step(env, rail, hi, lo);
+    Capture down = capture_step(env, rail, hi, lo, record);
     env.print_figure(name, "up " + step_text(up));
     env.print_figure(name, "down " + step_text(down));
     const bool beyond = spec_release_bound(env, rail, amps, volts) > ov_window();
-    env.print_figure(name, fmt("release_bound_mv %.1f ov_window_mv %.0f beyond_rating %.0f",
-                               1e3 * spec_release_bound(env, rail, amps, volts), 1e3 * ov_window(), beyond));
+    env.print_figure(name, fmt("release_bound_mv %.1f reach_mv %.1f ov_window_mv %.0f beyond_rating %.0f",
+                               1e3 * spec_release_bound(env, rail, amps, volts),
+                               1e3 * release_reach(env, rail, amps, volts), 1e3 * ov_window(), beyond) +
+                               fmt(" event_mv %.2f rise_from_event_mv %.1f seen_rise_mv %.1f",
+                                   (down.event_v - volts) * 1e3,
+                                   1e3 * rise_from_event(env, rail, down, lo * env.board[rail].full_load, volts),
+                                   (down.vmax - down.event_v) * 1e3));
     chk.expect(!down.blanks.empty(), "the release started no blanking");
     if (beyond) {
         judge_beyond(env, chk, rail, down, volts, "release" + spec_release_text(env, rail, amps, volts));
@@ -1213,7 +1292,7 @@ void core_step_test(TestEnv& env, const std::string& name, double volts) {
     // response must beat
     Capture up[2], down[2];
     for (int on = 0; on < 2; ++on) {
-        const uint64_t record = on ? kRecord : kRecord / 2;
+        const uint64_t record = on ? kRecordCore : kRecordCore / 2;
         if (env.h.cycle > 0) checkpoint(env, chk);
         env.start_load = 0.0;
         env.reset_all(volts - 0.02);
@@ -1248,11 +1327,34 @@ void core_step_test(TestEnv& env, const std::string& name, double volts) {
                                        up[on].last_after_mv) +
                                    fmt(" down_last_handback_mv %.2f down_last_after_mv %.2f", down[on].last_mv,
                                        down[on].last_after_mv));
+
+    // one line for the transient table, EN set and clear
+    std::string table = fmt("vout_v %.3f from_a %.1f to_a %.1f", volts, lo * env.board[rail].full_load,
+                            hi * env.board[rail].full_load);
+    for (int on = 1; on >= 0; --on) {
+        const std::string key = on ? " en1_" : " en0_";
+        for (const Capture* c : {&up[on], &down[on]}) {
+            const std::string dir = c == &up[on] ? "up_" : "down_";
+            table += key + dir + fmt("peak_mv %.2f", c->fig.peak_deviation * 1e3) + key + dir +
+                     fmt("recovery_us %.1f", c->fig.recovery_us) + key + dir +
+                     fmt("handbacks %.0f", c->fig.handbacks) + key + dir + fmt("last_handback_mv %.2f", c->last_mv) +
+                     key + dir + fmt("last_after_mv %.2f", c->last_after_mv) + key + dir +
+                     fmt("faults %.0f", c->faults);
+        }
+    }
+    env.print_figure(name, "transient_table " + table);
     judge_event(chk, up[1], "step up");
-    judge_event(chk, down[1], "release", spec_release_text(env, rail, amps, volts));
     chk.expect(up[1].fig.peak_deviation < up[0].fig.peak_deviation,
                fmt("step up: deviation %.2f mV with NLT against %.2f mV without", up[1].fig.peak_deviation * 1e3,
                    up[0].fig.peak_deviation * 1e3));
+    const double reach = release_reach(env, rail, amps, volts);
+    const std::string bound = spec_release_text(env, rail, amps, volts) +
+                              fmt(" and %.1f mV with the blank from OMAG", 1e3 * reach);
+    env.print_figure(name, fmt("release_reach_mv %.1f event_mv %.2f event_inductors_a %.1f rise_from_event_mv %.1f",
+                               1e3 * reach, (down[1].event_v - volts) * 1e3, down[1].event_inductors,
+                               1e3 * rise_from_event(env, rail, down[1], lo * env.board[rail].full_load, volts)) +
+                               fmt(" seen_rise_mv %.1f", (down[1].vmax - down[1].event_v) * 1e3));
+    judge_event(chk, down[1], "release", bound);
     chk.expect(down[1].fig.peak_deviation < down[0].fig.peak_deviation,
                fmt("release: deviation %.2f mV with NLT against %.2f mV without", down[1].fig.peak_deviation * 1e3,
                    down[0].fig.peak_deviation * 1e3));
@@ -1277,14 +1379,15 @@ double board_rise_limit(const TestEnv& env, int rail, double load) {
     return (b.phases * oc_limit_amps() - load * b.full_load) / b.capacitance;
 }
 
-// Longest undervoltage hold of an up-slew of `volts`: the allowance grows
-// by the reset PROT_SLEW (1/256 DAC code) per sample until it covers the gap
-double hold_samples(double volts) { return volts / 0.25e-3 / (LVR_RST_PROT_SLEW / 256.0); }
 
 }  // namespace
 
-// An output that collapses during an up-slew still trips undervoltage,
-// at the latest when the hold's time at PROT_SLEW ends
+// An output that collapses during an up-slew under a fault load still
+// trips, at the latest when the hold's time at PROT_SLEW ends. The cap takes
+// Vin less the reference across the inductor, so once the output has
+// collapsed the phases rise faster than it allows and pass the PROT_OC
+// limit. Their samples are then overcurrent events, and phase overcurrent
+// may come first. Undervoltage is the outcome while no phase passes it.
 LVR_TEST(nlt_slew_collapse_uv) {
     const std::string name = "nlt_slew_collapse_uv";
     env.h.watchdog = env.h.cycle + 3000000;
@@ -1317,23 +1420,34 @@ LVR_TEST(nlt_slew_collapse_uv) {
     // the decision takes two samples more
     const uint64_t latest = slew_start + static_cast<uint64_t>(std::ceil(hold_samples(to - from))) * 16 + 2 * 16 + 8;
     uint32_t faults = 0;
-    uint64_t uv_at = 0;
+    uint64_t trip_at = 0;
     double vmin = 1e9;
+    env.h.plant.clear_extremes();
+    const uint32_t trips = LVR_STATUS_FAULT(LVR_FC_UV) | LVR_STATUS_FAULT(LVR_FC_PHASE_OC);
     env.h.run_until([&] {
         faults |= env.h.rail_now[rail].fault_status;
         vmin = std::min(vmin, env.h.plant.rails[rail].output);
-        if (!uv_at && (faults & LVR_STATUS_FAULT(LVR_FC_UV))) uv_at = env.h.cycle;
-        return uv_at != 0 || env.h.cycle > latest;
+        if (!trip_at && (faults & trips)) trip_at = env.h.cycle;
+        return trip_at != 0 || env.h.cycle > latest;
     }, latest - env.h.cycle + 2);
+    int phase = -1;
+    const double peak = env.h.plant.peak_phase_current(rail, &phase);
     env.set_load(rail, 0.0);
-    uint32_t first = env.rail_read(rail, LVR_R_FIRST_FAULT);
-    env.print_figure(name, fmt("fault_load_a %.0f vmin %.4f uv_after_fault_us %.2f latest_us %.2f",
-                               fault_amps, vmin, uv_at ? (uv_at - fault_at) * 2.5e-3 : -1.0,
-                               (latest - fault_at) * 2.5e-3) +
-                               fmt(" faults %.0f first_fault %.0f", faults, first));
+    const uint32_t first = LVR_FIELD_GET(env.rail_read(rail, LVR_R_FIRST_FAULT), LVR_FIRST_FAULT);
+    const double limit = oc_limit_amps();
+    env.print_figure(name, fmt("fault_load_a %.0f vmin %.4f trip_after_fault_us %.2f latest_us %.2f", fault_amps,
+                               vmin, trip_at ? (trip_at - fault_at) * 2.5e-3 : -1.0, (latest - fault_at) * 2.5e-3) +
+                               fmt(" faults %.0f first_fault %.0f peak_phase_a %.2f limit_a %.2f", faults, first,
+                                   peak, limit));
     chk.expect(moved, "the slew did not start");
-    chk.expect(uv_at != 0, fmt("no undervoltage by %.2f us after the fault load (fault status %.0f)",
-                               (latest - fault_at) * 2.5e-3, faults));
+    chk.expect(trip_at != 0, fmt("no undervoltage or phase overcurrent by %.2f us after the fault load (fault"
+                                 " status %.0f)", (latest - fault_at) * 2.5e-3, faults));
+    const bool by_uv = first == LVR_FIRST_FAULT_CLASS(LVR_FC_UV);
+    const bool by_oc = first == LVR_FIRST_FAULT_CLASS(LVR_FC_PHASE_OC);
+    chk.expect(!trip_at || by_uv || by_oc,
+               fmt("first fault 0x%02.0f, neither undervoltage nor phase overcurrent", first));
+    chk.expect(!by_oc || peak > limit,
+               fmt("phase overcurrent while no phase passed the %.2f A limit (peak %.2f A)", limit, peak));
     finish(env, name, chk, {});
 }
 
@@ -1533,25 +1647,64 @@ LVR_TEST(nlt_fill_arithmetic) { fill_sweep(env, "nlt_fill_arithmetic", true); }
 namespace {
 
 // Every fill of a capture: the load estimate it was made from (nlt_load_est
-// seven cycles before the pulse) against the plant's load at the pulse. The
-// tolerance is the sum of the rail's estimate bounds plus one ADC code of
-// the output's fall over K samples through NLT_COUT.
+// seven cycles before the pulse, that of the sample 17 cycles before it)
+// against the estimate's formula on the plant's own inductor currents and
+// output. The tolerance is the sum of the rail's estimate bounds plus one
+// ADC code of the output's fall over K samples through NLT_COUT. The gap
+// between that formula and the plant's load (the capacitor's ESR, and the
+// error samples converted before the totals they are paired with) is the
+// board's and is printed.
 struct FillCheck {
     int rail = 0;
     std::deque<int64_t> loads;  // nlt_load_est of the last cycles, newest last
+    std::deque<double> inductors, outputs, plant_loads;
     int fills = 0, misses = 0;
-    double worst = 0.0, worst_tolerance = 0.0, worst_plant = 0.0, worst_estimate = 0.0;
+    double worst = 0.0, worst_tolerance = 0.0, worst_plant = 0.0, worst_estimate = 0.0, worst_formula = 0.0;
     double worst_phase_ratio = 0.0;  // estimate against the plant at the fills
+    double board_gap = 0.0;          // largest |formula - load| at a fill
     std::string text;
+
+    static constexpr size_t kSpan = 72;
+
+    // plant value `back` cycles before the newest
+    static double at(const std::deque<double>& ring, size_t back) { return ring[ring.size() - 1 - back]; }
 
     void cycle(TestEnv& env) {
         const TransientRailLevels& t = env.h.trans_now[rail];
+        const PlantRail& pr = env.h.plant.rails[rail];
+        double sum = 0.0;
+        for (int p = 0; p < kPhases; ++p)
+            if (env.h.phase_rail[p] == rail) sum += std::max(env.h.plant.phases[p].current, 0.0);
         loads.push_back(t.load_est);
+        inductors.push_back(sum);
+        outputs.push_back(pr.output);
+        plant_loads.push_back(pr.load_current);
         while (loads.size() > 8) loads.pop_front();
-        if (!t.fill || loads.size() < 8) return;
+        for (auto* ring : {&inductors, &outputs, &plant_loads})
+            while (ring->size() > kSpan) ring->pop_front();
+        if (!t.fill || loads.size() < 8 || inductors.size() < kSpan) return;
         const RailBoard& b = env.board[rail];
         const double estimate = loads.front() * kCurrentLsb;
-        const double plant = env.h.plant.rails[rail].load_current;
+
+        // The sample is 17 cycles back, its total three or four cycles of
+        // adder tree behind the pins, and its error converted about 11
+        // cycles before it. We allow a few cycles either way on each.
+        const size_t tree = kRails == 1 ? 3 : 4;
+        const double window = 32 * 2.5e-9;
+        double low = 1e9, high = -1e9;
+        for (size_t total_back = 17 + tree - 2; total_back <= 17 + tree + 2; ++total_back) {
+            const double mean = 0.5 * (at(inductors, total_back) + at(inductors, total_back + 32));
+            for (size_t error_back = 24; error_back <= 32; ++error_back) {
+                const double fall = at(outputs, error_back + 32) - at(outputs, error_back);
+                const double formula = mean + b.capacitance * fall / window;
+                low = std::min(low, formula);
+                high = std::max(high, formula);
+            }
+        }
+        const double formula = std::min(high, std::max(low, estimate));
+        const double plant = at(plant_loads, 17);
+        board_gap = std::max(board_gap, std::max(std::fabs(low - plant), std::fabs(high - plant)));
+
         double bounds = 0.0, ratio = 0.0;
         for (int p = 0; p < kPhases; ++p) {
             if (env.h.phase_rail[p] != rail || !env.sb.current.estimate_judged(p)) continue;
@@ -1562,7 +1715,7 @@ struct FillCheck {
         const double cout = std::lround(b.capacitance / 10e-6);
         const double quantum = 2.0 * cout * (16.0 / 2.0 + 1.0) * kCurrentLsb;
         const double tolerance = bounds + quantum;
-        const double error = std::fabs(estimate - plant);
+        const double error = std::fabs(estimate - formula);
         ++fills;
         worst_phase_ratio = std::max(worst_phase_ratio, ratio);
         if (error > tolerance) ++misses;
@@ -1571,19 +1724,21 @@ struct FillCheck {
             worst_tolerance = tolerance;
             worst_plant = plant;
             worst_estimate = estimate;
+            worst_formula = formula;
         }
     }
     std::string figures() const {
         return fmt("fills %.0f misses %.0f worst_fill_a %.2f plant_load_a %.2f", fills, misses, worst_estimate,
                    worst_plant) +
-               fmt(" error_a %.2f tolerance_a %.2f estimate_ratio_at_fills %.2f", worst, worst_tolerance,
-                   worst_phase_ratio);
+               fmt(" formula_a %.2f error_a %.2f tolerance_a %.2f estimate_ratio_at_fills %.2f", worst_formula, worst,
+                   worst_tolerance, worst_phase_ratio) +
+               fmt(" board_gap_a %.2f", board_gap);
     }
     void judge(Checker& chk, const std::string& what) const {
         chk.expect(fills > 0, what + ": no fill");
-        chk.expect(misses == 0, what + fmt(": %.0f fills off the plant's load, worst %.2f A for %.2f A", misses,
-                                          worst_estimate, worst_plant) +
-                                    fmt(" (tolerance %.2f A)", worst_tolerance));
+        chk.expect(misses == 0, what + fmt(": %.0f fills off the estimate's formula on the plant, worst %.2f A for"
+                                          " %.2f A", misses, worst_estimate, worst_formula) +
+                                    fmt(" (tolerance %.2f A, plant load %.2f A)", worst_tolerance, worst_plant));
         chk.expect(worst_phase_ratio <= 1.0,
                    what + fmt(": a phase estimate %.2f times its bound at a handback", worst_phase_ratio));
     }
@@ -1623,8 +1778,23 @@ LVR_TEST(nlt_handback_late) {
         chk.expect(c_up.any_event && c_down.any_event, label + ": a step started no event");
         up.judge(chk, label + " step up");
         down.judge(chk, label + " release");
-        chk.expect(c_up.faults == 0 && c_down.faults == 0,
-                   label + fmt(": fault status %.0f and %.0f", c_up.faults, c_down.faults));
+        // Each sample past the turn adds N (Vin - Vout) / L x 40 ns above the
+        // load, which the output pays back as overshoot. One sample must not
+        // trip. Three may, and then only by overvoltage with its response.
+        const RailBoard& b = env.board[rail];
+        const double excess = late * b.phases * (env.h.plant.vin - volts) / b.inductance * 40e-9;
+        env.print_figure(name, label + fmt(" excess_a %.1f up_vmax %.4f up_faults %.0f", excess, c_up.vmax,
+                                           c_up.faults));
+        chk.expect(c_down.faults == 0, label + fmt(": release fault status %.0f", c_down.faults));
+        if (late == 1) {
+            chk.expect(c_up.faults == 0, label + fmt(": step up fault status %.0f", c_up.faults));
+        } else {
+            chk.expect((c_up.faults & ~LVR_STATUS_FAULT(LVR_FC_OV)) == 0,
+                       label + fmt(": step up fault status %.0f, other than overvoltage", c_up.faults));
+            chk.expect(!c_up.faults || c_up.vmax > volts + ov_window(),
+                       label + fmt(": overvoltage with the output at most %.1f mV above the setpoint",
+                                   (c_up.vmax - volts) * 1e3));
+        }
     }
     finish(env, name, chk, {&captures[2], &captures[3]});
 }
@@ -1714,14 +1884,23 @@ void release_freewheel_test(TestEnv& env, const std::string& name, bool synchron
     chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
     settle(env);
     FillCheck fills{rail};
-    Capture down = capture_step(env, rail, hi, lo, kRecord, [&] { fills.cycle(env); });
+    Capture down = capture_step(env, rail, hi, lo, kRecordCore, [&] { fills.cycle(env); });
     const double amps = (hi - lo) * env.board[rail].full_load;
     env.print_figure(name, "down " + step_text(down) + " " + fills.figures());
-    env.print_figure(name, fmt("vf_v %.2f release_bound_mv %.1f ov_window_mv %.0f", freewheel_drop(env),
-                               1e3 * spec_release_bound(env, rail, amps, volts), 1e3 * ov_window()));
+    const double reach = release_reach(env, rail, amps, volts);
+    const double from_event = rise_from_event(env, rail, down, lo * env.board[rail].full_load, volts);
+    env.print_figure(name, fmt("vf_v %.2f release_bound_mv %.1f reach_mv %.1f ov_window_mv %.0f", freewheel_drop(env),
+                               1e3 * spec_release_bound(env, rail, amps, volts), 1e3 * reach, 1e3 * ov_window()) +
+                               fmt(" omag %.0f event_mv %.2f event_inductors_a %.1f event_load_a %.1f",
+                                   last_thresholds[rail].omag, (down.event_v - volts) * 1e3, down.event_inductors,
+                                   down.event_load) +
+                               fmt(" rise_from_event_mv %.1f seen_rise_mv %.1f", 1e3 * from_event,
+                                   (down.vmax - down.event_v) * 1e3));
     chk.expect(!down.blanks.empty(), "the release started no blank");
+    const std::string bound = spec_release_text(env, rail, amps, volts) +
+                              fmt(" and %.1f mV with the blank from OMAG", 1e3 * reach);
     fills.judge(chk, "release");
-    judge_event(chk, down, "release", spec_release_text(env, rail, amps, volts));
+    judge_event(chk, down, "release", bound);
     finish(env, name, chk, {&down});
 }
 

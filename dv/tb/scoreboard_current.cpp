@@ -284,10 +284,14 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
         // negative, so after the valley it leads the plant by the valley's
         // depth until the next correction, and a sample above the current
         // ADC's top code corrects it to that code. The stated bound leaves
-        // both out.
+        // both out. A PH_IND other than the plant's inductance moves every
+        // slope by the difference of the reciprocals.
         const double tw = static_cast<double>(cycle - e.window) * 2.5e-9;
+        const double henries = std::max<uint32_t>(phase[p].ind, 1u) * 1e-9;
+        const double mislead = tw * plant.vin * std::fabs(1.0 / henries - 1.0 / pp.inductance);
         e.bound = 0.25 + 3.0 * 2.5e-9 * plant.vin / pp.inductance +
-                  tw / pp.inductance * (e.dvin_max + e.dvout_max + e.ri_max) + 0.001 * e.j + e.below_max + e.over_max;
+                  tw / pp.inductance * (e.dvin_max + e.dvout_max + e.ri_max) + 0.001 * e.j + e.below_max +
+                  e.over_max + mislead;
         const double error = phase[p].est * 3.90625e-3 - std::max(i, 0.0);
         ++counts.estimates;
         EstimateFigure& w = estimate_worst[p];

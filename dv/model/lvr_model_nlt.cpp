@@ -122,9 +122,11 @@ int64_t nlt_load_estimate(int64_t s, int64_t total_now, int64_t total_then, uint
   return sat_s(m + 2 * int64_t(cout & 0xFFFF) * v, 20);
 }
 
+// The estimate takes K of the cycle after the sample for its slope too, so a
+// commit at the sample's boundary changes both ends of the pair together.
 int64_t NltSlopeModel::load(const NltConfig& cfg) const {
   const uint32_t k = std::max<uint32_t>(cfg.k & 7, 1);
-  return nlt_load_estimate(s_, t_now_, total_[k], k, cfg.cout);
+  return nlt_load_estimate(w_[0] - w_[k], t_now_, total_[k], k, cfg.cout);
 }
 
 NltStep NltSlopeModel::step(const NltLevels& l, const NltConfig& cfg, bool sample, int64_t err, bool sat,
@@ -179,7 +181,6 @@ NltStep NltSlopeModel::step(const NltLevels& l, const NltConfig& cfg, bool sampl
   }
   w_[0] = w;
   total_[0] = total;
-  s_ = s;
   t_now_ = total;
   return out;
 }

@@ -90,7 +90,9 @@ class NltModel {
 // (LATE samples after it) and the load estimate of every sample
 class NltSlopeModel {
  public:
-  static constexpr int kHistory = 7;
+  // the newest sample and the seven before it, so K = 7 reaches its pair
+  // after the newest has entered
+  static constexpr int kHistory = 8;
   void reset() { *this = NltSlopeModel(); }
   // sample: an error sample in this cycle, with `dac` the ref_dac of two
   // cycles before and `total` the isn_est_total of this cycle
@@ -108,7 +110,7 @@ class NltSlopeModel {
   bool turned_ = false;
   int64_t w_[kHistory] = {};      // newest first
   int64_t total_[kHistory] = {};  // newest first
-  int64_t s_ = 0, t_now_ = 0;
+  int64_t t_now_ = 0;
 };
 
 // Load estimate from the output's fall s over K samples and the two totals

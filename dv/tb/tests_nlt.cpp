@@ -1543,8 +1543,9 @@ namespace {
 // estimate, every nlt_load_est. NLT_RPATH stays within 2 mV of command from
 // the plant's path, which keeps the loop quiet and still moves the low half
 // of RPATH x RECIP[n] over its whole range. With `arithmetic` NLT_COUT also
-// takes a new value between half and one and a half times the board's, and
-// the fills must have met most values of the load estimate's low byte.
+// takes a new value between half and one and a half times the board's and K
+// one from 1 to 7, and the fills must have met most values of the load
+// estimate's low byte.
 void fill_sweep(TestEnv& env, const std::string& name, bool arithmetic) {
     env.h.watchdog = env.h.cycle + 3000000;
     Checker chk;
@@ -1569,7 +1570,7 @@ void fill_sweep(TestEnv& env, const std::string& name, bool arithmetic) {
     const uint32_t plant_path = path_resistance(env, rail);
     const double ohms_per_code = 15.625e-3 / 65536.0;
     uint32_t lcg = env.seed * 2654435761u + 1u;
-    uint32_t rpath_min = 0xFFFF, rpath_max = 0, writes = 0, cout_min = 0xFFFF, cout_max = 0;
+    uint32_t rpath_min = 0xFFFF, rpath_max = 0, writes = 0, cout_min = 0xFFFF, cout_max = 0, k_seen = 0;
     uint32_t faults = 0;
     bool left_on = false;
     double imin = 1e9, imax = 0.0, est_min = 1e9, est_max = -1e9;
@@ -1590,6 +1591,12 @@ void fill_sweep(TestEnv& env, const std::string& name, bool arithmetic) {
         trans_write(env, rail, LVR_T_NLT_RPATH, rpath);
 #ifdef LVR_T_NLT_COUT
         if (arithmetic) {
+            // K picks RK[K] of the estimate's slope term
+            lcg = lcg * 1664525u + 1013904223u;
+            const uint32_t k = 1 + (lcg >> 8) % 7;
+            k_seen |= 1u << k;
+            trans_write(env, rail, LVR_T_NLT_CTRL,
+                        (ctrl & ~LVR_NLT_CTRL_K_MASK) | LVR_FIELD_SET(LVR_NLT_CTRL_K, k));
             const double cout = std::lround(b.capacitance / 10e-6);
             lcg = lcg * 1664525u + 1013904223u;
             const double scale = 0.5 + static_cast<double>(lcg >> 8) / 16777216.0;
@@ -1625,7 +1632,8 @@ void fill_sweep(TestEnv& env, const std::string& name, bool arithmetic) {
     if (arithmetic)
         env.print_figure(name, fmt("cout_min %.0f cout_max %.0f load_estimates %.0f low_bytes %.0f", cout_min,
                                    cout_max, static_cast<double>(compared), static_cast<double>(bytes)) +
-                                   fmt(" fill_load_a %.1f to %.1f", est_min, est_max));
+                                   fmt(" fill_load_a %.1f to %.1f k_values %.0f", est_min, est_max,
+                                       __builtin_popcount(k_seen)));
     chk.expect(!left_on && faults == 0, fmt("rail left ON, fault status %.0f", faults));
     // one fill per few samples over the ramp; far fewer means the events stopped
     chk.expect(fills > 1000, fmt("only %.0f fills", static_cast<double>(fills)));
@@ -1633,6 +1641,7 @@ void fill_sweep(TestEnv& env, const std::string& name, bool arithmetic) {
         chk.expect(compared > 1000, fmt("only %.0f load estimates compared", static_cast<double>(compared)));
         chk.expect(bytes >= 200,
                    fmt("fills met %.0f of the 256 low bytes of the load estimate", static_cast<double>(bytes)));
+        chk.expect(k_seen == 0xFE, fmt("K took %.0f of its 7 values", __builtin_popcount(k_seen)));
         chk.expect(est_max - est_min > 0.8 * b.full_load,
                    fmt("fills spanned %.1f A to %.1f A of load estimate", est_min, est_max));
     }

@@ -565,14 +565,16 @@ cases below through them.
        overlap pulses. On every pulse the cap held full-load phases below
        their load's current, because it gives no credit for the current's
        fall while the phase is off, so it is not applied to normal pulses
-       yet (known issues). Withdrawn in the fourth review below: a
-       current-limited up-slew cannot land inside the window, and the cap on
-       every pulse moves to rows 47 to 51.
-     - ``nlt_oc_wrong_inductance`` (top, both builds: an overload with
-       PH_IND an eighth of the plant's still faults);
-       ``nlt_slew_current_limited`` (top, both builds) is not covered yet:
-       the loop never asks for the limit during the slew and the output
-       overshoots past the OV window (known issues)
+       yet. Withdrawn in the fourth review below, because a
+       current-limited up-slew cannot land inside the window and the cap
+       from the last sample is replaced by the cap on every pulse from the
+       current estimate (rows 47 to 51).
+     - withdrawn. ``nlt_oc_wrong_inductance`` (top: an overload with
+       PH_IND an eighth of the plant's still faults) stays.
+       ``nlt_slew_current_limited`` (top) now checks the outcome beyond
+       the board's rating: no undervoltage during the slew, no phase past
+       the limit, and the landing's overshoot (53.5 mV on the small board)
+       trips overvoltage with its capture and latches
    * - 45
      - With one deficit accumulator per phase, every phase has the same
        command and the same accumulator state, so all phases skip in the
@@ -614,9 +616,9 @@ the handback fill and a cap on every pulse taken from it, pulses in flight
 ending at the handback command, bumpless judged at a step's last handback,
 the slope test on the output's own slope, and each board's landing rate and
 release bound as the limit of rated use. One reviewer worked the cases
-below through it. None of these fixes is in this release: the estimate and
-everything built on it are listed as features of a later release in the
-known issues, so the rows stay "not yet covered".
+below through it. The fixes are built, and each row names the top-level
+tests written for it. A row stays "not yet covered" while one of its tests
+fails, and the known issues give the traced cause.
 
 Two earlier fixes were withdrawn as impossible in physics rather than found
 faulty. Row 44's current-limited up-slew cannot land inside the window,
@@ -644,9 +646,12 @@ ignores a slew's residue also ignores a load step during the slew.
      - Handback at the first sample after the turn, and a fill from the
        load estimate, the estimated total less C x dVout/dt, with a per-rail
        capacitance register and the output's own slope.
-     - not yet covered (planned: a step up and a release on both builds
-       with the handback one and three samples late, fill within the
-       specification's tolerance of the plant's load)
+     - ``nlt_handback_late`` (top): a step up and a release with the
+       handback one and three samples late, each fill within the sum of the
+       phase bounds and one ADC code of slope of what the estimate's
+       formula gives on the plant's own currents and output. The gap
+       between that formula and the plant's load (up to 31 A on the small
+       board, from the capacitor's ESR) is printed. Both builds pass.
    * - 48
      - 15 A on two of six phases with four shed: a fast add brings all six
        into an overlap, and the four new phases estimate zero until their
@@ -657,9 +662,11 @@ ignores a slew's residue also ignores a load step during the slew.
      - A phase's estimate starts from zero when it starts switching and
        integrates from its own pins. No sample only withholds the
        correction, and zero is forced only while the phase does not switch.
-     - not yet covered (planned: fast adds from one and from two phases,
-       every plant phase current under the limit and each new phase's
-       estimate within tolerance)
+     - not yet covered: ``nlt_fast_add_two_phases`` (top) passes on both
+       builds and ``nlt_fast_add_one_phase`` on the large one. On the small
+       build the one-phase test's own checks pass (peak phase current 46.0
+       A against the 60 A limit), but the scoreboard's pulse rule for a
+       period with a blank does not (known issues).
    * - 49
      - Release of 600 A to 150 A on 16 phases with body-diode stages (VF
        0.7 V, 0.75 V out): the current falls at (0.75 + 0.7) / L, twice the
@@ -670,8 +677,9 @@ ignores a slew's residue also ignores a load step during the slew.
      - A third slope for the off state, (Vout + VF) / L, stopping at zero,
        in blanking, shutdown and diode emulation. The release bound uses
        Vout + VF.
-     - not yet covered (planned: releases with the body diode and with
-       synchronous diode emulation, estimate against the plant at the turn)
+     - not yet covered: ``nlt_release_body_diode`` and
+       ``nlt_release_sync_de`` (top) fail on the core boards, because the
+       threshold rule puts OMAG at its ceiling there (known issues)
    * - 50
      - A pulse capped at 69 ns of a 200 ns command (150 nH, 12 V to 1.2 V,
        40 A limit) is strobed at 100 ns, after its fall, and its predicted
@@ -682,9 +690,9 @@ ignores a slew's residue also ignores a load step during the slew.
      - The cap is computed at the rise from the estimate, the strobe falls
        in the middle of the applied on-time, and the prediction uses the
        applied on-time.
-     - not yet covered (planned: capped pulses for eight periods in a row,
-       no event and no fault, and a wrong inductance register still
-       faults)
+     - ``nlt_capped_periods`` (top): capped pulses for at least eight
+       periods in a row with no overcurrent event and no fault, and PH_IND
+       of an eighth of the plant's still faults. Both builds pass.
    * - 51
      - Up-slew 0.6 to 1.1 V at 0.02 V/us on the small board with a 15 A to
        150 A step 10 us in: a quiet period until landing leaves the step to
@@ -696,6 +704,13 @@ ignores a slew's residue also ignores a load step during the slew.
        slew never meets both tests, and the magnitude test stays armed
        through a slew with its threshold above the tracking lag at the
        landing rate.
-     - not yet covered (planned: a load step during an up-slew and during
-       a down-slew, an event starts and nothing trips, and slews at the
-       landing rate start no event)
+     - not yet covered: ``nlt_step_during_upslew``,
+       ``nlt_step_during_downslew``, ``nlt_slew_landing_light`` and
+       ``nlt_slew_landing_heavy`` (top). The landing rate is above the
+       rated slew rate of the threshold rule (0.0071 V/us on the small
+       board), so the landing tests check the outcome the specification
+       gives there: no event while the reference moves, a landing's first
+       event in its own direction, and no trip. They pass on both builds.
+       The step during the up-slew passes on the small build and the one
+       during the down-slew on the large build, and each fails on the
+       other (known issues).

@@ -13,7 +13,7 @@ namespace {
 constexpr int kOn = LVR_SEQ_ON;
 constexpr double kEdgeUs = 0.5;           // load step edge
 constexpr uint64_t kRecord = 80000;       // 200 us after each step
-constexpr uint64_t kRecordCore = 160000;  // 400 us, for the slower loop of a core board
+constexpr uint64_t kRecordLong = 160000;  // 400 us, for the slower loop of a core board
 constexpr size_t kBefore = 4000;          // mean before the step, 10 us
 constexpr size_t kFinal = 16000;          // settled mean, the last 40 us
 constexpr double kCurrentLsb = 3.90625e-3;
@@ -1177,7 +1177,7 @@ void release_totals_test(TestEnv& env, const std::string& name, bool core) {
     chk.expect(env.start_rails(volts, lo), "rails did not reach ON");
     chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
     settle(env);
-    const uint64_t record = core ? kRecordCore : kRecord;
+    const uint64_t record = core ? kRecordLong : kRecord;
     Capture up = capture_step(env, rail, lo, hi, record / 2);
     if (up.left_on || env.h.rail_now[rail].seq_state != kOn)
         restart_heavy(env, chk, volts, [&] { return set_nlt(env, rail, true, volts); }, core);
@@ -1292,7 +1292,7 @@ void core_step_test(TestEnv& env, const std::string& name, double volts) {
     // response must beat
     Capture up[2], down[2];
     for (int on = 0; on < 2; ++on) {
-        const uint64_t record = on ? kRecordCore : kRecordCore / 2;
+        const uint64_t record = on ? kRecordLong : kRecordLong / 2;
         if (env.h.cycle > 0) checkpoint(env, chk);
         env.start_load = 0.0;
         env.reset_all(volts - 0.02);
@@ -1893,7 +1893,7 @@ void release_freewheel_test(TestEnv& env, const std::string& name, bool synchron
     chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
     settle(env);
     FillCheck fills{rail};
-    Capture down = capture_step(env, rail, hi, lo, kRecordCore, [&] { fills.cycle(env); });
+    Capture down = capture_step(env, rail, hi, lo, kRecordLong, [&] { fills.cycle(env); });
     const double amps = (hi - lo) * env.board[rail].full_load;
     env.print_figure(name, "down " + step_text(down) + " " + fills.figures());
     const double reach = release_reach(env, rail, amps, volts);

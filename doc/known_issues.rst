@@ -90,20 +90,23 @@ release.
        period that met a blank bounds a pulse of phase 3 at 727 guard units
        and sees 732. The handback raised the command within that period,
        and the rule only takes the commands near the period starts.
-   * - ``nlt_step_v0600``, ``nlt_step_v1000``, ``nlt_fast_add_four_phases``,
-       ``nlt_fast_add_three_phases``, ``nlt_commit_mid_transient`` (large)
-     - Not run again on this tree. Before the current estimate's fixes the
-       150 A to 600 A step on large rail 0 tripped undervoltage, because at
-       the handback every phase was off until its next period start while
-       the load drew 600 A. ``nlt_step_v0750`` now passes on the large
-       build.
-   * - ``nlt_stepup_fit_v0750``, ``nlt_stepup_fit_v1000``,
-       ``nlt_release_fit_v0750``, ``nlt_slew_no_event_light_rule``,
-       ``nlt_slew_no_event_heavy_rule`` (large)
-     - Not run again on this tree. Before, the fitting steps handed back
-       while the load still moved (2 to 24 mV past the bumpless bound), and
-       the slews at the rule's thresholds started 2 events. The small build
-       passes both rule slews with the thresholds of the rule.
+   * - ``nlt_fast_add_three_phases`` (large)
+     - The 150 A to 650 A step from three of twelve phases starts three
+       overlaps with the fast add, each handing back while the load still
+       pulls, and undervoltage then trips (STATUS 0x8). Not traced further.
+   * - ``nlt_release_fit_v0750`` (large), ``nlt_release_fit_v1000``
+       (small)
+     - The fitting release starts one blank and nothing trips, but the
+       output moves further from its final value after the handback than
+       the bumpless bound allows: from 36.18 to 42.65 mV on large rail 0
+       and from 39.17 to 40.61 mV on the small board (the same with a
+       400 us record). Not traced further.
+   * - ``nlt_overlap_cap_300khz`` (large)
+     - The test's own checks pass (peak phase current 59.39 A against 60
+       A). The rail then trips undervoltage after the overlap, as in the
+       weakness of the overlap pulse cut at the handback, and during the
+       shutdown the estimate of phase 4 reads 6.434 A against the plant's
+       7.707 A, 0.17 A past its bound of 1.100 A. Not traced further.
    * - ``light_softstart_de_body``, ``light_softstart_de_sync``,
        ``softstop_forced_conduction``, ``light_mode_ramp_phase_add``,
        ``tel_t4_de_v1000_l001`` (both builds), ``softstart_handover``,

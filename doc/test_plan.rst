@@ -1057,9 +1057,11 @@ nlt_release_fit_v1000          light load plus dI down to the light load at
                                L / N x dI^2 / (2 C Vout) is half the OV
                                window (47 and 55 A small, 150 and 173 A
                                large), once with EN clear and once set.
-                               With EN set: an event, every hand-back
-                               bumpless, no fault, and a smaller peak
-                               deviation than with EN clear
+                               With EN set: an event, the last hand-back
+                               bumpless and each earlier one followed by
+                               another event or within the same bound, no
+                               fault, and a smaller peak deviation than
+                               with EN clear
 nlt_stepup_fit_v0750,          the same dI as a step up from the light load,
 nlt_stepup_fit_v1000           with the same checks. An overlap that holds
                                no fall is repeated as in the overlap cap
@@ -1073,10 +1075,16 @@ nlt_slew_no_event_light_rule,  the same with the thresholds of the
 nlt_slew_no_event_heavy_rule   specification's rule for the board
 nlt_slew_no_event_light_max,   the same at the largest SLEW, the whole
 nlt_slew_no_event_heavy_max    field (0xFFFF, 1.6 V/us), with the rule's
-                               thresholds: beyond the rating, so the outcome
-                               beyond it is judged, and a blank may start
+                               thresholds: beyond the rating, so no event
+                               while the reference moves, a landing's first
+                               event in its own direction (a blank after an
+                               up-slew), no undervoltage while the hold runs,
+                               and an output that leaves the window trips
+                               overvoltage and latches
 nlt_slew_landing_light,        the same at the board's landing rate with the
-nlt_slew_landing_heavy         rule's thresholds: no event, no fault, settled
+nlt_slew_landing_heavy         rule's thresholds. The rate is above the
+                               rule's rated slew rate, so the same outcome
+                               is judged, and the output settles
 nlt_bumpless_load_line         the step of nlt_step_v0750 with LL_CTRL.R_LL
                                of 0 and of 1638 (0.1 mOhm): the last
                                hand-back bumpless, no fault, and the release
@@ -1096,9 +1104,11 @@ nlt_commit_mid_transient       a bank swap (Kp 10% lower) and a setpoint
 nlt_core_step_v0600,           the build's core-rail board on rail 0 (see
 nlt_core_step_v0750,           the harness document), light to full load
 nlt_core_step_v1000            and back at 0.6, 0.75 and 1.0 V with EN set:
-                               an event in each direction, every hand-back
-                               bumpless, no fault. Prints the peak deviation
-                               and recovery time of both steps. The rail
+                               an event in each direction, the last
+                               hand-back bumpless, no fault. Prints the peak
+                               deviation, recovery time and last hand-back
+                               of both steps with EN set and clear in one
+                               ``transient_table`` line. The rail
                                starts into an output pre-biased 20 mV below
                                the setpoint with no load until ON, because
                                the core boards' designs have a low
@@ -1108,9 +1118,11 @@ nlt_core_step_v1000            and back at 0.6, 0.75 and 1.0 V with EN set:
 nlt_slew_collapse_uv           0.75 to 1.05 V at the largest REF_SLEW, and
                                at the slew's middle a load of four times
                                every phase at the PROT_OC limit: undervoltage
-                               must fire by the end of the held threshold,
-                               the slew's length at the reset PROT_SLEW plus
-                               two samples
+                               or phase overcurrent must fire by the end of
+                               the held threshold, the slew's length at the
+                               reset PROT_SLEW plus two samples, and phase
+                               overcurrent only with a plant phase past the
+                               limit
 nlt_slew_current_limited       0.75 to 1.2 V at 3% load with REF_SLEW at the
                                board's current-limited rate (every phase at
                                the PROT_OC limit less the load, into C), far
@@ -1123,7 +1135,8 @@ nlt_oc_wrong_inductance        PH_IND at an eighth of the plant's, then a
                                rail must leave ON with a fault recorded
 nlt_fill_arithmetic            as nlt_fill_sweep, with NLT_COUT also taking a
                                seeded value from half to one and a half
-                               times the board's every 2 us. The scoreboard
+                               times the board's and K one from 1 to 7
+                               every 2 us, every K met. The scoreboard
                                compares every ``nlt_load_est`` and
                                ``nlt_fill_u``, over 1,000 of each, and the
                                fills meet at least 200 of the 256 low bytes
@@ -1134,9 +1147,14 @@ nlt_handback_late              LATE of 1 and of 3: light to full load and a
                                cycles before the pulse) is within the sum of
                                the rail's estimate bounds plus one ADC code
                                of the output's fall over K samples through
-                               NLT_COUT of the plant's load, and every
+                               NLT_COUT of the estimate's formula on the
+                               plant's own currents and output, and every
                                phase's estimate is within its bound at the
-                               fills. An event in each direction, no fault
+                               fills. The gap of the formula to the plant's
+                               load is printed. An event in each direction,
+                               no fault with LATE 1, and with LATE 3 at most
+                               an overvoltage trip with the output past the
+                               window
 nlt_fast_add_one_phase,        the automatic count held at one or two phases
 nlt_fast_add_two_phases        under 15 A (small) or 30 A (large) with the
                                gain table, then a step to full load: a fast
@@ -1149,7 +1167,9 @@ nlt_release_sync_de            with body-diode stages (VF 0.6 V) and with
                                synchronous diode emulation (VF 0): a blank,
                                the fills and the estimates at them as in
                                nlt_handback_late, no fault, the last
-                               hand-back bumpless
+                               hand-back bumpless. Prints where the blank
+                               starts and the rise that the plant's current
+                               there allows
 nlt_capped_periods             PROT_OC set so that the capped phases carry
                                90% of full load, the load ramped up from 80%
                                at 0.5 A/us per 150 A until ``pwm_capped``

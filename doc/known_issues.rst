@@ -94,13 +94,13 @@ release.
      - The 150 A to 650 A step from three of twelve phases starts three
        overlaps with the fast add, each handing back while the load still
        pulls, and undervoltage then trips (STATUS 0x8). Not traced further.
-   * - ``nlt_release_fit_v0750`` (large), ``nlt_release_fit_v1000``
-       (small)
+   * - ``nlt_release_fit_v0750``, ``nlt_release_fit_v1000`` (large),
+       ``nlt_release_fit_v1000`` (small)
      - The fitting release starts one blank and nothing trips, but the
        output moves further from its final value after the handback than
-       the bumpless bound allows: from 36.18 to 42.65 mV on large rail 0
-       and from 39.17 to 40.61 mV on the small board (the same with a
-       400 us record). Not traced further.
+       the bumpless bound allows: from 36.18 to 42.65 mV and from 38.41 to
+       41.43 mV on large rail 0, and from 39.17 to 40.61 mV on the small
+       board (the same with a 400 us record). Not traced further.
    * - ``nlt_overlap_cap_300khz`` (large)
      - The test's own checks pass (peak phase current 59.39 A against 60
        A). The rail then trips undervoltage after the overlap, as in the

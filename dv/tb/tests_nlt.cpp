@@ -959,10 +959,10 @@ double hold_samples(double volts) { return volts / 0.25e-3 / (LVR_RST_PROT_SLEW 
 
 // Review case: commanded slews start no event. Above the board's rated
 // slew rate a landing may start an event, first a blank when an up-slew
-// lands and its mirror, an overlap, when a down-slew does. An output that then leaves
-// the window must trip overvoltage (judge_beyond). The held undervoltage
-// never trips while its hold at PROT_SLEW runs, and after it only with the
-// output below the window.
+// lands and its mirror, an overlap, when a down-slew does. An output that
+// then leaves the window must trip overvoltage (judge_beyond). The held
+// undervoltage never trips while its hold at PROT_SLEW runs, and after it
+// only with the output below the window.
 void slew_test(TestEnv& env, const std::string& name, double load, uint32_t slew = kSlew, bool by_rule = true) {
     env.h.watchdog = env.h.cycle + 4000000;
     Checker chk;

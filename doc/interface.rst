@@ -858,7 +858,7 @@ Transient response, phase count and load line
 Three mechanisms work beside the linear loop of a rail, and all three are
 off at reset. lvr_nlt watches every calibrated error sample. On an
 undershoot it raises ``nlt_overlap``, which lets every active phase of the
-rail fire at once within its guard and its ``nlt_cap``, and it pulses
+rail fire at once within its guard and its cap (``isn_cap``), and it pulses
 ``nlt_fast_add``, which makes lvr_phm activate every enabled phase of the
 rail in the next cycle with no ramp-in. On an overshoot it raises
 ``nlt_blank`` instead, and no phase of the rail rises until the blank ends.

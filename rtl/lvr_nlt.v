@@ -8,8 +8,7 @@
 // longest duration, and the fill is the command for the load estimate, the
 // estimated total less the capacitor's current.
 module lvr_nlt #(
-    parameter integer NUM_RAILS  = 1,
-    parameter integer NUM_PHASES = 6
+    parameter integer NUM_RAILS = 1
 ) (
     clk,
     rst_n,
@@ -27,17 +26,7 @@ module lvr_nlt #(
     prot_shutdown,
     prot_hold_low,
     reg_cfg_nlt,
-    reg_cfg_prot,
-    reg_phase_map,
-    reg_ph_ind,
-    isn_valid,
-    isn_phase,
-    isn_retire,
-    isn_mid,
-    isn_ton,
     isn_est_total,
-    ff_vin,
-    ff_vin_valid,
     phm_fast,
     phm_count,
     nlt_overlap,
@@ -48,8 +37,7 @@ module lvr_nlt #(
     nlt_fill,
     nlt_fill_u,
     nlt_load_est,
-    nlt_load_valid,
-    nlt_cap
+    nlt_load_valid
 );
 
   // Shared include files define more names than one unit uses
@@ -62,7 +50,6 @@ module lvr_nlt #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer R = NUM_RAILS;
-  localparam integer N = NUM_PHASES;
 
   // Output history and compares. w = e - 8 d is the output, negated, in
   // error units, and REF_W holds w plus a threshold and 8 d.
@@ -130,17 +117,7 @@ module lvr_nlt #(
   input wire [R-1:0] prot_shutdown;
   input wire [R-1:0] prot_hold_low;
   input wire [R*LVR_CNLT_W-1:0] reg_cfg_nlt;
-  input wire [R*LVR_CPROT_W-1:0] reg_cfg_prot;
-  input wire [N-1:0] reg_phase_map;
-  input wire [N*LVR_IND_W-1:0] reg_ph_ind;
-  input wire isn_valid;
-  input wire [LVR_PH_CH_W-1:0] isn_phase;
-  input wire isn_retire;
-  input wire [LVR_I_W-1:0] isn_mid;
-  input wire [LVR_TON_W-1:0] isn_ton;
   input wire [R*LVR_ITOT_W-1:0] isn_est_total;
-  input wire [R*LVR_VIN_W-1:0] ff_vin;
-  input wire [R-1:0] ff_vin_valid;
   input wire [R-1:0] phm_fast;
   input wire [R*LVR_CNT_W-1:0] phm_count;
   output reg [R-1:0] nlt_overlap;
@@ -152,11 +129,6 @@ module lvr_nlt #(
   output reg [R*LVR_U_W-1:0] nlt_fill_u;
   output reg [R*LVR_ITOT_W-1:0] nlt_load_est;
   output reg [R-1:0] nlt_load_valid;
-  output wire [N*LVR_CAP_W-1:0] nlt_cap;
-
-  // The cap pipeline visits every phase in turn, so a new Vin needs no
-  // trigger of its own
-  wire unused_vin_valid = ^ff_vin_valid;
 
   // A saturated sample counts as at least full scale in its direction
   wire nlt_neg = efe_err[LVR_ERR_W-1];
@@ -715,26 +687,6 @@ module lvr_nlt #(
       end
     end
   endgenerate
-
-  // Overlap on-time caps
-  lvr_nlt_cap #(
-      .NUM_RAILS (NUM_RAILS),
-      .NUM_PHASES(NUM_PHASES)
-  ) u_cap (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ref_dac      (ref_dac),
-      .reg_cfg_prot (reg_cfg_prot),
-      .reg_phase_map(reg_phase_map),
-      .reg_ph_ind   (reg_ph_ind),
-      .isn_valid    (isn_valid),
-      .isn_phase    (isn_phase),
-      .isn_retire   (isn_retire),
-      .isn_mid      (isn_mid),
-      .isn_ton      (isn_ton),
-      .ff_vin       (ff_vin),
-      .nlt_cap      (nlt_cap)
-  );
 
 endmodule
 

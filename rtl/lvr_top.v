@@ -338,17 +338,16 @@ module lvr_top #(
   wire [      NUM_RAILS*LVR_U_W-1:0] nlt_fill_u;
   wire [   NUM_RAILS*LVR_ITOT_W-1:0] nlt_load_est;
   wire [              NUM_RAILS-1:0] nlt_load_valid;
-  wire [   NUM_PHASES*LVR_CAP_W-1:0] nlt_cap;
 
   // No unit takes the mode of the sampled pulse yet
   wire unused_ok;
 
   assign unused_ok = &{1'b0, isn_de};
 
-  // lvr_pwm takes the cap from lvr_isn in place of lvr_nlt's
+  // No unit takes the per-phase estimates, only their total and caps
   wire unused_est;
 
-  assign unused_est = &{1'b0, isn_est, nlt_cap};
+  assign unused_est = &{1'b0, isn_est};
 
   // The light-load ramp-end preset will read the load estimate
   wire unused_nlt_load;
@@ -728,8 +727,7 @@ module lvr_top #(
 
   // Nonlinear transient response
   lvr_nlt #(
-      .NUM_RAILS (NUM_RAILS),
-      .NUM_PHASES(NUM_PHASES)
+      .NUM_RAILS(NUM_RAILS)
   ) u_nlt (
       .clk           (clk),
       .rst_n         (rst_sync_n),
@@ -747,17 +745,7 @@ module lvr_top #(
       .prot_shutdown (prot_shutdown),
       .prot_hold_low (prot_hold_low),
       .reg_cfg_nlt   (reg_cfg_nlt),
-      .reg_cfg_prot  (reg_cfg_prot),
-      .reg_phase_map (reg_phase_map),
-      .reg_ph_ind    (reg_ph_ind),
-      .isn_valid     (isn_valid),
-      .isn_phase     (isn_phase),
-      .isn_retire    (isn_retire),
-      .isn_mid       (isn_mid),
-      .isn_ton       (isn_ton),
       .isn_est_total (isn_est_total),
-      .ff_vin        (ff_vin),
-      .ff_vin_valid  (ff_vin_valid),
       .phm_fast      (phm_fast),
       .phm_count     (phm_count),
       .nlt_overlap   (nlt_overlap),
@@ -768,8 +756,7 @@ module lvr_top #(
       .nlt_fill      (nlt_fill),
       .nlt_fill_u    (nlt_fill_u),
       .nlt_load_est  (nlt_load_est),
-      .nlt_load_valid(nlt_load_valid),
-      .nlt_cap       (nlt_cap)
+      .nlt_load_valid(nlt_load_valid)
   );
 
   // Protection and rail sequencing

@@ -8,8 +8,7 @@ phase of the rail switches. While an event runs, the compensator's
 integrator and the balance loop are held. At the first sample after the
 output has turned we hand back to the loop with the command for the load
 that the rail now carries, so linear control starts from the new operating
-point. Alongside, lvr_nlt keeps a load estimate for every rail and an
-on-time cap for every phase.
+point. Alongside, lvr_nlt keeps a load estimate for every rail.
 
 Every output is a register. Everything is off at reset (NLT_CTRL.EN = 0),
 and then the unit never starts an event. It still computes the load
@@ -102,7 +101,6 @@ nlt_fill        rail   pulse: handback, or fill after a fast add
 nlt_fill_u      rail   fill command, 18 bits, u LSB
 nlt_load_est    rail   load estimate, 20 bits signed, current LSB
 nlt_load_valid  rail   pulse: ``nlt_load_est`` has a new sample's value
-nlt_cap         phase  overlap on-time cap, 16 bits, 1/32 cycle
 ==============  =====  ======================================================
 
 End of an event
@@ -409,114 +407,12 @@ counted since the turn. Clearing EN aborts the event in cycle B + 1
 after it changes, as any input does, and NLT_COUT reaches the load
 estimate of the next sample.
 
-Overlap on-time cap
-^^^^^^^^^^^^^^^^^^^
-
-The cap of phase p is the time its current needs to rise from the end of
-its last sampled pulse to the overcurrent limit, with the whole input
-voltage across the inductor less the output, rounded down. We start from
-the time that the sampled current needs to reach the limit,
-
-``t = (I_lim - i) * l * 200 / v`` in guard units (1/32 cycle),
-
-and take off the part of the sampled pulse that came after its sample,
-because the current kept rising until that pulse fell. I_lim is the
-committed PROT_OC limit of the phase's rail, l the phase's PH_IND (nH) and
-``v = 20 * ff_vin - ref_dac`` of its rail in 0.25 mV. The rail is the
-phase's PHASE_MAP bit, or rail 0 in the one-rail build. The factor 200 is
-3.90625 mA x 1 nH / 0.25 mV in units of 78.125 ps.
-
-**Last sample.** Each phase keeps the current i and the tail h of its last
-current record. A record of the phase (``isn_valid`` with ``isn_phase`` = p)
-with ``isn_retire`` low stores ``i = isn_mid`` and
-
-``h = on - 32 * floor((on + 32) / 64)``, with ``on = floor(isn_ton / 16)``,
-
-which is the time in guard units from the first edge of the strobe cycle to
-the fall that the pulse had planned at its rise (see the strobe rule in
-the lvr_pwm section). A retirement stores 0 for both, and both are 0 after
-reset. The stored values are used from the cycle after the record.
-
-We use the mid-on current and not the period average (``isn_phase_i``)
-because in diode emulation the average is scaled below the sample, while
-the current at the end of the pulse is the sample plus the rest of the
-rise. The current ADC samples at or after the first edge of the strobe
-cycle, so h is never shorter than the rise left after the sample. While a
-phase is off its current does not grow, because the low side or the body
-diode has the output voltage across the inductor, so the next pulse starts
-from the end of the sampled pulse or lower. A cut pulse ends before its
-planned fall, which only makes h longer than needed. A pulse stretched at
-the start of an overlap is the exception. It ends later than ``isn_ton``
-says, so its h is short by the stretch and the cap that follows it is too
-long by the same time. lvr_pwm takes the stretch off the cap it applies
-(see Cap in the lvr_pwm section).
-
-The rules, in this order, are:
-
-1. ``I_lim - i <= 0`` gives 0, so a phase at its limit gets pulses of its
-   minimum on-time only (see Cap in the lvr_pwm section).
-2. ``v <= 0`` or ``l = 0`` gives 65535 (no cap, h is not taken off).
-3. Otherwise the cap is ``max(0, T - h)``, where T is the result of the
-   steps below, saturated at 65535.
-
-We divide through the feed-forward reciprocal, so the steps round every
-quantity towards a smaller cap:
-
-1. ``N = (I_lim - i) * (200 * l)``, exact (below 2^34).
-2. b is the position of the leading one of v (0 to 16). When b >= 11,
-   ``x = b - 11``, ``m = v >> x``, plus one if any of the x bits shifted
-   out is one, and ``m = 4096`` becomes ``m = 2048`` with x one higher.
-   When b < 11, ``x = b - 11`` (negative) and ``m = v << (11 - b)``. So
-   ``v <= m * 2^x`` and 2048 <= m <= 4095.
-3. ``R = (y0 * (2^31 - m * y0)) >> 30`` with ``y0 = SEED[m[10:5]]``, the
-   reciprocal of the feed-forward section for a code already in 2048 to
-   4095. Then ``R' = R >> 2``.
-4. B is the position of the leading one of N, ``q = max(0, B - 17)`` and
-   ``n = N >> q``, which keeps 18 bits.
-5. ``T = min((n * R') >> (28 + x - q), 65535)``. The shift is between 1
-   and 34.
-
-**Error bound.** The cap is never above the exact value: ``cap <= t - h``
-whenever the cap is not 0. The round-up of m costs at most 2^-11, the
-reciprocal at most 2^-14, R' and n at most 2^-16 and 2^-17, and the final
-shift less than one unit, so ``cap + h > 0.9994 * min(t, 65535) - 1``. For
-example, I_lim = 15360 (60 A), i = 512 (2 A), l = 150 and v = 45000
-(ff_vin = 2400, ref_dac = 3000) give the exact value t = 9898.67, and the
-steps give b = 15, x = 4, m = 2813, R = 381698, R' = 95424, N =
-445440000, q = 11, n = 217500 and T = 9896. If that sample came from a
-pulse with ``isn_ton`` = 51200 (on = 3200, 100 cycles), its strobe was 50
-cycles after the rise, h = 3200 - 1600 = 1600, and the cap is 8296 (259
-cycles, 0.65 us). A pulse of 6441 guard units has its strobe 101 cycles
-after the rise and h = 6441 - 3232 = 3209.
-
-**Late samples.** The cap covers the pulses up to the sampled one. With
-the current ADC's latency of A cycles, the sample of a pulse with its
-strobe in cycle S is on ``isn_valid`` in cycle S + A + 10 and reaches
-``nlt_cap`` by cycle S + A + N + 25 (S + 35 in the small build and S + 45
-in the large one with A = 4). A pulse that rises before then is limited by
-the cap of an earlier sample, which leaves out the pulse in between, so
-the phase can pass the limit by at most the current that pulse added. That
-happens only when the tail and the off-time between the two pulses take
-less than A + N + 25 cycles, which limits the pulse in between to less
-than 2 (A + N + 25) cycles.
-
-**Refresh.** One pipeline serves every phase. A pointer is 0 in the first
-cycle after reset and moves to the next phase every cycle, wrapping after
-phase N - 1, so phase p is taken in every cycle C with ``C mod N = p``
-(counting from that first cycle). The inputs of cycle C (the phase's
-stored i and h, PH_IND, PHASE_MAP, PROT_OC, ``ff_vin`` and ``ref_dac``)
-give the cap that ``nlt_cap`` shows from cycle C + 15 until the phase's
-next result. A change of any input therefore shows within N + 15 cycles
-(21 in the small build, 31 in the large one), and a record on
-``isn_valid`` in cycle V by cycle V + N + 15. The caps are zero after
-reset until their first result.
-
 Reset
 ^^^^^
 
 Reset clears every event, the histories, the load estimate, the handback
-pipeline and ``nlt_fill_u``, and sets every cap to zero. All outputs are
-low in the first cycle after reset.
+pipeline and ``nlt_fill_u``. All outputs are low in the first cycle after
+reset.
 
 Example
 ^^^^^^^

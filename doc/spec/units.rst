@@ -92,8 +92,6 @@ nlt_event                         R       lvr_nlt        pulse at the start of a
 nlt_fill, nlt_fill_u              R,R*18  lvr_nlt        pulse at hand-back (never at an abort by
                                                          protection) or after a fast add outside an
                                                          event, and the fill command, u LSB
-nlt_cap                           N*16    lvr_nlt        per phase, on-time cap of every pulse, 1/32 cycle,
-                                                         saturating at 65535
 prot_state                        R*3     lvr_prot       rail sequencer state
 prot_start                        R       lvr_prot       start pulse (enable, hiccup or retry)
 prot_run                          R       lvr_prot       sequencer in SOFTSTART, ON or SOFTSTOP

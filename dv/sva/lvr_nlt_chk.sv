@@ -1,46 +1,35 @@
 // Nonlinear transient response checks
 module lvr_nlt_chk #(
-    parameter int NUM_RAILS  = 1,
-    parameter int NUM_PHASES = 6
+    parameter int NUM_RAILS = 1
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     efe_valid,
-    input logic [              1:0] efe_rail,
-    input logic [             17:0] efe_err,
-    input logic                     efe_sat,
-    input logic [ NUM_RAILS*13-1:0] ref_dac,
-    input logic [  NUM_RAILS*3-1:0] ref_state,
-    input logic [    NUM_RAILS-1:0] ref_slew,
-    input logic [    NUM_RAILS-1:0] ref_down,
-    input logic [    NUM_RAILS-1:0] ref_prebias,
-    input logic [  NUM_RAILS*3-1:0] prot_state,
-    input logic [    NUM_RAILS-1:0] prot_run,
-    input logic [    NUM_RAILS-1:0] prot_shutdown,
-    input logic [    NUM_RAILS-1:0] prot_hold_low,
-    input logic [ NUM_RAILS*92-1:0] reg_cfg_nlt,
-    input logic [NUM_RAILS*206-1:0] reg_cfg_prot,
-    input logic [   NUM_PHASES-1:0] reg_phase_map,
-    input logic [NUM_PHASES*10-1:0] reg_ph_ind,
-    input logic                     isn_valid,
-    input logic [              4:0] isn_phase,
-    input logic                     isn_retire,
-    input logic [             15:0] isn_mid,
-    input logic [             19:0] isn_ton,
-    input logic [ NUM_RAILS*12-1:0] ff_vin,
-    input logic [ NUM_RAILS*20-1:0] isn_est_total,
-    input logic [    NUM_RAILS-1:0] phm_fast,
-    input logic [  NUM_RAILS*5-1:0] phm_count,
-    input logic [    NUM_RAILS-1:0] nlt_overlap,
-    input logic [    NUM_RAILS-1:0] nlt_blank,
-    input logic [    NUM_RAILS-1:0] nlt_hold,
-    input logic [    NUM_RAILS-1:0] nlt_fast_add,
-    input logic [    NUM_RAILS-1:0] nlt_event,
-    input logic [    NUM_RAILS-1:0] nlt_fill,
-    input logic [ NUM_RAILS*18-1:0] nlt_fill_u,
-    input logic [ NUM_RAILS*20-1:0] nlt_load_est,
-    input logic [    NUM_RAILS-1:0] nlt_load_valid,
-    input logic [NUM_PHASES*16-1:0] nlt_cap
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    efe_valid,
+    input logic [             1:0] efe_rail,
+    input logic [            17:0] efe_err,
+    input logic                    efe_sat,
+    input logic [NUM_RAILS*13-1:0] ref_dac,
+    input logic [ NUM_RAILS*3-1:0] ref_state,
+    input logic [   NUM_RAILS-1:0] ref_slew,
+    input logic [   NUM_RAILS-1:0] ref_down,
+    input logic [   NUM_RAILS-1:0] ref_prebias,
+    input logic [ NUM_RAILS*3-1:0] prot_state,
+    input logic [   NUM_RAILS-1:0] prot_run,
+    input logic [   NUM_RAILS-1:0] prot_shutdown,
+    input logic [   NUM_RAILS-1:0] prot_hold_low,
+    input logic [NUM_RAILS*92-1:0] reg_cfg_nlt,
+    input logic [NUM_RAILS*20-1:0] isn_est_total,
+    input logic [   NUM_RAILS-1:0] phm_fast,
+    input logic [ NUM_RAILS*5-1:0] phm_count,
+    input logic [   NUM_RAILS-1:0] nlt_overlap,
+    input logic [   NUM_RAILS-1:0] nlt_blank,
+    input logic [   NUM_RAILS-1:0] nlt_hold,
+    input logic [   NUM_RAILS-1:0] nlt_fast_add,
+    input logic [   NUM_RAILS-1:0] nlt_event,
+    input logic [   NUM_RAILS-1:0] nlt_fill,
+    input logic [NUM_RAILS*18-1:0] nlt_fill_u,
+    input logic [NUM_RAILS*20-1:0] nlt_load_est,
+    input logic [   NUM_RAILS-1:0] nlt_load_valid
 );
 
   localparam int CFG_W = 92;
@@ -56,13 +45,8 @@ module lvr_nlt_chk #(
   localparam int HIST = 8;
   localparam int EST_DELAY = 6;
   localparam longint EST_TOP = 524287;
-  localparam int PROT_W = 206;
-  localparam int OC_LSB = 135;
-  localparam int OC_W = 15;
   localparam int RAIL_ON = 2;
   localparam int REF_REG = 3;
-  localparam int CAP_DELAY = 15;
-  localparam longint CAP_OPEN = 65535;
   localparam int RPATH_LSB = 56;
   localparam int FILL_DELAY = 7;
   localparam longint U_TOP = 262143;
@@ -362,114 +346,10 @@ module lvr_nlt_chk #(
     else $error("rail %0d: event state changed between samples", r);
   end
 
-  // Last sample of each phase and the part of its pulse after the strobe
-  longint sample_mid[NUM_PHASES];
-  longint sample_tail[NUM_PHASES];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int p = 0; p < NUM_PHASES; p++) begin
-        sample_mid[p]  <= 0;
-        sample_tail[p] <= 0;
-      end
-    end else if (isn_valid && int'(isn_phase) < NUM_PHASES) begin
-      longint on;
-      on = longint'(isn_ton) / 16;
-      sample_mid[isn_phase]  <= isn_retire ? 0 : longint'($signed(isn_mid));
-      sample_tail[isn_phase] <= isn_retire ? 0 : on - 32 * ((on + 32) / 64);
-    end
-  end
-
-  // Cap of each phase against its exact value, from the inputs of the cycle
-  // the pointer named the phase 15 cycles earlier
-  typedef struct packed {
-    logic        valid;
-    logic [4:0]  phase;
-    logic [1:0]  kind;
-    logic [33:0] num;
-    logic [17:0] volt;
-    logic [16:0] tail;
-  } cap_case_t;
-
-  localparam logic [1:0] CASE_FULL = 2'd0;
-  localparam logic [1:0] CASE_OPEN = 2'd1;
-  localparam logic [1:0] CASE_CAP = 2'd2;
-
-  int pointer;
-  cap_case_t cap_pipe[CAP_DELAY];
-  cap_case_t cap_now;
-
-  always_comb begin
-    int rail;
-    longint lim, cur, ind, volt;
-    rail = (NUM_RAILS > 1) ? int'(reg_phase_map[pointer]) : 0;
-    lim = longint'(reg_cfg_prot[rail*PROT_W+OC_LSB+:OC_W]);
-    cur = sample_mid[pointer];
-    ind = longint'(reg_ph_ind[pointer*10+:10]);
-    volt = 20 * longint'(ff_vin[rail*12+:12]) - longint'(ref_dac[rail*13+:13]);
-    cap_now = '0;
-    cap_now.valid = 1'b1;
-    cap_now.phase = 5'(pointer);
-    if (lim - cur <= 0) cap_now.kind = CASE_FULL;
-    else if (volt <= 0 || ind == 0) cap_now.kind = CASE_OPEN;
-    else begin
-      cap_now.kind = CASE_CAP;
-      cap_now.num  = 34'((lim - cur) * ind * 200);
-      cap_now.volt = 18'(volt);
-      cap_now.tail = 17'(sample_tail[pointer]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pointer <= 0;
-      for (int s = 0; s < CAP_DELAY; s++) cap_pipe[s] <= '0;
-    end else begin
-      pointer <= (pointer == NUM_PHASES - 1) ? 0 : pointer + 1;
-      cap_pipe[0] <= cap_now;
-      for (int s = 1; s < CAP_DELAY; s++) cap_pipe[s] <= cap_pipe[s-1];
-    end
-  end
-
-  // The pipe's last entry is the case whose cap shows in this cycle
-  cap_case_t cap_due;
-  logic [15:0] cap_seen;
-  longint cap_value, cap_num, cap_volt, cap_tail, cap_top;
-
-  assign cap_due   = cap_pipe[CAP_DELAY-1];
-  assign cap_seen  = nlt_cap[cap_due.phase*16+:16];
-  assign cap_value = longint'(cap_seen);
-  assign cap_num   = longint'(cap_due.num);
-  assign cap_volt  = longint'(cap_due.volt);
-  assign cap_tail  = longint'(cap_due.tail);
-  assign cap_top   = (cap_num < CAP_OPEN * cap_volt) ? cap_num : CAP_OPEN * cap_volt;
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cap_due.valid && cap_due.kind == CASE_FULL |-> cap_seen == '0)
-  else $error("phase %0d: cap %0d not zero at the current limit", cap_due.phase, cap_seen);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cap_due.valid && cap_due.kind == CASE_OPEN |-> cap_value == CAP_OPEN)
-  else
-    $error("phase %0d: cap %0d not open without a voltage or inductance", cap_due.phase, cap_seen);
-
-  // Never above the exact value less the tail; the time part below it by at
-  // most 0.06 % and one unit
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cap_due.valid && cap_due.kind == CASE_CAP |->
-      cap_value == 0 || (cap_value + cap_tail) * cap_volt <= cap_num)
-  else $error("phase %0d: cap %0d above the exact value", cap_due.phase, cap_seen);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cap_due.valid && cap_due.kind == CASE_CAP |->
-      (cap_value + cap_tail + 1) * cap_volt * 10000 > cap_top * 9994)
-  else $error("phase %0d: cap %0d below the bound", cap_due.phase, cap_seen);
-
 endmodule
 
 bind lvr_nlt lvr_nlt_chk #(
-    .NUM_RAILS (NUM_RAILS),
-    .NUM_PHASES(NUM_PHASES)
+    .NUM_RAILS(NUM_RAILS)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -487,15 +367,6 @@ bind lvr_nlt lvr_nlt_chk #(
     .prot_shutdown(prot_shutdown),
     .prot_hold_low(prot_hold_low),
     .reg_cfg_nlt  (reg_cfg_nlt),
-    .reg_cfg_prot (reg_cfg_prot),
-    .reg_phase_map(reg_phase_map),
-    .reg_ph_ind   (reg_ph_ind),
-    .isn_valid    (isn_valid),
-    .isn_phase    (isn_phase),
-    .isn_retire   (isn_retire),
-    .isn_mid      (isn_mid),
-    .isn_ton      (isn_ton),
-    .ff_vin       (ff_vin),
     .isn_est_total(isn_est_total),
     .phm_fast     (phm_fast),
     .phm_count    (phm_count),
@@ -507,8 +378,7 @@ bind lvr_nlt lvr_nlt_chk #(
     .nlt_fill     (nlt_fill),
     .nlt_fill_u   (nlt_fill_u),
     .nlt_load_est (nlt_load_est),
-    .nlt_load_valid(nlt_load_valid),
-    .nlt_cap      (nlt_cap)
+    .nlt_load_valid(nlt_load_valid)
 );
 
 // ---------------------------------------------------------------------------

@@ -1,2 +1,1 @@
-rtl/lvr_nlt_cap.v
 rtl/lvr_nlt.v

@@ -58,29 +58,44 @@ release.
        ``nlt_core_step_v1000``, ``nlt_release_body_diode``,
        ``nlt_release_sync_de``, ``nlt_release_totals_core`` (small)
      - The 8 mF board's releases are within its rating (bounds of 17.8 to
-       38.0 mV), but the rule's magnitude floor from the tracking lag at
-       the landing rate puts OMAG at 44 to 58 codes (22 to 29 mV), and the
-       output rises a further 27 mV after the blank starts, to +51.2 to
-       +54.5 mV, so overvoltage trips. The steps up turn at 24.5 to 31.8 mV
-       and then sag 10 to 19 mV further after the last handback without a
-       new event, so they are not bumpless.
+       38.0 mV), but the tests program OMAG from the tracking lag at the
+       landing rate, 44 to 58 codes (22 to 29 mV). The release then loses
+       4.1 mV to the ESR, 1.7 mV before the blank and 23.7 to 17.8 mV while
+       the phases freewheel (29.5 mV at 0.6 V, measured 29.5 mV), so the
+       output reaches +51.2 to +54.5 mV and overvoltage trips. The
+       transient specification's rule gives this board 40 codes, under
+       its release ceiling of 41 to 52 codes. The steps up turn at 24.5 to
+       31.8 mV and sag 10 to 19 mV further after the last handback without
+       a new event, because the output turns and the load estimate reads
+       low by C x ESR x dI/dt (8 mF x 0.03 mOhm x 450 A/us = 108 A, less
+       about 12 A for the total's 11 cycles past the conversion).
    * - ``nlt_handback_late`` (small)
      - The fill's load estimate reads 121.4 to 123.4 A for the plant's
        150 A at one and three samples past the turn, outside the tolerance
-       of 16.8 A. Part of it is in the arithmetic: the estimate pairs the
-       totals of the sample's cycle with error samples converted about 11
-       cycles earlier, and the total rises at 450 A/us in the overlap, which
-       accounts for about 12 A. The rest is not traced.
+       of 16.8 A. The converter sees the capacitor's voltage plus its ESR
+       drop, so while the inductors ramp at 450 A/us the output's slope
+       carries 0.05 mOhm x 450 A/us and the estimate reads low by
+       C x ESR x dI/dt = 1.5 mF x 0.05 mOhm x 450 A/us = 33.8 A. The total,
+       taken 11 cycles after the conversion, reads about 12 A high and
+       offsets part of it. In the run the output turns at an inductor total
+       of 115 A, 75 ns before the capacitor current reverses at 150 A.
+       The correction needs the ESR (or C x ESR) as a register field.
    * - ``nlt_fast_add_one_phase`` (small)
      - From 15 A on one phase the overlap and the fast add start, but no
        phase passes 25.2 A and undervoltage trips before the output turns.
    * - ``nlt_slew_landing_light``, ``nlt_slew_landing_heavy``,
        ``nlt_step_during_downslew`` (small)
      - At the board's landing rate (0.022 V/us at 0.75 V) the output lags
-       the reference by up to 73 mV, where the rule's lag formula gives
-       18.7 mV, so the magnitude threshold that the rule sets (40 codes) is
-       passed and the slews start 6 to 7 events. The formula leaves out
-       the compensator's own velocity error.
+       the reference by up to 73 mV (72 mV 5.5 us into the down-slew,
+       30 mV at its landing), against 86 mV from the specification's lag
+       formula and 18.7 mV from the tests' formula, which leaves out the
+       loop's own lag. The events start where the output is nearly still:
+       at the up-slew's start the output stays within 0.25 mV for 0.9 us
+       while the error reaches 40 codes, and after the landings the output
+       passes the reference by 20 mV. The rule rates this board for
+       5.0 mV/us, so these slews are beyond its rating, where an event may
+       start. A slew at the landing rate with no event needs a loop whose
+       peak lag stays under the 20 mV threshold.
    * - ``nlt_step_v0600``, ``nlt_step_v0750``, ``nlt_step_v1000``,
        ``nlt_release_totals``, ``nlt_bumpless_load_line`` (small),
        ``nlt_release_totals`` (large)
@@ -99,7 +114,11 @@ release.
        fixes this step (31.9 mV dip, bumpless) but makes every small-build
        step up overshoot into overvoltage, so the cut stays. A cut that
        leaves each phase the volt-seconds left in its period is the
-       likely fix and is not built.
+       likely fix and is not built. The step also loses 13.5 mV to the
+       ESR (450 A x 0.03 mOhm), 7.5 mV before the first overlap pulse and
+       15.0 mV while the phases slew, so the rule's undershoot ceiling on
+       large rail 0 is 28 codes, and the 40 codes the tests program leave
+       the step 56 mV deep.
    * - ``nlt_stepup_fit_v0750``, ``nlt_stepup_fit_v1000``,
        ``nlt_release_fit_v0750`` (large), ``nlt_core_step_v0600``,
        ``nlt_core_step_v0750``, ``nlt_core_step_v1000`` (both builds)
@@ -109,7 +128,12 @@ release.
        the bumpless criterion's 1 mV (2 to 24 mV). The exit rule of the
        transient specification (a repeat of the event while the output is
        pulled past the hand-back level) is built but does not meet the
-       criterion on these steps.
+       criterion on these steps. The output turns early by C x ESR of the
+       inductors' ramp (75 ns on the small board, 180 ns on large rail 0,
+       240 and 400 ns on the core boards), so the phases still carry
+       C x ESR x dI/dt less than the load at the hand-back and the fill
+       reads low by the same current (450 A on the large core board,
+       whose output turns almost at once, 355 overlaps at 1.0 V).
    * - ``nlt_slew_no_event_light_rule``, ``nlt_slew_no_event_heavy_rule``
        (both builds)
      - With the detection thresholds of the specification's rule (slope of

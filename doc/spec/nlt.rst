@@ -182,6 +182,34 @@ m = 20480, v = 60 and the estimate is 20480 + 18000 = 38480 (150.3 A),
 so the capacitor still supplies 70.3 A. At the turn s is zero and the
 estimate is the total alone.
 
+Note that the converter sees the output at the capacitor's terminals,
+which is the capacitor's own voltage plus the ESR times the capacitor
+current. While the inductor current ramps at dI_L/dt against a steady
+load, the output's slope therefore carries ESR x dI_L/dt on top of the
+capacitor's own, and the estimate reads low by ``C * ESR * dI_L/dt``. The
+output also turns that much early, when the inductors are still short of
+the load by the same current. The total is taken in the sample's cycle,
+about 11 cycles after the conversion (eight in the harness converter and
+three in the front end), which makes the estimate read high by 11 cycles
+of the same ramp and offsets part of it. Neither term is corrected, so
+with the capacitors of the harness the fill of an overlap is short of the
+load by these figures (the ramp is N (Vin - Vout) / L at 0.75 V):
+
+==========  ======  =========  =======  ==========  ===========
+board       C       ESR        ramp     C ESR ramp  11 cycles
+                               A/us     A           A
+==========  ======  =========  =======  ==========  ===========
+small 0     1.5 mF  0.05 mOhm  450      33.8        12.4
+large 0     6.0 mF  0.03 mOhm  1125     202.5       30.9
+small core  8.0 mF  0.03 mOhm  450      108.0       12.4
+large core  40 mF   0.01 mOhm  1125     450.0       30.9
+==========  ======  =========  =======  ==========  ===========
+
+For example, in ``nlt_handback_late`` on the small board the output turns
+at an inductor total of 115 A, 75 ns (C x ESR) before the capacitor
+current reverses at 150 A, and the estimates of the samples around the
+turn read 126.3 A to 123.4 A against the plant's 150 A.
+
 Handback command
 ^^^^^^^^^^^^^^^^
 
@@ -235,17 +263,46 @@ than with it clear.
 Choosing the thresholds
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-The thresholds come from the board: its output capacitance C, inductance L
-per phase, phase count N, input and output voltages, the crossover f_c of
-its compensator and the windows of PROT_VOUT (W, 50 mV each at reset).
-Each must clear a floor that keeps slews and noise out, and stay below a
-ceiling that still catches every step the loop cannot hold.
+The thresholds come from the board: its output capacitance C and the
+capacitor's ESR, inductance L per phase, phase count N, input and output
+voltages, the crossover f_c of its compensator and the windows of PROT_VOUT
+(W, 50 mV each at reset). Each must clear a floor that keeps slews and
+noise out, and stay below a ceiling that still catches every step the
+board must hold.
+
+The magnitude test compares the error itself, not the error less a lag
+that a slew would explain. The slope test already takes the reference out,
+so a slew only passes both tests where the output is nearly still while the
+lag is large: right after the reference starts to move, before the output
+follows, and around the landing. How much lag the loop builds there depends
+on its own dynamics, which lvr_nlt does not know, and subtracting a lag that
+the output has not built yet would push the opposite test over its
+threshold at the start of every slew.
 
 **Noise.** Let e_pk be the largest |e| and s_pk the largest |s| that the
 rail shows in steady operation at its lightest and its full load (ripple,
 converter noise and dither together, in ADC codes, over at least 1 ms).
 The slope thresholds must be above s_pk and the magnitude thresholds above
 e_pk.
+
+**Tracking lag.** During a slew at SR the output lags the reference by up
+to
+
+``lag = SR * t_lag``, with ``t_lag = 1 / (2 pi f_c) + t_f + 2 T_s + P / (2 N)``,
+
+where t_f = (F - 1) / 2 x T_s is the command filter's group delay for
+length F, T_s = 40 ns the sample period and P the switching period. The
+slew feed-forward of the compensator moves the command with the reference,
+but the output only follows once the inductors carry the charging current
+C x SR, and the loop builds that current at its own speed. So the first
+term stays in the peak lag even though the lag falls back later in a long
+slew. On the small harness board at 0.022 V/us the measured lag peaks at
+72 mV 5.5 us after the start of a down-slew (the formula gives 86 mV) and
+is 30 mV at the landing (``nlt_slew_landing_light``). At the reset REF_SLEW
+(6.25 mV/us) the formula gives 24.3 mV and ``nlt_slew_no_event_light``
+measures 20.6 mV. The magnitude floor at slew rate SR is
+
+``Q(SR) = ceil((lag(SR) + e_pk x 0.5 mV) / 0.5 mV)``.
 
 **Landing rate.** After an up-slew lands, the charging current C x SR
 must fall back to the load at Vout / L per phase, and the charge delivered
@@ -255,34 +312,9 @@ the window for that, so the board's up-slew landing rate is
 ``SR_up = sqrt(N * Vout * W / (2 * C * L))``.
 
 A down-slew mirrors it with the current's rise at (Vin - Vout) / L, so
-``SR_down = sqrt(N * (Vin - Vout) * W / (2 * C * L))``. REF_SLEW serves
-both directions, so the board's landing rate is ``SR_land = min(SR_up,
-SR_down)``. For 1.5 mF, six 150 nH phases, 1.2 V and W = 50 mV it is
-0.028 V/us. We chose a quarter and not half because at half the tracking
-lag below passes the ceiling on every harness board.
-
-**Tracking lag.** During a slew at SR the output lags the reference by
-about
-
-``lag = SR * t_lag``, with ``t_lag = 1 / (2 pi f_c) + t_f + 2 T_s + P / (2 N)``,
-
-where t_f = (F - 1) / 2 x T_s is the command filter's group delay for
-length F, T_s = 40 ns the sample period and P the switching period. The
-first term is the velocity error of the loop and the others are the delay
-from the reference to the pulses. On the small harness board at the reset
-REF_SLEW (6.25 mV/us) this gives 24.3 mV, and ``nlt_slew_no_event_light``
-measures 20.6 mV. Near a landing the output slows down and noise can turn
-the sign of s, so the magnitude thresholds must be above the lag and the
-noise:
-
-``UMAG, OMAG >= ceil((lag(SR) + e_pk x 0.5 mV) / 0.5 mV)``.
-
-With the loop's velocity error, the lag at the landing rate is well above
-the window on every harness board, so the magnitude ceiling below decides
-first. The board's **rated slew rate** is therefore the lower of SR_land
-and the rate at which lag plus e_pk reaches the magnitude ceiling, and the
-rule takes SR at that rate. Away from a landing a slew does not meet the
-slope test, whatever the magnitude.
+``SR_down = sqrt(N * (Vin - Vout) * W / (2 * C * L))``, and the landing
+rate is ``SR_land = min(SR_up, SR_down)``. For 1.5 mF, six 150 nH phases,
+0.75 V and W = 50 mV it is 0.022 V/us.
 
 **Steps that need an event.** A loop with crossover f_c holds a step dI on
 C to a peak of about dI / (2 pi f_c C), so the smallest step that needs an
@@ -297,60 +329,81 @@ noise floor:
 K stays at 2 because it also sets how soon the turn is seen.
 
 **Ceiling.** The magnitude threshold must leave room in the window for
-what the output loses after the trigger. From the triggering conversion to
-the first overlap pulse at the pins takes t_d = 100 ns at most, and
-meanwhile the output keeps falling at up to dI / C. Then the N phases slew
-their current at ``M = N (Vin - Vout) / L`` until they carry the load, so
-the largest step dI_max loses a further ``dI_max^2 / (2 M C)``:
+what the output loses after the trigger. At the load's edge the capacitor
+current steps by dI, which puts dI x ESR on the output at once. From the
+triggering conversion to the first overlap pulse at the pins takes
+t_d = 100 ns at most, and meanwhile the output keeps moving at up to
+dI / C. Then the N phases slew their current at ``M = N (Vin - Vout) / L``
+until they carry the load, so the largest step dI_max loses a further
+``dI_max^2 / (2 M C)``:
 
-``UMAG <= (W - dI_max t_d / C - dI_max^2 / (2 M C)) / 0.5 mV``.
+``C_U = floor((W - dI_max ESR - dI_max t_d / C - dI_max^2 / (2 M C)) / 0.5 mV)``.
 
-For a release the same bound gives OMAG with ``M = N (Vout + VF) / L``,
-because in a blank the current freewheels through the low-side switch
-(VF = 0) or the body diode. We use 40 codes (20 mV) wherever the floors and
-the ceiling allow it.
+For a release the same bound gives the ceiling C_O with
+``M = N (Vout + VF) / L``, because in a blank the current freewheels
+through the low-side switch (VF = 0) or the body diode, and dI_max the
+largest release the board holds (see the rating below). On the 8 mF core
+board at 0.6 V a release of 135 A loses 4.1 mV to the ESR, 1.7 mV during
+t_d and 23.7 mV while the phases freewheel, 29.5 mV in all, and
+``nlt_core_step_v0600`` measures 29.5 mV from the start of the blank to
+the peak.
 
-The harness boards at Vin = 12 V, Vout = 0.75 V and the reset windows,
-with f_c from the compensator design of the harness, dI_max the step from
-the tests' light level to full load, the reset filter length F = 16 and a
-1 MHz switching frequency:
+**Choice.** For a rail slewing at SR (its REF_SLEW, 6.25 mV/us at reset),
+each magnitude threshold is ``max(40, Q(SR))`` when that is at most its
+ceiling. Otherwise it is ``min(40, ceiling)``, and the board's **rated
+slew rate** becomes the rate at which the floor reaches it,
+``SR_rated = (UMAG - e_pk) x 0.5 mV / t_lag`` (the lower of the two for
+UMAG and OMAG). A board whose floor fits under both ceilings is rated for
+the slew rate in use.
 
-=========  ==  ======  ======  ========  =======  =====  ======  =======  =======  =====
-board      N   L       C       f_c       SR_land  t_lag  dI_max  UMAG     rated    UMAG
-                                         V/us     us             ceiling  V/us     codes
-=========  ==  ======  ======  ========  =======  =====  ======  =======  =======  =====
-small 0    6   150 nH  1.5 mF  46.4 kHz  0.022    3.89   135 A   27.5 mV  0.0069   50
-large 0    12  120 nH  6.0 mF  42.0 kHz  0.018    4.21   450 A   27.5 mV  0.0064   54
-large 1    4   150 nH  3.0 mF  31.4 kHz  0.013    5.57   120 A   38.0 mV  0.0067   71
-=========  ==  ======  ======  ========  =======  =====  ======  =======  =======  =====
+The harness boards at Vin = 12 V, Vout = 0.75 V, the reset windows and
+REF_SLEW, with f_c from the compensator design of the harness, dI_max the
+step from the tests' light level to full load, the reset filter length
+F = 16, a 1 MHz switching frequency and e_pk of one code, are in the table
+below. The release ceiling of the build's own rails is negative, because
+a full release does not fit their windows (see the rating below), so their
+OMAG follows the release that the test holds.
 
-The rated rate is (ceiling - 0.5 mV) / t_lag with e_pk of one code, and the
-last column is the magnitude for the reset REF_SLEW of 6.25 mV/us, which
-every harness board is rated for. The slope term pi f_c W x 2 T_s is 1.17,
-1.06 and 0.79 codes, so every harness board takes K = 2 and USLOPE =
-OSLOPE = max(1, s_pk + 1). For example on large rail 0, dI_min = 2 pi x
-42.0 kHz x 6 mF x 50 mV = 79.2 A, half its slope is 6.6 mV/us or 0.53 mV
-over two samples, and the full step of 450 A loses 7.5 mV during t_d and
-15.0 mV while twelve phases slew at 1125 A/us, which leaves the 27.5 mV
-ceiling. At 6.25 mV/us its lag is 26.3 mV, so UMAG = ceil((26.3 + 0.5) /
-0.5) = 54.
+==========  ==  ======  ======  =========  ========  =====  ======  ====  ====  ====  =========  =====
+board       N   L       C       ESR        f_c       t_lag  dI_max  C_U   C_O   Q     magnitude  rated
+                                                     us                                          mV/us
+==========  ==  ======  ======  =========  ========  =====  ======  ====  ====  ====  =========  =====
+small 0     6   150 nH  1.5 mF  0.05 mOhm  46.4 kHz  3.89   135 A   41    --    50    40         5.0
+large 0     12  120 nH  6.0 mF  0.03 mOhm  42.0 kHz  4.21   450 A   28    --    54    28         3.2
+large 1     4   150 nH  3.0 mF  0.03 mOhm  31.4 kHz  5.58   120 A   68    --    71    40         3.5
+small core  6   150 nH  8.0 mF  0.03 mOhm  21.4 kHz  7.91   135 A   83    46    100   40         2.5
+large core  12  120 nH  40 mF   0.01 mOhm  13.8 kHz  11.98  450 A   84    51    151   40         1.6
+==========  ==  ======  ======  =========  ========  =====  ======  ====  ====  ====  =========  =====
+
+The ceilings, the floor Q at the reset REF_SLEW and the magnitude
+thresholds are in codes. The release ceiling of the small core board is
+41 codes at 0.6 V and 52 at 1.0 V, so 40 holds at every setpoint of the
+tests. On large rail 0 the full step loses 13.5 mV
+to the ESR, 7.5 mV during t_d and 15.0 mV while twelve phases slew at
+1125 A/us, which leaves 14 mV (28 codes). The slope term
+pi f_c W x 2 T_s is 1.17, 1.06 and 0.79 codes on the build's own rails, so
+every harness board takes K = 2 and USLOPE = OSLOPE = max(1, s_pk + 1).
+
+No harness board is rated for its landing rate (0.022 V/us on small
+rail 0), because there the peak lag is several times the window. A slew
+at the landing rate is therefore outside the rule's rating on every
+harness board, and it may start an event (see the rating below).
 
 Beyond the board's rating
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 No controller lands every slew that the registers allow, or holds every
-release. REF_SLEW above the board's landing rate, and a release dI with
+release. REF_SLEW above the board's rated slew rate, and a release dI with
 
 ``dI^2 * L / (2 * N * (Vout + VF) * C) > W``,
 
-are outside the board's rated use. A slew above the rated slew rate of the
-threshold rule but below the landing rate is inside it, but its landing can
-start an event. There the specified outcome is:
+are outside the board's rated use. There the specified outcome is:
 
 * the held undervoltage threshold of an up-slew does not trip during the
   slew (see the protection section),
-* a blank may start when the output lands and overshoots, and
-* an output that then leaves the window trips overvoltage with its
+* an event may start near the slew's start or its landing, where the
+  output is nearly still and the lag passes the magnitude threshold, and
+* an output that then leaves the window trips its protection with the
   configured response and capture, so the rail never hangs in an event
   (MAX_DUR ends every event, and an abort ends it at once).
 

@@ -69,17 +69,20 @@ release.
        a new event, because the output turns and the load estimate reads
        low by C x ESR x dI/dt (8 mF x 0.03 mOhm x 450 A/us = 108 A, less
        about 12 A for the total's 11 cycles past the conversion).
-   * - ``nlt_handback_late`` (small)
+   * - ``nlt_handback_late`` (both builds)
      - The fill's load estimate reads 121.4 to 123.4 A for the plant's
        150 A at one and three samples past the turn, outside the tolerance
-       of 16.8 A. The converter sees the capacitor's voltage plus its ESR
-       drop, so while the inductors ramp at 450 A/us the output's slope
-       carries 0.05 mOhm x 450 A/us and the estimate reads low by
-       C x ESR x dI/dt = 1.5 mF x 0.05 mOhm x 450 A/us = 33.8 A. The total,
-       taken 11 cycles after the conversion, reads about 12 A high and
-       offsets part of it. In the run the output turns at an inductor total
-       of 115 A, 75 ns before the capacitor current reverses at 150 A.
-       The correction needs the ESR (or C x ESR) as a register field.
+       of 16.8 A, and 399.2 A (LATE 1) and 450.3 A (LATE 3) for 600 A on
+       large rail 0 (tolerance 55.5 A). The converter sees the capacitor's
+       voltage plus its ESR drop, so while the inductors ramp the output's
+       slope carries ESR x dI/dt and the estimate reads low by
+       C x ESR x dI/dt: 1.5 mF x 0.05 mOhm x 450 A/us = 33.8 A on the small
+       board and 6 mF x 0.03 mOhm x 1125 A/us = 202.5 A on large rail 0.
+       The total, taken 11 cycles after the conversion, reads about 12 A
+       high on the small board and offsets part of it. In the small run the
+       output turns at an inductor total of 115 A, 75 ns before the
+       capacitor current reverses at 150 A. The correction needs the ESR
+       (or C x ESR) as a register field.
    * - ``nlt_fast_add_one_phase`` (small)
      - From 15 A on one phase the overlap and the fast add start, but no
        phase passes 25.2 A and undervoltage trips before the output turns.

@@ -87,7 +87,8 @@ release.
      - From 15 A on one phase the overlap and the fast add start, but no
        phase passes 25.2 A and undervoltage trips before the output turns.
    * - ``nlt_slew_landing_light``, ``nlt_slew_landing_heavy``,
-       ``nlt_step_during_downslew`` (small)
+       ``nlt_step_during_downslew`` (small), ``nlt_slew_landing_light``,
+       ``nlt_slew_landing_heavy`` (large)
      - At the board's landing rate (0.022 V/us at 0.75 V) the output lags
        the reference by up to 73 mV (72 mV 5.5 us into the down-slew,
        30 mV at its landing), against 86 mV from the specification's lag
@@ -97,8 +98,12 @@ release.
        while the error reaches 40 codes, and after the landings the output
        passes the reference by 20 mV. The rule rates this board for
        5.0 mV/us, so these slews are beyond its rating, where an event may
-       start. A slew at the landing rate with no event needs a loop whose
-       peak lag stays under the 20 mV threshold.
+       start. On large rail 0 at its landing rate of 0.0177 V/us the lag
+       reaches 64.5 mV at 3% load (4 events) and 113.3 mV at full load,
+       where every phase at its limit raises the output by at most
+       0.020 V/us (1 event), and the rule rates that rail for 3.2 mV/us.
+       A slew at the landing rate with no event needs a loop whose peak
+       lag stays under the 20 mV threshold.
    * - ``nlt_step_v0600``, ``nlt_step_v0750``, ``nlt_step_v1000``,
        ``nlt_release_totals``, ``nlt_bumpless_load_line`` (small),
        ``nlt_release_totals`` (large)

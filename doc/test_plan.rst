@@ -773,6 +773,50 @@ emulation) and 8.4 kHz and 58.6 degrees on large rail 1, within 2.2 degrees
 of the design figures in the coefficient file. The spread criterion of ``light_skip_no_load`` is the test's
 own reading of "spread evenly", since the specification gives no figure.
 
+Coverage closure
+----------------
+
+These tests reach lines and cover points that the feature tests leave out.
+They run on both builds, and on the large build the sequencer tests act on
+both rails.
+
+=============================  ================================================
+test                           checks
+=============================  ================================================
+cov_lid_every_row              one loop identification run on rail 0 with
+                               LID_FREQ 0x4000, SETTLE 0 and PERIODS 1, so
+                               the NCO's top ten bits take all 1024 values and
+                               the sine and the cosine read all 256 rows of
+                               the quarter-wave table; TEL_STATUS is LID_DONE,
+                               LID_COUNT is 1024, and the four sums equal the
+                               loop identification model's exactly
+cov_prot_stop_in_softstart     the enable cleared 4000 cycles into soft-start:
+                               each rail goes SOFTSTART, SOFTSTOP, OFF and
+                               STATUS stays 0
+cov_prot_stop_in_wait          input undervoltage with hiccup: each rail goes
+                               ON, SHUTDOWN, WAIT and stays in WAIT while Vin
+                               is low; the enable cleared there gives OFF
+                               within 200 cycles, and STATUS keeps VIN_UV
+cov_prot_fault_in_softstop     Vin at 6 V once the rails are in SOFTSTOP: each
+                               rail goes SOFTSTOP, SHUTDOWN, OFF (the enable
+                               is low, so the response is not taken) and
+                               FIRST_FAULT is VIN_UV
+cov_nlt_blank_abort            NLT_CTRL.EN set, a release from 50% to 5% at
+                               200 A/us starts a blank on rail 0, and the
+                               rail's enable is cleared while it runs; the
+                               blank ends no later than the cycle after the
+                               rail leaves ON, without a fill
+=============================  ================================================
+
+``make coverage`` leaves out the lines listed in
+``dv/coverage/exclusions.txt``, each with its reason. They are the constant
+functions that only localparams call, which Verilator evaluates while it
+elaborates, the default arms of case statements whose items already cover
+every value of the selector, and the write decoder's default arm, which a
+refused write never reaches. Lines that only the other build can reach,
+such as the reciprocal rows for more than six phases on the small build, are
+not excluded, because the list applies to both builds.
+
 Cover points
 ------------
 

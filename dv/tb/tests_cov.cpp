@@ -1,7 +1,9 @@
 // Directed tests that reach what the feature tests leave out
 #include <cstdio>
+#include <functional>
 #include <set>
 #include <string>
+#include <vector>
 
 #include "lvr_lid.h"
 #include "lvr_model.h"
@@ -89,6 +91,45 @@ private:
     int64_t injection_ = 0;
 };
 
+const char* const kStateName[] = {"OFF", "SOFTSTART", "ON", "SOFTSTOP", "SHUTDOWN", "WAIT", "LATCHED", "7"};
+
+// States a rail passes through, one entry per change, until `done` or the limit
+std::vector<int> follow_states(TestEnv& env, int rail, const std::function<bool()>& done, uint64_t limit) {
+    std::vector<int> seen{env.h.rail_now[rail].seq_state};
+    env.h.run_until([&] {
+        int state = env.h.rail_now[rail].seq_state;
+        if (state != seen.back()) seen.push_back(state);
+        return done();
+    }, limit);
+    return seen;
+}
+
+std::string path_text(const std::vector<int>& states) {
+    std::string text;
+    for (int s : states) text += (text.empty() ? "" : " ") + std::string(kStateName[s & 7]);
+    return text;
+}
+
+uint32_t response_of(int cls, uint32_t response) {
+    return (response << LVR_PROT_RESP_SHIFT(cls)) & LVR_PROT_RESP_MASK(cls);
+}
+
+// Same bring-up as start_rails up to the enable, so a test can act during soft-start
+bool configure_rails(TestEnv& env, double setpoint) {
+    bool ok = true;
+    if (kRails > 1) {
+        uint32_t map = 0;
+        for (int p = 0; p < kPhases; ++p) map |= static_cast<uint32_t>(env.h.phase_rail[p]) << p;
+        ok &= env.set_phase_map(map);
+    }
+    for (int r = 0; r < kRails; ++r) {
+        ok &= env.load_coefficients(r);
+        ok &= env.configure_rail(r, setpoint, LVR_RST_REF_SS_SLEW);
+        env.set_load(r, env.default_start_load(setpoint));
+    }
+    return ok;
+}
+
 }  // namespace
 
 // One measurement at 1024 samples per injection period, so the NCO's top ten
@@ -145,5 +186,141 @@ LVR_TEST(cov_lid_every_row) {
     c.expect(tap.rows_sine.size() == 256 && tap.rows_cosine.size() == 256, "not every table row was read");
     c.expect(env.h.rail_now[rail].seq_state == LVR_SEQ_ON, "rail left ON");
     env.write(LVR_A_TEL_STATUS, status);
+    finish(env, test, c);
+}
+
+// The enable cleared during soft-start: the rail goes to SOFTSTOP and then
+// OFF, and no class fires
+LVR_TEST(cov_prot_stop_in_softstart) {
+    const std::string test = "cov_prot_stop_in_softstart";
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    Checker c;
+    c.expect(configure_rails(env, 0.75), "rails not configured");
+    for (int r = 0; r < kRails; ++r) c.expect(env.enable_rail(r, true), "RAIL_CTRL write refused");
+    for (int r = 0; r < kRails; ++r)
+        c.expect(env.wait_state(r, LVR_SEQ_SOFTSTART, 20000), fmt("rail %.0f did not start", r));
+
+    // part of the way up the ramp
+    env.h.run(4000);
+    for (int r = 0; r < kRails; ++r)
+        c.expect(env.h.rail_now[r].seq_state == LVR_SEQ_SOFTSTART, fmt("rail %.0f left SOFTSTART early", r));
+    for (int r = 0; r < kRails; ++r) env.enable_rail(r, false);
+
+    for (int r = 0; r < kRails; ++r) {
+        std::vector<int> path = follow_states(
+            env, r, [&] { return env.h.rail_now[r].seq_state == LVR_SEQ_OFF; }, 600000);
+        uint32_t status = env.rail_read(r, LVR_R_STATUS);
+        env.print_figure(test, fmt("rail %.0f status 0x%02.0f states ", r, status) + path_text(path));
+        c.expect(path == std::vector<int>({LVR_SEQ_SOFTSTART, LVR_SEQ_SOFTSTOP, LVR_SEQ_OFF}),
+                 fmt("rail %.0f went ", r) + path_text(path) + " after the enable was cleared in soft-start");
+        c.expect(status == 0, fmt("rail %.0f STATUS 0x%02.0f after a clean stop", r, status));
+    }
+    finish(env, test, c);
+}
+
+// Input undervoltage with the hiccup response holds the rail in WAIT while
+// Vin stays low; the enable cleared there sends it to OFF
+LVR_TEST(cov_prot_stop_in_wait) {
+    const std::string test = "cov_prot_stop_in_wait";
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    Checker c;
+    for (int r = 0; r < kRails; ++r)
+        env.rail_write(r, LVR_R_PROT_RESP, response_of(LVR_FC_VIN_UV, LVR_RESP_HICCUP));
+    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    env.h.run(4000);
+    env.h.plant.vin = 6.0;
+
+    for (int r = 0; r < kRails; ++r) {
+        std::vector<int> path = follow_states(
+            env, r, [&] { return env.h.rail_now[r].seq_state == LVR_SEQ_WAIT; }, 40000);
+        env.print_figure(test, fmt("rail %.0f states to the wait ", r) + path_text(path));
+        c.expect(path == std::vector<int>({LVR_SEQ_ON, LVR_SEQ_SHUTDOWN, LVR_SEQ_WAIT}),
+                 fmt("rail %.0f went ", r) + path_text(path) + " on input undervoltage with hiccup");
+    }
+
+    env.h.run(8000);
+    for (int r = 0; r < kRails; ++r) {
+        c.expect(env.h.rail_now[r].seq_state == LVR_SEQ_WAIT, fmt("rail %.0f left WAIT with Vin low", r));
+        env.enable_rail(r, false);
+    }
+    for (int r = 0; r < kRails; ++r) {
+        std::vector<int> path = follow_states(
+            env, r, [&] { return env.h.rail_now[r].seq_state == LVR_SEQ_OFF; }, 200);
+        uint32_t status = env.rail_read(r, LVR_R_STATUS);
+        env.print_figure(test, fmt("rail %.0f status 0x%02.0f states after the enable ", r, status) + path_text(path));
+        c.expect(path == std::vector<int>({LVR_SEQ_WAIT, LVR_SEQ_OFF}),
+                 fmt("rail %.0f went ", r) + path_text(path) + " after the enable was cleared in WAIT");
+        c.expect(status & LVR_STATUS_FAULT(LVR_FC_VIN_UV), fmt("rail %.0f VIN_UV not in STATUS", r));
+    }
+    env.h.plant.vin = 12.0;
+    finish(env, test, c);
+}
+
+// Input undervoltage during soft-stop: the rail goes to SHUTDOWN, and since
+// the enable is already low it leaves SHUTDOWN for OFF, not for the response
+LVR_TEST(cov_prot_fault_in_softstop) {
+    const std::string test = "cov_prot_fault_in_softstop";
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    Checker c;
+    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    env.h.run(4000);
+    for (int r = 0; r < kRails; ++r) env.enable_rail(r, false);
+    for (int r = 0; r < kRails; ++r)
+        c.expect(env.wait_state(r, LVR_SEQ_SOFTSTOP, 200), fmt("rail %.0f did not enter SOFTSTOP", r));
+    env.h.plant.vin = 6.0;
+
+    for (int r = 0; r < kRails; ++r) {
+        std::vector<int> path = follow_states(
+            env, r, [&] { return env.h.rail_now[r].seq_state == LVR_SEQ_OFF; }, 400000);
+        uint32_t status = env.rail_read(r, LVR_R_STATUS);
+        uint32_t first = env.rail_read(r, LVR_R_FIRST_FAULT);
+        env.print_figure(test, fmt("rail %.0f status 0x%02.0f first_fault 0x%02.0f states ", r, status, first) +
+                                   path_text(path));
+        c.expect(path == std::vector<int>({LVR_SEQ_SOFTSTOP, LVR_SEQ_SHUTDOWN, LVR_SEQ_OFF}),
+                 fmt("rail %.0f went ", r) + path_text(path) + " on input undervoltage in soft-stop");
+        c.expect(first == LVR_STATUS_FAULT(LVR_FC_VIN_UV), fmt("rail %.0f FIRST_FAULT 0x%02.0f", r, first));
+    }
+    env.h.plant.vin = 12.0;
+    finish(env, test, c);
+}
+
+// A load release starts a blank on rail 0, and the enable is cleared while it
+// runs. Leaving ON aborts the event, so the blank must end by the cycle after
+// the state change, with no fill.
+LVR_TEST(cov_nlt_blank_abort) {
+    const std::string test = "cov_nlt_blank_abort";
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    Checker c;
+    const int rail = 0;
+    c.expect(env.write(LVR_TRANS_REG(rail, LVR_T_NLT_CTRL), LVR_RST_NLT_CTRL | LVR_NLT_CTRL_EN_MASK),
+             "NLT_CTRL write refused");
+    c.expect(env.start_rails(0.75, 0.5), "rails did not reach ON");
+    env.h.run(4000);
+
+    env.set_load(rail, 0.05, 200.0);
+    bool blank = env.h.run_until([&] { return env.h.trans_now[rail].blank; }, 20000);
+    c.expect(blank, "the release started no blank");
+    env.enable_rail(rail, false);
+
+    // cycle of the state change and of the blank's end
+    uint64_t left_on = 0, blank_end = 0;
+    bool fill = false;
+    env.h.run_until([&] {
+        if (!left_on && env.h.rail_now[rail].seq_state != LVR_SEQ_ON) left_on = env.h.cycle;
+        if (!blank_end && !env.h.trans_now[rail].blank) blank_end = env.h.cycle;
+        fill |= env.h.trans_now[rail].fill;
+        return left_on && blank_end;
+    }, 2000);
+    int state = env.h.rail_now[rail].seq_state;
+    env.print_figure(test, fmt("blank %.0f left_on_cycle %.0f blank_end_cycle %.0f fill %.0f state %.0f", blank,
+                               static_cast<double>(left_on), static_cast<double>(blank_end), fill, state));
+    c.expect(left_on != 0, "the rail did not leave ON after the enable was cleared");
+    c.expect(blank_end != 0 && blank_end <= left_on + 1, "the blank outlasted the cycle after the rail left ON");
+    c.expect(!fill, "an aborted blank filled");
+    c.expect(state == LVR_SEQ_SOFTSTOP || state == LVR_SEQ_OFF, fmt("state %.0f after the enable was cleared", state));
     finish(env, test, c);
 }

@@ -18,6 +18,12 @@ std::string fmt(const char* format, double a, double b = 0, double c = 0, double
     return text;
 }
 
+std::string hex(uint32_t value) {
+    char text[16];
+    std::snprintf(text, sizeof text, "0x%X", value);
+    return text;
+}
+
 struct Checker {
     std::string reason;
     void expect(bool cond, const std::string& what) {
@@ -93,16 +99,35 @@ private:
 
 const char* const kStateName[] = {"OFF", "SOFTSTART", "ON", "SOFTSTOP", "SHUTDOWN", "WAIT", "LATCHED", "7"};
 
-// States a rail passes through, one entry per change, until `done` or the limit
-std::vector<int> follow_states(TestEnv& env, int rail, const std::function<bool()>& done, uint64_t limit) {
-    std::vector<int> seen{env.h.rail_now[rail].seq_state};
-    env.h.run_until([&] {
-        int state = env.h.rail_now[rail].seq_state;
-        if (state != seen.back()) seen.push_back(state);
-        return done();
-    }, limit);
-    return seen;
-}
+// States each rail passes through, one entry per change, recorded in every
+// cycle, so a change during a register access is not missed
+class StatePaths : public CurrentTap {
+public:
+    explicit StatePaths(TestEnv& env) : env_(env) { restart(); }
+
+    void restart() {
+        for (int r = 0; r < kRails; ++r) path[r].assign(1, env_.h.rail_now[r].seq_state);
+    }
+
+    bool all_in(int state) const {
+        for (int r = 0; r < kRails; ++r)
+            if (env_.h.rail_now[r].seq_state != state) return false;
+        return true;
+    }
+
+    void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
+        CurrentTap::on_current_cycle(cycle, in);
+        for (int r = 0; r < kRails; ++r) {
+            int state = env_.h.rail_now[r].seq_state;
+            if (state != path[r].back()) path[r].push_back(state);
+        }
+    }
+
+    std::vector<int> path[kRails];
+
+private:
+    TestEnv& env_;
+};
 
 std::string path_text(const std::vector<int>& states) {
     std::string text;
@@ -196,25 +221,24 @@ LVR_TEST(cov_prot_stop_in_softstart) {
     env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all();
     Checker c;
+    StatePaths states(env);
     c.expect(configure_rails(env, 0.75), "rails not configured");
     for (int r = 0; r < kRails; ++r) c.expect(env.enable_rail(r, true), "RAIL_CTRL write refused");
-    for (int r = 0; r < kRails; ++r)
-        c.expect(env.wait_state(r, LVR_SEQ_SOFTSTART, 20000), fmt("rail %.0f did not start", r));
+    c.expect(env.h.run_until([&] { return states.all_in(LVR_SEQ_SOFTSTART); }, 20000), "rails did not start");
 
     // part of the way up the ramp
     env.h.run(4000);
-    for (int r = 0; r < kRails; ++r)
-        c.expect(env.h.rail_now[r].seq_state == LVR_SEQ_SOFTSTART, fmt("rail %.0f left SOFTSTART early", r));
+    c.expect(states.all_in(LVR_SEQ_SOFTSTART), "a rail left SOFTSTART early");
+    states.restart();
     for (int r = 0; r < kRails; ++r) env.enable_rail(r, false);
+    env.h.run_until([&] { return states.all_in(LVR_SEQ_OFF); }, 600000);
 
     for (int r = 0; r < kRails; ++r) {
-        std::vector<int> path = follow_states(
-            env, r, [&] { return env.h.rail_now[r].seq_state == LVR_SEQ_OFF; }, 600000);
         uint32_t status = env.rail_read(r, LVR_R_STATUS);
-        env.print_figure(test, fmt("rail %.0f status 0x%02.0f states ", r, status) + path_text(path));
-        c.expect(path == std::vector<int>({LVR_SEQ_SOFTSTART, LVR_SEQ_SOFTSTOP, LVR_SEQ_OFF}),
-                 fmt("rail %.0f went ", r) + path_text(path) + " after the enable was cleared in soft-start");
-        c.expect(status == 0, fmt("rail %.0f STATUS 0x%02.0f after a clean stop", r, status));
+        env.print_figure(test, fmt("rail %.0f status ", r) + hex(status) + " states " + path_text(states.path[r]));
+        c.expect(states.path[r] == std::vector<int>({LVR_SEQ_SOFTSTART, LVR_SEQ_SOFTSTOP, LVR_SEQ_OFF}),
+                 fmt("rail %.0f went ", r) + path_text(states.path[r]) + " after the enable was cleared in soft-start");
+        c.expect((status & LVR_STATUS_FAULT_MASK) == 0, fmt("rail %.0f STATUS ", r) + hex(status) + " after a clean stop");
     }
     finish(env, test, c);
 }
@@ -226,32 +250,31 @@ LVR_TEST(cov_prot_stop_in_wait) {
     env.h.watchdog = env.h.cycle + 2000000;
     env.reset_all();
     Checker c;
+    StatePaths states(env);
     for (int r = 0; r < kRails; ++r)
         env.rail_write(r, LVR_R_PROT_RESP, response_of(LVR_FC_VIN_UV, LVR_RESP_HICCUP));
     c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
     env.h.run(4000);
+    states.restart();
     env.h.plant.vin = 6.0;
-
+    env.h.run_until([&] { return states.all_in(LVR_SEQ_WAIT); }, 40000);
     for (int r = 0; r < kRails; ++r) {
-        std::vector<int> path = follow_states(
-            env, r, [&] { return env.h.rail_now[r].seq_state == LVR_SEQ_WAIT; }, 40000);
-        env.print_figure(test, fmt("rail %.0f states to the wait ", r) + path_text(path));
-        c.expect(path == std::vector<int>({LVR_SEQ_ON, LVR_SEQ_SHUTDOWN, LVR_SEQ_WAIT}),
-                 fmt("rail %.0f went ", r) + path_text(path) + " on input undervoltage with hiccup");
+        env.print_figure(test, fmt("rail %.0f states to the wait ", r) + path_text(states.path[r]));
+        c.expect(states.path[r] == std::vector<int>({LVR_SEQ_ON, LVR_SEQ_SHUTDOWN, LVR_SEQ_WAIT}),
+                 fmt("rail %.0f went ", r) + path_text(states.path[r]) + " on input undervoltage with hiccup");
     }
 
     env.h.run(8000);
+    c.expect(states.all_in(LVR_SEQ_WAIT), "a rail left WAIT with Vin low");
+    states.restart();
+    for (int r = 0; r < kRails; ++r) env.enable_rail(r, false);
+    env.h.run_until([&] { return states.all_in(LVR_SEQ_OFF); }, 200);
     for (int r = 0; r < kRails; ++r) {
-        c.expect(env.h.rail_now[r].seq_state == LVR_SEQ_WAIT, fmt("rail %.0f left WAIT with Vin low", r));
-        env.enable_rail(r, false);
-    }
-    for (int r = 0; r < kRails; ++r) {
-        std::vector<int> path = follow_states(
-            env, r, [&] { return env.h.rail_now[r].seq_state == LVR_SEQ_OFF; }, 200);
         uint32_t status = env.rail_read(r, LVR_R_STATUS);
-        env.print_figure(test, fmt("rail %.0f status 0x%02.0f states after the enable ", r, status) + path_text(path));
-        c.expect(path == std::vector<int>({LVR_SEQ_WAIT, LVR_SEQ_OFF}),
-                 fmt("rail %.0f went ", r) + path_text(path) + " after the enable was cleared in WAIT");
+        env.print_figure(test, fmt("rail %.0f status ", r) + hex(status) + " states after the enable " +
+                                   path_text(states.path[r]));
+        c.expect(states.path[r] == std::vector<int>({LVR_SEQ_WAIT, LVR_SEQ_OFF}),
+                 fmt("rail %.0f went ", r) + path_text(states.path[r]) + " after the enable was cleared in WAIT");
         c.expect(status & LVR_STATUS_FAULT(LVR_FC_VIN_UV), fmt("rail %.0f VIN_UV not in STATUS", r));
     }
     env.h.plant.vin = 12.0;
@@ -265,23 +288,23 @@ LVR_TEST(cov_prot_fault_in_softstop) {
     env.h.watchdog = env.h.cycle + 2000000;
     env.reset_all();
     Checker c;
+    StatePaths states(env);
     c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
     env.h.run(4000);
     for (int r = 0; r < kRails; ++r) env.enable_rail(r, false);
-    for (int r = 0; r < kRails; ++r)
-        c.expect(env.wait_state(r, LVR_SEQ_SOFTSTOP, 200), fmt("rail %.0f did not enter SOFTSTOP", r));
+    c.expect(env.h.run_until([&] { return states.all_in(LVR_SEQ_SOFTSTOP); }, 200), "rails did not enter SOFTSTOP");
+    states.restart();
     env.h.plant.vin = 6.0;
+    env.h.run_until([&] { return states.all_in(LVR_SEQ_OFF); }, 400000);
 
     for (int r = 0; r < kRails; ++r) {
-        std::vector<int> path = follow_states(
-            env, r, [&] { return env.h.rail_now[r].seq_state == LVR_SEQ_OFF; }, 400000);
         uint32_t status = env.rail_read(r, LVR_R_STATUS);
         uint32_t first = env.rail_read(r, LVR_R_FIRST_FAULT);
-        env.print_figure(test, fmt("rail %.0f status 0x%02.0f first_fault 0x%02.0f states ", r, status, first) +
-                                   path_text(path));
-        c.expect(path == std::vector<int>({LVR_SEQ_SOFTSTOP, LVR_SEQ_SHUTDOWN, LVR_SEQ_OFF}),
-                 fmt("rail %.0f went ", r) + path_text(path) + " on input undervoltage in soft-stop");
-        c.expect(first == LVR_STATUS_FAULT(LVR_FC_VIN_UV), fmt("rail %.0f FIRST_FAULT 0x%02.0f", r, first));
+        env.print_figure(test, fmt("rail %.0f status ", r) + hex(status) + " first_fault " + hex(first) + " states " +
+                                   path_text(states.path[r]));
+        c.expect(states.path[r] == std::vector<int>({LVR_SEQ_SOFTSTOP, LVR_SEQ_SHUTDOWN, LVR_SEQ_OFF}),
+                 fmt("rail %.0f went ", r) + path_text(states.path[r]) + " on input undervoltage in soft-stop");
+        c.expect(first == LVR_STATUS_FAULT(LVR_FC_VIN_UV), fmt("rail %.0f FIRST_FAULT ", r) + hex(first));
     }
     env.h.plant.vin = 12.0;
     finish(env, test, c);

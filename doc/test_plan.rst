@@ -791,8 +791,8 @@ cov_lid_every_row              one loop identification run on rail 0 with
                                LID_COUNT is 1024, and the four sums equal the
                                loop identification model's exactly
 cov_prot_stop_in_softstart     the enable cleared 4000 cycles into soft-start:
-                               each rail goes SOFTSTART, SOFTSTOP, OFF and
-                               STATUS stays 0
+                               each rail goes SOFTSTART, SOFTSTOP, OFF and no
+                               fault bit of STATUS is set
 cov_prot_stop_in_wait          input undervoltage with hiccup: each rail goes
                                ON, SHUTDOWN, WAIT and stays in WAIT while Vin
                                is low; the enable cleared there gives OFF
@@ -895,7 +895,7 @@ cp_phase_skip                   lvr_top_cov                 a phase skips a puls
 
 An order bin that the design can never produce is listed with its reason in
 ``dv/coverage/impossible_orders.txt``, named as the report's COVER line
-names it (for example ``cp_order_phase_oc-uv_one``) and followed by the
+names it (for example ``lvr_prot_orders cp_order_phase_oc-uv_one``) and followed by the
 reason. ``make coverage`` does not count such a bin as missed, and fails if
 one of them is hit or names no bin in the data.
 

@@ -29,12 +29,13 @@ def rule_of(order):
 
 def main():
     lines = ["# Orders of fault classes that lvr_prot never fires with one-cycle gaps,",
-             "# written by dv/unit/prot/impossible_orders.py: cover point, then its rule"]
+             "# written by dv/unit/prot/impossible_orders.py: the group and cover point",
+             "# as make coverage names them, then the rule"]
     for size in (2, 3):
         for order in itertools.permutations(CLASSES, size):
             rule = rule_of(order)
             if rule:
-                lines.append(f"cp_order_{'-'.join(order)}_one  {rule}")
+                lines.append(f"lvr_prot_orders cp_order_{'-'.join(order)}_one  {rule}")
     sys.stdout.write("\n".join(lines) + "\n")
 
 

@@ -832,9 +832,13 @@ class OrderBench {
       text = text.substr(0, text.find('#'));
       const size_t first = text.find_first_not_of(" \t\r\n");
       if (first == std::string::npos) continue;
-      const size_t end = text.find_first_of(" \t\r\n", first);
-      const std::string name = text.substr(first, end - first);
+      const size_t group_end = text.find_first_of(" \t\r\n", first);
+      const std::string group_name = text.substr(first, group_end - first);
+      const size_t start = text.find_first_not_of(" \t\r\n", group_end);
+      const size_t end = text.find_first_of(" \t\r\n", start);
+      const std::string name = start == std::string::npos ? "" : text.substr(start, end - start);
       const size_t reason = text.find_first_not_of(" \t\r\n", end);
+      if (group_name != "lvr_prot_orders") group.errors.push_back(group_name + " is not the group lvr_prot_orders");
       if (reason == std::string::npos) group.errors.push_back(name + " is listed without its rule");
       if (!tb_.cover_.count(name)) group.errors.push_back(name + " is listed but is no order of the testbench");
       impossible[name] = reason == std::string::npos ? "" : text.substr(reason);

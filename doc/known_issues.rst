@@ -206,6 +206,17 @@ release.
        while the difference between u and the output falls from 8.2 mV to
        0.5 mV against a steady path drop of 7.5 mV. Where the stage's
        energy comes from is not traced yet.
+   * - ``cov_lid_every_row``, ``cov_prot_stop_in_softstart``,
+       ``cov_prot_stop_in_wait``, ``cov_prot_fault_in_softstop``,
+       ``cov_nlt_blank_abort`` (both builds)
+     - Every check of these tests passes on both builds. They fail on the
+       scoreboard's current-estimate checks, which fail nearly every test
+       of this tree the same way. In the first cycles after reset
+       ``isn_cap`` of the first phase compared reads 9567 where the model
+       expects 65503 (small build, cycle 51), or 10938 where it expects
+       9567 (large build, cycle 135). The tests that run at 3% load also
+       show ``isn_est`` of a phase at 1.12 A against the plant's 0.001 A,
+       beyond the 0.94 A bound. Which side is wrong is not traced here.
 
 Targets and budgets missed
 --------------------------
@@ -287,21 +298,27 @@ Features of later releases
        mutant moves was not traced.
    * - Coverage of the whole suite
      - ``make coverage`` has not been run on the data of a whole ``make
-       test``. On the 95 of the 299 top-level tests that ran with coverage
-       on this release's tree (83 small-build tests, and on the large build
-       its register tests, three other short tests and
-       ``nlt_step_v1000``), it gave 81.9% of lines and
-       92.8% of branches of ``rtl/`` on the small build and 71.4% and 91.1%
-       on the large one. The 256 rows of the sine table of lvr_tel_sine are
-       18.7% of the line points and only the rows that the injection
-       frequencies step through are reached (127 of them on the small
-       build). The register read multiplexers of lvr_reg_rail come next,
-       because the register tests had not run on the small build. At zero
-       were ``cp_clamp_max_then_release``, ``cp_commit_mid_transient`` and
-       14 of the 16 relative arrivals, whose tests had not run. That
-       measurement predates the directed fault orders of the lvr_prot unit
-       testbench, after which only the 207 listed impossible orders stay at
-       zero.
+       test``. We ran it on the data of 53 small-build and 30 large-build
+       tests, chosen so that every unit is exercised (registers, faults,
+       target points, transient response, light load, telemetry and loop
+       identification, phase management, and the ``cov_`` tests). With the
+       exclusions of ``dv/coverage/exclusions.txt`` (79 of the 1,453 line
+       points and 2 of the 1,564 branch points), it gave 97.5% of lines and
+       93.7% of branches of ``rtl/`` on the small build and 97.0% and 93.9%
+       on the large one. The lines of a few files stay below 90% on this
+       subset. ``lvr_recip_tab.v`` has rows for 7 to 16 phases that only the
+       large build reaches, ``lvr_nlt.v`` has the NLT_CTRL.K values 3, 4, 6
+       and 7 that no test sets, and ``lvr_ff_ll.v`` has the droop clamps.
+       On the large build ``lvr_nlt.v``, ``lvr_ref.v``, ``lvr_tel_lid.v``,
+       ``lvr_ff_filt.v`` and ``lvr_isn_path.v`` are also below, because
+       their event, margining, abort and filter tests ran on the small build
+       only. The branches below 90% per file are saturation arms of the
+       arithmetic (lvr_comp, lvr_comp_acc, lvr_comp_scale, lvr_isn_path,
+       lvr_ref, lvr_nlt) and, on the small build, the other arm of per-rail
+       compares that the one rail always matches. Every cover point of the
+       test plan that the top level reports was hit on this subset. The
+       fault orders of the lvr_prot unit testbench were not part of that
+       run, so the report also listed the missing unit data.
    * - Coverage slows the simulation
      - With line coverage and the cover points, a top-level test takes about
        2.6 times the CPU time of the same test without them (4.4 against

@@ -315,10 +315,11 @@ Features of later releases
        only. The branches below 90% per file are saturation arms of the
        arithmetic (lvr_comp, lvr_comp_acc, lvr_comp_scale, lvr_isn_path,
        lvr_ref, lvr_nlt) and, on the small build, the other arm of per-rail
-       compares that the one rail always matches. Every cover point of the
-       test plan that the top level reports was hit on this subset. The
-       fault orders of the lvr_prot unit testbench were not part of that
-       run, so the report also listed the missing unit data.
+       compares that the one rail always matches. With the data of the
+       order tests of the lvr_prot unit testbench (small build) added, the
+       report had every cover point of the test plan hit except the 207
+       listed impossible orders, and it failed only on the data of the
+       tests that had not run.
    * - Coverage slows the simulation
      - With line coverage and the cover points, a top-level test takes about
        2.6 times the CPU time of the same test without them (4.4 against

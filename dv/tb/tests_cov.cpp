@@ -1,6 +1,5 @@
 // Directed tests that reach what the feature tests leave out
 #include <cstdio>
-#include <functional>
 #include <set>
 #include <string>
 #include <vector>

@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import csv
+import difflib
 import pathlib
 import re
 import shutil
@@ -372,18 +373,64 @@ def run_one(row, timeout, equivalent, passing, placed):
     return ident, "survived", ""
 
 
+def git(*args):
+    proc = subprocess.run(["git", "-C", str(ROOT), *args], capture_output=True, text=True)
+    return proc.stdout if proc.returncode == 0 else None
+
+
+def traced(rows):
+    """Line index of each row's statement followed through the history.
+
+    The file is taken as it was in the commit that added the row, and the
+    recorded line is carried to the current file by a line diff. Rows whose
+    commit or statement cannot be found there are left out.
+    """
+    found, versions = {}, {}
+    for row in rows:
+        commits = git("log", "--format=%H", "-S", f"{row[0]}\t{row[1]}\t", "--", str(TABLE.relative_to(ROOT)))
+        if not commits or not commits.split():
+            continue
+        key = (commits.split()[-1], row[2])
+        if key not in versions:
+            text = git("show", f"{key[0]}:{row[2]}")
+            current = (ROOT / row[2]).read_text().splitlines()
+            versions[key] = None
+            if text is not None:
+                before = text.splitlines()
+                matcher = difflib.SequenceMatcher(None, before, current, autojunk=False)
+                versions[key] = (before, matcher.get_opcodes())
+        if versions[key] is None:
+            continue
+        before, opcodes = versions[key]
+        line = int(row[3]) - 1
+        if line >= len(before) or before[line].split("//", 1)[0].strip() != row[5]:
+            continue
+        for tag, first, last, new_first, new_last in opcodes:
+            if first <= line < last or (first == last == line):
+                # inside a changed block the row keeps its offset in the block
+                found[row[0]] = new_first + min(line - first, max(new_last - new_first - 1, 0))
+                break
+    return found
+
+
 def place(rows):
     """Line index of each row's statement in the current RTL.
 
-    A row is matched by its old text first and its recorded line second.
-    Rows that share a file and old text were drawn on different statements,
-    so the group keeps its order and takes distinct lines: the one shift of
-    the recorded lines that lands the group nearest to equal lines wins.
+    A row is matched by its old text first and its line second. The line is
+    the recorded one carried through the history of the file when git has
+    it, so a copy of the statement added above it later does not draw the
+    row away. Rows that share a file and old text were drawn on different
+    statements, so the group keeps its order and takes distinct lines.
+    Without history, the one shift of the recorded lines that lands the
+    group nearest to equal lines wins, and a lone row whose text occurs more
+    than once follows the shift of the nearest row of its file that is
+    placed without doubt.
     """
+    history = traced(rows)
     groups = {}
     for row in rows:
         groups.setdefault((row[2], row[5]), []).append(row)
-    placed = {}
+    placed, shifts, loose = {}, {}, []
     for (name, old), group in groups.items():
         code = [line.split("//", 1)[0].strip() for line in (ROOT / name).read_text().splitlines()]
         found = [i for i, text in enumerate(code) if text == old]
@@ -391,7 +438,15 @@ def place(rows):
             # fewer statements than rows: each row takes its nearest one, if any
             for row in group:
                 if found:
-                    placed[row[0]] = min(found, key=lambda i: abs(i - (int(row[3]) - 1)))
+                    want = history.get(row[0], int(row[3]) - 1)
+                    placed[row[0]] = min(found, key=lambda i: abs(i - want))
+            continue
+        if all(row[0] in history for row in group):
+            taken = []
+            for row in sorted(group, key=lambda r: history[r[0]]):
+                pick = min((i for i in found if i not in taken), key=lambda i: abs(i - history[row[0]]))
+                taken.append(pick)
+                placed[row[0]] = pick
             continue
         group = sorted(group, key=lambda r: int(r[3]))
         best = None
@@ -404,10 +459,23 @@ def place(rows):
                 taken.append(pick)
                 cost += abs(pick - want)
             if best is None or cost < best[0]:
-                best = (cost, taken)
+                best = (cost, taken, shift)
         for row, index in zip(group, best[1]):
             placed[row[0]] = index
-    return placed
+        if len(found) == 1 or (len(group) > 1 and best[0] == 0):
+            for row in group:
+                shifts.setdefault(name, []).append((int(row[3]) - 1, best[2]))
+        elif len(group) == 1:
+            loose.append((group[0], found))
+
+    for row, found in loose:
+        anchors = shifts.get(row[2])
+        if not anchors:
+            continue
+        line = int(row[3]) - 1
+        shift = min(anchors, key=lambda a: abs(a[0] - line))[1]
+        placed[row[0]] = min(found, key=lambda i: abs(i - (line + shift)))
+    return placed, history
 
 
 def run(args):
@@ -418,10 +486,11 @@ def run(args):
         sys.exit("at most two mutants may be waived")
     if not rows:
         sys.exit("no mutant rows for the requested units")
-    placed = place(rows)
+    placed, history = place(rows)
     for row in rows:
         if row[0] in placed:
-            print(f"PLACED {row[0]} {row[2]}:{placed[row[0]] + 1}")
+            how = "through the history" if row[0] in history else "by its recorded line"
+            print(f"PLACED {row[0]} {row[2]}:{placed[row[0]] + 1} {how}")
     targets = sorted({r[7] for r in rows})
     named = {}
     for target in targets:

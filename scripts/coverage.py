@@ -178,10 +178,12 @@ def main():
             failed.append(f"impossible bin {key} is no cover point in the data")
         elif cover[key]:
             failed.append(f"impossible bin {key} was hit {cover[key]} times")
+    # Every cover point counts, the unnamed cover properties of the checkers
+    # as much as the test plan's own
     for key in sorted(cover):
         note = " (impossible)" if key in impossible else ""
         print(f"COVER {key} {cover[key]}{note}")
-        if key in planned and not cover[key] and not note:
+        if not cover[key] and not note:
             failed.append(f"cover point never hit: {key}")
 
     for text in failed:

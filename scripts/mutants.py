@@ -335,6 +335,10 @@ def baseline(target, timeout, named=None):
 
 def run_one(row, timeout, equivalent, passing, placed):
     ident, unit, name, number, kind, old, new, target, test = row
+    # A unit bench runs all its tests in one go, so "any" costs nothing
+    # there. On the top-level harness it would run the whole suite.
+    if target.startswith("test-top-") and test == "any":
+        return ident, "no-test", "  a top-level row must name the tests that catch it"
     work = ROOT / "build/mutants" / ident
     copy_tree(work)
     path = work / name

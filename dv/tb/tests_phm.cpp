@@ -108,7 +108,7 @@ uint32_t interleave_target(uint32_t j, uint32_t n, uint32_t period) {
 // total as the phase manager specification states, applies the add and shed
 // rule to it, and judges every change of the active set it sees.
 
-class PhmTap : public CurrentSink, public TransientSink {
+class PhmTap : public CurrentTap, public TransientSink {
 public:
     // The filter keeps 15 fraction bits below the current LSB
     static constexpr int kFrac = 15;
@@ -134,14 +134,11 @@ public:
     };
 
     explicit PhmTap(TestEnv& env) : env_(env) {
-        next_ = g_current_sink;
-        g_current_sink = this;
         next_transient_ = g_transient_sink;
         g_transient_sink = this;
         for (int r = 0; r < kRails; ++r) rails_[r] = Rail();
     }
     ~PhmTap() override {
-        if (g_current_sink == this) g_current_sink = next_;
         if (g_transient_sink == this) g_transient_sink = next_transient_;
     }
 
@@ -198,7 +195,7 @@ public:
         transient_phase[phase] = l;
     }
     void on_current_rail(int rail, const CurrentRailLevels& l) override {
-        if (next_) next_->on_current_rail(rail, l);
+        CurrentTap::on_current_rail(rail, l);
         Rail& s = rails_[rail];
         s.total_prev = s.total;
         s.total = l.total;
@@ -208,14 +205,8 @@ public:
         total_min[rail] = std::min(total_min[rail], l.total);
         total_max[rail] = std::max(total_max[rail], l.total);
     }
-    void on_current_phase(int phase, const CurrentPhaseLevels& l) override {
-        if (next_) next_->on_current_phase(phase, l);
-    }
-    void on_isn(const IsnRecordSeen& r) override {
-        if (next_) next_->on_isn(r);
-    }
     void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
-        if (next_) next_->on_current_cycle(cycle, in);
+        CurrentTap::on_current_cycle(cycle, in);
         for (int r = 0; r < kRails; ++r) step_rail(cycle, r);
         track_rampins();
     }
@@ -435,7 +426,6 @@ private:
     }
 
     TestEnv& env_;
-    CurrentSink* next_ = nullptr;
     TransientSink* next_transient_ = nullptr;
     Rail rails_[kRails];
     std::vector<RampWatch> ramp_watch_;

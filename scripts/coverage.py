@@ -200,7 +200,11 @@ def cover_key(point):
     module = re.sub(r"__N\w*$", "", point["page"].split("/", 1)[-1])
     if "bin" in point:
         return f"{module} {point['bin']}"
-    return f"{module} {point.get('o') or 'line ' + point['l']}"
+    # An unnamed cover property is labelled "cover" and is told apart by its line
+    label = point.get("o")
+    if not label or label == "cover":
+        label = "line " + point["l"]
+    return f"{module} {label}"
 
 
 if __name__ == "__main__":

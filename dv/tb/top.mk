@@ -15,6 +15,7 @@ TOP_DEFS_large := -DLVR_NUM_RAILS=2 -DLVR_NUM_PHASES=16
 # Every test writes its own coverage data, which make coverage merges, so
 # coverage needs no second simulation. TOP_COVERAGE= builds without it.
 TOP_COVERAGE ?= --coverage-line --coverage-user
+TOP_COV_VLT = $(if $(TOP_COVERAGE),dv/tb/coverage.vlt)
 
 # Verilator writes a few always blocks as single functions of a megabyte,
 # which gcc takes many minutes to optimize once coverage counters are in
@@ -41,7 +42,7 @@ $(BUILD)/tb_small/Vtop $(BUILD)/tb_large/Vtop: $(BUILD)/tb_%/Vtop: top-force
 	  $(foreach option,$(TOP_OPT),-MAKEFLAGS $(option)) \
 	  -CFLAGS "-std=c++17 $(TOP_DEFS_$*) -I$(abspath $(TOP_REGS_DIR)) -I$(abspath dv/model) -I$(abspath dv/tb)" \
 	  --Mdir $(BUILD)/tb_$* -o Vtop \
-	  dv/tb/public.vlt -f rtl/lvr_$*.f $(TOP_SVA) dv/tb/lvr_top_mon.sv \
+	  dv/tb/public.vlt $(TOP_COV_VLT) -f rtl/lvr_$*.f $(TOP_SVA) dv/tb/lvr_top_mon.sv \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL)) > $(BUILD)/tb_$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb_$*/build.log; exit 1)
 

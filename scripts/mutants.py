@@ -179,9 +179,9 @@ def copy_tree(work):
 
 # Every test sets a cycle watchdog, and its expiry fails the test, which
 # kills the mutant. The wall-clock limit only ends a run that the watchdog
-# did not, so it sits well above the longest watchdog (12 million cycles)
-# and a time-out never counts as a kill.
-TOP_TIMEOUT = 1200
+# did not. It is make test's TOP_TIMEOUT, above the time to reach the
+# longest watchdog (12 million cycles), and a time-out never counts as a kill.
+TOP_TIMEOUT = 3600
 TOP_PAR = 2
 
 

@@ -279,12 +279,6 @@ Features of later releases
        are open. The gate-level test of a netlist in the harness has no
        result yet, and the reset check from X passes on the small build's
        netlists only.
-   * - Mutant M31 of lvr_nlt
-     - M31 (the sign of the lowest partial product of the fill command's
-       path drop) is waived. The directed sweep ``nlt_fill_sweep`` killed it
-       before the hand-back repeat and slew-tail rules of lvr_nlt were added
-       and no longer does. Why its fills no longer reach the carry that the
-       mutant moves was not traced.
    * - Coverage of the whole suite
      - ``make coverage`` has not been run on the data of a whole ``make
        test``. On the 95 of the 299 top-level tests that ran with coverage

@@ -22,6 +22,57 @@ per invocation::
 ``--trace`` writes every record, pulse and state change with its cycle, which
 is the quickest way into a failing test.
 
+Running the suite
+-----------------
+
+``make test`` builds both harnesses with Verilator's line and branch
+coverage and the checkers' cover properties (``--coverage-line
+--coverage-user``, no toggle coverage). ``dv/tb/coverage.vlt`` turns the
+line counters off in ``dv/``, because only the RTL is measured and the
+checkers and the monitor run every cycle. Each test writes its own data file
+next to its log, and ``make coverage`` merges these files, so the coverage
+figures come from the same runs as the results and no test runs twice.
+``make test TOP_COVERAGE=`` builds the harnesses without coverage.
+
+The tests run one per process, as many at a time as the machine has cores,
+longest first in the order of ``dv/tb/test_order.txt``. Every test prints
+its simulated cycles and CPU seconds on a ``PROFILE`` line, and after a run
+``python3 scripts/test_order.py --top 20`` rewrites the order from these
+lines and prints the longest tests. A test without a ``PROFILE`` line keeps
+its place behind the test it followed.
+
+Coverage costs CPU time in every test. We measured it by running each test
+below on the builds with and without coverage at the same time, so that both
+saw the same load, with the machine shared by other jobs.
+
+=====  =========================  =========  ===========  ========  =====
+build  test                       cycles     CPU without  CPU with  ratio
+=====  =========================  =========  ===========  ========  =====
+small  ``nlt_step_v1000``         1,718,481  43.0 s       77.4 s    1.80
+small  ``phm_shed_readd_steps``   1,322,517  28.9 s       51.4 s    1.78
+small  ``light_lid_dcm``          1,173,422  21.7 s       42.3 s    1.95
+large  ``nlt_step_v1000``         2,003,089  106.4 s      202.0 s   1.90
+large  ``phm_shed_readd_steps``   1,631,612  92.2 s       158.4 s   1.72
+large  ``tel_energy_long``        1,385,408  81.4 s       143.4 s   1.76
+=====  =========================  =========  ===========  ========  =====
+
+The figures come from ``make test`` builds with and without
+``TOP_COVERAGE`` and the ``PROFILE`` lines of the two runs. Note that the
+machine was loaded to about five times its cores, which stretches both
+columns. A coverage data file takes well under a second to write.
+
+A hung test is caught by its own cycle watchdog, which fails it and names
+the cycle. The wall-clock limit per test (``TOP_TIMEOUT``, 3,600 s) only
+ends a process that stopped advancing, and the summary fails a test it stops
+(status 124). The longest watchdog is 12 million cycles, which the large
+build reaches in about 20 CPU minutes with coverage. On a machine of its
+own a test's wall time is close to its CPU time, so the limit is three times
+that. On the shared machine we saw wall times of three to five times the CPU
+time, and there a test that runs into its longest watchdog can meet the
+limit first. It fails either way, but note that a mutant run counts a
+time-out as no catch (the mutant runs use the same limit without coverage,
+where the small build needs about 5 CPU minutes for 12 million cycles).
+
 Plant
 -----
 

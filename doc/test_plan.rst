@@ -8,8 +8,8 @@ harnesses, runs every test of ``dv/tb/tests.txt`` in its own process with a
 timeout, as many at a time as the machine has cores (``TOP_PAR``), and joins
 their logs in list order into ``top_small.log`` and ``top_large.log`` in the
 results directory. Each test prints one ``RESULT`` line and its measured
-figures on ``FIGURE`` lines. On eight cores the small build's suite takes
-about three minutes and the large build's about eight, builds included.
+figures on ``FIGURE`` lines. The harness document gives the order of the
+queue, the coverage data that every test leaves and the time limits.
 
 Every test has a cycle watchdog. Every test also ends with the same checks,
 and fails on any of them:

@@ -267,10 +267,10 @@ Features of later releases
        ``nlt_slew_no_event_heavy`` failed). A cap from the current at the
        next rise is needed first.
    * - ``make coverage`` in CI
-     - The target is built (line, branch and cover-point data from the test
-       runs, exclusions, 90% figure), but CI does not run it, and CI's
-       ``make test`` builds the harness without coverage, because the
-       whole suite has not been measured against the 90% figure.
+     - CI runs it on the data of ``make test``, whose harness carries the
+       coverage counters. Whether the whole suite reaches 90% of lines and
+       branches, with every cover point hit, has not been measured (see
+       coverage of the whole suite below), so the target may fail in CI.
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
        SDC. At commit a1c048b the runs of small-efe, small-ref, small-phm,
@@ -297,13 +297,36 @@ Features of later releases
        testbench, after which only the 207 listed impossible orders stay at
        zero.
    * - Coverage slows the simulation
-     - With line coverage and the cover points, a top-level test takes about
-       2.6 times the CPU time of the same test without them (4.4 against
-       11.5 CPU seconds for ``two_classes_oc_uv``, 7.4 with the cover points
-       alone). From the CPU time per test, ``.ci/run`` is estimated at about
-       26 minutes on eight cores without coverage and about 42 minutes with
-       it, over the 40-minute limit. The whole ``.ci/run`` was not run on
-       this release's tree.
+     - With line and branch coverage of the RTL and the cover properties, a
+       long top-level test takes 1.8 to 1.9 times the CPU time of the same
+       test without them (the table in the harness document). In a
+       ``perf`` profile of ``command_filter_len2`` on the small build, 9.5%
+       of the samples with coverage (1.3% without) are in Verilator's
+       assertion control check, which every cover property calls in every
+       cycle. The last ``.ci/run`` spent 1,185 s in ``make test`` without
+       coverage. Scaling its simulation by 1.8, adding the new transient and
+       light tests (about 800 CPU seconds without coverage, from their
+       ``PROFILE`` lines) and the slower coverage builds, we expect ``make
+       test`` to take about 38 minutes on eight cores and the whole
+       ``.ci/run`` about 52 minutes (lint 14 s, elab 12 s, ``make
+       coverage`` about a minute, formal 124 s, mutants about 10 minutes),
+       over the 40-minute limit. This is an estimate, because the whole
+       ``.ci/run`` was not run on this tree.
+   * - ``make mutants`` on this tree
+     - A top-level row runs only the tests it names, and a named test must
+       pass on the unmutated design. Every small-build test fails on the
+       ``isn_cap`` departure above, so the rows on the small build end as
+       no-test until it is fixed. Run by hand on mutated copies,
+       ``soft_start_stop`` catches M20 (assertion ``a_idle_no_prebias`` of
+       lvr_ref_chk) and M21 (the DAC is wrong after soft-start),
+       ``isn_de_synchronous`` catches M26 (a sample off the plant by 2.1% of
+       full scale), ``isn_err_temp_missing`` catches M27 (40 more current
+       records off the model, because only a temperature-compensated gain
+       has low bits for the mutated sum to move), and ``nlt_fill_sweep``
+       catches M31 (the fill command assertion of lvr_nlt_chk). M22 keeps
+       diode emulation through a soft-stop, which the DE_EN-clear half of
+       ``softstop_forced_conduction`` catches, but that test fails on both
+       builds (see above).
 
 Weaknesses
 ----------

@@ -197,7 +197,7 @@ def cover_key(point):
     Verilator already sums a cover statement over generate iterations, and
     the same statement in every instance and parameter variant counts as one.
     """
-    module = re.sub(r"__N\w*$", "", point["page"].split("/", 1)[-1])
+    module = re.sub(r"__[A-Z]\w*$", "", point["page"].split("/", 1)[-1])
     if "bin" in point:
         return f"{module} {point['bin']}"
     # An unnamed cover property is labelled "cover" and is told apart by its line

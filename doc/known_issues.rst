@@ -305,7 +305,7 @@ Features of later releases
        assertion control check, which every cover property calls in every
        cycle. The last ``.ci/run`` spent 1,185 s in ``make test`` without
        coverage. Scaling its simulation by 1.8, adding the new transient and
-       light tests (about 800 CPU seconds without coverage, from their
+       light tests (about 860 CPU seconds without coverage, from their
        ``PROFILE`` lines) and the slower coverage builds, we expect ``make
        test`` to take about 38 minutes on eight cores and the whole
        ``.ci/run`` about 52 minutes (lint 14 s, elab 12 s, ``make

@@ -59,7 +59,9 @@ large  ``tel_energy_long``        1,385,408  81.4 s       143.4 s   1.76
 The figures come from ``make test`` builds with and without
 ``TOP_COVERAGE`` and the ``PROFILE`` lines of the two runs. Note that the
 machine was loaded to about five times its cores, which stretches both
-columns. A coverage data file takes well under a second to write.
+columns. A coverage data file takes well under a second to write. Without
+``dv/tb/coverage.vlt`` the small build's ``phm_shed_readd_steps`` took 46.0
+CPU seconds against 42.1 with it, run side by side.
 
 A hung test is caught by its own cycle watchdog, which fails it and names
 the cycle. The wall-clock limit per test (``TOP_TIMEOUT``, 3,600 s) only

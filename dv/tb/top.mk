@@ -7,7 +7,7 @@ TOP_REGS_DIR ?= sw
 TOP_SEED ?= 7
 # The cycle watchdog of each test judges a hang. The wall-clock limit only
 # ends a process that stopped advancing, so it sits above the time to reach
-# the longest watchdog (12 million cycles, about 16 CPU minutes on the large
+# the longest watchdog (12 million cycles, about 20 CPU minutes on the large
 # build with coverage), with room for a machine shared with other jobs.
 TOP_TIMEOUT ?= 3600
 TOP_MODEL := $(wildcard dv/model/*.cpp)

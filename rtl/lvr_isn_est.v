@@ -1,8 +1,9 @@
 `default_nettype none
 
 // Per-phase current estimate between samples. Every cycle each phase adds
-// its own slope for the state of its pins (high, low or off) and stops at
-// zero; a sample corrects it by the sample less the estimate recorded at
+// its own slope for the state of its pins (high, low or off). A driven phase
+// may go negative, as forced conduction does, and only an off phase stops at
+// zero. A sample corrects it by the sample less the estimate recorded at
 // that sample's strobe, so converter latency does not matter. The slopes
 // come from one shared pipeline, and the rail totals from an adder tree.
 module lvr_isn_est #(
@@ -43,16 +44,18 @@ module lvr_isn_est #(
   localparam integer R = NUM_RAILS;
   localparam integer N = NUM_PHASES;
 
-  // Estimate: 15 integer and 12 fraction bits
+  // Estimate: sign, 15 integer and 12 fraction bits
   localparam integer FRAC = 12;
-  localparam integer EST_W = LVR_I_W - 1 + FRAC;
+  localparam integer EST_W = LVR_I_W + FRAC;
+  localparam integer MAG_W = EST_W - 1;
   localparam integer SLOPE_W = 22;
-  localparam integer CORR_W = EST_W + 2;
+  localparam integer CORR_W = EST_W + 1;
   localparam integer CAND_W = CORR_W + 1;
   localparam integer SUM_W = CAND_W + 1;
   localparam integer TAKE_DELAY = 10;
   localparam integer TAKE_W = 1 + LVR_PH_CH_W + EST_W;
-  localparam [EST_W-1:0] EST_MAX = {EST_W{1'b1}};
+  localparam [EST_W-1:0] EST_MAX = {1'b0, {MAG_W{1'b1}}};
+  localparam [EST_W-1:0] EST_MIN = {1'b1, {MAG_W{1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -142,7 +145,7 @@ module lvr_isn_est #(
   wire signed [CORR_W-1:0] est_corr = $signed(
       {isn_mid[LVR_I_W-1], isn_mid, {FRAC{1'b0}}}
   ) - $signed(
-      {2'b0, est_take_value}
+      {est_take_value[EST_W-1], est_take_value}
   );
 
   reg est_corr_ok_q;
@@ -209,6 +212,8 @@ module lvr_isn_est #(
   end
 
   // Per-phase update: one add and a clamp
+  reg [N*LVR_I_W-1:0] est_out;
+
   genvar p;
   generate
     for (p = 0; p < N; p = p + 1) begin : g_phase
@@ -238,26 +243,40 @@ module lvr_isn_est #(
         end
       end
 
-      wire [SUM_W-1:0] est_sum = {{(SUM_W - EST_W) {1'b0}}, est_now} +
+      wire [SUM_W-1:0] est_sum = {{(SUM_W - EST_W) {est_now[EST_W-1]}}, est_now} +
           {est_step[CAND_W-1], est_step} + {{(SUM_W - 1) {1'b0}}, est_carry};
-      wire est_under = est_sum[SUM_W-1];
-      wire est_over = !est_under && (est_sum[SUM_W-2:EST_W] != {(SUM_W - 1 - EST_W) {1'b0}});
+      wire est_neg = est_sum[SUM_W-1];
+      wire est_wide = (est_sum[SUM_W-1:MAG_W] != {(SUM_W - MAG_W) {1'b0}}) &&
+          (est_sum[SUM_W-1:MAG_W] != {(SUM_W - MAG_W) {1'b1}});
+
+      // An off phase stops at zero. A negative current left in an off stage
+      // returns to zero through the high-side diode within a few cycles, so
+      // we zero it at once.
+      reg [EST_W-1:0] est_next;
+
+      always @(*) begin
+        if (est_stop || (est_neg && !est_high && !est_driven)) est_next = {EST_W{1'b0}};
+        else if (est_wide) est_next = est_neg ? EST_MIN : EST_MAX;
+        else est_next = est_sum[EST_W-1:0];
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          est_value[p*EST_W+:EST_W]  <= {EST_W{1'b0}};
-          est_strobe[p*EST_W+:EST_W] <= {EST_W{1'b0}};
+          est_value[p*EST_W+:EST_W]   <= {EST_W{1'b0}};
+          est_strobe[p*EST_W+:EST_W]  <= {EST_W{1'b0}};
+          est_out[p*LVR_I_W+:LVR_I_W] <= {LVR_I_W{1'b0}};
         end else begin
-          if (est_stop || est_under) est_value[p*EST_W+:EST_W] <= {EST_W{1'b0}};
-          else if (est_over) est_value[p*EST_W+:EST_W] <= EST_MAX;
-          else est_value[p*EST_W+:EST_W] <= est_sum[EST_W-1:0];
+          est_value[p*EST_W+:EST_W] <= est_next;
           if (istrobe[p]) est_strobe[p*EST_W+:EST_W] <= est_now;
+          est_out[p*LVR_I_W+:LVR_I_W] <= est_next[EST_W-1] ? {LVR_I_W{1'b0}} :
+              {1'b0, est_next[MAG_W-1:FRAC]};
         end
       end
-
-      assign isn_est[p*LVR_I_W+:LVR_I_W] = {1'b0, est_now[EST_W-1:FRAC]};
     end
   endgenerate
+
+  // The outputs read zero through the negative part of the ripple
+  assign isn_est = est_out;
 
   // Rail totals, one level of the adder tree per cycle
   localparam integer LEVELS = (N > 1) ? $clog2(N) : 1;

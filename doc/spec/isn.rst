@@ -254,40 +254,52 @@ its inductor current that we update in every cycle from the phase's own
 pins. While the phase is high the current rises by (Vin - Vout) / L per
 cycle, while it is low it falls by Vout / L, and while it is off (drive
 low: diode emulation, blanking, shutdown) it falls by (Vout + VF) / L and
-stops at zero. Each current sample then corrects the estimate by what it
+stops at zero. A low phase conducts through its low-side switch, so like
+the inductor it can go below zero. Each current sample then corrects the estimate by what it
 got wrong at that sample's strobe.
 
 ==================  ======  ================================================
 output              width   meaning
 ==================  ======  ================================================
 ``isn_est``         N*16    per phase, the estimate in current LSB (3.90625
-                            mA), from 0 to 32767, registered
+                            mA) limited below at 0, from 0 to 32767,
+                            registered
 ``isn_est_total``   R*20    per rail, the sum of ``isn_est`` over the phases
                             mapped to the rail, registered
 ``isn_cap``         N*16    per phase, the cycle-by-cycle cap of the next
                             pulse in guard units (1/32 cycle), registered
 ==================  ======  ================================================
 
-**State.** Each phase p holds ``e_p`` with 15 integer and 12 fraction bits
-(0 to 2^27 - 1, 2^-12 current LSB), and ``isn_est[p] = e_p >> 12``. In
+**State.** Each phase p holds ``e_p``, signed with 15 integer and 12
+fraction bits (-2^27 to 2^27 - 1, 2^-12 current LSB), and ``isn_est[p] =
+max(e_p, 0) >> 12``. In
 cycle n the pin state of p is **high** when ``pwm_level[p]`` is high,
 **low** when ``pwm_drive[p]`` is high and ``pwm_level[p]`` low, and **off**
 when ``pwm_drive[p]`` is low. The phase is **stopped** in cycle n when
 ``phm_active[p]`` is low, ``prot_phase_fault[p]`` is high or ``prot_run``
 of rail(p) is low. Then, from cycle n + 1,
 
-* ``e_p = 0`` when p is stopped in cycle n, and otherwise
-* ``e_p = min(max(e_p + s + c, 0), 2^27 - 1)``, with s = ``+S_up[p]``,
-  ``-S_low[p]`` or ``-S_off[p]`` for the pin state of cycle n, and c the
-  phase's correction when one is applied in cycle n (0 otherwise).
+* ``e_p = 0`` when p is stopped in cycle n,
+* ``e_p = max(e_p - S_off[p] + c, 0)`` when p is off in cycle n, and
+  otherwise
+* ``e_p = min(max(e_p + s + c, -2^27), 2^27 - 1)``, with s = ``+S_up[p]``
+  or ``-S_low[p]`` for the pin state of cycle n,
 
-Every value is that of cycle n. e_p is 0 after reset. A phase that starts
-switching (a start, a ramp-in, a fast add) therefore starts from zero,
-stays there while it is low or off, and integrates from its first rise.
-Having no valid sample never stops the estimate. It only means that no
-correction is applied. Note that the estimate never goes below zero, so it
-follows ``max(i_L, 0)`` and reads 0 through the negative part of the
-ripple in forced conduction at light load.
+where c is the phase's correction when one is applied in cycle n (0
+otherwise). Every value is that of cycle n. e_p is 0 after reset. A phase
+that starts switching (a start, a ramp-in, a fast add) therefore starts
+from zero and integrates from its own pins. If its low-side switch is on
+before its first rise, as in forced conduction, the estimate goes below
+zero with the inductor current. Having no valid sample never stops the
+estimate. It only means that no correction is applied.
+
+In forced conduction at light load the inductor current runs below zero
+in part of every period. ``e_p`` follows it there, and ``isn_est`` reads
+0, so the output follows ``max(i_L, 0)``. An off phase stops at zero, and
+one that goes off with ``e_p`` below zero reads 0 from the next cycle.
+We accept that because a stage that is off returns a negative current to
+zero through its high-side diode at (Vin - Vout + VF) / L, which takes a
+few cycles at most for the ripple of forced conduction.
 
 **Correction.** In a cycle S with ``istrobe[p]`` high the phase records
 ``E_p = e_p`` of cycle S. A sample of p that enters the pipeline as a
@@ -421,6 +433,11 @@ largest difference between the plant's output voltage and the reference
 ``ref_dac`` (or VF against the diode's real drop while off), R the plant's
 resistance in series with the inductor (DCR and switch), and J the sum of
 the current's rises and falls over t_w. L and Vin are the plant's.
+
+The bound holds while PH_IND is the plant's inductance. A wrong register
+scales every slope by the ratio of the two, and the estimate can then be
+off by far more than the bound, so a run with a wrong PH_IND does not
+judge it.
 
 The terms come from these sources:
 

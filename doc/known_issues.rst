@@ -43,17 +43,43 @@ release.
        early in soft-start (output at most 0.17 V) after switching between
        discontinuous and continuous mode on the ramp (59 mode presets).
        Not traced further. The small build passes.
-   * - every small-build test run on the current estimate (``nlt_capped_periods``,
-       ``nlt_fast_add_two_phases``, ``nlt_step_v0750`` among them)
-     - The scoreboard finds three departures of lvr_isn and lvr_pwm from
-       their specification. The cap shows the inputs of the cycle after C
-       (phase 0 shows 9567 from cycle 51, the value of ff_vin 2400 in cycle
-       36, where the inputs of cycle 35 give 65503). The estimate reads up
-       to 1.12 A while the plant carries 0 A, against a bound of 0.94 A,
-       because after its zero clamp in forced conduction it rises from 0
-       while the inductor current still climbs from its negative valley.
-       Overlap pulses in flight end one cycle after edge n + 2 of the
-       handback command's arrival (2048 against 2016 guard units).
+   * - every test of both builds that runs the current estimate
+       (``isn_*``, ``oc_*``, ``period_change_running``,
+       ``phm_fast_add_*``, ``reset_mid_traffic``, ``nlt_step_v0750``,
+       ``nlt_step_during_upslew``, ``nlt_capped_periods`` and
+       ``nlt_fast_add_*`` among them)
+     - The current scoreboard departs from the specification in two places
+       where lvr_isn and lvr_pwm follow it. It expects each cap result 16
+       cycles after the cycle whose inputs give it, where the specification
+       has 15, so it pairs every result with the inputs of the cycle before
+       (phase 0 shows 9567 from cycle 51, the result of ff_vin 2400 in
+       cycle 36, and the scoreboard computes 65503 from cycle 35). It also
+       ends an overlap pulse in flight at edge A + 2 of the handback
+       command's arrival A, where the specification ends it at edge n + 2
+       with n = A + 1 (4608 against 4576 guard units in
+       ``nlt_step_v0750``). With both corrected in the scoreboard,
+       ``nlt_step_v0750``, ``nlt_step_during_upslew``, ``isn_de_*``,
+       ``isn_err_overrun``, ``isn_err_unexpected``, ``isn_err_temp_range``,
+       ``period_change_running``, ``phm_fast_add_*`` and
+       ``reset_mid_traffic`` pass in the small build.
+   * - ``oc_phase_2mhz_0v5``, ``oc_phase_300khz``, ``isn_shed_fault_readd``,
+       ``isn_err_temp_missing``, ``nlt_capped_periods`` (small), every
+       large-build test that leaves PH_IND at its reset value
+     - The scoreboard holds the estimate to its bound against the plant
+       where a test makes the samples or PH_IND wrong on purpose, and the
+       bound assumes neither. The overcurrent tests inject samples of about
+       60 A (62.1 A against the plant's 8.3 A after the correction).
+       ``isn_err_temp_missing`` runs TC = 64 on a plant whose current sense
+       does not drift with temperature (3.32 A against 4.30 A). The
+       wrong-inductance part of ``nlt_capped_periods`` sets PH_IND to 19 nH
+       for 150 nH phases (0.44 A against 1.32 A). The reset PH_IND of
+       150 nH gives the 120 nH phases of large rail 0 slopes 20% low (4.12
+       A against 5.40 A at the peak of a soft-start pulse).
+   * - ``nlt_fast_add_two_phases`` (small)
+     - A pulse of a period with a blank has 737 guard units against the
+       pulse rule's bound of 734. The pulse is the request from the on-time
+       record of cycle 331447 (11789, 737 with the dither), while the bound
+       comes from the record of cycle 331431 (11742). Not traced further.
    * - ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
        ``nlt_core_step_v1000``, ``nlt_release_body_diode``,
        ``nlt_release_sync_de``, ``nlt_release_totals_core`` (small)
@@ -72,8 +98,17 @@ release.
        cycles earlier, and the total rises at 450 A/us in the overlap, which
        accounts for about 12 A. The rest is not traced.
    * - ``nlt_fast_add_one_phase`` (small)
-     - From 15 A on one phase the overlap and the fast add start, but no
-       phase passes 25.2 A and undervoltage trips before the output turns.
+     - The overlap starts too late for the board. After the shed from two
+       phases to one (cycle 297727) the output rings between 0.716 and
+       0.788 V with a period of about 65 us and is still 26.6 mV peak to
+       peak in the 400 samples before the step. The threshold rule takes
+       that for noise (e_pk 42 codes) and sets UMAG between 77 and 84 codes
+       (38.5 to 42 mV), above the ceiling of 55 codes (27.5 mV). The event starts
+       at 42 mV of error, 240 cycles after the step, and all six phases
+       then rise at (Vin - Vout) / L with caps of 10237 guard units (7716
+       on phase 0) that none of them reaches, but undervoltage trips 66
+       cycles later at 12.4 A per new phase. The test's own checks do not
+       look at faults, so it passes once the scoreboard is corrected.
    * - ``nlt_slew_landing_light``, ``nlt_slew_landing_heavy``,
        ``nlt_step_during_downslew`` (small)
      - At the board's landing rate (0.022 V/us at 0.75 V) the output lags

@@ -75,6 +75,14 @@ release.
        for 150 nH phases (0.44 A against 1.32 A). The reset PH_IND of
        150 nH gives the 120 nH phases of large rail 0 slopes 20% low (4.12
        A against 5.40 A at the peak of a soft-start pulse).
+   * - ``nlt_fast_add_one_phase``, ``nlt_step_during_upslew`` (large)
+     - After the shed to one phase, large rail 0 rings between 0.712 and
+       0.784 V, the rule's thresholds read that as noise, and undervoltage
+       trips before any event starts, as in the small build. During the
+       up-slew, the overlap at cycle 290697 hands back after 32 cycles,
+       before any overlap pulse has risen, and undervoltage latches at
+       cycle 290795 with the output 50 mV under the ramping reference. Both
+       fail the same way with the estimate clamped at zero in every state.
    * - ``nlt_fast_add_two_phases`` (small)
      - A pulse of a period with a blank has 737 guard units against the
        pulse rule's bound of 734. The pulse is the request from the on-time

@@ -255,8 +255,8 @@ pins. While the phase is high the current rises by (Vin - Vout) / L per
 cycle, while it is low it falls by Vout / L, and while it is off (drive
 low: diode emulation, blanking, shutdown) it falls by (Vout + VF) / L and
 stops at zero. A low phase conducts through its low-side switch, so like
-the inductor it can go below zero. Each current sample then corrects the estimate by what it
-got wrong at that sample's strobe.
+the inductor it can go below zero. Each current sample then corrects the
+estimate by what it got wrong at that sample's strobe.
 
 ==================  ======  ================================================
 output              width   meaning
@@ -272,16 +272,16 @@ output              width   meaning
 
 **State.** Each phase p holds ``e_p``, signed with 15 integer and 12
 fraction bits (-2^27 to 2^27 - 1, 2^-12 current LSB), and ``isn_est[p] =
-max(e_p, 0) >> 12``. In
-cycle n the pin state of p is **high** when ``pwm_level[p]`` is high,
-**low** when ``pwm_drive[p]`` is high and ``pwm_level[p]`` low, and **off**
-when ``pwm_drive[p]`` is low. The phase is **stopped** in cycle n when
-``phm_active[p]`` is low, ``prot_phase_fault[p]`` is high or ``prot_run``
-of rail(p) is low. Then, from cycle n + 1,
+max(e_p, 0) >> 12``. In cycle n the pin state of p is **high** when
+``pwm_level[p]`` is high, **low** when ``pwm_drive[p]`` is high and
+``pwm_level[p]`` low, and **off** when ``pwm_drive[p]`` is low. The phase
+is **stopped** in cycle n when ``phm_active[p]`` is low,
+``prot_phase_fault[p]`` is high or ``prot_run`` of rail(p) is low. Then,
+from cycle n + 1,
 
 * ``e_p = 0`` when p is stopped in cycle n,
-* ``e_p = max(e_p - S_off[p] + c, 0)`` when p is off in cycle n, and
-  otherwise
+* ``e_p = min(max(e_p - S_off[p] + c, 0), 2^27 - 1)`` when p is off in
+  cycle n, and otherwise
 * ``e_p = min(max(e_p + s + c, -2^27), 2^27 - 1)``, with s = ``+S_up[p]``
   or ``-S_low[p]`` for the pin state of cycle n,
 

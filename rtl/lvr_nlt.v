@@ -80,6 +80,25 @@ module lvr_nlt #(
   localparam signed [LVR_ITOT_W-1:0] ITOT_MAX = {1'b0, {(LVR_ITOT_W - 1) {1'b1}}};
   localparam signed [LVR_ITOT_W-1:0] ITOT_MIN = {1'b1, {(LVR_ITOT_W - 1) {1'b0}}};
 
+  // ESR term of the load estimate
+  localparam integer RT_W = 17;
+  localparam integer RT_SPLIT = 9;
+  localparam integer GPP_LO_W = LVR_TAU_W + RT_SPLIT;
+  localparam integer GPP_HI_W = LVR_TAU_W + RT_W - RT_SPLIT;
+  localparam integer GSUM_W = LVR_TAU_W + RT_W + 1;
+  localparam integer G_SHIFT = 15;
+  localparam integer G_W = 18;
+  localparam integer G_SPLIT = 9;
+  localparam integer DT_W = LVR_ITOT_W + 1;
+  localparam integer EPP_LO_W = DT_W + G_SPLIT + 1;
+  localparam integer EPP_HI_W = DT_W + G_W - G_SPLIT + 1;
+  localparam integer ESUM_W = DT_W + G_W + 1;
+  localparam integer E_SHIFT = 7;
+  localparam integer CORR_W = ESUM_W - E_SHIFT;
+  localparam integer MEAN_W = CORR_W + 1;
+  localparam [GSUM_W-1:0] ROUND_G = 34'h4000;
+  localparam [ESUM_W-1:0] ROUND_E = 40'h40;
+
   // Handback command
   localparam integer DAC_A_W = LVR_DAC_W + 15;
   localparam integer DAC_B_W = LVR_DAC_W + 4;
@@ -155,6 +174,7 @@ module lvr_nlt #(
       wire [LVR_RPATH_W-1:0] cfg_rpath = cfg[LVR_CNLT_RPATH+:LVR_RPATH_W];
       wire [LVR_NLT_LATE_W-1:0] cfg_late = cfg[LVR_CNLT_LATE+:LVR_NLT_LATE_W];
       wire [LVR_COUT_W-1:0] cfg_cout = cfg[LVR_CNLT_COUT+:LVR_COUT_W];
+      wire [LVR_TAU_W-1:0] cfg_tau = cfg[LVR_CNLT_TAU+:LVR_TAU_W];
       wire [LVR_NLT_K_W-1:0] nlt_k = (cfg_k == {LVR_NLT_K_W{1'b0}}) ? K_ONE : cfg_k;
       wire [LVR_NLT_DUR_W-1:0] nlt_dur = (cfg_dur == {LVR_NLT_DUR_W{1'b0}}) ? DUR_ONE : cfg_dur;
 
@@ -313,7 +333,7 @@ module lvr_nlt #(
       end
 
       // Load estimate: mean of the totals at the slope's two ends plus
-      // 2 c v, with v the output's fall per sample
+      // 2 c v, with v the output's fall per sample, plus the ESR term
       reg [RK_W-1:0] nlt_rk;
 
       always @(*) begin
@@ -328,8 +348,69 @@ module lvr_nlt #(
         endcase
       end
 
+      // ESR coefficient g = (tau x RT[K] + 2^14) >> 15, formed every cycle
+      // and three cycles behind the fields. A commit lands at least ten
+      // cycles before a sample, so g always matches the sample's fields.
+      reg [RT_W-1:0] nlt_rt;
+
+      always @(*) begin
+        case (nlt_k)
+          3'd2: nlt_rt = 17'd52429;
+          3'd3: nlt_rt = 17'd34953;
+          3'd4: nlt_rt = 17'd26214;
+          3'd5: nlt_rt = 17'd20972;
+          3'd6: nlt_rt = 17'd17476;
+          3'd7: nlt_rt = 17'd14980;
+          default: nlt_rt = 17'd104858;
+        endcase
+      end
+
+      reg [LVR_TAU_W-1:0] nlt_tau_g1;
+      reg [RT_W-1:0] nlt_rt_g1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nlt_tau_g1 <= {LVR_TAU_W{1'b0}};
+          nlt_rt_g1  <= {RT_W{1'b0}};
+        end else begin
+          nlt_tau_g1 <= cfg_tau;
+          nlt_rt_g1  <= nlt_rt;
+        end
+      end
+
+      wire [GPP_LO_W-1:0] nlt_gpp_lo_g1 = nlt_tau_g1 * nlt_rt_g1[RT_SPLIT-1:0];
+      wire [GPP_HI_W-1:0] nlt_gpp_hi_g1 = nlt_tau_g1 * nlt_rt_g1[RT_W-1:RT_SPLIT];
+
+      reg  [GPP_LO_W-1:0] nlt_gpp_lo_g2;
+      reg  [GPP_HI_W-1:0] nlt_gpp_hi_g2;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nlt_gpp_lo_g2 <= {GPP_LO_W{1'b0}};
+          nlt_gpp_hi_g2 <= {GPP_HI_W{1'b0}};
+        end else begin
+          nlt_gpp_lo_g2 <= nlt_gpp_lo_g1;
+          nlt_gpp_hi_g2 <= nlt_gpp_hi_g1;
+        end
+      end
+
+      wire [GSUM_W-1:0] nlt_gsum_g2 = {1'b0, nlt_gpp_hi_g2, {RT_SPLIT{1'b0}}} +
+          {{(GSUM_W - GPP_LO_W) {1'b0}}, nlt_gpp_lo_g2} + ROUND_G;
+
+      reg [G_W-1:0] nlt_gain_g3;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) nlt_gain_g3 <= {G_W{1'b0}};
+        else nlt_gain_g3 <= nlt_gsum_g2[G_SHIFT+G_W-1:G_SHIFT];
+      end
+
+      // tau < 2^16 keeps g below 2^18
+      wire [G_SHIFT-1:0] unused_gsum_frac = nlt_gsum_g2[G_SHIFT-1:0];
+      wire unused_gsum_top = nlt_gsum_g2[GSUM_W-1];
+
       reg signed [REF_W-1:0] nlt_slope_l1;
       reg signed [TSUM_W-1:0] nlt_tsum_l1;
+      reg signed [DT_W-1:0] nlt_tdiff_l1;
       reg [RK_W-1:0] nlt_rk_l1;
       reg [LVR_COUT_W-1:0] nlt_cout_l1;
       reg nlt_valid_l1;
@@ -338,6 +419,7 @@ module lvr_nlt #(
         if (!rst_n) begin
           nlt_slope_l1 <= {REF_W{1'b0}};
           nlt_tsum_l1  <= {TSUM_W{1'b0}};
+          nlt_tdiff_l1 <= {DT_W{1'b0}};
           nlt_rk_l1    <= {RK_W{1'b0}};
           nlt_cout_l1  <= {LVR_COUT_W{1'b0}};
           nlt_valid_l1 <= 1'b0;
@@ -346,6 +428,8 @@ module lvr_nlt #(
           if (nlt_sample) begin
             nlt_slope_l1 <= nlt_e_ref - nlt_turn_ref_q;
             nlt_tsum_l1  <= {nlt_total[LVR_ITOT_W-1], nlt_total} +
+                {nlt_tpast_q[LVR_ITOT_W-1], nlt_tpast_q};
+            nlt_tdiff_l1 <= {nlt_total[LVR_ITOT_W-1], nlt_total} -
                 {nlt_tpast_q[LVR_ITOT_W-1], nlt_tpast_q};
             nlt_rk_l1 <= nlt_rk;
             nlt_cout_l1 <= cfg_cout;
@@ -361,8 +445,18 @@ module lvr_nlt #(
           {1'b0, nlt_rk_l1[RK_W-1:RK_SPLIT]}
       );
 
+      // dT x g in two partial products
+      wire signed [EPP_LO_W-1:0] nlt_epp_lo_l1 = nlt_tdiff_l1 * $signed(
+          {1'b0, nlt_gain_g3[G_SPLIT-1:0]}
+      );
+      wire signed [EPP_HI_W-1:0] nlt_epp_hi_l1 = nlt_tdiff_l1 * $signed(
+          {1'b0, nlt_gain_g3[G_W-1:G_SPLIT]}
+      );
+
       reg signed [SPP_LO_W-1:0] nlt_spp_lo_l2;
       reg signed [SPP_HI_W-1:0] nlt_spp_hi_l2;
+      reg signed [EPP_LO_W-1:0] nlt_epp_lo_l2;
+      reg signed [EPP_HI_W-1:0] nlt_epp_hi_l2;
       reg signed [LVR_ITOT_W-1:0] nlt_mean_l2;
       reg [LVR_COUT_W-1:0] nlt_cout_l2;
       reg nlt_valid_l2;
@@ -371,12 +465,16 @@ module lvr_nlt #(
         if (!rst_n) begin
           nlt_spp_lo_l2 <= {SPP_LO_W{1'b0}};
           nlt_spp_hi_l2 <= {SPP_HI_W{1'b0}};
+          nlt_epp_lo_l2 <= {EPP_LO_W{1'b0}};
+          nlt_epp_hi_l2 <= {EPP_HI_W{1'b0}};
           nlt_mean_l2   <= {LVR_ITOT_W{1'b0}};
           nlt_cout_l2   <= {LVR_COUT_W{1'b0}};
           nlt_valid_l2  <= 1'b0;
         end else begin
           nlt_spp_lo_l2 <= nlt_spp_lo_l1;
           nlt_spp_hi_l2 <= nlt_spp_hi_l1;
+          nlt_epp_lo_l2 <= nlt_epp_lo_l1;
+          nlt_epp_hi_l2 <= nlt_epp_hi_l1;
           nlt_mean_l2   <= nlt_tsum_l1[TSUM_W-1:1];
           nlt_cout_l2   <= nlt_cout_l1;
           nlt_valid_l2  <= nlt_valid_l1;
@@ -392,7 +490,16 @@ module lvr_nlt #(
           ROUND_RK
       );
 
+      wire signed [ESUM_W-1:0] nlt_esum_l2 = $signed(
+          {{(ESUM_W - EPP_HI_W - G_SPLIT) {nlt_epp_hi_l2[EPP_HI_W-1]}}, nlt_epp_hi_l2, {G_SPLIT{1'b0}}}
+      ) + $signed(
+          {{(ESUM_W - EPP_LO_W) {nlt_epp_lo_l2[EPP_LO_W-1]}}, nlt_epp_lo_l2}
+      ) + $signed(
+          ROUND_E
+      );
+
       reg signed [V_W-1:0] nlt_fall_l3;
+      reg signed [CORR_W-1:0] nlt_corr_l3;
       reg signed [LVR_ITOT_W-1:0] nlt_mean_l3;
       reg [LVR_COUT_W-1:0] nlt_cout_l3;
       reg nlt_valid_l3;
@@ -400,11 +507,13 @@ module lvr_nlt #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           nlt_fall_l3  <= {V_W{1'b0}};
+          nlt_corr_l3  <= {CORR_W{1'b0}};
           nlt_mean_l3  <= {LVR_ITOT_W{1'b0}};
           nlt_cout_l3  <= {LVR_COUT_W{1'b0}};
           nlt_valid_l3 <= 1'b0;
         end else begin
           nlt_fall_l3  <= nlt_sp_l2[RK_SHIFT+V_W-1:RK_SHIFT];
+          nlt_corr_l3  <= nlt_esum_l2[ESUM_W-1:E_SHIFT];
           nlt_mean_l3  <= nlt_mean_l2;
           nlt_cout_l3  <= nlt_cout_l2;
           nlt_valid_l3 <= nlt_valid_l2;
@@ -414,6 +523,14 @@ module lvr_nlt #(
       // |s| < 2^19, so v fits in the width of s and the top bits are sign
       wire [RK_SHIFT-1:0] unused_sp_frac = nlt_sp_l2[RK_SHIFT-1:0];
       wire [SP_W-RK_SHIFT-V_W-1:0] unused_sp_top = nlt_sp_l2[SP_W-1:RK_SHIFT+V_W];
+      wire [E_SHIFT-1:0] unused_esum_frac = nlt_esum_l2[E_SHIFT-1:0];
+
+      // Mean plus the ESR term, so the final sum keeps three terms
+      wire signed [MEAN_W-1:0] nlt_mean_x_l3 = $signed(
+          {{(MEAN_W - LVR_ITOT_W) {nlt_mean_l3[LVR_ITOT_W-1]}}, nlt_mean_l3}
+      ) + $signed(
+          {nlt_corr_l3[CORR_W-1], nlt_corr_l3}
+      );
 
       // v x c in two partial products
       wire signed [CPP_W-1:0] nlt_cpp_lo_l3 = nlt_fall_l3 * $signed(
@@ -425,30 +542,30 @@ module lvr_nlt #(
 
       reg signed [CPP_W-1:0] nlt_cpp_lo_l4;
       reg signed [CPP_W-1:0] nlt_cpp_hi_l4;
-      reg signed [LVR_ITOT_W-1:0] nlt_mean_l4;
+      reg signed [MEAN_W-1:0] nlt_mean_l4;
       reg nlt_valid_l4;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           nlt_cpp_lo_l4 <= {CPP_W{1'b0}};
           nlt_cpp_hi_l4 <= {CPP_W{1'b0}};
-          nlt_mean_l4   <= {LVR_ITOT_W{1'b0}};
+          nlt_mean_l4   <= {MEAN_W{1'b0}};
           nlt_valid_l4  <= 1'b0;
         end else begin
           nlt_cpp_lo_l4 <= nlt_cpp_lo_l3;
           nlt_cpp_hi_l4 <= nlt_cpp_hi_l3;
-          nlt_mean_l4   <= nlt_mean_l3;
+          nlt_mean_l4   <= nlt_mean_x_l3;
           nlt_valid_l4  <= nlt_valid_l3;
         end
       end
 
-      // m + 2 c v, exact
+      // m + 2 c v + ESR term, exact
       wire signed [EST_W-1:0] nlt_est_l4 = $signed(
           {{(EST_W - CPP_W - C_SLICE - 1) {nlt_cpp_hi_l4[CPP_W-1]}}, nlt_cpp_hi_l4, {(C_SLICE + 1) {1'b0}}}
       ) + $signed(
           {{(EST_W - CPP_W - 1) {nlt_cpp_lo_l4[CPP_W-1]}}, nlt_cpp_lo_l4, 1'b0}
       ) + $signed(
-          {{(EST_W - LVR_ITOT_W) {nlt_mean_l4[LVR_ITOT_W-1]}}, nlt_mean_l4}
+          {{(EST_W - MEAN_W) {nlt_mean_l4[MEAN_W-1]}}, nlt_mean_l4}
       );
 
       reg signed [EST_W-1:0] nlt_est_l5;

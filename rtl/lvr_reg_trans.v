@@ -68,6 +68,7 @@ module lvr_reg_trans (
   localparam integer F_STATE = 0;
   localparam integer F_EVENTS = 8;
   localparam integer F_COUNT = 16;
+  localparam integer F_TAU = 16;
 
   // Reset values
   localparam [DW-1:0] CTRL_INIT = 32'h00FF_FF04;
@@ -100,6 +101,7 @@ module lvr_reg_trans (
       nlt_fields[LVR_CNLT_RPATH+:LVR_RPATH_W] = path[0+:LVR_RPATH_W];
       nlt_fields[LVR_CNLT_LATE+:LVR_NLT_LATE_W] = ctrl[F_LATE+:LVR_NLT_LATE_W];
       nlt_fields[LVR_CNLT_COUT+:LVR_COUT_W] = cout[0+:LVR_COUT_W];
+      nlt_fields[LVR_CNLT_TAU+:LVR_TAU_W] = cout[F_TAU+:LVR_TAU_W];
     end
   endfunction
 
@@ -142,6 +144,7 @@ module lvr_reg_trans (
   reg [LVR_NLT_TH_W-1:0] over_slope;
   reg [LVR_RPATH_W-1:0] rpath;
   reg [LVR_COUT_W-1:0] cout;
+  reg [LVR_TAU_W-1:0] tau;
   reg [LVR_LL_R_W-1:0] ll_r;
   reg [LVR_LL_FILT_W-1:0] ll_filt;
   reg auto_en;
@@ -208,6 +211,7 @@ module lvr_reg_trans (
       over_slope  <= OVER_INIT[F_SLOPE+:LVR_NLT_TH_W];
       rpath       <= RPATH_INIT[0+:LVR_RPATH_W];
       cout        <= COUT_INIT[0+:LVR_COUT_W];
+      tau         <= COUT_INIT[F_TAU+:LVR_TAU_W];
       ll_r        <= LL_INIT[0+:LVR_LL_R_W];
       ll_filt     <= LL_INIT[F_LL_FILT+:LVR_LL_FILT_W];
       auto_en     <= AUTO_INIT[0];
@@ -236,7 +240,10 @@ module lvr_reg_trans (
           over_slope <= wr_data[F_SLOPE+:LVR_NLT_TH_W];
         end
         W_NLT_RPATH: rpath <= wr_data[0+:LVR_RPATH_W];
-        W_NLT_COUT:  cout <= wr_data[0+:LVR_COUT_W];
+        W_NLT_COUT: begin
+          cout <= wr_data[0+:LVR_COUT_W];
+          tau  <= wr_data[F_TAU+:LVR_TAU_W];
+        end
         W_LL_CTRL: begin
           ll_r    <= wr_data[0+:LVR_LL_R_W];
           ll_filt <= wr_data[F_LL_FILT+:LVR_LL_FILT_W];
@@ -277,7 +284,7 @@ module lvr_reg_trans (
     {DW - F_SLOPE - LVR_NLT_TH_W{1'b0}}, over_slope, {F_SLOPE - LVR_NLT_TH_W{1'b0}}, over_mag
   };
   assign trans_rpath_word = {{DW - LVR_RPATH_W{1'b0}}, rpath};
-  assign trans_cout_word = {{DW - LVR_COUT_W{1'b0}}, cout};
+  assign trans_cout_word = {tau, cout};
   assign trans_ll_word = {{DW - F_LL_FILT - LVR_LL_FILT_W{1'b0}}, ll_filt, ll_r};
   assign trans_auto_word = {
     auto_dwell,

@@ -17,7 +17,7 @@ module lvr_nlt_chk #(
     input logic [   NUM_RAILS-1:0] prot_run,
     input logic [   NUM_RAILS-1:0] prot_shutdown,
     input logic [   NUM_RAILS-1:0] prot_hold_low,
-    input logic [NUM_RAILS*92-1:0] reg_cfg_nlt,
+    input logic [NUM_RAILS*108-1:0] reg_cfg_nlt,
     input logic [NUM_RAILS*20-1:0] isn_est_total,
     input logic [   NUM_RAILS-1:0] phm_fast,
     input logic [ NUM_RAILS*5-1:0] phm_count,
@@ -32,7 +32,7 @@ module lvr_nlt_chk #(
     input logic [   NUM_RAILS-1:0] nlt_load_valid
 );
 
-  localparam int CFG_W = 92;
+  localparam int CFG_W = 108;
   localparam int K_LSB = 1;
   localparam int DUR_LSB = 4;
   localparam int EXIT_LSB = 12;
@@ -42,6 +42,7 @@ module lvr_nlt_chk #(
   localparam int OSLOPE_LSB = 47;
   localparam int LATE_LSB = 72;
   localparam int COUT_LSB = 76;
+  localparam int TAU_LSB = 92;
   localparam int HIST = 8;
   localparam int EST_DELAY = 6;
   localparam longint EST_TOP = 524287;
@@ -71,7 +72,7 @@ module lvr_nlt_chk #(
     wire [2:0] k_field = cfg[K_LSB+:3];
     wire [7:0] dur_field = cfg[DUR_LSB+:8];
     int k;
-    longint dur, late, umag, uslope, omag, oslope, band, cout;
+    longint dur, late, umag, uslope, omag, oslope, band, cout, tau;
 
     assign sample[r] = efe_valid && efe_rail == r;
     assign abort[r] = !en || !prot_run[r] || prot_state[r*3+:3] != RAIL_ON ||
@@ -88,6 +89,7 @@ module lvr_nlt_chk #(
       oslope = 16 * longint'(cfg[OSLOPE_LSB+:9]);
       band = 16 * longint'(cfg[EXIT_LSB+:8]);
       cout = longint'(cfg[COUT_LSB+:16]);
+      tau = longint'(cfg[TAU_LSB+:16]);
     end
 
     // The rule needs the settings of the two cycles before a sample; a
@@ -212,7 +214,7 @@ module lvr_nlt_chk #(
     logic [EST_DELAY-1:0] est_due;
 
     always_comb begin
-      longint mean, recip, fall, est;
+      longint mean, recip, fall, est, rate, gain, esr;
       case (k)
         2: recip = 32768;
         3: recip = 21845;
@@ -222,9 +224,20 @@ module lvr_nlt_chk #(
         7: recip = 9362;
         default: recip = 65536;
       endcase
+      case (k)
+        2: rate = 52429;
+        3: rate = 34953;
+        4: rate = 26214;
+        5: rate = 20972;
+        6: rate = 17476;
+        7: rate = 14980;
+        default: rate = 104858;
+      endcase
       mean = (total_now + t_hist[k-1]) >>> 1;
       fall = (slope * recip + 32768) >>> 16;
-      est = mean + 2 * cout * fall;
+      gain = (tau * rate + 16384) >>> 15;
+      esr = ((total_now - t_hist[k-1]) * gain + 64) >>> 7;
+      est = mean + 2 * cout * fall + esr;
       est_want = (est > EST_TOP) ? EST_TOP : ((est < -EST_TOP - 1) ? -EST_TOP - 1 : est);
     end
 

@@ -71,7 +71,8 @@ localparam integer LVR_CNLT_OSLOPE = 47;
 localparam integer LVR_CNLT_RPATH = 56;
 localparam integer LVR_CNLT_LATE = 72;
 localparam integer LVR_CNLT_COUT = 76;
-localparam integer LVR_CNLT_W = 92;
+localparam integer LVR_CNLT_TAU = 92;
+localparam integer LVR_CNLT_W = 108;
 
 // Protection (committed)
 localparam integer LVR_CPROT_OV_TH = 0;

@@ -122,3 +122,6 @@ localparam integer LVR_FILT_W = 3;
 
 // Loop identification injection, calibrated-error units
 localparam integer LVR_INJ_W = LVR_ERR_W;
+
+// Output capacitor time constant C x ESR, ns
+localparam integer LVR_TAU_W = 16;

@@ -7,7 +7,7 @@ module tb_reg;
 
   localparam int R = NUM_RAILS;
   localparam int N = NUM_PHASES;
-  localparam int CNLT_W = 92;
+  localparam int CNLT_W = 108;
   localparam int CFF_W = 68;
   localparam int CPHM_W = 91;
   localparam int LL_LSB = 48;
@@ -47,7 +47,7 @@ module tb_reg;
       32'hFFFF_FFFF,
       32'h000F_FFFF,
       32'h0000_0000,
-      32'h0000_FFFF
+      32'hFFFF_FFFF
   };
   localparam logic [5:0] NLT_STATUS = 6'h20;
   localparam int STATUS_WORD = 8;
@@ -212,7 +212,7 @@ module tb_reg;
   function automatic logic [CNLT_W-1:0] nlt_bus(logic [31:0] ctrl, logic [31:0] under,
                                                 logic [31:0] over, logic [31:0] path,
                                                 logic [31:0] cout);
-    return {cout[15:0], ctrl[27:24], path[15:0], over[24:16], over[8:0], under[24:16], under[8:0],
+    return {cout[31:16], cout[15:0], ctrl[27:24], path[15:0], over[24:16], over[8:0], under[24:16], under[8:0],
             ctrl[23:16], ctrl[15:8], ctrl[3:1], ctrl[0]};
   endfunction
 

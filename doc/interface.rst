@@ -872,8 +872,10 @@ the command for the new phase count, because every joining phase takes the
 rail's on-time, which carries the path drop of the phases that ran before
 (see the transient response's specification). The hand-back command is
 the one for the rail's load estimate, the total of per-phase current
-estimates less the output capacitor's current from NLT_COUT and the
-output's own slope. lvr_nlt also drives that estimate on
+estimates less the output capacitor's current. That current comes from the
+capacitance and C x ESR in NLT_COUT, the output's own slope and the slope
+of the total, which shows in the output as the ESR drop. lvr_nlt also
+drives that estimate on
 ``nlt_load_est`` (current LSB) with ``nlt_load_valid`` after every sample
 of the rail, for the ramp-end preset in diode emulation.
 

@@ -159,56 +159,96 @@ The rail's load is the inductor current less the capacitor's current,
 rail's total of per-phase current estimates (``isn_est_total``), which is
 current at every clock, and the output's fall from s. The slope s is the
 mean over K samples, so we pair it with the mean of the totals at its two
-ends, which is exact for a current that ramps linearly. With T[n] the
-rail's ``isn_est_total`` in the sample's cycle V and c the committed
-NLT_COUT (10 uF units):
+ends, which is exact for a current that ramps linearly.
+
+The converter sees the output at the capacitor's terminals, which is the
+capacitor's own voltage plus the ESR times the capacitor current. While
+the load holds still, the capacitor current moves exactly as the inductor
+total does, so the output's slope carries ESR x dI_L/dt on top of the
+capacitor's own, and the capacitor term alone reads low by
+``C * ESR * dI_L/dt``. We add that back from the change of the total over
+the same K samples as s, so both terms span the same stretch of the ramp.
+The time constant ``tau = C * ESR`` comes from NLT_COUT.TAU in ns, a figure
+the board designer has from the capacitors' data sheets.
+
+With T[n] the rail's ``isn_est_total`` in the sample's cycle V, c the
+committed NLT_COUT.VALUE (10 uF units) and tau the committed NLT_COUT.TAU:
 
 * ``m = (T[n] + T[n-K]) >>> 1``,
 * ``v = (s[n] * RK[K] + 2^15) >>> 16``, the output's fall per sample in
   units of e, with RK = 65536, 32768, 21845, 16384, 13107, 10923, 9362 for
   K = 1 to 7,
-* ``nlt_load_est = sat_20(m + 2 * c * v)``,
+* ``g = (tau * RT[K] + 2^14) >> 15``, which is tau / (40 ns x K) with seven
+  fraction bits, with RT = 104858, 52429, 34953, 26214, 20972, 17476, 14980
+  for K = 1 to 7 (RT[K] = round(2^22 / (40 K))),
+* ``q = ((T[n] - T[n-K]) * g + 2^6) >>> 7``, the ESR term in current LSB,
+* ``nlt_load_est = sat_20(m + 2 * c * v + q)``,
 
-signed and exact apart from the two shifts shown. The factor 2 is 10 uF x
-31.25 uV / 40 ns in units of 3.90625 mA, for samples 16 cycles apart. K and
-c are those of cycle V + 1. ``nlt_load_est`` takes the new value and
+signed and exact apart from the four shifts shown. T[n] - T[n-K] is 21
+bits, g is 18 bits unsigned and below 2^18 for every tau and K, and the sum
+is formed in 40 bits before the saturation. The factor 2 is 10 uF x
+31.25 uV / 40 ns in units of 3.90625 mA, for samples 16 cycles apart. K
+and c are those of cycle V + 1. ``nlt_load_est`` takes the new value and
 ``nlt_load_valid`` is high in cycle V + 6. ``nlt_load_est`` holds its value
-between samples and is zero after reset.
+between samples and is zero after reset. With TAU = 0, its reset value, g
+and q are zero and the estimate is ``sat_20(m + 2 * c * v)``.
 
-For example, take the small board (c = 150) just after a 15 A to 150 A
-step, with K = 2, totals of 60 A and 100 A at the two ends (15360 and
-25600) and an output that fell 3.75 mV in the two samples (s = 120). Then
-m = 20480, v = 60 and the estimate is 20480 + 18000 = 38480 (150.3 A),
-so the capacitor still supplies 70.3 A. At the turn s is zero and the
-estimate is the total alone.
+The unit forms g every cycle from the committed K and tau of cycle V - 2.
+A commit lands at least ten cycles before the rail's next sample, so
+these are the values of cycle V + 1 as well.
 
-Note that the converter sees the output at the capacitor's terminals,
-which is the capacitor's own voltage plus the ESR times the capacitor
-current. While the inductor current ramps at dI_L/dt against a steady
-load, the output's slope therefore carries ESR x dI_L/dt on top of the
-capacitor's own, and the estimate reads low by ``C * ESR * dI_L/dt``. The
-output also turns that much early, when the inductors are still short of
-the load by the same current. The total is taken in the sample's cycle,
-about 11 cycles after the conversion (eight in the harness converter and
-three in the front end), which makes the estimate read high by 11 cycles
-of the same ramp and offsets part of it. Neither term is corrected, so
-with the capacitors of the harness the fill of an overlap is short of the
-load by these figures (the ramp is N (Vin - Vout) / L at 0.75 V):
+For example, take the small board (c = 150, tau = 75) just after a 15 A
+to 150 A step, with K = 2, totals of 60 A and 100 A at the two ends (15360
+and 25600) and an output that fell 3.75 mV in the two samples (s = 120).
+Then m = 20480, v = 60 and 2 c v = 18000. The coefficient is g = 120
+(0.9375 with seven fraction bits, 75 ns over 80 ns), so q = 10240 x 120 /
+128 = 9600 (37.5 A) and the estimate is 20480 + 18000 + 9600 = 48080
+(187.8 A). With TAU = 0 it would be 38480 (150.3 A). At the turn s is
+zero and the estimate is the total plus the ESR term.
 
-==========  ======  =========  =======  ==========  ===========
-board       C       ESR        ramp     C ESR ramp  11 cycles
-                               A/us     A           A
-==========  ======  =========  =======  ==========  ===========
-small 0     1.5 mF  0.05 mOhm  450      33.8        12.4
-large 0     6.0 mF  0.03 mOhm  1125     202.5       30.9
-small core  8.0 mF  0.03 mOhm  450      108.0       12.4
-large core  40 mF   0.01 mOhm  1125     450.0       30.9
-==========  ======  =========  =======  ==========  ===========
+The harness and core boards take these values:
 
-For example, in ``nlt_handback_late`` on the small board the output turns
-at an inductor total of 115 A, 75 ns (C x ESR) before the capacitor
-current reverses at 150 A, and the estimates of the samples around the
-turn read 126.3 A to 123.4 A against the plant's 150 A.
+==========  ======  =========  ======  ==========  =============
+board       C       ESR        TAU     c           NLT_COUT
+                               ns      10 uF       word
+==========  ======  =========  ======  ==========  =============
+small 0     1.5 mF  0.05 mOhm  75      150         0x004B0096
+large 0     6.0 mF  0.03 mOhm  180     600         0x00B40258
+large 1     3.0 mF  0.03 mOhm  90      300         0x005A012C
+small core  8.0 mF  0.03 mOhm  240     800         0x00F00320
+large core  40 mF   0.01 mOhm  400     4000        0x01900FA0
+==========  ======  =========  ======  ==========  =============
+
+Note that while the load itself moves, the capacitor current no longer
+follows the total, and the estimate then reads
+``I_load + tau * dI_load/dt``. It leads the load by tau, which is two
+samples on small rail 0 and ten on the large core board. The ESR term does
+not move the turn. The output still turns early, when the inductors are
+short of the load by ``C * ESR * dI_L/dt``, so the handback comes there,
+but its fill now has the load.
+
+The total is taken in the sample's cycle, about 11 cycles after the
+conversion (eight in the harness converter and three in the front end),
+which makes the estimate read high by 11 cycles of the ramp. That term is
+not corrected. With the ramp N (Vin - Vout) / L at 0.75 V it is 12.4 A on
+the small boards (450 A/us) and 30.9 A on the large ones (1125 A/us).
+Without the ESR term (TAU = 0) the fill of an overlap is short of the load
+by ``C * ESR * dI_L/dt`` less that offset:
+
+==========  =======  ==========  ===========
+board       ramp     C ESR ramp  11 cycles
+            A/us     A           A
+==========  =======  ==========  ===========
+small 0     450      33.8        12.4
+large 0     1125     202.5       30.9
+small core  450      108.0       12.4
+large core  1125     450.0       30.9
+==========  =======  ==========  ===========
+
+In ``nlt_handback_late`` on the small board the output turns at an
+inductor total of 115 A, 75 ns (C x ESR) before the capacitor current
+reverses at 150 A, and with TAU = 0 the estimates of the samples around
+the turn read 126.3 A to 123.4 A against the plant's 150 A.
 
 Handback command
 ^^^^^^^^^^^^^^^^
@@ -457,7 +497,7 @@ number of samples already counted ends the event with a handback at the
 next sample, and so does a new LATE at or below the number of samples
 counted since the turn. Clearing EN aborts the event in cycle B + 1
 (outputs low from B + 2). NLT_RPATH reaches ``nlt_fill_u`` seven cycles
-after it changes, as any input does, and NLT_COUT reaches the load
+after it changes, as any input does, and both fields of NLT_COUT reach the load
 estimate of the next sample.
 
 Reset

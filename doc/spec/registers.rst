@@ -256,9 +256,14 @@ offset   name          type  reset       fields
                                          blank; [15:8] events since NLT_EVENT
                                          was last cleared (saturating); [20:16]
                                          active phase count
-0x24     NLT_COUT      SH    0x96        [15:0] output capacitance of the rail
-                                         in 10 uF units (150 is 1.5 mF), for
-                                         the load estimate and the fill
+0x24     NLT_COUT      SH    0x96        [15:0] VALUE, output capacitance
+                                         of the rail in 10 uF units (150 is
+                                         1.5 mF), for the load estimate and
+                                         the fill; [31:16] TAU, time constant
+                                         C x ESR of the output capacitors in
+                                         ns for the load estimate (75 is
+                                         1.5 mF with 0.05 mOhm, 0 leaves the
+                                         ESR out)
 =======  ============  ====  ==========  =======================================
 
 K, MAX_DUR, MIN and MAX act as 1 when they are 0. The shadows of this block

@@ -81,8 +81,16 @@ release.
        The total, taken 11 cycles after the conversion, reads about 12 A
        high on the small board and offsets part of it. In the small run the
        output turns at an inductor total of 115 A, 75 ns before the
-       capacitor current reverses at 150 A. The correction needs the ESR
-       (or C x ESR) as a register field.
+       capacitor current reverses at 150 A. NLT_COUT.TAU now adds the ESR
+       term to the estimate, but the test leaves it at its reset value 0.
+       With TAU written (75 ns on the small board, 180 ns on large rail 0)
+       the fills read 157.2 A (LATE 1) and 154.4 A (LATE 3) for 150 A and
+       571.3 A and 652.1 A for 600 A, all within tolerance. These figures
+       come from a copy of the test that writes TAU, built with
+       ``make build/tb_<build>/Vtop`` and run with ``--test
+       nlt_handback_late --seed 7``. The small run with LATE 3 still trips
+       overvoltage on the extra overlap current of three samples past the
+       turn.
    * - ``nlt_fast_add_one_phase`` (small)
      - From 15 A on one phase the overlap and the fast add start, but no
        phase passes 25.2 A and undervoltage trips before the output turns.

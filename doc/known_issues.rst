@@ -84,6 +84,28 @@ release.
        mV from its final 0.690 V and then moves to 12.12 mV, 0.72 mV past
        the bumpless bound. With the load line off the step is bumpless.
        Not traced further.
+   * - ``nlt_handback_late`` (both builds)
+     - The fill's load estimate reads 121.4 to 123.4 A for the plant's
+       150 A at one and three samples past the turn, outside the tolerance
+       of 16.8 A, and 399.2 A (LATE 1) and 450.3 A (LATE 3) for 600 A on
+       large rail 0 (tolerance 55.5 A). The converter sees the capacitor's
+       voltage plus its ESR drop, so while the inductors ramp the output's
+       slope carries ESR x dI/dt and the estimate reads low by
+       C x ESR x dI/dt: 1.5 mF x 0.05 mOhm x 450 A/us = 33.8 A on the small
+       board and 6 mF x 0.03 mOhm x 1125 A/us = 202.5 A on large rail 0.
+       The total, taken 11 cycles after the conversion, reads about 12 A
+       high on the small board and offsets part of it. In the small run the
+       output turns at an inductor total of 115 A, 75 ns before the
+       capacitor current reverses at 150 A. NLT_COUT.TAU now adds the ESR
+       term to the estimate, but the test leaves it at its reset value 0.
+       With TAU written (75 ns on the small board, 180 ns on large rail 0)
+       the fills read 157.2 A (LATE 1) and 154.4 A (LATE 3) for 150 A and
+       571.3 A and 652.1 A for 600 A, all within tolerance. These figures
+       come from a copy of the test that writes TAU, built with
+       ``make build/tb_<build>/Vtop`` and run with ``--test
+       nlt_handback_late --seed 7``. The small run with LATE 3 still trips
+       overvoltage on the extra overlap current of three samples past the
+       turn.
    * - ``nlt_fast_add_one_phase`` (small)
      - The test's own checks pass (every phase joins, the peak phase
        current is 46.0 A against 60 A). The scoreboard's pulse rule for a

@@ -34,6 +34,7 @@ constexpr uint32_t kPhmAuto = 0x14;
 constexpr uint32_t kPhmThr = 0x18;
 constexpr uint32_t kPhmCap = 0x1C;
 constexpr uint32_t kNltStatus = 0x20;
+constexpr uint32_t kNltCout = 0x24;
 constexpr uint32_t kStatusNltEvent = 1u << 15;
 constexpr uint32_t kStatusPhmFast = 1u << 16;
 
@@ -1190,7 +1191,7 @@ struct TransReg {
 
 // The rail transient block as the register specification gives it
 const TransReg kTransRegs[] = {
-    {"NLT_CTRL", kNltCtrl, 0x00FFFF04u, 0x00FFFF0Fu},
+    {"NLT_CTRL", kNltCtrl, 0x00FFFF04u, 0x0FFFFF0Fu},
     {"NLT_UNDER", kNltUnder, 0x00050028u, 0x01FF01FFu},
     {"NLT_OVER", kNltOver, 0x00050028u, 0x01FF01FFu},
     {"NLT_RPATH", kNltRpath, 0x00001893u, 0x0000FFFFu},
@@ -1199,6 +1200,7 @@ const TransReg kTransRegs[] = {
     {"PHM_THR", kPhmThr, 0x14001E00u, 0xFFFFFFFFu},
     {"PHM_CAP", kPhmCap, 0x00063000u, 0x000FFFFFu},
     {"NLT_STATUS", kNltStatus, 0x00000000u, 0u},
+    {"NLT_COUT", kNltCout, 0x00000096u, 0xFFFFFFFFu},
 };
 
 }  // namespace

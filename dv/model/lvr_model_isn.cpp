@@ -2,6 +2,7 @@
 #include <algorithm>
 
 #include "lvr_model.h"
+#include "lvr_model_isn.h"
 
 namespace lvr {
 
@@ -302,6 +303,60 @@ void BalModel::step(uint64_t cycle, const BalInputs& in) {
       trim_[p] = 0;
     }
   }
+}
+
+// ---------------------------------------------------------------------------
+// Cycle-by-cycle cap
+
+uint32_t isn_cap_exact(const IsnCapInputs& in) {
+  const int64_t v = 20 * int64_t(in.vin & 0xFFF) - int64_t(in.dac & 0x1FFF);
+  if (in.i >= int64_t(in.limit)) return 0;
+  if (v <= 0 || in.ind == 0) return 0xFFFF;
+  const int64_t t = (int64_t(in.limit) - in.i) * int64_t(in.ind) * 200 / v;
+  return uint32_t(std::min<int64_t>(t, 0xFFFF));
+}
+
+uint32_t isn_cap(const IsnCapInputs& in) {
+  const int64_t v = 20 * int64_t(in.vin & 0xFFF) - int64_t(in.dac & 0x1FFF);
+  const int64_t headroom = int64_t(in.limit) - in.i;
+  if (headroom <= 0) return 0;
+  if (v <= 0 || in.ind == 0) return 0xFFFF;
+
+  const uint64_t n_full = uint64_t(headroom) * (200ull * in.ind);
+  int b = 0;
+  while ((v >> (b + 1)) != 0) ++b;
+  int x = b - 11;
+  int64_t m = 0;
+  if (b >= 11) {
+    m = v >> x;
+    if (v & ((int64_t(1) << x) - 1)) ++m;
+    if (m == 4096) {
+      m = 2048;
+      ++x;
+    }
+  } else {
+    m = v << (11 - b);
+  }
+  const int64_t y0 = ff_seed(unsigned((m >> 5) & 0x3F));
+  const int64_t r = (y0 * ((int64_t(1) << 31) - m * y0)) >> 30;
+  const uint64_t r4 = uint64_t(r) >> 2;
+  int top = 0;
+  while ((n_full >> (top + 1)) != 0) ++top;
+  const int q = std::max(0, top - 17);
+  const uint64_t n = n_full >> q;
+  const int shift = 28 + x - q;
+  return uint32_t(std::min<uint64_t>((n * r4) >> shift, 0xFFFF));
+}
+
+uint32_t isn_cap_lowest(const IsnCapInputs& in) {
+  const int64_t v = 20 * int64_t(in.vin & 0xFFF) - int64_t(in.dac & 0x1FFF);
+  const int64_t headroom = int64_t(in.limit) - in.i;
+  if (headroom <= 0) return 0;
+  if (v <= 0 || in.ind == 0) return 0xFFFF;
+  // T > 0.9994 min(t, 65535) - 1, with t exact
+  const double t = double(headroom) * double(in.ind) * 200.0 / double(v);
+  const double low = 0.9994 * std::min(t, 65535.0) - 1.0;
+  return low <= 0 ? 0 : uint32_t(low) + 1;
 }
 
 }  // namespace lvr

@@ -116,26 +116,6 @@ class NltSlopeModel {
 // Load estimate from the output's fall s over K samples and the two totals
 int64_t nlt_load_estimate(int64_t s, int64_t total_now, int64_t total_then, uint32_t k, uint32_t cout);
 
-// Overlap cap: exact value in guard units (rounded down) and the unit's
-// result as the specification bounds it
-struct NltCapInputs {
-  uint32_t limit = 0;  // PROT_OC limit, current LSB
-  int64_t i = 0;       // isn_phase_i
-  uint32_t ind = 0;    // PH_IND, nH
-  uint32_t vin = 0;    // ff_vin code, 5 mV
-  uint32_t dac = 0;    // ref_dac, 0.25 mV
-  uint32_t tail = 0;   // h, guard units from the sample to the planned fall
-};
-// Tail h of a current record's pulse from its isn_ton (1/512 cycle)
-uint32_t nlt_tail(uint32_t isn_ton);
-// Exact value min((I_lim - i) x l x 200 / v, 65535) - h rounded down and
-// not below 0, 0 when i >= I_lim, 65535 when v <= 0 or l = 0
-uint32_t nlt_cap_exact(const NltCapInputs& in);
-// The cap through the reciprocal steps of the specification
-uint32_t nlt_cap(const NltCapInputs& in);
-// Lowest value the stated error bound allows
-uint32_t nlt_cap_lowest(const NltCapInputs& in);
-
 // ---------------------------------------------------------------------------
 // Automatic phase count (lvr_phm)
 

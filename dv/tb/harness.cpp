@@ -54,11 +54,9 @@ void TransientTap::on_transient_rail(int r, const TransientRailLevels& l) {
     if (trace && *trace &&
         (l.overlap != was.overlap || l.blank != was.blank || l.event || l.fill || l.phm_fast ||
          l.ref_slew != was.ref_slew)) {
-        std::fprintf(*trace, "%llu nlt rail %d overlap %d blank %d event %d fill %d fill_u %u phm_fast %d slew %d caps",
+        std::fprintf(*trace, "%llu nlt rail %d overlap %d blank %d event %d fill %d fill_u %u phm_fast %d slew %d\n",
                      static_cast<unsigned long long>(g_monitor_cycle), r, l.overlap, l.blank, l.event, l.fill,
                      l.fill_u, l.phm_fast, l.ref_slew);
-        for (int p = 0; p < LVR_NUM_PHASES; ++p) std::fprintf(*trace, " %u", phase[p].cap);
-        std::fprintf(*trace, "\n");
     }
     rail[r] = l;
     if (next_) next_->on_transient_rail(r, l);

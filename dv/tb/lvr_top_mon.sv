@@ -117,7 +117,6 @@ module lvr_top_mon #(
     input wire [    NUM_RAILS-1:0] nlt_event,
     input wire [    NUM_RAILS-1:0] nlt_fill,
     input wire [ NUM_RAILS*18-1:0] nlt_fill_u,
-    input wire [NUM_PHASES*16-1:0] nlt_cap,
     input wire [ NUM_RAILS*20-1:0] nlt_load_est,
     input wire [    NUM_RAILS-1:0] nlt_load_valid,
     input wire [             31:0] nlt_load_bits,
@@ -227,8 +226,7 @@ module lvr_top_mon #(
   );
   import "DPI-C" function void lvr_mon_trans_phase(
     input int phase,
-    input int track,
-    input int cap
+    input int track
   );
 
   integer r;
@@ -364,7 +362,7 @@ module lvr_top_mon #(
                          {12{nlt_load_est[r*20+19]}}, nlt_load_est[r*20+:20]});
     end
     for (p = 0; p < NUM_PHASES; p = p + 1) begin
-      lvr_mon_trans_phase(p, {31'd0, phm_track[p]}, {16'd0, nlt_cap[p*16+:16]});
+      lvr_mon_trans_phase(p, {31'd0, phm_track[p]});
     end
   end
 
@@ -487,7 +485,6 @@ bind lvr_top lvr_top_mon #(
     .nlt_event        (nlt_event),
     .nlt_fill         (nlt_fill),
     .nlt_fill_u       (nlt_fill_u),
-    .nlt_cap          (nlt_cap),
     .nlt_load_est     (nlt_load_est),
     .nlt_load_valid   (nlt_load_valid),
     .nlt_load_bits    ($bits(nlt_load_est)),

@@ -168,7 +168,6 @@ struct TransientRailLevels {
 
 struct TransientPhaseLevels {
     bool track = false;
-    uint32_t cap = 0;   // nlt_cap, guard units
 };
 
 class TransientSink {

@@ -182,10 +182,9 @@ extern "C" void lvr_mon_trans_rail(int rail, int flags, int fill_u, int droop, i
     g_transient_sink->on_transient_rail(rail, l);
 }
 
-extern "C" void lvr_mon_trans_phase(int phase, int track, int cap) {
+extern "C" void lvr_mon_trans_phase(int phase, int track) {
     if (!g_transient_sink) return;
     TransientPhaseLevels l;
     l.track = track != 0;
-    l.cap = static_cast<uint32_t>(cap);
     g_transient_sink->on_transient_phase(phase, l);
 }

@@ -1,6 +1,6 @@
 #include "scoreboard_current.h"
 
-#include "lvr_model_nlt.h"
+#include "lvr_model_isn.h"
 
 #include <algorithm>
 #include <cstdio>
@@ -64,7 +64,7 @@ void CurrentBoard::reset() {
         e.over.assign(kEstRing, 0.0f);
     }
     est_sums_.assign(kRails, {});
-    est_fails_ = total_fails_ = cap_fails_ = 0;
+    est_fails_ = total_fails_ = cap_fails_ = cap_bound_fails_ = 0;
     first_cycle_ = 0;
     cap_synced_ = false;
     cap_origin_ = 0;
@@ -366,14 +366,22 @@ void CurrentBoard::check_caps(uint64_t cycle) {
         }
         if (p == taken) {
             const int r = kRails > 1 ? static_cast<int>((phase_map_ >> p) & 1) : 0;
-            lvr::NltCapInputs in;
+            lvr::IsnCapInputs in;
             in.limit = rail[r].oc_lim;
             in.i = phase[p].est;
             in.ind = phase[p].ind;
             in.vin = h_.rail_now[r].vin;
             in.dac = h_.rail_now[r].dac;
-            in.tail = 0;
-            e.cap_due.push_back({cycle + kCapLatency, lvr::nlt_cap(in)});
+            const uint32_t t = lvr::isn_cap(in);
+
+            // the model's own steps against the stated error bound
+            if ((t > lvr::isn_cap_exact(in) || t < lvr::isn_cap_lowest(in)) && cap_bound_fails_++ == 0) {
+                char text[160];
+                std::snprintf(text, sizeof text, "model cap %u of phase %d outside its bound [%u, %u]", t, p,
+                              lvr::isn_cap_lowest(in), lvr::isn_cap_exact(in));
+                fail(cycle, text);
+            }
+            e.cap_due.push_back({cycle + kCapLatency, t});
             e.cap_due_high.push_back(high ? 1 : 0);
         }
     }

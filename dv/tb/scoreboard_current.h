@@ -150,7 +150,7 @@ private:
     };
     std::vector<EstPhase> est_;
     std::vector<std::deque<int64_t>> est_sums_;  // per rail, sums of the last cycles, newest last
-    uint64_t est_fails_ = 0, total_fails_ = 0, cap_fails_ = 0;
+    uint64_t est_fails_ = 0, total_fails_ = 0, cap_fails_ = 0, cap_bound_fails_ = 0;
     uint64_t first_cycle_ = 0;
     bool cap_synced_ = false;
     uint64_t cap_origin_ = 0;

@@ -9,9 +9,6 @@
 namespace {
 // droop multiplier slot per rail
 constexpr uint64_t kDroopSlot = 18;
-// nlt_cap shows the inputs of cycle C from C + 15
-constexpr uint64_t kCapLatency = 15;
-
 }  // namespace
 
 TransientBoard::TransientBoard(Harness& harness, CurrentBoard& current) : h_(harness), current_(current) {
@@ -48,8 +45,6 @@ void TransientBoard::reset() {
     cfg_.assign(kRails, lvr::NltConfig());
     fill_pipe_.assign(kRails, {});
     fast_fill_.assign(kRails, FastFill());
-    cap_shown_.assign(kPhases, 0);
-    cap_due_.clear();
     first_cycle_ = 0;
     counts = TransientCounts();
     kind_count_.assign(K_COUNT, 0);
@@ -143,7 +138,6 @@ void TransientBoard::end_of_cycle(uint64_t cycle) {
         step_load_line(cycle, r);
         step_phm(cycle, r);
     }
-    check_caps(cycle);
     check_blank_pins(cycle);
     while (!efe_.empty() && efe_.front().cycle <= cycle) efe_.pop_front();
     // the committed fields of this cycle are those the units use in the next
@@ -316,42 +310,6 @@ void TransientBoard::check_droop(uint64_t cycle, int r) {
                         std::to_string(model));
 }
 
-// One pipeline takes phase p in every cycle C with C mod N = p and shows the
-// result from C + 15; the caps are zero until then. The phase's current and
-// tail come from its last current record before C.
-void TransientBoard::check_caps(uint64_t cycle) {
-    for (int p = 0; p < kPhases; ++p) {
-        ++counts.caps_exact;
-        if (phase[p].cap != cap_shown_[p]) {
-            char text[160];
-            std::snprintf(text, sizeof text, "phase %d nlt_cap %u, model %u", p, phase[p].cap, cap_shown_[p]);
-            fail(cycle, K_CAP, text);
-        }
-    }
-    while (!cap_due_.empty() && cap_due_.front().due <= cycle + 1) {
-        cap_shown_[cap_due_.front().phase] = cap_due_.front().cap;
-        cap_due_.pop_front();
-    }
-    const int p = static_cast<int>((cycle - first_cycle_) % kPhases);
-    const int r = kRails > 1 ? static_cast<int>((current_.phase_map() >> p) & 1) : 0;
-    lvr::NltCapInputs in;
-    in.limit = current_.rail[r].oc_lim;
-    in.i = current_.model_sample_mid(p, cycle);
-    in.tail = lvr::nlt_tail(current_.model_sample_ton(p, cycle));
-    in.ind = current_.phase[p].ind;
-    in.vin = h_.rail_now[r].vin;
-    in.dac = h_.rail_now[r].dac;
-    const uint32_t cap = lvr::nlt_cap(in);
-    // the model's own steps against the stated bound
-    if (cap > lvr::nlt_cap_exact(in) || cap < lvr::nlt_cap_lowest(in)) {
-        char text[160];
-        std::snprintf(text, sizeof text, "model cap %u of phase %d (tail %u) outside its bound [%u, %u]", cap, p,
-                      in.tail, lvr::nlt_cap_lowest(in), lvr::nlt_cap_exact(in));
-        fail(cycle, K_CAP_BOUND, text);
-    }
-    cap_due_.push_back({cycle + kCapLatency, p, cap});
-}
-
 // lvr_phm's automatic count: the filter, one decision turn per rail and
 // cycle, fast add, add and shed. phm_fast is compared in every cycle; a shed
 // must take exactly the highest-index active phase in the next cycle, a fast
@@ -497,8 +455,7 @@ void TransientBoard::check_blank_pins(uint64_t cycle) {
         while (history.size() > 256) history.pop_front();
     }
     for (int p = 0; p < kPhases; ++p) {
-        // the cap that holds overlap pulses: isn_cap with the current estimate, nlt_cap before it
-        const uint32_t applied = current_.estimate_present() ? current_.phase[p].cap : phase[p].cap;
+        const uint32_t applied = current_.phase[p].cap;
         auto& history = cap_history_[p];
         if (history.empty() || history.back().second != applied) history.push_back({cycle, applied});
         while (history.size() > 2048) history.pop_front();
@@ -528,9 +485,8 @@ void TransientBoard::check_blank_pins(uint64_t cycle) {
 }
 
 void TransientBoard::finish() {
-    static const char* const names[K_COUNT] = {"nlt state and pulses", "nlt_fill_u", "ff_droop", "nlt_cap",
-                                               "model cap bound", "phm_fast", "phm_count", "overlap and blank pulses",
-                                               "nlt_load_est"};
+    static const char* const names[K_COUNT] = {"nlt state and pulses", "nlt_fill_u", "ff_droop", "phm_fast",
+                                               "phm_count",            "overlap and blank pulses", "nlt_load_est"};
     for (int k = 0; k < K_COUNT; ++k)
         if (kind_count_[k] > 1)
             errors.push_back(std::to_string(kind_count_[k]) + " mismatches of " + names[k] + " in all");

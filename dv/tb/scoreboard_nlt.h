@@ -16,7 +16,6 @@ class CurrentBoard;
 
 struct TransientCounts {
     uint64_t cycles = 0, droop = 0, events = 0, overlaps = 0, blanks = 0, fills = 0, aborts = 0, fast_fills = 0;
-    uint64_t caps_exact = 0;
     uint64_t phm_adds = 0, phm_sheds = 0, phm_fast = 0, phm_checked = 0;
     uint64_t blank_checks = 0;  // phase cycles checked for no rise and no drive while blanked
     uint64_t loads = 0;         // load estimates compared
@@ -51,8 +50,7 @@ public:
     bool hold(int r) const { return expect_[r].hold; }
     // events seen on the rail from cycle `from` to `to`: bit 0 overlap, bit 1 blank
     unsigned events_in(int r, uint64_t from, uint64_t to) const;
-    // largest cap that held the phase's overlap pulses (isn_cap with the
-    // current estimate, nlt_cap before it) from cycle `from` to `to`
+    // largest isn_cap that held the phase's overlap pulses from cycle `from` to `to`
     uint32_t cap_max(int p, uint64_t from, uint64_t to) const;
     uint32_t cap_min(int p, uint64_t from, uint64_t to) const;
     int64_t droop(int r, uint64_t cycle) const;
@@ -66,11 +64,6 @@ private:
         int state = 0;
         bool hold = false, fast_add = false, event = false, fill = false;
         uint32_t fill_u = 0;  // held between handbacks
-    };
-    struct CapDue {
-        uint64_t due;
-        int phase;
-        uint32_t cap;
     };
     static constexpr size_t kFillDepth = 7;
     // fill after a fast add outside an event: phm_fast in cycle F gives the
@@ -86,7 +79,7 @@ private:
         bool run = false;
         uint32_t r = 0, filt = 4;
     };
-    enum Kind { K_NLT, K_FILL_U, K_DROOP, K_CAP, K_CAP_BOUND, K_PHM_FAST, K_PHM_COUNT, K_PULSE, K_LOAD, K_COUNT };
+    enum Kind { K_NLT, K_FILL_U, K_DROOP, K_PHM_FAST, K_PHM_COUNT, K_PULSE, K_LOAD, K_COUNT };
     void fail(uint64_t cycle, Kind kind, const std::string& what);
     std::vector<uint64_t> kind_count_;
     lvr::NltConfig nlt_config(int r) const;
@@ -97,7 +90,6 @@ private:
     void step_nlt(uint64_t cycle, int r);
     void check_droop(uint64_t cycle, int r);
     void step_load_line(uint64_t cycle, int r);
-    void check_caps(uint64_t cycle);
     void check_blank_pins(uint64_t cycle);
     void step_phm(uint64_t cycle, int r);
 
@@ -126,8 +118,6 @@ private:
     std::deque<EfeRecord> efe_;
     std::vector<lvr::NltConfig> cfg_;  // committed fields in use this cycle
     std::vector<std::deque<uint32_t>> fill_pipe_;  // handback command per cycle, newest last
-    std::vector<uint32_t> cap_shown_;
-    std::deque<CapDue> cap_due_;
     uint64_t first_cycle_ = 0;
     bool started_ = false;
     // automatic phase count

@@ -112,21 +112,23 @@ double landing_rate(const TestEnv& env, int rail, double volts) {
 }
 
 // Detection thresholds by the rule of the transient response's
-// specification, from the board's capacitance, inductance, phase count,
-// the crossover of its compensator design and the steady noise, for a rail
-// at `volts`. The magnitude covers the tracking lag of a slew at the reset
-// REF_SLEW, or at the board's rated slew rate when that is lower.
+// specification, from the board's capacitance, ESR, inductance, phase
+// count, the crossover of its compensator design and the steady noise, for
+// a rail at `volts`. Each magnitude is max(40, Q) at the reset REF_SLEW
+// where that fits under its ceiling, and min(40, ceiling) otherwise, which
+// lowers the board's rated slew rate to match.
 struct Thresholds {
     uint32_t slope = 1, umag = 40, omag = 40;
-    double umag_bound = 0.0, omag_bound = 0.0;  // V
+    double umag_bound = 0.0, omag_bound = 0.0;  // ceilings, V
     double lag = 0.0, landing = 0.0, t_lag = 0.0, rated = 0.0;
+    double floor_codes = 0.0, release = 0.0;
     Noise noise;
 };
 
 // The reset REF_SLEW in V/s: 1/256 DAC LSB per 40 ns sample
 double reset_slew_rate() { return LVR_RST_REF_SLEW / 256.0 * 0.25e-3 / 40e-9; }
 
-Thresholds thresholds(const TestEnv& env, int rail, double volts) {
+Thresholds thresholds(const TestEnv& env, int rail, double volts, double release_amps) {
     const RailBoard& b = env.board[rail];
     const double pi = 3.14159265358979;
     const double fc = env.coef[rail].crossover_hz;
@@ -141,30 +143,48 @@ Thresholds thresholds(const TestEnv& env, int rail, double volts) {
     const double half_slope = pi * fc * w * 2.0 * ts / 0.5e-3;
     t.slope = static_cast<uint32_t>(std::max(t.noise.s_pk + 1.0, std::floor(half_slope)));
 
-    // the ceiling that the full step leaves in the window
+    // ceilings: the ESR step, t_d = 100 ns at dI / C, then the phases' slew
+    // to the new load; a step up from the light level to full load, and the
+    // release the test holds
     const double step = (1.0 - light_level()) * b.full_load;
-    const double lost = step * 100e-9 / b.capacitance;
+    t.release = release_amps > 0.0 ? release_amps : step;
     const double up = b.phases * (env.h.plant.vin - volts) / b.inductance;
     const double down = b.phases * (volts + env.h.plant.diode_drop) / b.inductance;
-    t.umag_bound = uv_window() - lost - step * step / (2.0 * up * b.capacitance);
-    t.omag_bound = ov_window() - lost - step * step / (2.0 * down * b.capacitance);
+    t.umag_bound = uv_window() - step * b.esr - step * 100e-9 / b.capacitance -
+                   step * step / (2.0 * up * b.capacitance);
+    t.omag_bound = ov_window() - t.release * b.esr - t.release * 100e-9 / b.capacitance -
+                   t.release * t.release / (2.0 * down * b.capacitance);
+    const double umag_ceiling = std::floor(t.umag_bound / 0.5e-3);
+    const double omag_ceiling = std::floor(t.omag_bound / 0.5e-3);
 
     // tracking lag: velocity error, filter delay of the reset length 16,
     // two samples and half the interleaved reset period
     t.landing = landing_rate(env, rail, volts);
     const double period = LVR_RST_PWM_PERIOD * 2.5e-9;
     t.t_lag = 1.0 / (2.0 * pi * fc) + (16 - 1) / 2.0 * ts + 2.0 * ts + period / (2.0 * b.phases);
-    t.rated = std::min(t.landing, (t.umag_bound - t.noise.e_pk * 0.5e-3) / t.t_lag);
-    t.lag = std::min(reset_slew_rate(), std::max(t.rated, 0.0)) * t.t_lag;
-    const double floor_codes = std::ceil(t.lag / 0.5e-3 + t.noise.e_pk);
-    t.umag = t.omag = static_cast<uint32_t>(std::max(40.0, floor_codes));
+    t.floor_codes = std::ceil((reset_slew_rate() * t.t_lag + t.noise.e_pk * 0.5e-3) / 0.5e-3);
+
+    // A release that leaves no ceiling at all is beyond the board's
+    // rating, so OMAG then takes UMAG to keep blanks off the ripple.
+    const double umag = t.floor_codes <= umag_ceiling ? std::max(40.0, t.floor_codes)
+                                                      : std::max(1.0, std::min(40.0, umag_ceiling));
+    double omag = umag;
+    if (omag_ceiling >= 1.0)
+        omag = t.floor_codes <= omag_ceiling ? std::max(40.0, t.floor_codes) : std::min(40.0, omag_ceiling);
+    t.umag = static_cast<uint32_t>(umag);
+    t.omag = static_cast<uint32_t>(omag);
+    const bool fits = t.floor_codes <= umag_ceiling && (omag_ceiling < 1.0 || t.floor_codes <= omag_ceiling);
+    t.rated = fits ? reset_slew_rate() : (std::min(umag, omag) - t.noise.e_pk) * 0.5e-3 / t.t_lag;
+    t.lag = std::min(reset_slew_rate(), t.rated) * t.t_lag;
     return t;
 }
 
-// the thresholds that set_nlt wrote last, and the setpoint they were
-// chosen for (negative while the reset thresholds are in use)
+// the thresholds that set_nlt wrote last, the setpoint they were chosen
+// for (negative while the reset thresholds are in use) and the release
+// the test holds (0 for the full step)
 Thresholds last_thresholds[kRails];
 double armed_volts[kRails] = {};
+double armed_release[kRails] = {};
 
 // NLT_COUT of the board in 10 uF units, where the register map has it
 #ifdef LVR_T_NLT_COUT
@@ -201,12 +221,13 @@ bool set_late(TestEnv& env, int rail, uint32_t late) {
 // NLT_CTRL at its reset value with EN set or cleared, the thresholds of
 // the rule (or their reset values), NLT_RPATH for the plant, NLT_COUT and
 // PH_IND of the board
-bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75, bool by_rule = true) {
+bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75, bool by_rule = true, double release = 0.0) {
     uint32_t ctrl = (LVR_RST_NLT_CTRL & ~LVR_NLT_CTRL_EN_MASK) | (on ? LVR_NLT_CTRL_EN_MASK : 0u);
     bool ok = trans_write(env, rail, LVR_T_NLT_CTRL, ctrl);
     armed_volts[rail] = by_rule ? volts : -1.0;
+    armed_release[rail] = release;
     if (by_rule) {
-        const Thresholds t = thresholds(env, rail, volts);
+        const Thresholds t = thresholds(env, rail, volts, release);
         last_thresholds[rail] = t;
         const uint32_t under =
             LVR_FIELD_SET(LVR_NLT_UNDER_MAG, t.umag) | LVR_FIELD_SET(LVR_NLT_UNDER_SLOPE, t.slope);
@@ -226,7 +247,7 @@ bool set_nlt(TestEnv& env, int rail, bool on, double volts = 0.75, bool by_rule 
 void settle(TestEnv& env, int rail = 0) {
     env.h.run(40000);
     if (armed_volts[rail] < 0.0 || !env.h.trans_now[rail].load_present) return;
-    const Thresholds t = thresholds(env, rail, armed_volts[rail]);
+    const Thresholds t = thresholds(env, rail, armed_volts[rail], armed_release[rail]);
     last_thresholds[rail] = t;
     const uint32_t under =
         LVR_FIELD_SET(LVR_NLT_UNDER_MAG, t.umag) | LVR_FIELD_SET(LVR_NLT_UNDER_SLOPE, t.slope);
@@ -666,11 +687,12 @@ void fit_test(TestEnv& env, const std::string& name, double volts, bool release)
     const double lo = light_level(), hi = lo + amps / full;
     const double from = release ? hi : lo, to = release ? lo : hi;
     const char* direction = release ? "down" : "up";
+    const double held = release ? amps : 0.0;
     Capture c[2];
     for (int on = 0; on < 2; ++on) {
         reset_run(env, chk);
         chk.expect(env.start_rails(volts, from), "rails did not reach ON");
-        chk.expect(set_nlt(env, rail, on != 0, volts) && env.commit(rail), "NLT settings not committed");
+        chk.expect(set_nlt(env, rail, on != 0, volts, true, held) && env.commit(rail), "NLT settings not committed");
         settle(env);
         c[on] = capture_step(env, rail, from, to);
         env.print_figure(name, std::string(on ? "nlt_on " : "nlt_off ") + direction + " " + step_text(c[on]));
@@ -683,7 +705,7 @@ void fit_test(TestEnv& env, const std::string& name, double volts, bool release)
         const uint64_t length = c[1].overlaps[0].second - c[1].overlaps[0].first;
         reset_run(env, chk);
         chk.expect(env.start_rails(volts, from), "rails did not reach ON");
-        chk.expect(set_nlt(env, rail, true, volts) && env.commit(rail), "NLT settings not committed");
+        chk.expect(set_nlt(env, rail, true, volts, true, held) && env.commit(rail), "NLT settings not committed");
         settle(env);
         const uint64_t wait = align_wait(env, rail, LVR_RST_PWM_PERIOD, env.h.cycle + kBefore, delay, length);
         env.h.run(wait);
@@ -2062,7 +2084,8 @@ void slew_step_test(TestEnv& env, const std::string& name, bool up) {
     const double step_to = up ? 1.0 : 1.0 - fitting_step(env, rail, low) / b.full_load;
     env.reset_all();
     chk.expect(env.start_rails(from, start_load), "rails did not reach ON");
-    chk.expect(set_nlt(env, rail, true, low) && env.commit(rail), "NLT settings not committed");
+    const double held = up ? 0.0 : (1.0 - step_to) * b.full_load;
+    chk.expect(set_nlt(env, rail, true, low, true, held) && env.commit(rail), "NLT settings not committed");
     settle(env);
     env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_ALL | LVR_STATUS_NLT_EVENT | LVR_STATUS_PHM_FAST);
 

@@ -54,18 +54,13 @@ struct Checker {
 // by cycle, each operation reading its inputs in its own issue cycle, and
 // the loop-identification model fed with the measured rail's samples
 
-class TelTap : public CurrentSink {
+class TelTap : public CurrentTap {
 public:
     explicit TelTap(TestEnv& env) : env_(env), model(kRails, kPhases) {
-        next_ = g_current_sink;
-        g_current_sink = this;
         env_.sb.injection = [this](int rail, uint64_t) { return rail_inj_[rail]; };
         restart(0);
     }
-    ~TelTap() override {
-        if (g_current_sink == this) g_current_sink = next_;
-        env_.sb.injection = nullptr;
-    }
+    ~TelTap() override { env_.sb.injection = nullptr; }
 
     // frames count from the first cycle after the internal reset
     void restart(uint64_t reset_release) {
@@ -130,18 +125,12 @@ public:
     bool lid_aborted = false;
     uint64_t delayed_ops = 0;  // list operations that loop identification delayed
 
-    void on_current_rail(int rail, const CurrentRailLevels& l) override {
-        if (next_) next_->on_current_rail(rail, l);
-    }
-    void on_current_phase(int phase, const CurrentPhaseLevels& l) override {
-        if (next_) next_->on_current_phase(phase, l);
-    }
     void on_isn(const IsnRecordSeen& r) override {
-        if (next_) next_->on_isn(r);
+        CurrentTap::on_isn(r);
         pending_isn_.push_back(r);
     }
     void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
-        if (next_) next_->on_current_cycle(cycle, in);
+        CurrentTap::on_current_cycle(cycle, in);
         sample(static_cast<int64_t>(cycle));
     }
 
@@ -307,7 +296,6 @@ private:
     }
 
     TestEnv& env_;
-    CurrentSink* next_ = nullptr;
     int64_t t0_ = 0;
     Frame frame_;
     int64_t frame_index_ = -1;

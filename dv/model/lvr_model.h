@@ -771,6 +771,8 @@ int64_t tel_prod(int64_t mid, uint32_t duty);
 int64_t tel_pin(uint32_t vin, int64_t s);
 int64_t tel_average(int64_t sum, int window);
 int64_t tel_window_start(int window);
+// the 64-bit energy addition, saturating at the limit it passes
+int64_t tel_energy_add(int64_t energy, int64_t pin, bool& saturated);
 TelRange tel_pout_range(const TelRange& vout, const TelRange& iout);
 TelRange tel_pin_range(const TelRange& vin, const TelRange& s);
 
@@ -803,6 +805,10 @@ class TelModel {
              const std::vector<int>& phase_rail_now);
   const TelView& snapshot() const { return snap_; }
   const TelRailView& live(int rail) const { return rail_[rail].view; }
+  // the energy register loaded directly, after the frame's addition
+  void load_energy(int rail, int64_t value) { rail_[rail].view.energy = {value, value}; }
+  bool e_sat(int rail) const { return rail_[rail].e_sat; }
+  void clear_e_sat(int rail) { rail_[rail].e_sat = false; }
   bool snapshot_pending() const { return snap_pending_; }
   uint64_t frames() const { return frames_; }
   int window(int rail) const { return rail_[rail].window; }
@@ -814,6 +820,7 @@ class TelModel {
     TelRange sum[kTelQuantities];
     TelRailView view;
     bool restart_pending = false, clear_minmax = false, clear_energy = false;
+    bool e_sat = false;
   };
   void frame_start();
   void restart(int rail);

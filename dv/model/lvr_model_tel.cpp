@@ -21,6 +21,13 @@ int64_t tel_average(int64_t sum, int window) { return asr(sum, window); }
 
 int64_t tel_window_start(int window) { return window ? int64_t(1) << (window - 1) : 0; }
 
+int64_t tel_energy_add(int64_t energy, int64_t pin, bool& saturated) {
+  int64_t sum = 0;
+  saturated = __builtin_add_overflow(energy, pin, &sum);
+  if (saturated) return pin > 0 ? INT64_MAX : INT64_MIN;
+  return sum;
+}
+
 // Range of a product over the corners of two ranges
 static TelRange corners(const TelRange& a, const TelRange& b, int64_t (*f)(int64_t, int64_t)) {
   int64_t v[4] = {f(a.lo, b.lo), f(a.lo, b.hi), f(a.hi, b.lo), f(a.hi, b.hi)};
@@ -111,8 +118,10 @@ void TelModel::frame(const std::vector<std::array<TelRange, kTelQuantities>>& ra
       x.sum[q].lo += rail_q[r][q].lo;
       x.sum[q].hi += rail_q[r][q].hi;
     }
-    x.view.energy.lo += rail_q[r][kTelPin].lo;
-    x.view.energy.hi += rail_q[r][kTelPin].hi;
+    bool sat_lo = false, sat_hi = false;
+    x.view.energy.lo = tel_energy_add(x.view.energy.lo, rail_q[r][kTelPin].lo, sat_lo);
+    x.view.energy.hi = tel_energy_add(x.view.energy.hi, rail_q[r][kTelPin].hi, sat_hi);
+    x.e_sat = x.e_sat || sat_lo || sat_hi;
     if (++x.frames < (int64_t(1) << x.window)) continue;
 
     // window complete

@@ -12,6 +12,8 @@
 
 #include <unistd.h>
 
+#include "Vtop.h"
+#include "Vtop___024root.h"
 #include "lvr_lid.h"
 #include "lvr_model.h"
 #include "lvr_regs.h"
@@ -49,6 +51,22 @@ struct Checker {
     }
 };
 
+// tel_energy of a rail's lvr_tel_rail, made writable by public.vlt
+#if LVR_NUM_RAILS > 1
+#define LVR_TEL_ENERGY(r) lvr_large__DOT__u_top__DOT__u_tel__DOT__g_rail__BRA__##r##__KET____DOT__u_rail__DOT__tel_energy
+#else
+#define LVR_TEL_ENERGY(r) lvr_small__DOT__u_top__DOT__u_tel__DOT__g_rail__BRA__##r##__KET____DOT__u_rail__DOT__tel_energy
+#endif
+
+uint64_t& energy_register(TestEnv& env, int rail) {
+    Vtop___024root* root = env.h.top()->rootp;
+#if LVR_NUM_RAILS > 1
+    if (rail == 1) return root->LVR_TEL_ENERGY(1);
+#endif
+    (void)rail;
+    return root->LVR_TEL_ENERGY(0);
+}
+
 // ---------------------------------------------------------------------------
 // Tap on the current-path monitor calls: lvr_tel's sequencer replayed cycle
 // by cycle, each operation reading its inputs in its own issue cycle, and
@@ -70,6 +88,7 @@ public:
         frame_index_ = -1;
         commands_.clear();
         lid_work_.clear();
+        energy_load_.clear();
         efe_seen_ = env_.h.efe_log.size();
         for (int r = 0; r < kRails; ++r) {
             dac_[r] = 0;
@@ -109,6 +128,14 @@ public:
         if (addr == LVR_A_TEL_CMD && (value & LVR_TEL_CMD_LID_START_MASK)) start_lid(access);
         if (addr == LVR_A_TEL_CMD && (value & LVR_TEL_CMD_LID_ABORT_MASK)) abort_lid();
         return ok;
+    }
+
+    // The energy register loaded late in a frame, after the frame's two
+    // energy operations, and the model from the same frame's addition on
+    void load_energy(int rail, int64_t value) {
+        align(100);
+        energy_register(env_, rail) = static_cast<uint64_t>(value);
+        energy_load_.push_back({rail, value});
     }
 
     // a new snapshot taken and copied into the model's view
@@ -284,6 +311,8 @@ private:
         std::vector<lvr::TelRange> iph(kPhases);
         for (int p = 0; p < kPhases; ++p) iph[p] = {f.iph[p], f.iph[p]};
         model.frame(q, iph, std::vector<int>(f.rail_of, f.rail_of + kPhases));
+        for (const auto& load : energy_load_) model.load_energy(load.first, load.second);
+        energy_load_.clear();
     }
 
     void apply(const Command& c) {
@@ -302,6 +331,7 @@ private:
     std::vector<Command> commands_;
     std::deque<int64_t> lid_work_;  // cycles that loop identification takes from the list
     std::vector<IsnRecordSeen> pending_isn_;
+    std::vector<std::pair<int, int64_t>> energy_load_;
     size_t efe_seen_ = 0;
     uint32_t dac_[kRails] = {};
     int64_t err_[kRails] = {};
@@ -666,6 +696,129 @@ LVR_TEST(tel_energy_long) {
         judge(env, test, fmt("rail %.0f mean_power_since_reset_w", r), joules / seconds, truth / seconds,
               kPhaseWattsFs * n, e, c);
         (void)a;
+    }
+    finish(env, test, c);
+}
+
+// ---------------------------------------------------------------------------
+// Energy saturation: each rail's register is loaded a few frames below a
+// limit, and the model, loaded the same way, says where the additions go
+
+struct EnergyRead {
+    int64_t energy = 0;
+    bool e_sat = false;
+};
+
+EnergyRead read_energy(TestEnv& env, TelTap& tap, int rail, Checker& c) {
+    c.expect(tap.snapshot(), "TEL_CMD write refused");
+    EnergyRead e;
+    uint32_t lo = env.read(LVR_TEL_RAIL_REG(rail, LVR_T_ENERGY_LO));
+    uint32_t hi = env.read(LVR_TEL_RAIL_REG(rail, LVR_T_ENERGY_HI));
+    e.energy = static_cast<int64_t>((static_cast<uint64_t>(hi) << 32) | lo);
+    // E_SAT read early in a frame, where it holds the additions up to the
+    // frame before, as the model does
+    tap.align(4);
+    e.e_sat = env.read(LVR_A_TEL_STATUS) & LVR_TEL_STATUS_E_SAT(rail);
+    return e;
+}
+
+// One look at a rail's energy and E_SAT against the model's snapshot
+EnergyRead check_energy(TestEnv& env, TelTap& tap, const std::string& test, const std::string& step, int rail,
+                        Checker& c) {
+    EnergyRead e = read_energy(env, tap, rail, c);
+    const lvr::TelRange& m = tap.model.snapshot().rail[rail].energy;
+    const bool model_sat = tap.model.e_sat(rail);
+    char text[200];
+    std::snprintf(text, sizeof text, " rail %d energy %lld model %lld e_sat %d model_e_sat %d", rail,
+                  static_cast<long long>(e.energy), static_cast<long long>(m.lo), e.e_sat, model_sat);
+    env.print_figure(test, step + text);
+    c.expect(m.holds(e.energy), step + ": ENERGY against the model:" + text);
+    c.expect(e.e_sat == model_sat, step + fmt(": rail %.0f E_SAT %.0f, model %.0f", rail, e.e_sat, model_sat));
+    return e;
+}
+
+// The model's input energy per frame of each rail over a few frames, LSB
+std::vector<int64_t> pin_per_frame(TestEnv& env, TelTap& tap) {
+    const int frames = 8;
+    std::vector<int64_t> before(kRails), per(kRails);
+    for (int r = 0; r < kRails; ++r) before[r] = tap.model.live(r).energy.lo;
+    env.h.run(static_cast<uint64_t>(lvr::kTelFrame) * frames);
+    for (int r = 0; r < kRails; ++r) per[r] = (tap.model.live(r).energy.lo - before[r]) / frames;
+    return per;
+}
+
+LVR_TEST(tel_energy_saturation) {
+    const std::string test = "tel_energy_saturation";
+    env.h.watchdog = env.h.cycle + 3000000;
+    TelTap tap(env);
+    Checker c;
+    PointSetup s;
+    s.load = 0.1;
+    bring_up(env, tap, s, c);
+    const uint64_t frame = lvr::kTelFrame;
+
+    // positive limit: loaded ten frames of input energy below it
+    std::vector<int64_t> per = pin_per_frame(env, tap);
+    for (int r = 0; r < kRails; ++r) {
+        env.print_figure(test, fmt("rail %.0f pin_per_frame %.0f", r, static_cast<double>(per[r])));
+        c.expect(per[r] > 0, fmt("rail %.0f input energy per frame %.0f, not positive", r, static_cast<double>(per[r])));
+        tap.load_energy(r, INT64_MAX - 10 * std::max<int64_t>(per[r], 1));
+    }
+    for (int r = 0; r < kRails; ++r) {
+        EnergyRead e = check_energy(env, tap, test, "loaded", r, c);
+        c.expect(!e.e_sat && e.energy < INT64_MAX, fmt("rail %.0f saturated before its last frames", r));
+    }
+    env.h.run(12 * frame);
+    for (int r = 0; r < kRails; ++r) {
+        check_energy(env, tap, test, "past_limit", r, c);
+        c.expect(tap.model.e_sat(r) && tap.model.live(r).energy.lo == INT64_MAX,
+                 fmt("rail %.0f: no addition passed the positive limit", r));
+    }
+    env.h.run(16 * frame);
+    for (int r = 0; r < kRails; ++r) check_energy(env, tap, test, "held", r, c);
+
+    // TEL_CLEAR.ENERGY zeroes the register, E_SAT waits for its W1C
+    for (int r = 0; r < kRails; ++r) c.expect(tap.command(LVR_TEL_RAIL_REG(r, LVR_T_CLEAR), LVR_TEL_CLEAR_ENERGY_MASK),
+                                              "TEL_CLEAR write refused");
+    const uint64_t cleared_at = tap.model.frames();
+    env.h.run(2 * frame);
+    for (int r = 0; r < kRails; ++r) {
+        EnergyRead e = check_energy(env, tap, test, "cleared", r, c);
+        // twice the input energy of the frames since the clear
+        const int64_t frames = static_cast<int64_t>(tap.model.frames() - cleared_at) + 2;
+        const int64_t bound = 2 * frames * std::max<int64_t>(per[r], 1);
+        c.expect(e.energy >= 0 && e.energy <= bound, fmt("rail %.0f ENERGY %.0f after TEL_CLEAR.ENERGY, bound %.0f", r,
+                                                         static_cast<double>(e.energy), static_cast<double>(bound)));
+    }
+    uint32_t all = 0;
+    for (int r = 0; r < kRails; ++r) all |= LVR_TEL_STATUS_E_SAT(r);
+    c.expect(env.write(LVR_A_TEL_STATUS, all), "TEL_STATUS write refused");
+    for (int r = 0; r < kRails; ++r) tap.model.clear_e_sat(r);
+    env.h.run(8 * frame);
+    for (int r = 0; r < kRails; ++r) check_energy(env, tap, test, "software_clear", r, c);
+
+    // Negative limit: a down-slew at no load in forced conduction sinks
+    // C x SR, so the mid-on-time samples and the input power go negative.
+    for (int r = 0; r < kRails; ++r) env.set_load(r, 0.0, kLoadRamp);
+    c.expect(env.wait_load(), "load did not reach zero");
+    env.h.run(8000);
+    const double low = 0.6;
+    for (int r = 0; r < kRails; ++r) {
+        tap.load_energy(r, INT64_MIN);
+        env.rail_write(r, LVR_R_REF_SETPOINT, env.setpoint_code(low));
+        c.expect(env.commit(r), "setpoint not committed");
+    }
+    env.h.run_until([&] {
+        bool all_there = true;
+        for (int r = 0; r < kRails; ++r) all_there = all_there && env.h.dac(r) == env.setpoint_code(low);
+        return all_there;
+    }, 200000);
+    env.h.run(4 * frame);
+    for (int r = 0; r < kRails; ++r) {
+        check_energy(env, tap, test, "down_slew", r, c);
+        c.expect(tap.model.e_sat(r), fmt("rail %.0f: no addition passed the negative limit in the down-slew", r));
+        c.expect(env.h.rail_now[r].seq_state == LVR_SEQ_ON && env.h.rail_now[r].fault_status == 0,
+                 fmt("rail %.0f left ON (fault status 0x%02.0f)", r, env.h.rail_now[r].fault_status));
     }
     finish(env, test, c);
 }

@@ -145,6 +145,9 @@ def main():
         print("FAIL fewer than two measured points")
         return 1
     f, gain, phase = points[:, 0], points[:, 1], points[:, 2]
+    if not np.all(np.isfinite(gain) & (gain > 0)):
+        print("FAIL a measured point has no gain (the measurement did not run)")
+        return 1
     model = theory(f, args.rail, coef, args.period, args.filter, point)
     ok = True
     for k in range(len(f)):

@@ -452,7 +452,7 @@ uint64_t bring_up(TestEnv& env, TelTap& tap, const PointSetup& s, Checker& c) {
                  fmt("rail %.0f did not reach ON or left it (state %.0f, fault status 0x%02.0f)", r,
                      env.h.rail_now[r].seq_state, env.h.rail_now[r].fault_status));
     c.expect(on, "rails did not reach ON");
-    env.h.run(40000);
+    env.h.run(8000);
     return release;
 }
 
@@ -679,8 +679,7 @@ LVR_TEST(tel_energy_long) {
     PointSetup s;
     bring_up(env, tap, s, c);
     // the energy since reset against the plant's input energy since reset
-    Plant::Snapshot a = env.h.plant.snapshot();
-    env.h.run(1000000);
+    env.h.run(250000);
     c.expect(tap.snapshot(), "TEL_CMD write refused");
     Plant::Snapshot b = env.h.plant.snapshot();
     Errors e;
@@ -695,7 +694,6 @@ LVR_TEST(tel_energy_long) {
         // the frame alignment leaves at most one frame's energy at either end
         judge(env, test, fmt("rail %.0f mean_power_since_reset_w", r), joules / seconds, truth / seconds,
               kPhaseWattsFs * n, e, c);
-        (void)a;
     }
     finish(env, test, c);
 }

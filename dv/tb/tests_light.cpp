@@ -282,7 +282,7 @@ std::string softstop(TestEnv& env, const std::string& test, double load, bool de
     env.start_load = std::min(load, 0.03);
     c.expect(env.start_rails(kVolts, load, LVR_RST_REF_SS_SLEW), "rails did not reach ON");
     env.start_load = -1.0;
-    env.h.run(20000);
+    env.h.run(4000);
     for (int r = 0; r < kRails; ++r) env.enable_rail(r, false);
     uint32_t faults = 0;
     for (int r = 0; r < kRails; ++r) {

@@ -207,10 +207,19 @@ their own.
        integrator holds the diode-emulation on-time, which is wrong for
        forced continuous conduction (113 mV overshoot on the large build).
      - high
-     - The integrator is preset to the reference at a start and when the
-       rail leaves diode emulation.
+     - Every start, every change of conduction mode and every exit from
+       diode emulation presets the integrator to the command of the applied
+       mode, which is the reference's command in continuous conduction and
+       the discontinuous command for the filtered current otherwise. Row 42
+       adds the end of every ramp in diode emulation.
      - ``restart_into_prebias_load``, ``prebias_start`` and
-       ``soft_start_stop`` (top), ``comp_*_preset_*`` (lvr_comp unit)
+       ``soft_start_stop`` (top, both builds), ``light_softstart_fc_body``,
+       ``light_softstart_fc_sync`` and ``light_prebias_no_load`` (top, the
+       exit from diode emulation at 0, 1 and 2% load), ``comp_*_preset_*``
+       and ``comp_*_ramp_end`` (lvr_comp unit). Still failing (see the
+       known issues): ``light_softstart_fc_body`` on the large build, and
+       ``light_softstart_fc_heavy`` on both builds at 100% load, because
+       the continuous preset leaves out the path drop.
    * - 20
      - The output ripple toggles the error code in step with the rail's
        period starts. A phase latches one command per period, so it takes
@@ -260,10 +269,11 @@ design as it stood then.
      - A fast add skips ramp-in and diode emulation. Shed phases keep their
        offsets tracked in lvr_pwm, so a fast add is a permission change and
        the phase pulses within its current period.
-     - ``nlt_fast_add_four_phases`` (top, large build: every mapped phase
-       pulses within one period; the step still trips undervoltage, see the
-       known issues), ``phm_fast_add_*`` (top), ``pwm_*_track_fast_add``
-       (lvr_pwm unit)
+     - ``nlt_fast_add_four_phases`` (top, large build: no trip, and every
+       mapped phase rises within 2 cycles of its first period start, but
+       the hand-back is not bumpless, 44.8 mV from the final value, see the
+       known issues), ``phm_fast_add_*`` (top, both builds),
+       ``pwm_*_track_fast_add`` (lvr_pwm unit)
    * - 23
      - A commanded slew lags by the loop's velocity error (62 to 78 mV at the
        reset slew rate with the earlier coefficients). A load-step detector

@@ -160,13 +160,14 @@ release.
        and the discontinuous set raises u by about 17 LSB per sample at
        50 mV of error, where following the ramp needs about 37. The output
        falls 50 mV in 5000 cycles and undervoltage trips.
-   * - ``light_slew_de`` (small)
+   * - ``light_slew_de`` (both builds)
      - After the down-slew to 0.8 V at 1 A the rail returns to diode
-       emulation and the output rises to 30.6 mV above the reference. The
-       up-slew to 1.0 V then runs in discontinuous mode without slew
-       feed-forward, and its integrator falls 50.4 mV behind the ramp
-       (STATUS 0x8). The figures are those of the release before the
-       ramp-end preset within 1.4 mV.
+       emulation and the output rises to 30.6 mV above the reference (33.1
+       and 36.0 mV on the large rails). The up-slew to 1.0 V then runs in
+       discontinuous mode without slew feed-forward, and its integrator
+       falls 50.4 mV behind the ramp (50.5 mV on the large build, STATUS
+       0x8). The figures are those of the release before the ramp-end
+       preset within 1.4 mV.
    * - ``vin_uv_no_false_uv`` (small)
      - The restart after input undervoltage is a pre-bias start at no load
        with DE_EN clear. Soft-start switches in diode emulation, but with
@@ -195,6 +196,18 @@ release.
        that leaves the ramp in continuous mode keeps the charging command
        (large rail 0 in ``light_lid_dcm``, u near 14900), and the ramp-end
        preset, which acts in discontinuous mode only, does not remove it.
+       At 0.75 V and 2% load (``light_lid_dcm``, ``tel_t4_de_v0750_l002``)
+       rail 1 reaches ON with u at 14909, about 0.91 V of command, which
+       winds down only about 52 LSB/us. The outputs rise to 0.800 V and
+       overvoltage trips 34.5 us (rail 1) and 36 us (rail 0) after ON, so
+       the bring-up fails before any measurement.
+   * - ``light_skip_no_load`` (both builds)
+     - The output carries a 50 mA bleed, for which the command lies
+       between zero and the minimum on-time. The no-load start leaves the
+       ramp's charge (as above), so the output stays 26.0 mV (small) and
+       29.3 mV (large rail 0) above the reference for the whole 500 us
+       record and the command stays near zero: 3 pulses in 3000 periods on
+       six phases and 1 in 6000 on twelve, too few to judge their spread.
 
    * - ``integrator_clamp_max_duty`` (small)
      - The release overshoots 2.50 mV against the 0.82 mV of a reference

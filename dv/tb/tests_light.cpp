@@ -603,9 +603,13 @@ LVR_TEST(light_swap_mode_change) {
 // No-load pulse skipping on rail 0: six phases on the small build, twelve
 // on the large one. The average on-time equals the command within the
 // accumulator's one minimum on-time, and every phase takes its share.
+// The output carries only a 50 mA bleed (a feedback divider), because with
+// nothing at all to discharge it the right command is zero and nothing
+// pulses.
 LVR_TEST(light_skip_no_load) {
     const std::string test = "light_skip_no_load";
     const int rail = 0;
+    const double bleed = 0.05;
     env.h.watchdog = env.h.cycle + 2000000;
     env.reset_all();
     Checker c;
@@ -616,6 +620,7 @@ LVR_TEST(light_skip_no_load) {
     env.start_load = 0.0;
     c.expect(env.start_rails(kVolts, 0.0), "rails did not reach ON");
     env.start_load = -1.0;
+    for (int r = 0; r < kRails; ++r) env.set_load(r, bleed / env.board[r].full_load);
     env.h.run(20000);
     env.sb.skips.assign(kPhases, Scoreboard::SkipCounts());
     WindowWatch watch;
@@ -652,8 +657,13 @@ LVR_TEST(light_skip_no_load) {
                                phases, static_cast<double>(periods), static_cast<double>(seen),
                                static_cast<double>(predicted)) +
                                fmt(" mean_command %.2f mean_applied %.2f bound %.2f least %.0f most %.0f", mean_command,
-                                   mean_applied, bound, static_cast<double>(least), static_cast<double>(most)));
+                                   mean_applied, bound, static_cast<double>(least), static_cast<double>(most)) +
+                               fmt(" worst_above_ref_mv %.2f worst_below_ref_mv %.2f", watch.worst_above * 1e3,
+                                   watch.worst_below * 1e3));
     c.expect(periods > 1000, fmt("only %.0f periods below the minimum on-time", static_cast<double>(periods)));
+    c.expect(seen > 0 && mean_command > 0.0 && mean_command < min_on,
+             fmt("mean command %.2f (1/512 cycle) with %.0f pulses, where the bleed needs a command between zero "
+                 "and the minimum on-time %.0f", mean_command, static_cast<double>(seen), min_on));
     c.expect(std::fabs(mean_applied - mean_command) <= bound,
              fmt("mean on-time %.2f against the command %.2f (1/512 cycle), bound %.2f", mean_applied, mean_command,
                  bound));

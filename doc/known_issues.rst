@@ -179,8 +179,12 @@ release.
        it, but that changes the starts of most tests and needs the model
        to follow, so it is not built.
    * - ``light_nlt_handback_de`` (small)
-     - The start no longer trips, but no event hands back into diode
-       emulation on the release. Not traced.
+     - The test never reaches its release. The step from 2% to 35% of full
+       load in 1 us starts one overlap, which hands back 0.12 us later with
+       a fill of 12444 while the load is still rising. The output then sags
+       at about 16 mV/us, too slowly for the slope test to start another
+       event, and undervoltage trips (STATUS 0x8) 3.3 us after the
+       hand-back at 52.0 mV below the reference.
    * - ``light_*``, ``downslew_light_load_de``, ``isn_de_body_diode``
        (large)
      - Large rail 1 at 2% load in diode emulation stayed 44 to 48 mV above

@@ -416,10 +416,24 @@ tel_de_pin_500khz              the review's case: diode emulation at 12 V in,
                                the energy gained over four windows, as a mean
                                power, against the same. A figure line splits
                                the difference into its steps (see below)
-tel_energy_long                1 ms at 50% load after the start: the energy
-                               since reset against the plant's input energy
-                               since reset, as a mean power, within 0.5% of
-                               full scale, and against the model's range
+tel_energy_long                625 us at 50% load after the start: the
+                               energy since reset against the plant's input
+                               energy since reset, as a mean power, within
+                               0.5% of full scale, and against the model's
+                               range
+tel_energy_saturation          10% load: each rail's ``tel_energy`` loaded
+                               ten frames of input energy below the positive
+                               limit through Verilator's public access. E_SAT
+                               clear while below, then the register holds the
+                               limit and E_SAT is set over 16 more frames,
+                               TEL_CLEAR.ENERGY zeroes the register and leaves
+                               E_SAT set, and only its W1C clears it. Then a
+                               0.75 to 0.6 V down-slew at no load in forced
+                               conduction, with the register loaded at the
+                               negative limit, drives the input power
+                               negative and the register saturates there.
+                               Every read against the model, which loads and
+                               saturates the same way
 tel_snapshot_traffic           the copy does not move under reads of other
                                registers and a load step (every word read
                                three times); SNAP_PENDING is set after the

@@ -5,7 +5,11 @@ TEST_TARGETS += test-top
 TOP_JOBS ?= $(JOBS)
 TOP_REGS_DIR ?= sw
 TOP_SEED ?= 7
-TOP_TIMEOUT ?= 300
+# The cycle watchdog of each test judges a hang. The wall-clock limit only
+# ends a process that stopped advancing, so it sits above the time to reach
+# the longest watchdog (12 million cycles, about 20 CPU minutes on the large
+# build with coverage), with room for a machine shared with other jobs.
+TOP_TIMEOUT ?= 3600
 TOP_MODEL := $(wildcard dv/model/*.cpp)
 TOP_TB_SRC := $(wildcard dv/tb/*.cpp)
 TOP_SVA = $(if $(wildcard dv/sva/sva.f),-f dv/sva/sva.f)
@@ -15,6 +19,7 @@ TOP_DEFS_large := -DLVR_NUM_RAILS=2 -DLVR_NUM_PHASES=16
 # Every test writes its own coverage data, which make coverage merges, so
 # coverage needs no second simulation. TOP_COVERAGE= builds without it.
 TOP_COVERAGE ?= --coverage-line --coverage-user
+TOP_COV_VLT = $(if $(TOP_COVERAGE),dv/tb/coverage.vlt)
 
 # Verilator writes a few always blocks as single functions of a megabyte,
 # which gcc takes many minutes to optimize once coverage counters are in
@@ -41,7 +46,7 @@ $(BUILD)/tb_small/Vtop $(BUILD)/tb_large/Vtop: $(BUILD)/tb_%/Vtop: top-force
 	  $(foreach option,$(TOP_OPT),-MAKEFLAGS $(option)) \
 	  -CFLAGS "-std=c++17 $(TOP_DEFS_$*) -I$(abspath $(TOP_REGS_DIR)) -I$(abspath dv/model) -I$(abspath dv/tb)" \
 	  --Mdir $(BUILD)/tb_$* -o Vtop \
-	  dv/tb/public.vlt -f rtl/lvr_$*.f $(TOP_SVA) dv/tb/lvr_top_mon.sv \
+	  dv/tb/public.vlt $(TOP_COV_VLT) -f rtl/lvr_$*.f $(TOP_SVA) dv/tb/lvr_top_mon.sv \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL)) > $(BUILD)/tb_$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb_$*/build.log; exit 1)
 

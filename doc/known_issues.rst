@@ -467,9 +467,9 @@ Weaknesses
      - ``rst_n`` is a false path in every run, so recovery and removal of
        the synchronized reset at the flops are not timed anywhere.
    * - Unit outputs after logic
-     - ``comp_swap_taken``, ``reg_fault_clr``, ``reg_tel_wr`` and the
-       telemetry window read reach another unit through logic after their
-       flops (doc/timing.rst, Unit outputs). The unit runs time them within
+     - ``reg_fault_clr``, ``reg_tel_wr`` and the telemetry window read
+       reach another unit through logic after their flops (doc/timing.rst,
+       Unit outputs). The unit runs time them within
        the budgets, but they are not registered as the architecture asks.
        The window read needs a change on both sides of the lvr_reg and
        lvr_tel boundary. ``tel_irq`` is registered.

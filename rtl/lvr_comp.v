@@ -148,6 +148,9 @@ module lvr_comp #(
 
   wire        [                NUM_RAILS-1:0] comp_running;
   wire        [                NUM_RAILS-1:0] sched_go;
+  wire        [                NUM_RAILS-1:0] sched_go_nxt;
+  reg         [                NUM_RAILS-1:0] swap_taken_q;
+  wire        [                NUM_RAILS-1:0] scl_swap_ready_nxt;
   wire        [                   RAIL_W-1:0] sched_rail;
   wire        [                LVR_ERR_W-1:0] sched_err;
   wire                                        sched_run;
@@ -274,6 +277,7 @@ module lvr_comp #(
       .efe_err      (efe_err),
       .sched_running(comp_running),
       .sched_go     (sched_go),
+      .sched_go_nxt (sched_go_nxt),
       .sched_rail   (sched_rail),
       .sched_err    (sched_err),
       .sched_run    (sched_run),
@@ -299,15 +303,16 @@ module lvr_comp #(
       lvr_comp_scale #(
           .NUM_PHASES(NUM_PHASES)
       ) u_scale (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .scl_gain_raw    (scale_raw),
-          .scl_gs          (reg_bank_gs[g*GS_RAIL_W+:GS_RAIL_W]),
-          .scl_count       (phm_count[g*LVR_CNT_W+:LVR_CNT_W]),
-          .scl_swap_pending(reg_swap_pending[g]),
-          .scl_swap_taken  (comp_swap_taken[g]),
-          .scl_gain        (scl_gain[g*NUM_BANKS*SET_W+:NUM_BANKS*SET_W]),
-          .scl_swap_ready  (scl_swap_ready[g])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .scl_gain_raw      (scale_raw),
+          .scl_gs            (reg_bank_gs[g*GS_RAIL_W+:GS_RAIL_W]),
+          .scl_count         (phm_count[g*LVR_CNT_W+:LVR_CNT_W]),
+          .scl_swap_pending  (reg_swap_pending[g]),
+          .scl_swap_taken    (comp_swap_taken[g]),
+          .scl_gain          (scl_gain[g*NUM_BANKS*SET_W+:NUM_BANKS*SET_W]),
+          .scl_swap_ready    (scl_swap_ready[g]),
+          .scl_swap_ready_nxt(scl_swap_ready_nxt[g])
       );
     end
   endgenerate
@@ -317,7 +322,16 @@ module lvr_comp #(
 
   assign comp_boundary = sched_go;
   assign comp_swap_ready = scl_swap_ready;
-  assign comp_swap_taken = sched_go & scl_swap_ready;
+
+  // The swap-taken pulse leaves from a flop loaded with the next boundary
+  // and ready state, so it still rises in the boundary cycle that takes the
+  // swap.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) swap_taken_q <= {NUM_RAILS{1'b0}};
+    else swap_taken_q <= sched_go_nxt & scl_swap_ready_nxt;
+  end
+
+  assign comp_swap_taken = swap_taken_q;
 
   // Bank and rail inputs of the boundary rail. A prepared swap is taken
   // here, so the sample uses the other bank's set from its first pass.

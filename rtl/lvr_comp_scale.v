@@ -15,7 +15,8 @@ module lvr_comp_scale #(
     scl_swap_pending,
     scl_swap_taken,
     scl_gain,
-    scl_swap_ready
+    scl_swap_ready,
+    scl_swap_ready_nxt
 );
 
   // The shared include file defines more names than one unit uses
@@ -53,6 +54,7 @@ module lvr_comp_scale #(
   input wire scl_swap_taken;
   output reg [NUM_BANKS*SET_W-1:0] scl_gain;
   output reg scl_swap_ready;
+  output reg scl_swap_ready_nxt;
 
   reg                                   scl_init;
   reg         [          LVR_CNT_W-1:0] scl_count_q;
@@ -177,9 +179,15 @@ module lvr_comp_scale #(
         scl_part[scl_step_s2*LVR_COEF_W+:LVR_COEF_W] <= scl_result;
       end
       if (scl_load) scl_gain <= {scl_result, scl_part};
-      if (scl_trigger || scl_swap_taken || !scl_swap_pending) scl_swap_ready <= 1'b0;
-      else if (scl_load) scl_swap_ready <= 1'b1;
+      scl_swap_ready <= scl_swap_ready_nxt;
     end
+  end
+
+  // Next ready state, also for the registered swap-taken pulse of lvr_comp
+  always @(*) begin
+    if (scl_trigger || scl_swap_taken || !scl_swap_pending) scl_swap_ready_nxt = 1'b0;
+    else if (scl_load) scl_swap_ready_nxt = 1'b1;
+    else scl_swap_ready_nxt = scl_swap_ready;
   end
 
 endmodule

@@ -14,6 +14,7 @@ module lvr_comp_sched #(
     efe_err,
     sched_running,
     sched_go,
+    sched_go_nxt,
     sched_rail,
     sched_err,
     sched_run,
@@ -38,6 +39,7 @@ module lvr_comp_sched #(
   input wire [LVR_ERR_W-1:0] efe_err;
   input wire [NUM_RAILS-1:0] sched_running;
   output reg [NUM_RAILS-1:0] sched_go;
+  output wire [NUM_RAILS-1:0] sched_go_nxt;
   output reg [RAIL_W-1:0] sched_rail;
   output reg [LVR_ERR_W-1:0] sched_err;
   output wire sched_run;
@@ -85,6 +87,8 @@ module lvr_comp_sched #(
       end
     end
   end
+
+  assign sched_go_nxt = go_nxt;
 
   // Oldest waiting sample takes the next free window
   always @(*) begin : p_pick

@@ -278,6 +278,11 @@ module lvr_comp_chk #(
         && reg_swap_pending[rail])
     else $error("rail %0d: swap taken without a prepared set", rail);
 
+    a_swap_taken_every :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        comp_boundary[rail] && comp_swap_ready[rail] |-> comp_swap_taken[rail])
+    else $error("rail %0d: boundary with a prepared set took no swap", rail);
+
     a_swap_ready_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
         comp_swap_ready[rail] |-> reg_swap_pending[rail])

@@ -571,9 +571,9 @@ stayed low. One engine visits the rails in turn
 * ``l``, PH_IND of the lowest-numbered phase mapped to the rail (nH)
 * ``v``, the rail's Vin code (``ff_vin``), ``d`` its DAC code, ``VF`` the
   committed ISN_CTRL VF (0.25 mV), ``P`` the committed FF_PERIOD
-* ``t``, the on-time of the rail's last on-time record (``ff_ton``, 0 for a
-  record that does not run), and ``M``, the committed PWM_MIN_ON x 16, both
-  in 1/512 cycle
+* ``t = max(t_rec, M)``, with ``t_rec`` the on-time of the rail's last
+  on-time record (``ff_ton``, 0 for a record that does not run) and ``M``
+  the committed PWM_MIN_ON x 16, both in 1/512 cycle
 * ``S``, the scale that lvr_ff applies to the rail's records now
 
 With ``a1 = 20 v + VF`` and ``a2 = 20 v - d`` (both in 0.25 mV), the
@@ -583,9 +583,10 @@ that phase overcurrent predicts, exactly when ``6400 l I < n a2 t``. With
 ``dcm_light``:
 
 * to 0 when ``a2 <= 0``,
-* to 1 when ``I = 0``, ``t < M`` or ``2 W < H`` (below 1/2 of half the
-  ripple),
-* to 0 when ``16 W > 13 H`` (above 13/16 of it),
+* to 1 when ``I = 0`` or ``2 W < H`` (below 1/2 of half the ripple),
+* to 0 when ``t_rec >= M`` and ``16 W > 13 H`` (above 13/16 of it),
+* to 0 when ``t_rec < M`` and ``W > 2 H`` (above the whole ripple of a
+  minimum pulse),
 * and leaves it otherwise.
 
 The band is wide enough for the mode's own effect on t. In discontinuous
@@ -599,16 +600,22 @@ stronger, would leave the loop with too little margin there (on the
 harness boards Ic is about 9% of full load at 0.75 V, and the discontinuous
 sets are designed for 1 to 5%).
 
-Below the minimum on-time lvr_pwm delivers only minimum pulses, and at the
-currents that such a command carries every one of them ends in
-discontinuous conduction, so the rail is light whatever the compare says.
-The compare alone would fail there. A command that falls towards zero
-takes its ripple with it, while each phase's entry in the total holds its
-last pulse. For example, on the small board at no load an on-time of 164
-(0.8 ns) has a half ripple of 0.03 A per phase, each phase's entry held
-the 35 mA of its last 10 ns pulse, and the continuous preset of 12121 that
-followed delivered 62 ns pulses in diode emulation and tripped
-overvoltage.
+Below the minimum on-time lvr_pwm delivers minimum pulses, so the compare
+takes the ripple of a minimum pulse there. The command's own ripple would
+fail at no load, because a command that falls towards zero takes its
+ripple with it while each phase's entry in the total holds its last pulse.
+For example, on the small board at no load an on-time of 164 (0.8 ns) has
+a half ripple of 0.03 A per phase against the 35 mA that each phase's
+entry held from its last 10 ns pulse, whereas the 10 ns minimum pulse has
+a half ripple of 0.375 A, so the rail stays light. While pulses skip, the
+rail leaves only above the whole ripple of a minimum pulse (0.75 A a phase
+there), because a phase that skips is not sampled and its entry keeps the
+current of its last long pulse. After a soft-start to 0.75 V at no load
+on the small board those entries hold about 0.4 A a phase while the stage
+carries nothing, and no phase in discontinuous conduction carries even
+half that ripple on average. A heavy load below the minimum on-time, at
+the start of a soft-start into 100% load for example, carries far more and
+is continuous, as the stage is.
 
 The filter restarts at the end of a ramp. In the cycle after a pulse of
 the rail's ``ref_ramp_end`` it holds ``F_i = L << 8``, with the rail's load
@@ -642,9 +649,20 @@ the 3.9 mA current LSB and the filter's lag.
 After storing dcm_u the visit makes a second pass through the same
 datapath with I replaced by the rail's load estimate L and stores the
 result as ``dcm_load_u``, with the same N, D and saturation rules. L is
-``min(max(load_est, 0), 65535)`` of the rail, taken at each pulse of the
-rail's ``load_valid``, and 0 after reset. lvr_top connects the rail total
-``isn_total`` with a pulse at each of the rail's boundaries. The second
+the rail's averaged load estimate. lvr_top connects the transient block's
+load estimate ``nlt_load_est`` to ``load_est`` with its ``nlt_load_valid``.
+That estimate is the estimated total less C x dVout/dt from NLT_COUT and
+the output's own slope, updated 6 cycles after each of the rail's samples
+(see the transient response), so at the end of a ramp it holds the load
+without the ramp's charging current. In diode emulation a single value is
+the instantaneous sum of a few current triangles and lies several amperes
+either side of the load, so each rail averages it. With ``x`` the signed
+20-bit ``load_est`` and ``A`` a signed 28-bit average (8 fraction bits, 0
+after reset), each pulse of the rail's ``load_valid`` sets
+``A <= A + (((x << 8) - A) >>> 7)``, a time constant of 128 samples (5.1
+us). From the next cycle ``L = min(max(A >>> 8, 0), 65535)``. The sign is
+kept through the average because the charging term makes most single
+values of a ramp in diode emulation negative. The second
 pass keeps D, a1, a2, the validity of the first pass and its operands.
 A visit takes at most 295 cycles (0.74 us), so each rail's values are at
 most 0.74 us old on the small build and 1.48 us on the large build.

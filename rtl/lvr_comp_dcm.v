@@ -62,6 +62,10 @@ module lvr_comp_dcm #(
   localparam integer FDIFF_W = FILT_W + 1;
   localparam [I16_W-1:0] I16_MAX = {I16_W{1'b1}};
 
+  // Load estimate average: 8 fraction bits, 128 samples
+  localparam integer LOAD_W = LVR_ITOT_W + FILT_FRAC;
+  localparam integer LOAD_SHIFT = 7;
+
   // Operand widths
   localparam integer VIN20_W = LVR_VIN_W + 5;
   localparam integer A2_W = VIN20_W + 1;
@@ -158,6 +162,7 @@ module lvr_comp_dcm #(
   output reg [R*LVR_U_W-1:0] dcm_load_u;
 
   reg [R*FILT_W-1:0] dcm_filt;
+  reg [R*LOAD_W-1:0] dcm_load_filt;
   reg [R*I16_W-1:0] dcm_load;
   reg [R*LVR_TON_W-1:0] dcm_ton;
   reg [R*LVR_IND_W-1:0] dcm_rail_ind;
@@ -193,14 +198,31 @@ module lvr_comp_dcm #(
         else if (dcm_boundary[g]) dcm_filt[g*FILT_W+:FILT_W] <= filt_now + filt_step[FILT_W-1:0];
       end
 
-      // Load estimate, clamped like the filter input
-      wire signed [LVR_ITOT_W-1:0] load = $signed(load_est[g*LVR_ITOT_W+:LVR_ITOT_W]);
+      // Averaged load estimate. In diode emulation the estimate of one
+      // sample is the instantaneous sum of a few current triangles, several
+      // amperes either side of the load, so we average it with its sign
+      // before the clamp.
+      wire signed [LOAD_W-1:0] load_in = {load_est[g*LVR_ITOT_W+:LVR_ITOT_W], {FILT_FRAC{1'b0}}};
+      wire signed [LOAD_W-1:0] load_now = dcm_load_filt[g*LOAD_W+:LOAD_W];
+      wire signed [LOAD_W:0] load_diff = {load_in[LOAD_W-1], load_in} - {load_now[LOAD_W-1], load_now};
+      wire signed [LOAD_W:0] load_step = load_diff >>> LOAD_SHIFT;
+
+      // The step keeps the sum between the old value and the input
+      wire unused_load_top = load_step[LOAD_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) dcm_load_filt[g*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
+        else if (load_valid[g]) dcm_load_filt[g*LOAD_W+:LOAD_W] <= load_now + load_step[LOAD_W-1:0];
+      end
+
+      wire signed [LVR_ITOT_W-1:0] load = load_now[LOAD_W-1:FILT_FRAC];
+      wire [FILT_FRAC-1:0] unused_load_frac = load_now[FILT_FRAC-1:0];
       wire [I16_W-1:0] load_clamped = load[LVR_ITOT_W-1] ? {I16_W{1'b0}} :
           (|load[LVR_ITOT_W-2:I16_W]) ? I16_MAX : load[I16_W-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) dcm_load[g*I16_W+:I16_W] <= {I16_W{1'b0}};
-        else if (load_valid[g]) dcm_load[g*I16_W+:I16_W] <= load_clamped;
+        else dcm_load[g*I16_W+:I16_W] <= load_clamped;
       end
 
       // On-time of the rail's last running record
@@ -279,12 +301,17 @@ module lvr_comp_dcm #(
   reg cmp_leave_hi_gt;
   reg cmp_leave_hi_eq;
   reg cmp_leave_lo_gt;
+  reg cmp_skip_hi_gt;
+  reg cmp_skip_hi_eq;
+  reg cmp_skip_lo_gt;
   wire [CMP_W-1:0] cmp_w4 = {{(CMP_W - W_W - W4_SHIFT) {1'b0}}, op_w, {W4_SHIFT{1'b0}}};
   wire [CMP_W-1:0] cmp_w16 = {{(CMP_W - W_W - W16_SHIFT) {1'b0}}, op_w, {W16_SHIFT{1'b0}}};
   wire [CMP_W-1:0] cmp_enter_h = {{(CMP_W - ENTER_W) {1'b0}}, res_enter};
   wire [CMP_W-1:0] cmp_leave_h = {{(CMP_W - LEAVE_W) {1'b0}}, res_leave};
   wire cmp_enter = cmp_enter_hi_lt || (cmp_enter_hi_eq && cmp_enter_lo_lt);
   wire cmp_leave = cmp_leave_hi_gt || (cmp_leave_hi_eq && cmp_leave_lo_gt);
+  wire [CMP_W-1:0] cmp_skip_h = {{(CMP_W - ENTER_W - 2) {1'b0}}, res_enter, 2'b00};
+  wire cmp_skip_leave = cmp_skip_hi_gt || (cmp_skip_hi_eq && cmp_skip_lo_gt);
 
   // Divider and square root
   reg [D_W-1:0] div_rem;
@@ -361,11 +388,14 @@ module lvr_comp_dcm #(
   ) - $signed(
       {{(A2_W - LVR_DAC_W) {1'b0}}, sel_dac}
   );
-  // Below the minimum on-time the PWM delivers only minimum pulses, and each
-  // of them ends in discontinuous conduction. The compare would take the
-  // command's own ripple there, which falls towards zero, and a total that
-  // still holds the last long pulses would throw the rail out of the mode.
+  // Below the minimum on-time the PWM delivers minimum pulses, so the
+  // ripple that counts is that of a minimum pulse. Pulses that skip stop
+  // sampling their phases, and the total keeps the currents of the last
+  // long pulses (0.4 A a phase after a no-load soft-start on the small
+  // board), so the rail leaves the mode only above the whole ripple of a
+  // minimum pulse, which no discontinuous phase can carry.
   wire sel_skip = sel_ton < sel_min_on;
+  wire [LVR_TON_W-1:0] sel_ton_eff = sel_skip ? sel_min_on : sel_ton;
 
   wire [DV_W-1:0] sel_dv = {1'b0, sel_dac} + {{(DV_W - LVR_VF_W) {1'b0}}, sel_vf};
 
@@ -407,6 +437,9 @@ module lvr_comp_dcm #(
       cmp_leave_hi_gt <= 1'b0;
       cmp_leave_hi_eq <= 1'b0;
       cmp_leave_lo_gt <= 1'b0;
+      cmp_skip_hi_gt <= 1'b0;
+      cmp_skip_hi_eq <= 1'b0;
+      cmp_skip_lo_gt <= 1'b0;
       div_rem <= {D_W{1'b0}};
       div_bits <= {Z_W{1'b0}};
       div_q <= {(Z_W - 1) {1'b0}};
@@ -429,7 +462,7 @@ module lvr_comp_dcm #(
           op_n <= (sel_n == {LVR_CNT_W{1'b0}}) ? {{(LVR_CNT_W - 1) {1'b0}}, 1'b1} : sel_n;
           op_l <= sel_l;
           op_p <= sel_p;
-          op_ton <= sel_ton;
+          op_ton <= sel_ton_eff;
           op_skip <= sel_skip;
           op_s <= sel_s;
           eng_state <= ST_PRODUCTS;
@@ -508,18 +541,21 @@ module lvr_comp_dcm #(
           cmp_leave_hi_gt <= cmp_w16[CMP_W-1:CMP_HALF] > cmp_leave_h[CMP_W-1:CMP_HALF];
           cmp_leave_hi_eq <= cmp_w16[CMP_W-1:CMP_HALF] == cmp_leave_h[CMP_W-1:CMP_HALF];
           cmp_leave_lo_gt <= cmp_w16[CMP_HALF-1:0] > cmp_leave_h[CMP_HALF-1:0];
+          cmp_skip_hi_gt <= cmp_w4[CMP_W-1:CMP_HALF] > cmp_skip_h[CMP_W-1:CMP_HALF];
+          cmp_skip_hi_eq <= cmp_w4[CMP_W-1:CMP_HALF] == cmp_skip_h[CMP_W-1:CMP_HALF];
+          cmp_skip_lo_gt <= cmp_w4[CMP_HALF-1:0] > cmp_skip_h[CMP_HALF-1:0];
           eng_state <= ST_DECIDE;
         end
 
-        // Enter below 1/2 of half the ripple or below the minimum on-time,
-        // leave above 13/16 of half the ripple
+        // Enter below 1/2 of half the ripple, leave above 13/16 of it. While
+        // pulses skip, leave only above the whole ripple of a minimum pulse.
         ST_DECIDE: begin : p_decide
           integer r;
           for (r = 0; r < R; r = r + 1) begin
             if (eng_rail == r[RAIL_W-1:0]) begin
               if (!op_valid) dcm_light[r] <= 1'b0;
-              else if ((op_i == {I16_W{1'b0}}) || op_skip || cmp_enter) dcm_light[r] <= 1'b1;
-              else if (cmp_leave) dcm_light[r] <= 1'b0;
+              else if ((op_i == {I16_W{1'b0}}) || cmp_enter) dcm_light[r] <= 1'b1;
+              else if (op_skip ? cmp_skip_leave : cmp_leave) dcm_light[r] <= 1'b0;
             end
           end
           eng_state <= ST_DIV1_START;

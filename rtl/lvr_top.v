@@ -350,11 +350,6 @@ module lvr_top #(
 
   assign unused_est = &{1'b0, isn_est, nlt_cap};
 
-  // The light-load ramp-end preset will read the load estimate
-  wire unused_nlt_load;
-
-  assign unused_nlt_load = &{1'b0, nlt_load_est, nlt_load_valid};
-
   assign dac_code  = ref_dac;
 
   // Registers and APB
@@ -619,8 +614,8 @@ module lvr_top #(
       .dcm_boundary (comp_boundary),
       .dcm_ramp_end (ref_ramp_end),
       .isn_total    (isn_total),
-      .load_est     (isn_total),
-      .load_valid   (comp_boundary),
+      .load_est     (nlt_load_est),
+      .load_valid   (nlt_load_valid),
       .phm_count    (phm_count),
       .ff_vin       (ff_vin),
       .ff_scale     (ff_scale),

@@ -10,6 +10,8 @@ module lvr_comp_dcm_chk #(
     input logic [NUM_RAILS*18-1:0] dcm_u,
     input logic [NUM_RAILS*18-1:0] dcm_load_u,
     input logic [NUM_RAILS*24-1:0] dcm_filt,
+    input logic [NUM_RAILS*28-1:0] dcm_load_filt,
+    input logic [   NUM_RAILS-1:0] load_valid,
     input logic [             3:0] eng_state,
     input logic [             1:0] eng_rail,
     input logic                    eng_second,
@@ -49,11 +51,12 @@ module lvr_comp_dcm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) eng_second |-> eng_state != ST_COMPARE && eng_state != ST_DECIDE)
   else $error("the load pass reached the mode decision");
 
-  // A command below the minimum on-time keeps the rail light
-  a_skip_light :
+  // The compare never takes less than a minimum pulse, and a skipping
+  // command takes exactly that
+  a_skip_min_on :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n && eng_state == ST_LOAD) && op_ton < $past(sel_min_on) |-> op_skip)
-  else $error("on-time %0d below the minimum without the skip flag", op_ton);
+    $past(rst_n && eng_state == ST_LOAD) |-> op_ton >= $past(sel_min_on) && (!op_skip || op_ton == $past(sel_min_on)))
+  else $error("compare on-time %0d against the minimum %0d", op_ton, $past(sel_min_on));
 
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail
     // The light flag moves only in its own visit's decide step, and the
@@ -81,8 +84,14 @@ module lvr_comp_dcm_chk #(
     // A visit with zero current leaves the rail light and asks for nothing
     a_zero_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (eng_state == ST_DECIDE && int'(eng_rail) == rail && op_valid && (op_i == 16'd0 || op_skip)) |=> dcm_light[rail])
-    else $error("rail %0d: zero current or a skipping command did not set the light flag", rail);
+        (eng_state == ST_DECIDE && int'(eng_rail) == rail && op_valid && op_i == 16'd0) |=> dcm_light[rail])
+    else $error("rail %0d: zero current did not set the light flag", rail);
+
+    // The load average moves only with a new load estimate
+    a_load_at_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $changed(dcm_load_filt[rail*28+:28]) |-> $past(load_valid[rail]))
+    else $error("rail %0d: load average moved without a load estimate", rail);
 
     // The filter moves only in the rail's boundary cycles
     a_filter_at_boundary :
@@ -110,6 +119,8 @@ bind lvr_comp_dcm lvr_comp_dcm_chk #(
     .dcm_u       (dcm_u),
     .dcm_load_u  (dcm_load_u),
     .dcm_filt    (dcm_filt),
+    .dcm_load_filt(dcm_load_filt),
+    .load_valid  (load_valid),
     .eng_state   (eng_state),
     .eng_rail    (eng_rail),
     .eng_second  (eng_second),

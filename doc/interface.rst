@@ -426,11 +426,22 @@ previous run sample's, and the first run sample whose diode-emulation
 request is clear when the previous run sample's was set, start from the
 preset of their own mode:
 
-* continuous: ``IP = d * 16777``, where d is the rail's DAC code
-  (``ref_dac``) in the boundary cycle and 16777 is 4.096 x 4096 rounded,
-  the number of accumulator units in one 0.25 mV DAC step,
+* continuous, first run sample after a start: ``IP = d * 16777``, where d
+  is the rail's DAC code (``ref_dac``) in the boundary cycle and 16777 is
+  4.096 x 4096 rounded, the number of accumulator units in one 0.25 mV DAC
+  step,
+* continuous, any other preset: ``IP = d * 16777 + (dcm_drop_u << 12)``,
+  with the rail's ``dcm_drop_u`` in the boundary cycle (see Path drop
+  below),
 * discontinuous: ``IP = dcm_u << 12``, with the rail's ``dcm_u`` in the
   boundary cycle (see Discontinuous command below).
+
+In continuous conduction the command for a load is the reference plus the
+drop that the load makes across the path of the phases, so a rail that
+leaves diode emulation at 150 A on the small board (0.25 mOhm for six
+phases) needs 37.5 mV more than the reference. The start preset leaves the
+drop out because a start begins from a discharged output or a pre-bias
+with no current.
 
 A start into diode emulation at no load therefore starts from the
 discontinuous command, which is zero at zero current, and lvr_pwm delivers
@@ -555,10 +566,19 @@ on a start or fill record, so every start, change of mode and hand-back
 fills the filter with the same command that the integrator starts from.
 
 **Light-load detection (lvr_comp_dcm).** Each rail keeps a filtered total
-current ``F_i`` (24 bits, 8 fraction bits). In every boundary cycle of the
-rail, with ``i = min(max(isn_total, 0), 65535)`` (3.90625 mA LSB) and
-``x = (i << 8) - F_i``, ``F_i <= F_i + (x >>> 2)`` when x is positive or
-zero and ``F_i <= F_i + (x >>> 6)`` when it is negative. The filter follows
+current ``F_i`` (24 bits, 8 fraction bits). Its input is the estimated
+total ``isn_est_total``, which follows the pins in every cycle, rather
+than the sampled total, whose entry for a phase that skips keeps that
+phase's last sample (after a ramp in diode emulation, the ramp's charging
+current). In diode emulation the estimated total is a sum of current
+triangles, so it is first averaged with its sign. With ``y`` the rail's
+``isn_est_total`` in a boundary cycle and ``E`` a signed 28-bit average (8
+fraction bits, 0 after reset), each boundary of the rail sets
+``E <= E + (((y << 8) - E) >>> 4)``, a time constant of 16 samples. In the
+same boundary cycle, with ``i = min(max(E >>> 8, 0), 65535)`` (3.90625 mA
+LSB, E before that boundary's update) and ``x = (i << 8) - F_i``,
+``F_i <= F_i + (x >>> 2)`` when x is positive or zero and
+``F_i <= F_i + (x >>> 6)`` when it is negative. The filter follows
 a rising current with a time constant of 4 samples (0.16 us) and a falling
 one with 64 samples (2.56 us), so a rail that takes load, at a start for
 example, leaves discontinuous mode before the discontinuous set can ring in
@@ -601,21 +621,16 @@ harness boards Ic is about 9% of full load at 0.75 V, and the discontinuous
 sets are designed for 1 to 5%).
 
 Below the minimum on-time lvr_pwm delivers minimum pulses, so the compare
-takes the ripple of a minimum pulse there. The command's own ripple would
-fail at no load, because a command that falls towards zero takes its
-ripple with it while each phase's entry in the total holds its last pulse.
-For example, on the small board at no load an on-time of 164 (0.8 ns) has
-a half ripple of 0.03 A per phase against the 35 mA that each phase's
-entry held from its last 10 ns pulse, whereas the 10 ns minimum pulse has
-a half ripple of 0.375 A, so the rail stays light. While pulses skip, the
-rail leaves only above the whole ripple of a minimum pulse (0.75 A a phase
-there), because a phase that skips is not sampled and its entry keeps the
-current of its last long pulse. After a soft-start to 0.75 V at no load
-on the small board those entries hold about 0.4 A a phase while the stage
-carries nothing, and no phase in discontinuous conduction carries even
-half that ripple on average. A heavy load below the minimum on-time, at
-the start of a soft-start into 100% load for example, carries far more and
-is continuous, as the stage is.
+takes the ripple of a minimum pulse there. The command's own ripple falls
+towards zero with the command and would throw a rail at no load out of the
+mode. For example, on the small board at no load an on-time of 164 (0.8
+ns) has a half ripple of 0.03 A per phase, whereas the 10 ns minimum pulse
+has a half ripple of 0.375 A. While pulses skip, the rail leaves only above
+the whole ripple of a minimum pulse (0.75 A a phase there). No phase in
+discontinuous conduction carries half of that on average, and the average
+of a few skipping pulses is the noisiest input the filter gets. A heavy
+load below the minimum on-time, at the start of a soft-start into 100%
+load for example, carries far more and is continuous, as the stage is.
 
 The filter restarts at the end of a ramp. In the cycle after a pulse of
 the rail's ``ref_ramp_end`` it holds ``F_i = L << 8``, with the rail's load
@@ -669,6 +684,19 @@ most 0.74 us old on the small build and 1.48 us on the large build.
 For example, at v = 2400 (12 V), d = 3200 (0.8 V), VF = 0, P = 400, l =
 150, n = 6 and I = 768 (3 A), ``Z = 37,449,142`` and ``T = 6119``
 (29.9 ns).
+
+**Path drop.** lvr_comp_dcm also keeps, for each rail, the drop of the
+averaged load L (see Discontinuous command) across one phase's path
+divided by the active count, in u LSB:
+``dcm_drop_u = (L * RPATH * RECIP[n] + 2^31) >> 32``, exact, with RPATH
+the committed NLT_RPATH, n = max(phm_count, 1) and RECIP the phase
+manager's reciprocal table, which is the transient block's hand-back drop
+for a load that is not negative. It is computed every cycle in a
+six-cycle pipeline from the values of cycle C - 6 (L, RPATH and n of cycle
+C - 6, where L is itself one cycle behind its average) and is 0 after
+reset. For example, L = 38400 (150 A), RPATH = 0x1893 (1.5 mOhm) and n = 6
+give ``RPATH * RECIP[6] = 6291 * 10923 = 68,716,593`` and a drop of 614
+(37.5 mV).
 
 **Overrun.** A second calibrated sample for a rail that arrives while the
 first still waits for its window replaces the first and raises the rail's

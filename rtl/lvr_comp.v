@@ -28,6 +28,7 @@ module lvr_comp #(
     dcm_light,
     dcm_u,
     dcm_load_u,
+    dcm_drop_u,
     pwm_capped,
     ff_ceiling,
     prot_run,
@@ -118,6 +119,7 @@ module lvr_comp #(
   input wire [NUM_RAILS-1:0] dcm_light;
   input wire [NUM_RAILS*LVR_U_W-1:0] dcm_u;
   input wire [NUM_RAILS*LVR_U_W-1:0] dcm_load_u;
+  input wire [NUM_RAILS*LVR_U_W-1:0] dcm_drop_u;
   input wire [NUM_RAILS-1:0] pwm_capped;
   input wire [NUM_RAILS*LVR_U_W-1:0] ff_ceiling;
   input wire [NUM_RAILS-1:0] prot_run;
@@ -204,6 +206,7 @@ module lvr_comp #(
   reg         [                NUM_RAILS-1:0] rail_ramp;
   reg                                         bnd_ramp_pend;
   reg         [                  LVR_U_W-1:0] bnd_load_u;
+  reg         [                  LVR_U_W-1:0] bnd_drop_u;
   wire                                        bnd_ramp;
   reg                                         bnd_fill_pend;
   reg         [                  LVR_U_W-1:0] bnd_fill_u;
@@ -241,6 +244,7 @@ module lvr_comp #(
   reg                                         ctx_switch;
   reg                                         ctx_dcm;
   reg         [                  LVR_U_W-1:0] ctx_dcm_u;
+  reg         [                  LVR_U_W-1:0] ctx_drop_u;
   reg                                         ctx_capped;
   reg signed  [                   STEP_W-1:0] ctx_step;
   reg                                         ctx_fill;
@@ -253,6 +257,7 @@ module lvr_comp #(
   reg signed  [                 PRESET_W-1:0] pre_hi_s3;
   reg signed  [                 PRESET_W-1:0] pre_lo_s3;
   reg signed  [                 PRESET_W-1:0] pre_value_s4;
+  reg         [                LVR_ACC_W-1:0] pre_ccm_s5;
   wire        [                LVR_ACC_W-1:0] pre_value;
   wire        [                LVR_ACC_W-1:0] pre_start;
 
@@ -360,6 +365,7 @@ module lvr_comp #(
     bnd_capped = 1'b0;
     bnd_ramp_pend = 1'b0;
     bnd_load_u = {LVR_U_W{1'b0}};
+    bnd_drop_u = {LVR_U_W{1'b0}};
     bnd_fill_pend = 1'b0;
     bnd_fill_u = {LVR_U_W{1'b0}};
     bnd_swap = |comp_swap_taken;
@@ -399,6 +405,7 @@ module lvr_comp #(
         bnd_capped = bnd_capped | pwm_capped[r];
         bnd_ramp_pend = bnd_ramp_pend | rail_ramp[r];
         bnd_load_u = bnd_load_u | dcm_load_u[r*LVR_U_W+:LVR_U_W];
+        bnd_drop_u = bnd_drop_u | dcm_drop_u[r*LVR_U_W+:LVR_U_W];
         bnd_fill_pend = bnd_fill_pend | rail_fill[r];
         bnd_fill_u = bnd_fill_u | rail_fill_u[r*LVR_U_W+:LVR_U_W];
       end
@@ -558,6 +565,7 @@ module lvr_comp #(
       ctx_switch <= 1'b0;
       ctx_dcm <= 1'b0;
       ctx_dcm_u <= {LVR_U_W{1'b0}};
+      ctx_drop_u <= {LVR_U_W{1'b0}};
       ctx_capped <= 1'b0;
       ctx_step <= {STEP_W{1'b0}};
       ctx_fill <= 1'b0;
@@ -586,6 +594,7 @@ module lvr_comp #(
       ctx_switch <= bnd_switch && !bnd_fill;
       ctx_dcm <= bnd_dcm;
       ctx_dcm_u <= bnd_ramp ? bnd_load_u : bnd_dcm_u;
+      ctx_drop_u <= bnd_first ? {LVR_U_W{1'b0}} : bnd_drop_u;
       ctx_capped <= bnd_capped;
       ctx_step <= bnd_step;
       ctx_fill <= bnd_fill;
@@ -605,19 +614,23 @@ module lvr_comp #(
       pre_hi_s3 <= {PRESET_W{1'b0}};
       pre_lo_s3 <= {PRESET_W{1'b0}};
       pre_value_s4 <= {PRESET_W{1'b0}};
+      pre_ccm_s5 <= {LVR_ACC_W{1'b0}};
     end else begin
       pre_hi_s2 <= (pre_step <<< PRESET_SH_A) + (pre_step <<< PRESET_SH_B);
       pre_lo_s2 <= (pre_step <<< PRESET_SH_C) + (pre_step <<< PRESET_SH_D);
       pre_hi_s3 <= pre_hi_s2;
       pre_lo_s3 <= pre_lo_s2 + pre_step;
       pre_value_s4 <= pre_hi_s3 + pre_lo_s3;
+      pre_ccm_s5 <= pre_value + {{FILL_PAD_W{1'b0}}, ctx_drop_u, {LVR_ACC_FRAC{1'b0}}};
     end
   end
 
   assign pre_value = {{PRESET_PAD_W{pre_value_s4[PRESET_W-1]}}, pre_value_s4};
 
-  // Start and switch presets take the command of the applied mode
-  assign pre_start = ctx_dcm ? {{FILL_PAD_W{1'b0}}, ctx_dcm_u, {LVR_ACC_FRAC{1'b0}}} : pre_value;
+  // Start and switch presets take the command of the applied mode. A
+  // switch into continuous conduction adds the path drop of the averaged
+  // load, which settles in the last cycle before the last pass reads it.
+  assign pre_start = ctx_dcm ? {{FILL_PAD_W{1'b0}}, ctx_dcm_u, {LVR_ACC_FRAC{1'b0}}} : pre_ccm_s5;
 
   // Window pipeline: win_pipe[k] is high in boundary + 1 + k
   always @(posedge clk or negedge rst_n) begin

@@ -19,7 +19,7 @@ module lvr_comp_dcm #(
     rst_n,
     dcm_boundary,
     dcm_ramp_end,
-    isn_total,
+    isn_est_total,
     load_est,
     load_valid,
     phm_count,
@@ -33,11 +33,13 @@ module lvr_comp_dcm #(
     reg_cfg_isn,
     reg_cfg_ff,
     reg_cfg_pwm,
+    reg_cfg_nlt,
     reg_ph_ind,
     reg_phase_map,
     dcm_light,
     dcm_u,
-    dcm_load_u
+    dcm_load_u,
+    dcm_drop_u
 );
 
   // The shared includes carry constants for every unit
@@ -62,9 +64,22 @@ module lvr_comp_dcm #(
   localparam integer FDIFF_W = FILT_W + 1;
   localparam [I16_W-1:0] I16_MAX = {I16_W{1'b1}};
 
+  // Path drop: L x RPATH x RECIP[n] / 2^32 in u LSB
+  localparam integer RECIP_W = 17;
+  localparam integer RC_SPLIT = 9;
+  localparam integer RPP_LO_W = LVR_RPATH_W + RC_SPLIT;
+  localparam integer RPP_HI_W = LVR_RPATH_W + RECIP_W - RC_SPLIT;
+  localparam integer RR_W = 32;
+  localparam integer RR_HALF = RR_W / 2;
+  localparam integer LPP_W = I16_W + RR_HALF;
+  localparam integer DROP_W = LPP_W + 1 - RR_HALF;
+  localparam [LPP_W:0] DROP_ROUND = 1 << (RR_W - 1);
+  localparam [LVR_CNT_W-1:0] CNT_ONE = 1;
+
   // Load estimate average: 8 fraction bits, 128 samples
   localparam integer LOAD_W = LVR_ITOT_W + FILT_FRAC;
   localparam integer LOAD_SHIFT = 7;
+  localparam integer EST_SHIFT = 4;
 
   // Operand widths
   localparam integer VIN20_W = LVR_VIN_W + 5;
@@ -141,7 +156,7 @@ module lvr_comp_dcm #(
   input wire rst_n;
   input wire [R-1:0] dcm_boundary;
   input wire [R-1:0] dcm_ramp_end;
-  input wire [R*LVR_ITOT_W-1:0] isn_total;
+  input wire [R*LVR_ITOT_W-1:0] isn_est_total;
   input wire [R*LVR_ITOT_W-1:0] load_est;
   input wire [R-1:0] load_valid;
   input wire [R*LVR_CNT_W-1:0] phm_count;
@@ -155,13 +170,19 @@ module lvr_comp_dcm #(
   input wire [R*LVR_CISN_W-1:0] reg_cfg_isn;
   input wire [R*LVR_CFF_W-1:0] reg_cfg_ff;
   input wire [R*LVR_CPWM_W-1:0] reg_cfg_pwm;
+  input wire [R*LVR_CNLT_W-1:0] reg_cfg_nlt;
   input wire [N*LVR_IND_W-1:0] reg_ph_ind;
   input wire [N-1:0] reg_phase_map;
   output reg [R-1:0] dcm_light;
   output reg [R*LVR_U_W-1:0] dcm_u;
   output reg [R*LVR_U_W-1:0] dcm_load_u;
+  output reg [R*LVR_U_W-1:0] dcm_drop_u;
 
   reg [R*FILT_W-1:0] dcm_filt;
+  reg [R*LOAD_W-1:0] dcm_est_avg;
+  // Only the path resistance of the transient settings is read here
+  wire unused_cfg_nlt = ^reg_cfg_nlt;
+
   reg [R*LOAD_W-1:0] dcm_load_filt;
   reg [R*I16_W-1:0] dcm_load;
   reg [R*LVR_TON_W-1:0] dcm_ton;
@@ -171,7 +192,25 @@ module lvr_comp_dcm #(
   // Filtered total current, clamped to 0 .. 256 A
   generate
     for (g = 0; g < R; g = g + 1) begin : g_filt
-      wire signed [LVR_ITOT_W-1:0] total = $signed(isn_total[g*LVR_ITOT_W+:LVR_ITOT_W]);
+      // The estimated total follows the pins, where the sampled total keeps
+      // the last sample of a phase that skips (the charging current of a
+      // ramp, after the ramp has ended). In diode emulation it is a sum of
+      // current triangles, so a short signed average comes first.
+      wire signed [LOAD_W-1:0] est_in = {
+        isn_est_total[g*LVR_ITOT_W+:LVR_ITOT_W], {FILT_FRAC{1'b0}}
+      };
+      wire signed [LOAD_W-1:0] est_now = dcm_est_avg[g*LOAD_W+:LOAD_W];
+      wire signed [LOAD_W:0] est_diff = {est_in[LOAD_W-1], est_in} - {est_now[LOAD_W-1], est_now};
+      wire signed [LOAD_W:0] est_step = est_diff >>> EST_SHIFT;
+      wire unused_est_top = est_step[LOAD_W];
+      wire [FILT_FRAC-1:0] unused_est_frac = est_now[FILT_FRAC-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) dcm_est_avg[g*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
+        else if (dcm_boundary[g]) dcm_est_avg[g*LOAD_W+:LOAD_W] <= est_now + est_step[LOAD_W-1:0];
+      end
+
+      wire signed [LVR_ITOT_W-1:0] total = est_now[LOAD_W-1:FILT_FRAC];
       wire [I16_W-1:0] total_clamped = total[LVR_ITOT_W-1] ? {I16_W{1'b0}} :
           (|total[LVR_ITOT_W-2:I16_W]) ? I16_MAX : total[I16_W-1:0];
       wire [FILT_W-1:0] filt_now = dcm_filt[g*FILT_W+:FILT_W];
@@ -223,6 +262,71 @@ module lvr_comp_dcm #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) dcm_load[g*I16_W+:I16_W] <= {I16_W{1'b0}};
         else dcm_load[g*I16_W+:I16_W] <= load_clamped;
+      end
+
+      // Path drop of the averaged load, for the continuous preset. The
+      // inputs move slowly, so the six stages only add latency.
+      wire [LVR_CNT_W-1:0] count_in = phm_count[g*LVR_CNT_W+:LVR_CNT_W];
+      wire [LVR_CNT_W-1:0] count_eff = (count_in == {LVR_CNT_W{1'b0}}) ? CNT_ONE : count_in;
+      wire [  RECIP_W-1:0] recip;
+
+      lvr_recip_tab u_recip (
+          .count(count_eff),
+          .recip(recip)
+      );
+
+      reg [LVR_RPATH_W-1:0] drop_rpath_s1;
+      reg [RECIP_W-1:0] drop_recip_s1;
+      reg [I16_W-1:0] drop_load_s1;
+      reg [RPP_LO_W-1:0] drop_rpp_lo_s2;
+      reg [RPP_HI_W-1:0] drop_rpp_hi_s2;
+      reg [I16_W-1:0] drop_load_s2;
+      reg [RR_W-1:0] drop_rr_s3;
+      reg [I16_W-1:0] drop_load_s3;
+      reg [LPP_W-1:0] drop_lpp_lo_s4;
+      reg [LPP_W-1:0] drop_lpp_hi_s4;
+      reg [LPP_W-RR_HALF:0] drop_carry_s5;
+      reg [LPP_W-1:0] drop_lpp_hi_s5;
+
+      // RPATH x RECIP is below 2^32 for every count
+      wire [RR_W:0] drop_rr_sum = {drop_rpp_hi_s2, {RC_SPLIT{1'b0}}} +
+          {{(RR_W + 1 - RPP_LO_W) {1'b0}}, drop_rpp_lo_s2};
+      wire unused_rr_top = drop_rr_sum[RR_W];
+      wire [LPP_W:0] drop_lo_round = {1'b0, drop_lpp_lo_s4} + DROP_ROUND;
+      wire [RR_HALF-1:0] unused_lo_round = drop_lo_round[RR_HALF-1:0];
+      wire [LPP_W:0] drop_sum = {1'b0, drop_lpp_hi_s5} + {{(RR_HALF - 1) {1'b0}}, drop_carry_s5};
+      wire [RR_HALF-1:0] unused_drop_frac = drop_sum[RR_HALF-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          drop_rpath_s1 <= {LVR_RPATH_W{1'b0}};
+          drop_recip_s1 <= {RECIP_W{1'b0}};
+          drop_load_s1 <= {I16_W{1'b0}};
+          drop_rpp_lo_s2 <= {RPP_LO_W{1'b0}};
+          drop_rpp_hi_s2 <= {RPP_HI_W{1'b0}};
+          drop_load_s2 <= {I16_W{1'b0}};
+          drop_rr_s3 <= {RR_W{1'b0}};
+          drop_load_s3 <= {I16_W{1'b0}};
+          drop_lpp_lo_s4 <= {LPP_W{1'b0}};
+          drop_lpp_hi_s4 <= {LPP_W{1'b0}};
+          drop_carry_s5 <= {(LPP_W - RR_HALF + 1) {1'b0}};
+          drop_lpp_hi_s5 <= {LPP_W{1'b0}};
+          dcm_drop_u[g*LVR_U_W+:LVR_U_W] <= {LVR_U_W{1'b0}};
+        end else begin
+          drop_rpath_s1 <= reg_cfg_nlt[g*LVR_CNLT_W+LVR_CNLT_RPATH+:LVR_RPATH_W];
+          drop_recip_s1 <= recip;
+          drop_load_s1 <= dcm_load[g*I16_W+:I16_W];
+          drop_rpp_lo_s2 <= drop_rpath_s1 * drop_recip_s1[RC_SPLIT-1:0];
+          drop_rpp_hi_s2 <= drop_rpath_s1 * drop_recip_s1[RECIP_W-1:RC_SPLIT];
+          drop_load_s2 <= drop_load_s1;
+          drop_rr_s3 <= drop_rr_sum[RR_W-1:0];
+          drop_load_s3 <= drop_load_s2;
+          drop_lpp_lo_s4 <= drop_load_s3 * drop_rr_s3[RR_HALF-1:0];
+          drop_lpp_hi_s4 <= drop_load_s3 * drop_rr_s3[RR_W-1:RR_HALF];
+          drop_carry_s5 <= drop_lo_round[LPP_W:RR_HALF];
+          drop_lpp_hi_s5 <= drop_lpp_hi_s4;
+          dcm_drop_u[g*LVR_U_W+:LVR_U_W] <= {{(LVR_U_W - DROP_W) {1'b0}}, drop_sum[LPP_W:RR_HALF]};
+        end
       end
 
       // On-time of the rail's last running record
@@ -389,11 +493,10 @@ module lvr_comp_dcm #(
       {{(A2_W - LVR_DAC_W) {1'b0}}, sel_dac}
   );
   // Below the minimum on-time the PWM delivers minimum pulses, so the
-  // ripple that counts is that of a minimum pulse. Pulses that skip stop
-  // sampling their phases, and the total keeps the currents of the last
-  // long pulses (0.4 A a phase after a no-load soft-start on the small
-  // board), so the rail leaves the mode only above the whole ripple of a
-  // minimum pulse, which no discontinuous phase can carry.
+  // ripple that counts is that of a minimum pulse. No discontinuous phase
+  // carries half of it on average, so while pulses skip the rail leaves the
+  // mode only above the whole ripple, clear of the averaging noise of a
+  // few skipping pulses.
   wire sel_skip = sel_ton < sel_min_on;
   wire [LVR_TON_W-1:0] sel_ton_eff = sel_skip ? sel_min_on : sel_ton;
 

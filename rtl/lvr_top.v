@@ -226,6 +226,7 @@ module lvr_top #(
   wire [              NUM_RAILS-1:0] dcm_light;
   wire [      NUM_RAILS*LVR_U_W-1:0] dcm_u;
   wire [      NUM_RAILS*LVR_U_W-1:0] dcm_load_u;
+  wire [      NUM_RAILS*LVR_U_W-1:0] dcm_drop_u;
   wire [      NUM_RAILS*LVR_U_W-1:0] hand_fill_u;
   wire [  NUM_RAILS*LVR_SCALE_W-1:0] ff_scale;
   wire [                LVR_U_W-1:0] comp_preset;
@@ -537,6 +538,7 @@ module lvr_top #(
       .dcm_light       (dcm_light),
       .dcm_u           (dcm_u),
       .dcm_load_u      (dcm_load_u),
+      .dcm_drop_u      (dcm_drop_u),
       .pwm_capped      (pwm_capped),
       .ff_ceiling      (ff_ceiling),
       .prot_run        (prot_run),
@@ -613,7 +615,7 @@ module lvr_top #(
       .rst_n        (rst_sync_n),
       .dcm_boundary (comp_boundary),
       .dcm_ramp_end (ref_ramp_end),
-      .isn_total    (isn_total),
+      .isn_est_total(isn_est_total),
       .load_est     (nlt_load_est),
       .load_valid   (nlt_load_valid),
       .phm_count    (phm_count),
@@ -627,11 +629,13 @@ module lvr_top #(
       .reg_cfg_isn  (reg_cfg_isn),
       .reg_cfg_ff   (reg_cfg_ff),
       .reg_cfg_pwm  (reg_cfg_pwm),
+      .reg_cfg_nlt  (reg_cfg_nlt),
       .reg_ph_ind   (reg_ph_ind),
       .reg_phase_map(reg_phase_map),
       .dcm_light    (dcm_light),
       .dcm_u        (dcm_u),
-      .dcm_load_u   (dcm_load_u)
+      .dcm_load_u   (dcm_load_u),
+      .dcm_drop_u   (dcm_drop_u)
   );
 
   // A hand-back in discontinuous conduction takes that mode's command

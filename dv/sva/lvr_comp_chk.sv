@@ -54,6 +54,7 @@ module lvr_comp_chk #(
     input logic [       NUM_RAILS-1:0] ref_ramp_end,
     input logic                        ctx_dcm,
     input logic [                17:0] ctx_dcm_u,
+    input logic [                17:0] ctx_drop_u,
     input logic [       NUM_RAILS-1:0] comp_dcm,
     input logic                        ctx_capped,
     input logic                        ctx_q_pos
@@ -387,7 +388,7 @@ module lvr_comp_chk #(
   logic signed [ACC_W-1:0] int_lo;
 
   always_comb begin
-    preset_sum = ACC_W'(longint'($signed(ctx_step)) * PRESET_SCALE);
+    preset_sum = ACC_W'(longint'($signed(ctx_step)) * PRESET_SCALE + (longint'(ctx_drop_u) <<< 12));
     if (ctx_dcm) preset_sum = ACC_W'({ctx_dcm_u, 12'b0});
     if (ctx_fill) preset_sum = ACC_W'({ctx_fill_u, 12'b0});
     if (!ctx_hold && !(ctx_capped && ctx_q_pos))
@@ -574,6 +575,7 @@ bind lvr_comp lvr_comp_chk #(
     .ref_ramp_end    (ref_ramp_end),
     .ctx_dcm         (ctx_dcm),
     .ctx_dcm_u       (ctx_dcm_u),
+    .ctx_drop_u      (ctx_drop_u),
     .comp_dcm        (comp_dcm),
     .ctx_capped      (ctx_capped),
     .ctx_q_pos       (ctx_q_pos)

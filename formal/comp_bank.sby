@@ -6,7 +6,7 @@ depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top lvr_comp -G NUM_RAILS=2 -G NUM_PHASES=2 lvr_comp.v lvr_comp_sched.v lvr_comp_scale.v lvr_comp_mac.v lvr_comp_acc.v lvr_comp_dcm.v lvr_comp_bank_fv.sv
+read_slang -I . --top lvr_comp -G NUM_RAILS=2 -G NUM_PHASES=2 lvr_comp.v lvr_comp_sched.v lvr_comp_scale.v lvr_comp_mac.v lvr_comp_acc.v lvr_comp_dcm.v lvr_recip_tab.v lvr_comp_bank_fv.sv
 prep -top lvr_comp
 async2sync
 
@@ -17,6 +17,7 @@ rtl/lvr_comp_scale.v
 rtl/lvr_comp_mac.v
 rtl/lvr_comp_acc.v
 rtl/lvr_comp_dcm.v
+rtl/lvr_recip_tab.v
 rtl/include/lvr_params.vh
 rtl/include/lvr_cfg.vh
 rtl/include/lvr_states.vh

@@ -669,7 +669,10 @@ load estimate ``nlt_load_est`` to ``load_est`` with its ``nlt_load_valid``.
 That estimate is the estimated total less C x dVout/dt from NLT_COUT and
 the output's own slope, updated 6 cycles after each of the rail's samples
 (see the transient response), so at the end of a ramp it holds the load
-without the ramp's charging current. In diode emulation a single value is
+without the ramp's charging current. That holds only when NLT_COUT is the
+board's output capacitance. For example, a 6 mF rail left at the reset
+value of 1.5 mF keeps three quarters of its charging current in L (7 A of
+9.4 A at the reset soft-start slew). In diode emulation a single value is
 the instantaneous sum of a few current triangles and lies several amperes
 either side of the load, so each rail averages it. With ``x`` the signed
 20-bit ``load_est`` and ``A`` a signed 28-bit average (8 fraction bits, 0

@@ -20,29 +20,36 @@ release.
 
    * - tests
      - cause
-   * - ``light_prebias_de`` (both builds)
-     - The ramp-end preset takes the discontinuous command for the load
-       estimate, and lvr_top gives it the rail total. At the end of
-       soft-start the total still carries the ramp's charging current
-       (1.5 mF at 1.5625 V/ms is 2.34 A), so after a start into a 0.5 V
-       pre-bias at no load the output rises 24.6 mV above the setpoint
-       against the hand-over limit of 1.8 mV. The output never falls below
-       its pre-bias and no phase sinks current.
-   * - ``light_softstart_fc_heavy`` (both builds)
-     - At 100% load with DE_EN clear, the end of soft-start leaves diode
-       emulation and presets the reference's command (0.754 V of u on the
-       small board) in place of the 1.285 V the integrator held, which
-       leaves out the drop of the load current across the path (37.5 mV
-       for 150 A through 0.25 mOhm on the small board, about 65 and 60 mV
-       on large rails 0 and 1). The small board's output falls from 17.86
-       to 19.60 mV below the setpoint before the integrator restores it,
-       against the hand-over limit of 18.86 mV, and large rail 0 from 18.0
-       to 31.2 mV.
+   * - ``light_prebias_de``, ``light_softstart_de_body``,
+       ``tel_t4_de_v0750_l002`` (large)
+     - The ramp-end preset takes the load estimate of the transient
+       response, which subtracts NLT_COUT x dVout/dt. The tests leave
+       NLT_COUT at its reset value of 1.5 mF, while the large board has
+       6 mF on rail 0 and 3 mF on rail 1, so the estimate keeps three
+       quarters and half of their charging current. Rail 0 then overshoots
+       23.3 mV after a no-load start and 23.4 mV after the pre-bias start.
+       With NLT_COUT written to the board's value (a local run, not in
+       the tests), rail 0 stays within its limits at no load and 1% (0.00
+       and 1.26 mV, 1.31 mV after the pre-bias start), but rail 1 reaches
+       the setpoint 12.3 mV low and trips overvoltage at every load, and
+       both rails trip at 2% after 75 mode presets. In
+       ``tel_t4_de_v0750_l002`` rail 0 trips overvoltage during soft-start
+       with its output at 0.20 V, with either NLT_COUT. Rail 1 and the
+       early trip are not traced.
+   * - ``light_softstart_fc_heavy`` (large)
+     - The preset on leaving diode emulation now adds the path drop of
+       the averaged load (37.5 mV for 150 A on the small board, which now
+       passes with 4.44 mV against its limit of 18.88 mV). The large build
+       was not run again after that change. Before it, large rail 0 fell
+       from 18.0 to 31.2 mV below the setpoint.
    * - ``light_softstart_de_heavy`` (large)
      - At 50% and 100% load with DE_EN set, both rails trip overvoltage
        early in soft-start (output at most 0.17 V) after switching between
        discontinuous and continuous mode on the ramp (59 mode presets).
-       Not traced further. The small build passes.
+       Below the minimum on-time the compare no longer forces the rail
+       light, so a heavy soft-start is continuous there, as the stage is.
+       The small build passes. The large build was not run again after
+       that change.
    * - every small-build test run on the current estimate (``nlt_capped_periods``,
        ``nlt_fast_add_two_phases``, ``nlt_step_v0750`` among them)
      - The scoreboard finds three departures of lvr_isn and lvr_pwm from
@@ -133,26 +140,38 @@ release.
      - The fault load during the up-slew trips phase overcurrent before the
        held undervoltage threshold. The test expects undervoltage, which it
        saw while the cap held every pulse (see Weaknesses).
-   * - ``light_softstart_de_body``, ``light_softstart_de_sync``,
-       ``softstop_forced_conduction``, ``light_mode_ramp_phase_add``,
-       ``tel_t4_de_v1000_l001`` (both builds), ``softstart_handover``,
-       ``isn_de_synchronous``, ``tel_t4_de_sync_v0750_l002`` (large)
-     - The ramp's charge. While the reference ramps, the integrator holds
-       the command for the charging current C x SR (6680, 0.41 V of
-       command, for 2.3 A on the small board), and at no load in diode
-       emulation only the load takes that charge away again. The ramp-end
-       preset is built and specified, but it needs the load estimate of
-       the transient response (the total less C dVout/dt). Until that
-       lands, lvr_comp_dcm takes the rail total, which still carries the
-       charging current at the hand-over, so the preset changes little:
-       27.7 mV of overshoot at no load on the small board (limit 2.3 mV),
-       20.2 mV at 1% and 15.5 mV at 2%, with no trip. With a zero estimate
-       in place of the total, the same start overshoots 0.19 mV at no
-       load. ``softstop_forced_conduction`` enters soft-stop 39.4 mV above
-       the reference for the same reason, and ``light_mode_ramp_phase_add``
-       starts its load ramp with the output 25.9 mV high and the
-       integrator wound down, so the 0.1 A/us ramp then pulls the output
-       50.3 mV low (STATUS 0x8).
+   * - ``light_softstart_de_sync``, ``tel_t4_de_v1000_l001``,
+       ``light_mode_ramp_phase_add`` (small)
+     - The ramp-end preset now takes the averaged load estimate of the
+       transient response, so the ramp's charge leaves the command at the
+       hand-over: the small board's no-load start overshoots 0.19 mV
+       (limit 2.28 mV), 0.33 mV at 1% and 0.32 mV at 2%, and the
+       pre-bias and forced-conduction starts pass. Three small-build cases
+       still fail and are not traced. With synchronous diode emulation at
+       2% load the output reaches the setpoint 5.61 mV low after 8 mode
+       presets and then trips overvoltage (50.9 mV).
+       ``tel_t4_de_v1000_l001`` still trips overvoltage before its window.
+       ``light_mode_ramp_phase_add`` starts cleanly (0.08 mV above the
+       reference) but switches once to continuous mode during its 0.1 A/us
+       load ramp, never back, and falls 50.4 mV low (STATUS 0x8).
+   * - ``light_skip_no_load`` (small)
+     - The rail now stays light at no load and no longer trips. Its
+       command is so low that in 500 periods only phases 4 and 5 pulse,
+       twice each (the model predicts the same pulses), against the
+       test's share of 0.7 pulses a phase. See Pulse skipping at a steady
+       ratio below.
+   * - ``softstart_handover``, ``light_softstart_fc_body``,
+       ``light_softstart_fc_sync`` (small)
+     - A soft-start always switches in diode emulation, so at no load
+       with DE_EN clear it now runs the discontinuous set. The output
+       reaches the setpoint 1.24 mV low in ``softstart_handover`` (2.52 mV
+       with the continuous set) and, after the hand-over into forced
+       conduction with the preset of the reference's command, rises to
+       2.45 mV above it against the limit of 2.24 mV (3.39 against 2.28
+       mV in ``light_softstart_fc_body``, 3.25 against 2.74 mV with
+       synchronous diode emulation). Where the extra millivolt comes from
+       is not traced. The charging current that the discontinuous pulses
+       carried at the end of the ramp (2.34 A on 1.5 mF) is a candidate.
    * - ``light_softstop_full`` (both builds)
      - After a start at 3% load with DE_EN set, the load ramps to full load
        at 1 A/us. The rail stays in discontinuous mode, because its phases
@@ -162,24 +181,14 @@ release.
        falls 50 mV in 5000 cycles and undervoltage trips.
    * - ``light_slew_de`` (small)
      - After the down-slew to 0.8 V at 1 A the rail returns to diode
-       emulation and the output rises to 30.6 mV above the reference. The
-       up-slew to 1.0 V then runs in discontinuous mode without slew
-       feed-forward, and its integrator falls 50.4 mV behind the ramp
-       (STATUS 0x8). The figures are those of the release before the
-       ramp-end preset within 1.4 mV.
-   * - ``vin_uv_no_false_uv`` (small)
-     - The restart after input undervoltage is a pre-bias start at no load
-       with DE_EN clear. Soft-start switches in diode emulation, but with
-       DE_EN clear the compensator runs the continuous set and presets the
-       continuous command (u about 8200 at 0.64 V), where the stage at no
-       load needs almost none. The output runs 50 mV above the ramp (0.697
-       V against 0.647 V) and tracking overvoltage trips. Running every
-       soft-start in discontinuous mode when the rail is light would fix
-       it, but that changes the starts of most tests and needs the model
-       to follow, so it is not built.
+       emulation and the output rises to 26.0 mV above the reference
+       (limit 3.96 mV). The up-slew to 1.0 V then runs in discontinuous
+       mode without slew feed-forward, and its integrator falls 50.5 mV
+       behind the ramp (STATUS 0x8).
    * - ``light_nlt_handback_de`` (small)
-     - The start no longer trips, but no event hands back into diode
-       emulation on the release. Not traced.
+     - The start no longer trips, but the one hand-back of the run is not
+       into diode emulation, and the output then falls 51.6 mV below the
+       reference (STATUS 0x8). Not traced.
    * - ``light_*``, ``downslew_light_load_de``, ``isn_de_body_diode``
        (large)
      - Large rail 1 at 2% load in diode emulation stayed 44 to 48 mV above
@@ -204,8 +213,13 @@ release.
        u never rises more than 9 LSB (0.55 mV) above its clamped value and
        falls 4.4 mV within 2.5 us, yet the output rises 4 mV over 4.5 us
        while the difference between u and the output falls from 8.2 mV to
-       0.5 mV against a steady path drop of 7.5 mV. Where the stage's
-       energy comes from is not traced yet.
+       0.5 mV against a steady path drop of 7.5 mV. While u rides the
+       ceiling, the output follows 90% of Vin, which the test returns at
+       5 mV/us, so it rises at up to 4.5 mV/us when the clamp lets go and
+       the inductors carry up to C x dV/dt = 6.75 A (1.5 mF) above the
+       load. A reference step starts from rest and has no such current.
+       That this current supplies the 4 mV is an estimate from those
+       figures, not yet confirmed in a trace, and no fix is built.
 
 Targets and budgets missed
 --------------------------

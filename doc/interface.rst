@@ -394,21 +394,15 @@ is much shorter than in continuous conduction (at 12 V to 0.8 V, 500 kHz,
 133 ns). So every sample runs in
 one of two modes, taken in the boundary cycle:
 
-* **discontinuous** when the rail's diode-emulation request
+* **discontinuous** when DE_EN is set (the committed PWM_CTRL bit 0, from
+  ``reg_cfg_pwm``), the rail's diode-emulation request
   ``ref_de | (DE_EN & ~ref_down)`` is set and ``dcm_light`` of the rail is
-  set (see Light-load detection below), with DE_EN the committed PWM_CTRL
-  bit 0 from ``reg_cfg_pwm``,
-* **continuous** otherwise.
-
-The mode is the conduction that lvr_pwm applies, not the setting of DE_EN.
-Every soft-start switches in diode emulation (``ref_de``), so a light
-soft-start runs the discontinuous set whether DE_EN is set or not. A rail
-in forced continuous conduction is continuous whatever its current: a
-down-slew and soft-stop (``ref_down``), and a rail with DE_EN clear once
-soft-start has handed over. For example, a rail with DE_EN clear that
-starts at no load runs its soft-start in discontinuous mode, and the
-first run sample after the hand-over leaves diode emulation and presets to
-the continuous command ``d * 16777``.
+  set (see Light-load detection below),
+* **continuous** otherwise. A down-slew and soft-stop (``ref_down``) are
+  continuous whatever the current, because lvr_pwm then forces conduction,
+  and so is a rail with DE_EN clear, its soft-start in diode emulation
+  included, so a rail at the reset value of PWM_CTRL runs the phase-count
+  set only.
 
 The sample's effective set is the bank's discontinuous set (KP_DCM, KI_DCM,
 KD_DCM used as written, without the gain table) in discontinuous mode, and

@@ -160,18 +160,36 @@ release.
        twice each (the model predicts the same pulses), against the
        test's share of 0.7 pulses a phase. See Pulse skipping at a steady
        ratio below.
-   * - ``softstart_handover``, ``light_softstart_fc_body``,
-       ``light_softstart_fc_sync`` (small)
-     - A soft-start always switches in diode emulation, so at no load
-       with DE_EN clear it now runs the discontinuous set. The output
-       reaches the setpoint 1.24 mV low in ``softstart_handover`` (2.52 mV
-       with the continuous set) and, after the hand-over into forced
-       conduction with the preset of the reference's command, rises to
-       2.45 mV above it against the limit of 2.24 mV (3.39 against 2.28
-       mV in ``light_softstart_fc_body``, 3.25 against 2.74 mV with
-       synchronous diode emulation). Where the extra millivolt comes from
-       is not traced. The charging current that the discontinuous pulses
-       carried at the end of the ramp (2.34 A on 1.5 mF) is a candidate.
+   * - ``vin_uv_no_false_uv`` (small)
+     - The restart after input undervoltage is a pre-bias start at no load
+       with DE_EN clear. Soft-start switches in diode emulation, but with
+       DE_EN clear the compensator runs the continuous set and presets the
+       continuous command (u about 8200 at 0.64 V), where the stage at no
+       load needs almost none. The output runs 50 mV above the ramp (0.697
+       V against 0.647 V) and tracking overvoltage trips. Running every
+       soft-start in discontinuous mode when the rail is light would fix
+       it, but that changes the starts of most tests and needs the model
+       to follow, so it is not built.
+   * - applied-conduction rule (not built)
+     - Running a light soft-start in the discontinuous set whatever DE_EN
+       says, as the architecture's light-load paragraph asks, was built
+       and taken out again. It fixes ``vin_uv_no_false_uv``, but on the
+       large build every start at 0.5 V with DE_EN clear then fails
+       (``target1_v0500_l010``, ``target1_v0500_l100``,
+       ``tel_t4_v0500_l050``; undervoltage, STATUS 0x8, at the hand-over
+       of rail 1), and the small build's no-load hand-over overshoots
+       2.45 mV against its limit of 2.24 mV (``softstart_handover``).
+       Traced on large rail 1 (four phases, 0.5 V, 1% load): with the
+       body diode at 75 mV of output the critical current is 2.13 A a
+       phase. The ramp carries 1.41 A a phase, 0.66 Ic, so the rail leaves
+       discontinuous mode at the 13/16 threshold while the stage is still
+       discontinuous. The continuous preset ``d * 16777`` leaves out the
+       0.6 V of the freewheeling diode, asks for 6 ns, below the minimum
+       on-time, and the current falls to 0.19 A a phase, so the rail enters
+       discontinuous mode again. Rail 1 switched modes 42 times in the ramp
+       and tripped undervoltage 17 cycles after reaching ON. A leave
+       threshold at the whole half ripple (Ic) and a continuous preset that
+       counts VF while diode emulation is applied would be needed first.
    * - ``light_softstop_full`` (both builds)
      - After a start at 3% load with DE_EN set, the load ramps to full load
        at 1 A/us. The rail stays in discontinuous mode, because its phases

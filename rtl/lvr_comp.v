@@ -453,7 +453,7 @@ module lvr_comp #(
       wire de_enable = reg_cfg_pwm[g*LVR_CPWM_W+LVR_CPWM_DE_EN];
 
       assign rail_de_req[g]  = ref_de[g] || (de_enable && !ref_down[g]);
-      assign rail_dcm_req[g] = rail_de_req[g] && dcm_light[g];
+      assign rail_dcm_req[g] = rail_de_req[g] && de_enable && dcm_light[g];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

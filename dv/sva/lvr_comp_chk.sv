@@ -79,7 +79,7 @@ module lvr_comp_chk #(
   always_comb begin
     for (int rail = 0; rail < NUM_RAILS; rail++) begin
       de_req[rail]  = ref_de[rail] || (reg_cfg_pwm[rail*CPWM_W+CPWM_DE_EN] && !ref_down[rail]);
-      dcm_req[rail] = de_req[rail] && dcm_light[rail];
+      dcm_req[rail] = de_req[rail] && reg_cfg_pwm[rail*CPWM_W+CPWM_DE_EN] && dcm_light[rail];
     end
   end
   localparam logic [COEF_W-1:0] POLE_MAX = 18'h1F800;

@@ -439,7 +439,7 @@ class Tb {
     x.dac = dac_[r];
     x.inj = inj_[r];
     x.de_request = comp_de_request(de_[r], down_[r], de_en_[r]);
-    x.dcm = x.de_request && light_[r];
+    x.dcm = x.de_request && de_en_[r] && light_[r];
     x.dcm_u = dcm_u_[r];
     x.capped = capped_[r];
     x.commit = commit_armed_[r];

@@ -20,29 +20,36 @@ release.
 
    * - tests
      - cause
-   * - ``light_prebias_de`` (both builds)
-     - The ramp-end preset takes the discontinuous command for the load
-       estimate, and lvr_top gives it the rail total. At the end of
-       soft-start the total still carries the ramp's charging current
-       (1.5 mF at 1.5625 V/ms is 2.34 A), so after a start into a 0.5 V
-       pre-bias at no load the output rises 24.6 mV above the setpoint
-       against the hand-over limit of 1.8 mV. The output never falls below
-       its pre-bias and no phase sinks current.
-   * - ``light_softstart_fc_heavy`` (both builds)
-     - At 100% load with DE_EN clear, the end of soft-start leaves diode
-       emulation and presets the reference's command (0.754 V of u on the
-       small board) in place of the 1.285 V the integrator held, which
-       leaves out the drop of the load current across the path (37.5 mV
-       for 150 A through 0.25 mOhm on the small board, about 65 and 60 mV
-       on large rails 0 and 1). The small board's output falls from 17.86
-       to 19.60 mV below the setpoint before the integrator restores it,
-       against the hand-over limit of 18.86 mV, and large rail 0 from 18.0
-       to 31.2 mV.
+   * - ``light_prebias_de``, ``light_softstart_de_body``,
+       ``tel_t4_de_v0750_l002`` (large)
+     - The ramp-end preset takes the load estimate of the transient
+       response, which subtracts NLT_COUT x dVout/dt. The tests leave
+       NLT_COUT at its reset value of 1.5 mF, while the large board has
+       6 mF on rail 0 and 3 mF on rail 1, so the estimate keeps three
+       quarters and half of their charging current. Rail 0 then overshoots
+       23.3 mV after a no-load start and 23.4 mV after the pre-bias start.
+       With NLT_COUT written to the board's value (a local run, not in
+       the tests), rail 0 stays within its limits at no load and 1% (0.00
+       and 1.26 mV, 1.31 mV after the pre-bias start), but rail 1 reaches
+       the setpoint 12.3 mV low and trips overvoltage at every load, and
+       both rails trip at 2% after 75 mode presets. In
+       ``tel_t4_de_v0750_l002`` rail 0 trips overvoltage during soft-start
+       with its output at 0.20 V, with either NLT_COUT. Rail 1 and the
+       early trip are not traced.
+   * - ``light_softstart_fc_heavy`` (large)
+     - The preset on leaving diode emulation now adds the path drop of
+       the averaged load (37.5 mV for 150 A on the small board, which now
+       passes with 4.44 mV against its limit of 18.88 mV). The large build
+       was not run again after that change. Before it, large rail 0 fell
+       from 18.0 to 31.2 mV below the setpoint.
    * - ``light_softstart_de_heavy`` (large)
      - At 50% and 100% load with DE_EN set, both rails trip overvoltage
        early in soft-start (output at most 0.17 V) after switching between
        discontinuous and continuous mode on the ramp (59 mode presets).
-       Not traced further. The small build passes.
+       Below the minimum on-time the compare no longer forces the rail
+       light, so a heavy soft-start is continuous there, as the stage is.
+       The small build passes. The large build was not run again after
+       that change.
    * - ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
        ``nlt_core_step_v1000``, ``nlt_release_body_diode``,
        ``nlt_release_sync_de``, ``nlt_release_totals_core`` (both builds)
@@ -129,41 +136,26 @@ release.
        weakness of the overlap pulse cut at the handback, and during the
        shutdown the estimate of phase 4 reads 6.434 A against the plant's
        7.707 A, 0.17 A past its bound of 1.100 A. Not traced further.
-   * - ``light_softstart_de_body``, ``light_softstart_de_sync``,
-       ``softstop_forced_conduction``, ``light_mode_ramp_phase_add``,
-       ``tel_t4_de_v1000_l001`` (both builds), ``softstart_handover``,
-       ``isn_de_synchronous``, ``tel_t4_de_sync_v0750_l002`` (large)
-     - The ramp's charge. While the reference ramps, the integrator holds
-       the command for the charging current C x SR (6680, 0.41 V of
-       command, for 2.3 A on the small board), and at no load in diode
-       emulation only the load takes that charge away again. The ramp-end
-       preset is built and specified, but it needs the load estimate of
-       the transient response (the total less C dVout/dt). Until that
-       lands, lvr_comp_dcm takes the rail total, which still carries the
-       charging current at the hand-over, so the preset changes little:
-       27.7 mV of overshoot at no load on the small board (limit 2.3 mV),
-       20.2 mV at 1% and 15.5 mV at 2%, with no trip. With a zero estimate
-       in place of the total, the same start overshoots 0.19 mV at no
-       load. ``softstop_forced_conduction`` enters soft-stop 39.4 mV above
-       the reference for the same reason, and ``light_mode_ramp_phase_add``
-       starts its load ramp with the output 25.9 mV high and the
-       integrator wound down, so the 0.1 A/us ramp then pulls the output
-       50.3 mV low (STATUS 0x8).
-   * - ``light_softstop_full`` (both builds)
-     - After a start at 3% load with DE_EN set, the load ramps to full load
-       at 1 A/us. The rail stays in discontinuous mode, because its phases
-       carry 0.83 A each (0.62 Ic, under the leave threshold of 0.66 Ic),
-       and the discontinuous set raises u by about 17 LSB per sample at
-       50 mV of error, where following the ramp needs about 37. The output
-       falls 50 mV in 5000 cycles and undervoltage trips.
-   * - ``light_slew_de`` (both builds)
-     - After the down-slew to 0.8 V at 1 A the rail returns to diode
-       emulation and the output rises to 30.6 mV above the reference (33.1
-       and 36.0 mV on the large rails). The up-slew to 1.0 V then runs in
-       discontinuous mode without slew feed-forward, and its integrator
-       falls 50.4 mV behind the ramp (50.5 mV on the large build, STATUS
-       0x8). The figures are those of the release before the ramp-end
-       preset within 1.4 mV.
+   * - ``light_softstart_de_sync``, ``tel_t4_de_v1000_l001``,
+       ``light_mode_ramp_phase_add`` (small)
+     - The ramp-end preset now takes the averaged load estimate of the
+       transient response, so the ramp's charge leaves the command at the
+       hand-over: the small board's no-load start overshoots 0.19 mV
+       (limit 2.28 mV), 0.33 mV at 1% and 0.32 mV at 2%, and the
+       pre-bias and forced-conduction starts pass. Three small-build cases
+       still fail and are not traced. With synchronous diode emulation at
+       2% load the output reaches the setpoint 5.61 mV low after 8 mode
+       presets and then trips overvoltage (50.9 mV).
+       ``tel_t4_de_v1000_l001`` still trips overvoltage before its window.
+       ``light_mode_ramp_phase_add`` starts cleanly (0.08 mV above the
+       reference) but switches once to continuous mode during its 0.1 A/us
+       load ramp, never back, and falls 50.4 mV low (STATUS 0x8).
+   * - ``light_skip_no_load`` (small)
+     - The rail now stays light at no load and no longer trips. Its
+       command is so low that in 500 periods only phases 4 and 5 pulse,
+       twice each (the model predicts the same pulses), against the
+       test's share of 0.7 pulses a phase. See Pulse skipping at a steady
+       ratio below.
    * - ``vin_uv_no_false_uv`` (small)
      - The restart after input undervoltage is a pre-bias start at no load
        with DE_EN clear. Soft-start switches in diode emulation, but with
@@ -174,13 +166,43 @@ release.
        soft-start in discontinuous mode when the rail is light would fix
        it, but that changes the starts of most tests and needs the model
        to follow, so it is not built.
+   * - applied-conduction rule (not built)
+     - Running a light soft-start in the discontinuous set whatever DE_EN
+       says, as the architecture's light-load paragraph asks, was built
+       and taken out again. It fixes ``vin_uv_no_false_uv``, but on the
+       large build every start at 0.5 V with DE_EN clear then fails
+       (``target1_v0500_l010``, ``target1_v0500_l100``,
+       ``tel_t4_v0500_l050``; undervoltage, STATUS 0x8, at the hand-over
+       of rail 1), and the small build's no-load hand-over overshoots
+       2.45 mV against its limit of 2.24 mV (``softstart_handover``).
+       Traced on large rail 1 (four phases, 0.5 V, 1% load): with the
+       body diode at 75 mV of output the critical current is 2.13 A a
+       phase. The ramp carries 1.41 A a phase, 0.66 Ic, so the rail leaves
+       discontinuous mode at the 13/16 threshold while the stage is still
+       discontinuous. The continuous preset ``d * 16777`` leaves out the
+       0.6 V of the freewheeling diode, asks for 6 ns, below the minimum
+       on-time, and the current falls to 0.19 A a phase, so the rail enters
+       discontinuous mode again. Rail 1 switched modes 42 times in the ramp
+       and tripped undervoltage 17 cycles after reaching ON. A leave
+       threshold at the whole half ripple (Ic) and a continuous preset that
+       counts VF while diode emulation is applied would be needed first.
+   * - ``light_softstop_full`` (both builds)
+     - After a start at 3% load with DE_EN set, the load ramps to full load
+       at 1 A/us. The rail stays in discontinuous mode, because its phases
+       carry 0.83 A each (0.62 Ic, under the leave threshold of 0.66 Ic),
+       and the discontinuous set raises u by about 17 LSB per sample at
+       50 mV of error, where following the ramp needs about 37. The output
+       falls 50 mV in 5000 cycles and undervoltage trips.
+   * - ``light_slew_de`` (small)
+     - After the down-slew to 0.8 V at 1 A the rail returns to diode
+       emulation and the output rises to 26.0 mV above the reference
+       (limit 3.96 mV). The up-slew to 1.0 V then runs in discontinuous
+       mode without slew feed-forward, and its integrator falls 50.5 mV
+       behind the ramp (STATUS 0x8).
    * - ``light_nlt_handback_de`` (small)
-     - The test never reaches its release. The step from 2% to 35% of full
-       load in 1 us starts one overlap, which hands back 0.12 us later with
-       a fill of 12444 while the load is still rising. The output then sags
-       at about 16 mV/us, too slowly for the slope test to start another
-       event, and undervoltage trips (STATUS 0x8) 3.3 us after the
-       hand-back at 52.0 mV below the reference.
+     - The start no longer trips, but the one hand-back of the run is not
+       into diode emulation, and the output then falls 51.6 mV below the
+       reference (STATUS 0x8). Not traced.
    * - ``light_*``, ``downslew_light_load_de``, ``isn_de_body_diode``
        (large)
      - Large rail 1 at 2% load in diode emulation stayed 44 to 48 mV above
@@ -217,8 +239,13 @@ release.
        u never rises more than 9 LSB (0.55 mV) above its clamped value and
        falls 4.4 mV within 2.5 us, yet the output rises 4 mV over 4.5 us
        while the difference between u and the output falls from 8.2 mV to
-       0.5 mV against a steady path drop of 7.5 mV. Where the stage's
-       energy comes from is not traced yet.
+       0.5 mV against a steady path drop of 7.5 mV. While u rides the
+       ceiling, the output follows 90% of Vin, which the test returns at
+       5 mV/us, so it rises at up to 4.5 mV/us when the clamp lets go and
+       the inductors carry up to C x dV/dt = 6.75 A (1.5 mF) above the
+       load. A reference step starts from rest and has no such current.
+       That this current supplies the 4 mV is an estimate from those
+       figures, not yet confirmed in a trace, and no fix is built.
    * - ``cov_lid_every_row``, ``cov_prot_stop_in_softstart``,
        ``cov_prot_stop_in_wait``, ``cov_prot_fault_in_softstop``,
        ``cov_nlt_blank_abort`` (both builds)
@@ -515,9 +542,9 @@ Weaknesses
      - ``rst_n`` is a false path in every run, so recovery and removal of
        the synchronized reset at the flops are not timed anywhere.
    * - Unit outputs after logic
-     - ``comp_swap_taken``, ``reg_fault_clr``, ``reg_tel_wr`` and the
-       telemetry window read reach another unit through logic after their
-       flops (doc/timing.rst, Unit outputs). The unit runs time them within
+     - ``reg_fault_clr``, ``reg_tel_wr`` and the telemetry window read
+       reach another unit through logic after their flops (doc/timing.rst,
+       Unit outputs). The unit runs time them within
        the budgets, but they are not registered as the architecture asks.
        The window read needs a change on both sides of the lvr_reg and
        lvr_tel boundary. ``tel_irq`` is registered.

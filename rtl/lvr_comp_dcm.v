@@ -19,7 +19,7 @@ module lvr_comp_dcm #(
     rst_n,
     dcm_boundary,
     dcm_ramp_end,
-    isn_total,
+    isn_est_total,
     load_est,
     load_valid,
     phm_count,
@@ -33,11 +33,13 @@ module lvr_comp_dcm #(
     reg_cfg_isn,
     reg_cfg_ff,
     reg_cfg_pwm,
+    reg_cfg_nlt,
     reg_ph_ind,
     reg_phase_map,
     dcm_light,
     dcm_u,
-    dcm_load_u
+    dcm_load_u,
+    dcm_drop_u
 );
 
   // The shared includes carry constants for every unit
@@ -61,6 +63,23 @@ module lvr_comp_dcm #(
   localparam integer FILT_SHIFT_DOWN = 6;
   localparam integer FDIFF_W = FILT_W + 1;
   localparam [I16_W-1:0] I16_MAX = {I16_W{1'b1}};
+
+  // Path drop: L x RPATH x RECIP[n] / 2^32 in u LSB
+  localparam integer RECIP_W = 17;
+  localparam integer RC_SPLIT = 9;
+  localparam integer RPP_LO_W = LVR_RPATH_W + RC_SPLIT;
+  localparam integer RPP_HI_W = LVR_RPATH_W + RECIP_W - RC_SPLIT;
+  localparam integer RR_W = 32;
+  localparam integer RR_HALF = RR_W / 2;
+  localparam integer LPP_W = I16_W + RR_HALF;
+  localparam integer DROP_W = LPP_W + 1 - RR_HALF;
+  localparam [LPP_W:0] DROP_ROUND = 1 << (RR_W - 1);
+  localparam [LVR_CNT_W-1:0] CNT_ONE = 1;
+
+  // Load estimate average: 8 fraction bits, 128 samples
+  localparam integer LOAD_W = LVR_ITOT_W + FILT_FRAC;
+  localparam integer LOAD_SHIFT = 7;
+  localparam integer EST_SHIFT = 4;
 
   // Operand widths
   localparam integer VIN20_W = LVR_VIN_W + 5;
@@ -137,7 +156,7 @@ module lvr_comp_dcm #(
   input wire rst_n;
   input wire [R-1:0] dcm_boundary;
   input wire [R-1:0] dcm_ramp_end;
-  input wire [R*LVR_ITOT_W-1:0] isn_total;
+  input wire [R*LVR_ITOT_W-1:0] isn_est_total;
   input wire [R*LVR_ITOT_W-1:0] load_est;
   input wire [R-1:0] load_valid;
   input wire [R*LVR_CNT_W-1:0] phm_count;
@@ -151,13 +170,20 @@ module lvr_comp_dcm #(
   input wire [R*LVR_CISN_W-1:0] reg_cfg_isn;
   input wire [R*LVR_CFF_W-1:0] reg_cfg_ff;
   input wire [R*LVR_CPWM_W-1:0] reg_cfg_pwm;
+  input wire [R*LVR_CNLT_W-1:0] reg_cfg_nlt;
   input wire [N*LVR_IND_W-1:0] reg_ph_ind;
   input wire [N-1:0] reg_phase_map;
   output reg [R-1:0] dcm_light;
   output reg [R*LVR_U_W-1:0] dcm_u;
   output reg [R*LVR_U_W-1:0] dcm_load_u;
+  output reg [R*LVR_U_W-1:0] dcm_drop_u;
 
   reg [R*FILT_W-1:0] dcm_filt;
+  reg [R*LOAD_W-1:0] dcm_est_avg;
+  // Only the path resistance of the transient settings is read here
+  wire unused_cfg_nlt = ^reg_cfg_nlt;
+
+  reg [R*LOAD_W-1:0] dcm_load_filt;
   reg [R*I16_W-1:0] dcm_load;
   reg [R*LVR_TON_W-1:0] dcm_ton;
   reg [R*LVR_IND_W-1:0] dcm_rail_ind;
@@ -166,7 +192,25 @@ module lvr_comp_dcm #(
   // Filtered total current, clamped to 0 .. 256 A
   generate
     for (g = 0; g < R; g = g + 1) begin : g_filt
-      wire signed [LVR_ITOT_W-1:0] total = $signed(isn_total[g*LVR_ITOT_W+:LVR_ITOT_W]);
+      // The estimated total follows the pins, where the sampled total keeps
+      // the last sample of a phase that skips (the charging current of a
+      // ramp, after the ramp has ended). In diode emulation it is a sum of
+      // current triangles, so a short signed average comes first.
+      wire signed [LOAD_W-1:0] est_in = {
+        isn_est_total[g*LVR_ITOT_W+:LVR_ITOT_W], {FILT_FRAC{1'b0}}
+      };
+      wire signed [LOAD_W-1:0] est_now = dcm_est_avg[g*LOAD_W+:LOAD_W];
+      wire signed [LOAD_W:0] est_diff = {est_in[LOAD_W-1], est_in} - {est_now[LOAD_W-1], est_now};
+      wire signed [LOAD_W:0] est_step = est_diff >>> EST_SHIFT;
+      wire unused_est_top = est_step[LOAD_W];
+      wire [FILT_FRAC-1:0] unused_est_frac = est_now[FILT_FRAC-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) dcm_est_avg[g*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
+        else if (dcm_boundary[g]) dcm_est_avg[g*LOAD_W+:LOAD_W] <= est_now + est_step[LOAD_W-1:0];
+      end
+
+      wire signed [LVR_ITOT_W-1:0] total = est_now[LOAD_W-1:FILT_FRAC];
       wire [I16_W-1:0] total_clamped = total[LVR_ITOT_W-1] ? {I16_W{1'b0}} :
           (|total[LVR_ITOT_W-2:I16_W]) ? I16_MAX : total[I16_W-1:0];
       wire [FILT_W-1:0] filt_now = dcm_filt[g*FILT_W+:FILT_W];
@@ -193,14 +237,96 @@ module lvr_comp_dcm #(
         else if (dcm_boundary[g]) dcm_filt[g*FILT_W+:FILT_W] <= filt_now + filt_step[FILT_W-1:0];
       end
 
-      // Load estimate, clamped like the filter input
-      wire signed [LVR_ITOT_W-1:0] load = $signed(load_est[g*LVR_ITOT_W+:LVR_ITOT_W]);
+      // Averaged load estimate. In diode emulation the estimate of one
+      // sample is the instantaneous sum of a few current triangles, several
+      // amperes either side of the load, so we average it with its sign
+      // before the clamp.
+      wire signed [LOAD_W-1:0] load_in = {load_est[g*LVR_ITOT_W+:LVR_ITOT_W], {FILT_FRAC{1'b0}}};
+      wire signed [LOAD_W-1:0] load_now = dcm_load_filt[g*LOAD_W+:LOAD_W];
+      wire signed [LOAD_W:0] load_diff = {load_in[LOAD_W-1], load_in} - {load_now[LOAD_W-1], load_now};
+      wire signed [LOAD_W:0] load_step = load_diff >>> LOAD_SHIFT;
+
+      // The step keeps the sum between the old value and the input
+      wire unused_load_top = load_step[LOAD_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) dcm_load_filt[g*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
+        else if (load_valid[g]) dcm_load_filt[g*LOAD_W+:LOAD_W] <= load_now + load_step[LOAD_W-1:0];
+      end
+
+      wire signed [LVR_ITOT_W-1:0] load = load_now[LOAD_W-1:FILT_FRAC];
+      wire [FILT_FRAC-1:0] unused_load_frac = load_now[FILT_FRAC-1:0];
       wire [I16_W-1:0] load_clamped = load[LVR_ITOT_W-1] ? {I16_W{1'b0}} :
           (|load[LVR_ITOT_W-2:I16_W]) ? I16_MAX : load[I16_W-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) dcm_load[g*I16_W+:I16_W] <= {I16_W{1'b0}};
-        else if (load_valid[g]) dcm_load[g*I16_W+:I16_W] <= load_clamped;
+        else dcm_load[g*I16_W+:I16_W] <= load_clamped;
+      end
+
+      // Path drop of the averaged load, for the continuous preset. The
+      // inputs move slowly, so the six stages only add latency.
+      wire [LVR_CNT_W-1:0] count_in = phm_count[g*LVR_CNT_W+:LVR_CNT_W];
+      wire [LVR_CNT_W-1:0] count_eff = (count_in == {LVR_CNT_W{1'b0}}) ? CNT_ONE : count_in;
+      wire [  RECIP_W-1:0] recip;
+
+      lvr_recip_tab u_recip (
+          .count(count_eff),
+          .recip(recip)
+      );
+
+      reg [LVR_RPATH_W-1:0] drop_rpath_s1;
+      reg [RECIP_W-1:0] drop_recip_s1;
+      reg [I16_W-1:0] drop_load_s1;
+      reg [RPP_LO_W-1:0] drop_rpp_lo_s2;
+      reg [RPP_HI_W-1:0] drop_rpp_hi_s2;
+      reg [I16_W-1:0] drop_load_s2;
+      reg [RR_W-1:0] drop_rr_s3;
+      reg [I16_W-1:0] drop_load_s3;
+      reg [LPP_W-1:0] drop_lpp_lo_s4;
+      reg [LPP_W-1:0] drop_lpp_hi_s4;
+      reg [LPP_W-RR_HALF:0] drop_carry_s5;
+      reg [LPP_W-1:0] drop_lpp_hi_s5;
+
+      // RPATH x RECIP is below 2^32 for every count
+      wire [RR_W:0] drop_rr_sum = {drop_rpp_hi_s2, {RC_SPLIT{1'b0}}} +
+          {{(RR_W + 1 - RPP_LO_W) {1'b0}}, drop_rpp_lo_s2};
+      wire unused_rr_top = drop_rr_sum[RR_W];
+      wire [LPP_W:0] drop_lo_round = {1'b0, drop_lpp_lo_s4} + DROP_ROUND;
+      wire [RR_HALF-1:0] unused_lo_round = drop_lo_round[RR_HALF-1:0];
+      wire [LPP_W:0] drop_sum = {1'b0, drop_lpp_hi_s5} + {{(RR_HALF - 1) {1'b0}}, drop_carry_s5};
+      wire [RR_HALF-1:0] unused_drop_frac = drop_sum[RR_HALF-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          drop_rpath_s1 <= {LVR_RPATH_W{1'b0}};
+          drop_recip_s1 <= {RECIP_W{1'b0}};
+          drop_load_s1 <= {I16_W{1'b0}};
+          drop_rpp_lo_s2 <= {RPP_LO_W{1'b0}};
+          drop_rpp_hi_s2 <= {RPP_HI_W{1'b0}};
+          drop_load_s2 <= {I16_W{1'b0}};
+          drop_rr_s3 <= {RR_W{1'b0}};
+          drop_load_s3 <= {I16_W{1'b0}};
+          drop_lpp_lo_s4 <= {LPP_W{1'b0}};
+          drop_lpp_hi_s4 <= {LPP_W{1'b0}};
+          drop_carry_s5 <= {(LPP_W - RR_HALF + 1) {1'b0}};
+          drop_lpp_hi_s5 <= {LPP_W{1'b0}};
+          dcm_drop_u[g*LVR_U_W+:LVR_U_W] <= {LVR_U_W{1'b0}};
+        end else begin
+          drop_rpath_s1 <= reg_cfg_nlt[g*LVR_CNLT_W+LVR_CNLT_RPATH+:LVR_RPATH_W];
+          drop_recip_s1 <= recip;
+          drop_load_s1 <= dcm_load[g*I16_W+:I16_W];
+          drop_rpp_lo_s2 <= drop_rpath_s1 * drop_recip_s1[RC_SPLIT-1:0];
+          drop_rpp_hi_s2 <= drop_rpath_s1 * drop_recip_s1[RECIP_W-1:RC_SPLIT];
+          drop_load_s2 <= drop_load_s1;
+          drop_rr_s3 <= drop_rr_sum[RR_W-1:0];
+          drop_load_s3 <= drop_load_s2;
+          drop_lpp_lo_s4 <= drop_load_s3 * drop_rr_s3[RR_HALF-1:0];
+          drop_lpp_hi_s4 <= drop_load_s3 * drop_rr_s3[RR_W-1:RR_HALF];
+          drop_carry_s5 <= drop_lo_round[LPP_W:RR_HALF];
+          drop_lpp_hi_s5 <= drop_lpp_hi_s4;
+          dcm_drop_u[g*LVR_U_W+:LVR_U_W] <= {{(LVR_U_W - DROP_W) {1'b0}}, drop_sum[LPP_W:RR_HALF]};
+        end
       end
 
       // On-time of the rail's last running record
@@ -279,12 +405,17 @@ module lvr_comp_dcm #(
   reg cmp_leave_hi_gt;
   reg cmp_leave_hi_eq;
   reg cmp_leave_lo_gt;
+  reg cmp_skip_hi_gt;
+  reg cmp_skip_hi_eq;
+  reg cmp_skip_lo_gt;
   wire [CMP_W-1:0] cmp_w4 = {{(CMP_W - W_W - W4_SHIFT) {1'b0}}, op_w, {W4_SHIFT{1'b0}}};
   wire [CMP_W-1:0] cmp_w16 = {{(CMP_W - W_W - W16_SHIFT) {1'b0}}, op_w, {W16_SHIFT{1'b0}}};
   wire [CMP_W-1:0] cmp_enter_h = {{(CMP_W - ENTER_W) {1'b0}}, res_enter};
   wire [CMP_W-1:0] cmp_leave_h = {{(CMP_W - LEAVE_W) {1'b0}}, res_leave};
   wire cmp_enter = cmp_enter_hi_lt || (cmp_enter_hi_eq && cmp_enter_lo_lt);
   wire cmp_leave = cmp_leave_hi_gt || (cmp_leave_hi_eq && cmp_leave_lo_gt);
+  wire [CMP_W-1:0] cmp_skip_h = {{(CMP_W - ENTER_W - 2) {1'b0}}, res_enter, 2'b00};
+  wire cmp_skip_leave = cmp_skip_hi_gt || (cmp_skip_hi_eq && cmp_skip_lo_gt);
 
   // Divider and square root
   reg [D_W-1:0] div_rem;
@@ -361,11 +492,13 @@ module lvr_comp_dcm #(
   ) - $signed(
       {{(A2_W - LVR_DAC_W) {1'b0}}, sel_dac}
   );
-  // Below the minimum on-time the PWM delivers only minimum pulses, and each
-  // of them ends in discontinuous conduction. The compare would take the
-  // command's own ripple there, which falls towards zero, and a total that
-  // still holds the last long pulses would throw the rail out of the mode.
+  // Below the minimum on-time the PWM delivers minimum pulses, so the
+  // ripple that counts is that of a minimum pulse. No discontinuous phase
+  // carries half of it on average, so while pulses skip the rail leaves the
+  // mode only above the whole ripple, clear of the averaging noise of a
+  // few skipping pulses.
   wire sel_skip = sel_ton < sel_min_on;
+  wire [LVR_TON_W-1:0] sel_ton_eff = sel_skip ? sel_min_on : sel_ton;
 
   wire [DV_W-1:0] sel_dv = {1'b0, sel_dac} + {{(DV_W - LVR_VF_W) {1'b0}}, sel_vf};
 
@@ -407,6 +540,9 @@ module lvr_comp_dcm #(
       cmp_leave_hi_gt <= 1'b0;
       cmp_leave_hi_eq <= 1'b0;
       cmp_leave_lo_gt <= 1'b0;
+      cmp_skip_hi_gt <= 1'b0;
+      cmp_skip_hi_eq <= 1'b0;
+      cmp_skip_lo_gt <= 1'b0;
       div_rem <= {D_W{1'b0}};
       div_bits <= {Z_W{1'b0}};
       div_q <= {(Z_W - 1) {1'b0}};
@@ -429,7 +565,7 @@ module lvr_comp_dcm #(
           op_n <= (sel_n == {LVR_CNT_W{1'b0}}) ? {{(LVR_CNT_W - 1) {1'b0}}, 1'b1} : sel_n;
           op_l <= sel_l;
           op_p <= sel_p;
-          op_ton <= sel_ton;
+          op_ton <= sel_ton_eff;
           op_skip <= sel_skip;
           op_s <= sel_s;
           eng_state <= ST_PRODUCTS;
@@ -508,18 +644,21 @@ module lvr_comp_dcm #(
           cmp_leave_hi_gt <= cmp_w16[CMP_W-1:CMP_HALF] > cmp_leave_h[CMP_W-1:CMP_HALF];
           cmp_leave_hi_eq <= cmp_w16[CMP_W-1:CMP_HALF] == cmp_leave_h[CMP_W-1:CMP_HALF];
           cmp_leave_lo_gt <= cmp_w16[CMP_HALF-1:0] > cmp_leave_h[CMP_HALF-1:0];
+          cmp_skip_hi_gt <= cmp_w4[CMP_W-1:CMP_HALF] > cmp_skip_h[CMP_W-1:CMP_HALF];
+          cmp_skip_hi_eq <= cmp_w4[CMP_W-1:CMP_HALF] == cmp_skip_h[CMP_W-1:CMP_HALF];
+          cmp_skip_lo_gt <= cmp_w4[CMP_HALF-1:0] > cmp_skip_h[CMP_HALF-1:0];
           eng_state <= ST_DECIDE;
         end
 
-        // Enter below 1/2 of half the ripple or below the minimum on-time,
-        // leave above 13/16 of half the ripple
+        // Enter below 1/2 of half the ripple, leave above 13/16 of it. While
+        // pulses skip, leave only above the whole ripple of a minimum pulse.
         ST_DECIDE: begin : p_decide
           integer r;
           for (r = 0; r < R; r = r + 1) begin
             if (eng_rail == r[RAIL_W-1:0]) begin
               if (!op_valid) dcm_light[r] <= 1'b0;
-              else if ((op_i == {I16_W{1'b0}}) || op_skip || cmp_enter) dcm_light[r] <= 1'b1;
-              else if (cmp_leave) dcm_light[r] <= 1'b0;
+              else if ((op_i == {I16_W{1'b0}}) || cmp_enter) dcm_light[r] <= 1'b1;
+              else if (op_skip ? cmp_skip_leave : cmp_leave) dcm_light[r] <= 1'b0;
             end
           end
           eng_state <= ST_DIV1_START;

@@ -226,6 +226,7 @@ module lvr_top #(
   wire [              NUM_RAILS-1:0] dcm_light;
   wire [      NUM_RAILS*LVR_U_W-1:0] dcm_u;
   wire [      NUM_RAILS*LVR_U_W-1:0] dcm_load_u;
+  wire [      NUM_RAILS*LVR_U_W-1:0] dcm_drop_u;
   wire [      NUM_RAILS*LVR_U_W-1:0] hand_fill_u;
   wire [  NUM_RAILS*LVR_SCALE_W-1:0] ff_scale;
   wire [                LVR_U_W-1:0] comp_preset;
@@ -348,11 +349,6 @@ module lvr_top #(
   wire unused_est;
 
   assign unused_est = &{1'b0, isn_est};
-
-  // The light-load ramp-end preset will read the load estimate
-  wire unused_nlt_load;
-
-  assign unused_nlt_load = &{1'b0, nlt_load_est, nlt_load_valid};
 
   assign dac_code  = ref_dac;
 
@@ -541,6 +537,7 @@ module lvr_top #(
       .dcm_light       (dcm_light),
       .dcm_u           (dcm_u),
       .dcm_load_u      (dcm_load_u),
+      .dcm_drop_u      (dcm_drop_u),
       .pwm_capped      (pwm_capped),
       .ff_ceiling      (ff_ceiling),
       .prot_run        (prot_run),
@@ -617,9 +614,9 @@ module lvr_top #(
       .rst_n        (rst_sync_n),
       .dcm_boundary (comp_boundary),
       .dcm_ramp_end (ref_ramp_end),
-      .isn_total    (isn_total),
-      .load_est     (isn_total),
-      .load_valid   (comp_boundary),
+      .isn_est_total(isn_est_total),
+      .load_est     (nlt_load_est),
+      .load_valid   (nlt_load_valid),
       .phm_count    (phm_count),
       .ff_vin       (ff_vin),
       .ff_scale     (ff_scale),
@@ -631,11 +628,13 @@ module lvr_top #(
       .reg_cfg_isn  (reg_cfg_isn),
       .reg_cfg_ff   (reg_cfg_ff),
       .reg_cfg_pwm  (reg_cfg_pwm),
+      .reg_cfg_nlt  (reg_cfg_nlt),
       .reg_ph_ind   (reg_ph_ind),
       .reg_phase_map(reg_phase_map),
       .dcm_light    (dcm_light),
       .dcm_u        (dcm_u),
-      .dcm_load_u   (dcm_load_u)
+      .dcm_load_u   (dcm_load_u),
+      .dcm_drop_u   (dcm_drop_u)
   );
 
   // A hand-back in discontinuous conduction takes that mode's command

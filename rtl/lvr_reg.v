@@ -4,9 +4,9 @@
 // coefficient banks per rail, status with write-one-to-clear, live phase
 // settings, and read views of the other units. A transfer is decoded in its
 // setup phase and answered from flops in its access phase. The read mux has
-// two levels: every block, lvr_tel's telemetry windows included, picks its
-// own word from the low address bits in parallel, then a single AND-OR over
-// the block hits feeds the prdata flops.
+// two levels: every block picks its own word from the low address bits in
+// parallel, then a single AND-OR over the block hits feeds the prdata flops.
+// lvr_tel answers its windows from its own flops, merged at the port.
 module lvr_reg #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -257,7 +257,7 @@ module lvr_reg #(
   output wire [R*LVR_NCLASS-1:0] reg_fault_clr;
   output wire [LVR_TS_W-1:0] reg_timestamp;
   output wire [LVR_APB_AW-1:0] reg_tel_addr;
-  output wire reg_tel_wr;
+  output reg reg_tel_wr;
   output wire [LVR_APB_DW-1:0] reg_tel_wdata;
 
   localparam integer DW = LVR_APB_DW;
@@ -363,6 +363,8 @@ module lvr_reg #(
   wire reg_tel_lid_hit_s1;
   wire [R-1:0] reg_tel_rail_hit_s1;
   wire reg_tel_hit_s1;
+  wire reg_tel_acc_s1;
+  wire [R-1:0] reg_status_wr_s1;
   reg [DW-1:0] reg_rdata_s1;
   reg reg_mapped_s1;
   reg reg_ro_s1;
@@ -377,7 +379,9 @@ module lvr_reg #(
   reg [DW-1:0] reg_wdata_s2;
   wire reg_glb_wr_s2;
   wire reg_phcfg_wr_s2;
-  reg reg_tel_s2;
+  reg reg_tel_read_s2;
+  reg reg_tel_write_s2;
+  reg reg_tel_err_s2;
 
   // Global state
   reg [N-1:0] reg_phase_en_q;
@@ -399,8 +403,9 @@ module lvr_reg #(
 
   // APB response
   assign pready = rst_n;
-  assign prdata = reg_rdata_s2;
-  assign pslverr = reg_err_s2;
+  assign prdata = reg_rdata_s2 | ((reg_tel_read_s2 & tel_map) ? tel_rdata : {DW{1'b0}});
+  assign pslverr = reg_err_s2 | reg_tel_err_s2 | ((reg_tel_read_s2 | reg_tel_write_s2) & ~tel_map) |
+      (reg_tel_write_s2 & ~tel_wable);
   assign irq = reg_irq_q;
 
   // A transfer is decoded in its setup phase, and again while its access
@@ -506,14 +511,16 @@ module lvr_reg #(
       .ph_ind(reg_ph_ind)
   );
 
-  // Telemetry windows: lvr_tel decodes the address and answers in the
-  // same setup cycle. APB holds paddr through the access phase, so the
-  // address also qualifies the write strobe there.
+  // Telemetry windows
+  // lvr_tel decodes the setup-phase address and registers its read word and
+  // flags, and we merge them into the response of the access phase. The
+  // write strobe leaves here from a flop, so lvr_tel drops a write to a
+  // register that its own flags call read-only or unmapped.
   assign reg_tel_addr = paddr;
   assign reg_tel_lid_hit_s1 = paddr[AW-1:TEL_WIN_LSB] == TEL_LID_ADDR[AW-1:TEL_WIN_LSB];
   assign reg_tel_hit_s1 = reg_tel_lid_hit_s1 | (|reg_tel_rail_hit_s1) |
       (paddr[AW-1:TEL_WIN_LSB] == TEL_PH_ADDR[AW-1:TEL_WIN_LSB]);
-  assign reg_tel_wr = reg_wr_s2 & reg_tel_s2;
+  assign reg_tel_acc_s1 = reg_decode_s1 & reg_tel_hit_s1;
   assign reg_tel_wdata = reg_wdata_s2;
 
   // Rails and their banks
@@ -607,7 +614,6 @@ module lvr_reg #(
           .commit_armed(reg_commit_armed[r]),
           .commit_apply(commit_apply),
           .rail_en(reg_rail_en[r]),
-          .fault_clr(reg_fault_clr[r*LVR_NCLASS+:LVR_NCLASS]),
           .events(reg_events[r*EV_NUM+:EV_NUM]),
           .event_status(reg_event_status[r*EV_NUM+:EV_NUM]),
           .nlt_clear(nlt_clear),
@@ -682,11 +688,6 @@ module lvr_reg #(
       reg_mapped_s1 = reg_mapped_s1 | reg_phcfg_mapped_s1;
       reg_ro_s1     = reg_ro_s1 | reg_phcfg_ro_s1;
     end
-    if (reg_tel_hit_s1) begin
-      reg_rdata_s1  = reg_rdata_s1 | tel_rdata;
-      reg_mapped_s1 = reg_mapped_s1 | tel_map;
-      reg_ro_s1     = reg_ro_s1 | ~tel_wable;
-    end
     for (i = 0; i < R; i = i + 1) begin
       if (reg_rail_hit_s1[i]) begin
         reg_rdata_s1 = reg_rdata_s1 | reg_rail_rdata_s1[i*DW+:DW];
@@ -710,7 +711,31 @@ module lvr_reg #(
     end
   end
 
-  assign reg_err_s1 = ~reg_mapped_s1 | (pwrite & (reg_ro_s1 | reg_lock_s1 | ~&pstrb));
+  assign reg_err_s1 = ~reg_tel_hit_s1 &
+      (~reg_mapped_s1 | (pwrite & (reg_ro_s1 | reg_lock_s1 | ~&pstrb)));
+
+  // Fault clears
+  // A status write is decoded in its setup phase, so the clear reaches
+  // lvr_prot from a flop in the cycle of the access phase.
+  genvar c;
+  generate
+    for (c = 0; c < R; c = c + 1) begin : g_fault_clr
+      reg [LVR_NCLASS-1:0] fault_clr_s2;
+
+      assign reg_status_wr_s1[c] = reg_decode_s1 & pwrite & ~reg_err_s1 & reg_rail_hit_s1[c] &
+          (paddr[PAGE_LSB-1:2] == LVR_R_STATUS[PAGE_LSB-1:2]);
+
+      always @(posedge clk or negedge rst_apb_n) begin
+        if (!rst_apb_n) begin
+          fault_clr_s2 <= {LVR_NCLASS{1'b0}};
+        end else begin
+          fault_clr_s2 <= reg_status_wr_s1[c] ? pwdata[LVR_NCLASS-1:0] : {LVR_NCLASS{1'b0}};
+        end
+      end
+
+      assign reg_fault_clr[c*LVR_NCLASS+:LVR_NCLASS] = fault_clr_s2;
+    end
+  endgenerate
 
   // The transfer flops are cleared by the block's reset before its
   // synchronizer and released with it, two edges ahead of rst_n, so that a
@@ -724,14 +749,20 @@ module lvr_reg #(
       reg_wr_s2 <= 1'b0;
       reg_waddr_s2 <= {WADDR_W{1'b0}};
       reg_wdata_s2 <= {DW{1'b0}};
-      reg_tel_s2 <= 1'b0;
+      reg_tel_read_s2 <= 1'b0;
+      reg_tel_write_s2 <= 1'b0;
+      reg_tel_err_s2 <= 1'b0;
+      reg_tel_wr <= 1'b0;
     end else begin
       reg_rdata_s2 <= (reg_decode_s1 & ~pwrite & ~reg_err_s1) ? reg_rdata_s1 : {DW{1'b0}};
       reg_err_s2 <= reg_decode_s1 & reg_err_s1;
-      reg_wr_s2 <= reg_decode_s1 & pwrite & ~reg_err_s1;
+      reg_wr_s2 <= reg_decode_s1 & pwrite & ~reg_err_s1 & ~reg_tel_hit_s1;
       reg_waddr_s2 <= paddr[AW-1:2];
       reg_wdata_s2 <= pwdata;
-      reg_tel_s2 <= reg_tel_hit_s1;
+      reg_tel_read_s2 <= reg_tel_acc_s1 & ~pwrite;
+      reg_tel_write_s2 <= reg_tel_acc_s1 & pwrite;
+      reg_tel_err_s2 <= reg_tel_acc_s1 & pwrite & ~&pstrb;
+      reg_tel_wr <= reg_tel_acc_s1 & pwrite & &pstrb;
     end
   end
 

@@ -72,7 +72,6 @@ module lvr_reg_rail #(
     commit_armed,
     commit_apply,
     rail_en,
-    fault_clr,
     events,
     event_status,
     nlt_clear,
@@ -526,7 +525,6 @@ module lvr_reg_rail #(
   output reg commit_armed;
   output wire commit_apply;
   output reg rail_en;
-  output wire [LVR_NCLASS-1:0] fault_clr;
   output wire [EV_NUM-1:0] events;
   output reg [EV_NUM-1:0] event_status;
   output wire nlt_clear;
@@ -663,7 +661,6 @@ module lvr_reg_rail #(
 
   assign reg_status_write = wr_en & (wr_word == W_STATUS);
   assign reg_event_clear = reg_status_write ? wr_data[LVR_EV_EFE_SAT+:EV_NUM] : {EV_NUM{1'b0}};
-  assign fault_clr = reg_status_write ? wr_data[LVR_NCLASS-1:0] : {LVR_NCLASS{1'b0}};
   assign nlt_clear = reg_event_clear[E_NLT_EVENT];
 
   // A new event wins over a clear in the same cycle. The PWM reports a rail

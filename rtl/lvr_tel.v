@@ -12,6 +12,7 @@ module lvr_tel #(
 ) (
     clk,
     rst_n,
+    rst_apb_n,
     efe_valid,
     efe_rail,
     efe_err,
@@ -115,6 +116,7 @@ module lvr_tel #(
 
   input wire clk;
   input wire rst_n;
+  input wire rst_apb_n;
   input wire efe_valid;
   input wire [LVR_RAIL_CH_W-1:0] efe_rail;
   input wire [ERR_W-1:0] efe_err;
@@ -163,7 +165,8 @@ module lvr_tel #(
   wire tel_lid_hit = reg_tel_addr[AW-1:6] == LVR_A_TEL_LID_BASE[AW-1:6];
   wire tel_ph_hit = reg_tel_addr[AW-1:6] == LVR_A_TEL_PH_BASE[AW-1:6];
   wire [R-1:0] tel_rail_hit;
-  wire tel_glb_wr = reg_tel_wr && tel_lid_hit;
+  wire tel_wr = reg_tel_wr && tel_map && tel_wable;
+  wire tel_glb_wr = tel_wr && tel_lid_hit;
   wire tel_wr_cmd = tel_glb_wr && (tel_word[3:0] == G_CMD);
   wire tel_wr_status = tel_glb_wr && (tel_word[3:0] == G_STATUS);
   wire tel_wr_mask = tel_glb_wr && (tel_word[3:0] == G_MASK);
@@ -330,7 +333,7 @@ module lvr_tel #(
           .ref_dac(ref_dac[r*LVR_DAC_W+:LVR_DAC_W]),
           .frame_start(tel_frame_start),
           .snap_take(tel_snap_take),
-          .wr_en(reg_tel_wr && tel_rail_hit[r]),
+          .wr_en(tel_wr && tel_rail_hit[r]),
           .wr_word(tel_word),
           .wr_data(reg_tel_wdata),
           .rd_word(tel_word),
@@ -748,7 +751,10 @@ module lvr_tel #(
     end
   end
 
-  // Read data, answered in the cycle of the address
+  // Read data, decoded in the setup phase
+  reg [DW-1:0] tel_rdata_s1;
+  reg tel_map_s1;
+  reg tel_wable_s1;
   wire [DW-1:0] tel_state_word = {
     22'd0, |rail_clear_pending, tel_snap_pending, 1'b0, lid_cause, lid_corr, lid_rail[0], lid_state
   };
@@ -794,24 +800,39 @@ module lvr_tel #(
   end
 
   always @(*) begin
-    tel_rdata = {DW{1'b0}};
-    tel_map   = 1'b0;
-    tel_wable = 1'b0;
+    tel_rdata_s1 = {DW{1'b0}};
+    tel_map_s1   = 1'b0;
+    tel_wable_s1 = 1'b0;
     if (tel_lid_hit) begin
-      tel_rdata = tel_glb_word;
-      tel_map   = 1'b1;
-      tel_wable = (tel_word[3:0] <= G_MASK);
+      tel_rdata_s1 = tel_glb_word;
+      tel_map_s1   = 1'b1;
+      tel_wable_s1 = (tel_word[3:0] <= G_MASK);
     end
     if (tel_ph_hit) begin
-      tel_rdata = {{(DW - LVR_I_W) {tel_ph_value[LVR_I_W-1]}}, tel_ph_value};
-      tel_map   = tel_ph_map;
+      tel_rdata_s1 = {{(DW - LVR_I_W) {tel_ph_value[LVR_I_W-1]}}, tel_ph_value};
+      tel_map_s1   = tel_ph_map;
     end
     for (i = 0; i < R; i = i + 1) begin
       if (tel_rail_hit[i]) begin
-        tel_rdata = rail_rd_data[i*DW+:DW];
-        tel_map   = rail_rd_map[i];
-        tel_wable = rail_rd_wable[i];
+        tel_rdata_s1 = rail_rd_data[i*DW+:DW];
+        tel_map_s1   = rail_rd_map[i];
+        tel_wable_s1 = rail_rd_wable[i];
       end
+    end
+  end
+
+  // The answer is registered at the end of the setup phase. Its flops take
+  // the APB reset that lvr_reg's transfer flops take, so that an access in
+  // the first cycle after reset gets the flags of its address.
+  always @(posedge clk or negedge rst_apb_n) begin
+    if (!rst_apb_n) begin
+      tel_rdata <= {DW{1'b0}};
+      tel_map   <= 1'b0;
+      tel_wable <= 1'b0;
+    end else begin
+      tel_rdata <= tel_rdata_s1;
+      tel_map   <= tel_map_s1;
+      tel_wable <= tel_wable_s1;
     end
   end
 

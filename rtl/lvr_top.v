@@ -906,6 +906,7 @@ module lvr_top #(
   ) u_tel (
       .clk              (clk),
       .rst_n            (rst_sync_n),
+      .rst_apb_n        (rst_n),
       .efe_valid        (efe_valid),
       .efe_rail         (efe_rail),
       .efe_err          (efe_err),

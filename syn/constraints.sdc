@@ -32,21 +32,20 @@ set_output_delay -clock $clk_name -max $out_max_delay [all_outputs]
 set_output_delay -clock $clk_name -min $out_min_delay [all_outputs]
 
 # Telemetry window reads
-# lvr_tel decodes the APB address and answers within the setup cycle, so an
-# APB read of a telemetry register crosses from lvr_reg to lvr_tel and back
-# in one period. The path is split as paddr to lvr_tel by 50% of the cycle,
-# the decode in lvr_tel by 80% and the read mux in lvr_reg by the end.
+# lvr_tel decodes the APB address of the setup phase and registers its
+# answer, and lvr_reg merges that answer into prdata and pslverr after its
+# own flops. In the lvr_reg run the address is passed through to lvr_tel by
+# 50% of the cycle, and the merge leaves for the block ports with the block
+# budget. In the lvr_tel run the address arrives at 50%.
 # Ports are matched by bus name, because an index pattern on a port that
 # the design lacks stops read_sdc.
 if { $::env(DESIGN_NAME) == "lvr_reg" } {
   set_output_delay -clock $clk_name -max [expr {0.5 * $clk_period}] [get_ports reg_tel_addr]
-  set_input_delay -clock $clk_name -max [expr {0.8 * $clk_period}] \
-    [get_ports {tel_rdata tel_map tel_wable}]
+  set_output_delay -clock $clk_name -max [expr {0.4 * $clk_period}] \
+    [get_ports {prdata pslverr}]
 }
 if { $::env(DESIGN_NAME) == "lvr_tel" } {
   set_input_delay -clock $clk_name -max [expr {0.5 * $clk_period}] [get_ports reg_tel_addr]
-  set_output_delay -clock $clk_name -max [expr {0.2 * $clk_period}] \
-    [get_ports {tel_rdata tel_map tel_wable}]
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
@@ -56,3 +55,6 @@ set_load 4 [all_outputs]
 # lvr_rst_sync, so it has no timing relation to clk. A unit run is cut the
 # same way, so the recovery of the synchronized reset is not timed there.
 set_false_path -from [get_ports rst_n]
+if { [lsearch -exact {lvr_reg lvr_tel} $::env(DESIGN_NAME)] >= 0 } {
+  set_false_path -from [get_ports rst_apb_n]
+}

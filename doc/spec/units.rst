@@ -133,8 +133,9 @@ bal_trim                          N*12    lvr_bal        per-phase on-time trim,
 tel_inj                           R*18    lvr_tel        signed injection in calibrated-error units, added
                                                          by lvr_comp to e at the boundary; changes only in
                                                          the cycle after an efe_valid of the rail
-tel_rdata, tel_map, tel_wable     32,1,1  lvr_tel        combinational from reg_tel_addr: read data, the
-                                                         address is a telemetry register, it is writable
+tel_rdata, tel_map, tel_wable     32,1,1  lvr_tel        registered from the setup-phase reg_tel_addr: read
+                                                         data, the address is a telemetry register, it is
+                                                         writable
 tel_irq                           1       lvr_tel        level: an unmasked telemetry status bit is set
 reg_cfg_ref, reg_cfg_efe,         R*W     lvr_reg        committed configuration per unit
 reg_cfg_ff, reg_cfg_pwm,
@@ -153,9 +154,10 @@ reg_phase_map, reg_phase_en       N, N    lvr_reg        PHASE_MAP, PHASE_EN
 reg_fault_clr                     R*7     lvr_reg        one-cycle W1C strobes for the fault class bits
 reg_timestamp                     32      lvr_reg        TIMESTAMP
 reg_tel_addr                      12      lvr_reg        ``paddr``, valid from the setup cycle of a transfer
-reg_tel_wr, reg_tel_wdata         1, 32   lvr_reg        write strobe in the access-phase cycle of an
-                                                         accepted write to a telemetry register, and its
-                                                         data
+reg_tel_wr, reg_tel_wdata         1, 32   lvr_reg        write strobe in the access-phase cycle of a
+                                                         full-width write to a telemetry window, and its
+                                                         data. lvr_tel ignores it where tel_map or
+                                                         tel_wable is low
 ================================  ======  =============  ====================================================
 
 The transient block's settings reach the units in three buses:

@@ -92,8 +92,9 @@ module lvr_reg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (reg_fault_clr != '0) |-> (psel && penable && pwrite));
 
-  // Telemetry writes: one strobe in the access phase of a write that is not
-  // refused, carrying its address and data
+  // Telemetry writes: one strobe in the access phase of a full-width write
+  // to a window, carrying its address and data. lvr_tel drops the strobe
+  // where its registered flags refuse the write.
   function automatic logic tel_window(input logic [11:0] addr);
     return (addr[11:6] == 6'h01) || (addr[11:8] >= 4'h6 && addr[11:8] < 4'h6 + R) ||
         (addr[11:6] == 6'h28);
@@ -104,7 +105,7 @@ module lvr_reg_chk #(
 
   a_tel_wr_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_tel_wr |-> (psel && penable && pwrite && !pslverr && tel_window(paddr) &&
+      reg_tel_wr |-> (psel && penable && pwrite && pstrb == 4'hF && tel_window(paddr) &&
                       reg_tel_wdata == pwdata));
 
   a_tel_write_strobed :

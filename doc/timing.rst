@@ -53,13 +53,14 @@ flop in another is then charged exactly one period over the two runs, and
 every unit port is at least as tight as a port of the block. The minimum
 delays are the same as above.
 
-The telemetry window read is the one exception. lvr_tel decodes the APB
-address and returns the read data, the mapped flag and the writable flag
-within the setup cycle, so a read of a telemetry register goes from lvr_reg
-to lvr_tel and back in one period. In the lvr_reg and lvr_tel runs that path
-is split at 50% of the cycle (``reg_tel_addr``, which is ``paddr`` passed
-through) and at 80% (``tel_rdata``, ``tel_map``, ``tel_wable``). The flat
-run times the whole path with the block budgets above.
+The telemetry window read has its own split. lvr_tel decodes the APB
+address of the setup cycle and registers the read word, the mapped flag and
+the writable flag, and lvr_reg merges them into ``prdata`` and ``pslverr``
+after its own flops. In the lvr_reg run the address (``reg_tel_addr``,
+which is ``paddr`` passed through) must leave by 50% of the cycle, and
+``prdata`` and ``pslverr`` keep the block budget of 1000 ps, so the merge
+has 500 ps. In the lvr_tel run the address arrives at 50%. The flat run
+times the whole path with the block budgets above.
 
 How the netlist is timed
 ------------------------
@@ -323,39 +324,42 @@ Unit outputs
 ------------
 
 A unit output that feeds another unit's logic should come straight from a
-flop, so the receiving unit has the whole of its budget. The list below
-comes from the RTL of each unit elaborated at both builds' sizes. An output
-counts as registered when each bit is driven by a flop, an inverted flop or
-a constant. The done flags of lvr_ref (``ref_ss_done``, ``ref_stop_done``)
-and the telemetry interrupt (``tel_irq``) come from flops loaded with the
-next state, so their timing is unchanged. The outputs below still have
-logic after their flops.
+flop, so the receiving unit has the whole of its budget. An output counts
+as registered when each bit is driven by a flop, an inverted flop or a
+constant. ``syn/unit_outputs.py`` elaborates one unit with Yosys and lists
+the outputs that are not, for example
+
+.. code-block:: sh
+
+   python3 syn/unit_outputs.py --filelist rtl/lvr_small.f --top lvr_reg \
+     --param NUM_RAILS=2 --param NUM_PHASES=16
+
+We ran it on every unit at both builds' sizes. lvr_tel, lvr_prot,
+lvr_phm, lvr_bal, lvr_efe, lvr_isn, lvr_nlt and lvr_pwm list nothing. The
+outputs that are left are below. The fault clears (``reg_fault_clr``) and
+the telemetry write strobe (``reg_tel_wr``) used to be decoded after the
+second APB stage, and lvr_tel answered a window read combinationally. All
+three now leave from flops loaded at the end of the setup cycle, so their
+timing at the receiving unit is the same as before.
 
 ==========================================  ==============  ================================
 output                                      feeds           logic after the flops
 ==========================================  ==============  ================================
 ``comp_swap_taken`` (lvr_comp)              lvr_reg,        an AND of the boundary and the
                                             lvr_tel         swap-ready flops
-``reg_fault_clr`` (lvr_reg)                 lvr_prot        the status write decode of the
-                                                            second APB stage
-``reg_tel_wr`` (lvr_reg)                    lvr_tel         an AND of two second-stage flops
+``ref_stop_done`` (lvr_ref)                  lvr_prot        an AND-OR of the late-stop flag
+                                                            and the state flops
 ``reg_tel_addr`` (lvr_reg)                  lvr_tel         none, it is ``paddr``
-``tel_rdata``, ``tel_map``, ``tel_wable``   lvr_reg         address decode and read mux
-(lvr_tel)
+``prdata``, ``pslverr`` (lvr_reg)           block port      the merge of the telemetry
+                                                            answer
 ``pready`` (lvr_reg)                        block port      none, it is the synchronized
                                                             reset
 ``ff_filt_u`` (lvr_ff)                      testbench only  command filter output
 ==========================================  ==============  ================================
 
-The telemetry window read cannot be registered inside lvr_tel alone,
-because lvr_reg latches the read data at the end of the setup cycle and the
-interface specifies PREADY high outside reset. It has its own budget split
-(see Constraints). Registering it would need lvr_tel to load its read word
-and flags at the end of the setup cycle and lvr_reg to merge them into the
-read data and PSLVERR of the access cycle. The first three carry one or two
-gates after their flops and are timed with the default budgets in their
-unit runs. Each can be registered from the D inputs of the flops it is
-decoded from, which keeps its cycle.
+Because the telemetry write strobe now leaves lvr_reg before lvr_tel has
+judged the write, lvr_tel drops a strobe that its own registered flags
+refuse, and lvr_reg raises PSLVERR from the same flags.
 
 Gate-level checks
 -----------------

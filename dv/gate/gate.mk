@@ -11,6 +11,14 @@ GATE_LIBS = AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
 GATE_SIZES_small = NUM_RAILS=1 NUM_PHASES=6
 GATE_SIZES_large = NUM_RAILS=2 NUM_PHASES=16
 
+# Verilator's module inlining grows faster than linearly with the number of
+# cell instances, and with 170,000 cells it dominates the build, so the
+# cells are left as modules. The generated functions are split small and
+# compiled at -O1, and the slow-path files without optimization.
+GATE_JOBS ?= 2
+GATE_VFLAGS ?= -fno-inline --output-split 20000 --output-split-cfuncs 1000
+GATE_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
+
 # The flat netlist by default; GATE_VARIANT=hier takes the hierarchical one
 GATE_VARIANT ?= base
 gate_netlist = $(TIMING_DIR)/$(1)/results/asap7/lvr_$(1)/$(GATE_VARIANT)/1_2_yosys.v
@@ -50,12 +58,13 @@ $(GATE_DIR)/asap7_cells.v:
 # One top-level test on the netlist, checked against the RTL on every clock
 $(BUILDS:%=gate-top-%): gate-top-%: gate-netlist-% $(GATE_DIR)/asap7_cells.v
 	mkdir -p $(GATE_DIR)/tb_$*
-	$(VERILATOR) --cc --exe --build -j $(TOP_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --cc --exe --build -j $(GATE_JOBS) --assert $(GATE_VFLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module lvr_gate_top --prefix Vtop -Irtl/include \
 	  $(foreach size,$(GATE_SIZES_$*),-G$(size)) +define+LVR_GATE=lvr_$*_gate +define+LVR_RTL=lvr_$* \
-	  -CFLAGS "-std=c++17 -O2 $(TOP_DEFS_$*) -I$(abspath $(TOP_REGS_DIR)) -I$(abspath dv/model) -I$(abspath dv/tb)" \
+	  $(foreach option,$(GATE_OPT),-MAKEFLAGS $(option)) \
+	  -CFLAGS "-std=c++17 $(TOP_DEFS_$*) -I$(abspath $(TOP_REGS_DIR)) -I$(abspath dv/model) -I$(abspath dv/tb)" \
 	  --Mdir $(GATE_DIR)/tb_$* -o Vtop \
-	  -f rtl/lvr_$*.f $(TOP_SVA) dv/tb/lvr_top_mon.sv dv/gate/lvr_gate_top.v \
+	  dv/tb/public.vlt -f rtl/lvr_$*.f $(TOP_SVA) dv/tb/lvr_top_mon.sv dv/gate/lvr_gate_top.v \
 	  $(GATE_DIR)/lvr_$*_gate.v $(GATE_DIR)/asap7_cells.v \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL)) > $(GATE_DIR)/tb_$*/build.log 2>&1 \
 	  || (tail -40 $(GATE_DIR)/tb_$*/build.log; exit 1)

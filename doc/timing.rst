@@ -23,7 +23,9 @@ One flow configuration, ``syn/config.mk``, serves both builds. It reads the
 same file lists as lint and simulation, so ``LVR_BUILD=small`` or
 ``LVR_BUILD=large`` is all that differs. Synthesis uses the slang frontend,
 ``SYNTH_ARGS = -noabc`` and no adder map, and maps to the slow corner
-libraries. Each build is synthesized twice. The flat netlist is the one we
+libraries. The flat netlist of the large build is mapped with ABC's area
+script (``ABC_AREA=1``), because the default speed script ran out of memory
+on it. Each build is synthesized twice. The flat netlist is the one we
 time. A hierarchical netlist, with all modules kept, gives the cell count of
 each unit and is timed as a cross-check.
 
@@ -161,6 +163,26 @@ The worst setup path still lies in a phase slice of lvr_pwm. It runs from
 ``pwm_step`` of the channel to ``pwm_rise_target`` of the pulse guard (55
 levels), and the guard's ``pwm_cycle`` to ``pwm_strobe_ton`` path follows
 at +311.7 ps.
+
+The flat synthesis of the small build at commit 87881fd
+(``make synth-flat-small``) has 174,425 cells, 20,757 flops and 24,067
+square micrometres, and took 2,898 s on a machine loaded with other jobs
+(a load average near 37 on 8 cores). Its peak memory was 1.1 GB. After
+13,825 buffers from the resizer, no endpoint fails at either corner.
+
+=====  =======  =======  ========
+check  WC       BC       failing
+=====  =======  =======  ========
+setup  +342.9   +1114.0  0
+hold   +35.3    +27.1    0
+=====  =======  =======  ========
+
+The guard's ``pwm_cycle`` to ``pwm_strobe_ton`` path in a phase slice of
+lvr_pwm is again the worst (54 levels). ``bal_recip_b3`` to ``bal_chi_b4``
+in lvr_bal follows at +348.6 ps and ``op_kind_s4`` to ``tel_energy`` in
+lvr_tel at +362.0 ps. That commit still has the telemetry read answered
+combinationally and the unregistered fault clears, so it does not time the
+changes described under Unit outputs.
 
 The timing of the large build's netlists at these commits did not finish in
 time for this document, so the remaining figures of this section are those

@@ -18,8 +18,12 @@ synth-flow-home:
 	  { echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1; }
 
 # Flat netlist for timing
+# ABC's speed script runs out of memory on the large build's flat netlist,
+# so that build is mapped with the area script.
+SYNTH_FLAT_large = ABC_AREA=1
+
 synth-flat-%: synth-flow-home
-	$(FLOW_MAKE) synth
+	$(FLOW_MAKE) $(SYNTH_FLAT_$*) synth
 	rm -rf $(TIMING_DIR)/$*/sta
 	$(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=lvr_sta \
 	  LVR_TIMING_DIR=$(TIMING_DIR)/$*/sta run

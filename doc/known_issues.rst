@@ -277,8 +277,10 @@ Features of later releases
        small-prot, small-bal, large-efe and large-ref finished and pass
        (doc/timing.rst). The other 17 did not finish on this machine before the release, so their figures
        are open. The gate-level test of a netlist in the harness has no
-       result yet, and the reset check from X passes on the small build's
-       netlists only.
+       result yet, because its Verilator build of the 174,425-cell flat
+       netlist had not finished (doc/timing.rst, Gate-level checks). The
+       reset check from X passes on the small build's netlists, and the
+       large build's flat netlist now synthesizes with ABC's area script.
    * - Mutant M31 of lvr_nlt
      - M31 (the sign of the lowest partial product of the fill command's
        path drop) is waived. The directed sweep ``nlt_fill_sweep`` killed it

@@ -184,9 +184,26 @@ lvr_tel at +362.0 ps. That commit still has the telemetry read answered
 combinationally and the unregistered fault clears, so it does not time the
 changes described under Unit outputs.
 
-The timing of the large build's netlists at these commits did not finish in
-time for this document, so the remaining figures of this section are those
-of an earlier state.
+The flat synthesis of the large build at commit b662d33
+(``make synth-flat-large``, with ABC's area script) has 329,255 cells,
+37,333 flops and 42,736 square micrometres. Yosys took 2,752 s and the
+whole step about 46 minutes on the same loaded machine, with a peak of
+5.4 GB in ABC. After 17,203 buffers from the resizer, no endpoint fails at
+either corner.
+
+=====  =======  =======  ========
+check  WC       BC       failing
+=====  =======  =======  ========
+setup  +537.4   +1097.0  0
+hold   +35.3    +27.1    0
+=====  =======  =======  ========
+
+The guard's ``pwm_cycle`` to ``pwm_strobe_ton`` path of a phase slice is
+the worst here too (51 levels). This commit has the registered telemetry
+answer, so a window read now ends at the read flops of lvr_tel. The APB
+address to ``tel_rdata`` has +658.5 ps in 22 levels.
+
+The remaining figures of this section are those of an earlier state.
 
 The figures below were measured with ``make synth`` at commit 796ce95, the
 first commit with the current sense, balance and telemetry units in the
@@ -408,9 +425,28 @@ test.
 
 The flat netlist of the small build at commit a1c048b leaves reset with
 every checked output known (``make gate-x-small``). So did both netlists
-of the small build at commit 2f672ee, flat and hierarchical. The large
-build's netlist and the top-level test on a netlist had not finished when
-this was written.
+of the small build at commit 2f672ee, flat and hierarchical, and the flat
+netlist at commit 87881fd (2,181 s for the Icarus build and run).
+
+The Verilator build of ``make gate-top-small`` had never finished. We
+traced it to Verilator itself, not to gcc. Its passes grow faster than
+linearly with the number of cell instances in the one flat module, and
+module inlining grows fastest. On chains of ASAP7 flops and XNOR cells
+built from the same cell models, the verilation took the CPU times below.
+
+=================  ===========  ================
+cells              inlined      ``-fno-inline``
+=================  ===========  ================
+3,000              5.9 s        4.6 s
+6,000              17.0 s       11.3 s
+12,000             51.5 s       30.7 s
+=================  ===========  ================
+
+At 12,000 cells inlining alone took 39% of the time. Extended at the same
+rate to the 174,425 cells of the small netlist, the verilation needs about
+an hour of CPU when inlined and about 25 minutes without inlining, before
+gcc starts. The target therefore keeps the cells as modules
+(``-fno-inline``), splits the generated functions, and compiles at -O1.
 
 What was not run
 ----------------

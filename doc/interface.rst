@@ -858,7 +858,7 @@ Transient response, phase count and load line
 Three mechanisms work beside the linear loop of a rail, and all three are
 off at reset. lvr_nlt watches every calibrated error sample. On an
 undershoot it raises ``nlt_overlap``, which lets every active phase of the
-rail fire at once within its guard and its ``nlt_cap``, and it pulses
+rail fire at once within its guard and its cap (``isn_cap``), and it pulses
 ``nlt_fast_add``, which makes lvr_phm activate every enabled phase of the
 rail in the next cycle with no ramp-in. On an overshoot it raises
 ``nlt_blank`` instead, and no phase of the rail rises until the blank ends.
@@ -872,8 +872,10 @@ the command for the new phase count, because every joining phase takes the
 rail's on-time, which carries the path drop of the phases that ran before
 (see the transient response's specification). The hand-back command is
 the one for the rail's load estimate, the total of per-phase current
-estimates less the output capacitor's current from NLT_COUT and the
-output's own slope. lvr_nlt also drives that estimate on
+estimates less the output capacitor's current. That current comes from the
+capacitance and C x ESR in NLT_COUT, the output's own slope and the slope
+of the total, which shows in the output as the ESR drop. lvr_nlt also
+drives that estimate on
 ``nlt_load_est`` (current LSB) with ``nlt_load_valid`` after every sample
 of the rail, for the ramp-end preset in diode emulation.
 

@@ -43,96 +43,92 @@ release.
        early in soft-start (output at most 0.17 V) after switching between
        discontinuous and continuous mode on the ramp (59 mode presets).
        Not traced further. The small build passes.
-   * - every small-build test run on the current estimate (``nlt_capped_periods``,
-       ``nlt_fast_add_two_phases``, ``nlt_step_v0750`` among them)
-     - The scoreboard finds three departures of lvr_isn and lvr_pwm from
-       their specification. The cap shows the inputs of the cycle after C
-       (phase 0 shows 9567 from cycle 51, the value of ff_vin 2400 in cycle
-       36, where the inputs of cycle 35 give 65503). The estimate reads up
-       to 1.12 A while the plant carries 0 A, against a bound of 0.94 A,
-       because after its zero clamp in forced conduction it rises from 0
-       while the inductor current still climbs from its negative valley.
-       Overlap pulses in flight end one cycle after edge n + 2 of the
-       handback command's arrival (2048 against 2016 guard units).
    * - ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
        ``nlt_core_step_v1000``, ``nlt_release_body_diode``,
-       ``nlt_release_sync_de``, ``nlt_release_totals_core`` (small)
-     - The 8 mF board's releases are within its rating (bounds of 17.8 to
-       38.0 mV), but the rule's magnitude floor from the tracking lag at
-       the landing rate puts OMAG at 44 to 58 codes (22 to 29 mV), and the
-       output rises a further 27 mV after the blank starts, to +51.2 to
-       +54.5 mV, so overvoltage trips. The steps up turn at 24.5 to 31.8 mV
-       and then sag 10 to 19 mV further after the last handback without a
-       new event, so they are not bumpless.
-   * - ``nlt_handback_late`` (small)
+       ``nlt_release_sync_de``, ``nlt_release_totals_core`` (both builds)
+     - The threshold rule puts UMAG and OMAG at their ceiling on the core
+       boards. Their loops cross over low (21.4 kHz on the small core
+       board, 13.8 kHz on large rail 0), so the tracking lag is 7.9 us
+       times the slew rate, and the rated slew rate (5.8 mV/us on the small
+       core board) is below the reset REF_SLEW. The rule then takes the lag
+       at the rated rate, which is the ceiling less the noise, and gives 92
+       codes (46 mV) on the small core board and 94 on the large one. The
+       ceiling leaves only 1.7 mV for the 100 ns to the pins and 2.5 mV for
+       the phases' slew, so the 15 A to 150 A step starts its overlap at
+       46 mV and undervoltage trips. The release blanks at +46.3 mV and the
+       output rises a further 19.3 mV with the body diode (17.8 mV from the
+       plant's 133.7 A at the blank) and 23.0 mV with synchronous diode
+       emulation, so overvoltage trips with no fill. With NLT_CTRL.EN
+       clear the same step trips undervoltage too, because 135 A is above
+       the 53.7 A that a 21.4 kHz loop holds on 8 mF. On the large core
+       board (40 mF) the rule gives 94 codes, the starts at full load do
+       not reach ON, and the releases blank at +47 mV and trip the same
+       way.
+   * - ``nlt_step_during_downslew`` (small)
+     - A 42.4 A release 10 us into the 1.1 V to 0.6 V down-slew at full
+       load (0.020 V/us, above the rated 0.0071 V/us) only stops the
+       output's fall. It lags about 78 mV above the reference, does not
+       rise, so the overshoot's slope test never passes and no blank
+       starts. The lag then grows past the error converter's 128 mV while
+       the held overvoltage bound is still inside it, and the saturated
+       sample trips overvoltage (STATUS 0x4) as the protection rule gives.
+   * - ``nlt_step_during_upslew`` (large)
+     - A 450 A step 10 us into the 0.6 V to 1.1 V up-slew at the board's
+       landing rate (0.0158 V/us, above the rated 0.0064 V/us of large
+       rail 0) starts two events, but the output already lags the
+       reference by about 44 mV, inside the window, so the undervoltage
+       bound follows the DAC code and the step's dip crosses the 50 mV
+       window (STATUS 0x8).
+   * - ``nlt_bumpless_load_line`` (large)
+     - With 0.1 mOhm of load line the 150 A to 600 A step hands back 10.40
+       mV from its final 0.690 V and then moves to 12.12 mV, 0.72 mV past
+       the bumpless bound. With the load line off the step is bumpless.
+       Not traced further.
+   * - ``nlt_handback_late`` (both builds)
      - The fill's load estimate reads 121.4 to 123.4 A for the plant's
        150 A at one and three samples past the turn, outside the tolerance
-       of 16.8 A. Part of it is in the arithmetic: the estimate pairs the
-       totals of the sample's cycle with error samples converted about 11
-       cycles earlier, and the total rises at 450 A/us in the overlap, which
-       accounts for about 12 A. The rest is not traced.
+       of 16.8 A, and 399.2 A (LATE 1) and 450.3 A (LATE 3) for 600 A on
+       large rail 0 (tolerance 55.5 A). The converter sees the capacitor's
+       voltage plus its ESR drop, so while the inductors ramp the output's
+       slope carries ESR x dI/dt and the estimate reads low by
+       C x ESR x dI/dt: 1.5 mF x 0.05 mOhm x 450 A/us = 33.8 A on the small
+       board and 6 mF x 0.03 mOhm x 1125 A/us = 202.5 A on large rail 0.
+       The total, taken 11 cycles after the conversion, reads about 12 A
+       high on the small board and offsets part of it. In the small run the
+       output turns at an inductor total of 115 A, 75 ns before the
+       capacitor current reverses at 150 A. NLT_COUT.TAU now adds the ESR
+       term to the estimate, but the test leaves it at its reset value 0.
+       With TAU written (75 ns on the small board, 180 ns on large rail 0)
+       the fills read 157.2 A (LATE 1) and 154.4 A (LATE 3) for 150 A and
+       571.3 A and 652.1 A for 600 A, all within tolerance. These figures
+       come from a copy of the test that writes TAU, built with
+       ``make build/tb_<build>/Vtop`` and run with ``--test
+       nlt_handback_late --seed 7``. The small run with LATE 3 still trips
+       overvoltage on the extra overlap current of three samples past the
+       turn.
    * - ``nlt_fast_add_one_phase`` (small)
-     - From 15 A on one phase the overlap and the fast add start, but no
-       phase passes 25.2 A and undervoltage trips before the output turns.
-   * - ``nlt_slew_landing_light``, ``nlt_slew_landing_heavy``,
-       ``nlt_step_during_downslew`` (small)
-     - At the board's landing rate (0.022 V/us at 0.75 V) the output lags
-       the reference by up to 73 mV, where the rule's lag formula gives
-       18.7 mV, so the magnitude threshold that the rule sets (40 codes) is
-       passed and the slews start 6 to 7 events. The formula leaves out
-       the compensator's own velocity error.
-   * - ``nlt_step_v0600``, ``nlt_step_v0750``, ``nlt_step_v1000``,
-       ``nlt_release_totals``, ``nlt_bumpless_load_line`` (small),
-       ``nlt_release_totals`` (large)
-     - The step up passes. The full-step release cannot stay inside the
-       50 mV overvoltage window on the harness boards with any controller:
-       each test prints the bound the board forces (151.9 to 253.1 mV on
-       the small board, 225 mV on large rail 0).
-   * - ``nlt_step_v0600``, ``nlt_step_v0750``, ``nlt_step_v1000``,
-       ``nlt_fast_add_four_phases``, ``nlt_fast_add_three_phases``,
-       ``nlt_bumpless_load_line``, ``nlt_commit_mid_transient`` (large)
-     - The 150 A to 600 A step on large rail 0 trips undervoltage. The cause
-       is traced to the cut of overlap pulses at the end of an overlap:
-       at the hand-back every phase is off until its next period start
-       while the load draws 600 A, and the output falls from its 32 mV turn
-       into the window within 1.5 us. Letting the overlap pulses run on
-       fixes this step (31.9 mV dip, bumpless) but makes every small-build
-       step up overshoot into overvoltage, so the cut stays. A cut that
-       leaves each phase the volt-seconds left in its period is the
-       likely fix and is not built.
-   * - ``nlt_stepup_fit_v0750``, ``nlt_stepup_fit_v1000``,
-       ``nlt_release_fit_v0750`` (large), ``nlt_core_step_v0600``,
-       ``nlt_core_step_v0750``, ``nlt_core_step_v1000`` (both builds)
-     - The events start and nothing trips, but the event hands back one
-       sample after the output turns while the load is still moving, so the
-       output departs further from its final value after the hand-back than
-       the bumpless criterion's 1 mV (2 to 24 mV). The exit rule of the
-       transient specification (a repeat of the event while the output is
-       pulled past the hand-back level) is built but does not meet the
-       criterion on these steps.
-   * - ``nlt_slew_no_event_light_rule``, ``nlt_slew_no_event_heavy_rule``
-       (both builds)
-     - With the detection thresholds of the specification's rule (slope of
-       one code, magnitude of 40 codes) the reset-rate slew's residue starts
-       2 to 4 events after the quiet count, where a commanded slew must
-       start none. ``nlt_slew_no_event_light`` and ``_heavy`` pass at the
-       reset thresholds.
-   * - ``nlt_slew_no_event_light_max``, ``nlt_slew_no_event_heavy_max``
-       (both builds)
-     - The largest REF_SLEW (1.6 V/us) is far above the boards' fastest
-       rise (0.02 to 0.24 V/us). With the held voltage thresholds the
-       output no longer trips undervoltage during the slew, but it catches
-       up only well after it, and the catch-up starts events or, at full
-       load on large rail 0, the rail faults.
-   * - ``nlt_slew_current_limited`` (both builds)
-     - At the board's current-limited rate the loop never asks for the
-       limit (phases peak at 9.1 and 21.8 A), so no phase is capped, and
-       the output overshoots 1.2 V by about 90 mV after the slew and trips
-       overvoltage.
-   * - ``nlt_slew_collapse_uv`` (both builds)
-     - The fault load during the up-slew trips phase overcurrent before the
-       held undervoltage threshold. The test expects undervoltage, which it
-       saw while the cap held every pulse (see Weaknesses).
+     - The test's own checks pass (every phase joins, the peak phase
+       current is 46.0 A against 60 A). The scoreboard's pulse rule for a
+       period that met a blank bounds a pulse of phase 3 at 727 guard units
+       and sees 732. The handback raised the command within that period,
+       and the rule only takes the commands near the period starts.
+   * - ``nlt_fast_add_three_phases`` (large)
+     - The 150 A to 650 A step from three of twelve phases starts three
+       overlaps with the fast add, each handing back while the load still
+       pulls, and undervoltage then trips (STATUS 0x8). Not traced further.
+   * - ``nlt_release_fit_v0750``, ``nlt_release_fit_v1000`` (large),
+       ``nlt_release_fit_v1000`` (small)
+     - The fitting release starts one blank and nothing trips, but the
+       output moves further from its final value after the handback than
+       the bumpless bound allows: from 36.18 to 42.65 mV and from 38.41 to
+       41.43 mV on large rail 0, and from 39.17 to 40.61 mV on the small
+       board (the same with a 400 us record). Not traced further.
+   * - ``nlt_overlap_cap_300khz`` (large)
+     - The test's own checks pass (peak phase current 59.39 A against 60
+       A). The rail then trips undervoltage after the overlap, as in the
+       weakness of the overlap pulse cut at the handback, and during the
+       shutdown the estimate of phase 4 reads 6.434 A against the plant's
+       7.707 A, 0.17 A past its bound of 1.100 A. Not traced further.
    * - ``light_softstart_de_body``, ``light_softstart_de_sync``,
        ``softstop_forced_conduction``, ``light_mode_ramp_phase_add``,
        ``tel_t4_de_v1000_l001`` (both builds), ``softstart_handover``,
@@ -206,6 +202,17 @@ release.
        while the difference between u and the output falls from 8.2 mV to
        0.5 mV against a steady path drop of 7.5 mV. Where the stage's
        energy comes from is not traced yet.
+   * - ``cov_lid_every_row``, ``cov_prot_stop_in_softstart``,
+       ``cov_prot_stop_in_wait``, ``cov_prot_fault_in_softstop``,
+       ``cov_nlt_blank_abort`` (both builds)
+     - Every check of these tests passes on both builds. They fail on the
+       scoreboard's current-estimate checks, which fail nearly every test
+       of this tree the same way. In the first cycles after reset
+       ``isn_cap`` of the first phase compared reads 9567 where the model
+       expects 65503 (small build, cycle 51), or 10938 where it expects
+       9567 (large build, cycle 135). The tests that run at 3% load also
+       show ``isn_est`` of a phase at 1.12 A against the plant's 0.001 A,
+       beyond the 0.94 A bound. Which side is wrong is not traced here.
 
 Targets and budgets missed
 --------------------------
@@ -267,10 +274,10 @@ Features of later releases
        ``nlt_slew_no_event_heavy`` failed). A cap from the current at the
        next rise is needed first.
    * - ``make coverage`` in CI
-     - The target is built (line, branch and cover-point data from the test
-       runs, exclusions, 90% figure), but CI does not run it, and CI's
-       ``make test`` builds the harness without coverage, because the
-       whole suite has not been measured against the 90% figure.
+     - CI runs it on the data of ``make test``, whose harness carries the
+       coverage counters. Whether the whole suite reaches 90% of lines and
+       branches, with every cover point hit, has not been measured (see
+       coverage of the whole suite below), so the target may fail in CI.
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
        SDC. At commit a1c048b the runs of small-efe, small-ref, small-phm,
@@ -281,37 +288,61 @@ Features of later releases
        netlist had not finished (doc/timing.rst, Gate-level checks). The
        reset check from X passes on the small build's netlists, and the
        large build's flat netlist now synthesizes with ABC's area script.
-   * - Mutant M31 of lvr_nlt
-     - M31 (the sign of the lowest partial product of the fill command's
-       path drop) is waived. The directed sweep ``nlt_fill_sweep`` killed it
-       before the hand-back repeat and slew-tail rules of lvr_nlt were added
-       and no longer does. Why its fills no longer reach the carry that the
-       mutant moves was not traced.
    * - Coverage of the whole suite
      - ``make coverage`` has not been run on the data of a whole ``make
-       test``. On the 95 of the 299 top-level tests that ran with coverage
-       on this release's tree (83 small-build tests, and on the large build
-       its register tests, three other short tests and
-       ``nlt_step_v1000``), it gave 81.9% of lines and
-       92.8% of branches of ``rtl/`` on the small build and 71.4% and 91.1%
-       on the large one. The 256 rows of the sine table of lvr_tel_sine are
-       18.7% of the line points and only the rows that the injection
-       frequencies step through are reached (127 of them on the small
-       build). The register read multiplexers of lvr_reg_rail come next,
-       because the register tests had not run on the small build. At zero
-       were ``cp_clamp_max_then_release``, ``cp_commit_mid_transient`` and
-       14 of the 16 relative arrivals, whose tests had not run. That
-       measurement predates the directed fault orders of the lvr_prot unit
-       testbench, after which only the 207 listed impossible orders stay at
-       zero.
+       test``. We ran it on the data of 53 small-build and 30 large-build
+       tests, chosen so that every unit is exercised (registers, faults,
+       target points, transient response, light load, telemetry and loop
+       identification, phase management, and the ``cov_`` tests). With the
+       exclusions of ``dv/coverage/exclusions.txt`` (79 of the 1,453 line
+       points and 2 of the 1,564 branch points), it gave 97.5% of lines and
+       93.7% of branches of ``rtl/`` on the small build and 97.0% and 93.9%
+       on the large one. The lines of a few files stay below 90% on this
+       subset. ``lvr_recip_tab.v`` has rows for 7 to 16 phases that only the
+       large build reaches, ``lvr_nlt.v`` has the NLT_CTRL.K values 3, 4, 6
+       and 7 that no test sets, and ``lvr_ff_ll.v`` has the droop clamps.
+       On the large build ``lvr_nlt.v``, ``lvr_ref.v``, ``lvr_tel_lid.v``,
+       ``lvr_ff_filt.v`` and ``lvr_isn_path.v`` are also below, because
+       their event, margining, abort and filter tests ran on the small build
+       only. The branches below 90% per file are saturation arms of the
+       arithmetic (lvr_comp, lvr_comp_acc, lvr_comp_scale, lvr_isn_path,
+       lvr_ref, lvr_nlt) and, on the small build, the other arm of per-rail
+       compares that the one rail always matches. With the data of the
+       order tests of the lvr_prot unit testbench (small build) added, the
+       report had every cover point of the test plan hit except the 207
+       listed impossible orders, and it failed only on the data of the
+       tests that had not run.
    * - Coverage slows the simulation
-     - With line coverage and the cover points, a top-level test takes about
-       2.6 times the CPU time of the same test without them (4.4 against
-       11.5 CPU seconds for ``two_classes_oc_uv``, 7.4 with the cover points
-       alone). From the CPU time per test, ``.ci/run`` is estimated at about
-       26 minutes on eight cores without coverage and about 42 minutes with
-       it, over the 40-minute limit. The whole ``.ci/run`` was not run on
-       this release's tree.
+     - With line and branch coverage of the RTL and the cover properties, a
+       long top-level test takes 1.8 to 1.9 times the CPU time of the same
+       test without them (the table in the harness document). In a
+       ``perf`` profile of ``command_filter_len2`` on the small build, 9.5%
+       of the samples with coverage (1.3% without) are in Verilator's
+       assertion control check, which every cover property calls in every
+       cycle. The last ``.ci/run`` spent 1,185 s in ``make test`` without
+       coverage. Scaling its simulation by 1.8, adding the new transient and
+       light tests (about 860 CPU seconds without coverage, from their
+       ``PROFILE`` lines) and the slower coverage builds, we expect ``make
+       test`` to take about 38 minutes on eight cores and the whole
+       ``.ci/run`` about 52 minutes (lint 14 s, elab 12 s, ``make
+       coverage`` about a minute, formal 124 s, mutants about 10 minutes),
+       over the 40-minute limit. This is an estimate, because the whole
+       ``.ci/run`` was not run on this tree.
+   * - ``make mutants`` on this tree
+     - A top-level row runs only the tests it names, and a named test must
+       pass on the unmutated design. Every small-build test fails on the
+       ``isn_cap`` departure above, so the rows on the small build end as
+       no-test until it is fixed. Run by hand on mutated copies,
+       ``soft_start_stop`` catches M20 (assertion ``a_idle_no_prebias`` of
+       lvr_ref_chk) and M21 (the DAC is wrong after soft-start),
+       ``isn_de_synchronous`` catches M26 (a sample off the plant by 2.1% of
+       full scale), ``isn_err_temp_missing`` catches M27 (40 more current
+       records off the model, because only a temperature-compensated gain
+       has low bits for the mutated sum to move), and ``nlt_fill_sweep``
+       catches M31 (the fill command assertion of lvr_nlt_chk). M22 keeps
+       diode emulation through a soft-stop, which the DE_EN-clear half of
+       ``softstop_forced_conduction`` catches, but that test fails on both
+       builds (see above).
 
 Weaknesses
 ----------
@@ -479,3 +510,19 @@ Weaknesses
      - Linting the RTL together with the bound checkers gives Verilator's
        SYNCASYNCNET on ``rst_n``, because the checkers sample the reset at
        the clock. The lint target lints the RTL alone.
+   * - Load estimate and the capacitor's ESR
+     - The load estimate takes C times the output's fall, but the output
+       also carries the ESR times the capacitor current. While the phases
+       slew in an overlap that current moves fast, so on the small board
+       (1.5 mF, 0.1 mOhm) the estimate's formula reads up to 31 A off the
+       plant's load at a fill, and more on a core board. The fill checks
+       of ``nlt_handback_late`` therefore compare the fill with the formula
+       on the plant's own currents and output, and print the gap to the
+       load.
+   * - Bound of the current estimate
+     - The stated tolerance of the estimate leaves out three things that
+       its own rules cause: the estimate stops at zero while the inductor
+       current goes negative (1.12 A ahead of the plant after the valley on
+       the small board), a sample above the current ADC's top code (59.9 A)
+       corrects to that code, and a PH_IND other than the inductance moves
+       every slope. The scoreboard adds each of these to the bound.

@@ -1269,7 +1269,7 @@ LVR_TEST(reg_transient_block) {
             c.expect(env.read(addr) == reg.reset, label + " changed by a partial strobe");
         }
         // words of the block past NLT_STATUS
-        for (uint32_t offset = kNltStatus + 4; offset < kTransStride; offset += 4) {
+        for (uint32_t offset = kNltCout + 4; offset < kTransStride; offset += 4) {
             uint32_t addr = trans_addr(r, offset);
             ApbResult rd = env.h.apb_read(addr);
             ApbResult wr = env.write_raw(addr, 0xFFFFFFFFu);

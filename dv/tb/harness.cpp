@@ -109,6 +109,12 @@ void Harness::clear_logs() {
     }
 }
 
+bool Harness::false_sample_at(int phase, uint64_t from, uint64_t to) const {
+    for (uint64_t c : false_samples[phase])
+        if (c >= from && c <= to) return true;
+    return false;
+}
+
 void Harness::clear_pulse_records() {
     for (int p = 0; p < kPhases; ++p) {
         pulses[p].clear();
@@ -181,6 +187,14 @@ void Harness::drive_inputs() {
     top_->iadc_valid = i.valid;
     top_->iadc_data = i.data;
     top_->iadc_chan = i.chan;
+    if (i.valid && iadc.have_last && iadc.last.phase < kPhases) {
+        const CurrentSample& s = iadc.last;
+        if (s.injected || s.code != CurrentAdc::convert(s.amps)) {
+            auto& list = false_samples[s.phase];
+            list.push_back(cycle);
+            while (list.size() > 16) list.pop_front();
+        }
+    }
 
     PortSample v = vadc.tick(cycle, plant.vin);
     top_->vadc_valid = v.valid;

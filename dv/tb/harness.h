@@ -2,6 +2,7 @@
 #pragma once
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <memory>
 #include <stdexcept>
 #include <string>
@@ -127,6 +128,10 @@ public:
     std::vector<uint64_t> swap_taken_log[kRails];
     std::vector<uint64_t> eadc_sent[kRails];   // cycles of eadc_valid per rail
     std::vector<int> eadc_code_sent[kRails];
+    // cycles in which a current sample went out that does not convert the
+    // plant's current at its strobe (a sensor error or injection of the test)
+    std::deque<uint64_t> false_samples[kPhases];
+    bool false_sample_at(int phase, uint64_t from, uint64_t to) const;
     uint64_t monitor_calls = 0;
     void clear_logs();
 

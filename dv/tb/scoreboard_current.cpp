@@ -55,12 +55,15 @@ void CurrentBoard::reset() {
     started_ = false;
     valid_now_ = 0;
     est_.assign(kPhases, EstPhase());
+    temp_code_.assign(kPhases, 0);
+    temp_valid_.assign(kPhases, false);
     for (auto& e : est_) {
         e.dvin.assign(kEstRing, 0.0f);
         e.dvout.assign(kEstRing, 0.0f);
         e.ri.assign(kEstRing, 0.0f);
         e.rise.assign(kEstRing, 0.0f);
         e.below.assign(kEstRing, 0.0f);
+        e.scale.assign(kEstRing, 0.0f);
         e.over.assign(kEstRing, 0.0f);
     }
     est_sums_.assign(kRails, {});
@@ -159,6 +162,13 @@ void CurrentBoard::on_current_cycle(uint64_t cycle, const CurrentInputs& in) {
                             ", model " + std::to_string(bool(expect.temp & bit)));
     }
 
+    // temperature code and flag of each phase for the estimate's bound
+    if (in.tadc_ok && in.tadc_chan < static_cast<uint32_t>(kPhases)) {
+        const bool in_range = in.tadc_data >= 1 && in.tadc_data <= 1022;
+        if (in_range) temp_code_[in.tadc_chan] = in.tadc_data;
+        temp_valid_[in.tadc_chan] = in_range;
+    }
+
     lvr::IsnEntry entry;
     if (isn_.step(cycle, x, entry)) due_.push_back(entry);
     Events next;
@@ -189,10 +199,18 @@ void CurrentBoard::on_current_cycle(uint64_t cycle, const CurrentInputs& in) {
     now_.clear();
 }
 
+// Temperature factor k / 65536 that lvr_isn applies to the phase's samples
+double CurrentBoard::temp_factor(int p) const {
+    if (!temp_valid_[p]) return 1.0;
+    const int r = h_.phase_rail[p];
+    const int64_t k = 65536 - int64_t(rail[r].tc) * (int64_t(temp_code_[p]) - int64_t(rail[r].tref));
+    return static_cast<double>(std::clamp<int64_t>(k, 0, 131071)) / 65536.0;
+}
+
 // Maxima and the sum of the current's moves over the window from `start`
 void CurrentBoard::est_window(EstPhase& e, uint64_t start, uint64_t now) {
     e.window = start;
-    e.dvin_max = e.dvout_max = e.ri_max = e.j = e.below_max = e.over_max = 0.0;
+    e.dvin_max = e.dvout_max = e.ri_max = e.j = e.below_max = e.over_max = e.scale_max = 0.0;
     const uint64_t from = now - start >= kEstRing ? now - kEstRing + 1 : start;
     for (uint64_t c = from; c <= now; ++c) {
         const size_t k = c % kEstRing;
@@ -201,6 +219,7 @@ void CurrentBoard::est_window(EstPhase& e, uint64_t start, uint64_t now) {
         e.ri_max = std::max<double>(e.ri_max, e.ri[k]);
         e.below_max = std::max<double>(e.below_max, e.below[k]);
         e.over_max = std::max<double>(e.over_max, e.over[k]);
+        e.scale_max = std::max<double>(e.scale_max, e.scale[k]);
         e.j += e.rise[k];
     }
 }
@@ -229,6 +248,7 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
         e.rise[k] = static_cast<float>(std::fabs(i - e.last_i));
         e.below[k] = static_cast<float>(std::max(0.0, -i));
         e.over[k] = static_cast<float>(std::max(0.0, i - kAdcTop));
+        e.scale[k] = static_cast<float>(std::fabs(temp_factor(p) - 1.0) * std::fabs(i));
         e.last_i = i;
 
         if (phase[p].istrobe) {
@@ -242,7 +262,8 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
             uint64_t strobe = 0;
             for (uint64_t s : e.strobes)
                 if (s + 11 <= cycle) strobe = s;
-            if (strobe) e.corrections.push_back({cycle + 3, strobe});
+            const bool wrong = cycle >= 13 && h_.false_sample_at(p, cycle - 13, cycle - 7);
+            if (strobe) e.corrections.push_back({cycle + 3, strobe, wrong});
         }
 
         if (stopped) {
@@ -254,6 +275,7 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
             }
             e.running = false;
             e.judged = false;
+            e.false_sample = false;
             e.corrections.clear();
             e.stopped_before = true;
             continue;
@@ -268,8 +290,16 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
             est_window(e, cycle, cycle);
         }
         if (!e.judged) continue;
-        while (!e.corrections.empty() && e.corrections.front().first <= cycle) {
-            if (e.corrections.front().second > e.window) est_window(e, e.corrections.front().second, cycle);
+        // The bound holds for true samples only, so a correction to a sample
+        // the test made wrong suspends the check until the next true one.
+        while (!e.corrections.empty() && e.corrections.front().from <= cycle) {
+            const Correction& x = e.corrections.front();
+            if (x.false_sample) {
+                e.false_sample = true;
+            } else {
+                e.false_sample = false;
+                if (x.strobe > e.window) est_window(e, x.strobe, cycle);
+            }
             e.corrections.pop_front();
         }
         if (e.window < cycle) {
@@ -278,20 +308,24 @@ void CurrentBoard::check_estimates(uint64_t cycle) {
             e.ri_max = std::max<double>(e.ri_max, e.ri[k]);
             e.below_max = std::max<double>(e.below_max, e.below[k]);
             e.over_max = std::max<double>(e.over_max, e.over[k]);
+            e.scale_max = std::max<double>(e.scale_max, e.scale[k]);
             e.j += e.rise[k];
         }
+        if (e.false_sample) continue;
         // The estimate stops at zero while the inductor current goes
         // negative, so after the valley it leads the plant by the valley's
         // depth until the next correction, and a sample above the current
         // ADC's top code corrects it to that code. The stated bound leaves
         // both out. A PH_IND other than the plant's inductance moves every
-        // slope by the difference of the reciprocals.
+        // slope by the difference of the reciprocals, and a temperature
+        // factor k other than 1 scales the samples of a sense that does not
+        // drift.
         const double tw = static_cast<double>(cycle - e.window) * 2.5e-9;
         const double henries = std::max<uint32_t>(phase[p].ind, 1u) * 1e-9;
         const double mislead = tw * plant.vin * std::fabs(1.0 / henries - 1.0 / pp.inductance);
         e.bound = 0.25 + 3.0 * 2.5e-9 * plant.vin / pp.inductance +
                   tw / pp.inductance * (e.dvin_max + e.dvout_max + e.ri_max) + 0.001 * e.j + e.below_max +
-                  e.over_max + mislead;
+                  e.over_max + mislead + e.scale_max;
         const double error = phase[p].est * 3.90625e-3 - std::max(i, 0.0);
         ++counts.estimates;
         EstimateFigure& w = estimate_worst[p];

@@ -132,13 +132,18 @@ private:
     }
     // current estimate against the plant, the rail totals of estimates and the caps
     static constexpr uint64_t kEstRing = 8192;
+    struct Correction {
+        uint64_t from = 0, strobe = 0;
+        bool false_sample = false;
+    };
     struct EstPhase {
         bool running = false, stopped_before = false, judged = false;
-        uint64_t window = 0;  // start of t_w
+        bool false_sample = false;  // corrected to a sample the test made wrong
+        uint64_t window = 0;        // start of t_w
         std::deque<uint64_t> strobes;
-        std::deque<std::pair<uint64_t, uint64_t>> corrections;  // (shown from, strobe)
-        std::vector<float> dvin, dvout, ri, rise, below, over;  // rings per cycle
-        double dvin_max = 0, dvout_max = 0, ri_max = 0, j = 0, below_max = 0, over_max = 0;
+        std::deque<Correction> corrections;
+        std::vector<float> dvin, dvout, ri, rise, below, over, scale;  // rings per cycle
+        double dvin_max = 0, dvout_max = 0, ri_max = 0, j = 0, below_max = 0, over_max = 0, scale_max = 0;
         double last_i = 0.0;
         double bound = 0.0;
         // cap: the shown result, its high cycles since its refresh, and those in flight
@@ -149,12 +154,15 @@ private:
         std::deque<int64_t> cap_due_high;
     };
     std::vector<EstPhase> est_;
+    std::vector<uint32_t> temp_code_;  // latest temperature code and its valid flag, per phase
+    std::vector<bool> temp_valid_;
     std::vector<std::deque<int64_t>> est_sums_;  // per rail, sums of the last cycles, newest last
     uint64_t est_fails_ = 0, total_fails_ = 0, cap_fails_ = 0, cap_bound_fails_ = 0;
     uint64_t first_cycle_ = 0;
     bool cap_synced_ = false;
     uint64_t cap_origin_ = 0;
     void est_window(EstPhase& e, uint64_t start, uint64_t now);
+    double temp_factor(int p) const;
     bool started_ = false;
     uint32_t phase_map_ = 0;
     uint32_t valid_now_ = 0;

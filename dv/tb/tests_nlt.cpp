@@ -149,7 +149,10 @@ Thresholds thresholds(const TestEnv& env, int rail, double volts, double release
     const double step = (1.0 - light_level()) * b.full_load;
     t.release = release_amps > 0.0 ? release_amps : step;
     const double up = b.phases * (env.h.plant.vin - volts) / b.inductance;
-    const double down = b.phases * (volts + env.h.plant.diode_drop) / b.inductance;
+    // in a blank the current freewheels through the body diode, or the
+    // low-side switch with synchronous diode emulation
+    const double vf = env.h.plant.synchronous_de ? 0.0 : env.h.plant.diode_drop;
+    const double down = b.phases * (volts + vf) / b.inductance;
     t.umag_bound = uv_window() - step * b.esr - step * 100e-9 / b.capacitance -
                    step * step / (2.0 * up * b.capacitance);
     t.omag_bound = ov_window() - t.release * b.esr - t.release * 100e-9 / b.capacitance -
@@ -2120,7 +2123,8 @@ void slew_step_test(TestEnv& env, const std::string& name, bool up) {
                                slew / 256.0 * 0.25e-3 / 40e-9 * 1e-6, rate * 1e-6, (step_at - t0) * 2.5e-3) +
                                fmt(" events_before %.0f events_after %.0f faults %.0f", static_cast<double>(before),
                                    static_cast<double>(after), faults) +
-                               fmt(" vmin %.4f vmax %.4f", vmin, vmax));
+                               fmt(" vmin %.4f vmax %.4f umag %u omag %u", vmin, vmax, last_thresholds[rail].umag,
+                                   last_thresholds[rail].omag));
     chk.expect(landed, "the reference did not land");
     chk.expect(before == 0, fmt("%.0f events during the slew before the step", static_cast<double>(before)));
     chk.expect(after > 0, "the load step during the slew started no event");

@@ -84,6 +84,28 @@ release.
        mV from its final 0.690 V and then moves to 12.12 mV, 0.72 mV past
        the bumpless bound. With the load line off the step is bumpless.
        Not traced further.
+   * - ``nlt_handback_late`` (both builds)
+     - The fill's load estimate reads 121.4 to 123.4 A for the plant's
+       150 A at one and three samples past the turn, outside the tolerance
+       of 16.8 A, and 399.2 A (LATE 1) and 450.3 A (LATE 3) for 600 A on
+       large rail 0 (tolerance 55.5 A). The converter sees the capacitor's
+       voltage plus its ESR drop, so while the inductors ramp the output's
+       slope carries ESR x dI/dt and the estimate reads low by
+       C x ESR x dI/dt: 1.5 mF x 0.05 mOhm x 450 A/us = 33.8 A on the small
+       board and 6 mF x 0.03 mOhm x 1125 A/us = 202.5 A on large rail 0.
+       The total, taken 11 cycles after the conversion, reads about 12 A
+       high on the small board and offsets part of it. In the small run the
+       output turns at an inductor total of 115 A, 75 ns before the
+       capacitor current reverses at 150 A. NLT_COUT.TAU now adds the ESR
+       term to the estimate, but the test leaves it at its reset value 0.
+       With TAU written (75 ns on the small board, 180 ns on large rail 0)
+       the fills read 157.2 A (LATE 1) and 154.4 A (LATE 3) for 150 A and
+       571.3 A and 652.1 A for 600 A, all within tolerance. These figures
+       come from a copy of the test that writes TAU, built with
+       ``make build/tb_<build>/Vtop`` and run with ``--test
+       nlt_handback_late --seed 7``. The small run with LATE 3 still trips
+       overvoltage on the extra overlap current of three samples past the
+       turn.
    * - ``nlt_fast_add_one_phase`` (small)
      - The test's own checks pass (every phase joins, the peak phase
        current is 46.0 A against 60 A). The scoreboard's pulse rule for a
@@ -252,10 +274,10 @@ Features of later releases
        ``nlt_slew_no_event_heavy`` failed). A cap from the current at the
        next rise is needed first.
    * - ``make coverage`` in CI
-     - The target is built (line, branch and cover-point data from the test
-       runs, exclusions, 90% figure), but CI does not run it, and CI's
-       ``make test`` builds the harness without coverage, because the
-       whole suite has not been measured against the 90% figure.
+     - CI runs it on the data of ``make test``, whose harness carries the
+       coverage counters. Whether the whole suite reaches 90% of lines and
+       branches, with every cover point hit, has not been measured (see
+       coverage of the whole suite below), so the target may fail in CI.
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
        SDC. At commit a1c048b the runs of small-efe, small-ref, small-phm,
@@ -289,13 +311,36 @@ Features of later releases
        listed impossible orders, and it failed only on the data of the
        tests that had not run.
    * - Coverage slows the simulation
-     - With line coverage and the cover points, a top-level test takes about
-       2.6 times the CPU time of the same test without them (4.4 against
-       11.5 CPU seconds for ``two_classes_oc_uv``, 7.4 with the cover points
-       alone). From the CPU time per test, ``.ci/run`` is estimated at about
-       26 minutes on eight cores without coverage and about 42 minutes with
-       it, over the 40-minute limit. The whole ``.ci/run`` was not run on
-       this release's tree.
+     - With line and branch coverage of the RTL and the cover properties, a
+       long top-level test takes 1.8 to 1.9 times the CPU time of the same
+       test without them (the table in the harness document). In a
+       ``perf`` profile of ``command_filter_len2`` on the small build, 9.5%
+       of the samples with coverage (1.3% without) are in Verilator's
+       assertion control check, which every cover property calls in every
+       cycle. The last ``.ci/run`` spent 1,185 s in ``make test`` without
+       coverage. Scaling its simulation by 1.8, adding the new transient and
+       light tests (about 860 CPU seconds without coverage, from their
+       ``PROFILE`` lines) and the slower coverage builds, we expect ``make
+       test`` to take about 38 minutes on eight cores and the whole
+       ``.ci/run`` about 52 minutes (lint 14 s, elab 12 s, ``make
+       coverage`` about a minute, formal 124 s, mutants about 10 minutes),
+       over the 40-minute limit. This is an estimate, because the whole
+       ``.ci/run`` was not run on this tree.
+   * - ``make mutants`` on this tree
+     - A top-level row runs only the tests it names, and a named test must
+       pass on the unmutated design. Every small-build test fails on the
+       ``isn_cap`` departure above, so the rows on the small build end as
+       no-test until it is fixed. Run by hand on mutated copies,
+       ``soft_start_stop`` catches M20 (assertion ``a_idle_no_prebias`` of
+       lvr_ref_chk) and M21 (the DAC is wrong after soft-start),
+       ``isn_de_synchronous`` catches M26 (a sample off the plant by 2.1% of
+       full scale), ``isn_err_temp_missing`` catches M27 (40 more current
+       records off the model, because only a temperature-compensated gain
+       has low bits for the mutated sum to move), and ``nlt_fill_sweep``
+       catches M31 (the fill command assertion of lvr_nlt_chk). M22 keeps
+       diode emulation through a soft-stop, which the DE_EN-clear half of
+       ``softstop_forced_conduction`` catches, but that test fails on both
+       builds (see above).
 
 Weaknesses
 ----------

@@ -178,10 +178,12 @@ def main():
             failed.append(f"impossible bin {key} is no cover point in the data")
         elif cover[key]:
             failed.append(f"impossible bin {key} was hit {cover[key]} times")
+    # Every cover point counts, the unnamed cover properties of the checkers
+    # as much as the test plan's own
     for key in sorted(cover):
         note = " (impossible)" if key in impossible else ""
         print(f"COVER {key} {cover[key]}{note}")
-        if key in planned and not cover[key] and not note:
+        if not cover[key] and not note:
             failed.append(f"cover point never hit: {key}")
 
     for text in failed:
@@ -195,10 +197,14 @@ def cover_key(point):
     Verilator already sums a cover statement over generate iterations, and
     the same statement in every instance and parameter variant counts as one.
     """
-    module = re.sub(r"__N\w*$", "", point["page"].split("/", 1)[-1])
+    module = re.sub(r"__[A-Z]\w*$", "", point["page"].split("/", 1)[-1])
     if "bin" in point:
         return f"{module} {point['bin']}"
-    return f"{module} {point.get('o') or 'line ' + point['l']}"
+    # An unnamed cover property is labelled "cover" and is told apart by its line
+    label = point.get("o")
+    if not label or label == "cover":
+        label = "line " + point["l"]
+    return f"{module} {label}"
 
 
 if __name__ == "__main__":

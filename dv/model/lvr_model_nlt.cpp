@@ -115,18 +115,24 @@ NltStep NltModel::step(const NltLevels& l, const NltConfig& cfg, bool sample, in
 
 // Event machine on the output's own slope
 
-int64_t nlt_load_estimate(int64_t s, int64_t total_now, int64_t total_then, uint32_t k, uint32_t cout) {
+int64_t nlt_load_estimate(int64_t s, int64_t total_now, int64_t total_then, uint32_t k, uint32_t cout,
+                          uint32_t tau) {
   static const int64_t rk[8] = {65536, 65536, 32768, 21845, 16384, 13107, 10923, 9362};
+  // RT[K] = round(2^22 / (40 K))
+  static const int64_t rt[8] = {104858, 104858, 52429, 34953, 26214, 20972, 17476, 14980};
+  const uint32_t kk = std::max<uint32_t>(k & 7, 1);
   const int64_t m = asr(total_now + total_then, 1);
-  const int64_t v = asr(s * rk[std::max<uint32_t>(k & 7, 1)] + (int64_t(1) << 15), 16);
-  return sat_s(m + 2 * int64_t(cout & 0xFFFF) * v, 20);
+  const int64_t v = asr(s * rk[kk] + (int64_t(1) << 15), 16);
+  const int64_t g = (int64_t(tau & 0xFFFF) * rt[kk] + (int64_t(1) << 14)) >> 15;
+  const int64_t q = asr((total_now - total_then) * g + (int64_t(1) << 6), 7);
+  return sat_s(m + 2 * int64_t(cout & 0xFFFF) * v + q, 20);
 }
 
 // The estimate takes K of the cycle after the sample for its slope too, so a
 // commit at the sample's boundary changes both ends of the pair together.
 int64_t NltSlopeModel::load(const NltConfig& cfg) const {
   const uint32_t k = std::max<uint32_t>(cfg.k & 7, 1);
-  return nlt_load_estimate(w_[0] - w_[k], t_now_, total_[k], k, cfg.cout);
+  return nlt_load_estimate(w_[0] - w_[k], t_now_, total_[k], k, cfg.cout, cfg.tau);
 }
 
 NltStep NltSlopeModel::step(const NltLevels& l, const NltConfig& cfg, bool sample, int64_t err, bool sat,

@@ -41,7 +41,8 @@ enum NltState { NLT_NONE = 0, NLT_OVERLAP = 1, NLT_BLANK = 2 };
 struct NltConfig {
   bool en = false;
   uint32_t k = 2, max_dur = 0xFF, exit = 0xFF, late = 0;
-  uint32_t cout = 150;  // NLT_COUT, 10 uF
+  uint32_t cout = 150;  // NLT_COUT.VALUE, 10 uF
+  uint32_t tau = 0;     // NLT_COUT.TAU, C x ESR in ns
   uint32_t umag = 0x28, uslope = 0x05;
   uint32_t omag = 0x28, oslope = 0x05;
   uint32_t rpath = 0x1893;
@@ -113,8 +114,10 @@ class NltSlopeModel {
   int64_t t_now_ = 0;
 };
 
-// Load estimate from the output's fall s over K samples and the two totals
-int64_t nlt_load_estimate(int64_t s, int64_t total_now, int64_t total_then, uint32_t k, uint32_t cout);
+// Load estimate from the output's fall s over K samples and the two totals,
+// with the ESR term from their difference
+int64_t nlt_load_estimate(int64_t s, int64_t total_now, int64_t total_then, uint32_t k, uint32_t cout,
+                          uint32_t tau);
 
 // ---------------------------------------------------------------------------
 // Automatic phase count (lvr_phm)

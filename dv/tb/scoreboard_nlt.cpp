@@ -85,6 +85,9 @@ lvr::NltConfig TransientBoard::nlt_config(int r) const {
     c.late = LVR_FIELD_GET(ctrl, LVR_NLT_CTRL_LATE);
     c.cout = LVR_FIELD_GET(reg(r, LVR_T_NLT_COUT), LVR_NLT_COUT_VALUE);
 #endif
+#ifdef LVR_NLT_COUT_TAU_MASK
+    c.tau = LVR_FIELD_GET(reg(r, LVR_T_NLT_COUT), LVR_NLT_COUT_TAU);
+#endif
     return c;
 }
 

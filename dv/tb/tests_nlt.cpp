@@ -189,12 +189,21 @@ Thresholds last_thresholds[kRails];
 double armed_volts[kRails] = {};
 double armed_release[kRails] = {};
 
-// NLT_COUT of the board in 10 uF units, where the register map has it
+// Time constant C x ESR of the board's output capacitors in ns
+uint32_t board_tau(const TestEnv& env, int rail) {
+    return static_cast<uint32_t>(std::lround(env.board[rail].capacitance * env.board[rail].esr * 1e9));
+}
+
+// NLT_COUT of the board, C in 10 uF units and, where the register map has
+// the field, its TAU
 #ifdef LVR_T_NLT_COUT
 constexpr bool kHasCout = true;
 bool set_cout(TestEnv& env, int rail) {
-    const uint32_t units = static_cast<uint32_t>(std::lround(env.board[rail].capacitance / 10e-6));
-    return trans_write(env, rail, LVR_T_NLT_COUT, units);
+    uint32_t value = static_cast<uint32_t>(std::lround(env.board[rail].capacitance / 10e-6));
+#ifdef LVR_NLT_COUT_TAU_MASK
+    value |= LVR_FIELD_SET(LVR_NLT_COUT_TAU, board_tau(env, rail));
+#endif
+    return trans_write(env, rail, LVR_T_NLT_COUT, value);
 }
 #else
 constexpr bool kHasCout = false;
@@ -1596,6 +1605,7 @@ void fill_sweep(TestEnv& env, const std::string& name, bool arithmetic) {
     const double ohms_per_code = 15.625e-3 / 65536.0;
     uint32_t lcg = env.seed * 2654435761u + 1u;
     uint32_t rpath_min = 0xFFFF, rpath_max = 0, writes = 0, cout_min = 0xFFFF, cout_max = 0, k_seen = 0;
+    uint32_t tau_max = 0;
     uint32_t faults = 0;
     bool left_on = false;
     double imin = 1e9, imax = 0.0, est_min = 1e9, est_max = -1e9;
@@ -1625,9 +1635,16 @@ void fill_sweep(TestEnv& env, const std::string& name, bool arithmetic) {
             const double cout = std::lround(b.capacitance / 10e-6);
             lcg = lcg * 1664525u + 1013904223u;
             const double scale = 0.5 + static_cast<double>(lcg >> 8) / 16777216.0;
-            const uint32_t c = static_cast<uint32_t>(std::lround(cout * scale));
+            uint32_t c = static_cast<uint32_t>(std::lround(cout * scale));
             cout_min = std::min(cout_min, c);
             cout_max = std::max(cout_max, c);
+#ifdef LVR_NLT_COUT_TAU_MASK
+            // TAU from 0 to twice the board's, for the ESR term's coefficient
+            lcg = lcg * 1664525u + 1013904223u;
+            const uint32_t tau = (lcg >> 8) % (2 * board_tau(env, rail) + 1);
+            tau_max = std::max(tau_max, tau);
+            c |= LVR_FIELD_SET(LVR_NLT_COUT_TAU, tau);
+#endif
             trans_write(env, rail, LVR_T_NLT_COUT, c);
         }
 #endif
@@ -1655,8 +1672,9 @@ void fill_sweep(TestEnv& env, const std::string& name, bool arithmetic) {
                                static_cast<double>(fills), writes, rpath_min, rpath_max) +
                                fmt(" load_a %.1f to %.1f faults %.0f", imin, imax, faults));
     if (arithmetic)
-        env.print_figure(name, fmt("cout_min %.0f cout_max %.0f load_estimates %.0f low_bytes %.0f", cout_min,
-                                   cout_max, static_cast<double>(compared), static_cast<double>(bytes)) +
+        env.print_figure(name, fmt("cout_min %.0f cout_max %.0f tau_max_ns %.0f", cout_min, cout_max, tau_max) +
+                                   fmt(" load_estimates %.0f low_bytes %.0f", static_cast<double>(compared),
+                                       static_cast<double>(bytes)) +
                                    fmt(" fill_load_a %.1f to %.1f k_values %.0f", est_min, est_max,
                                        __builtin_popcount(k_seen)));
     chk.expect(!left_on && faults == 0, fmt("rail left ON, fault status %.0f", faults));
@@ -1719,6 +1737,11 @@ struct FillCheck {
         if (!t.fill || loads.size() < 8 || inductors.size() < kSpan) return;
         const RailBoard& b = env.board[rail];
         const double estimate = loads.front() * kCurrentLsb;
+#ifdef LVR_NLT_COUT_TAU_MASK
+        const double tau = board_tau(env, rail) * 1e-9;
+#else
+        const double tau = 0.0;
+#endif
 
         // The sample is 17 cycles back, its total three or four cycles of
         // adder tree behind the pins, and its error converted about 11
@@ -1728,9 +1751,10 @@ struct FillCheck {
         double low = 1e9, high = -1e9;
         for (size_t total_back = 17 + tree - 2; total_back <= 17 + tree + 2; ++total_back) {
             const double mean = 0.5 * (at(inductors, total_back) + at(inductors, total_back + 32));
+            const double esr_term = tau * (at(inductors, total_back) - at(inductors, total_back + 32)) / window;
             for (size_t error_back = 24; error_back <= 32; ++error_back) {
                 const double fall = at(outputs, error_back + 32) - at(outputs, error_back);
-                const double formula = mean + b.capacitance * fall / window;
+                const double formula = mean + b.capacitance * fall / window + esr_term;
                 low = std::min(low, formula);
                 high = std::max(high, formula);
             }
@@ -1748,7 +1772,8 @@ struct FillCheck {
         }
         const double cout = std::lround(b.capacitance / 10e-6);
         const double quantum = 2.0 * cout * (16.0 / 2.0 + 1.0) * kCurrentLsb;
-        const double tolerance = bounds + quantum;
+        // the ESR term takes each end's error times tau over the window
+        const double tolerance = bounds * (1.0 + 2.0 * tau / window) + quantum;
         const double error = std::fabs(estimate - formula);
         ++fills;
         worst_phase_ratio = std::max(worst_phase_ratio, ratio);

@@ -2148,7 +2148,7 @@ void slew_step_test(TestEnv& env, const std::string& name, bool up) {
                                slew / 256.0 * 0.25e-3 / 40e-9 * 1e-6, rate * 1e-6, (step_at - t0) * 2.5e-3) +
                                fmt(" events_before %.0f events_after %.0f faults %.0f", static_cast<double>(before),
                                    static_cast<double>(after), faults) +
-                               fmt(" vmin %.4f vmax %.4f umag %u omag %u", vmin, vmax, last_thresholds[rail].umag,
+                               fmt(" vmin %.4f vmax %.4f umag %.0f omag %.0f", vmin, vmax, last_thresholds[rail].umag,
                                    last_thresholds[rail].omag));
     chk.expect(landed, "the reference did not land");
     chk.expect(before == 0, fmt("%.0f events during the slew before the step", static_cast<double>(before)));

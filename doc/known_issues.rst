@@ -46,24 +46,27 @@ release.
    * - ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
        ``nlt_core_step_v1000``, ``nlt_release_body_diode``,
        ``nlt_release_sync_de``, ``nlt_release_totals_core`` (both builds)
-     - The threshold rule puts UMAG and OMAG at their ceiling on the core
-       boards. Their loops cross over low (21.4 kHz on the small core
-       board, 13.8 kHz on large rail 0), so the tracking lag is 7.9 us
-       times the slew rate, and the rated slew rate (5.8 mV/us on the small
-       core board) is below the reset REF_SLEW. The rule then takes the lag
-       at the rated rate, which is the ceiling less the noise, and gives 92
-       codes (46 mV) on the small core board and 94 on the large one. The
-       ceiling leaves only 1.7 mV for the 100 ns to the pins and 2.5 mV for
-       the phases' slew, so the 15 A to 150 A step starts its overlap at
-       46 mV and undervoltage trips. The release blanks at +46.3 mV and the
-       output rises a further 19.3 mV with the body diode (17.8 mV from the
-       plant's 133.7 A at the blank) and 23.0 mV with synchronous diode
-       emulation, so overvoltage trips with no fill. With NLT_CTRL.EN
-       clear the same step trips undervoltage too, because 135 A is above
-       the 53.7 A that a 21.4 kHz loop holds on 8 mF. On the large core
-       board (40 mF) the rule gives 94 codes, the starts at full load do
-       not reach ON, and the releases blank at +47 mV and trip the same
-       way.
+     - The threshold rule now gives UMAG = OMAG = 40 codes on both core
+       boards, because the floor at the reset REF_SLEW (100 and 151 codes)
+       is above the ceilings, and the rated slew rate falls to 2.5 and 1.6
+       mV/us. Three causes remain. First, the step up hands back at the
+       output's turn, where the inductors are still short of the load by
+       C x ESR x dI/dt (8 mF x 0.03 mOhm x 450 A/us = 108 A on the small
+       core board). With TAU written the fill takes the ESR term, but the
+       output keeps falling while the phases catch up, from 22.5 to
+       23.0 mV at the last handback to 36.1 to 43.2 mV after. Second, every
+       release rises further after its blank starts than the plant's
+       freewheel at (Vout + VF) / L allows from the inductor current at the
+       blank: 30.1 to 30.4 mV against 22.1 to 25.1 mV on the small core
+       board, 33.1 to 34.4 mV against 19.0 to 21.2 mV on the large one, and
+       with synchronous diode emulation (OMAG 12 and 21 codes from the
+       release ceiling) 43.9 against 40.1 mV and 41.6 against 34.6 mV. So
+       these releases cross the 50 mV window (STATUS 0x4). Only the large
+       core board's release at 1.0 V stays inside (14.1 mV of the 16.5 mV
+       allowed). Not traced further. Third, on the large core board the pre-biased start with
+       EN set trips overvoltage before ON at 0.6 V, and the restarts at
+       full load do not reach ON at any setpoint. At 1.0 V the steps that
+       do run there trip nothing.
    * - ``nlt_step_during_downslew`` (small)
      - A 42.4 A release 10 us into the 1.1 V to 0.6 V down-slew at full
        load (0.020 V/us, above the rated 0.0071 V/us) only stops the
@@ -84,28 +87,6 @@ release.
        mV from its final 0.690 V and then moves to 12.12 mV, 0.72 mV past
        the bumpless bound. With the load line off the step is bumpless.
        Not traced further.
-   * - ``nlt_handback_late`` (both builds)
-     - The fill's load estimate reads 121.4 to 123.4 A for the plant's
-       150 A at one and three samples past the turn, outside the tolerance
-       of 16.8 A, and 399.2 A (LATE 1) and 450.3 A (LATE 3) for 600 A on
-       large rail 0 (tolerance 55.5 A). The converter sees the capacitor's
-       voltage plus its ESR drop, so while the inductors ramp the output's
-       slope carries ESR x dI/dt and the estimate reads low by
-       C x ESR x dI/dt: 1.5 mF x 0.05 mOhm x 450 A/us = 33.8 A on the small
-       board and 6 mF x 0.03 mOhm x 1125 A/us = 202.5 A on large rail 0.
-       The total, taken 11 cycles after the conversion, reads about 12 A
-       high on the small board and offsets part of it. In the small run the
-       output turns at an inductor total of 115 A, 75 ns before the
-       capacitor current reverses at 150 A. NLT_COUT.TAU now adds the ESR
-       term to the estimate, but the test leaves it at its reset value 0.
-       With TAU written (75 ns on the small board, 180 ns on large rail 0)
-       the fills read 157.2 A (LATE 1) and 154.4 A (LATE 3) for 150 A and
-       571.3 A and 652.1 A for 600 A, all within tolerance. These figures
-       come from a copy of the test that writes TAU, built with
-       ``make build/tb_<build>/Vtop`` and run with ``--test
-       nlt_handback_late --seed 7``. The small run with LATE 3 still trips
-       overvoltage on the extra overlap current of three samples past the
-       turn.
    * - ``nlt_fast_add_one_phase`` (small)
      - The test's own checks pass (every phase joins, the peak phase
        current is 46.0 A against 60 A). The scoreboard's pulse rule for a
@@ -509,18 +490,28 @@ Weaknesses
        SYNCASYNCNET on ``rst_n``, because the checkers sample the reset at
        the clock. The lint target lints the RTL alone.
    * - Load estimate and the capacitor's ESR
-     - The load estimate takes C times the output's fall, but the output
-       also carries the ESR times the capacitor current. While the phases
-       slew in an overlap that current moves fast, so on the small board
-       (1.5 mF, 0.1 mOhm) the estimate's formula reads up to 31 A off the
-       plant's load at a fill, and more on a core board. The fill checks
-       of ``nlt_handback_late`` therefore compare the fill with the formula
-       on the plant's own currents and output, and print the gap to the
-       load.
+     - The converter sees the capacitor's voltage plus its ESR drop, so the
+       load estimate needs NLT_COUT.TAU (C x ESR) to hold the load while
+       the inductors ramp. The transient tests write each board's TAU (75
+       ns on small rail 0, 180 ns on large rail 0, 240 and 400 ns on the
+       core boards), and ``nlt_handback_late`` passes on both builds with
+       it. The fill checks compare the fill with the estimate's formula on
+       the plant's own currents and output, ESR term included, and widen
+       the tolerance by the phase bounds times 2 tau over the slope's span.
    * - Bound of the current estimate
-     - The stated tolerance of the estimate leaves out three things that
-       its own rules cause: the estimate stops at zero while the inductor
-       current goes negative (1.12 A ahead of the plant after the valley on
-       the small board), a sample above the current ADC's top code (59.9 A)
-       corrects to that code, and a PH_IND other than the inductance moves
-       every slope. The scoreboard adds each of these to the bound.
+     - The stated tolerance of the estimate assumes true samples and a
+       sense that matches the plant. The scoreboard adds to the bound what
+       the rules or the test make wrong on purpose: an off phase stops at
+       zero while the inductor current is still negative, a sample above
+       the current ADC's top code (59.9 A) corrects to that code, a PH_IND
+       other than the inductance moves every slope, and a temperature
+       factor k other than 1 scales every sample of a harness sense that
+       does not drift. For example, ``isn_err_temp_missing`` runs TC = 64
+       while the harness sensors read 50 C (code 456, 100 codes above the
+       reset TREF), so k = 0.902 scales every sample of the phases with a
+       temperature, and on the large build one estimate read 10.000 A
+       against the plant's 10.869 A 17 cycles after a correction. The harness
+       also flags every current sample that does not convert the plant's
+       current at its strobe (a sensor offset or gain set by the test, or
+       an injected sample), and the check of that phase waits after such a
+       correction until the next true sample corrects it.

@@ -68,13 +68,14 @@ release.
        full load do not reach ON at any setpoint. At 1.0 V the steps that
        do run there trip nothing.
    * - ``nlt_step_during_downslew`` (small)
-     - A 42.4 A release 10 us into the 1.1 V to 0.6 V down-slew at full
-       load (0.020 V/us, above the rated 0.0071 V/us) only stops the
-       output's fall. It lags about 78 mV above the reference, does not
-       rise, so the overshoot's slope test never passes and no blank
-       starts. The lag then grows past the error converter's 128 mV while
-       the held overvoltage bound is still inside it, and the saturated
-       sample trips overvoltage (STATUS 0x4) as the protection rule gives.
+     - The 1.1 V to 0.6 V down-slew at full load runs at the landing rate
+       (0.020 V/us), above the rated 5.1 mV/us. The test holds a 42.4 A
+       release, whose ceiling lets OMAG take the floor of 49 codes, so no
+       blank starts from the slew's lag. The output only falls to 0.934 V,
+       and overvoltage trips (STATUS 0x4) before the load step and before
+       the reference lands. Beyond the rating that trip is the outcome the
+       specification gives, but the test still expects a landing with no
+       fault.
    * - ``nlt_step_during_upslew`` (large)
      - A 450 A step 10 us into the 0.6 V to 1.1 V up-slew at the board's
        landing rate (0.0158 V/us, above the rated 0.0064 V/us of large

@@ -1036,13 +1036,18 @@ and 100% on the small rail (15 and 150 A). Tests that only judge the
 events, the fills or the currents record 50 us after the step.
 
 NLT_RPATH is the path of one plant phase, its switch and DCR, which lvr_nlt
-divides by the active count, NLT_COUT is the board's capacitance and PH_IND
-of each phase the board's inductance (120 nH on large rail 0), so the
-estimate and the caps use the plant's slopes. The detection thresholds
-follow the rule of the transient response's specification from the board's
-capacitance, inductance, phase count and compensator crossover, at the
-test's setpoint, with the tracking lag of a slew at the board's landing
-rate (reset filter length and period). The noise floors e_pk and s_pk come
+divides by the active count, NLT_COUT holds the board's capacitance and
+its C x ESR in TAU, and PH_IND of each phase is the board's inductance (120
+nH on large rail 0), so the estimate and the caps use the plant's slopes.
+The detection thresholds follow the rule of the transient response's
+specification from the board's capacitance, ESR, inductance, phase count
+and compensator crossover, at the test's setpoint. Each magnitude is
+max(40, Q) with Q the floor at the reset REF_SLEW (reset filter length and
+period) where that fits under its ceiling, and otherwise min(40, ceiling),
+which lowers the rated slew rate. The release ceiling takes the release
+that the test holds, and freewheels through the low-side switch with
+synchronous diode emulation. A release that leaves no ceiling at all is
+beyond the rating and OMAG then takes UMAG. The noise floors e_pk and s_pk come
 from the rail's last 400 error samples of the 100 us that the rail settles
 after the settings are written, at the test's starting load, and the
 thresholds are written again from them. The rule asks for 1 ms at both

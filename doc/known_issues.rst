@@ -88,12 +88,6 @@ release.
        mV from its final 0.690 V and then moves to 12.12 mV, 0.72 mV past
        the bumpless bound. With the load line off the step is bumpless.
        Not traced further.
-   * - ``nlt_fast_add_one_phase`` (small)
-     - The test's own checks pass (every phase joins, the peak phase
-       current is 46.0 A against 60 A). The scoreboard's pulse rule for a
-       period that met a blank bounds a pulse of phase 3 at 727 guard units
-       and sees 732. The handback raised the command within that period,
-       and the rule only takes the commands near the period starts.
    * - ``nlt_fast_add_three_phases`` (large)
      - The 150 A to 650 A step from three of twelve phases starts three
        overlaps with the fast add, each handing back while the load still

@@ -96,7 +96,7 @@ release.
        ``nlt_release_fit_v1000`` (small)
      - The fitting release starts one blank and nothing trips, but the
        output moves further from its final value after the handback than
-       the bumpless bound allows: from 36.18 to 42.65 mV and from 38.41 to
+       the bumpless bound allows: from 36.19 to 42.55 mV and from 38.41 to
        41.43 mV on large rail 0, and from 39.17 to 40.61 mV on the small
        board (the same with a 400 us record). Not traced further.
    * - ``nlt_overlap_cap_300khz`` (large)

@@ -83,11 +83,6 @@ release.
        reference by about 44 mV, inside the window, so the undervoltage
        bound follows the DAC code and the step's dip crosses the 50 mV
        window (STATUS 0x8).
-   * - ``nlt_bumpless_load_line`` (large)
-     - With 0.1 mOhm of load line the 150 A to 600 A step hands back 10.40
-       mV from its final 0.690 V and then moves to 12.12 mV, 0.72 mV past
-       the bumpless bound. With the load line off the step is bumpless.
-       Not traced further.
    * - ``nlt_fast_add_three_phases`` (large)
      - The 150 A to 650 A step from three of twelve phases starts three
        overlaps with the fast add, each handing back while the load still

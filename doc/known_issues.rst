@@ -91,8 +91,8 @@ release.
        ``nlt_release_fit_v1000`` (small)
      - The fitting release starts one blank and nothing trips, but the
        output moves further from its final value after the handback than
-       the bumpless bound allows: from 36.19 to 42.55 mV and from 38.41 to
-       41.43 mV on large rail 0, and from 39.17 to 40.61 mV on the small
+       the bumpless bound allows: from 36.19 to 42.55 mV and from 31.18 to
+       34.80 mV on large rail 0, and from 39.17 to 40.61 mV on the small
        board (the same with a 400 us record). Not traced further.
    * - ``nlt_overlap_cap_300khz`` (large)
      - The test's own checks pass (peak phase current 59.39 A against 60

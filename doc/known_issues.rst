@@ -95,7 +95,7 @@ release.
        34.80 mV on large rail 0, and from 39.17 to 40.61 mV on the small
        board (the same with a 400 us record). Not traced further.
    * - ``nlt_overlap_cap_300khz`` (large)
-     - The test's own checks pass (peak phase current 59.39 A against 60
+     - The test's own checks pass (peak phase current 59.62 A against 60
        A). The rail then trips undervoltage after the overlap, as in the
        weakness of the overlap pulse cut at the handback, and during the
        shutdown the estimate of phase 4 reads 6.434 A against the plant's

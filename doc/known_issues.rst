@@ -78,15 +78,17 @@ release.
        fault.
    * - ``nlt_step_during_upslew`` (large)
      - A 450 A step 10 us into the 0.6 V to 1.1 V up-slew at the board's
-       landing rate (0.0158 V/us, above the rated 0.0064 V/us of large
-       rail 0) starts two events, but the output already lags the
+       landing rate (0.0158 V/us, above the rated slew rate of large rail
+       0) starts two events, but the output already lags the
        reference by about 44 mV, inside the window, so the undervoltage
        bound follows the DAC code and the step's dip crosses the 50 mV
        window (STATUS 0x8).
    * - ``nlt_fast_add_three_phases`` (large)
      - The 150 A to 650 A step from three of twelve phases starts three
-       overlaps with the fast add, each handing back while the load still
-       pulls, and undervoltage then trips (STATUS 0x8). Not traced further.
+       overlaps with the fast add and nothing trips, but each hands back
+       while the load still pulls, and the output is 41.48 mV from its
+       final value at the last handback and 42.95 mV after. Not traced
+       further.
    * - ``nlt_release_fit_v0750``, ``nlt_release_fit_v1000`` (large),
        ``nlt_release_fit_v1000`` (small)
      - The fitting release starts one blank and nothing trips, but the

@@ -112,8 +112,13 @@ CompRecord comp_step(CompState& st, const CompContext& ctx) {
 
   // Preset of the applied mode on a start and on every change of mode
   bool preset = false;
-  int64_t preset_value = ctx.dcm ? (int64_t(ctx.dcm_u) << 12) : comp_preset(ctx.dac);
-  if (ctx.start || !st.started) {
+  // A continuous preset adds the path drop except on a start, which begins
+  // from an output that carries no current yet.
+  const bool first = ctx.start || !st.started;
+  int64_t preset_value = comp_preset(ctx.dac);
+  if (ctx.dcm) preset_value = int64_t(ctx.dcm_u) << 12;
+  else if (!first) preset_value += int64_t(ctx.dcm_drop_u) << 12;
+  if (first) {
     st = CompState();
     st.e_prev = e;
     st.dac_prev = ctx.dac;
@@ -558,8 +563,8 @@ ModeAllowed light_mode_allowed(bool de_request, double phase_current, double hal
   return m;
 }
 
-int64_t dcm_filter_step(int64_t filtered, int64_t isn_total) {
-  const int64_t i = std::min<int64_t>(std::max<int64_t>(isn_total, 0), 65535);
+int64_t dcm_filter_step(int64_t filtered, int64_t current) {
+  const int64_t i = std::min<int64_t>(std::max<int64_t>(current, 0), 65535);
   const int64_t x = (i << 8) - filtered;
   return filtered + (x >= 0 ? asr(x, 2) : asr(x, 6));
 }
@@ -577,10 +582,12 @@ DcmResult dcm_visit(const DcmOperands& o, bool light_before) {
   const int64_t a1 = 20 * int64_t(o.vin) + o.vf;
   const int64_t a2 = 20 * int64_t(o.vin) - o.dac;
   const wide w = wide(6400) * o.inductance * o.current;
-  const wide h = a2 > 0 ? wide(o.count) * uint64_t(a2) * o.ton : 0;
+  const uint64_t t = std::max(o.ton, o.min_on);
+  const wide h = a2 > 0 ? wide(o.count) * uint64_t(a2) * t : 0;
   if (a2 <= 0) r.light = false;
-  else if (o.current == 0 || o.ton < o.min_on || 2 * w < h) r.light = true;
-  else if (16 * w > 13 * h) r.light = false;
+  else if (o.current == 0 || 2 * w < h) r.light = true;
+  else if (o.ton >= o.min_on && 16 * w > 13 * h) r.light = false;
+  else if (o.ton < o.min_on && w > 2 * h) r.light = false;
   else r.light = light_before;
 
   if (a2 <= 0 || a1 <= 0 || o.scale == 0) return r;

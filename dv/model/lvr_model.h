@@ -122,6 +122,7 @@ struct CompContext {
   bool capped = false;      // pwm_capped of the rail in the boundary cycle
   bool ramp_end = false;    // a ramp's end is pending for this sample
   uint32_t dcm_load_u = 0;  // dcm_load_u of the rail in the boundary cycle
+  uint32_t dcm_drop_u = 0;  // dcm_drop_u of the rail in the boundary cycle
 };
 
 struct CompRecord {
@@ -377,8 +378,20 @@ ModeAllowed light_mode_allowed(bool de_request, double phase_current, double hal
 
 // Light-load detection of lvr_comp_dcm, in the design's own codes
 
-// Filtered total current F_i (8 fraction bits), one step per boundary
-int64_t dcm_filter_step(int64_t filtered, int64_t isn_total);
+// Filtered total current F_i (8 fraction bits), one step per boundary, from
+// the clamped input i
+int64_t dcm_filter_step(int64_t filtered, int64_t current);
+
+// Signed running average with 8 fraction bits, time constant 2^shift samples
+inline int64_t dcm_average_step(int64_t average, int64_t x, int shift) {
+  return average + asr(x * 256 - average, shift);
+}
+// Average as a current code, clamped to 16 bits
+inline uint32_t dcm_average_value(int64_t average) {
+  return static_cast<uint32_t>(std::min<int64_t>(std::max<int64_t>(asr(average, 8), 0), 65535));
+}
+constexpr int kDcmInputShift = 4;  // E, isn_est_total
+constexpr int kDcmLoadShift = 7;   // A, nlt_load_est
 
 struct DcmOperands {
   uint32_t current = 0;   // F_i >> 8, 3.90625 mA

@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdio>
 
+#include "lvr_model_nlt.h"
 #include "lvr_regs.h"
 
 namespace {
@@ -19,6 +20,8 @@ constexpr uint64_t kDcmReadSlack = 48;
 // the specification does not say whether it skips rail 1's turn.
 constexpr uint64_t kDcmVisit = 295;
 constexpr uint64_t kDcmSpan = 3 * kDcmVisit + 32;
+// dcm_drop_u of a cycle is computed from the operands of six cycles before
+constexpr size_t kDropDepth = 6;
 }  // namespace
 
 Scoreboard::Scoreboard(Harness& harness)
@@ -611,6 +614,7 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         ctx.de_request = lvr::comp_de_request(l.de, l.down, l.de_en);
         ctx.dcm = ctx.de_request && l.de_en && light.light;
         ctx.dcm_u = light.command;
+        ctx.dcm_drop_u = dcm_[rail].drops.size() > kDropDepth ? dcm_[rail].drops.front() : 0;
         // the end of a ramp pulsed before this boundary, taken by this sample if it runs
         DcmTrack& track = dcm_[rail];
         ctx.ramp_end = track.end_pending && track.end_at < cycle;
@@ -690,9 +694,21 @@ std::vector<uint32_t> Scoreboard::dcm_load_commands(int rail, bool light) const 
 void Scoreboard::dcm_cycle(uint64_t cycle, int rail, const RailLevels& l) {
     DcmTrack& t = dcm_[rail];
     if (t.ramp_end && t.ramp_end + 1 == cycle) t.filtered = int64_t(t.load) << 8;
-    else if (t.filter_due) t.filtered = lvr::dcm_filter_step(t.filtered, current.rail[rail].total);
-    if (t.filter_due) t.load = static_cast<uint32_t>(std::min<int64_t>(std::max<int64_t>(current.rail[rail].total, 0), 65535));
+    else if (t.filter_due) t.filtered = lvr::dcm_filter_step(t.filtered, lvr::dcm_average_value(t.input_average));
+    if (t.filter_due)
+        t.input_average = lvr::dcm_average_step(t.input_average, current.rail[rail].est_total, lvr::kDcmInputShift);
     t.filter_due = l.boundary;
+
+    // averaged load estimate
+    const TransientRailLevels& trans = transient.rail[rail];
+    t.load = lvr::dcm_average_value(t.load_average);
+    if (trans.load_present && trans.load_valid)
+        t.load_average = lvr::dcm_average_step(t.load_average, trans.load_est, lvr::kDcmLoadShift);
+
+    // path drop, six cycles through its pipeline
+    const uint32_t rpath = LVR_FIELD_GET(regs.committed(LVR_TRANS_REG(rail, LVR_T_NLT_RPATH)), LVR_NLT_RPATH_VALUE);
+    t.drops.push_back(static_cast<uint32_t>(std::max<int64_t>(lvr::nlt_drop(t.load, rpath, l.count), 0)));
+    while (t.drops.size() > kDropDepth + 1) t.drops.pop_front();
     if (t.ramp_end == cycle) {
         t.end_pending = true;
         t.end_at = cycle;

@@ -201,7 +201,10 @@ private:
     struct DcmTrack {
         int64_t filtered = 0;
         bool filter_due = false;
-        uint32_t load = 0;  // L, from the total at the latest boundary
+        int64_t input_average = 0;  // E, of isn_est_total
+        int64_t load_average = 0;   // A, of nlt_load_est
+        uint32_t load = 0;          // L, A of the cycle before
+        std::deque<uint32_t> drops;  // dcm_drop_u of the last cycles, newest last
         std::deque<std::pair<uint64_t, lvr::DcmOperands>> operands;
         uint32_t last_ton = 0;
         uint64_t ramp_end = 0;  // cycle of the latest ref_ramp_end pulse

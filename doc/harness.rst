@@ -133,6 +133,20 @@ full load        150 A       600 A       160 A       "100%" in the tests
 Vin is 12 V unless a test changes it. The switching period is the reset
 value of PWM_PERIOD, 400 cycles (1 MHz per phase).
 
+The output capacitance is a board setting that the controller cannot
+measure, so the bring-up programs it as a board's firmware would. The
+common start helper (``TestEnv::start_rails``) writes each rail's NLT_COUT
+from the plant's figures before the commit that sets the setpoint and
+before the rail is enabled. VALUE is C in 10 uF units and TAU is C x ESR in
+ns, which gives the words of the transient response's table of boards (for
+example 0x004B0096 on small rail 0). TAU is written only when the transient
+model in ``dv/model`` has the ESR term, because a model without it would
+judge every load estimate against TAU = 0, and until then the helper
+writes VALUE alone. A test that enables its rails by other means, and the
+register tests, which read the reset values before any bring-up, keep the
+reset value of 1.5 mF. The transient tests write their own NLT_COUT after
+the start, and theirs holds from there.
+
 Core-rail boards
 ----------------
 

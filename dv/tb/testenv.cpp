@@ -5,6 +5,7 @@
 #include <complex>
 #include <fstream>
 #include <sstream>
+#include <type_traits>
 
 #include "lvr_regs.h"
 
@@ -191,6 +192,21 @@ bool TestEnv::configure_rail(int rail, double setpoint, uint32_t ss_slew) {
     return ok && commit(rail);
 }
 
+// TAU is written only where the transient model has the ESR term. A model
+// without it would judge every load estimate against TAU = 0.
+template <typename T, typename = void>
+struct ModelHasTau : std::false_type {};
+template <typename T>
+struct ModelHasTau<T, std::void_t<decltype(T::tau)>> : std::true_type {};
+
+bool TestEnv::set_output_capacitance(int rail) {
+    const RailBoard& b = board[rail];
+    uint32_t value = LVR_FIELD_SET(LVR_NLT_COUT_VALUE, static_cast<uint32_t>(std::lround(b.capacitance / 10e-6)));
+    if (ModelHasTau<lvr::NltConfig>::value)
+        value |= LVR_FIELD_SET(LVR_NLT_COUT_TAU, static_cast<uint32_t>(std::lround(b.capacitance * b.esr * 1e9)));
+    return write(LVR_TRANS_REG(rail, LVR_T_NLT_COUT), value);
+}
+
 bool TestEnv::enable_rail(int rail, bool on) { return rail_write(rail, LVR_R_RAIL_CTRL, on ? LVR_RAIL_CTRL_EN_MASK : 0u); }
 
 bool TestEnv::wait_state(int rail, int state, uint64_t limit) {
@@ -233,6 +249,7 @@ bool TestEnv::start_rails(double setpoint, double load_fraction, uint32_t ss_sle
     }
     for (int r = 0; r < kRails; ++r) {
         ok &= load_coefficients(r);
+        ok &= set_output_capacitance(r);
         ok &= configure_rail(r, setpoint, ss_slew);
         set_load(r, start_load >= 0.0 ? start_load : default_start_load(setpoint));
     }

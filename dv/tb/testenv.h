@@ -75,6 +75,8 @@ public:
     bool load_coefficients(int rail);
     bool commit(int rail, uint64_t limit = 2000);
     bool configure_rail(int rail, double setpoint, uint32_t ss_slew = 0x800);
+    // NLT_COUT of the board's output capacitors, committed with the next commit
+    bool set_output_capacitance(int rail);
     bool enable_rail(int rail, bool on);
     bool wait_state(int rail, int state, uint64_t limit);
     // Start at a light load, then ramp each rail's load at `amps_per_us`.

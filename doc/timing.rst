@@ -23,7 +23,9 @@ One flow configuration, ``syn/config.mk``, serves both builds. It reads the
 same file lists as lint and simulation, so ``LVR_BUILD=small`` or
 ``LVR_BUILD=large`` is all that differs. Synthesis uses the slang frontend,
 ``SYNTH_ARGS = -noabc`` and no adder map, and maps to the slow corner
-libraries. Each build is synthesized twice. The flat netlist is the one we
+libraries. The flat netlist of the large build is mapped with ABC's area
+script (``ABC_AREA=1``), because the default speed script ran out of memory
+on it. Each build is synthesized twice. The flat netlist is the one we
 time. A hierarchical netlist, with all modules kept, gives the cell count of
 each unit and is timed as a cross-check.
 
@@ -53,13 +55,14 @@ flop in another is then charged exactly one period over the two runs, and
 every unit port is at least as tight as a port of the block. The minimum
 delays are the same as above.
 
-The telemetry window read is the one exception. lvr_tel decodes the APB
-address and returns the read data, the mapped flag and the writable flag
-within the setup cycle, so a read of a telemetry register goes from lvr_reg
-to lvr_tel and back in one period. In the lvr_reg and lvr_tel runs that path
-is split at 50% of the cycle (``reg_tel_addr``, which is ``paddr`` passed
-through) and at 80% (``tel_rdata``, ``tel_map``, ``tel_wable``). The flat
-run times the whole path with the block budgets above.
+The telemetry window read has its own split. lvr_tel decodes the APB
+address of the setup cycle and registers the read word, the mapped flag and
+the writable flag, and lvr_reg merges them into ``prdata`` and ``pslverr``
+after its own flops. In the lvr_reg run the address (``reg_tel_addr``,
+which is ``paddr`` passed through) must leave by 50% of the cycle, and
+``prdata`` and ``pslverr`` keep the block budget of 1000 ps, so the merge
+has 500 ps. In the lvr_tel run the address arrives at 50%. The flat run
+times the whole path with the block budgets above.
 
 How the netlist is timed
 ------------------------
@@ -161,9 +164,46 @@ The worst setup path still lies in a phase slice of lvr_pwm. It runs from
 levels), and the guard's ``pwm_cycle`` to ``pwm_strobe_ton`` path follows
 at +311.7 ps.
 
-The timing of the large build's netlists at these commits did not finish in
-time for this document, so the remaining figures of this section are those
-of an earlier state.
+The flat synthesis of the small build at commit 87881fd
+(``make synth-flat-small``) has 174,425 cells, 20,757 flops and 24,067
+square micrometres, and took 2,898 s on a machine loaded with other jobs
+(a load average near 37 on 8 cores). Its peak memory was 1.1 GB. After
+13,825 buffers from the resizer, no endpoint fails at either corner.
+
+=====  =======  =======  ========
+check  WC       BC       failing
+=====  =======  =======  ========
+setup  +342.9   +1114.0  0
+hold   +35.3    +27.1    0
+=====  =======  =======  ========
+
+The guard's ``pwm_cycle`` to ``pwm_strobe_ton`` path in a phase slice of
+lvr_pwm is again the worst (54 levels). ``bal_recip_b3`` to ``bal_chi_b4``
+in lvr_bal follows at +348.6 ps and ``op_kind_s4`` to ``tel_energy`` in
+lvr_tel at +362.0 ps. That commit still has the telemetry read answered
+combinationally and the unregistered fault clears, so it does not time the
+changes described under Unit outputs.
+
+The flat synthesis of the large build at commit b662d33
+(``make synth-flat-large``, with ABC's area script) has 329,255 cells,
+37,333 flops and 42,736 square micrometres. Yosys took 2,752 s and the
+whole step about 46 minutes on the same loaded machine, with a peak of
+5.4 GB in ABC. After 17,203 buffers from the resizer, no endpoint fails at
+either corner.
+
+=====  =======  =======  ========
+check  WC       BC       failing
+=====  =======  =======  ========
+setup  +537.4   +1097.0  0
+hold   +35.3    +27.1    0
+=====  =======  =======  ========
+
+The guard's ``pwm_cycle`` to ``pwm_strobe_ton`` path of a phase slice is
+the worst here too (51 levels). This commit has the registered telemetry
+answer, so a window read now ends at the read flops of lvr_tel. The APB
+address to ``tel_rdata`` has +658.5 ps in 22 levels.
+
+The remaining figures of this section are those of an earlier state.
 
 The figures below were measured with ``make synth`` at commit 796ce95, the
 first commit with the current sense, balance and telemetry units in the
@@ -323,39 +363,42 @@ Unit outputs
 ------------
 
 A unit output that feeds another unit's logic should come straight from a
-flop, so the receiving unit has the whole of its budget. The list below
-comes from the RTL of each unit elaborated at both builds' sizes. An output
-counts as registered when each bit is driven by a flop, an inverted flop or
-a constant. The done flags of lvr_ref (``ref_ss_done``, ``ref_stop_done``)
-and the telemetry interrupt (``tel_irq``) come from flops loaded with the
-next state, so their timing is unchanged. The outputs below still have
-logic after their flops.
+flop, so the receiving unit has the whole of its budget. An output counts
+as registered when each bit is driven by a flop, an inverted flop or a
+constant. ``syn/unit_outputs.py`` elaborates one unit with Yosys and lists
+the outputs that are not, for example
+
+.. code-block:: sh
+
+   python3 syn/unit_outputs.py --filelist rtl/lvr_small.f --top lvr_reg \
+     --param NUM_RAILS=2 --param NUM_PHASES=16
+
+We ran it on every unit at both builds' sizes. lvr_tel, lvr_prot,
+lvr_phm, lvr_bal, lvr_efe, lvr_isn, lvr_nlt and lvr_pwm list nothing. The
+outputs that are left are below. The fault clears (``reg_fault_clr``) and
+the telemetry write strobe (``reg_tel_wr``) used to be decoded after the
+second APB stage, and lvr_tel answered a window read combinationally. All
+three now leave from flops loaded at the end of the setup cycle, so their
+timing at the receiving unit is the same as before.
 
 ==========================================  ==============  ================================
 output                                      feeds           logic after the flops
 ==========================================  ==============  ================================
 ``comp_swap_taken`` (lvr_comp)              lvr_reg,        an AND of the boundary and the
                                             lvr_tel         swap-ready flops
-``reg_fault_clr`` (lvr_reg)                 lvr_prot        the status write decode of the
-                                                            second APB stage
-``reg_tel_wr`` (lvr_reg)                    lvr_tel         an AND of two second-stage flops
+``ref_stop_done`` (lvr_ref)                  lvr_prot        an AND-OR of the late-stop flag
+                                                            and the state flops
 ``reg_tel_addr`` (lvr_reg)                  lvr_tel         none, it is ``paddr``
-``tel_rdata``, ``tel_map``, ``tel_wable``   lvr_reg         address decode and read mux
-(lvr_tel)
+``prdata``, ``pslverr`` (lvr_reg)           block port      the merge of the telemetry
+                                                            answer
 ``pready`` (lvr_reg)                        block port      none, it is the synchronized
                                                             reset
 ``ff_filt_u`` (lvr_ff)                      testbench only  command filter output
 ==========================================  ==============  ================================
 
-The telemetry window read cannot be registered inside lvr_tel alone,
-because lvr_reg latches the read data at the end of the setup cycle and the
-interface specifies PREADY high outside reset. It has its own budget split
-(see Constraints). Registering it would need lvr_tel to load its read word
-and flags at the end of the setup cycle and lvr_reg to merge them into the
-read data and PSLVERR of the access cycle. The first three carry one or two
-gates after their flops and are timed with the default budgets in their
-unit runs. Each can be registered from the D inputs of the flops it is
-decoded from, which keeps its cycle.
+Because the telemetry write strobe now leaves lvr_reg before lvr_tel has
+judged the write, lvr_tel drops a strobe that its own registered flags
+refuse, and lvr_reg raises PSLVERR from the same flags.
 
 Gate-level checks
 -----------------
@@ -382,9 +425,28 @@ test.
 
 The flat netlist of the small build at commit a1c048b leaves reset with
 every checked output known (``make gate-x-small``). So did both netlists
-of the small build at commit 2f672ee, flat and hierarchical. The large
-build's netlist and the top-level test on a netlist had not finished when
-this was written.
+of the small build at commit 2f672ee, flat and hierarchical, and the flat
+netlist at commit 87881fd (2,181 s for the Icarus build and run).
+
+The Verilator build of ``make gate-top-small`` had never finished. We
+traced it to Verilator itself, not to gcc. Its passes grow faster than
+linearly with the number of cell instances in the one flat module, and
+module inlining grows fastest. On chains of ASAP7 flops and XNOR cells
+built from the same cell models, the verilation took the CPU times below.
+
+=================  ===========  ================
+cells              inlined      ``-fno-inline``
+=================  ===========  ================
+3,000              5.9 s        4.6 s
+6,000              17.0 s       11.3 s
+12,000             51.5 s       30.7 s
+=================  ===========  ================
+
+At 12,000 cells inlining alone took 39% of the time. Extended at the same
+rate to the 174,425 cells of the small netlist, the verilation needs about
+an hour of CPU when inlined and about 25 minutes without inlining, before
+gcc starts. The target therefore keeps the cells as modules
+(``-fno-inline``), splits the generated functions, and compiles at -O1.
 
 What was not run
 ----------------

@@ -165,6 +165,7 @@ StartWatch start_light(TestEnv& env, double load, Checker& c) {
     map_board(env);
     for (int r = 0; r < kRails; ++r) {
         load_light(env, r, c);
+        c.expect(env.set_output_capacitance(r), "NLT_COUT refused");
         c.expect(env.configure_rail(r, kVolts, LVR_RST_REF_SS_SLEW), "configuration not committed");
         env.set_load(r, load);
     }

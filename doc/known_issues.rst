@@ -21,35 +21,27 @@ release.
    * - tests
      - cause
    * - ``light_prebias_de``, ``light_softstart_de_body``,
-       ``tel_t4_de_v0750_l002`` (large)
+       ``light_softstart_de_sync`` (large)
      - The ramp-end preset takes the load estimate of the transient
-       response, which subtracts NLT_COUT x dVout/dt. The tests leave
-       NLT_COUT at its reset value of 1.5 mF, while the large board has
-       6 mF on rail 0 and 3 mF on rail 1, so the estimate keeps three
-       quarters and half of their charging current. Rail 0 then overshoots
-       23.3 mV after a no-load start and 23.4 mV after the pre-bias start.
-       With NLT_COUT written to the board's value (a local run, not in
-       the tests), rail 0 stays within its limits at no load and 1% (0.00
-       and 1.26 mV, 1.31 mV after the pre-bias start), but rail 1 reaches
-       the setpoint 12.3 mV low and trips overvoltage at every load, and
-       both rails trip at 2% after 75 mode presets. In
-       ``tel_t4_de_v0750_l002`` rail 0 trips overvoltage during soft-start
-       with its output at 0.20 V, with either NLT_COUT. Rail 1 and the
-       early trip are not traced.
+       response, which subtracts NLT_COUT x dVout/dt. The bring-up now
+       writes the board's capacitance (VALUE 600 on rail 0 and 300 on
+       rail 1, TAU not yet written), so rail 0 stays within its limits
+       after a no-load and a 1% start (0.00 and 1.26 mV) and after the
+       pre-bias start (1.31 mV). Rail 1 does not. It reaches the setpoint
+       12.3 mV low at no load and 8.7 mV low at 1% and then trips
+       overvoltage (50.6 mV), and after the pre-bias start it rises
+       18.66 mV against its limit of 1.39 mV. At 2% both rails trip after
+       75 mode presets in the run. With synchronous diode emulation rail 0
+       overshoots 23.6 mV at no load and both rails trip at every load.
+       Rail 1 is not traced. ``tel_t4_de_v0750_l002`` (large) tripped
+       overvoltage during soft-start with rail 0 at 0.20 V with the reset
+       NLT_COUT, which is not traced either.
    * - ``light_softstart_fc_heavy`` (large)
      - The preset on leaving diode emulation now adds the path drop of
        the averaged load (37.5 mV for 150 A on the small board, which now
        passes with 4.44 mV against its limit of 18.88 mV). The large build
        was not run again after that change. Before it, large rail 0 fell
        from 18.0 to 31.2 mV below the setpoint.
-   * - ``light_softstart_de_heavy`` (large)
-     - At 50% and 100% load with DE_EN set, both rails trip overvoltage
-       early in soft-start (output at most 0.17 V) after switching between
-       discontinuous and continuous mode on the ramp (59 mode presets).
-       Below the minimum on-time the compare no longer forces the rail
-       light, so a heavy soft-start is continuous there, as the stage is.
-       The small build passes. The large build was not run again after
-       that change.
    * - ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
        ``nlt_core_step_v1000``, ``nlt_release_body_diode``,
        ``nlt_release_sync_de``, ``nlt_release_totals_core`` (both builds)
@@ -150,12 +142,6 @@ release.
        ``light_mode_ramp_phase_add`` starts cleanly (0.08 mV above the
        reference) but switches once to continuous mode during its 0.1 A/us
        load ramp, never back, and falls 50.4 mV low (STATUS 0x8).
-   * - ``light_skip_no_load`` (small)
-     - The rail now stays light at no load and no longer trips. Its
-       command is so low that in 500 periods only phases 4 and 5 pulse,
-       twice each (the model predicts the same pulses), against the
-       test's share of 0.7 pulses a phase. See Pulse skipping at a steady
-       ratio below.
    * - ``vin_uv_no_false_uv`` (small)
      - The restart after input undervoltage is a pre-bias start at no load
        with DE_EN clear. Soft-start switches in diode emulation, but with
@@ -195,10 +181,11 @@ release.
        falls 50 mV in 5000 cycles and undervoltage trips.
    * - ``light_slew_de`` (small)
      - After the down-slew to 0.8 V at 1 A the rail returns to diode
-       emulation and the output rises to 26.0 mV above the reference
-       (limit 3.96 mV). The up-slew to 1.0 V then runs in discontinuous
-       mode without slew feed-forward, and its integrator falls 50.5 mV
-       behind the ramp (STATUS 0x8).
+       emulation, and the output then swings from 20.9 mV above to
+       21.8 mV below the reference (limit 3.96 mV). The up-slew to 1.0 V
+       then runs in discontinuous mode without slew feed-forward, and its
+       integrator falls 50.6 mV behind the ramp (STATUS 0x8). The swing
+       after the down-slew is not traced.
    * - ``light_nlt_handback_de`` (small)
      - The start no longer trips, but the one hand-back of the run is not
        into diode emulation, and the output then falls 51.6 mV below the

@@ -36,12 +36,6 @@ release.
        Rail 1 is not traced. ``tel_t4_de_v0750_l002`` (large) tripped
        overvoltage during soft-start with rail 0 at 0.20 V with the reset
        NLT_COUT, which is not traced either.
-   * - ``light_softstart_fc_heavy`` (large)
-     - The preset on leaving diode emulation now adds the path drop of
-       the averaged load (37.5 mV for 150 A on the small board, which now
-       passes with 4.44 mV against its limit of 18.88 mV). The large build
-       was not run again after that change. Before it, large rail 0 fell
-       from 18.0 to 31.2 mV below the setpoint.
    * - ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
        ``nlt_core_step_v1000``, ``nlt_release_body_diode``,
        ``nlt_release_sync_de``, ``nlt_release_totals_core`` (both builds)
@@ -209,14 +203,18 @@ release.
        rail 1 reaches ON with u at 14909, about 0.91 V of command, which
        winds down only about 52 LSB/us. The outputs rise to 0.800 V and
        overvoltage trips 34.5 us (rail 1) and 36 us (rail 0) after ON, so
-       the bring-up fails before any measurement.
-   * - ``light_skip_no_load`` (both builds)
+       the bring-up fails before any measurement. These figures were
+       taken with the reset NLT_COUT. With the board's value written at
+       the start, the bring-up of ``light_lid_dcm`` still fails, now with
+       rail 0 tripping overvoltage (fault status 0x04), and the trace was
+       not repeated.
+   * - ``light_skip_no_load`` (large)
      - The output carries a 50 mA bleed, for which the command lies
-       between zero and the minimum on-time. The no-load start leaves the
-       ramp's charge (as above), so the output stays 26.0 mV (small) and
-       29.3 mV (large rail 0) above the reference for the whole 500 us
-       record and the command stays near zero: 3 pulses in 3000 periods on
-       six phases and 1 in 6000 on twelve, too few to judge their spread.
+       between zero and the minimum on-time. On the small build the rail
+       now stays light and its six phases pulse 715 times in 3000 periods
+       (107 to 129 each, as the model predicts), which passes. On the
+       large build the no-load start with DE_EN set does not reach ON,
+       as in the other large starts in diode emulation above. Not traced.
 
    * - ``integrator_clamp_max_duty`` (small)
      - The release overshoots 2.50 mV against the 0.82 mV of a reference

@@ -226,37 +226,35 @@ Targets and budgets missed
    * - item
      - figure
    * - Area of the small build
-     - ``make synth-flat-small`` counts 148,288 cells flat (176,247 in the
-       hierarchical netlist) against the budget of 55,000. lvr_pwm 31,299,
-       lvr_isn 23,091, lvr_nlt 22,523, lvr_tel 18,826, lvr_ff 17,249,
-       lvr_reg 14,800, lvr_comp 13,530, lvr_bal 13,276 (doc/timing.rst).
-       The largest savings left are a background factor engine with one
-       shared multiplier in lvr_isn, narrower products in lvr_bal, and fewer
-       window, min/max and snapshot flops in lvr_tel (about 1,060 per rail).
+     - ``make synth-flat-small`` counts 174,425 cells flat at commit
+       87881fd against the budget of 55,000, and ``make synth-flat-large``
+       329,255 cells at b662d33 (doc/timing.rst). Timing passes at both
+       corners in both builds. The largest savings left are a background
+       factor engine with one shared multiplier in lvr_isn, narrower
+       products in lvr_bal, and fewer window, min/max and snapshot flops in
+       lvr_tel (about 1,060 per rail).
    * - Phase slice of lvr_pwm
      - 4,477 cells in the flow's synthesis of ``lvr_pwm_slice`` alone
-       (``syn/slice``), against the budget of 1,500. It was 3,425 before the
-       overlap (the duty left in each period, the room of the pulse in
-       flight and the comparisons against the cap) and the tracked phases
-       were added. The worst setup slack of the slice fell from +518 ps to
-       +124 ps, on the path from the ``nlt_cap`` port through the rise
-       decision. The slice now registers the cap (less the stretch) before
-       the rise decision, and it gained the skip request, the cap floor and
-       the capped flag. Neither the cells nor the slack have been measured
-       again (``syn/slice`` was not run on this state).
-   * - Small build with the transient response
-     - The flat synthesis of the small build counted 142,295 cells with
-       lvr_nlt, the automatic phase count and the load line, run while they
-       were being built and not repeated on the final state. The worst setup
-       slack then was +617 ps. doc/timing.rst still gives the figures of the
-       earlier state.
-       decision; registering the cap inside the slice would ease it.
-   * - Large build and layout
-     - 208,468 cells flat before this release's additions, so neither build
-       fits a whole-block layout run. ``make pnr`` lays both out unit by
-       unit (doc/timing.rst). Not every unit run has finished. The README's
-       layout table gives each run's result, and a run missing from it has
-       not passed.
+       (``syn/slice``) at an earlier state, against the budget of 1,500. It
+       was 3,425 before the overlap and the tracked phases were added. The
+       cap now comes from the current estimate (``isn_cap``), registered in
+       the guard, and the stretch correction is gone, but ``syn/slice`` was
+       not run on this state, so neither the cells nor the slack have been
+       measured again.
+   * - Layout of every unit
+     - ``make pnr`` lays out every unit of both builds from one config and
+       SDC. Eleven of the 24 runs pass (doc/timing.rst, with the commit of
+       each). The other 13 were queued twice and did not reach their end on
+       this machine, so they have no figure: small-ff, small-isn,
+       small-nlt, small-pwm, small-tel, large-bal, large-comp, large-ff,
+       large-isn, large-nlt, large-pwm, large-reg and large-tel.
+   * - Gate-level test in the harness
+     - ``make gate-top-small`` has no result. Verilator's build of the
+       174,425-cell flat netlist with the ASAP7 cell models took about 19
+       minutes of CPU and 5.3 GB to verilate with ``-fno-inline``, and its
+       compile of 1,446 C++ files was stopped before it ended, on the second
+       attempt. ``make gate-x-small`` passes (reset from X in Icarus, every
+       control output known), and ``make gate-x-large`` has no result.
 
 Features of later releases
 --------------------------
@@ -267,29 +265,11 @@ Features of later releases
 
    * - item
      - reason
-   * - Cycle-by-cycle cap on every pulse
-     - The cap was built for every pulse but holds overlap pulses only in
-       this release. It starts from the current at the end of the sampled
-       pulse and gives no credit for its fall while the phase is off, so on
-       every pulse it held large rail 0's phases, at 50 A of a 60 A limit,
-       below the current their load needs (``target1_v1200_l100`` and
-       ``nlt_slew_no_event_heavy`` failed). A cap from the current at the
-       next rise is needed first.
    * - ``make coverage`` in CI
      - CI runs it on the data of ``make test``, whose harness carries the
        coverage counters. Whether the whole suite reaches 90% of lines and
        branches, with every cover point hit, has not been measured (see
        coverage of the whole suite below), so the target may fail in CI.
-   * - Layout of every unit
-     - ``make pnr`` lays out every unit of both builds from one config and
-       SDC. At commit a1c048b the runs of small-efe, small-ref, small-phm,
-       small-prot, small-bal, large-efe and large-ref finished and pass
-       (doc/timing.rst). The other 17 did not finish on this machine before the release, so their figures
-       are open. The gate-level test of a netlist in the harness has no
-       result yet, because its Verilator build of the 174,425-cell flat
-       netlist had not finished (doc/timing.rst, Gate-level checks). The
-       reset check from X passes on the small build's netlists, and the
-       large build's flat netlist now synthesizes with ABC's area script.
    * - Coverage of the whole suite
      - ``make coverage`` has not been run on the data of a whole ``make
        test``. We ran it on the data of 53 small-build and 30 large-build
@@ -394,13 +374,6 @@ Weaknesses
        fast add outside an event still lets the output rise 5 to 24 mV
        (``phm_fast_add_*``), because the fill corrects the path drop but
        the new phases' currents still settle.
-   * - Cap after a stretched pulse, late samples
-     - lvr_pwm takes the stretch of the last pulse off the cap, which is
-       exact when the cap comes from that pulse's sample. When the next
-       pulse rises before its predecessor's sample has reached the cap
-       (a tail and off-time shorter than the late-sample bound of the
-       transient response's specification), it still gets the cap of an
-       older sample, as every pulse does in that case.
    * - Skip pattern over the phases
      - The skip decisions follow the period starts, so the rail's pulses
        are evenly spaced, but a command with a simple ratio to the minimum
@@ -413,23 +386,6 @@ Weaknesses
        rail total, so the total reads high by the ratio of period starts to
        pulses while the rail skips (stated in the current sense
        specification).
-   * - Predicted peak of a capped pulse
-     - The cap assumes the sample at the first edge of the strobe cycle,
-       while the overcurrent prediction takes the sample as the middle of
-       the pulse. A pulse capped to exactly the limit can therefore predict
-       up to half a cycle of current slope above the limit and count as an
-       event, where the off-time's fall does not absorb it.
-   * - Cap after an overlap pulse cut at the hand-back
-     - ``nlt_overlap_cap_300khz`` passes its checks, but on the small build
-       the rail trips undervoltage after the overlap. The overlap pulses
-       rise with the cap (about 274 cycles) and are cut at the hand-back
-       right after their strobe, yet lvr_nlt takes their tail from
-       ``isn_ton`` at the rise (about 137 cycles), and lvr_pwm takes only a
-       stretch, never a cut, off the cap. The normal pulses that follow are
-       capped to 55, 40 and 25 cycles against a command of 94, and the
-       output collapses. Before the cap held every pulse the same step
-       passed. Letting the overlap pulses run to their cap (the revert in
-       the row of the large-build steps) would make the tail right.
    * - Reset slope thresholds
      - The reset slope thresholds (5 codes over two samples, 31 mV/us) are
        above what the specification's rule gives every harness board and
@@ -442,9 +398,8 @@ Weaknesses
      - Every pulse outside an overlap is predicted exactly, every skip
        decision is compared with ``pwm_ph_skip``, and reads of NLT_STATUS,
        STATUS bits 15 and 16, ISN_TOTAL and PH_CURRENT are compared with
-       the model. Overlap pulses are checked against an upper bound and the
-       guard's rules, not predicted, and the kept on-time at the end of an
-       overlap has no lower bound. The skip decisions use the harness's
+       the model. Overlap pulses and their end at the handback command are
+       predicted by the guard's rules. The skip decisions use the harness's
        period starts, which run one rail period ahead of lvr_pwm's after a
        re-spacing, so after a change of a phase's offset or activity the
        rail's skips are not compared until the rail may not switch, and
@@ -502,12 +457,12 @@ Weaknesses
      - ``rst_n`` is a false path in every run, so recovery and removal of
        the synchronized reset at the flops are not timed anywhere.
    * - Unit outputs after logic
-     - ``reg_fault_clr``, ``reg_tel_wr`` and the telemetry window read
-       reach another unit through logic after their flops (doc/timing.rst,
-       Unit outputs). The unit runs time them within
-       the budgets, but they are not registered as the architecture asks.
-       The window read needs a change on both sides of the lvr_reg and
-       lvr_tel boundary. ``tel_irq`` is registered.
+     - ``ref_stop_done`` of lvr_ref reaches lvr_prot through logic after its
+       flops (a flop ORed with the late-stop flag and the state). The unit
+       runs time it within the budgets, but it is not registered as the
+       architecture asks. ``reg_fault_clr``, ``reg_tel_wr``, the telemetry
+       read answer, ``comp_swap_taken`` and ``tel_irq`` leave their units
+       from flops (doc/timing.rst, Unit outputs).
    * - Lint with checkers
      - Linting the RTL together with the bound checkers gives Verilator's
        SYNCASYNCNET on ``rst_n``, because the checkers sample the reset at

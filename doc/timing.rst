@@ -332,26 +332,36 @@ run that does not pass. ``make pnr-report`` prints the table of whatever has
 finished. A run still going shows as failing with the report it lacks and
 the last step it logged, and a run never started shows as not run.
 
-The runs below were made on a copy of commit a1c048b, each with the make
-target in the first column and ``NUM_CORES=2``, on a machine shared with
-other jobs. Slacks are in picoseconds and areas in square micrometres. A run
-passes with every net routed, no DRC violation and no negative slack.
+The runs below were made on copies of the commits in the last column, each
+with the make target in the first column and ``NUM_CORES=2``, on a machine
+shared with other jobs. Slacks are in picoseconds and areas in square
+micrometres. A run passes with every net routed, no DRC violation and no negative slack.
 
-=======================  ======  =======  ========  ========  =======  =======  ===  ========
-target                   cells   area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted
-=======================  ======  =======  ========  ========  =======  =======  ===  ========
-``make pnr-small-efe``   2,746   299.9    +517.2    +878.9    +14.8    +28.1    0    0
-``make pnr-small-ref``   3,239   353.3    +406.1    +769.0    +6.1     +23.7    0    0
-``make pnr-small-phm``   9,165   1,079.9  +256.8    +800.4    +18.6    +20.6    0    0
-``make pnr-small-prot``  12,722  1,518.7  +470.1    +790.4    +24.1    +20.9    0    0
-``make pnr-small-bal``   14,684  1,815.3  +659.6    +827.1    +42.9    +16.2    0    0
-``make pnr-large-efe``   2,923   323.7    +505.3    +872.0    +14.0    +32.3    0    0
-``make pnr-large-ref``   3,325   366.9    +436.4    +798.5    +7.9     +24.6    0    0
-=======================  ======  =======  ========  ========  =======  =======  ===  ========
+=======================  ======  =======  ========  ========  =======  =======  ===  ========  =======
+target                   cells   area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted  commit
+=======================  ======  =======  ========  ========  =======  =======  ===  ========  =======
+``make pnr-small-efe``   2,746   299.9    +517.2    +878.9    +14.8    +28.1    0    0         a1c048b
+``make pnr-small-ref``   3,239   353.3    +406.1    +769.0    +6.1     +23.7    0    0         a1c048b
+``make pnr-small-phm``   9,165   1,079.9  +256.8    +800.4    +18.6    +20.6    0    0         a1c048b
+``make pnr-small-prot``  12,722  1,518.7  +470.1    +790.4    +24.1    +20.9    0    0         a1c048b
+``make pnr-small-bal``   14,684  1,815.3  +659.6    +827.1    +42.9    +16.2    0    0         a1c048b
+``make pnr-small-comp``  15,993  1,907.7  +191.1    +763.4    +29.6    +23.0    0    0         2609922
+``make pnr-small-reg``   22,740  2,650.4  +1279.6   +1411.2   +61.8    +36.9    0    0         ff87fd5
+``make pnr-large-efe``   2,923   323.7    +505.3    +872.0    +14.0    +32.3    0    0         a1c048b
+``make pnr-large-ref``   3,325   366.9    +436.4    +798.5    +7.9     +24.6    0    0         a1c048b
+``make pnr-large-prot``  18,946  2,213.9  +268.3    +769.1    +31.4    +19.4    0    0         ff87fd5
+``make pnr-large-phm``   19,826  2,302.9  +95.4     +751.1    +58.9    +23.7    0    0         ff87fd5
+=======================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 
-The other 17 runs had not finished when this was written. Each of them is
-open, with no figure yet, and none has failed. The lvr_prot run predates
-the one-line change that judges input undervoltage in every state but OFF.
+Eleven of the 24 runs pass. The other 13 (small-ff, small-isn, small-nlt,
+small-pwm, small-tel, large-bal, large-comp, large-ff, large-isn, large-nlt,
+large-pwm, large-reg and large-tel) have no figure: each was queued twice and
+never reached its end on this machine, where one run of about 20,000 cells
+took 90 minutes beside the simulations. None of them has failed. Three of
+the passing runs predate later changes to their units: small-prot the
+judging of input undervoltage in every state but OFF, the two lvr_ref runs
+the ramp-end pulse, and small-reg the registered fault clears and telemetry
+answer and the TAU field of NLT_COUT.
 
 The unit runs compose only as far as their budgets go. Hold between two
 units is checked in neither run, because each run builds its own clock tree

@@ -36,7 +36,7 @@ release.
        Rail 1 is not traced. ``tel_t4_de_v0750_l002`` (large) tripped
        overvoltage during soft-start with rail 0 at 0.20 V with the reset
        NLT_COUT, which is not traced either.
-   * - ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
+   * - ``nlt_step_v0750`` (small), ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
        ``nlt_core_step_v1000``, ``nlt_release_body_diode``,
        ``nlt_release_sync_de``, ``nlt_release_totals_core`` (both builds)
      - The threshold rule now gives UMAG = OMAG = 40 codes on both core
@@ -60,7 +60,8 @@ release.
        EN set trips overvoltage before ON at 0.6 V, and the restarts at
        full load do not reach ON at any setpoint. At 1.0 V the steps that
        do run there trip nothing.
-   * - ``nlt_step_during_downslew`` (small)
+   * - ``nlt_step_during_downslew`` (both builds), ``nlt_slew_landing_light``,
+       ``nlt_slew_landing_heavy`` (small)
      - The 1.1 V to 0.6 V down-slew at full load runs at the landing rate
        (0.020 V/us), above the rated 5.1 mV/us. The test holds a 42.4 A
        release, whose ceiling lets OMAG take the floor of 49 codes, so no
@@ -69,6 +70,13 @@ release.
        the reference lands. Beyond the rating that trip is the outcome the
        specification gives, but the test still expects a landing with no
        fault.
+       On large rail 0 the same down-slew at its landing rate of 0.0158
+       V/us (rated 3.2 mV/us) trips overvoltage with no event and the
+       output no lower than 0.984 V. The landing tests see events while the
+       reference moves at 0.022 V/us on the small board (rated 5.1 mV/us),
+       with lags of up to 73 mV. Beyond the rating these are outcomes the
+       specification gives, and these tests still expect the outcome of a
+       slew within the rating.
    * - ``nlt_step_during_upslew`` (large)
      - A 450 A step 10 us into the 0.6 V to 1.1 V up-slew at the board's
        landing rate (0.0158 V/us, above the rated slew rate of large rail
@@ -76,12 +84,6 @@ release.
        reference by about 44 mV, inside the window, so the undervoltage
        bound follows the DAC code and the step's dip crosses the 50 mV
        window (STATUS 0x8).
-   * - ``nlt_fast_add_three_phases`` (large)
-     - The 150 A to 650 A step from three of twelve phases starts three
-       overlaps with the fast add and nothing trips, but each hands back
-       while the load still pulls, and the output is 41.48 mV from its
-       final value at the last handback and 42.95 mV after. Not traced
-       further.
    * - ``nlt_release_fit_v0750``, ``nlt_release_fit_v1000`` (large),
        ``nlt_release_fit_v1000`` (small)
      - The fitting release starts one blank and nothing trips, but the
@@ -157,7 +159,9 @@ release.
      - The start no longer trips, but the one hand-back of the run is not
        into diode emulation, and the output then falls 51.6 mV below the
        reference (STATUS 0x8). Not traced.
-   * - ``light_*``, ``downslew_light_load_de``, ``isn_de_body_diode``
+   * - ``light_*``, ``downslew_light_load_de``, ``isn_de_body_diode``,
+       ``isn_de_synchronous``, ``tel_t4_de_sync_v0750_l002``,
+       ``softstop_forced_conduction``
        (large)
      - Large rail 1 at 2% load in diode emulation stayed 44 to 48 mV above
        its reference after the hand-over (the ramp's charge) and toggled
@@ -204,17 +208,6 @@ release.
        load. A reference step starts from rest and has no such current.
        That this current supplies the 4 mV is an estimate from those
        figures, not yet confirmed in a trace, and no fix is built.
-   * - ``cov_lid_every_row``, ``cov_prot_stop_in_softstart``,
-       ``cov_prot_stop_in_wait``, ``cov_prot_fault_in_softstop``,
-       ``cov_nlt_blank_abort`` (both builds)
-     - Every check of these tests passes on both builds. They fail on the
-       scoreboard's current-estimate checks, which fail nearly every test
-       of this tree the same way. In the first cycles after reset
-       ``isn_cap`` of the first phase compared reads 9567 where the model
-       expects 65503 (small build, cycle 51), or 10938 where it expects
-       9567 (large build, cycle 135). The tests that run at 3% load also
-       show ``isn_est`` of a phase at 1.12 A against the plant's 0.001 A,
-       beyond the 0.94 A bound. Which side is wrong is not traced here.
 
 Targets and budgets missed
 --------------------------

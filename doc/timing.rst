@@ -394,9 +394,7 @@ timing at the receiving unit is the same as before.
 ==========================================  ==============  ================================
 output                                      feeds           logic after the flops
 ==========================================  ==============  ================================
-``comp_swap_taken`` (lvr_comp)              lvr_reg,        an AND of the boundary and the
-                                            lvr_tel         swap-ready flops
-``ref_stop_done`` (lvr_ref)                  lvr_prot        an AND-OR of the late-stop flag
+``ref_stop_done`` (lvr_ref)                 lvr_prot        an AND-OR of the late-stop flag
                                                             and the state flops
 ``reg_tel_addr`` (lvr_reg)                  lvr_tel         none, it is ``paddr``
 ``prdata``, ``pslverr`` (lvr_reg)           block port      the merge of the telemetry

@@ -32,7 +32,8 @@ line counters off in ``dv/``, because only the RTL is measured and the
 checkers and the monitor run every cycle. Each test writes its own data file
 next to its log, and ``make coverage`` merges these files, so the coverage
 figures come from the same runs as the results and no test runs twice.
-``make test TOP_COVERAGE=`` builds the harnesses without coverage.
+``make test TOP_COVERAGE=`` builds the harnesses without coverage, which
+is what ``.ci/run`` does while ``make coverage`` stays outside CI.
 
 The tests run one per process, as many at a time as the machine has cores,
 longest first in the order of ``dv/tb/test_order.txt``. Every test prints

@@ -259,65 +259,34 @@ Features of later releases
    * - item
      - reason
    * - ``make coverage`` in CI
-     - CI runs it on the data of ``make test``, whose harness carries the
-       coverage counters. Whether the whole suite reaches 90% of lines and
-       branches, with every cover point hit, has not been measured (see
-       coverage of the whole suite below), so the target may fail in CI.
-   * - Coverage of the whole suite
-     - ``make coverage`` has not been run on the data of a whole ``make
-       test``. We ran it on the data of 53 small-build and 30 large-build
-       tests, chosen so that every unit is exercised (registers, faults,
-       target points, transient response, light load, telemetry and loop
-       identification, phase management, and the ``cov_`` tests). With the
-       exclusions of ``dv/coverage/exclusions.txt`` (79 of the 1,453 line
-       points and 2 of the 1,564 branch points), it gave 97.5% of lines and
-       93.7% of branches of ``rtl/`` on the small build and 97.0% and 93.9%
-       on the large one. The lines of a few files stay below 90% on this
-       subset. ``lvr_recip_tab.v`` has rows for 7 to 16 phases that only the
-       large build reaches, ``lvr_nlt.v`` has the NLT_CTRL.K values 3, 4, 6
-       and 7 that no test sets, and ``lvr_ff_ll.v`` has the droop clamps.
-       On the large build ``lvr_nlt.v``, ``lvr_ref.v``, ``lvr_tel_lid.v``,
-       ``lvr_ff_filt.v`` and ``lvr_isn_path.v`` are also below, because
-       their event, margining, abort and filter tests ran on the small build
-       only. The branches below 90% per file are saturation arms of the
-       arithmetic (lvr_comp, lvr_comp_acc, lvr_comp_scale, lvr_isn_path,
-       lvr_ref, lvr_nlt) and, on the small build, the other arm of per-rail
-       compares that the one rail always matches. With the data of the
-       order tests of the lvr_prot unit testbench (small build) added, the
-       report had every cover point of the test plan hit except the 207
-       listed impossible orders, and it failed only on the data of the
-       tests that had not run.
-   * - Coverage slows the simulation
-     - With line and branch coverage of the RTL and the cover properties, a
-       long top-level test takes 1.8 to 1.9 times the CPU time of the same
-       test without them (the table in the harness document). In a
-       ``perf`` profile of ``command_filter_len2`` on the small build, 9.5%
-       of the samples with coverage (1.3% without) are in Verilator's
-       assertion control check, which every cover property calls in every
-       cycle. The last ``.ci/run`` spent 1,185 s in ``make test`` without
-       coverage. Scaling its simulation by 1.8, adding the new transient and
-       light tests (about 860 CPU seconds without coverage, from their
-       ``PROFILE`` lines) and the slower coverage builds, we expect ``make
-       test`` to take about 38 minutes on eight cores and the whole
-       ``.ci/run`` about 52 minutes (lint 14 s, elab 12 s, ``make
-       coverage`` about a minute, formal 124 s, mutants about 10 minutes),
-       over the 40-minute limit. This is an estimate, because the whole
-       ``.ci/run`` was not run on this tree.
-   * - ``make mutants`` on this tree
-     - A top-level row runs only the tests it names, and a named test must
-       pass on the unmutated design. Every small-build test fails on the
-       ``isn_cap`` departure above, so the rows on the small build end as
-       no-test until it is fixed. Run by hand on mutated copies,
-       ``soft_start_stop`` catches M20 (assertion ``a_idle_no_prebias`` of
-       lvr_ref_chk) and M21 (the DAC is wrong after soft-start),
-       ``isn_de_synchronous`` catches M26 (a sample off the plant by 2.1% of
-       full scale), ``isn_err_temp_missing`` catches M27 (40 more current
-       records off the model, because only a temperature-compensated gain
-       has low bits for the mutated sum to move), and ``nlt_fill_sweep``
-       catches M31 (the fill command assertion of lvr_nlt_chk). M22 keeps
-       diode emulation through a soft-stop, which the DE_EN-clear half of
-       ``softstop_forced_conduction`` catches, but that test fails on both
-       builds (see above).
+     - On the data of the whole suite (``.ci/run`` with the harness built
+       with coverage) the small build has 97.7% of its lines and 93.9% of
+       its branches covered and the large build 98.2% and 95.6%, with the
+       exclusions of ``dv/coverage/exclusions.txt`` (77 line points and 2
+       branch points). Every cover point of the test plan is hit but the
+       207 impossible fault orders. The target still fails, because three
+       cover properties of the checkers are never hit: ``c_overrun`` of
+       lvr_comp_chk (a second sample of a rail before the first took its
+       window, which the scheduler never lets happen at the interface's one
+       sample per rail every 16 cycles), ``c_back_to_back`` of lvr_efe_chk
+       (two samples of one rail in consecutive cycles, against the same
+       rate) and ``c_ton_saturated`` of lvr_ff_chk (an on-time of 2^20 - 1,
+       which needs a scale near its top, as with FF_RECIP written large
+       while the feed-forward is off, and which no test does). The first two
+       need their reasons in a list of unreachable points, the third a
+       directed test. Until then CI runs ``make test`` without coverage.
+   * - CI time
+     - The run with coverage took 2,806 s (lint 9 s, elab 8 s, test 2,024
+       s, coverage 10 s, formal 159 s, mutants 594 s), over the 40-minute
+       limit. With coverage a long top-level test takes 1.7 to 1.95 times
+       the CPU time of the same test without it (doc/harness.rst); in a
+       ``perf`` profile 9.5% of the samples with coverage are in
+       Verilator's assertion control check, which every cover property
+       calls in every cycle. The suite has to lose about a third of its
+       simulated time to fit with coverage; its tests were shortened only
+       where no criterion reads the time (the telemetry bring-up, the long
+       energy run, the light-load soft-stop plateau and the transient
+       records).
 
 Weaknesses
 ----------

@@ -56,7 +56,10 @@ Each feature below is covered by checks, proofs or tests of `make lint elab test
   with hysteresis, and the rail runs the discontinuous set while it is
   light (RAIL_STATUS.DCM). Every change of mode, start and hand-back presets
   the integrator and fills the command filter with the command of the
-  applied mode, computed by one shared square-root datapath.
+  applied mode, computed by one shared square-root datapath. Continuous
+  presets add the path drop of the load, and in diode emulation the end of
+  every ramp presets the command for the averaged load estimate of lvr_nlt,
+  so the ramp's charging current does not stay in the integrator.
 * Input-voltage feed-forward through a seeded reciprocal, after a command
   filter of 1 to 16 records that is filled with the preset command at every
   start.
@@ -70,13 +73,19 @@ Each feature below is covered by checks, proofs or tests of `make lint elab test
 * Pulse skipping below the minimum on-time from one deficit accumulator per
   rail, deciding at each period start in interleave order, so the average
   on-time equals the command and every pulse is exactly the minimum.
-  Overlap pulses are held to the overcurrent cap, taken from the on-time
-  the phase really had, and a per-rail capped flag stops the compensator's
-  integrator from winding further.
+  Every pulse is capped at its rise to the on-time that takes the phase's
+  current estimate to the overcurrent limit (a cycle-by-cycle limit), and a
+  per-rail capped flag stops the compensator's integrator from winding
+  further. At the end of an overlap each pulse in flight ends at the
+  on-time of the handback command.
 * Current sensing (lvr_isn): per-phase calibration, DCR temperature
   compensation, diode-emulation scaling with the freewheel drop, per-rail
   totals with retirement of phases that stop switching, and the error
-  events of the current and temperature ports.
+  events of the current and temperature ports. Each phase also carries a
+  current estimate between samples, updated every clock from its own pin
+  state with slopes from PH_IND, Vin, the reference and VF, corrected by
+  each sample against the estimate at its strobe, with a rail total of the
+  estimates.
 * Current balance (lvr_bal): per-phase proportional and integral trims
   towards the rail mean, frozen during ramp-in, re-spacing and changes of
   the active set.
@@ -96,19 +105,20 @@ Each feature below is covered by checks, proofs or tests of `make lint elab test
 * Telemetry (lvr_tel): windowed averages, min/max and a snapshot of Vout,
   Iout, Vin, Pout, Pin and every phase current, each sampled at a stated
   cycle of the 128-cycle frame, a 64-bit input energy register, an
-  interrupt driven from a flop, and loop identification by sine injection
+  interrupt driven from a flop (its saturation is tested by loading the
+  register directly), and loop identification by sine injection
   and four correlators, with the C routine `sw/lvr_lid.c` that turns the
   sums into gain and phase.
 * Nonlinear transient response (lvr_nlt): load-step detection from the
-  calibrated error's magnitude and slope, overlap with a fast add of every
-  enabled phase on an undershoot, blanking on an overshoot, hand-back one
-  sample after the output turns with the integrator preset and the command
-  filter filled with the command the new load needs, the same event again
-  at once while a moving load pulls the output past the hand-back level,
-  no event from a slew's lag once the reference has landed, and a
-  per-phase cap on every overlap pulse from the time its current needs to
-  reach the overcurrent limit. The specification gives the rule for the
-  detection thresholds from the board. Off at reset (NLT_CTRL.EN).
+  calibrated error's magnitude and the output's own slope, overlap with a
+  fast add of every enabled phase on an undershoot, blanking on an
+  overshoot, and hand-back at the first sample after the output turns
+  (plus NLT_CTRL.LATE samples) with the integrator preset and the command
+  filter filled with the command for the load estimate: the estimated
+  total less C dVout/dt, with the capacitors' ESR term, from the per-rail
+  NLT_COUT register (C and C x ESR). The specification gives the rule for
+  the detection thresholds and each board's rated slew rate. Off at reset
+  (NLT_CTRL.EN).
 * Automatic phase count in lvr_phm: add and shed one phase at a time from
   the filtered rail total with hysteresis, a dwell and minimum and maximum
   counts, ramp-in in diode emulation, and a fast add on an undershoot or on
@@ -149,18 +159,20 @@ checks the tools, installs the Python packages, runs the five targets
 above, each on its own so a failing one does not stop the others, and
 prints the time of each.
 
-`make test` builds the top-level harness with line coverage and the
-cover points, so every test leaves its coverage data, and `make coverage`
-(outside CI) merges that data, applies the exclusions of
+`make test` builds the top-level harness with line and branch coverage and
+the cover points, so every test leaves its coverage data, and `make
+coverage` merges that data, applies the exclusions of
 `dv/coverage/exclusions.txt` and the list of fault orders that the design
 cannot produce (`dv/coverage/impossible_orders.txt`), and fails below 90%
-of lines or branches, on a missing data file, an unparsed record or a
-test-plan cover point at zero. It is not part of CI in this release,
-because the suite does not reach the 90% figure (see the known issues),
-and CI runs `make test TOP_COVERAGE=`, which builds the harness without
-coverage and simulates about 2.6 times faster. Every top-level test prints
-its simulated cycles and CPU time on a `PROFILE` line, from which
-`scripts/test_order.py` writes the queue order of `dv/tb/test_order.txt`.
+of lines or branches, on a missing data file, an unparsed record, an
+exclusion that matches no point, or a cover point at zero. It is not part
+of CI in this release: the whole suite reaches the 90% figures (see
+Measured results), but three cover properties of the checkers are never
+hit (see the known issues). CI therefore runs `make test TOP_COVERAGE=`,
+which builds the harness without the coverage counters and simulates
+about 1.8 times faster. Every top-level test prints its simulated cycles
+and CPU time on a `PROFILE` line, from which `scripts/test_order.py`
+writes the queue order of `dv/tb/test_order.txt`.
 
 `make pnr` lays out every unit of both builds with the OpenROAD flow, and
 `make pnr-report` reads the flow's reports into one table; `make gate`
@@ -205,19 +217,28 @@ See doc/known_issues.rst.
 ## Measured results
 
 These figures come from runs on the RTL of this release: `.ci/run` (`make
-lint elab test formal mutants`, seed 7) on both builds. The unit
-testbenches all pass (lvr_comp 56, lvr_ff 18, lvr_pwm 58, lvr_prot 55,
-lvr_reg 8, the loop identification routine 5). The top-level suites ran
-305 tests (154 small, 151 large): 243 passed, and the 62 that failed are
-the known failures listed in `dv/tests/known_failures.txt` and grouped by
-cause in doc/known_issues.rst, most of them light-load starts in diode
-emulation, full-step releases that the harness boards cannot hold in the
-window, and transient hand-backs. The CI times of each target are given
-below under CI time. The figures of targets 1, 3 and 4, the continuous loop
-identification, the load line and the phase count below were collected on
-earlier releases; the same tests pass on this one, and their figures were
-not collected again, except that the `target1_*` tests now settle 100 us
-instead of 200 us before their measurement window.
+lint elab test coverage formal mutants`, seed 7, the harness built with
+coverage) on both builds. The unit testbenches all pass (lvr_comp 58,
+lvr_ff 18, lvr_pwm 58, lvr_prot 55, lvr_reg 8, the loop identification
+routine 5). The top-level suites ran 347 tests (175 small, 172 large): 297
+passed, and the 50 that failed are the known failures listed in
+`dv/tests/known_failures.txt` and grouped by cause in doc/known_issues.rst,
+most of them light-load starts in diode emulation on the large build, the
+core-rail boards' steps and releases, and slews faster than a board's
+rated rate. The CI times of each target are given below under CI time.
+The figures of targets 1, 3 and 4, the continuous loop identification, the
+load line and the phase count below were collected on earlier releases;
+the same tests pass on this one, and their figures were not collected
+again.
+
+**Coverage** (`make coverage` on the data of that run, outside CI): with
+the exclusions of `dv/coverage/exclusions.txt` (77 of the line points, 2
+of the branch points, each with its reason), the RTL of the small build
+has 97.7% of its lines and 93.9% of its branches covered, and the large
+build 98.2% and 95.6%. Every cover point of the test plan is hit except
+the 207 fault orders the design cannot produce. Three cover properties of
+the checkers stay at zero (`c_overrun` of lvr_comp_chk, `c_back_to_back`
+of lvr_efe_chk and `c_ton_saturated` of lvr_ff_chk), so the target fails.
 
 **Fault orders** (`make test-prot`, the lvr_prot unit testbench): every
 ordered pair (42) and triple (210) of the seven fault classes is played one
@@ -298,11 +319,13 @@ loop computed from the plant, the coefficients and the loop's delays):
 | large rail 0 | 41.27 kHz | 42.07 kHz | 55.0 degrees | 53.3 degrees |
 | large rail 1 | 31.08 kHz | 31.42 kHz | 54.7 degrees | 52.0 degrees |
 
-In discontinuous conduction (`light_lid_dcm`, small build, 2% load with
-diode emulation and the discontinuous set) the measured crossover is
-8518 Hz with 57.5 degrees of phase margin, against 8571 Hz and 57.7
-degrees from the SciPy model of the stage in discontinuous conduction. On
-the large build the measurement ends with TEL_STATUS 2 (a known failure).
+In discontinuous conduction (`light_lid_dcm`, 2% load with diode
+emulation and the body diode) the small build measures a crossover of
+8519 Hz with 57.6 degrees of phase margin, against 8571 Hz and 57.7
+degrees from the SciPy model of the stage in discontinuous conduction,
+and its three points lie within 0.2 dB and 0.04 degrees of that model. On
+the large build rail 0 trips overvoltage in the diode-emulation bring-up,
+so rail 1 is not measured (a known failure).
 
 **Load line** (the `ll_target1_*` and `ll_review_case` tests): the target 1
 points with LL_CTRL.R set so that the droop falls between DAC steps (0.15
@@ -312,23 +335,37 @@ the error ADC holds code 0, and `ff_droop` follows its rule from the
 totals. In the review's case (0.1 mOhm at 313.7 A on large rail 0, droop
 31.363 mV) the DAC code holds and the mean error is -0.145 mV.
 
-**Transient response** (the `nlt_*` tests, small build, NLT_CTRL.EN set,
-NLT_RPATH and PH_IND programmed for the board, every other field at reset):
+**Transient response** (`nlt_step_v*` on the harness boards and
+`nlt_core_step_v*` on the core-rail boards, NLT_CTRL.EN set, thresholds by
+the specification's rule, NLT_RPATH, PH_IND and NLT_COUT with its ESR term
+programmed for the board). The step up is 15 A to 150 A on the small
+build and 150 A to 600 A on large rail 0. With NLT_CTRL.EN clear every one
+of these steps trips undervoltage. The last two columns give the distance
+from the final value at the last hand-back and the largest after it; a
+step is bumpless when the second exceeds the first by at most 1 mV.
 
-| test | step | transient response off | on: peak deviation | on: recovery | hand-back |
-|---|---|---|---|---|---|
-| `nlt_step_v0750` | 15 A to 150 A in 0.5 us, 0.75 V | undervoltage trip | 30.7 mV | 44.2 us | bumpless |
-| `nlt_stepup_fit_v1000` | 15.0 A to 69.8 A, 1.0 V | undervoltage trip | 21.2 mV | 38.3 us | bumpless |
-| `nlt_release_fit_v0750` | 62.4 A to 15.0 A, 0.75 V | overvoltage trip | 33.0 mV | 32.1 us | bumpless |
-| `nlt_release_fit_v1000` | 69.8 A to 15.0 A, 1.0 V | overvoltage trip | 34.1 mV | 32.5 us | bumpless |
+| test | board | Vout | peak deviation | recovery | last hand-back, after | result |
+|---|---|---|---|---|---|---|
+| `nlt_step_v0600` | small, 1.5 mF | 0.60 V | 31.17 mV | 32.5 us | 23.50, 23.51 mV | bumpless |
+| `nlt_step_v0750` | small, 1.5 mF | 0.75 V | 31.34 mV | 37.0 us | 22.25, 25.58 mV | not bumpless |
+| `nlt_step_v1000` | small, 1.5 mF | 1.00 V | 31.27 mV | 43.4 us | 21.98, 21.98 mV | bumpless |
+| `nlt_step_v0600` | large rail 0, 6 mF | 0.60 V | 29.06 mV | 54.2 us | 28.61, 28.61 mV | bumpless |
+| `nlt_step_v0750` | large rail 0, 6 mF | 0.75 V | 26.89 mV | 53.5 us | 26.62, 26.62 mV | bumpless |
+| `nlt_step_v1000` | large rail 0, 6 mF | 1.00 V | 24.38 mV | 25.1 us | 23.56, 23.56 mV | bumpless |
+| `nlt_core_step_v0600` | small core, 8 mF | 0.60 V | 37.00 mV | 211.1 us | 22.95, 37.51 mV | not bumpless |
+| `nlt_core_step_v0750` | small core, 8 mF | 0.75 V | 42.67 mV | 226.0 us | 22.59, 43.21 mV | not bumpless |
+| `nlt_core_step_v1000` | small core, 8 mF | 1.00 V | 35.02 mV | 243.6 us | 22.52, 36.12 mV | not bumpless |
+| `nlt_core_step_v0600` | large core, 40 mF | 0.60 V | | | | overvoltage trip |
+| `nlt_core_step_v0750` | large core, 40 mF | 0.75 V | | | | undervoltage trip |
+| `nlt_core_step_v1000` | large core, 40 mF | 1.00 V | 28.17 mV | 315.9 us | 21.66, 21.66 mV | bumpless, 21 events |
 
-The overlap cap held every plant phase current to 30.3 A at 1 MHz and 33.9
-A at 300 kHz on the small build and to 42.6 and 48.0 A on the large one,
-against the 60 A limit, and slews at the reset rate started no event (lag
-20.7 mV small, 25.9 mV large). The large build's steps of 150 A
-to 600 A still trip undervoltage, full-step releases cannot fit the 50 mV
-window on either harness board, and the hand-back comes early when the
-load is still moving; these are known failures.
+The full-step releases cannot stay inside the 50 mV window on the harness
+boards with any controller; those tests print the bound the board forces
+and check the overvoltage trip and capture that the specification gives
+beyond the rating. The core boards' releases, within their rating, trip
+overvoltage after the blank, and their steps up hand back at the output's
+turn while the inductors still carry less than the load; these are known
+failures with their figures.
 
 **Phase count** (the `phm_*` tests): the automatic count follows the
 filtered current at every plateau exactly as the rule predicts (small: 1,
@@ -338,23 +375,27 @@ full scale of the plant across shed and re-add. A fast add on capacity
 from one phase lets the output rise 10.6 mV (small) and 12.8 mV (large
 rail 0) and trips nothing.
 
-**Mutants** (`make mutants`, in CI): the 30 drawn rows of the table and a
-top-up row of lvr_pwm (M01 to M31 without M03), deliberate test bugs, each
-planted on a copy of the tree at the statement it was drawn on (the runner
-matches the old text first, then the line, so M20 and M22 mutate their own
-statements). Each row runs against the tests it names, and a named test
-must pass on the unmutated design; a test's own cycle watchdog, not the
-wall clock, decides a kill. In this release's CI run 24 rows were killed
-and M04, M14, M23, M24 and M25 were proved equivalent by eqy. M31 (the sign
-of the lowest partial product of the fill command's path drop) survived
-and is waived (`dv/mutants/waivers.tsv`): `nlt_fill_sweep` killed it
-before the hand-back repeat and slew-tail rules of lvr_nlt were added and
-no longer does.
+**Mutants** (`make mutants`, in CI): the 30 rows of the table (M01 to
+M32 without M03 and M30), deliberate test bugs, each planted on a copy of
+the tree at the statement it was drawn on, followed through the file's
+history. M30 left the table with lvr_nlt_cap, whose overlap cap the cap
+on every pulse replaced, and M32 was drawn from lvr_nlt to top up its
+share. Each row runs against the tests it names, and a named test must pass
+on the unmutated design; a test's own cycle watchdog, not the wall clock,
+decides a kill. In this release's run 25 rows were killed and M04, M14,
+M23, M24 and M25 were proved equivalent by eqy. M31 (the sign of a partial
+product of the fill's path drop) is killed by `nlt_fill_arithmetic`, so no
+row is waived. M22 (diode emulation kept through a soft-stop) names the
+light-load soft-stop and down-slew tests, because
+`softstop_forced_conduction`, which also catches it, is a known failure.
 
-**CI time** (`.ci/run` on a clean clone, 8 cores, while other jobs used part
-of the machine): lint 14 s, elab 12 s, test 1,185 s, formal 124 s and
-mutants 630 s, 1,969 s in all, inside the 40-minute limit. Coverage is not
-part of it (see Building and testing).
+**CI time** (`.ci/run` on a clean clone, 8 cores, with the harness built
+with coverage so that `make coverage` could read the same runs): lint 9 s,
+elab 8 s, test 2,024 s, coverage 10 s, formal 159 s and mutants 594 s,
+2,806 s in all, over the 40-minute limit. The `.ci/run` of this release
+builds the harness without coverage and leaves `make coverage` out, and
+its time on this tree was not measured; coverage made each test take 1.7
+to 1.95 times its CPU time without it (doc/harness.rst).
 
 **Formal proofs** (`make formal`, in CI): SymbiYosys proves five
 properties of the units at small sizes. Each is also a concurrent assertion
@@ -368,15 +409,14 @@ of the unit's bound checker, so every simulation checks it too.
 | `pwm_guard` | lvr_pwm_guard, reduced widths | minimum on-time and off-time on the pin edges with the fine code, a pulse at a period start falls at the next edge, no rise without permission or on a faulted phase | PDR, unbounded |
 | `pwm_duty` | lvr_pwm_guard, reduced widths | on-time within each period at most its duty limit | BMC, 20 cycles |
 
-**Timing and area** (`make synth-flat-small`, outside CI, before
-placement, at commit a1c048b, which this release's RTL changes only by the
-input-undervoltage rule of lvr_prot and the telemetry interrupt flop, see
-doc/timing.rst): the small build synthesizes flat to 159,784 cells, 18,627
-flops and 21,874 um2, with +304.0 ps of setup slack at the slow corner and
-+27.1 ps of hold slack at the fast one, and no failing path. Its worst
-path runs inside a phase slice of lvr_pwm. The large build synthesizes
-hierarchically to 320,604 cells (an earlier commit); its flat timing run
-did not finish.
+**Timing and area** (outside CI, before placement, doc/timing.rst): the
+small build synthesizes flat to 174,425 cells, 20,757 flops and 24,067 um2
+(`make synth-flat-small` at commit 87881fd), with +342.9 ps of setup slack
+at the slow corner and +27.1 ps of hold slack at the fast one. The large
+build synthesizes flat with ABC's area script to 329,255 cells, 37,333
+flops and 42,736 um2 (`make synth-flat-large` at b662d33), with +537.4 ps
+of setup and +27.1 ps of hold slack. No path fails in either. The worst
+path runs inside a phase slice of lvr_pwm in both.
 
 **Layout** (`make pnr`, outside CI): both builds are past 40,000 cells, so
 every unit of each build is laid out on its own with the stock OpenROAD
@@ -387,9 +427,9 @@ ports of lvr_small and lvr_large keep 40% each. lvr_pwm of the large build
 runs at 6 phases on 2 rails, because at 16 phases it is 91,173 cells.
 Hold between separately built clock trees is not checked by the unit runs,
 nor is recovery of the synchronized reset. `make pnr-report` reads the
-flow's reports. Seven of the 24 runs finished on this machine, all at
-commit a1c048b, and pass; the other 17 had not finished and are open (see
-the known issues):
+flow's reports. Eleven of the 24 runs finished on this machine and pass,
+at the commits given in doc/timing.rst; the other 13 did not reach their
+end in two attempts and are listed in the known issues:
 
 | target | cells | area (um2) | WC setup (ps) | BC setup (ps) | WC hold (ps) | BC hold (ps) | DRC | result |
 |---|---|---|---|---|---|---|---|---|
@@ -398,17 +438,22 @@ the known issues):
 | `make pnr-small-phm` | 9,165 | 1,079.9 | +256.8 | +800.4 | +18.6 | +20.6 | 0 | pass |
 | `make pnr-small-prot` | 12,722 | 1,518.7 | +470.1 | +790.4 | +24.1 | +20.9 | 0 | pass |
 | `make pnr-small-bal` | 14,684 | 1,815.3 | +659.6 | +827.1 | +42.9 | +16.2 | 0 | pass |
+| `make pnr-small-comp` | 15,993 | 1,907.7 | +191.1 | +763.4 | +29.6 | +23.0 | 0 | pass |
+| `make pnr-small-reg` | 22,740 | 2,650.4 | +1279.6 | +1411.2 | +61.8 | +36.9 | 0 | pass |
 | `make pnr-large-efe` | 2,923 | 323.7 | +505.3 | +872.0 | +14.0 | +32.3 | 0 | pass |
 | `make pnr-large-ref` | 3,325 | 366.9 | +436.4 | +798.5 | +7.9 | +24.6 | 0 | pass |
+| `make pnr-large-prot` | 18,946 | 2,213.9 | +268.3 | +769.1 | +31.4 | +19.4 | 0 | pass |
+| `make pnr-large-phm` | 19,826 | 2,302.9 | +95.4 | +751.1 | +58.9 | +23.7 | 0 | pass |
 
-Every net of these runs is routed. The lvr_prot run predates the one-line
-input-undervoltage change of this release.
+Every net of these runs is routed. Some runs predate later changes to
+their unit (doc/timing.rst says which).
 
 **Gate level** (`make gate`, outside CI): started from X in Icarus, the
-small build's synthesized netlists, flat and hierarchical, leave reset with
-every control output known (`make gate-x-small`, flat netlist at commit
-a1c048b). The large build's netlist and the harness test on a netlist
-(`make gate-top-small`, whose build did not finish) have no result yet.
+small build's synthesized flat netlist leaves reset with every control
+output known (`make gate-x-small`, netlist at commit 87881fd). The large
+build's reset check and the harness test on a netlist (`make
+gate-top-small`, whose build was stopped during its C++ compile) have no
+result.
 
 The worst latency from an error sample to its on-time record, measured by
 the top-level checker, is 22 cycles against the budget of 24, at every

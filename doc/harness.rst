@@ -140,10 +140,7 @@ common start helper (``TestEnv::start_rails``) writes each rail's NLT_COUT
 from the plant's figures before the commit that sets the setpoint and
 before the rail is enabled. VALUE is C in 10 uF units and TAU is C x ESR in
 ns, which gives the words of the transient response's table of boards (for
-example 0x004B0096 on small rail 0). TAU is written only when the transient
-model in ``dv/model`` has the ESR term, because a model without it would
-judge every load estimate against TAU = 0, and until then the helper
-writes VALUE alone. The light-load tests' own start to the setpoint does
+example 0x004B0096 on small rail 0). The light-load tests' own start to the setpoint does
 the same. A test that enables its rails by other means, and the register
 tests, which read the reset values before any bring-up, keep the reset
 value of 1.5 mF. The transient tests write their own NLT_COUT after

@@ -5,7 +5,6 @@
 #include <complex>
 #include <fstream>
 #include <sstream>
-#include <type_traits>
 
 #include "lvr_regs.h"
 
@@ -192,18 +191,10 @@ bool TestEnv::configure_rail(int rail, double setpoint, uint32_t ss_slew) {
     return ok && commit(rail);
 }
 
-// TAU is written only where the transient model has the ESR term. A model
-// without it would judge every load estimate against TAU = 0.
-template <typename T, typename = void>
-struct ModelHasTau : std::false_type {};
-template <typename T>
-struct ModelHasTau<T, std::void_t<decltype(T::tau)>> : std::true_type {};
-
 bool TestEnv::set_output_capacitance(int rail) {
     const RailBoard& b = board[rail];
     uint32_t value = LVR_FIELD_SET(LVR_NLT_COUT_VALUE, static_cast<uint32_t>(std::lround(b.capacitance / 10e-6)));
-    if (ModelHasTau<lvr::NltConfig>::value)
-        value |= LVR_FIELD_SET(LVR_NLT_COUT_TAU, static_cast<uint32_t>(std::lround(b.capacitance * b.esr * 1e9)));
+    value |= LVR_FIELD_SET(LVR_NLT_COUT_TAU, static_cast<uint32_t>(std::lround(b.capacitance * b.esr * 1e9)));
     return write(LVR_TRANS_REG(rail, LVR_T_NLT_COUT), value);
 }
 

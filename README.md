@@ -385,9 +385,9 @@ on the unmutated design; a test's own cycle watchdog, not the wall clock,
 decides a kill. In this release's run 25 rows were killed and M04, M14,
 M23, M24 and M25 were proved equivalent by eqy. M31 (the sign of a partial
 product of the fill's path drop) is killed by `nlt_fill_arithmetic`, so no
-row is waived. M22 (diode emulation kept through a soft-stop) names the
-light-load soft-stop and down-slew tests, because
-`softstop_forced_conduction`, which also catches it, is a known failure.
+row is waived. M22 (diode emulation kept through a soft-stop) names
+`light_softstop_light`, which catches it, because
+`softstop_forced_conduction`, which catches it too, is a known failure.
 
 **CI time** (`.ci/run` on a clean clone, 8 cores, with the harness built
 with coverage so that `make coverage` could read the same runs): lint 9 s,

@@ -743,8 +743,9 @@ In both run cases the record's u then becomes h1, and the other entries
 move down. A fill makes every older entry V. The fill value of a run record
 is, in this order of priority:
 
-1. the preset command ``comp_preset`` when the record has ``comp_start``
-   set, so after every start (enable, hiccup, retry, end of pre-bias) the
+1. the preset command ``comp_preset`` when the record has ``comp_start`` or
+   ``comp_fill`` set, so after every start (enable, hiccup, retry, end of
+   pre-bias) the
    filter holds the command of the integrator preset and never the records
    before the start or records that did not run;
 2. the value of a pending fill from the fill port (below);

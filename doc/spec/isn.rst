@@ -13,7 +13,9 @@ Timing convention
 
 A sample **arrives** in cycle A when ``iadc_ok`` is high in cycle A (an
 out-of-range channel never reaches lvr_isn, because ``lvr_cvt_gate`` drops
-it, sets its CVT_STATUS bit and counts it). A record that **enters** the
+it, sets its CVT_STATUS bit and counts it). ``lvr_cvt_gate`` is
+combinational, so ``iadc_ok``, ``vadc_ok`` and ``tadc_ok`` are high in the
+cycle of their valid. A record that **enters** the
 pipeline in cycle A, a sample or a retirement, is seen as follows:
 
 =========================================================  ==============

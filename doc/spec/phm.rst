@@ -64,8 +64,10 @@ its rail, so in the next cycle none of them ramps and their scale is 16.
 Every cycle with ``pwm_period_start`` of the rail advances a ramping phase's
 period count. When the count reaches ``max(1, floor(L / 16))``, L being the
 ramp-in length of PHM_CTRL, the scale grows by one and the count restarts.
-When the scale reaches 16 the ramp ends and ``phm_ramping`` goes low. A join
-in the same cycle as a period start restarts the ramp. ``phm_ramp_scale`` is
+When the scale reaches 16 the ramp ends and ``phm_ramping`` goes low. A
+period start in the cycle of the join does not advance the period count,
+and one in the first cycle with ``phm_ramping`` high does.
+``phm_ramp_scale`` is
 16 whenever the phase does not ramp. A ramping phase runs in diode emulation
 in lvr_pwm.
 

@@ -169,7 +169,8 @@ raises ``ov_ref`` too, and the first good sample after PARK brings it back
 down.
 
 ``uv_ref`` (13 bits, reset 0) is the mirror. In a cycle C in which
-``prot_uv_en`` is low or ``ref_prebias`` is high, ``uv_ref(C+1) =
+``prot_uv_en`` (high while the state is ON or SOFTSTOP) is low or
+``ref_prebias`` is high, ``uv_ref(C+1) =
 ref_dac(C)``. In every other cycle, ``uv_ref(C+1) = min(b, ref_dac(C))``
 with ``b`` chosen as for ``ov_ref``. So during an up-slew the undervoltage
 threshold stays at the reference of the last good sample, and it starts

@@ -157,8 +157,8 @@ MIN_ON``, with ``ton`` the rail's command and MIN_ON the rail's taken value
 in cycle n. ``pwm_skipping`` of the rail is high in cycle n + 1 when it is
 below in cycle n. A period start in cycle M that latches a request asks for
 a decision when the phase may switch in cycle M and the command is below.
-Trims and the ramp scale do not enter a request that asks, so every pulse
-of a skipping rail is exactly MIN_ON.
+Trims and the ramp scale do not enter the on-time of a request that asks,
+so every pulse of a skipping rail is exactly MIN_ON.
 
 **Decision.** In every cycle in which the rail may switch (its
 ``prot_run`` and run bit high, ``ref_prebias``, ``prot_shutdown``,
@@ -196,9 +196,10 @@ always at 128 guard units. The pulses fall
 on the phases whose period starts come at the crossings, so with 2.7
 decisions between pulses they move around all six phases.
 
-**Dither and reports.** The sigma-delta accumulator advances with a request
-that asks, as with every latched request, but its carry does not change
-that request. A request decided as a skip reaches the guard with ``q = 0``.
+**Dither and reports.** For a request that asks, the sigma-delta
+accumulator advances by ``T[3:0]`` of T formed as under Request (trim,
+floor at zero and ramp scale included), but its carry does not change that
+request. A request decided as a skip reaches the guard with ``q = 0``.
 ``pwm_ph_skip`` of the phase is high for one cycle, two cycles after the
 decision cycle, for every skip decision and for every period start left
 without a decision at cycle M + 3 (then in cycle M + 5). lvr_isn takes it as
@@ -345,7 +346,7 @@ reset.
 In cycle E (the first cycle with ``pwm_level`` low) ``pwm_ph_ton_valid`` is
 high and ``pwm_ph_ton`` shows the pulse's final on-time in 1/512 cycle,
 ``min(16 on, 2^20 - 1)``, after any cut. ``pwm_ph_ton`` holds the value until
-the next pulse falls. PH_TON shows it.
+the next pulse falls. PH_TON shows it from cycle E + 1.
 
 Example: a pulse rises at edge R with an on-time of 6441 guard units (201
 cycles and 9/32). Its middle is 100.6 cycles after the rise, so the strobe

@@ -170,8 +170,10 @@ RAIL_STATUS fields: [2:0] sequencer state (0 OFF, 1 SOFTSTART, 2 ON, 3
 SOFTSTOP, 4 SHUTDOWN, 5 WAIT, 6 LATCHED), [5:3] reference state (0 IDLE, 1
 PARK, 2 RAMP, 3 REG, 4 STOP, 5 HOLD), [6] pre-bias hold, [7] diode emulation
 requested by the reference, [8] COMMIT_PENDING, [9] SWAP_PENDING, [10]
-ACTIVE_BANK, [11] SWAP_READY, [12] u clamped high, [13] u clamped low, [14]
-switching permitted (sequencer running, pre-bias clear and command not
+ACTIVE_BANK, [11] SWAP_READY, [12] u clamped high and [13] u clamped low,
+which are the clamp flags of the rail's latest compensator record (0 for a
+record that did not run), [14] switching permitted (sequencer running,
+pre-bias clear and command not
 stale), [15] on-time command stale, [16] DCM, the conduction mode that the
 compensator applies to the rail is discontinuous (see the compensator's
 light-load section).
@@ -322,8 +324,11 @@ offset  name          reset      fields
 0x4     PH_TON        0          [19:0] applied on-time of the last pulse,
                                  1/512 cycle
 0x8     PH_SAMPLE     0          [9:0] last current code, [25:16] last
-                                 temperature code
-0xC     PH_OFFSET     0          [10:0] interleave offset now, cycles
+                                 temperature code, each the last code that
+                                 arrived for the phase on its port, whether
+                                 lvr_isn took it or not
+0xC     PH_OFFSET     0          [10:0] ``phm_offset`` of the phase, cycles
+                                 (lvr_pwm uses it from its second wrap)
 ======  ============  =========  ==============================================
 
 Phase configuration registers

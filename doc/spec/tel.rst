@@ -143,8 +143,9 @@ last sample of the window is added and the average is
 
 ``avg = sum >>> W``
 
-which is the mean rounded half up. The sum then restarts. The phases use the
-window of their rail. A write to TEL_CTRL restarts the rail's window at the
+which is the mean rounded half up. The sum then restarts. Each phase uses
+the window of the rail of its latest ``isn_valid`` record. A write to
+TEL_CTRL restarts the rail's window at the
 next frame start: its frame count and the sums of its quantities and phases
 go back to their start values, with the new W.
 
@@ -264,7 +265,9 @@ Measurement sequence
 Write LID_CFG, LID_FREQ and LID_AMP, then 1 to TEL_CMD.LID_START. The start
 acts in the cycle after its access phase and is taken only in state IDLE. It
 latches LID_CFG.RAIL as the measured rail, sets ``ph`` and ``w`` to zero and
-enters ARM, and the datapath computes ``inj(0)``. The first ``efe_valid`` of
+enters ARM, and the datapath computes ``inj(0)``. TEL_STATE shows ARM and
+the rail from the second cycle after the access phase, and the abort
+conditions are judged from that cycle. The first ``efe_valid`` of
 the rail in a cycle at least 9 cycles after the start's access phase is
 sample 0, and the state becomes RUN.
 

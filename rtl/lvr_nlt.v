@@ -61,6 +61,13 @@ module lvr_nlt #(
   localparam integer EXIT_PAD = CMP_W - LVR_NLT_EXIT_W - LVR_ERR_FRAC;
   localparam signed [LVR_ERR_W-1:0] FULL_POS = 18'sd4096;
   localparam signed [LVR_ERR_W-1:0] FULL_NEG = -18'sd4096;
+  localparam signed [CMP_W-1:0] FULL_POS_X = 19'sd4096;
+  localparam signed [CMP_W-1:0] FULL_NEG_X = -19'sd4096;
+  localparam integer TEST_W = 4;
+  localparam integer TEST_UNDER = 0;
+  localparam integer TEST_OVER = 1;
+  localparam integer TEST_BACK_HI = 2;
+  localparam integer TEST_BACK_LO = 3;
   localparam [LVR_NLT_K_W-1:0] K_ONE = 3'd1;
   localparam [LVR_NLT_DUR_W-1:0] DUR_ONE = 8'd1;
 
@@ -155,6 +162,28 @@ module lvr_nlt #(
   wire nlt_drop = efe_sat && nlt_neg && ($signed(efe_err) > FULL_NEG);
   wire [LVR_ERR_W-1:0] nlt_e = nlt_lift ? FULL_POS : (nlt_drop ? FULL_NEG : efe_err);
   wire signed [CMP_W-1:0] nlt_ex = $signed({nlt_e[LVR_ERR_W-1], nlt_e});
+  wire signed [CMP_W-1:0] nlt_raw_x = $signed({efe_err[LVR_ERR_W-1], efe_err});
+
+  // Sample tests on one code: magnitude against the threshold and slope
+  // against the reference of K samples back
+  function [TEST_W-1:0] nlt_tests;
+    input signed [CMP_W-1:0] code;
+    input signed [CMP_W-1:0] umag;
+    input signed [CMP_W-1:0] omag_neg;
+    input signed [CMP_W-1:0] exit_hi;
+    input signed [CMP_W-1:0] exit_lo;
+    input signed [REF_W-1:0] up_ref;
+    input signed [REF_W-1:0] dn_ref;
+    input signed [REF_W-1:0] turn_ref;
+    reg signed [REF_W-1:0] code_ref;
+    begin
+      code_ref = {code[CMP_W-1], code};
+      nlt_tests[TEST_UNDER] = (code >= umag) && (code_ref >= up_ref);
+      nlt_tests[TEST_OVER] = (code <= omag_neg) && (code_ref <= dn_ref);
+      nlt_tests[TEST_BACK_HI] = (code <= exit_hi) && (code_ref <= turn_ref);
+      nlt_tests[TEST_BACK_LO] = (code >= exit_lo) && (code_ref >= turn_ref);
+    end
+  endfunction
 
   genvar r;
   generate
@@ -267,11 +296,44 @@ module lvr_nlt #(
         end
       end
 
-      // Trigger and turn tests on the sample
-      wire nlt_under = (nlt_ex >= nlt_umag) && (nlt_e_ref >= nlt_up_ref_q);
-      wire nlt_over = (nlt_ex <= nlt_omag_q) && (nlt_e_ref <= nlt_dn_ref_q);
-      wire nlt_back_hi = (nlt_ex <= nlt_exit) && (nlt_e_ref <= nlt_turn_ref_q);
-      wire nlt_back_lo = (nlt_ex >= nlt_exit_lo_q) && (nlt_e_ref >= nlt_turn_ref_q);
+      // Trigger and turn tests on the sample. They run on the raw code and on
+      // both full-scale codes at once, and the saturation clamp only picks a
+      // result, so its compare stays off the path from the error port.
+      wire [TEST_W-1:0] nlt_test_raw = nlt_tests(
+          nlt_raw_x,
+          nlt_umag,
+          nlt_omag_q,
+          nlt_exit,
+          nlt_exit_lo_q,
+          nlt_up_ref_q,
+          nlt_dn_ref_q,
+          nlt_turn_ref_q
+      );
+      wire [TEST_W-1:0] nlt_test_pos = nlt_tests(
+          FULL_POS_X,
+          nlt_umag,
+          nlt_omag_q,
+          nlt_exit,
+          nlt_exit_lo_q,
+          nlt_up_ref_q,
+          nlt_dn_ref_q,
+          nlt_turn_ref_q
+      );
+      wire [TEST_W-1:0] nlt_test_neg = nlt_tests(
+          FULL_NEG_X,
+          nlt_umag,
+          nlt_omag_q,
+          nlt_exit,
+          nlt_exit_lo_q,
+          nlt_up_ref_q,
+          nlt_dn_ref_q,
+          nlt_turn_ref_q
+      );
+      wire [TEST_W-1:0] nlt_test = nlt_lift ? nlt_test_pos : (nlt_drop ? nlt_test_neg : nlt_test_raw);
+      wire nlt_under = nlt_test[TEST_UNDER];
+      wire nlt_over = nlt_test[TEST_OVER];
+      wire nlt_back_hi = nlt_test[TEST_BACK_HI];
+      wire nlt_back_lo = nlt_test[TEST_BACK_LO];
 
       // Start conditions and protection
       wire [LVR_RAIL_ST_W-1:0] nlt_prot_st = prot_state[r*LVR_RAIL_ST_W+:LVR_RAIL_ST_W];

@@ -221,8 +221,11 @@ Targets and budgets missed
    * - Area of the small build
      - ``make synth-flat-small`` counts 174,425 cells flat at commit
        87881fd against the budget of 55,000, and ``make synth-flat-large``
-       329,255 cells at b662d33 (doc/timing.rst). Timing passes at both
-       corners in both builds. The largest savings left are a background
+       329,255 cells at b662d33 (doc/timing.rst). ``make
+       synth-flat-small`` at 4cc01e3 counts 183,547 cells with +341.3 ps
+       of setup slack at WC and +27.0 ps of hold slack at BC. Neither build
+       was synthesized flat at the last commit, and the large build was not
+       synthesized again after b662d33. The largest savings left are a background
        factor engine with one shared multiplier in lvr_isn, narrower
        products in lvr_bal, and fewer window, min/max and snapshot flops in
        lvr_tel (about 1,060 per rail).
@@ -236,11 +239,17 @@ Targets and budgets missed
        measured again.
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
-       SDC. Eleven of the 24 runs pass (doc/timing.rst, with the commit of
-       each). The other 13 were queued twice and did not reach their end on
-       this machine, so they have no figure: small-ff, small-isn,
-       small-nlt, small-pwm, small-tel, large-bal, large-comp, large-ff,
-       large-isn, large-nlt, large-pwm, large-reg and large-tel.
+       SDC. Twelve of the 24 runs pass (doc/timing.rst, with the commit of
+       each). ``make pnr-large-nlt`` fails setup at WC on both attempts,
+       by 1.1 ps at 4cc01e3 and by 2.7 ps at f973202, on paths from the
+       ``efe_err`` port (1000 ps input delay) to the event state and
+       ``nlt_blank``, which carry about 150 ps of hold buffers that the
+       flow put on the input. Detailed routing of lvr_isn needs more memory
+       than the machine gives: ``make pnr-large-isn`` reached 22.9 GB of
+       23 GB and was stopped, and ``make pnr-small-isn`` was stopped by the
+       kernel at 12 GB beside another run. small-ff, small-pwm, small-tel,
+       large-bal, large-comp, large-ff, large-pwm, large-reg and large-tel
+       have no figure.
    * - Gate-level test in the harness
      - ``make gate-top-small`` has no result. Verilator's build of the
        174,425-cell flat netlist with the ASAP7 cell models took about 19
@@ -287,6 +296,64 @@ Features of later releases
        where no criterion reads the time (the telemetry bring-up, the long
        energy run, the light-load soft-stop plateau and the transient
        records).
+
+Faults not yet mended
+---------------------
+
+Each fault below was found at the block's ports and is not mended in this
+release. None of them has a test in the suite yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - fault
+     - case and cause
+   * - Pre-biased start trips overvoltage
+     - Setpoint 0.75 V with the output held at 0.4 V while OFF, so every
+       error sample is saturated negative against ``ov_ref`` = 0. A sample
+       whose ``efe_valid`` falls in cycle S - 2, S - 1 or S of a start in
+       cycle S is judged with ``ref_prebias`` low, because lvr_ref raises
+       it in S + 1, and its tracking overvoltage fires in SOFTSTART (2 of
+       16 enable phases on each build). If the decision comes after the
+       stage enables, ``prot_hold_low`` holds the phases low for
+       PROT_OV_HOLD and they sink current from the pre-biased output.
+   * - Overvoltage hold with PROT_OV_HOLD = 0
+     - A release sample needs ``efe_sat`` low, so an output more than
+       128 mV below the held DAC code never releases the hold, and
+       SHUTDOWN's hold row outranks ``reg_rail_en`` low, so clearing
+       RAIL_CTRL.EN does not end it. With no time limit the rail stays in
+       SHUTDOWN with every phase held low until a reset.
+   * - Unlimited PWM_PERIOD in the command
+     - lvr_ff forms S = 25 P R / 2^14 and lvr_comp_dcm takes P from the
+       PWM_PERIOD field without the 200 to 1333 limit that lvr_pwm
+       applies. PWM_PERIOD = 2000 gives LAST_TON 63965 in periods of 1333
+       cycles, 1.5 times the duty asked.
+   * - Mixed generations in one decision
+     - lvr_phm_auto samples MIN, MAX, PHM_THR and PHM_CAP at the turn and
+       PHM_AUTO.EN three cycles later, so a commit between them can shed
+       below the new MIN (count 5 against MIN 7 on the small build).
+       lvr_bal reads KP, KI and LIMIT at X + 2 and EN at X + 8 (trims up
+       to 1149 against a new LIMIT of 16), and lvr_ref rounds with TRIM of
+       T + 1 and the hysteresis of T + 2 (one extra DAC step).
+   * - Bound checkers of lvr_nlt
+     - ``$past(sample[r], 6)`` reaches back across a reset shorter than
+       seven cycles and fails a legal run, and ``$past`` of terms declared
+       in the generate loop is evaluated by Verilator 5.052 with the first
+       rail's variables, so rail 1 is judged with rail 0's thresholds.
+   * - Further findings of a code reading
+     - These were found by reading the RTL against the specification and
+       not by a test. PROT_SLEW = 0 keeps a held tracking reference for
+       ever. PH_IND = 0 is read four ways (lvr_comp_dcm uses it raw,
+       lvr_isn_slope as 1, lvr_isn_cap as no cap, lvr_prot_oc as no
+       ripple). lvr_comp_dcm takes P at the commit boundary and S from
+       lvr_ff's flagged record about ten cycles later, and uses MIN_ON
+       without lvr_pwm's floor of 32. A hot flag set in the cycle of a
+       start is seen one cycle late by the start condition. Temperature
+       codes 0 and 1023, which lvr_isn treats as sensor faults, are taken
+       as temperatures by the overtemperature check. Detection thresholds
+       are read at T and responses at D, so a commit between them mixes
+       two generations.
 
 Weaknesses
 ----------

@@ -351,13 +351,20 @@ target                   cells   area     setup WC  setup BC  hold WC  hold BC  
 ``make pnr-large-ref``   3,325   366.9    +436.4    +798.5    +7.9     +24.6    0    0         a1c048b
 ``make pnr-large-prot``  18,946  2,213.9  +268.3    +769.1    +31.4    +19.4    0    0         ff87fd5
 ``make pnr-large-phm``   19,826  2,302.9  +95.4     +751.1    +58.9    +23.7    0    0         ff87fd5
+``make pnr-small-nlt``   23,195  2,804.8  +241.8    +809.8    +56.3    +22.2    0    0         4cc01e3
+``make pnr-large-nlt``   49,183  5,861.7  -1.1      +762.6    +50.0    +16.5    0    0         4cc01e3
+``make pnr-large-nlt``   48,417  5,783.4  -2.7      +767.4    +49.5    +16.8    0    0         f973202
 =======================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 
-Eleven of the 24 runs pass. The other 13 (small-ff, small-isn, small-nlt,
-small-pwm, small-tel, large-bal, large-comp, large-ff, large-isn, large-nlt,
-large-pwm, large-reg and large-tel) have no figure: each was queued twice and
-never reached its end on this machine, where one run of about 20,000 cells
-took 90 minutes beside the simulations. None of them has failed. Three of
+Twelve of the 24 runs pass, and large-nlt fails setup at WC on both of
+its runs, on paths from the ``efe_err`` port to the event state that carry
+about 150 ps of hold buffers placed on the input. The small-nlt run
+predates the parallel sample tests of lvr_nlt (f973202), which shorten
+that path. Detailed routing of lvr_isn needs more memory than the
+machine's 23 GB allows beside other runs, so the two isn runs have no
+figure. The other nine (small-ff, small-pwm, small-tel, large-bal,
+large-comp, large-ff, large-pwm, large-reg and large-tel) have no figure
+either, because they were not run to their end. Three of
 the passing runs predate later changes to their units: small-prot the
 judging of input undervoltage in every state but OFF, the two lvr_ref runs
 the ramp-end pulse, and small-reg the registered fault clears and telemetry

@@ -267,6 +267,28 @@ fault_triple_one_cycle         phase overcurrent (hiccup) in D, overtemperature
                                (hiccup) in D + 1 and overvoltage (latch) in
                                D + 2 on rail 0, the last found in WAIT; the
                                rail latches at the end of the hold
+prebias_enable_sweep           16 starts to 0.75 V into an output held at
+                               0.4 V while OFF, RAIL_CTRL.EN written once at
+                               each cycle of the 16-cycle sample frame, so
+                               that the sample nearest to ``prot_start``
+                               falls at every offset from S - 8 to S + 7:
+                               every rail reaches ON, no STATUS bit, no phase
+                               driven before the ramp's DAC code is within
+                               half an error LSB of the output, no negative
+                               phase current before ON
+ov_hold_no_limit_release       PROT_OV_HOLD 0, hiccup for every class: rail 0's
+                               error samples forced to three of -200 codes
+                               and then +255. The hold begins in D + 1 of the
+                               first and ends in D + 1 of the first +255
+                               sample, the rail is in WAIT and restarts
+                               exactly PROT_RETRY wait x 1024 cycles later
+                               with RETRY_COUNT 1
+ov_hold_disable                the same trip with every later sample at -256:
+                               the hold runs on, RAIL_CTRL.EN cleared 5,000
+                               cycles later takes the rail to OFF in the
+                               cycle after the enable falls at the unit, no
+                               ``prot_hold_low`` and no drive on its phases
+                               after that
 softstop_forced_conduction     soft-stop from 0.75 V at no load, once with
                                DE_EN clear and once set: every active phase of
                                rail 0 driven low between pulses in SOFTSTOP,
@@ -276,7 +298,9 @@ softstop_forced_conduction     soft-stop from 0.75 V at no load, once with
                                and below 30 mV at the end
 =============================  ================================================
 
-The ``fault_`` tests run the lvr_prot reference model beside the design. It
+The ``fault_`` tests, ``prebias_enable_sweep`` and the two ``ov_hold_``
+tests with forced samples run the lvr_prot reference model beside the
+design. It
 is fed in every cycle with the unit's inputs as the monitor sees them (error
 samples, Vin, temperature, current records and totals, the reference's
 flags and the enables), and the state, STATUS, FIRST_FAULT and the sequencer
@@ -1018,6 +1042,35 @@ a listed order completes or an order that is not listed never does.
 Input undervoltage as the second or third class of a one-cycle order, and
 as the first class from SHUTDOWN, WAIT or LATCHED, relies on the class being
 judged in every state but OFF.
+
+Besides the orders, the unit bench has directed cases for the start blank
+and the end of the overvoltage hold. Each runs on every rail of the build,
+and the unit's outputs are compared with the model in every cycle:
+
+===========================  ================================================
+test                         checks
+===========================  ================================================
+prebias_start_sweep          the DAC at 0 while OFF and every sample
+                             saturated negative, the enable placed so that
+                             one sample's ``efe_valid`` is in S - 2, S - 1,
+                             S or S + 1 of the first SOFTSTART cycle S, with
+                             ``ref_prebias`` and the PROT_OV_ABS code from
+                             S + 1: no overvoltage, the rail stays in
+                             SOFTSTART
+ov_hold_saturated_release    PROT_OV_HOLD 0, three samples of -200 codes and
+                             then +255 saturated: the hold ends in the
+                             decision cycle of the first +255 sample, WAIT
+                             follows and the restart comes wait x 1024
+                             cycles later
+ov_hold_disable              the same with every later sample at -256 and
+                             ``reg_rail_en`` cleared during the hold: OFF from
+                             the next cycle, with ``prot_hold_low`` and
+                             ``prot_shutdown`` low
+abs_hold_saturated_release   a hold raised by the absolute check in PARK,
+                             the DAC at PROT_OV_ABS and +255 saturated
+                             samples: the hold ends in D + 1 of the first of
+                             them and the rail latches (response latch)
+===========================  ================================================
 
 Known failures
 --------------

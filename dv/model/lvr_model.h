@@ -542,6 +542,8 @@ class ProtModel {
     uint32_t value[kClasses] = {};
     uint32_t where[kClasses] = {};
     bool uv_ok = false;  // undervoltage gating held in T and T + 1
+    bool ov_track = false, ov_abs = false;
+    bool ov_blank = false;  // pre-bias in T, or prot_start in T or T + 1
     bool release = false;
     bool follow = false;
     uint32_t follow_dac = 0;

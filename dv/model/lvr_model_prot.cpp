@@ -70,8 +70,11 @@ void ProtModel::step(const ProtInputs& in) {
       const int64_t gu = std::max<int64_t>(d - int64_t(st.uv_ref), 0);
       const bool ov_fits = go * 8 + 16 * int64_t(cfg.ov_th) < 4096;
       const bool uv_fits = gu * 8 + 16 * int64_t(cfg.uv_th) < 4096;
-      const bool ov = (!in.ref_prebias[r] && (m > 16 * int64_t(cfg.ov_th) || (in.efe_sat && err < 0 && ov_fits))) ||
-                      (in.ref_abs_check[r] && err <= 0);
+      // The tracking part is blanked for a sample that straddles a start:
+      // pre-bias in T or prot_start in T, T + 1 or D (the last two added later)
+      cand.ov_track = m > 16 * int64_t(cfg.ov_th) || (in.efe_sat && err < 0 && ov_fits);
+      cand.ov_abs = in.ref_abs_check[r] && err <= 0;
+      cand.ov_blank = in.ref_prebias[r] || st.start;
       const bool uv = err - 16 * int64_t(cfg.uv_th) > gu * 8 || (in.efe_sat && err >= 0 && uv_fits);
       cand.sample = true;
       cand.ov_allow = st.ov_allow;
@@ -79,15 +82,13 @@ void ProtModel::step(const ProtInputs& in) {
       cand.ov_expire = int64_t(st.ov_allow) >= go * 256;
       cand.uv_expire = int64_t(st.uv_allow) >= gu * 256;
       cand.uv_follow = !in.efe_sat && err <= 16 * int64_t(cfg.uv_th);
-      if (ov) {
-        cand.classes |= 1u << FC_OV;
-        cand.value[FC_OV] = captured;
-      }
+      cand.value[FC_OV] = captured;
       if (uv) {
         cand.classes |= 1u << FC_UV;
         cand.value[FC_UV] = captured;
       }
-      cand.release = !in.efe_sat && m < 16 * int64_t(cfg.ov_rel);
+      // A sample saturated positive has the output below any overvoltage bound
+      cand.release = (!in.efe_sat && m < 16 * int64_t(cfg.ov_rel)) || (in.efe_sat && err > 0);
       cand.follow = !in.efe_sat && err >= -16 * int64_t(cfg.ov_th);
       cand.follow_dac = uint32_t(d) & kDacMask;
     }
@@ -155,9 +156,11 @@ void ProtModel::step(const ProtInputs& in) {
   }
 
 
-  // The middle stage also needs the undervoltage gating of its T + 1
-  for (int r = 0; r < rails_n_; r++)
+  // The middle stage also needs the undervoltage gating and the start blank of its T + 1
+  for (int r = 0; r < rails_n_; r++) {
     pipe_[r][1].uv_ok = pipe_[r][1].uv_ok && uv_judged(rails_[r].state) && !in.ref_prebias[r];
+    pipe_[r][1].ov_blank = pipe_[r][1].ov_blank || rails_[r].start;
+  }
 
   uint32_t fault_set = 0;
   uint32_t fault_clear = 0;
@@ -165,9 +168,12 @@ void ProtModel::step(const ProtInputs& in) {
   for (int r = 0; r < rails_n_; r++) {
     ProtRail& st = rails_[r];
     const ProtConfig& cfg = cfg_[r];
-    const Candidate& dec = pipe_[r][0];
+    Candidate& dec = pipe_[r][0];
     const int state = st.state;
     const bool runs = switching(state);
+
+    // Overvoltage candidate with the start blank of D
+    if (dec.ov_abs || (dec.ov_track && !(dec.ov_blank || st.start))) dec.classes |= 1u << FC_OV;
 
     // Classes that fire in this decision cycle
     uint32_t fired = 0;
@@ -277,10 +283,11 @@ void ProtModel::step(const ProtInputs& in) {
           next = RAIL_OFF;
         break;
       case RAIL_SHUTDOWN:
-        if (ov_fires || st.hold || hold_expired)
-          next = RAIL_SHUTDOWN;
-        else if (!en)
+        // a disabled rail leaves whatever the hold
+        if (!en)
           next = RAIL_OFF;
+        else if (ov_fires || st.hold || hold_expired)
+          next = RAIL_SHUTDOWN;
         else if (st.responses & response_bit(RESP_LATCH))
           next = RAIL_LATCHED;
         else if ((st.responses & response_bit(RESP_RETRY)) && st.retry_count >= cfg.retries)

@@ -2,7 +2,9 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <functional>
 #include <string>
+#include <vector>
 
 #include "lvr_regs.h"
 #include "testenv.h"
@@ -1016,7 +1018,10 @@ void check_records(TestEnv& env, const ProtShadow& shadow, Checker& c, const std
         env.print_figure(name, fmt("rail %.0f state %.0f compared %.0f", r, m.state, static_cast<double>(shadow.compared)) +
                                    " status " + hex(m.status) + " first_fault " + hex(m.first_fault));
     }
-    for (const std::string& e : shadow.errors) c.expect(false, e);
+    for (const std::string& e : shadow.errors) {
+        std::printf("  model: %s\n", e.c_str());
+        c.expect(false, e);
+    }
     c.expect(shadow.compared > 1000, "model compared in too few cycles");
 }
 
@@ -1218,6 +1223,305 @@ LVR_TEST(fault_triple_one_cycle) {
                                oc.empty() ? 0.0 : static_cast<double>(oc.front()),
                                ot.empty() ? 0.0 : static_cast<double>(ot.front()),
                                ov.empty() ? 0.0 : static_cast<double>(ov.front())));
+    check_records(env, shadow, c, name);
+    finish(env, name, c);
+}
+
+// ---------------------------------------------------------------------------
+// Pre-biased starts and the end of the overvoltage hold
+
+namespace {
+
+// Reset values with one response for every class and the given
+// PROT_OV_HOLD, written to every rail and handed to the model
+std::vector<lvr::ProtConfig> hold_settings(TestEnv& env, uint32_t resp_code, uint32_t hold) {
+    std::vector<lvr::ProtConfig> cfg(kRails);
+    uint32_t resp = 0;
+    for (int k = 0; k < lvr::kClasses; ++k) resp |= responses(k, resp_code);
+    for (int r = 0; r < kRails; ++r) {
+        env.rail_write(r, LVR_R_PROT_RESP, resp);
+        env.rail_write(r, LVR_R_PROT_OV_HOLD, hold);
+        cfg[r].resp.fill(static_cast<int>(resp_code));
+        cfg[r].ov_hold = hold;
+    }
+    return cfg;
+}
+
+// Codes forced onto the error ADC port in place of one rail's conversions,
+// which are stalled meanwhile. code(n) gives the n-th forced sample.
+class ForcedStream {
+public:
+    ForcedStream(TestEnv& env, int rail, std::function<int(int)> code) : env_(env), rail_(rail), code_(code) {
+        const uint64_t frame = ErrorAdc::kFrame;
+        next_ = env.h.cycle + 1;
+        while (next_ % frame != static_cast<uint64_t>(env.h.eadc.rails[rail].arrival)) ++next_;
+        env.h.eadc.rails[rail].stall = true;
+    }
+    // queues the samples due up to `until`
+    void fill(uint64_t until) {
+        for (; next_ <= until; next_ += ErrorAdc::kFrame) {
+            env_.h.eadc.force(next_, rail_, code_(static_cast<int>(sent.size())));
+            sent.push_back(next_);
+        }
+    }
+    void step() {
+        fill(env_.h.cycle + ErrorAdc::kFrame);
+        env_.h.step();
+    }
+    // the converter takes over again after the samples already queued
+    void stop() { env_.h.eadc.rails[rail_].stall = false; }
+    std::vector<uint64_t> sent;  // port cycles of the forced samples
+
+private:
+    TestEnv& env_;
+    int rail_;
+    std::function<int(int)> code_;
+    uint64_t next_ = 0;
+};
+
+// The efe_valid cycle of the first calibrated sample of a rail at or after
+// a port cycle, or 0
+uint64_t efe_cycle_from(const TestEnv& env, int rail, uint64_t port_cycle) {
+    for (const EfeRecord& e : env.h.efe_log)
+        if (e.rail == rail && e.cycle >= port_cycle) return e.cycle;
+    return 0;
+}
+
+// Rail 0's enable and sequencer outputs and its phases' drive in every cycle,
+// also through APB accesses
+struct RailTrace : public CurrentTap {
+    explicit RailTrace(TestEnv& env) : env_(env) {}
+    void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
+        CurrentTap::on_current_cycle(cycle, in);
+        const RailLevels& l = env_.h.rail_now[0];
+        if (!l.rail_en && !enable_low) enable_low = cycle;
+        if (enable_low && l.seq_state == LVR_SEQ_OFF && !off) off = cycle;
+        if (off && l.hold_low) hold_after_off = true;
+    }
+    uint64_t enable_low = 0, off = 0;
+    bool hold_after_off = false;
+
+private:
+    TestEnv& env_;
+};
+
+bool rail_driven(TestEnv& env, int rail) {
+    for (int p = 0; p < kPhases; ++p)
+        if (env.h.phase_rail[p] == rail && env.h.pin_drive(p)) return true;
+    return false;
+}
+
+// Three samples 200 codes above the reference, then `later` for every
+// sample: runs until the hold of rail 0 has begun and, if `to_end`, until it
+// has ended. Returns the monitor cycles of both, 0 where not seen.
+struct HoldSeen {
+    uint64_t from = 0, end = 0;
+};
+
+HoldSeen run_hold(TestEnv& env, ForcedStream& forced, bool to_end, uint64_t limit) {
+    HoldSeen seen;
+    for (uint64_t k = 0; k < limit; ++k) {
+        forced.step();
+        const uint64_t now = env.h.cycle - 1;
+        const bool low = env.h.rail_now[0].hold_low;
+        if (low && !seen.from) seen.from = now;
+        if (seen.from && !low) {
+            seen.end = now;
+            break;
+        }
+        if (seen.from && !to_end) break;
+    }
+    return seen;
+}
+
+}  // namespace
+
+// Starts into an output held at 0.4 V while OFF, with RAIL_CTRL.EN written at
+// each of the 16 cycles of the error-sample frame. While OFF the DAC is 0, so
+// every sample reads saturated negative, and the samples around prot_start
+// must not be judged against the tracking reference.
+LVR_TEST(prebias_enable_sweep) {
+    const std::string name = "prebias_enable_sweep";
+    const double level = 0.4;
+    const int frame = ErrorAdc::kFrame;
+    // 12,000 samples of soft-start at the reset SS_SLEW, with the PARK
+    // samples of pre-bias and room to spare
+    const uint64_t start_limit = 240000;
+    env.h.watchdog = env.h.cycle + static_cast<uint64_t>(frame) * (start_limit + 30000);
+    Checker c;
+    std::vector<std::string> offsets(kRails);
+    std::vector<uint32_t> covered(kRails, 0);
+    int reached = 0;
+    for (int k = 0; k < frame; ++k) {
+        env.reset_all(level);
+        ProtShadow shadow(env, std::vector<lvr::ProtConfig>(kRails));
+        bool ok = true;
+        if (kRails > 1) {
+            uint32_t map = 0;
+            for (int p = 0; p < kPhases; ++p) map |= static_cast<uint32_t>(env.h.phase_rail[p]) << p;
+            ok &= env.set_phase_map(map);
+        }
+        for (int r = 0; r < kRails; ++r) {
+            ok &= env.load_coefficients(r);
+            ok &= env.configure_rail(r, 0.75, LVR_RST_REF_SS_SLEW);
+        }
+        c.expect(ok, "configuration refused");
+        env.h.run_until([&] { return env.h.cycle % frame == 0; }, frame);
+        env.h.run(static_cast<uint64_t>(k));
+        for (int r = 0; r < kRails; ++r) env.enable_rail(r, true);
+
+        std::vector<uint64_t> start(kRails, 0);
+        std::vector<bool> crossed(kRails, false);
+        uint32_t faults = 0;
+        bool early = false;
+        double min_current = 0.0;
+        auto watch = [&] {
+            const uint64_t now = env.h.cycle - 1;
+            // a rail that tripped never gets to ON with the reset response (latch)
+            bool settled = true;
+            for (int r = 0; r < kRails; ++r) {
+                const RailLevels& l = env.h.rail_now[r];
+                faults |= l.fault_status;
+                if (l.start && !start[r]) start[r] = now;
+                const bool ramp = l.ref_state == lvr::REF_RAMP || l.ref_state == lvr::REF_REG;
+                // the converter rounds, so a sample reads zero from half an LSB below
+                const double dac_v = env.h.dac(r) * ErrorAdc::kDacLsb;
+                if (ramp && dac_v >= env.h.plant.rails[r].output - ErrorAdc::kLsb / 2) crossed[r] = true;
+                settled = settled && (l.seq_state == kOn || l.fault_status);
+            }
+            for (int p = 0; p < kPhases; ++p) {
+                if (!crossed[env.h.phase_rail[p]] && env.h.pin_drive(p)) early = true;
+                // forced conduction after ON may sink current
+                if (env.h.rail_now[env.h.phase_rail[p]].seq_state != kOn)
+                    min_current = std::min(min_current, env.h.plant.phases[p].current);
+            }
+            return settled;
+        };
+        env.h.run_until(watch, start_limit);
+        // a trip is followed for a while, long enough for the hold to sink current
+        if (faults) env.h.run_until([&] { watch(); return false; }, 2000);
+
+        for (int r = 0; r < kRails; ++r) {
+            // the sample nearest to prot_start, from 8 cycles before to 7 after
+            int offset = 99;
+            for (const EfeRecord& e : env.h.efe_log)
+                if (e.rail == r && start[r] && e.cycle + 8 >= start[r] && e.cycle < start[r] + 8)
+                    offset = static_cast<int>(static_cast<int64_t>(e.cycle) - static_cast<int64_t>(start[r]));
+            if (offset != 99) covered[r] |= 1u << (offset + 8);
+            const bool on = env.h.rail_now[r].seq_state == kOn;
+            reached += on;
+            offsets[r] += (offsets[r].empty() ? "" : ",") + std::to_string(offset) + (on ? "" : "x");
+            const std::string at = fmt("enable at frame cycle %.0f, sample at S%+.0f, rail %.0f: ", k, offset, r);
+            c.expect(on, at + "rail did not reach ON, state " + std::to_string(env.h.rail_now[r].seq_state));
+        }
+        const std::string at = fmt("enable at frame cycle %.0f: ", k);
+        c.expect(faults == 0, at + "fault status " + hex(faults));
+        c.expect(!early, at + "a phase was driven before the ramp crossed the output");
+        c.expect(min_current >= 0.0, at + fmt("phase current %.3f A", min_current));
+        for (const std::string& e : shadow.errors) {
+            std::printf("  model: %s%s\n", at.c_str(), e.c_str());
+            c.expect(false, at + e);
+        }
+        env.print_figure(name, fmt("enable_cycle %.0f faults %.0f min_current_a %.3f early_drive %.0f", k, faults,
+                                   min_current, early));
+        std::string inv;
+        if (!env.invariants_ok(inv)) c.expect(false, at + inv);
+    }
+    for (int r = 0; r < kRails; ++r) {
+        env.print_figure(name, fmt("rail %.0f", r) + " sample_at_s_plus " + offsets[r] + " (x: not ON)");
+        c.expect(covered[r] == 0xFFFF, fmt("rail %.0f: the starts did not meet all 16 sample phases", r));
+    }
+    env.print_figure(name, fmt("starts_on %.0f of %.0f", reached, frame * kRails));
+    env.report(name, c.reason.empty(), c.reason);
+}
+
+// PROT_OV_HOLD 0 and hiccup for every class. Three samples 200 codes above
+// the reference trip overvoltage, then every sample is +255: the output is
+// at least the converter's range below the DAC code, so the first of them
+// ends the hold and the rail waits and restarts.
+LVR_TEST(ov_hold_no_limit_release) {
+    const std::string name = "ov_hold_no_limit_release";
+    const uint64_t wait = static_cast<uint64_t>(LVR_FIELD_GET(LVR_RST_PROT_RETRY, LVR_PROT_RETRY_WAIT)) * 1024;
+    env.h.watchdog = env.h.cycle + 500000 + wait;
+    env.reset_all();
+    Checker c;
+    ProtShadow shadow(env, hold_settings(env, LVR_RESP_HICCUP, 0));
+    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    env.h.run(20000);
+
+    ForcedStream forced(env, 0, [](int n) { return n < 3 ? -200 : 255; });
+    HoldSeen hold = run_hold(env, forced, true, 4000);
+    const uint64_t trip = efe_cycle_from(env, 0, forced.sent.at(0));
+    const uint64_t release = forced.sent.size() > 3 ? efe_cycle_from(env, 0, forced.sent[3]) : 0;
+    c.expect(hold.from && hold.from == trip + 3, "hold did not begin in D + 1 of the first -200 sample");
+    c.expect(hold.end && hold.end == release + 3, "hold did not end in D + 1 of the first +255 sample");
+    const int after = env.h.rail_now[0].seq_state;
+    c.expect(after == kWait, "rail 0 not in WAIT after the hold, state " + std::to_string(after));
+
+    // +255 on until the restart, exactly the wait after the first WAIT cycle
+    uint64_t restart = 0;
+    for (uint64_t k = 0; k < wait + 2000 && !restart; ++k) {
+        forced.step();
+        if (env.h.rail_now[0].start) restart = env.h.cycle - 1;
+    }
+    forced.stop();
+    c.expect(restart && restart == hold.end + wait, fmt("restart %.0f cycles after the first WAIT cycle, wait %.0f",
+                                                       restart ? static_cast<double>(restart - hold.end) : -1.0,
+                                                       static_cast<double>(wait)));
+    env.h.run(4000);
+    c.expect(env.h.rail_now[0].seq_state == kSoftStart, "rail 0 not in SOFTSTART after the restart");
+    for (int r = 1; r < kRails; ++r) c.expect(env.h.rail_now[r].seq_state == kOn, "other rail left ON");
+    env.print_figure(name, fmt("trip_sample %.0f hold_from %.0f release_sample %.0f hold_end %.0f",
+                               static_cast<double>(trip), static_cast<double>(hold.from),
+                               static_cast<double>(release), static_cast<double>(hold.end)) +
+                               fmt(" restart %.0f", static_cast<double>(restart)));
+    check_records(env, shadow, c, name);
+    c.expect(env.rail_read(0, LVR_R_RETRY_COUNT) == 1, "RETRY_COUNT not 1 after the restart");
+    finish(env, name, c);
+}
+
+// The same trip, with every later sample at -256, so no sample releases the
+// hold. RAIL_CTRL.EN cleared during the hold takes the rail to OFF in the
+// cycle after the enable falls, and the phases are let go.
+LVR_TEST(ov_hold_disable) {
+    const std::string name = "ov_hold_disable";
+    env.h.watchdog = env.h.cycle + 600000;
+    env.reset_all();
+    Checker c;
+    ProtShadow shadow(env, hold_settings(env, LVR_RESP_HICCUP, 0));
+    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    env.h.run(20000);
+
+    ForcedStream forced(env, 0, [](int n) { return n < 3 ? -200 : -256; });
+    HoldSeen hold = run_hold(env, forced, false, 4000);
+    c.expect(hold.from != 0, "overvoltage did not hold the phases low");
+    bool held = true;
+    for (int k = 0; k < 5000; ++k) {
+        forced.step();
+        held = held && env.h.rail_now[0].hold_low;
+    }
+    c.expect(held, "the hold ended with every sample at -256");
+
+    RailTrace trace(env);
+    forced.fill(env.h.cycle + 64);
+    env.enable_rail(0, false);
+    bool driven = false;
+    for (int k = 0; k < 4000; ++k) {
+        forced.step();
+        // pwm_drive follows prot_hold_low one cycle later
+        if (trace.off && env.h.cycle >= trace.off + 1 && rail_driven(env, 0)) driven = true;
+    }
+    forced.stop();
+    env.h.run(200);
+    c.expect(trace.enable_low != 0, "RAIL_CTRL.EN never fell at the unit");
+    c.expect(trace.off && trace.off == trace.enable_low + 1,
+             fmt("OFF %.0f cycles after the enable fell", trace.off ? static_cast<double>(trace.off - trace.enable_low) : -1.0));
+    c.expect(!trace.hold_after_off, "prot_hold_low high after OFF");
+    c.expect(!driven, "a phase of rail 0 driven after OFF");
+    for (int r = 1; r < kRails; ++r) c.expect(env.h.rail_now[r].seq_state == kOn, "other rail left ON");
+    env.print_figure(name, fmt("hold_from %.0f enable_low %.0f off %.0f", static_cast<double>(hold.from),
+                               static_cast<double>(trace.enable_low), static_cast<double>(trace.off)) +
+                               fmt(" output_v %.4f", env.h.plant.rails[0].output));
     check_records(env, shadow, c, name);
     finish(env, name, c);
 }

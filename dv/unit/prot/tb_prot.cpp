@@ -307,6 +307,7 @@ class Tb {
   int state(int r) { return int(get_bits(top_->prot_state, 3 * r, 3)); }
   bool shutdown(int r) { return get_bits(top_->prot_shutdown, r, 1); }
   bool hold_low(int r) { return get_bits(top_->prot_hold_low, r, 1); }
+  bool start(int r) { return get_bits(top_->prot_start, r, 1); }
   uint32_t status(int r) { return uint32_t(get_bits(top_->prot_fault_status, 7 * r, 7)); }
   uint32_t first_fault(int r) { return uint32_t(get_bits(top_->prot_first_fault, 7 * r, 7)); }
   uint32_t cap_value(int r, int c) { return uint32_t(get_bits(top_->prot_cap_value, (r * kClasses + c) * kCapW, kCapW)); }
@@ -1434,6 +1435,203 @@ static void test_park_abs() {
   report("park_absolute_ov", tb, "");
 }
 
+// Saturated codes of the error ADC, in efe_err units (1/16 code)
+static constexpr int64_t kSatLow = -4096;
+static constexpr int64_t kSatHigh = 4080;
+
+// True in the cycles where rail r's sample slot falls
+static bool sample_slot(const Tb& tb, int r) { return int(tb.cycle_ % kSamplePeriod) == tb.offset_[r]; }
+
+// A start into a pre-biased output. While OFF the DAC is 0, so ov_ref is 0
+// and every sample reads saturated negative. The enable is placed so that
+// one of these samples has its efe_valid in S + k, k from -2 to 1, with S
+// the prot_start cycle. ref_prebias and the PROT_OV_ABS code follow in
+// S + 1, as lvr_ref gives them. None of these samples may fire.
+static void test_prebias_start_sweep() {
+  Tb tb;
+  int runs = 0;
+  std::string seen;
+  for (int r = 0; r < kRails; r++) {
+    for (int k = -2; k <= 1; k++) {
+      tb.reset();
+      tb.in_.phase_map = split_map();
+      tb.ref_auto_ = false;
+      tb.stream_on_.assign(kRails, false);
+      tb.in_.ref_dac.assign(kRails, 0);
+      tb.run(40);
+      while (!sample_slot(tb, r)) tb.tick();
+      // the slot in T = S + k, with S = E + 1 for the enable in E
+      const uint64_t t = tb.cycle_ + 3 * kSamplePeriod;
+      const uint64_t enable = t - uint64_t(k) - 1;
+      bool started = false;
+      uint64_t start_at = 0;
+      bool fault = false;
+      while (tb.cycle_ <= t + 12) {
+        if (tb.cycle_ == enable) tb.in_.rail_en[r] = true;
+        if (started) {
+          tb.in_.ref_prebias[r] = true;
+          tb.in_.ref_dac[r] = tb.cfg_[r].ov_abs;
+        }
+        if (sample_slot(tb, r)) tb.sample(r, kSatLow, true);
+        started = started || tb.model().rail(r).start;
+        if (tb.model().rail(r).start) start_at = tb.cycle_;
+        tb.tick();
+        fault = fault || tb.status(r) != 0 || tb.hold_low(r) || tb.shutdown(r);
+      }
+      const int offset = int(int64_t(t) - int64_t(start_at));
+      seen += std::string(seen.empty() ? "" : ",") + std::to_string(offset) + (fault ? ":trip" : ":clean");
+      if (start_at != enable + 1) tb.error("prot_start not in the cycle after the enable");
+      if (offset != k) tb.error("sample placed at S" + std::to_string(offset) + ", wanted S" + std::to_string(k));
+      if (fault) tb.error("sample at S" + std::to_string(k) + " raised overvoltage");
+      if (tb.state(r) != RAIL_SOFTSTART) tb.error("rail left SOFTSTART after the sample at S" + std::to_string(k));
+      runs++;
+    }
+  }
+  if (tb.fired_[FC_OV] != 0) tb.error("the model fired overvoltage");
+  report("prebias_start_sweep", tb, "starts=" + std::to_string(runs) + " sample_at_s_plus=" + seen);
+}
+
+// Three samples 200 codes above the reference, then the output below it by
+// the converter's whole range. Overvoltage fires on the first and holds
+// without a limit; the first saturated positive sample is a release sample.
+struct HoldRun {
+  std::vector<uint64_t> decided;  // decision cycles of the driven samples
+  uint64_t hold_from = 0, hold_to = 0;
+};
+
+static HoldRun drive_hold(Tb& tb, int r, int high_samples, int64_t later, bool later_sat, int cycles,
+                          const std::function<void()>& each = [] {}) {
+  HoldRun run;
+  tb.stream_on_[r] = false;
+  while (!sample_slot(tb, r)) tb.tick();
+  int n = 0;
+  bool held = false;
+  for (int i = 0; i < cycles; i++) {
+    each();
+    if (sample_slot(tb, r)) {
+      if (n < high_samples)
+        tb.sample(r, -16 * 200);
+      else
+        tb.sample(r, later, later_sat);
+      run.decided.push_back(tb.cycle_ + 2);
+      n++;
+    }
+    tb.tick();
+    if (tb.hold_low(r) && !held) run.hold_from = tb.cycle_;
+    if (tb.hold_low(r)) run.hold_to = tb.cycle_;
+    held = held || tb.hold_low(r);
+  }
+  return run;
+}
+
+static void test_ov_hold_saturated_release() {
+  Tb tb;
+  std::string figures;
+  for (int r = 0; r < kRails; r++) {
+    tb.reset();
+    tb.in_.phase_map = split_map();
+    for (auto& c : tb.cfg_) c.ov_hold = 0;
+    bring_up(tb);
+    const uint64_t lost_before = tb.lost(r, FC_OV);
+    HoldRun run = drive_hold(tb, r, 3, kSatHigh, true, 4 * kSamplePeriod + 4);
+    const uint64_t release = run.decided[3];
+    if (run.hold_from != run.decided[0] + 1) tb.error("hold did not begin in D + 1 of the first sample");
+    if (run.hold_to != release) tb.error("hold did not end at the decision of the first saturated positive sample");
+    if (tb.state(r) != RAIL_WAIT) tb.error("rail not in WAIT after the hold ended");
+    if (tb.lost(r, FC_OV) != lost_before) tb.error("overvoltage fired again during the hold");
+
+    // saturated positive samples go on through the wait; the restart comes
+    // wait x 1024 cycles after the first WAIT cycle
+    uint64_t start_at = 0;
+    for (int i = 0; i < 1200 && !start_at; i++) {
+      if (sample_slot(tb, r)) tb.sample(r, kSatHigh, true);
+      tb.tick();
+      if (tb.start(r)) start_at = tb.cycle_;
+    }
+    if (start_at != release + 1 + 1024 * uint64_t(tb.cfg_[r].wait)) tb.error("restart not wait x 1024 cycles after WAIT");
+    if (tb.retry_count(r) != 1) tb.error("RETRY_COUNT not 1 at the restart");
+    tb.stream_on_[r] = true;
+    tb.run_until(r, RAIL_ON, 400);
+    tb.run(40);
+    figures += " rail" + std::to_string(r) + "_hold=" + std::to_string(run.hold_to + 1 - run.hold_from) +
+               "_restart_after=" + std::to_string(start_at - release);
+  }
+  report("ov_hold_saturated_release", tb, figures);
+}
+
+// The same hold, but the output stays above the reference's range and
+// software clears RAIL_CTRL.EN during the hold: OFF in the next cycle
+static void test_ov_hold_disable() {
+  Tb tb;
+  std::string figures;
+  for (int r = 0; r < kRails; r++) {
+    tb.reset();
+    tb.in_.phase_map = split_map();
+    for (auto& c : tb.cfg_) c.ov_hold = 0;
+    bring_up(tb);
+    HoldRun run = drive_hold(tb, r, 3, kSatLow, true, 2000);
+    if (!tb.hold_low(r)) tb.error("hold did not run until the enable was cleared");
+    const uint64_t clear_at = tb.cycle_;
+    tb.in_.rail_en[r] = false;
+    bool late = false;
+    for (int i = 0; i < 400; i++) {
+      if (sample_slot(tb, r)) tb.sample(r, kSatLow, true);
+      tb.tick();
+      if (tb.state(r) != RAIL_OFF || tb.hold_low(r) || tb.shutdown(r)) late = true;
+    }
+    if (late) tb.error("rail not OFF from the cycle after the enable was cleared");
+    if (!((tb.status(r) >> FC_OV) & 1)) tb.error("OV status lost on the way to OFF");
+    figures += " rail" + std::to_string(r) + "_hold_from=" + std::to_string(run.hold_from) +
+               "_cleared=" + std::to_string(clear_at);
+    tb.stream_on_[r] = true;
+    tb.run(40);
+  }
+  report("ov_hold_disable", tb, figures);
+}
+
+// The absolute check trips in PARK, so the DAC sits at PROT_OV_ABS during
+// the hold, and the output below it reads saturated positive. The first
+// such sample ends the hold, well before the reset limit of 102,400 cycles.
+static void test_abs_hold_release() {
+  Tb tb;
+  std::string figures;
+  for (int r = 0; r < kRails; r++) {
+    tb.reset();
+    tb.in_.phase_map = split_map();
+    tb.cfg_[r].resp.fill(RESP_LATCH);
+    tb.ref_auto_ = false;
+    tb.stream_on_.assign(kRails, false);
+    tb.in_.rail_en[r] = true;
+    tb.run_until(r, RAIL_SOFTSTART, 20);
+    tb.in_.ref_prebias[r] = true;
+    tb.in_.ref_dac[r] = tb.cfg_[r].ov_abs;
+    tb.run(kSamplePeriod);
+    tb.in_.ref_abs_check[r] = true;
+    while (!sample_slot(tb, r)) tb.tick();
+    tb.sample(r, -5);
+    tb.tick();
+    tb.in_.ref_abs_check[r] = false;
+    tb.run(4);
+    if (!tb.hold_low(r)) tb.error("absolute check did not start the hold");
+    uint64_t first = 0, ended = 0;
+    for (int i = 0; i < 20 * kSamplePeriod && !ended; i++) {
+      if (sample_slot(tb, r)) {
+        tb.sample(r, kSatHigh, true);
+        if (!first) first = tb.cycle_;
+      }
+      tb.tick();
+      if (!tb.hold_low(r)) ended = tb.cycle_;
+    }
+    if (!ended || ended != first + 3) tb.error("hold did not end in D + 1 of the first saturated positive sample");
+    tb.run(4);
+    if (tb.state(r) != RAIL_LATCHED) tb.error("rail not LATCHED after the hold (response latch)");
+    figures += " rail" + std::to_string(r) + "_ended_after=" + std::to_string(ended ? ended - first : 0);
+    tb.in_.rail_en[r] = false;
+    tb.run(10);
+  }
+  report("abs_hold_saturated_release", tb, figures);
+}
+
 // prot_shutdown or prot_hold_low exactly 3 cycles after the faulting input
 static void test_response_time() {
   Tb tb;
@@ -1720,6 +1918,10 @@ int main(int argc, char** argv) {
   if (want("nouv")) test_no_uv();
   if (want("slew")) test_slew_hold();
   if (want("park")) test_park_abs();
+  if (want("prebias")) test_prebias_start_sweep();
+  if (want("satrelease")) test_ov_hold_saturated_release();
+  if (want("disable")) test_ov_hold_disable();
+  if (want("absrelease")) test_abs_hold_release();
   if (want("response")) test_response_time();
   if (want("ocpeak")) test_oc_predicted_peak();
   if (want("occount")) test_oc_count();

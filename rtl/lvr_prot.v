@@ -271,6 +271,7 @@ module lvr_prot #(
       .prot_toc_value (prot_toc_value),
       .prot_run       (prot_run),
       .prot_uv_en     (prot_uv_en),
+      .prot_start     (prot_start),
       .prot_cand      (prot_cand),
       .prot_cand_value(prot_cand_value),
       .prot_cand_phase(prot_cand_phase),

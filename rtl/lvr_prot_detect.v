@@ -44,6 +44,7 @@ module lvr_prot_detect #(
     prot_toc_value,
     prot_run,
     prot_uv_en,
+    prot_start,
     prot_cand,
     prot_cand_value,
     prot_cand_phase,
@@ -110,6 +111,7 @@ module lvr_prot_detect #(
   input wire [NUM_RAILS*VAL_W-1:0] prot_toc_value;
   input wire [NUM_RAILS-1:0] prot_run;
   input wire [NUM_RAILS-1:0] prot_uv_en;
+  input wire [NUM_RAILS-1:0] prot_start;
 
   output reg [NUM_RAILS*NC-1:0] prot_cand;
   output reg [NUM_RAILS*NC*VAL_W-1:0] prot_cand_value;
@@ -119,7 +121,9 @@ module lvr_prot_detect #(
 
   genvar gp;
 
-  // Error sample, cycle T: pick the rail's reference and thresholds
+  // Error sample, cycle T: pick the rail's reference and thresholds. A sample
+  // that straddles a start is converted before ref_prebias rises, so
+  // prot_start blanks the tracking check here, in T+1 and again in D.
   reg [NUM_RAILS-1:0] prot_smp_sel;
   reg [LVR_DAC_W-1:0] prot_smp_dac;
   reg [LVR_DAC_W-1:0] prot_smp_ovref;
@@ -160,7 +164,7 @@ module lvr_prot_detect #(
         prot_smp_ov_th = prot_ov_th[r*LVR_VTH_W+:LVR_VTH_W];
         prot_smp_ov_rel = prot_ov_rel[r*LVR_VTH_W+:LVR_VTH_W];
         prot_smp_uv_th = prot_uv_th[r*LVR_VTH_W+:LVR_VTH_W];
-        prot_smp_blank = ref_prebias[r];
+        prot_smp_blank = ref_prebias[r] || prot_start[r];
         prot_smp_abs = ref_abs_check[r];
         prot_smp_uv_ok = prot_uv_en[r] && !ref_prebias[r];
         prot_smp_rail = r[LVR_RAIL_CH_W-1:0];
@@ -273,7 +277,6 @@ module lvr_prot_detect #(
   wire prot_smp_ov_expire = prot_smp_ov_allow_s1 >= {1'b0, prot_smp_ogap, 8'd0};
   wire prot_smp_track = (prot_smp_dneg_x > prot_smp_ovth_s1) ||
       (prot_smp_sat_s1 && prot_smp_neg_s1 && prot_smp_ov_fits);
-  wire prot_smp_ov = (!prot_smp_blank_s1 && prot_smp_track) || prot_smp_abs_s1;
   wire prot_smp_rel = !prot_smp_sat_s1 && (prot_smp_dneg_x < prot_smp_relth_s1);
   wire prot_smp_follow = !prot_smp_sat_s1 && !prot_smp_ovth_s1[OVTH_W-1];
 
@@ -289,12 +292,15 @@ module lvr_prot_detect #(
       (prot_smp_sat_s1 && !prot_smp_neg_s1 && prot_smp_uv_fits);
 
   reg prot_smp_uv_ok_now;
-  always @* begin : b_smp_uv_ok
+  reg prot_smp_start_now;
+  always @* begin : b_smp_now
     integer r;
     prot_smp_uv_ok_now = 1'b0;
+    prot_smp_start_now = 1'b0;
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       if (prot_smp_rail_s1 == r[LVR_RAIL_CH_W-1:0]) begin
         prot_smp_uv_ok_now = prot_uv_en[r] && !ref_prebias[r];
+        prot_smp_start_now = prot_start[r];
       end
     end
   end
@@ -309,7 +315,8 @@ module lvr_prot_detect #(
   reg prot_smp_valid_s2;
   reg [LVR_RAIL_CH_W-1:0] prot_smp_rail_s2;
   reg [LVR_DAC_W-1:0] prot_smp_dac_s2;
-  reg prot_smp_ov_s2;
+  reg prot_smp_track_s2;
+  reg prot_smp_abs_s2;
   reg prot_smp_uv_s2;
   reg prot_smp_rel_s2;
   reg prot_smp_follow_s2;
@@ -325,7 +332,8 @@ module lvr_prot_detect #(
       prot_smp_valid_s2 <= 1'b0;
       prot_smp_rail_s2 <= {LVR_RAIL_CH_W{1'b0}};
       prot_smp_dac_s2 <= {LVR_DAC_W{1'b0}};
-      prot_smp_ov_s2 <= 1'b0;
+      prot_smp_track_s2 <= 1'b0;
+      prot_smp_abs_s2 <= 1'b0;
       prot_smp_uv_s2 <= 1'b0;
       prot_smp_rel_s2 <= 1'b0;
       prot_smp_follow_s2 <= 1'b0;
@@ -339,7 +347,8 @@ module lvr_prot_detect #(
       prot_smp_valid_s2 <= prot_smp_valid_s1;
       prot_smp_rail_s2 <= prot_smp_rail_s1;
       prot_smp_dac_s2 <= prot_smp_dac_s1;
-      prot_smp_ov_s2 <= prot_smp_ov;
+      prot_smp_track_s2 <= prot_smp_track && !prot_smp_blank_s1 && !prot_smp_start_now;
+      prot_smp_abs_s2 <= prot_smp_abs_s1;
       prot_smp_uv_s2 <= prot_smp_uv && prot_smp_uv_ok_s1 && prot_smp_uv_ok_now;
       prot_smp_rel_s2 <= prot_smp_rel;
       prot_smp_follow_s2 <= prot_smp_follow;
@@ -584,7 +593,7 @@ module lvr_prot_detect #(
       prot_cand_value[(r*NC+LVR_FC_TOTAL_OC)*VAL_W+:VAL_W] = prot_toc_value[r*VAL_W+:VAL_W];
 
       if (prot_smp_valid_s2 && (prot_smp_rail_s2 == r[LVR_RAIL_CH_W-1:0])) begin
-        prot_cand[r*NC+LVR_FC_OV] = prot_smp_ov_s2;
+        prot_cand[r*NC+LVR_FC_OV] = (prot_smp_track_s2 && !prot_start[r]) || prot_smp_abs_s2;
         prot_cand[r*NC+LVR_FC_UV] = prot_smp_uv_s2;
         prot_release[r] = prot_smp_rel_s2;
       end

@@ -129,9 +129,11 @@ the thresholds of PROT_VOUT in error ADC codes:
   the held references and the DAC code, in DAC codes.
 * ``m = -8 * go - efe_err`` is how far the output is above the tracking
   reference, in 1/16 error code.
-* Overvoltage candidate: ``ref_prebias`` low in T and either ``m > 16 *
-  OV_TH`` or (``efe_sat`` and ``efe_err < 0`` and ``8 * go + 16 * OV_TH <
-  4096``); or ``ref_abs_check`` high in T and ``efe_err <= 0``. The
+* Overvoltage candidate: the tracking check, ``m > 16 * OV_TH`` or
+  (``efe_sat`` and ``efe_err < 0`` and ``8 * go + 16 * OV_TH < 4096``), or
+  the absolute check, ``ref_abs_check`` high in T and ``efe_err <= 0``. The
+  tracking check is blanked when ``ref_prebias`` of the rail is high in T or
+  ``prot_start`` of the rail is high in any of cycles T, T + 1 and D. The
   absolute check is never blanked.
 * Undervoltage candidate: ``efe_err - 16 * UV_TH > 8 * gu``, or
   (``efe_sat`` and ``efe_err >= 0`` and ``8 * gu + 16 * UV_TH < 4096``).
@@ -141,6 +143,17 @@ With both gaps at zero these are the plain window checks, and a saturated
 sample counts in its direction. 4096 is the error ADC's full scale of 256
 codes, so a saturated sample counts only while the held bound lies inside
 the converter's range, where the sample is certain to be beyond it.
+
+lvr_ref raises ``ref_prebias`` only in the cycle after ``prot_start``, so
+the start blank covers every sample that straddles it. For example, take a
+setpoint of 3000 (0.75 V) and an output held at 0.4 V by another supply
+while the rail is OFF. ``ov_ref`` follows the DAC code 0 and every sample
+reads -256, saturated. With ``prot_start`` in cycle S, a sample with
+``efe_valid`` in S - 2, S - 1 or S is decided in SOFTSTART, and without the
+blank it would fire overvoltage and hold the phases low against the
+pre-biased output. With it, no sample of the start is judged against the
+tracking reference until ``ref_prebias`` falls, when the ramp has crossed
+0.4 V.
 
 The undervoltage gating keeps a rail that is off, starting, stopping by fault
 or waiting from reporting undervoltage. Otherwise the discharging output after

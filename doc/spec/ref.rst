@@ -175,7 +175,8 @@ PROT_OV_ABS in the next cycle, and entering IDLE sets it to 0 in the next
 cycle. Both cancel the DAC updates of samples still in flight.
 
 **Pre-bias start.** While ``ref_prebias`` is high the phases stay off and the
-tracking overvoltage check is blanked. It clears on the first sample in RAMP
+tracking overvoltage check is blanked, as it is for a sample that straddles
+``prot_start`` (see Protection, Detectors). It clears on the first sample in RAMP
 with ``efe_err >= 0`` (the ramp has crossed the output, so the output is not
 above the reference), or when RAMP reaches its target, whichever comes
 first. A sample saturated positive counts as ``efe_err >= 0``. From then

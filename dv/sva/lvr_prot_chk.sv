@@ -247,6 +247,8 @@ module lvr_prot_chk #(
     logic [2:0] uv_pipe;
     logic [1:0] judged_pipe;
     logic [2:0] abs_pipe;
+    logic [1:0] sample_pipe;
+    logic [1:0] start_pipe;
     logic live_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -260,6 +262,8 @@ module lvr_prot_chk #(
         uv_pipe <= '0;
         judged_pipe <= '0;
         abs_pipe <= '0;
+        sample_pipe <= '0;
+        start_pipe <= '0;
         live_q <= 1'b0;
       end else begin
         state_q <= state;
@@ -271,6 +275,8 @@ module lvr_prot_chk #(
         uv_pipe <= {uv_pipe[1:0], uv_sample && uv_judged};
         judged_pipe <= {judged_pipe[0], uv_judged};
         abs_pipe <= {abs_pipe[1:0], abs_sample};
+        sample_pipe <= {sample_pipe[0], my_sample};
+        start_pipe <= {start_pipe[0], prot_start[r]};
         live_q <= live_state;
       end
     end
@@ -358,6 +364,12 @@ module lvr_prot_chk #(
     a_stop_exclusive :
     assert property (@(posedge clk) disable iff (!ready) !(prot_shutdown[r] && prot_hold_low[r]))
     else $error("rail %0d shutdown and hold together", r);
+
+    // Only the absolute check fires for a sample that straddles a start
+    a_ov_start_blank :
+    assert property (@(posedge clk) disable iff (!ready)
+        fire[LVR_FC_OV] && sample_pipe[1] && ((|start_pipe) || prot_start[r]) |-> abs_pipe[1])
+    else $error("rail %0d tracking overvoltage on a sample straddling a start", r);
 
     a_hold_in_shutdown :
     assert property (@(posedge clk) disable iff (!ready)

@@ -206,6 +206,7 @@ module lvr_prot_detect #(
   reg signed [OVTH_W-1:0] prot_smp_relth_s1;
   reg prot_smp_blank_s1;
   reg prot_smp_abs_s1;
+  reg prot_smp_pos_s1;
   reg prot_smp_uv_ok_s1;
   reg signed [GAP_W-1:0] prot_smp_ugap_s1;
   reg signed [GAP_W-1:0] prot_smp_ogap_s1;
@@ -228,6 +229,7 @@ module lvr_prot_detect #(
       prot_smp_relth_s1 <= {OVTH_W{1'b0}};
       prot_smp_blank_s1 <= 1'b0;
       prot_smp_abs_s1 <= 1'b0;
+      prot_smp_pos_s1 <= 1'b0;
       prot_smp_uv_ok_s1 <= 1'b0;
       prot_smp_ugap_s1 <= {GAP_W{1'b0}};
       prot_smp_ogap_s1 <= {GAP_W{1'b0}};
@@ -248,6 +250,7 @@ module lvr_prot_detect #(
       prot_smp_relth_s1 <= prot_smp_relth;
       prot_smp_blank_s1 <= prot_smp_blank;
       prot_smp_abs_s1 <= prot_smp_abs && prot_smp_at_abs;
+      prot_smp_pos_s1 <= !prot_smp_at_abs;
       prot_smp_uv_ok_s1 <= prot_smp_uv_ok;
       prot_smp_ugap_s1 <= $signed({1'b0, prot_smp_dac}) - $signed({1'b0, prot_smp_uvref});
       prot_smp_ogap_s1 <= $signed({1'b0, prot_smp_ovref}) - $signed({1'b0, prot_smp_dac});
@@ -277,7 +280,9 @@ module lvr_prot_detect #(
   wire prot_smp_ov_expire = prot_smp_ov_allow_s1 >= {1'b0, prot_smp_ogap, 8'd0};
   wire prot_smp_track = (prot_smp_dneg_x > prot_smp_ovth_s1) ||
       (prot_smp_sat_s1 && prot_smp_neg_s1 && prot_smp_ov_fits);
-  wire prot_smp_rel = !prot_smp_sat_s1 && (prot_smp_dneg_x < prot_smp_relth_s1);
+  // A sample saturated positive is below any overvoltage bound, so it releases
+  wire prot_smp_rel = (!prot_smp_sat_s1 && (prot_smp_dneg_x < prot_smp_relth_s1)) ||
+      (prot_smp_sat_s1 && prot_smp_pos_s1);
   wire prot_smp_follow = !prot_smp_sat_s1 && !prot_smp_ovth_s1[OVTH_W-1];
 
   // Undervoltage against the held reference

@@ -151,8 +151,8 @@ module lvr_prot_seq (
         else if (ref_stop_done) prot_state_next = LVR_RAIL_OFF;
       end
       LVR_RAIL_SHUTDOWN: begin
-        if (prot_holding) prot_state_next = LVR_RAIL_SHUTDOWN;
-        else if (!reg_rail_en) prot_state_next = LVR_RAIL_OFF;
+        if (!reg_rail_en) prot_state_next = LVR_RAIL_OFF;
+        else if (prot_holding) prot_state_next = LVR_RAIL_SHUTDOWN;
         else if (prot_resp_latch) prot_state_next = LVR_RAIL_LATCHED;
         else if (prot_resp_retry && prot_budget_out) prot_state_next = LVR_RAIL_LATCHED;
         else prot_state_next = LVR_RAIL_WAIT;
@@ -173,8 +173,9 @@ module lvr_prot_seq (
   end
 
   wire prot_to_off = (prot_state_next == LVR_RAIL_OFF) && (prot_state != LVR_RAIL_OFF);
-  wire prot_hold_next = prot_ov_fire ||
-      (prot_hold && !(prot_st_shutdown && (prot_release || prot_hold_expired)));
+  // A disable ends the hold whatever its timer or the samples say
+  wire prot_hold_next = !prot_to_off && (prot_ov_fire ||
+      (prot_hold && !(prot_st_shutdown && (prot_release || prot_hold_expired))));
   wire prot_next_run = (prot_state_next == LVR_RAIL_SOFTSTART) ||
       (prot_state_next == LVR_RAIL_ON) || (prot_state_next == LVR_RAIL_SOFTSTOP);
   // Undervoltage is judged only after soft-start. A light-load soft-start in

@@ -45,9 +45,9 @@ ON          a class fires                                  SHUTDOWN
 ON          ``reg_rail_en`` low                            SOFTSTOP
 SOFTSTOP    a class fires                                  SHUTDOWN
 SOFTSTOP    ``ref_stop_done``                              OFF
+SHUTDOWN    ``reg_rail_en`` low                            OFF
 SHUTDOWN    overvoltage fires, or the hold is running      SHUTDOWN
             and no release sample is decided
-SHUTDOWN    ``reg_rail_en`` low                            OFF
 SHUTDOWN    response latch                                 LATCHED
 SHUTDOWN    response retry and RETRY_COUNT >= retries      LATCHED
 SHUTDOWN    otherwise (hiccup, or retry with budget left)  WAIT
@@ -58,7 +58,9 @@ LATCHED     ``reg_rail_en`` low                            OFF
 ==========  =============================================  ===============
 
 So SHUTDOWN without the overvoltage hold lasts exactly one cycle, and the
-phases are kept off after it by ``prot_shutdown`` in WAIT and LATCHED.
+phases are kept off after it by ``prot_shutdown`` in WAIT and LATCHED. A
+rail whose ``reg_rail_en`` is low leaves SHUTDOWN for OFF in the next cycle
+whatever the hold.
 
 The outputs follow the state register:
 
@@ -137,18 +139,21 @@ the thresholds of PROT_VOUT in error ADC codes:
   absolute check is never blanked.
 * Undervoltage candidate: ``efe_err - 16 * UV_TH > 8 * gu``, or
   (``efe_sat`` and ``efe_err >= 0`` and ``8 * gu + 16 * UV_TH < 4096``).
-* Release sample: ``efe_sat`` low and ``m < 16 * OV_REL``.
+* Release sample: ``efe_sat`` low and ``m < 16 * OV_REL``, or ``efe_sat``
+  high and ``efe_err > 0``.
 
 With both gaps at zero these are the plain window checks, and a saturated
 sample counts in its direction. 4096 is the error ADC's full scale of 256
 codes, so a saturated sample counts only while the held bound lies inside
-the converter's range, where the sample is certain to be beyond it.
+the converter's range, where the sample is certain to be beyond it. A
+sample saturated positive reports the output at least that range below the
+DAC code, so it is below any overvoltage bound and releases.
 
 lvr_ref raises ``ref_prebias`` only in the cycle after ``prot_start``, so
 the start blank covers every sample that straddles it. For example, take a
 setpoint of 3000 (0.75 V) and an output held at 0.4 V by another supply
 while the rail is OFF. ``ov_ref`` follows the DAC code 0 and every sample
-reads -256, saturated. With ``prot_start`` in cycle S, a sample with
+reads -256 codes, saturated. With ``prot_start`` in cycle S, a sample with
 ``efe_valid`` in S - 2, S - 1 or S is decided in SOFTSTART, and without the
 blank it would fire overvoltage and hold the phases low against the
 pre-biased output. With it, no sample of the start is judged against the
@@ -223,22 +228,25 @@ next saturated sample would fire.
 goes to (or stays in) SHUTDOWN with ``prot_hold_low`` high, whatever other
 classes fire with it. The hold ends in the decision cycle of a release
 sample, and the state leaves SHUTDOWN in that same cycle by the table above.
-While the hold runs, overvoltage does not fire again, so a long overvoltage
-does not fill LOST.
+It also ends in any cycle of SHUTDOWN with ``reg_rail_en`` low, where the
+state goes to OFF. While the hold runs, overvoltage does not fire again, so
+a long overvoltage does not fill LOST.
 
 The hold also has a time limit, H = PROT_OV_HOLD in units of 1024 cycles,
 read in every cycle of the hold. A hold timer is 1 in the first cycle of
 the hold (the first cycle with ``prot_hold_low`` high) and counts up in
 every further cycle of it. In a cycle C in which H is nonzero, the timer is
-at least H x 1024 and no release sample is decided, the hold ends. The
-state stays SHUTDOWN in cycle C + 1 with ``prot_hold_low`` low and
-``prot_shutdown`` high, and leaves SHUTDOWN there by the table above, so the
-rail follows the response of the classes that fired. Without a release
-sample, ``prot_hold_low`` is therefore high for exactly H x 1024 cycles.
-We need the limit because loss of feedback is not judged in SHUTDOWN. If
-the error stream stops during the hold, the hold ends at its limit and the
-phases are turned off. With H = 0 the hold has no time limit. The reset
-value of 100 gives 102,400 cycles (256 us).
+at least H x 1024 and no release sample is decided, the hold ends. With
+``reg_rail_en`` high in C, the state stays SHUTDOWN in cycle C + 1 with
+``prot_hold_low`` low and ``prot_shutdown`` high, and leaves SHUTDOWN there
+by the table above, so the rail follows the response of the classes that
+fired. Without a release sample or a disable, ``prot_hold_low`` is
+therefore high for exactly H x 1024 cycles. We need the limit because loss
+of feedback is not judged in SHUTDOWN. If the error stream stops during the
+hold, the hold ends at its limit and the phases are turned off. With H = 0
+the hold has no time limit, and it ends at the first release sample
+(saturated positive included) or when software clears RAIL_CTRL.EN. The
+reset value of 100 gives 102,400 cycles (256 us).
 
 **Overtemperature.** Sensor p belongs to phase p and to the rail that
 ``reg_phase_map[p]`` gives in cycle T (rail 0 in a one-rail build). A
@@ -437,3 +445,11 @@ hiccup, and the error stream stops. ``prot_hold_low`` is high in cycles
 501 to 2548. The timer reaches 2048 in cycle 2548, so in cycle 2549 the
 state is SHUTDOWN with ``prot_shutdown`` high, and from cycle 2550 it is
 WAIT.
+
+With PROT_OV_HOLD = 0 and the response hiccup, an overvoltage fires on a
+rail that is ON at 3000 and the hold holds every phase low. The output
+then falls so far that every later sample reads +255 codes, saturated. The first
+of them, with ``efe_valid`` in cycle T, is a release sample, so
+``prot_hold_low`` is low from T + 3 and the rail is in WAIT. Had
+``reg_rail_en`` been low in a cycle C of the hold instead, the rail would
+be OFF with ``prot_hold_low`` low from cycle C + 1.

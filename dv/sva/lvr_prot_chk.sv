@@ -230,6 +230,7 @@ module lvr_prot_chk #(
     wire uv_sample = my_sample && ($signed({efe_err[17], efe_err}) - $signed({7'd0, uv_th, 4'd0}) >
         $signed({3'd0, low_gap, 3'd0}));
     wire abs_sample = my_sample && ref_abs_check[r] && ($signed(efe_err) <= 0);
+    wire sat_pos_sample = my_sample && efe_sat && ($signed(efe_err) > 0);
     wire switching = prot_run[r] && !ref_prebias[r];
     wire uv_judged = switching && (state == LVR_RAIL_ON || state == LVR_RAIL_SOFTSTOP);
     wire stopped = prot_shutdown[r] || prot_hold_low[r];
@@ -249,6 +250,7 @@ module lvr_prot_chk #(
     logic [2:0] abs_pipe;
     logic [1:0] sample_pipe;
     logic [1:0] start_pipe;
+    logic [2:0] sat_pos_pipe;
     logic live_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -264,6 +266,7 @@ module lvr_prot_chk #(
         abs_pipe <= '0;
         sample_pipe <= '0;
         start_pipe <= '0;
+        sat_pos_pipe <= '0;
         live_q <= 1'b0;
       end else begin
         state_q <= state;
@@ -277,6 +280,7 @@ module lvr_prot_chk #(
         abs_pipe <= {abs_pipe[1:0], abs_sample};
         sample_pipe <= {sample_pipe[0], my_sample};
         start_pipe <= {start_pipe[0], prot_start[r]};
+        sat_pos_pipe <= {sat_pos_pipe[1:0], sat_pos_sample};
         live_q <= live_state;
       end
     end
@@ -344,7 +348,8 @@ module lvr_prot_chk #(
         clear_q == (prot_start[r] || (state == LVR_RAIL_OFF && state_q != LVR_RAIL_OFF)))
     else $error("rail %0d clear %0b out of step with the state", r, clear_q);
 
-    // The overvoltage hold ends by its limit, then one SHUTDOWN cycle
+    // The overvoltage hold ends by its limit, then one SHUTDOWN cycle unless
+    // the rail was disabled
     a_hold_limit :
     assert property (@(posedge clk) disable iff (!ready)
         prot_hold_low[r] && hold_len != '0 |-> hold_cap_q == '0 || hold_len < hold_cap_q)
@@ -352,8 +357,8 @@ module lvr_prot_chk #(
 
     a_hold_expiry :
     assert property (@(posedge clk) disable iff (!ready)
-        hold_q && !prot_hold_low[r] && !release_q && hold_cap_q != '0 && hold_len >= hold_cap_q |->
-        state == LVR_RAIL_SHUTDOWN && prot_shutdown[r])
+        hold_q && !prot_hold_low[r] && !release_q && en_q && hold_cap_q != '0 &&
+        hold_len >= hold_cap_q |-> state == LVR_RAIL_SHUTDOWN && prot_shutdown[r])
     else $error("rail %0d hold expired without a shutdown cycle", r);
 
     // Sequencer outputs
@@ -364,6 +369,24 @@ module lvr_prot_chk #(
     a_stop_exclusive :
     assert property (@(posedge clk) disable iff (!ready) !(prot_shutdown[r] && prot_hold_low[r]))
     else $error("rail %0d shutdown and hold together", r);
+
+    // A saturated positive sample is a release sample, and one decided
+    // during the hold ends it and takes the rail out of SHUTDOWN
+    a_release_sat_pos :
+    assert property (@(posedge clk) disable iff (!ready) sat_pos_pipe[1] |-> prot_release[r])
+    else $error("rail %0d saturated positive sample is not a release sample", r);
+
+    a_hold_ends_sat_pos :
+    assert property (@(posedge clk) disable iff (!ready)
+        sat_pos_pipe[2] && hold_q |-> !prot_hold_low[r] && state != LVR_RAIL_SHUTDOWN)
+    else $error("rail %0d hold kept past a saturated positive sample", r);
+
+    // A disable leaves SHUTDOWN for OFF whatever the hold
+    a_shutdown_disable :
+    assert property (@(posedge clk) disable iff (!ready)
+        state_q == LVR_RAIL_SHUTDOWN && !en_q |->
+        state == LVR_RAIL_OFF && !prot_hold_low[r] && !prot_shutdown[r])
+    else $error("rail %0d disabled in SHUTDOWN but state %0d", r, state);
 
     // Only the absolute check fires for a sample that straddles a start
     a_ov_start_blank :

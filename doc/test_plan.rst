@@ -227,6 +227,15 @@ period_change_running          PWM_PERIOD committed to 200, 600 and back to 400
                                taken, the period starts of each rail's first
                                phase are that far apart, the rail stays ON and
                                the mean output is within 0.5 mV
+ff_period_out_of_range         PWM_PERIOD 2000 and then 100 committed while
+                               the rails regulate at 0.75 V and 30% load: the
+                               rails run periods of 1333 and then 200 cycles
+                               (the period starts of each rail's first active
+                               phase that far apart), every on-time record
+                               and eight LAST_TON reads over 40,000 cycles
+                               match the model's command for the taken
+                               period, no fault, and the output stays within
+                               the reset PROT_VOUT thresholds of the reference
 relative_arrivals              rail 0's arrival in the 16-cycle frame steps
                                through all 16 values and, on the large build,
                                rail 1 follows it by 1 to 15 cycles (offset 0
@@ -559,6 +568,27 @@ phm_auto_count                 from 10 A the load ramps, at 0.2 A/us per
 phm_auto_limits                MIN = 2 and MAX = 3: 2 phases at 10 A, 3 at
                                3.5 x 30 A (over the add threshold of 3 and
                                below their capacity), 2 again at 10 A
+phm_commit_generation          a commit of the automatic-count settings
+                               between a turn and its decision. Rail 0 runs
+                               alone at 10 A per phase (14 phases on the
+                               large build, whose rail 1 holds the other two
+                               and stays off). Sixteen commits of EN with MIN
+                               one above the tracked count, each after moving
+                               the rail's error ADC arrival one cycle later
+                               and each followed by the reset settings: the
+                               count never moves. Then 24 rounds bring the
+                               count down to half the phases (MIN = MAX), let
+                               it climb one phase at a time (ADD 5 A, no
+                               dwell) and commit MAX = half 2 to 4 boundaries
+                               and 0 to 7 cycles of arrival later. Every
+                               change of the count is judged on the settings
+                               in force at its decision (a shed one cycle
+                               before it shows, an add N + 6 cycles before):
+                               no shed below MIN, no add above min(MAX, T),
+                               and with EN clear no shed at all. In each part
+                               the scoreboard must see at least one decision
+                               that a commit cancelled and that the turn's
+                               settings would have taken
 phm_shed_readd_steps           load steps at 1 A/us scaled by the active
                                count over the rail's phases (the rate the
                                linear loop follows with every phase), 45%,
@@ -648,7 +678,8 @@ set and the preset of every sample:
 * It keeps each rail's filtered current ``F_i`` from ``isn_total`` at every
   boundary, restarted from the load estimate after each ramp end, the load
   estimate itself, and every set of the engine's operands (``F_i >> 8``,
-  phase count, PH_IND, ``ff_vin``, ``ref_dac``, VF, PWM_PERIOD, the last
+  phase count, PH_IND, ``ff_vin``, ``ref_dac``, VF, PWM_PERIOD limited to
+  200 to 1333, the last
   on-time record, PWM_MIN_ON, lvr_ff's scale and the load estimate) with
   the cycle it first held.
 * At every boundary the ``dcm_light`` and ``dcm_u`` that lvr_comp takes
@@ -755,6 +786,14 @@ light_swap_mode_change         16 rounds of a DE_EN commit and a bank swap
                                the mode change on the same sample, and the
                                scoreboard holds every sample to one bank and
                                one set
+dcm_period_out_of_range        the rails start at 2% load with DE_EN clear,
+                               take DE_EN with a commit and run in
+                               discontinuous conduction; then the period
+                               writes of ``ff_period_out_of_range`` with its
+                               checks. At each taken period the rails stay
+                               discontinuous, and the scoreboard compares the
+                               light flag and the command, computed with the
+                               taken period, at every boundary
 light_skip_no_load             rail 0 at no load with DE_EN set (six phases on
                                the small build, twelve on the large): over
                                200,000 cycles the mean applied on-time of the

@@ -179,6 +179,10 @@ class CompRunTracker {
 // ---------------------------------------------------------------------------
 // Feed-forward
 
+// PWM_PERIOD as lvr_pwm takes it with a commit
+constexpr uint32_t kPeriodMin = 200, kPeriodMax = 1333;
+inline uint32_t pwm_taken_period(uint32_t field) { return std::min(std::max(field, kPeriodMin), kPeriodMax); }
+
 uint32_t ff_seed(unsigned index);
 uint32_t ff_recip(uint32_t vin_code);
 uint32_t ff_scale(uint32_t period, uint32_t recip);
@@ -188,7 +192,7 @@ uint32_t ff_ceiling(uint32_t vin_code, uint32_t dmax);
 struct FfConfig {
   bool enable = true;
   uint32_t recip = 0x6D3A0;
-  uint32_t period = 400;
+  uint32_t period = 400;  // PWM_PERIOD; the scale takes it limited
   uint32_t dmax = 922;
   uint32_t filt = 4;  // FF_CTRL.FILT, log2 of the command filter length
 };
@@ -400,7 +404,7 @@ struct DcmOperands {
   uint32_t vin = 0;       // ff_vin, 5 mV
   uint32_t dac = 0;       // ref_dac, 0.25 mV
   uint32_t vf = 0;        // ISN_CTRL.VF, 0.25 mV
-  uint32_t period = 0;    // PWM_PERIOD, cycles
+  uint32_t period = 0;    // PWM_PERIOD, cycles; the command takes it limited
   uint32_t ton = 0;       // last on-time record, 1/512 cycle
   uint32_t min_on = 0;    // PWM_MIN_ON x 16, 1/512 cycle
   uint32_t scale = 0;     // lvr_ff's scale

@@ -191,4 +191,26 @@ NltStep NltSlopeModel::step(const NltLevels& l, const NltConfig& cfg, bool sampl
   return out;
 }
 
+// ---------------------------------------------------------------------------
+// Automatic phase count
+
+bool phm_turn_stands(const PhmTurn& turn, const PhmDecisionLevels& d) {
+  return turn.count == d.count && !d.changed && turn.cfg == d.cfg;
+}
+
+PhmDecision phm_decide(const PhmTurn* turn, const PhmDecisionLevels& d) {
+  const bool stands = turn && phm_turn_stands(*turn, d);
+  const bool over_capacity = stands && turn->total > int64_t(turn->count) * turn->cfg.cap;
+  if (d.cfg.en && d.run && d.room && (d.fast_add || over_capacity)) return PHM_FAST;
+  if (!stands || !d.cfg.en || !d.on || d.dwell || d.joining) return PHM_NONE;
+
+  // MIN and MAX of 0 act as 1; f keeps its 15 fraction bits
+  const uint32_t n = turn->count;
+  const uint32_t top = std::min(std::max<uint32_t>(turn->cfg.max, 1), turn->tracked);
+  const uint32_t bottom = std::max<uint32_t>(turn->cfg.min, 1);
+  if (n < top && turn->filtered > int64_t(n) * turn->cfg.add * 32768) return PHM_ADD;
+  if (n > bottom && turn->filtered < int64_t(n - 1) * turn->cfg.shed * 32768) return PHM_SHED;
+  return PHM_NONE;
+}
+
 }  // namespace lvr

@@ -126,6 +126,44 @@ struct PhmAutoConfig {
   bool en = false;
   uint32_t min = 1, max = 16, dwell = 0x040;
   uint32_t add = 0x1E00, shed = 0x1400, cap = 0x3000, filt = 6;
+  bool operator==(const PhmAutoConfig& o) const {
+    return en == o.en && min == o.min && max == o.max && dwell == o.dwell && add == o.add && shed == o.shed &&
+           cap == o.cap && filt == o.filt;
+  }
+  bool operator!=(const PhmAutoConfig& o) const { return !(*this == o); }
 };
+
+// What a rail's turn in cycle c samples for the decision in c + 3
+struct PhmTurn {
+  uint32_t count = 0;    // phm_count, n
+  uint32_t tracked = 0;  // tracked phases, T
+  int64_t filtered = 0;  // F, 15 fraction bits
+  int64_t total = 0;     // isn_total, I
+  PhmAutoConfig cfg;     // committed PHM_AUTO, PHM_THR and PHM_CAP
+};
+
+// The rail in the decision cycle d
+struct PhmDecisionLevels {
+  uint32_t count = 0;
+  PhmAutoConfig cfg;     // committed in cycle d
+  bool run = false;      // prot_run
+  bool on = false;       // prot_state is ON
+  bool dwell = false;
+  bool joining = false;  // a phase is wanted and tracked but not yet active
+  bool room = false;     // a tracked phase is inactive or ramping
+  bool fast_add = false; // nlt_fast_add
+  bool changed = false;  // an add, shed or fast add of the rail in cycles c to c + 2
+};
+
+enum PhmDecision { PHM_NONE = 0, PHM_FAST, PHM_ADD, PHM_SHED };
+
+// A turn's decision stands only if the count and the committed settings are
+// those it sampled and nothing changed the rail in between. A commit that
+// lands between turn and decision therefore cancels it.
+bool phm_turn_stands(const PhmTurn& turn, const PhmDecisionLevels& d);
+
+// Decision of cycle d from the turn of cycle d - 3, if the rail had one. An
+// nlt_fast_add needs no turn and is judged on the values of cycle d.
+PhmDecision phm_decide(const PhmTurn* turn, const PhmDecisionLevels& d);
 
 }  // namespace lvr

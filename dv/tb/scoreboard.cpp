@@ -98,6 +98,7 @@ void Scoreboard::reset() {
     dmax_.assign(kRails, 922);
     skips.assign(kPhases, SkipCounts());
     rail_dcm.assign(kRails, false);
+    model_tons.assign(kRails, std::deque<ModelTon>());
     skip_rail_.assign(kRails, lvr::SkipRail());
     starts_seen_.clear();
     skip_due_.clear();
@@ -404,6 +405,10 @@ void Scoreboard::ff_seen(const FfRecordSeen& r) {
     }
     ExpectedFf e = ff_due_.front();
     ff_due_.pop_front();
+    if (e.run) {
+        model_tons[e.rail].push_back({e.due, e.ton});
+        if (model_tons[e.rail].size() > 4) model_tons[e.rail].pop_front();
+    }
     bool ton_ok = false;
     for (uint32_t t : e.ton) ton_ok = ton_ok || t == r.ton;
     if (e.due != r.cycle || e.rail != r.rail || !ton_ok || e.commit != r.commit ||
@@ -418,8 +423,8 @@ void Scoreboard::ff_seen(const FfRecordSeen& r) {
     if (r.commit) {
         min_on_[r.rail] = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MIN_ON), LVR_PWM_MIN_ON_TIME);
         dmax_[r.rail] = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MAX_DUTY), LVR_PWM_MAX_DUTY_DUTY);
-        uint32_t period = std::min(std::max(LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_PERIOD), LVR_PWM_PERIOD_CYCLES),
-                                            200u), 1333u);
+        uint32_t period =
+            lvr::pwm_taken_period(LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_PERIOD), LVR_PWM_PERIOD_CYCLES));
         if (period != gen_period_[r.rail]) ++gen_latest_[r.rail];
         gen_period_[r.rail] = period;
     }
@@ -727,7 +732,7 @@ void Scoreboard::dcm_cycle(uint64_t cycle, int rail, const RailLevels& l) {
     o.vin = l.vin;
     o.dac = l.dac;
     o.vf = LVR_FIELD_GET(rail_reg(rail, LVR_R_ISN_CTRL), LVR_ISN_CTRL_VF);
-    o.period = LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_PERIOD), LVR_PWM_PERIOD_CYCLES);
+    o.period = lvr::pwm_taken_period(LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_PERIOD), LVR_PWM_PERIOD_CYCLES));
     o.ton = t.last_ton;
     o.min_on = 16 * LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_MIN_ON), LVR_PWM_MIN_ON_TIME);
     o.load = t.load;

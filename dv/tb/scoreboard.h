@@ -80,6 +80,12 @@ public:
     std::vector<SkipCounts> skips;
     // applied mode of the latest compensator record per rail
     std::vector<bool> rail_dcm;
+    // per rail, the model's on-times of the latest run records, newest last
+    struct ModelTon {
+        uint64_t cycle;
+        std::vector<uint32_t> ton;
+    };
+    std::vector<std::deque<ModelTon>> model_tons;
 
 private:
     struct ExpectedEfe {

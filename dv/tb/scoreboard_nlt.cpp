@@ -355,22 +355,32 @@ void TransientBoard::step_phm(uint64_t cycle, int r) {
     const bool run = l.run;
     const bool on = l.seq_state == lvr::RAIL_ON;
     if (!run) m.dwell_until = 0;
-    const bool dwell = run && cycle <= m.dwell_until && m.changed;
-    bool fast = false, add = false, shed = false;
-    const PhmTurn* turn = nullptr;
+    const lvr::PhmTurn* turn = nullptr;
     while (!m.turns.empty() && m.turns.front().due < cycle) m.turns.pop_front();
-    if (!m.turns.empty() && m.turns.front().due == cycle) turn = &m.turns.front();
-    const bool stands = turn && turn->n == count && !(m.changed && m.last_change + 3 >= cycle);
-    const bool room = ((tracked & ~active) | (ramping & tracked)) != 0;
-    if (cfg.en && run && room && (rail[r].fast_add || (stands && turn->total > int64_t(turn->n) * turn->cfg.cap))) {
-        fast = true;
-    } else if (stands && cfg.en && on && !dwell && (m.picked & tracked & ~active) == 0) {
-        const uint32_t n = turn->n;
-        const uint32_t hi = std::min<uint32_t>(std::max<uint32_t>(turn->cfg.max, 1), turn->tracked);
-        const uint32_t lo = std::max<uint32_t>(turn->cfg.min, 1);
-        if (n < hi && turn->f > int64_t(n) * turn->cfg.add * 32768) add = true;
-        else if (n > lo && turn->f < int64_t(n - 1) * turn->cfg.shed * 32768) shed = true;
+    if (!m.turns.empty() && m.turns.front().due == cycle) turn = &m.turns.front().sampled;
+    lvr::PhmDecisionLevels d;
+    d.count = count;
+    d.cfg = cfg;
+    d.run = run;
+    d.on = on;
+    d.dwell = run && cycle <= m.dwell_until && m.changed;
+    d.joining = (m.picked & tracked & ~active) != 0;
+    d.room = ((tracked & ~active) | (ramping & tracked)) != 0;
+    d.fast_add = rail[r].fast_add;
+    d.changed = m.changed && m.last_change + 3 >= cycle;
+    const lvr::PhmDecision decision = lvr::phm_decide(turn, d);
+    if (turn && turn->count == count && !d.changed && turn->cfg != d.cfg) {
+        lvr::PhmTurn mixed = *turn;
+        mixed.cfg.en = d.cfg.en;
+        mixed.cfg.dwell = d.cfg.dwell;
+        lvr::PhmDecisionLevels same = d;
+        same.cfg = mixed.cfg;
+        const lvr::PhmDecision called = lvr::phm_decide(&mixed, same);
+        if (called == lvr::PHM_ADD || called == lvr::PHM_SHED) ++counts.phm_cancelled;
     }
+    const bool fast = decision == lvr::PHM_FAST;
+    const bool add = decision == lvr::PHM_ADD;
+    const bool shed = decision == lvr::PHM_SHED;
     if (fast) {
         ++counts.phm_fast;
         m.expect_fast = true;
@@ -402,11 +412,11 @@ void TransientBoard::step_phm(uint64_t cycle, int r) {
     if (static_cast<int>(age % kRails) == r) {
         PhmTurn t;
         t.due = cycle + 3;
-        t.n = count;
-        t.tracked = static_cast<uint32_t>(__builtin_popcount(tracked));
-        t.f = m.f;
-        t.total = current_.model_total(r);
-        t.cfg = cfg;
+        t.sampled.count = count;
+        t.sampled.tracked = static_cast<uint32_t>(__builtin_popcount(tracked));
+        t.sampled.filtered = m.f;
+        t.sampled.total = current_.model_total(r);
+        t.sampled.cfg = cfg;
         m.turns.push_back(t);
     }
 

@@ -17,6 +17,9 @@ class CurrentBoard;
 struct TransientCounts {
     uint64_t cycles = 0, droop = 0, events = 0, overlaps = 0, blanks = 0, fills = 0, aborts = 0, fast_fills = 0;
     uint64_t phm_adds = 0, phm_sheds = 0, phm_fast = 0, phm_checked = 0;
+    // turns whose decision a commit cancelled, where the sampled limits and
+    // thresholds with the decision cycle's EN called for an add or a shed
+    uint64_t phm_cancelled = 0;
     uint64_t blank_checks = 0;  // phase cycles checked for no rise and no drive while blanked
     uint64_t loads = 0;         // load estimates compared
 };
@@ -123,9 +126,7 @@ private:
     // automatic phase count
     struct PhmTurn {
         uint64_t due = 0;
-        uint32_t n = 0, tracked = 0;
-        int64_t f = 0, total = 0;
-        lvr::PhmAutoConfig cfg;
+        lvr::PhmTurn sampled;
     };
     struct PhmRail {
         int64_t f = 0;  // 15 fraction bits

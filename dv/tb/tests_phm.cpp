@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "lvr_model.h"
+#include "lvr_model_nlt.h"
 #include "lvr_regs.h"
 #include "testenv.h"
 
@@ -695,6 +696,281 @@ LVR_TEST(phm_auto_limits) {
                                fast, heavy[0]));
     c.expect(fast == 0, "fast add below the capacity");
     finish(env, &tap, name, c);
+}
+
+namespace {
+
+// The phase manager's sweep length and its delay from an add's decision to
+// the join: the wanted set changes in d + 1 and the targets that count the
+// new phase show L cycles later
+constexpr uint64_t kSweepLength = kPhases + 4;
+constexpr uint64_t kAddToJoin = kSweepLength + 2;
+
+// Every change of rail 0's count, with the cycle it first shows
+class CountLog : public CurrentTap {
+public:
+    struct Change {
+        uint64_t cycle;
+        uint32_t from, to;
+    };
+    explicit CountLog(TestEnv& env) : env_(env) {}
+    std::vector<Change> changes;
+    uint32_t count() const { return last_; }
+    void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
+        CurrentTap::on_current_cycle(cycle, in);
+        const uint32_t now = env_.h.rail_now[0].count;
+        if (have_ && now != last_) changes.push_back({cycle, last_, now});
+        last_ = now;
+        have_ = true;
+    }
+
+private:
+    TestEnv& env_;
+    uint32_t last_ = 0;
+    bool have_ = false;
+};
+
+// Committed settings of rail 0 from the cycle after the boundary that took them
+struct SetFrom {
+    uint64_t from;
+    AutoSettings s;
+};
+
+const AutoSettings& set_in(const std::vector<SetFrom>& sets, uint64_t cycle) {
+    const AutoSettings* s = &sets.front().s;
+    for (const SetFrom& x : sets)
+        if (x.from <= cycle) s = &x.s;
+    return *s;
+}
+
+// A shed shows in the cycle after its decision and an add kAddToJoin cycles
+// after it, so each change is judged on the set in force at its decision.
+// With EN clear every tracked phase joins by itself.
+void judge_counts(const CountLog& log, const std::vector<SetFrom>& sets, uint32_t tracked, size_t from,
+                  const std::string& label, Checker& c) {
+    for (size_t k = from; k < log.changes.size(); ++k) {
+        const CountLog::Change& ch = log.changes[k];
+        const double at = static_cast<double>(ch.cycle);
+        if (ch.to < ch.from) {
+            const AutoSettings& s = set_in(sets, ch.cycle - 1);
+            const uint32_t bottom = std::max(1u, s.min);
+            c.expect(s.en,
+                     label + fmt(": count fell from %.0f to %.0f in cycle %.0f with EN clear", ch.from, ch.to, at));
+            c.expect(!s.en || (ch.to >= bottom && ch.from == ch.to + 1),
+                     label + fmt(": shed from %.0f to %.0f in cycle %.0f against MIN %.0f", ch.from, ch.to, at,
+                                 bottom));
+        } else {
+            const AutoSettings& s = set_in(sets, ch.cycle - kAddToJoin);
+            const uint32_t top = std::min(std::max(1u, s.max), tracked);
+            c.expect(!s.en || (ch.to <= top && ch.to == ch.from + 1),
+                     label + fmt(": add from %.0f to %.0f in cycle %.0f against min(MAX, T) %.0f", ch.from, ch.to,
+                                 at, top));
+        }
+    }
+}
+
+// Moves rail 0's error ADC arrival `delta` cycles later in the frame, in the
+// cycle before its next conversion would start, so one sample comes 16 +
+// delta cycles after the one before. Rail 1's slot is skipped, because the
+// port carries one sample per cycle.
+void delay_arrival(TestEnv& env, int delta) {
+    ErrorAdcRail& adc = env.h.eadc.rails[0];
+    const int frame = ErrorAdc::kFrame;
+    int target = (adc.arrival + delta) % frame;
+    if (kRails > 1 && target == env.h.eadc.rails[1].arrival) target = (target + 1) % frame;
+    const int start = ((adc.arrival - adc.latency) % frame + frame) % frame;
+    while (static_cast<int>(env.h.cycle % frame) != (start + frame - 1) % frame) env.h.step();
+    adc.arrival = target;
+}
+
+void write_set(TestEnv& env, const AutoSettings& s, Checker& c) {
+    bool ok = env.write(trans_addr(0, kPhmAuto), s.auto_word());
+    ok &= env.write(trans_addr(0, kPhmThr), s.thr_word());
+    ok &= env.write(trans_addr(0, kPhmCap), s.cap_word());
+    c.expect(ok, "PHM_AUTO, PHM_THR or PHM_CAP refused");
+}
+
+// COMMIT of rail 0, and the boundary that took it, whose compensator record
+// carries the commit flag
+bool commit_at(TestEnv& env, uint64_t& boundary) {
+    const uint64_t written = env.h.cycle;
+    if (!env.commit(0)) return false;
+    return env.h.run_until([&] {
+        for (auto it = env.h.comp_log.rbegin(); it != env.h.comp_log.rend() && it->cycle > written; ++it)
+            if (it->rail == 0 && it->commit) {
+                boundary = it->cycle - lvr::kCompLatency;
+                return true;
+            }
+        return false;
+    }, 64);
+}
+
+// Rail 0 alone at 0.75 V and 10 A per phase; on the large build it runs 14
+// phases and rail 1, which stays off, holds the other two
+bool start_rail_zero(TestEnv& env, uint32_t tracked) {
+    bool ok = true;
+    if (kRails > 1) ok &= env.set_phase_map(((1u << kPhases) - 1) & ~((1u << tracked) - 1));
+    ok &= env.load_coefficients(0);
+    ok &= env.set_output_capacitance(0);
+    ok &= env.configure_rail(0, 0.75, LVR_RST_REF_SS_SLEW);
+    env.set_load(0, env.default_start_load(0.75));
+    ok &= env.enable_rail(0, true);
+    ok &= env.wait_state(0, kOn, 1000000);
+    env.h.run(40000);
+    env.h.plant.rails[0].load_target = 10.0 * tracked;
+    env.h.plant.rails[0].load_slew = 1e6;
+    ok &= env.wait_load();
+    // the filtered current settles on the total
+    env.h.run(20000);
+    return ok && env.h.rail_now[0].seq_state == kOn;
+}
+
+}  // namespace
+
+// A commit of the automatic-count settings lands between a turn and its
+// decision: the decision that the turn sampled with the old set is dropped.
+// MIN above the count with EN now set must shed nothing, and MAX lowered
+// below the count must stop the adds that the old MAX still allowed.
+LVR_TEST(phm_commit_generation) {
+    const std::string name = "phm_commit_generation";
+    env.h.watchdog = env.h.cycle + 2000000;
+    env.reset_all();
+    CountLog log(env);
+    Checker c;
+    const uint32_t tracked = kRails > 1 ? 14 : kPhases;
+    const double amps = 10.0 * tracked;
+    c.expect(start_rail_zero(env, tracked), "rail 0 did not reach ON at 10 A per phase");
+    c.expect(load_gain_schedule(env, 0), "gain table not swapped in");
+    c.expect(env.h.rail_now[0].count == tracked, fmt("%.0f phases active, %.0f tracked", env.h.rail_now[0].count,
+                                                     tracked));
+    const AutoSettings at_reset = reset_auto();
+    std::vector<SetFrom> sets{{0, at_reset}};
+
+    // MIN one above the tracked phases with EN set: the model holds the count
+    AutoSettings high_min = at_reset;
+    high_min.en = true;
+    high_min.min = tracked + 1;
+    high_min.dwell = 2;
+    lvr::PhmTurn turn;
+    turn.count = turn.tracked = tracked;
+    turn.filtered = static_cast<int64_t>(std::lround(amps / kAmpsPerLsb)) << PhmTap::kFrac;
+    turn.total = static_cast<int64_t>(std::lround(amps / kAmpsPerLsb));
+    turn.cfg = lvr::PhmAutoConfig{true, high_min.min, high_min.max, high_min.dwell, high_min.add, high_min.shed,
+                                  high_min.cap, high_min.filt};
+    lvr::PhmDecisionLevels held;
+    held.count = tracked;
+    held.cfg = turn.cfg;
+    held.run = held.on = true;
+    c.expect(lvr::phm_decide(&turn, held) == lvr::PHM_NONE, "the model changes the count under the high MIN");
+
+    const uint64_t cancelled_start = env.sb.transient.counts.phm_cancelled;
+    const int min_landings = 16;
+    std::string landings;
+    for (int k = 0; k < min_landings && c.reason.empty(); ++k) {
+        delay_arrival(env, 1);
+        env.h.run(40);
+        const size_t first = log.changes.size();
+        uint64_t boundary = 0;
+        write_set(env, high_min, c);
+        c.expect(commit_at(env, boundary), "high MIN not committed");
+        sets.push_back({boundary + 1, high_min});
+        landings += " " + std::to_string(boundary % ErrorAdc::kFrame);
+        env.h.run_until([&] { return env.h.cycle > boundary + 3 * kSweepLength + 600; }, 2000);
+        c.expect(log.changes.size() == first && log.count() == tracked,
+                 fmt("landing %.0f: the count moved from %.0f with MIN %.0f", k, tracked, high_min.min));
+        write_set(env, at_reset, c);
+        c.expect(commit_at(env, boundary), "reset settings not committed");
+        sets.push_back({boundary + 1, at_reset});
+        env.h.run(100);
+    }
+    judge_counts(log, sets, tracked, 0, "high MIN", c);
+    const uint64_t cancelled_min = env.sb.transient.counts.phm_cancelled - cancelled_start;
+    env.print_figure(name, fmt("high_min tracked %.0f min %.0f landings %.0f cancelled %.0f count_changes %.0f",
+                               tracked, high_min.min, min_landings, static_cast<double>(cancelled_min),
+                               static_cast<double>(log.changes.size())) +
+                               " boundary_slots" + landings);
+    c.expect(cancelled_min > 0, "no commit landed between a turn and a decision that would have shed");
+
+    // Lowered MAX: the count first drops to half the phases, then adds one
+    // phase at a time without a dwell, and MAX = `low` lands while the adds run
+    const uint32_t low = tracked / 2;
+    AutoSettings shed_to_low = at_reset;
+    shed_to_low.en = true;
+    shed_to_low.min = shed_to_low.max = low;
+    shed_to_low.dwell = 1;
+    shed_to_low.add = shed_to_low.shed = 0xFFFF;
+    AutoSettings climb = at_reset;
+    climb.en = true;
+    climb.min = 1;
+    climb.max = 16;
+    climb.dwell = 0;
+    climb.add = static_cast<uint32_t>(std::lround(5.0 / kAmpsPerLsb));
+    climb.shed = 0;
+    AutoSettings lowered = climb;
+    lowered.max = low;
+
+    uint64_t cancelled_max = 0;
+    const size_t max_first = log.changes.size();
+    std::string offsets;
+    int iterations = 0;
+    for (int boundaries = 2; boundaries <= 4 && c.reason.empty(); ++boundaries) {
+        for (int delta = 0; delta < 8 && c.reason.empty(); ++delta) {
+            ++iterations;
+            uint64_t boundary = 0;
+            write_set(env, shed_to_low, c);
+            c.expect(commit_at(env, boundary), "MIN = MAX settings not committed");
+            sets.push_back({boundary + 1, shed_to_low});
+            c.expect(env.h.run_until([&] { return log.count() == low; }, 20000),
+                     fmt("the count never fell to %.0f", low));
+            // the dwell of the last shed runs on under the next settings
+            env.h.run(256 * shed_to_low.dwell + 100);
+
+            uint64_t climb_at = 0, lowered_at = 0;
+            write_set(env, climb, c);
+            c.expect(commit_at(env, climb_at), "climbing settings not committed");
+            sets.push_back({climb_at + 1, climb});
+            write_set(env, lowered, c);
+            if (delta) delay_arrival(env, delta);
+            env.h.run_until([&] {
+                const auto& seen = env.h.boundary_log[0];
+                return std::count_if(seen.begin(), seen.end(), [&](uint64_t b) { return b > climb_at; }) >=
+                       boundaries - 1;
+            }, 200);
+            const uint64_t cancelled_before = env.sb.transient.counts.phm_cancelled;
+            c.expect(commit_at(env, lowered_at), "lowered MAX not committed");
+            sets.push_back({lowered_at + 1, lowered});
+            const uint32_t at_landing = log.count();
+            env.h.run_until([&] { return env.h.cycle > lowered_at + kAddToJoin + 400; }, 2000);
+            const uint64_t cancelled = env.sb.transient.counts.phm_cancelled - cancelled_before;
+            cancelled_max += cancelled;
+            offsets += " " + std::to_string(lowered_at - climb_at);
+            env.print_figure(name, fmt("lowered_max boundaries %.0f delta %.0f offset %.0f count_at_landing %.0f"
+                                       " count_after %.0f",
+                                       boundaries, delta, static_cast<double>(lowered_at - climb_at), at_landing,
+                                       log.count()) +
+                                       fmt(" cancelled %.0f", static_cast<double>(cancelled)));
+
+            write_set(env, at_reset, c);
+            c.expect(commit_at(env, boundary), "reset settings not committed");
+            sets.push_back({boundary + 1, at_reset});
+            c.expect(env.h.run_until([&] { return log.count() == tracked; }, 20000),
+                     "the tracked phases did not join with EN clear");
+            c.expect(env.h.run_until([&] {
+                for (int p = 0; p < kPhases; ++p)
+                    if (env.h.phase_now[p].ramping) return false;
+                return true;
+            }, 40000), "the joined phases never finished their ramp-in");
+        }
+    }
+    judge_counts(log, sets, tracked, max_first, "lowered MAX", c);
+    env.print_figure(name, fmt("lowered_max low %.0f iterations %.0f cancelled %.0f", low, iterations,
+                               static_cast<double>(cancelled_max)) +
+                               " offsets" + offsets);
+    c.expect(cancelled_max > 0, "no lowered MAX landed between a turn and a decision that would have added");
+    c.expect(env.h.rail_now[0].seq_state == kOn && env.h.rail_now[0].fault_status == 0,
+             fmt("rail 0 left ON (state %.0f, faults 0x%02.0f)", env.h.rail_now[0].seq_state,
+                 env.h.rail_now[0].fault_status));
+    finish(env, nullptr, name, c);
 }
 
 namespace {

@@ -29,8 +29,11 @@ inline uint64_t usat(uint64_t x, unsigned width) {
   return x > max ? max : x;
 }
 
-inline uint64_t scale(unsigned period, uint64_t r) {
-  return usat((uint64_t(period) * r * 25) >> 14, 24);
+// The period field as lvr_pwm takes it, limited to 200 to 1333
+inline unsigned taken_period(unsigned field) { return field < 200 ? 200 : field > 1333 ? 1333 : field; }
+
+inline uint64_t scale(unsigned period_field, uint64_t r) {
+  return usat((uint64_t(taken_period(period_field)) * r * 25) >> 14, 24);
 }
 
 inline uint64_t ton(unsigned u, uint64_t s) { return usat((uint64_t(u) * s) >> 18, 20); }

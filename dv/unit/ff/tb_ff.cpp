@@ -382,7 +382,7 @@ void test_ceiling_before_vin(Bench& b) {
 void test_ton_sweep(Bench& b) {
   b.begin("ff_ton_sweep");
   const unsigned vins[] = {0, 100, 255, 256, 257, 511, 1000, 2047, 2048, 2400, 3000, 4095};
-  const unsigned periods[] = {200, 333, 400, 1000, 1333, 2047};
+  const unsigned periods[] = {0, 100, 200, 333, 400, 1000, 1333, 2047};
   int records = 0;
   for (unsigned v : vins) {
     for (int r = 0; r < kRails; r++) b.vin(r, (v + 37 * r) & 0xFFF), b.tick();
@@ -412,7 +412,7 @@ void test_ton_sweep(Bench& b) {
 void test_ton_disabled(Bench& b) {
   b.begin("ff_ton_disabled");
   const uint64_t recips[] = {0, 1, 0x6D3A0, 0x100000, 0x3FFFFF, 0x7FFFFF};
-  const unsigned periods[] = {200, 400, 1333, 2047};
+  const unsigned periods[] = {100, 200, 400, 1333, 2047};
   for (uint64_t rv : recips) {
     for (unsigned p : periods) {
       Cfg c;

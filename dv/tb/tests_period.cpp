@@ -1,0 +1,195 @@
+// PWM_PERIOD written outside 200 to 1333 while the rails regulate
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "lvr_model.h"
+#include "lvr_regs.h"
+#include "testenv.h"
+
+namespace {
+
+constexpr double kVolts = 0.75;
+constexpr double kDacLsb = 0.25e-3;
+// a window of 30 periods of the longest taken period
+constexpr uint64_t kWindow = 40000;
+constexpr int kReads = 8;
+
+std::string fmt(const char* format, double a, double b = 0, double c = 0, double d = 0, double e = 0) {
+    char text[320];
+    std::snprintf(text, sizeof text, format, a, b, c, d, e);
+    return text;
+}
+
+struct Checker {
+    std::string reason;
+    void expect(bool cond, const std::string& what) {
+        if (cond) return;
+        if (reason.empty()) reason = what;
+        std::printf("  check: %s\n", what.c_str());
+    }
+};
+
+// Protection window of the reset PROT_VOUT, V
+double ov_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_OV_TH) * 0.5e-3; }
+double uv_window() { return LVR_FIELD_GET(LVR_RST_PROT_VOUT, LVR_PROT_VOUT_UV_TH) * 0.5e-3; }
+
+bool rail_dcm(TestEnv& env, int rail) {
+    return LVR_FIELD_GET(env.rail_read(rail, LVR_R_RAIL_STATUS), LVR_RAIL_STATUS_DCM);
+}
+
+// LAST_TON against the model's on-times of the rail's two latest run
+// records that the read can show. A read reports two cycles after the
+// cycle it observes.
+struct TonRead {
+    uint32_t seen = 0, model = 0;
+    bool match = false;
+};
+
+TonRead read_last_ton(TestEnv& env, int rail) {
+    TonRead t;
+    t.seen = LVR_FIELD_GET(env.rail_read(rail, LVR_R_LAST_TON), LVR_LAST_TON_VALUE);
+    const uint64_t observed = env.h.cycle - 2;
+    int candidates = 0;
+    const auto& log = env.sb.model_tons[rail];
+    for (auto it = log.rbegin(); it != log.rend() && candidates < 2; ++it) {
+        if (it->cycle > observed) continue;
+        if (!candidates && !it->ton.empty()) t.model = it->ton.front();
+        ++candidates;
+        for (uint32_t v : it->ton) t.match = t.match || v == t.seen;
+    }
+    return t;
+}
+
+// Writes PWM_PERIOD on every rail, commits it and regulates for a window at
+// the period lvr_pwm takes, with LAST_TON read against the model
+void period_step(TestEnv& env, const std::string& test, uint32_t field, bool dcm, Checker& c) {
+    const uint32_t taken = lvr::pwm_taken_period(field);
+    for (int r = 0; r < kRails; ++r) c.expect(env.rail_write(r, LVR_R_PWM_PERIOD, field), "PWM_PERIOD refused");
+    for (int r = 0; r < kRails; ++r) c.expect(env.commit(r), fmt("rail %.0f: commit not applied", r));
+    const bool in_use = env.h.run_until([&] {
+        for (int r = 0; r < kRails; ++r)
+            if (env.h.rail_now[r].period != taken) return false;
+        return true;
+    }, 8 * taken);
+    c.expect(in_use, fmt("PWM_PERIOD %.0f: the rails never ran periods of %.0f cycles", field, taken));
+
+    // let the records of the old generation drain before LAST_TON is read
+    env.h.run(4 * taken);
+    const uint64_t ff_before = env.sb.counts.ff;
+    const uint64_t dcm_before = env.sb.counts.dcm_samples, checks_before = env.sb.counts.dcm_checks;
+    double above = 0.0, below = 0.0;
+    uint32_t faults = 0;
+    bool left = false;
+    std::vector<int> mismatches(kRails, 0);
+    std::vector<TonRead> last(kRails);
+    for (int k = 0; k < kReads; ++k) {
+        for (uint64_t n = 0; n < kWindow / kReads; ++n) {
+            env.h.step();
+            for (int r = 0; r < kRails; ++r) {
+                const RailLevels& l = env.h.rail_now[r];
+                faults |= l.fault_status;
+                left = left || l.seq_state != LVR_SEQ_ON;
+                const double dev = env.h.plant.rails[r].output - env.h.dac(r) * kDacLsb;
+                above = std::max(above, dev);
+                below = std::max(below, -dev);
+            }
+        }
+        for (int r = 0; r < kRails; ++r) {
+            last[r] = read_last_ton(env, r);
+            if (!last[r].match) {
+                ++mismatches[r];
+                c.expect(false, fmt("PWM_PERIOD %.0f rail %.0f: LAST_TON %.0f, model %.0f for a period of %.0f",
+                                    field, r, last[r].seen, last[r].model, taken));
+            }
+        }
+    }
+
+    for (int r = 0; r < kRails; ++r) {
+        int first = -1;
+        for (int p = 0; p < kPhases && first < 0; ++p)
+            if (env.h.phase_rail[p] == r && env.h.phase_now[p].active) first = p;
+        const std::vector<uint64_t> none;
+        const auto& starts = first < 0 ? none : env.h.phase_starts[first];
+        const double spacing =
+            starts.size() >= 2 ? static_cast<double>(starts.back() - starts[starts.size() - 2]) : 0.0;
+        const bool dcm_now = rail_dcm(env, r);
+        env.print_figure(test, fmt("period_field %.0f taken %.0f rail %.0f last_ton %.0f model_ton %.0f", field,
+                                   taken, r, last[r].seen, last[r].model) +
+                                   fmt(" ton_mismatches %.0f start_spacing %.0f dcm %.0f", mismatches[r], spacing,
+                                       dcm_now));
+        c.expect(spacing == taken, fmt("PWM_PERIOD %.0f rail %.0f: period starts %.0f cycles apart, taken %.0f",
+                                       field, r, spacing, taken));
+        if (dcm) c.expect(dcm_now, fmt("PWM_PERIOD %.0f rail %.0f left discontinuous conduction", field, r));
+    }
+    const double dcm_samples = static_cast<double>(env.sb.counts.dcm_samples - dcm_before);
+    const double dcm_checks = static_cast<double>(env.sb.counts.dcm_checks - checks_before);
+    env.print_figure(test, fmt("period_field %.0f worst_above_ref_mv %.2f worst_below_ref_mv %.2f faults %.0f",
+                               field, above * 1e3, below * 1e3, faults) +
+                               fmt(" ff_records %.0f dcm_samples %.0f dcm_checks %.0f",
+                                   static_cast<double>(env.sb.counts.ff - ff_before), dcm_samples, dcm_checks));
+    c.expect(env.sb.counts.ff > ff_before, "no on-time record compared");
+    c.expect(faults == 0 && !left, fmt("PWM_PERIOD %.0f: fault status 0x%02.0f or a rail left ON", field, faults));
+    c.expect(above < ov_window() && below < uv_window(),
+             fmt("PWM_PERIOD %.0f: output %.2f mV above or %.2f mV below the reference", field, above * 1e3,
+                 below * 1e3));
+    if (dcm)
+        c.expect(dcm_samples > 0 && dcm_checks > 0,
+                 fmt("PWM_PERIOD %.0f: %.0f discontinuous samples, %.0f commands predicted", field, dcm_samples,
+                     dcm_checks));
+}
+
+void finish(TestEnv& env, const std::string& test, Checker& c) {
+    std::string inv;
+    if (!env.invariants_ok(inv) && c.reason.empty()) c.reason = inv;
+    env.report(test, c.reason.empty(), c.reason);
+}
+
+}  // namespace
+
+// PWM_PERIOD 2000 and then 100 committed while the rails regulate at 30%
+// load: lvr_ff scales the on-time for the taken period (1333, then 200)
+LVR_TEST(ff_period_out_of_range) {
+    const std::string test = "ff_period_out_of_range";
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    Checker c;
+    c.expect(env.start_rails(kVolts, 0.3), "rails did not reach ON");
+    env.h.run(20000);
+    for (uint32_t field : {2000u, 100u}) {
+        if (!c.reason.empty()) break;
+        period_step(env, test, field, false, c);
+    }
+    finish(env, test, c);
+}
+
+// The same period writes at 2% load in diode emulation: the rails start in
+// forced conduction, take DE_EN with a commit and run in discontinuous
+// conduction, whose command takes the period as lvr_pwm does
+LVR_TEST(dcm_period_out_of_range) {
+    const std::string test = "dcm_period_out_of_range";
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    Checker c;
+    env.start_load = 0.02;
+    c.expect(env.start_rails(kVolts, 0.02), "rails did not reach ON");
+    env.start_load = -1.0;
+    const uint32_t ctrl = LVR_RST_PWM_CTRL | LVR_PWM_CTRL_DE_MASK;
+    for (int r = 0; r < kRails; ++r) c.expect(env.rail_write(r, LVR_R_PWM_CTRL, ctrl), "PWM_CTRL refused");
+    for (int r = 0; r < kRails; ++r) c.expect(env.commit(r), fmt("rail %.0f: DE_EN not committed", r));
+    const bool light = env.h.run_until([&] {
+        for (int r = 0; r < kRails; ++r)
+            if (!env.sb.rail_dcm[r]) return false;
+        return true;
+    }, 100000);
+    env.h.run(20000);
+    for (int r = 0; r < kRails; ++r)
+        c.expect(light && rail_dcm(env, r), fmt("rail %.0f not in discontinuous conduction at 2%% load", r));
+    for (uint32_t field : {2000u, 100u}) {
+        if (!c.reason.empty()) break;
+        period_step(env, test, field, true, c);
+    }
+    finish(env, test, c);
+}

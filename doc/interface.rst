@@ -584,7 +584,8 @@ stayed low. One engine visits the rails in turn
 * ``n = max(phm_count, 1)``
 * ``l``, PH_IND of the lowest-numbered phase mapped to the rail (nH)
 * ``v``, the rail's Vin code (``ff_vin``), ``d`` its DAC code, ``VF`` the
-  committed ISN_CTRL VF (0.25 mV), ``P`` the committed FF_PERIOD
+  committed ISN_CTRL VF (0.25 mV), ``P`` the committed PWM_PERIOD limited
+  to 200 to 1333, which is the period lvr_pwm takes from it
 * ``t = max(t_rec, M)``, with ``t_rec`` the on-time of the rail's last
   on-time record (``ff_ton``, 0 for a record that does not run) and ``M``
   the committed PWM_MIN_ON x 16, both in 1/512 cycle
@@ -710,7 +711,10 @@ below). The record's flags and run bit pass through unchanged, and the
 latency from the comp record to the on-time record is 3 cycles.
 
 The scale is ``S = usat_24((P * R * 25) >>> 14)``, which is 512 P / Vin in
-units of 2^-18 t_on LSB per u LSB. R is FF_RECIP when FF_CTRL.ENABLE is 0,
+units of 2^-18 t_on LSB per u LSB. P is the committed PWM_PERIOD limited to
+200 to 1333, the period that lvr_pwm takes from it, so a command is always
+scaled for the period its phases run. For example, a committed PWM_PERIOD
+of 2000 gives P = 1333. R is FF_RECIP when FF_CTRL.ENABLE is 0,
 and otherwise the reciprocal of the rail's latest Vin code, computed as
 follows:
 

@@ -442,7 +442,7 @@ module lvr_comp_dcm #(
   reg [LVR_VIN_W-1:0] sel_vin;
   reg [LVR_DAC_W-1:0] sel_dac;
   reg [LVR_VF_W-1:0] sel_vf;
-  reg [LVR_PER_W-1:0] sel_p;
+  reg [LVR_PER_W-1:0] sel_cfg_p;
   reg [LVR_CNT_W-1:0] sel_n;
   reg [I16_W-1:0] sel_i;
   reg [LVR_IND_W-1:0] sel_l;
@@ -456,7 +456,7 @@ module lvr_comp_dcm #(
     sel_vin = {LVR_VIN_W{1'b0}};
     sel_dac = {LVR_DAC_W{1'b0}};
     sel_vf = {LVR_VF_W{1'b0}};
-    sel_p = {LVR_PER_W{1'b0}};
+    sel_cfg_p = {LVR_PER_W{1'b0}};
     sel_n = {LVR_CNT_W{1'b0}};
     sel_i = {I16_W{1'b0}};
     sel_l = {LVR_IND_W{1'b0}};
@@ -469,7 +469,7 @@ module lvr_comp_dcm #(
         sel_vin = ff_vin[r*LVR_VIN_W+:LVR_VIN_W];
         sel_dac = ref_dac[r*LVR_DAC_W+:LVR_DAC_W];
         sel_vf = reg_cfg_isn[r*LVR_CISN_W+LVR_CISN_VF+:LVR_VF_W];
-        sel_p = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
+        sel_cfg_p = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
         sel_n = phm_count[r*LVR_CNT_W+:LVR_CNT_W];
         sel_i = dcm_filt[r*FILT_W+FILT_FRAC+:I16_W];
         sel_l = dcm_rail_ind[r*LVR_IND_W+:LVR_IND_W];
@@ -484,6 +484,10 @@ module lvr_comp_dcm #(
       end
     end
   end
+
+  // The period the phases run, limited as lvr_pwm takes it
+  wire [LVR_PER_W-1:0] sel_p = (sel_cfg_p < LVR_PER_MIN) ? LVR_PER_MIN :
+      (sel_cfg_p > LVR_PER_MAX) ? LVR_PER_MAX : sel_cfg_p;
 
   wire [VIN20_W-1:0] sel_vin20 = {sel_vin, 4'b0000} + {2'b00, sel_vin, 2'b00};
   wire [VIN20_W-1:0] sel_a1 = sel_vin20 + {{(VIN20_W - LVR_VF_W) {1'b0}}, sel_vf};

@@ -189,6 +189,19 @@ module lvr_ff #(
     end
   endgenerate
 
+  // We limit the period to 200 to 1333 as lvr_pwm does when it takes it, so
+  // that every scale is for the period the phases run.
+  wire [NUM_RAILS*LVR_PER_W-1:0] ff_bus_period;
+
+  generate
+    for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_period
+      wire [LVR_PER_W-1:0] ff_cfg_period = reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
+
+      assign ff_bus_period[rail*LVR_PER_W+:LVR_PER_W] = (ff_cfg_period < LVR_PER_MIN) ? LVR_PER_MIN :
+          (ff_cfg_period > LVR_PER_MAX) ? LVR_PER_MAX : ff_cfg_period;
+    end
+  endgenerate
+
   // Committed values in use, taken from the bus with each commit record. The
   // first cycle after reset copies the bus, which holds the reset values.
   wire ff_commit_hit = comp_valid && comp_commit;
@@ -218,8 +231,7 @@ module lvr_ff #(
           ff_act_en_q[rail] <= reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_EN];
           ff_act_recip_q[rail*LVR_RECIP_W+:LVR_RECIP_W] <=
               reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_RECIP+:LVR_RECIP_W];
-          ff_act_period_q[rail*LVR_PER_W+:LVR_PER_W] <=
-              reg_cfg_ff[rail*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
+          ff_act_period_q[rail*LVR_PER_W+:LVR_PER_W] <= ff_bus_period[rail*LVR_PER_W+:LVR_PER_W];
         end
       end
     end
@@ -340,7 +352,7 @@ module lvr_ff #(
         if (ff_slot_bus_q) begin
           ff_slot_en_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_EN];
           ff_slot_cfg_recip_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_RECIP+:LVR_RECIP_W];
-          ff_slot_period_s0 = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
+          ff_slot_period_s0 = ff_bus_period[r*LVR_PER_W+:LVR_PER_W];
         end else begin
           ff_slot_en_s0 = ff_act_en_q[r];
           ff_slot_cfg_recip_s0 = ff_act_recip_q[r*LVR_RECIP_W+:LVR_RECIP_W];

@@ -69,8 +69,6 @@ module lvr_pwm_rail (
 
   // Register reset values, used until the first flagged record
   localparam [LVR_PER_W-1:0] PERIOD_RESET = 11'd400;
-  localparam [LVR_PER_W-1:0] PERIOD_MIN = 11'd200;
-  localparam [LVR_PER_W-1:0] PERIOD_MAX = 11'd1333;
   localparam [LVR_GUARD_W-1:0] MIN_ON_RESET = 12'd128;
   localparam [LVR_GUARD_W-1:0] MIN_OFF_RESET = 12'd128;
   localparam [LVR_GUARD_W-1:0] MIN_ON_FLOOR = 12'd32;
@@ -91,8 +89,8 @@ module lvr_pwm_rail (
   wire [LVR_GUARD_W-1:0] pwm_cfg_min_on_lim;
   wire                   pwm_take;
 
-  assign pwm_cfg_period_lim = (pwm_cfg_period < PERIOD_MIN) ? PERIOD_MIN :
-                          (pwm_cfg_period > PERIOD_MAX) ? PERIOD_MAX : pwm_cfg_period;
+  assign pwm_cfg_period_lim = (pwm_cfg_period < LVR_PER_MIN) ? LVR_PER_MIN :
+                          (pwm_cfg_period > LVR_PER_MAX) ? LVR_PER_MAX : pwm_cfg_period;
   assign pwm_cfg_min_on_lim = (pwm_cfg_min_on < MIN_ON_FLOOR) ? MIN_ON_FLOOR : pwm_cfg_min_on;
   assign pwm_take = pwm_rec_valid & pwm_rec_commit;
 

@@ -590,11 +590,11 @@ cannot use the same clock edge.
 Command generations
 ^^^^^^^^^^^^^^^^^^^
 
-lvr_ff scales every on-time command for the period it takes with the
-flagged record, from that record on, while lvr_pwm uses that period only
-from the second wrap after the record. A phase must therefore never latch
-a command scaled for one period in a period of another length. We group the
-records of a rail into generations for this.
+lvr_ff scales every on-time command for the taken period (PWM_PERIOD
+limited to 200 to 1333) from the flagged record on, while lvr_pwm uses
+that period only from the second wrap after the record. A phase must
+therefore never latch a command scaled for one period in a period of
+another length. We group the records of a rail into generations for this.
 
 * A flagged record whose period, after limiting, differs from the taken
   period before it opens a new generation and belongs to it. Every other

@@ -89,7 +89,8 @@ offset   name          type  reset      fields
                                         command filter length, log2 of the
                                         samples (0 to 4; 5 to 7 act as 4)
 0x24     FF_RECIP      SH    0x6D3A0    [22:0] R used when disabled (12 V)
-0x28     PWM_PERIOD    SH    400        [10:0] period in cycles, 200 to 1333
+0x28     PWM_PERIOD    SH    400        [10:0] period in cycles, used limited
+                                        to 200 to 1333
 0x2C     PWM_MIN_ON    SH    128        [11:0] minimum on-time, 1/32 cycle
 0x30     PWM_MIN_OFF   SH    128        [11:0] minimum off-time, 1/32 cycle
 0x34     PWM_MAX_DUTY  SH    922        [9:0] maximum duty x 1024

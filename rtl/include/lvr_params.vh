@@ -45,6 +45,8 @@ localparam integer LVR_DUTY_W = 10;
 // PWM timing
 localparam integer LVR_TON_W = 20;
 localparam integer LVR_PER_W = 11;
+localparam [LVR_PER_W-1:0] LVR_PER_MIN = 11'd200;
+localparam [LVR_PER_W-1:0] LVR_PER_MAX = 11'd1333;
 localparam integer LVR_FINE_W = 5;
 localparam integer LVR_SD_W = 4;
 localparam integer LVR_SUB_W = LVR_FINE_W + LVR_SD_W;

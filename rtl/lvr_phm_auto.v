@@ -48,6 +48,17 @@ module lvr_phm_auto #(
   localparam [PTR_W-1:0] PTR_LAST = RAIL_LAST[PTR_W-1:0];
   localparam [LVR_CNT_W-1:0] COUNT_ONE = 5'd1;
 
+  // Settings of a turn: PHM_AUTO, PHM_THR and PHM_CAP
+  localparam integer SET_EN = 0;
+  localparam integer SET_MIN = SET_EN + 1;
+  localparam integer SET_MAX = SET_MIN + LVR_CNT_W;
+  localparam integer SET_DWELL = SET_MAX + LVR_CNT_W;
+  localparam integer SET_ADD = SET_DWELL + LVR_PHM_DWELL_W;
+  localparam integer SET_SHED = SET_ADD + LVR_PHM_TH_W;
+  localparam integer SET_CAP = SET_SHED + LVR_PHM_TH_W;
+  localparam integer SET_FILT = SET_CAP + LVR_PHM_TH_W;
+  localparam integer SET_W = SET_FILT + LVR_PHM_FILT_W;
+
   input wire clk;
   input wire rst_n;
   input wire [R*LVR_CPHM_W-1:0] reg_cfg_phm;
@@ -64,6 +75,22 @@ module lvr_phm_auto #(
   output reg [R-1:0] auto_shed;
   output reg [R-1:0] auto_fast;
   output reg [R-1:0] phm_fast;
+
+  function [SET_W-1:0] auto_set;
+    input [LVR_CPHM_W-1:0] cfg;
+    begin
+      auto_set = {
+        cfg[LVR_CPHM_FILT+:LVR_PHM_FILT_W],
+        cfg[LVR_CPHM_CAP+:LVR_PHM_TH_W],
+        cfg[LVR_CPHM_SHED+:LVR_PHM_TH_W],
+        cfg[LVR_CPHM_ADD+:LVR_PHM_TH_W],
+        cfg[LVR_CPHM_DWELL+:LVR_PHM_DWELL_W],
+        cfg[LVR_CPHM_MAX+:LVR_CNT_W],
+        cfg[LVR_CPHM_MIN+:LVR_CNT_W],
+        cfg[LVR_CPHM_AUTO_EN]
+      };
+    end
+  endfunction
 
   // Filter: f += (I - f) >>> FILT with 15 fraction bits, one rail a cycle
   reg filt_valid_f1;
@@ -151,17 +178,9 @@ module lvr_phm_auto #(
   reg [GEN_W-1:0] dec_gen_d1;
   reg signed [FILT_W-1:0] dec_filt_d1;
   reg signed [LVR_ITOT_W-1:0] dec_total_d1;
-  reg [LVR_PHM_TH_W-1:0] dec_add_d1;
-  reg [LVR_PHM_TH_W-1:0] dec_shed_d1;
-  reg [LVR_PHM_TH_W-1:0] dec_cap_d1;
-  reg [LVR_CNT_W-1:0] dec_min_d1;
-  reg [LVR_CNT_W-1:0] dec_max_d1;
+  reg [SET_W-1:0] dec_set_d1;
 
-  reg [LVR_PHM_TH_W-1:0] sel_add;
-  reg [LVR_PHM_TH_W-1:0] sel_shed;
-  reg [LVR_PHM_TH_W-1:0] sel_cap;
-  reg [LVR_CNT_W-1:0] sel_min;
-  reg [LVR_CNT_W-1:0] sel_max;
+  reg [SET_W-1:0] sel_set;
   reg [LVR_CNT_W-1:0] sel_count;
   reg [LVR_CNT_W-1:0] sel_tracked;
   reg [GEN_W-1:0] sel_gen;
@@ -170,11 +189,7 @@ module lvr_phm_auto #(
 
   always @(*) begin : b_select
     integer k;
-    sel_add = {LVR_PHM_TH_W{1'b0}};
-    sel_shed = {LVR_PHM_TH_W{1'b0}};
-    sel_cap = {LVR_PHM_TH_W{1'b0}};
-    sel_min = {LVR_CNT_W{1'b0}};
-    sel_max = {LVR_CNT_W{1'b0}};
+    sel_set = {SET_W{1'b0}};
     sel_count = {LVR_CNT_W{1'b0}};
     sel_tracked = {LVR_CNT_W{1'b0}};
     sel_gen = {GEN_W{1'b0}};
@@ -182,11 +197,7 @@ module lvr_phm_auto #(
     sel_total = {LVR_ITOT_W{1'b0}};
     for (k = 0; k < R; k = k + 1) begin
       if (dec_ptr == k[PTR_W-1:0]) begin
-        sel_add = reg_cfg_phm[k*LVR_CPHM_W+LVR_CPHM_ADD+:LVR_PHM_TH_W];
-        sel_shed = reg_cfg_phm[k*LVR_CPHM_W+LVR_CPHM_SHED+:LVR_PHM_TH_W];
-        sel_cap = reg_cfg_phm[k*LVR_CPHM_W+LVR_CPHM_CAP+:LVR_PHM_TH_W];
-        sel_min = reg_cfg_phm[k*LVR_CPHM_W+LVR_CPHM_MIN+:LVR_CNT_W];
-        sel_max = reg_cfg_phm[k*LVR_CPHM_W+LVR_CPHM_MAX+:LVR_CNT_W];
+        sel_set = auto_set(reg_cfg_phm[k*LVR_CPHM_W+:LVR_CPHM_W]);
         sel_count = phm_count[k*LVR_CNT_W+:LVR_CNT_W];
         sel_tracked = phm_tracked[k*LVR_CNT_W+:LVR_CNT_W];
         sel_gen = phm_gen[k*GEN_W+:GEN_W];
@@ -206,11 +217,7 @@ module lvr_phm_auto #(
       dec_gen_d1 <= {GEN_W{1'b0}};
       dec_filt_d1 <= {FILT_W{1'b0}};
       dec_total_d1 <= {LVR_ITOT_W{1'b0}};
-      dec_add_d1 <= {LVR_PHM_TH_W{1'b0}};
-      dec_shed_d1 <= {LVR_PHM_TH_W{1'b0}};
-      dec_cap_d1 <= {LVR_PHM_TH_W{1'b0}};
-      dec_min_d1 <= COUNT_ONE;
-      dec_max_d1 <= COUNT_ONE;
+      dec_set_d1 <= {SET_W{1'b0}};
     end else begin
       dec_ptr <= (dec_ptr == PTR_LAST) ? {PTR_W{1'b0}} : dec_ptr + 1'b1;
       dec_valid_d1 <= 1'b1;
@@ -220,14 +227,19 @@ module lvr_phm_auto #(
       dec_gen_d1 <= sel_gen;
       dec_filt_d1 <= sel_filt;
       dec_total_d1 <= sel_total;
-      dec_add_d1 <= sel_add;
-      dec_shed_d1 <= sel_shed;
-      dec_cap_d1 <= sel_cap;
-      // MIN and MAX of 0 act as 1
-      dec_min_d1 <= (sel_min == {LVR_CNT_W{1'b0}}) ? COUNT_ONE : sel_min;
-      dec_max_d1 <= (sel_max == {LVR_CNT_W{1'b0}}) ? COUNT_ONE : sel_max;
+      dec_set_d1 <= sel_set;
     end
   end
+
+  wire [LVR_PHM_TH_W-1:0] dec_add_d1 = dec_set_d1[SET_ADD+:LVR_PHM_TH_W];
+  wire [LVR_PHM_TH_W-1:0] dec_shed_d1 = dec_set_d1[SET_SHED+:LVR_PHM_TH_W];
+  wire [LVR_PHM_TH_W-1:0] dec_cap_d1 = dec_set_d1[SET_CAP+:LVR_PHM_TH_W];
+  wire [LVR_CNT_W-1:0] dec_min_raw_d1 = dec_set_d1[SET_MIN+:LVR_CNT_W];
+  wire [LVR_CNT_W-1:0] dec_max_raw_d1 = dec_set_d1[SET_MAX+:LVR_CNT_W];
+
+  // MIN and MAX of 0 act as 1
+  wire [LVR_CNT_W-1:0] dec_min_d1 = (dec_min_raw_d1 == {LVR_CNT_W{1'b0}}) ? COUNT_ONE : dec_min_raw_d1;
+  wire [LVR_CNT_W-1:0] dec_max_d1 = (dec_max_raw_d1 == {LVR_CNT_W{1'b0}}) ? COUNT_ONE : dec_max_raw_d1;
 
   // Decision step 2: thresholds of the count, n x ADD, (n - 1) x SHED and
   // n x CAP, each a 5 x 16 bit product
@@ -238,6 +250,7 @@ module lvr_phm_auto #(
   reg [PTR_W-1:0] dec_rail_d2;
   reg [LVR_CNT_W-1:0] dec_count_d2;
   reg [GEN_W-1:0] dec_gen_d2;
+  reg [SET_W-1:0] dec_set_d2;
   reg signed [FILT_W-1:0] dec_filt_d2;
   reg signed [LVR_ITOT_W-1:0] dec_total_d2;
   reg [THR_W-1:0] dec_add_thr_d2;
@@ -252,6 +265,7 @@ module lvr_phm_auto #(
       dec_rail_d2 <= {PTR_W{1'b0}};
       dec_count_d2 <= {LVR_CNT_W{1'b0}};
       dec_gen_d2 <= {GEN_W{1'b0}};
+      dec_set_d2 <= {SET_W{1'b0}};
       dec_filt_d2 <= {FILT_W{1'b0}};
       dec_total_d2 <= {LVR_ITOT_W{1'b0}};
       dec_add_thr_d2 <= {THR_W{1'b0}};
@@ -264,6 +278,7 @@ module lvr_phm_auto #(
       dec_rail_d2 <= dec_rail_d1;
       dec_count_d2 <= dec_count_d1;
       dec_gen_d2 <= dec_gen_d1;
+      dec_set_d2 <= dec_set_d1;
       dec_filt_d2 <= dec_filt_d1;
       dec_total_d2 <= dec_total_d1;
       dec_add_thr_d2 <= dec_count_d1 * dec_add_d1;
@@ -287,6 +302,7 @@ module lvr_phm_auto #(
   reg [PTR_W-1:0] dec_rail_d3;
   reg [LVR_CNT_W-1:0] dec_count_d3;
   reg [GEN_W-1:0] dec_gen_d3;
+  reg [SET_W-1:0] dec_set_d3;
   reg dec_add_d3;
   reg dec_shed_d3;
   reg dec_over_cap_d3;
@@ -297,6 +313,7 @@ module lvr_phm_auto #(
       dec_rail_d3 <= {PTR_W{1'b0}};
       dec_count_d3 <= {LVR_CNT_W{1'b0}};
       dec_gen_d3 <= {GEN_W{1'b0}};
+      dec_set_d3 <= {SET_W{1'b0}};
       dec_add_d3 <= 1'b0;
       dec_shed_d3 <= 1'b0;
       dec_over_cap_d3 <= 1'b0;
@@ -305,6 +322,7 @@ module lvr_phm_auto #(
       dec_rail_d3 <= dec_rail_d2;
       dec_count_d3 <= dec_count_d2;
       dec_gen_d3 <= dec_gen_d2;
+      dec_set_d3 <= dec_set_d2;
       dec_add_d3 <= dec_room_d2 && (dec_filt_ext > dec_add_ext);
       dec_shed_d3 <= dec_above_min_d2 && (dec_filt_ext < dec_shed_ext);
       dec_over_cap_d3 <= dec_total_ext > dec_cap_ext;
@@ -312,7 +330,9 @@ module lvr_phm_auto #(
   end
 
   // Decision step 4: the rail's gates of this cycle, then add, shed or fast
-  // add. A fast add needs no dwell and wins over the others.
+  // add. A fast add needs no dwell and wins over the others. A decision
+  // whose settings were replaced by a commit since its turn is dropped, so
+  // no decision mixes two commits.
   reg [R*TIMER_W-1:0] phm_dwell;
 
   generate
@@ -324,8 +344,9 @@ module lvr_phm_auto #(
       wire [TIMER_W-1:0] dwell = phm_dwell[r*TIMER_W+:TIMER_W];
       wire [GEN_W-1:0] gen = phm_gen[r*GEN_W+:GEN_W];
       wire rail_on = prot_state[r*LVR_RAIL_ST_W+:LVR_RAIL_ST_W] == LVR_RAIL_ON;
+      wire same_set = auto_set(cfg) == dec_set_d3;
       wire turn = dec_valid_d3 && (dec_rail_d3 == RAIL_ID) && (dec_gen_d3 == gen) &&
-          (dec_count_d3 == phm_count[r*LVR_CNT_W+:LVR_CNT_W]);
+          (dec_count_d3 == phm_count[r*LVR_CNT_W+:LVR_CNT_W]) && same_set;
       wire may_fast = auto_en && prot_run[r] && phm_spare[r];
       wire fast = may_fast && (nlt_fast_add[r] || (turn && dec_over_cap_d3));
       wire may_step = turn && auto_en && rail_on && (dwell == {TIMER_W{1'b0}}) && !phm_pending[r];

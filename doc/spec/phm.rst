@@ -200,17 +200,20 @@ f at most 2^(k - 15) LSB below a constant total, and never above it.
 **Decisions.** One pipeline serves every rail. Rail r takes its **turn** in
 each cycle c with c mod R = r, R being the number of rails of the build and
 cycle 0 the first cycle after reset. In its turn the rail's n, f, latest
-``isn_total`` (I), its number of tracked phases (T) and PHM_THR, PHM_CAP,
-MIN and MAX are sampled. The decision falls in cycle d = c + 3, and it
-stands only if ``phm_count`` of the rail in cycle d is still n and the rail
-had no add, shed or fast add in cycles c to c + 2. In cycle d, with the
-values of cycle d for PHM_AUTO.EN, ``prot_run``, ``prot_state``, the dwell
-and the phase states:
+``isn_total`` (I), its number of tracked phases (T) and its PHM_AUTO (every
+field), PHM_THR and PHM_CAP are sampled. The decision falls in cycle
+d = c + 3, and it stands only if ``phm_count`` of the rail in cycle d is
+still n, the rail had no add, shed or fast add in cycles c to c + 2, and
+the rail's PHM_AUTO, PHM_THR and PHM_CAP in cycle d equal those sampled in
+its turn. A commit that lands between a turn and its decision therefore
+cancels the decision, and the rail's next turn decides on the new settings.
+In cycle d, with the values of cycle d for ``prot_run``, ``prot_state``, the
+dwell and the phase states:
 
 * A **fast add** happens when PHM_AUTO.EN and ``prot_run`` are high, some
   tracked phase of the rail is inactive or ramping, and either
-  ``nlt_fast_add`` of the rail is high in cycle d (no turn needed) or the
-  turn's I > n x CAP.
+  ``nlt_fast_add`` of the rail is high in cycle d (no turn needed, and
+  PHM_AUTO.EN of cycle d) or the turn's I > n x CAP.
 * Otherwise an **add** happens when PHM_AUTO.EN is set, ``prot_state`` is
   ON, no dwell runs, no phase of the rail is wanted and tracked but not yet
   active, n < min(MAX, T) and f > n x ADD.

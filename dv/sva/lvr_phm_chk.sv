@@ -445,6 +445,9 @@ module lvr_phm_auto_chk #(
   localparam int FILT_LSB = 87;
   localparam int RAIL_ON = 2;
   localparam int DECIDE = 3;
+  // PHM_AUTO, PHM_THR and PHM_CAP, every field
+  localparam int SET_LSB = AUTO_EN;
+  localparam int SET_W = CFG_W - AUTO_EN;
 
   // isn_total_valid is the rail of one record per cycle
   a_one_valid :
@@ -509,6 +512,7 @@ module lvr_phm_auto_chk #(
     // the first rail's copy in this simulator.
     logic [DECIDE-1:0][4:0] count_h, min_h, max_h, tracked_h;
     logic [DECIDE-1:0][15:0] add_h, shed_h, cap_h;
+    logic [DECIDE-1:0][SET_W-1:0] set_h;
     longint f_h[DECIDE];
     longint total_h[DECIDE];
     logic fast_q;
@@ -522,6 +526,7 @@ module lvr_phm_auto_chk #(
         add_h <= '0;
         shed_h <= '0;
         cap_h <= '0;
+        set_h <= '0;
         for (int k = 0; k < DECIDE; k++) begin
           f_h[k] <= 0;
           total_h[k] <= 0;
@@ -535,6 +540,7 @@ module lvr_phm_auto_chk #(
         add_h[0] <= cfg[ADD_LSB+:16];
         shed_h[0] <= cfg[SHED_LSB+:16];
         cap_h[0] <= cfg[CAP_LSB+:16];
+        set_h[0] <= cfg[SET_LSB+:SET_W];
         f_h[0] <= f_model;
         total_h[0] <= longint'(total);
         for (int k = 1; k < DECIDE; k++) begin
@@ -545,6 +551,7 @@ module lvr_phm_auto_chk #(
           add_h[k] <= add_h[k-1];
           shed_h[k] <= shed_h[k-1];
           cap_h[k] <= cap_h[k-1];
+          set_h[k] <= set_h[k-1];
           f_h[k] <= f_h[k-1];
           total_h[k] <= total_h[k-1];
         end
@@ -568,6 +575,14 @@ module lvr_phm_auto_chk #(
         auto_shed[r] |-> n_s == count && count > min_h[DECIDE-1] &&
         f_h[DECIDE-1] < (longint'(count) - 1) * longint'(shed_h[DECIDE-1]) * 32768)
     else $error("rail %0d: shed against its rule", r);
+
+    // A decision stands only on the settings of its turn, so a commit between
+    // the two never mixes into it. The fast add from lvr_nlt needs no turn.
+    a_turn_settings :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        auto_add[r] || auto_shed[r] || (auto_fast[r] && !nlt_fast_add[r]) |->
+        cfg[SET_LSB+:SET_W] == set_h[DECIDE-1])
+    else $error("rail %0d: decision on settings other than those of its turn", r);
 
     a_fast_rule :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -892,19 +892,24 @@ LVR_TEST(phm_commit_generation) {
     c.expect(cancelled_min > 0, "no commit landed between a turn and a decision that would have shed");
 
     // Lowered MAX: the count first drops to half the phases, then adds one
-    // phase at a time without a dwell, and MAX = `low` lands while the adds run
+    // phase at a time without a dwell, and MAX = `low` lands while the adds
+    // run. Each shed is a load step for the loop, so this part runs at 3 A
+    // per phase with a dwell of 1024 cycles between sheds.
+    env.h.plant.rails[0].load_target = 3.0 * tracked;
+    c.expect(env.wait_load(), "the load did not reach 3 A per phase");
+    env.h.run(20000);
     const uint32_t low = tracked / 2;
     AutoSettings shed_to_low = at_reset;
     shed_to_low.en = true;
     shed_to_low.min = shed_to_low.max = low;
-    shed_to_low.dwell = 1;
+    shed_to_low.dwell = 4;
     shed_to_low.add = shed_to_low.shed = 0xFFFF;
     AutoSettings climb = at_reset;
     climb.en = true;
     climb.min = 1;
     climb.max = 16;
     climb.dwell = 0;
-    climb.add = static_cast<uint32_t>(std::lround(5.0 / kAmpsPerLsb));
+    climb.add = static_cast<uint32_t>(std::lround(1.0 / kAmpsPerLsb));
     climb.shed = 0;
     AutoSettings lowered = climb;
     lowered.max = low;

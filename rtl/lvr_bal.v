@@ -230,11 +230,6 @@ module lvr_bal #(
       .recip(bal_recip)
   );
 
-  // EN acts in the decision cycle, not here
-  wire bal_unused_en = bal_sel_cfg[LVR_CBAL_EN];
-  wire [LVR_BAL_LIM_W-1:0] bal_lim_raw = bal_sel_cfg[LVR_CBAL_LIMIT+:LVR_BAL_LIM_W];
-  wire [LVR_BAL_LIM_W-1:0] bal_lim_b2 = (bal_lim_raw > LIM_TOP) ? LIM_TOP : bal_lim_raw;
-
   reg bal_valid_b3;
   reg bal_retire_b3;
   reg [LVR_PH_CH_W-1:0] bal_phase_b3;
@@ -242,9 +237,7 @@ module lvr_bal #(
   reg [LVR_I_W-1:0] bal_i_b3;
   reg signed [LVR_ITOT_W-1:0] bal_total_b3;
   reg [RECIP_W-1:0] bal_recip_b3;
-  reg [LVR_BAL_GAIN_W-1:0] bal_kp_b3;
-  reg [LVR_BAL_GAIN_W-1:0] bal_ki_b3;
-  reg [LVR_BAL_LIM_W-1:0] bal_lim_b3;
+  reg [LVR_CBAL_W-1:0] bal_cfg_b3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,9 +248,7 @@ module lvr_bal #(
       bal_i_b3      <= {LVR_I_W{1'b0}};
       bal_total_b3  <= {LVR_ITOT_W{1'b0}};
       bal_recip_b3  <= {RECIP_W{1'b0}};
-      bal_kp_b3     <= {LVR_BAL_GAIN_W{1'b0}};
-      bal_ki_b3     <= {LVR_BAL_GAIN_W{1'b0}};
-      bal_lim_b3    <= {LVR_BAL_LIM_W{1'b0}};
+      bal_cfg_b3    <= {LVR_CBAL_W{1'b0}};
     end else begin
       bal_valid_b3  <= bal_valid_b2;
       bal_retire_b3 <= bal_retire_b2;
@@ -266,9 +257,7 @@ module lvr_bal #(
       bal_i_b3      <= bal_i_b2;
       bal_total_b3  <= bal_sel_total;
       bal_recip_b3  <= bal_recip;
-      bal_kp_b3     <= bal_sel_cfg[LVR_CBAL_KP+:LVR_BAL_GAIN_W];
-      bal_ki_b3     <= bal_sel_cfg[LVR_CBAL_KI+:LVR_BAL_GAIN_W];
-      bal_lim_b3    <= bal_lim_b2;
+      bal_cfg_b3    <= bal_sel_cfg;
     end
   end
 
@@ -318,9 +307,7 @@ module lvr_bal #(
   reg [LVR_PH_CH_W-1:0] bal_phase_b4;
   reg [LVR_RAIL_CH_W-1:0] bal_rail_b4;
   reg [LVR_I_W-1:0] bal_i_b4;
-  reg [LVR_BAL_GAIN_W-1:0] bal_kp_b4;
-  reg [LVR_BAL_GAIN_W-1:0] bal_ki_b4;
-  reg [LVR_BAL_LIM_W-1:0] bal_lim_b4;
+  reg [LVR_CBAL_W-1:0] bal_cfg_b4;
   reg signed [MLO_W-1:0] bal_mlo_b4;
   reg signed [MHI_W-1:0] bal_mhi_b4;
 
@@ -331,9 +318,7 @@ module lvr_bal #(
       bal_phase_b4  <= {LVR_PH_CH_W{1'b0}};
       bal_rail_b4   <= {LVR_RAIL_CH_W{1'b0}};
       bal_i_b4      <= {LVR_I_W{1'b0}};
-      bal_kp_b4     <= {LVR_BAL_GAIN_W{1'b0}};
-      bal_ki_b4     <= {LVR_BAL_GAIN_W{1'b0}};
-      bal_lim_b4    <= {LVR_BAL_LIM_W{1'b0}};
+      bal_cfg_b4    <= {LVR_CBAL_W{1'b0}};
       bal_mlo_b4    <= {MLO_W{1'b0}};
       bal_mhi_b4    <= {MHI_W{1'b0}};
     end else begin
@@ -342,9 +327,7 @@ module lvr_bal #(
       bal_phase_b4  <= bal_phase_b3;
       bal_rail_b4   <= bal_rail_b3;
       bal_i_b4      <= bal_i_b3;
-      bal_kp_b4     <= bal_kp_b3;
-      bal_ki_b4     <= bal_ki_b3;
-      bal_lim_b4    <= bal_lim_b3;
+      bal_cfg_b4    <= bal_cfg_b3;
       bal_mlo_b4    <= bal_total_b3 * $signed({1'b0, bal_recip_b3[RECIP_LO_W-1:0]});
       bal_mhi_b4    <= bal_total_b3 * $signed({1'b0, bal_recip_b3[RECIP_W-1:RECIP_LO_W]});
     end
@@ -362,9 +345,7 @@ module lvr_bal #(
   reg [LVR_PH_CH_W-1:0] bal_phase_b5;
   reg [LVR_RAIL_CH_W-1:0] bal_rail_b5;
   reg [LVR_I_W-1:0] bal_i_b5;
-  reg [LVR_BAL_GAIN_W-1:0] bal_kp_b5;
-  reg [LVR_BAL_GAIN_W-1:0] bal_ki_b5;
-  reg [LVR_BAL_LIM_W-1:0] bal_lim_b5;
+  reg [LVR_CBAL_W-1:0] bal_cfg_b5;
   reg signed [MQ_W-1:0] bal_mq_b5;
 
   always @(posedge clk or negedge rst_n) begin
@@ -374,9 +355,7 @@ module lvr_bal #(
       bal_phase_b5  <= {LVR_PH_CH_W{1'b0}};
       bal_rail_b5   <= {LVR_RAIL_CH_W{1'b0}};
       bal_i_b5      <= {LVR_I_W{1'b0}};
-      bal_kp_b5     <= {LVR_BAL_GAIN_W{1'b0}};
-      bal_ki_b5     <= {LVR_BAL_GAIN_W{1'b0}};
-      bal_lim_b5    <= {LVR_BAL_LIM_W{1'b0}};
+      bal_cfg_b5    <= {LVR_CBAL_W{1'b0}};
       bal_mq_b5     <= {MQ_W{1'b0}};
     end else begin
       bal_valid_b5  <= bal_valid_b4;
@@ -384,9 +363,7 @@ module lvr_bal #(
       bal_phase_b5  <= bal_phase_b4;
       bal_rail_b5   <= bal_rail_b4;
       bal_i_b5      <= bal_i_b4;
-      bal_kp_b5     <= bal_kp_b4;
-      bal_ki_b5     <= bal_ki_b4;
-      bal_lim_b5    <= bal_lim_b4;
+      bal_cfg_b5    <= bal_cfg_b4;
       bal_mq_b5     <= bal_msum_b4[MSUM_W-1:16];
     end
   end
@@ -401,9 +378,7 @@ module lvr_bal #(
   reg bal_retire_b6;
   reg [LVR_PH_CH_W-1:0] bal_phase_b6;
   reg [LVR_RAIL_CH_W-1:0] bal_rail_b6;
-  reg [LVR_BAL_GAIN_W-1:0] bal_kp_b6;
-  reg [LVR_BAL_GAIN_W-1:0] bal_ki_b6;
-  reg [LVR_BAL_LIM_W-1:0] bal_lim_b6;
+  reg [LVR_CBAL_W-1:0] bal_cfg_b6;
   reg signed [ERR_W-1:0] bal_err_b6;
 
   always @(posedge clk or negedge rst_n) begin
@@ -412,18 +387,14 @@ module lvr_bal #(
       bal_retire_b6 <= 1'b0;
       bal_phase_b6  <= {LVR_PH_CH_W{1'b0}};
       bal_rail_b6   <= {LVR_RAIL_CH_W{1'b0}};
-      bal_kp_b6     <= {LVR_BAL_GAIN_W{1'b0}};
-      bal_ki_b6     <= {LVR_BAL_GAIN_W{1'b0}};
-      bal_lim_b6    <= {LVR_BAL_LIM_W{1'b0}};
+      bal_cfg_b6    <= {LVR_CBAL_W{1'b0}};
       bal_err_b6    <= {ERR_W{1'b0}};
     end else begin
       bal_valid_b6 <= bal_valid_b5;
       bal_retire_b6 <= bal_retire_b5;
       bal_phase_b6 <= bal_phase_b5;
       bal_rail_b6 <= bal_rail_b5;
-      bal_kp_b6 <= bal_kp_b5;
-      bal_ki_b6 <= bal_ki_b5;
-      bal_lim_b6 <= bal_lim_b5;
+      bal_cfg_b6 <= bal_cfg_b5;
       bal_err_b6 <= $signed(
           {bal_mean_b5[LVR_I_W-1], bal_mean_b5}
       ) - $signed(
@@ -433,11 +404,14 @@ module lvr_bal #(
   end
 
   // Gain products
+  wire [LVR_BAL_GAIN_W-1:0] bal_kp_b6 = bal_cfg_b6[LVR_CBAL_KP+:LVR_BAL_GAIN_W];
+  wire [LVR_BAL_GAIN_W-1:0] bal_ki_b6 = bal_cfg_b6[LVR_CBAL_KI+:LVR_BAL_GAIN_W];
+
   reg bal_valid_b7;
   reg bal_retire_b7;
   reg [LVR_PH_CH_W-1:0] bal_phase_b7;
   reg [LVR_RAIL_CH_W-1:0] bal_rail_b7;
-  reg [LVR_BAL_LIM_W-1:0] bal_lim_b7;
+  reg [LVR_CBAL_W-1:0] bal_cfg_b7;
   reg signed [PROD_W-1:0] bal_pprod_b7;
   reg signed [PROD_W-1:0] bal_iprod_b7;
 
@@ -447,7 +421,7 @@ module lvr_bal #(
       bal_retire_b7 <= 1'b0;
       bal_phase_b7  <= {LVR_PH_CH_W{1'b0}};
       bal_rail_b7   <= {LVR_RAIL_CH_W{1'b0}};
-      bal_lim_b7    <= {LVR_BAL_LIM_W{1'b0}};
+      bal_cfg_b7    <= {LVR_CBAL_W{1'b0}};
       bal_pprod_b7  <= {PROD_W{1'b0}};
       bal_iprod_b7  <= {PROD_W{1'b0}};
     end else begin
@@ -455,7 +429,7 @@ module lvr_bal #(
       bal_retire_b7 <= bal_retire_b6;
       bal_phase_b7  <= bal_phase_b6;
       bal_rail_b7   <= bal_rail_b6;
-      bal_lim_b7    <= bal_lim_b6;
+      bal_cfg_b7    <= bal_cfg_b6;
       bal_pprod_b7  <= bal_err_b6 * $signed({1'b0, bal_kp_b6});
       bal_iprod_b7  <= bal_err_b6 * $signed({1'b0, bal_ki_b6});
     end
@@ -463,6 +437,8 @@ module lvr_bal #(
 
   // Proportional term and the integrator's clamp bounds, less the step, so
   // that the decision needs only one add beside its compares
+  wire [LVR_BAL_LIM_W-1:0] bal_lim_raw_b7 = bal_cfg_b7[LVR_CBAL_LIMIT+:LVR_BAL_LIM_W];
+  wire [LVR_BAL_LIM_W-1:0] bal_lim_b7 = (bal_lim_raw_b7 > LIM_TOP) ? LIM_TOP : bal_lim_raw_b7;
   wire signed [ISUM_W-1:0] bal_ilim_b7 = $signed(
       {{(ISUM_W - LVR_BAL_LIM_W - INT_FRAC) {1'b0}}, bal_lim_b7, {INT_FRAC{1'b0}}}
   );
@@ -475,6 +451,7 @@ module lvr_bal #(
   reg bal_retire_b8;
   reg [LVR_PH_CH_W-1:0] bal_phase_b8;
   reg [LVR_RAIL_CH_W-1:0] bal_rail_b8;
+  reg [LVR_CBAL_W-1:0] bal_cfg_b8;
   reg [LVR_BAL_LIM_W-1:0] bal_lim_b8;
   reg signed [ISUM_W-1:0] bal_istep_b8;
   reg signed [ISUM_W-1:0] bal_room_hi_b8;
@@ -487,6 +464,7 @@ module lvr_bal #(
       bal_retire_b8  <= 1'b0;
       bal_phase_b8   <= {LVR_PH_CH_W{1'b0}};
       bal_rail_b8    <= {LVR_RAIL_CH_W{1'b0}};
+      bal_cfg_b8     <= {LVR_CBAL_W{1'b0}};
       bal_lim_b8     <= {LVR_BAL_LIM_W{1'b0}};
       bal_istep_b8   <= {ISUM_W{1'b0}};
       bal_room_hi_b8 <= {ISUM_W{1'b0}};
@@ -497,6 +475,7 @@ module lvr_bal #(
       bal_retire_b8  <= bal_retire_b7;
       bal_phase_b8   <= bal_phase_b7;
       bal_rail_b8    <= bal_rail_b7;
+      bal_cfg_b8     <= bal_cfg_b7;
       bal_lim_b8     <= bal_lim_b7;
       bal_istep_b8   <= bal_istep_b7;
       bal_room_hi_b8 <= bal_ilim_b7 - bal_istep_b7;
@@ -512,6 +491,7 @@ module lvr_bal #(
   reg signed [INT_W-1:0] bal_int_old;
   reg bal_rail_frozen;
   reg bal_rail_clear;
+  reg [LVR_CBAL_W-1:0] bal_rail_cfg;
   integer s;
 
   always @(*) begin
@@ -523,10 +503,12 @@ module lvr_bal #(
     end
     bal_rail_frozen = 1'b0;
     bal_rail_clear  = 1'b0;
+    bal_rail_cfg    = {LVR_CBAL_W{1'b0}};
     for (s = 0; s < R; s = s + 1) begin
       if (bal_rail_b8 == s[LVR_RAIL_CH_W-1:0]) begin
         bal_rail_frozen = bal_frozen[s];
         bal_rail_clear  = bal_clear_rail[s];
+        bal_rail_cfg    = reg_cfg_bal[s*LVR_CBAL_W+:LVR_CBAL_W];
       end
     end
   end
@@ -544,7 +526,12 @@ module lvr_bal #(
       bal_isum;
   wire signed [INT_W-1:0] bal_int_new = bal_retire_b8 ? {INT_W{1'b0}} : bal_int_clamped[INT_W-1:0];
   wire [ISUM_W-INT_W-1:0] bal_unused_int = bal_int_clamped[ISUM_W-1:INT_W];
-  wire bal_write = bal_valid_b8 && (bal_retire_b8 || (!bal_rail_frozen && !bal_rail_clear));
+
+  // The gains and the limit were taken six cycles ago. A commit since then
+  // drops the record like a freeze, so that no update mixes two settings.
+  wire bal_cfg_kept = bal_rail_cfg == bal_cfg_b8;
+  wire bal_write = bal_valid_b8 && (bal_retire_b8 ||
+      (!bal_rail_frozen && !bal_rail_clear && bal_cfg_kept));
 
   generate
     for (p = 0; p < N; p = p + 1) begin : g_int

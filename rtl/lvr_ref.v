@@ -479,20 +479,27 @@ module lvr_ref #(
   wire signed [X_W-1:0] ref_x_round_s1 = ref_ramp_x + ref_trim_x - ref_droop_x + X_ROUND;
   wire [RAMP_TO_X-1:0] ref_unused_ramp_frac = ref_ramp_q[RAMP_TO_X-1:0];
 
+  // The hysteresis travels with x, because a commit in the next cycle would
+  // otherwise pair the old TRIM with the new hysteresis
+  wire [LVR_HYST_W-1:0] ref_hyst_s1 = (ref_cfg_hyst > HYST_LIMIT) ? HYST_LIMIT : ref_cfg_hyst;
+
   reg [MODE_W-1:0] ref_mode_s2;
   reg signed [X_W-1:0] ref_x_s2;
   reg signed [X_W-1:0] ref_x_round_s2;
+  reg [LVR_HYST_W-1:0] ref_hyst_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_mode_s2    <= MODE_KEEP;
       ref_x_s2       <= {X_W{1'b0}};
       ref_x_round_s2 <= {X_W{1'b0}};
+      ref_hyst_s2    <= {LVR_HYST_W{1'b0}};
     end else begin
       ref_mode_s2 <= ref_cancel ? MODE_KEEP : ref_mode_s1;
       if (ref_mode_s1 != MODE_KEEP) begin
         ref_x_s2       <= ref_x_s1;
         ref_x_round_s2 <= ref_x_round_s1;
+        ref_hyst_s2    <= ref_hyst_s1;
       end
     end
   end
@@ -506,11 +513,12 @@ module lvr_ref #(
   wire [X_W-LVR_DAC_W-LVR_DAC_FRAC-1:0] ref_unused_round_hi = ref_x_round_s2[X_W-1:LVR_DAC_W+LVR_DAC_FRAC];
   wire [LVR_DAC_FRAC-1:0] ref_unused_round_lo = ref_x_round_s2[LVR_DAC_FRAC-1:0];
 
-  wire [LVR_HYST_W-1:0] ref_hyst = (ref_cfg_hyst > HYST_LIMIT) ? HYST_LIMIT : ref_cfg_hyst;
   wire signed [X_W-1:0] ref_dac_x = $signed(
       {{(X_W - LVR_DAC_W - LVR_DAC_FRAC) {1'b0}}, ref_dac, {LVR_DAC_FRAC{1'b0}}}
   );
-  wire signed [X_W-1:0] ref_hyst_x = X_HYST_BASE + $signed({{(X_W - LVR_HYST_W) {1'b0}}, ref_hyst});
+  wire signed [X_W-1:0] ref_hyst_x = X_HYST_BASE + $signed(
+      {{(X_W - LVR_HYST_W) {1'b0}}, ref_hyst_s2}
+  );
   wire signed [X_W-1:0] ref_rise_s2 = ref_x_lim_s2 - ref_dac_x - ref_hyst_x;
   wire signed [X_W-1:0] ref_fall_s2 = ref_dac_x - ref_x_lim_s2 - ref_hyst_x;
   wire ref_moved_s2 = !ref_rise_s2[X_W-1] || !ref_fall_s2[X_W-1];

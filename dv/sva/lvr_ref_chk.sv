@@ -18,7 +18,9 @@ module lvr_ref_chk #(
     input logic        ref_ramp_end,
     input logic        ref_ss_done,
     input logic        ref_stop_done,
-    input logic        ref_abs_check
+    input logic        ref_abs_check,
+    input logic [ 1:0] ref_mode_s2,
+    input logic [19:0] ref_x_lim_s2
 );
 
   localparam logic [2:0] IDLE = 3'd0;
@@ -28,6 +30,9 @@ module lvr_ref_chk #(
   localparam logic [2:0] STOP = 3'd4;
   localparam logic [2:0] HOLD = 3'd5;
   localparam int DAC_LATENCY = 3;
+  localparam int HYST_LSB = 77;
+  localparam int HYST_MAX = 7;
+  localparam logic [1:0] MODE_HYST = 2'd3;
 
   wire sample = efe_valid && int'(efe_rail) == RAIL;
 
@@ -48,6 +53,40 @@ module lvr_ref_chk #(
       seq_event_q <= prot_state != 3'd1 && prot_state != 3'd2;
     end
   end
+
+  // Hysteresis of the cycle after the sample, which also gave x its TRIM
+  logic [3:0] hyst_q;
+  logic [12:0] dac_q;
+  logic hyst_step_q;
+  logic far_q;
+  int hyst;
+  int gap;
+  logic far;
+
+  always_comb begin
+    hyst = hyst_q > HYST_MAX ? HYST_MAX : int'(hyst_q);
+    gap  = int'(ref_x_lim_s2) - 16 * int'(ref_dac);
+    far  = gap > 8 + hyst || -gap > 8 + hyst;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hyst_q <= '0;
+      dac_q <= '0;
+      hyst_step_q <= 1'b0;
+      far_q <= 1'b0;
+    end else begin
+      hyst_q <= reg_cfg_ref[HYST_LSB+:4];
+      dac_q <= ref_dac;
+      hyst_step_q <= ref_mode_s2 == MODE_HYST && !prot_start;
+      far_q <= far;
+    end
+  end
+
+  a_hyst_with_trim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hyst_step_q && ref_state != IDLE |-> (ref_dac != dac_q) == far_q)
+  else $error("DAC update did not use the hysteresis of the cycle after its sample");
 
   a_dac_moves_on_sample :
   assert property (@(posedge clk) disable iff (!rst_n) ref_dac != $past(
@@ -161,5 +200,7 @@ bind lvr_ref lvr_ref_chk #(
     .ref_ramp_end (ref_ramp_end),
     .ref_ss_done  (ref_ss_done),
     .ref_stop_done(ref_stop_done),
-    .ref_abs_check(ref_abs_check)
+    .ref_abs_check(ref_abs_check),
+    .ref_mode_s2  (ref_mode_s2),
+    .ref_x_lim_s2 (ref_x_lim_s2)
 );

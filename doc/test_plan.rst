@@ -201,6 +201,16 @@ trim_sub_lsb                   REF_TRIM of 24/16 DAC LSB (0.375 mV, 0.37 mV
                                modulo the ADC LSB): codes within -1..+1, no
                                limit cycle, DAC constant, mean within 0.5 mV of
                                the trimmed setpoint
+ref_trim_commit_generation     REF_TRIM goes from its reset word to trim 12
+                               with hysteresis 7, then to trim 40 with no
+                               hysteresis, and back, each by one commit whose
+                               COMMIT access phase is 1 to 16 cycles ahead of
+                               the boundary that takes it. The sample at that
+                               boundary still rounds with the old trim and
+                               hysteresis, so only the trim of 40 moves the
+                               code (by 3). The DAC code sequence at the pins
+                               must equal the model's, and the model must move
+                               the code twice a round
 downslew_light_load_de         light-load diode emulation at 2% load, 1.0 to
                                0.8 V at 10 mV/us with the default window:
                                ``ref_down`` rises, no OV, the rail stays ON and
@@ -310,6 +320,20 @@ target3_pS_lLLL                plus and minus 10% DCR drawn per phase from
                                200 us on. Prints the imbalance before, the
                                settling time and the worst deviation after
                                200 us
+bal_commit_generation          the DCR pattern of target3 seed 11 at 50% load,
+                               started with BAL_CTRL.EN clear, KP 255 and
+                               BAL_LIMIT 2047. On each rail, ten times, one
+                               commit of EN, KP 16 and BAL_LIMIT 16 lands 1 to
+                               10 cycles after a chosen current record (the
+                               rail's error samples are delayed to put a
+                               boundary there), and the wide set with EN clear
+                               is committed back between landings. A record
+                               whose commit lands after its read of the gains
+                               (X + 2) and by its decision (X + 8) writes
+                               nothing, so ``bal_trim`` stays within 16 in
+                               every cycle. The six landings from 3 to 8 must
+                               each fall inside a record, and balancing must
+                               write a trim
 isn_shed_fault_readd           one phase per rail shed by PHASE_EN at 50%
                                load, a step to 20%, phase overcurrent
                                (hiccup) from a phase whose monitor reads full

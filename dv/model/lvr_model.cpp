@@ -400,7 +400,8 @@ bool RefModel::apply_dac(const RefConfig& cfg) {
   dac_mode_ = DAC_NONE;
   if (mode == DAC_HYST) update_dac(cfg, true);
   else if (mode == DAC_DIRECT) update_dac(cfg, false);
-  else if (mode == DAC_OV_ABS) out_.dac = cfg.ov_abs & kDacMax;
+  else if (mode == DAC_OV_ABS) dac_mode_ = DAC_OV_ABS_LATE;
+  else if (mode == DAC_OV_ABS_LATE) out_.dac = cfg.ov_abs & kDacMax;
   return mode != DAC_NONE;
 }
 

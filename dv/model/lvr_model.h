@@ -270,13 +270,15 @@ class RefModel {
   RefOut sample(int64_t efe_err, bool efe_sat, int rail_state, const RefConfig& cfg);
   const RefOut& out() const { return out_; }
   uint32_t ramp() const { return ramp_; }
-  // The DAC update of a sample takes TRIM and the droop of the next cycle:
-  // apply_dac() in that cycle, before its sequencer events
+  // The DAC update of a sample takes TRIM, the hysteresis and the droop of
+  // the next cycle: apply_dac() in that cycle, before its sequencer events.
+  // A return to PARK takes PROT_OV_ABS one cycle later, so apply_dac() is
+  // called in every cycle while dac_pending() holds.
   bool dac_pending() const { return dac_mode_ != DAC_NONE; }
   bool apply_dac(const RefConfig& cfg);
 
  private:
-  enum DacMode { DAC_NONE, DAC_HYST, DAC_DIRECT, DAC_OV_ABS };
+  enum DacMode { DAC_NONE, DAC_HYST, DAC_DIRECT, DAC_OV_ABS, DAC_OV_ABS_LATE };
   void update_flags(const RefConfig& cfg);
   void update_dac(const RefConfig& cfg, bool hysteresis);
   int dac_mode_ = DAC_NONE;
@@ -651,6 +653,7 @@ class IsnModel {
 struct BalRailConfig {
   bool en = true;
   uint32_t kp = 16, ki = 16, limit = 0x200;
+  bool operator==(const BalRailConfig& o) const { return en == o.en && kp == o.kp && ki == o.ki && limit == o.limit; }
 };
 
 struct BalInputs {

@@ -271,7 +271,9 @@ void BalModel::step(uint64_t cycle, const BalInputs& in) {
       if (rec.retire) {
         integ_[rec.phase] = 0;
         rec.clear_trim = true;
-      } else if (frozen_[rec.rail] || !in.run[rec.rail] || !in.cfg[rec.rail].en || clear[rec.phase]) {
+      } else if (frozen_[rec.rail] || !in.run[rec.rail] || !in.cfg[rec.rail].en || clear[rec.phase] ||
+                 !(in.cfg[rec.rail] == rec.cfg)) {
+        // a commit between the reads of X + 2 and X + 8 discards the record
         discarded++;
       } else {
         const int64_t m = std::min<uint32_t>(rec.cfg.limit, 2047);

@@ -567,7 +567,8 @@ void Scoreboard::rail_seen(uint64_t cycle, int rail, const RailLevels& l) {
         gen_use_[rail] = gen_next_[rail];
         gen_next_[rail] = gen_before(rail, cycle - 1);
     }
-    // a sample's DAC update takes TRIM and the droop of the next cycle
+    // a sample's DAC update takes TRIM, the hysteresis and the droop of the next
+    // cycle, and a return to PARK takes PROT_OV_ABS one cycle after that
     if (ref_[rail].dac_pending() && ref_sample_cycle_[rail] < cycle) {
         lvr::RefConfig c = ref_config(rail);
         c.droop = droop ? droop(rail, cycle) : 0;

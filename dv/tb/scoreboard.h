@@ -61,6 +61,8 @@ public:
     void clear_sums();
     std::vector<std::string> errors;
     bool check_dac = true;
+    // the reference model's DAC code of the rail after the latest cycle
+    uint32_t model_dac(int rail) const { return dac_model_[rail]; }
     bool check_pulses = true;
     // loop-identification injection of the rail at a boundary, zero if unset
     std::function<int64_t(int rail, uint64_t boundary)> injection;

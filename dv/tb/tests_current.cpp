@@ -2,6 +2,8 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
+#include <functional>
 #include <map>
 #include <random>
 #include <string>
@@ -241,6 +243,153 @@ struct Target3Registrar {
             }
     }
 } target3_registrar;
+
+// Delays the error samples of every rail by `delay` cycles, each rail from
+// its next conversion on, so that the rails keep their distance. Each
+// change is made in the cycle before that rail's conversion would start, so
+// no sample comes early.
+void delay_error_samples(TestEnv& env, int delay, const std::function<void()>& step) {
+    const int frame = ErrorAdc::kFrame;
+    std::vector<bool> moved(kRails, false);
+    for (int done = 0; done < kRails;) {
+        for (int r = 0; r < kRails; ++r) {
+            ErrorAdcRail& adc = env.h.eadc.rails[r];
+            const int start = ((adc.arrival - adc.latency) % frame + frame) % frame;
+            if (!moved[r] && static_cast<int>(env.h.cycle % frame) == (start + frame - 1) % frame) {
+                adc.arrival = (adc.arrival + delay) % frame;
+                moved[r] = true;
+                ++done;
+            }
+        }
+        if (done < kRails) step();
+    }
+}
+
+// Balancing is switched on by one commit that also takes KP from 255 to 16
+// and BAL_LIMIT from 2047 to 16. On each rail the commit lands 1 to 10
+// cycles after a record chosen in advance, so the landings from 3 to 8
+// fall between the record's reads of the gains and of EN.
+LVR_TEST(bal_commit_generation) {
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    Checker c;
+    const uint32_t wide = (LVR_RST_BAL_CTRL & ~(LVR_BAL_CTRL_EN_MASK | LVR_BAL_CTRL_KP_MASK)) |
+                          LVR_FIELD_SET(LVR_BAL_CTRL_KP, 255u);
+    const uint32_t wide_limit = 2047, narrow_limit = 16;
+    for (int r = 0; r < kRails; ++r) {
+        env.rail_write(r, LVR_R_BAL_CTRL, wide);
+        env.rail_write(r, LVR_R_BAL_LIMIT, wide_limit);
+    }
+    c.expect(env.start_rails(0.75, 0.5, LVR_RST_REF_SS_SLEW, kLoadRamp), "rails did not reach ON");
+    std::vector<double> scale = mismatch_pattern(env, 11);
+    for (int p = 0; p < kPhases; ++p) env.h.plant.phases[p].dcr = env.board[env.h.phase_rail[p]].dcr * scale[p];
+
+    // every bal_trim, every cycle
+    int64_t worst = 0, largest_on = 0, largest_round = 0;
+    uint64_t worst_at = 0;
+    int worst_phase = 0;
+    bool on = false;
+    auto step = [&] {
+        env.h.step();
+        for (int p = 0; p < kPhases; ++p) {
+            const int64_t t = std::abs(env.sb.current.phase[p].trim);
+            if (t > worst) {
+                worst = t;
+                worst_at = env.h.cycle - 1;
+                worst_phase = p;
+            }
+            if (on) largest_on = std::max(largest_on, t);
+            largest_round = std::max(largest_round, t);
+        }
+    };
+    auto run = [&](uint64_t cycles) {
+        for (uint64_t k = 0; k < cycles; ++k) step();
+    };
+    // COMMIT, then steps until the rail has taken it
+    auto commit = [&](int rail) {
+        bool ok = env.rail_write(rail, LVR_R_COMMIT, LVR_COMMIT_GO_MASK);
+        bool armed = env.h.rail_now[rail].commit_armed;
+        for (int k = 0; k < 200 && ok; ++k) {
+            if (armed && !env.h.rail_now[rail].commit_armed) return true;
+            armed = armed || env.h.rail_now[rail].commit_armed;
+            step();
+        }
+        return false;
+    };
+    run(40000);
+
+    const int kLandings = 10;
+    for (int r = 0; r < kRails; ++r) {
+        const std::vector<int> list = phases_of(env, r);
+        const uint64_t period = env.h.rail_now[r].period;
+        int straddled = 0, aimed = 0;
+        std::string landed;
+        for (int d = 1; d <= kLandings; ++d) {
+            // the wide generation, balancing off, until every trim is cleared
+            bool ok = env.rail_write(r, LVR_R_BAL_CTRL, wide) && env.rail_write(r, LVR_R_BAL_LIMIT, wide_limit);
+            ok = ok && commit(r);
+            on = false;
+            run(2 * period);
+            ok = ok && env.rail_write(r, LVR_R_BAL_CTRL, LVR_RST_BAL_CTRL) &&
+                 env.rail_write(r, LVR_R_BAL_LIMIT, narrow_limit);
+            c.expect(ok, "BAL_CTRL, BAL_LIMIT or COMMIT write refused");
+
+            // a record of the next period but one, and the boundary the commit must take
+            const int phase = list[static_cast<size_t>(d - 1) % list.size()];
+            uint64_t record = 0;
+            for (auto it = env.sb.current.records.rbegin(); it != env.sb.current.records.rend(); ++it)
+                if (it->rail == r && it->phase == phase && !it->retire) {
+                    record = it->cycle;
+                    break;
+                }
+            c.expect(record != 0, "no current record of the chosen phase");
+            while (record < env.h.cycle + 2 * period) record += period;
+            const uint64_t target = record + static_cast<uint64_t>(d) - 1;
+            const int delay = static_cast<int>((target - env.h.boundary_log[r].back()) % ErrorAdc::kFrame);
+            if (delay) delay_error_samples(env, delay, step);
+            while (env.h.cycle + 4 < target) step();
+            const uint64_t access = env.h.cycle + 1;
+            on = true;
+            largest_round = 0;
+            c.expect(commit(r), "commit not applied");
+            run(3 * period);
+
+            // where it landed against every record of the rail
+            uint64_t boundary = 0;
+            for (uint64_t b : env.h.boundary_log[r])
+                if (b > access) {
+                    boundary = b;
+                    break;
+                }
+            const uint64_t landing = boundary + 1;
+            bool straddle = false;
+            for (const IsnRecordSeen& rec : env.sb.current.records)
+                if (rec.rail == r && !rec.retire && rec.cycle + 2 < landing && landing <= rec.cycle + 8) straddle = true;
+            straddled += straddle;
+            bool on_target = false;
+            for (const IsnRecordSeen& rec : env.sb.current.records)
+                if (rec.rail == r && rec.phase == phase && landing == rec.cycle + static_cast<uint64_t>(d))
+                    on_target = true;
+            aimed += on_target;
+            landed += " " + std::to_string(static_cast<long long>(landing) - static_cast<long long>(record)) + ":" +
+                      std::to_string(static_cast<long long>(largest_round));
+            c.expect(env.h.rail_now[r].seq_state == kOn, fmt("rail %.0f left ON", r));
+        }
+        env.print_figure("bal_commit_generation",
+                         fmt("rail %.0f landings %.0f on_target %.0f straddling %.0f", r, kLandings, aimed, straddled) +
+                             " landing_minus_record:largest_trim" + landed);
+        // landings 3 to 8 each straddle the record they aim at
+        c.expect(straddled >= 6, fmt("rail %.0f: only %.0f of the landings fell inside a record", r, straddled));
+    }
+    env.print_figure("bal_commit_generation", fmt("largest_trim %.0f phase %.0f cycle %.0f largest_trim_on %.0f",
+                                                  static_cast<double>(worst), worst_phase,
+                                                  static_cast<double>(worst_at), static_cast<double>(largest_on)));
+    c.expect(worst <= static_cast<int64_t>(narrow_limit),
+             fmt("bal_trim[%.0f] reached %.0f in cycle %.0f, above BAL_LIMIT 16", worst_phase,
+                 static_cast<double>(worst), static_cast<double>(worst_at)));
+    c.expect(largest_on > 0, "balancing wrote no trim");
+    finish(env, "bal_commit_generation", c);
+}
 
 // ---------------------------------------------------------------------------
 // Diode emulation: every sample's period average against the plant

@@ -237,6 +237,106 @@ LVR_TEST(margining) {
     env.report("margining", reason.empty(), reason);
 }
 
+namespace {
+
+uint32_t ref_trim_word(uint32_t trim, uint32_t hysteresis) {
+    return LVR_FIELD_SET(LVR_REF_TRIM_TRIM, trim) | LVR_FIELD_SET(LVR_REF_TRIM_HYST, hysteresis);
+}
+
+}  // namespace
+
+// REF_TRIM generations that differ in both fields, each committed with the
+// COMMIT access phase 1 to 16 cycles ahead of the boundary it lands on. The
+// round goes from the reset word to a trim of 12 that a hysteresis of 7
+// holds, then to a trim of 40 with no hysteresis, which moves the code by 3,
+// and back. Only the second commit moves the code differently if its
+// sample rounds the old trim against the new hysteresis.
+LVR_TEST(ref_trim_commit_generation) {
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    std::string reason;
+    auto expect = [&](bool cond, const std::string& what) {
+        if (!cond && reason.empty()) reason = what;
+    };
+    expect(env.start_rails(0.75, 0.1), "rails did not reach ON");
+    env.h.run(20000);
+
+    // DAC codes of the pins and of the model, one entry per change
+    std::vector<std::vector<uint32_t>> pin(kRails), model(kRails);
+    auto note = [&] {
+        for (int r = 0; r < kRails; ++r) {
+            if (pin[r].empty() || pin[r].back() != env.h.dac(r)) pin[r].push_back(env.h.dac(r));
+            if (model[r].empty() || model[r].back() != env.sb.model_dac(r)) model[r].push_back(env.sb.model_dac(r));
+        }
+    };
+    auto run = [&](uint64_t cycles) {
+        for (uint64_t k = 0; k < cycles; ++k) {
+            env.h.step();
+            note();
+        }
+    };
+    note();
+
+    const uint32_t words[] = {ref_trim_word(12, 7), ref_trim_word(40, 0), LVR_RST_REF_TRIM};
+    std::vector<int> waits(8, 0);  // boundary minus sample cycle of the commits to trim 40
+    for (int lead = 1; lead <= ErrorAdc::kFrame; ++lead) {
+        for (int r = 0; r < kRails; ++r) {
+            for (uint32_t word : words) {
+                bool ok = env.rail_write(r, LVR_R_REF_TRIM, word);
+                note();
+                uint64_t next = env.h.boundary_log[r].back() + ErrorAdc::kFrame;
+                while (next < env.h.cycle + static_cast<uint64_t>(lead) + 2) next += ErrorAdc::kFrame;
+                const uint64_t access = next - static_cast<uint64_t>(lead);
+                run(access - 1 - env.h.cycle);
+                ok &= env.rail_write(r, LVR_R_COMMIT, LVR_COMMIT_GO_MASK);
+                note();
+                expect(ok, "REF_TRIM or COMMIT write refused");
+                run(160);
+
+                // the boundary that took the commit, and its sample
+                uint64_t boundary = 0;
+                for (uint64_t b : env.h.boundary_log[r])
+                    if (b > access) {
+                        boundary = b;
+                        break;
+                    }
+                bool carried = false;
+                for (const CompRecordSeen& rec : env.h.comp_log)
+                    carried = carried || (rec.rail == r && rec.commit && rec.cycle == boundary + lvr::kCompLatency);
+                expect(boundary != 0 && carried, fmt("rail %.0f: commit at lead %.0f not carried by the next boundary",
+                                                     r, lead));
+                uint64_t sample = 0;
+                for (const EfeRecord& e : env.h.efe_log)
+                    if (e.rail == r && e.cycle <= boundary) sample = e.cycle;
+                if (word == words[1] && boundary >= sample && boundary - sample < waits.size())
+                    ++waits[boundary - sample];
+            }
+        }
+    }
+
+    for (int r = 0; r < kRails; ++r) {
+        std::string seq;
+        for (uint32_t code : pin[r]) seq += " " + std::to_string(code);
+        env.print_figure("ref_trim_commit_generation",
+                         fmt("rail %.0f pin_changes %.0f model_changes %.0f", r, static_cast<double>(pin[r].size() - 1),
+                             static_cast<double>(model[r].size() - 1)) +
+                             (pin[r].size() <= 8 ? " pin" + seq : ""));
+        expect(pin[r] == model[r], fmt("rail %.0f: DAC code sequence differs from the model (%.0f changes, model %.0f)",
+                                       r, static_cast<double>(pin[r].size() - 1),
+                                       static_cast<double>(model[r].size() - 1)));
+        // a trim of 40 moves the code and the reset word moves it back
+        expect(model[r].size() >= 2 * ErrorAdc::kFrame + 1,
+               fmt("rail %.0f: the model moved the code only %.0f times", r, static_cast<double>(model[r].size() - 1)));
+        expect(env.h.rail_now[r].seq_state == kOn, fmt("rail %.0f left ON", r));
+    }
+    std::string hist;
+    for (size_t k = 0; k < waits.size(); ++k) hist += " " + std::to_string(waits[k]);
+    env.print_figure("ref_trim_commit_generation", "boundary_minus_sample" + hist);
+    std::string inv;
+    if (!env.invariants_ok(inv) && reason.empty()) reason = inv;
+    env.report("ref_trim_commit_generation", reason.empty(), reason);
+}
+
 // Start into a 0.5 V pre-biased output with a 0.75 V setpoint
 LVR_TEST(prebias_start) {
     env.h.watchdog = env.h.cycle + 1500000;

@@ -32,8 +32,11 @@ current LSB and record. A phase with more current than the mean gets a
 negative trim. The integrator is read and written in the **decision
 cycle** X + 8 and the trim is written in cycle X + 11, so ``bal_trim``
 shows the new trim from cycle X + 12. Both writes happen only when, in the
-decision cycle, rail r is not frozen and its ``prot_run`` and EN are high.
-Otherwise the record changes nothing. Two records of one phase may be any
+decision cycle, rail r is not frozen, its ``prot_run`` and EN are high, and
+its BAL_CTRL and BAL_LIMIT equal their values of cycle X + 2. Otherwise the
+record changes nothing. So a commit that lands between the two reads
+discards the record as a frozen rail does, and a record never takes the
+gains and clamp of one committed generation with the EN of the next. Two records of one phase may be any
 number of cycles apart, and the second sees the integrator that the first
 wrote.
 

@@ -79,8 +79,9 @@ x computed from the new ramp, TRIM and droop    T + 1
 ``dac_code`` shows the sample's update          T + 3
 ==============================================  ===========
 
-The unit reads SLEW, SS_SLEW and the target register in cycle T, TRIM and
-the droop in cycle T + 1, and the hysteresis and PROT_OV_ABS in cycle T + 2.
+The unit reads SLEW, SS_SLEW and the target register in cycle T, TRIM, the
+hysteresis and the droop in cycle T + 1, and PROT_OV_ABS in cycle T + 2. So
+a commit of REF_TRIM never rounds the old trim against the new hysteresis.
 On a ``prot_start`` it reads PROT_OV_ABS in the cycle of the pulse.
 
 **Down-slew hold.** A down-slew runs in forced continuous conduction

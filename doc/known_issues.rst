@@ -208,6 +208,19 @@ release.
        load. A reference step starts from rest and has no such current.
        That this current supplies the 4 mV is an estimate from those
        figures, not yet confirmed in a trace, and no fix is built.
+   * - ``bal_commit_generation``, ``ref_trim_commit_generation`` (both
+       builds)
+     - lvr_bal takes KP, KI and LIMIT of a record in X + 2 and EN in
+       X + 8, so a commit that lands between them mixes two generations.
+       With EN clear, KP 255 and BAL_LIMIT 2047 committed, one commit of
+       EN, KP 16 and BAL_LIMIT 16 that lands 3 to 8 cycles after a record
+       gives a trim of 40 to 1149 for one period (1086 on small phase 2,
+       1149 on large phase 14) against the clamp of 16. lvr_ref takes the
+       hysteresis in T + 2 and TRIM in T + 1, and the boundary that takes
+       a commit is T + 1 on both builds. So a commit from trim 12 with
+       hysteresis 7 to trim 40 with none rounds the old trim against the
+       new hysteresis and gives one extra DAC step (48 code changes per
+       rail at the pins, 32 in the model).
 
 Targets and budgets missed
 --------------------------

@@ -116,7 +116,24 @@ reset_mid_traffic          rst_n in the access phase of a write while a phase
                            whose access phase is the first cycle after the
                            internal reset completes, and an error sample in
                            that cycle reaches lvr_efe 3 cycles later
+reset_short_mid_traffic    rst_n low for one cycle, one cycle after an error
+                           sample of the last rail while every rail
+                           regulates, so the internal reset ends inside that
+                           sample's six-cycle load estimate. The reset falls
+                           between pulses and leaves no converter sample in
+                           the two cycles by which the internal reset
+                           outlasts rst_n. No load estimate follows, every
+                           rail is OFF, and once the outputs have discharged
+                           the rails start again and regulate for 50 us
+reset_short_power_up_lenN  power-up with rst_n low for the first N edges, N
+                           from 1 to 6: error samples reach lvr_efe, both
+                           rails start and regulate for 50 us
 =========================  ====================================================
+
+The scoreboard restarts at the reset in both ``reset_short_`` tests and
+judges every record and access after it, and any bound checker that fires
+stops the run. The harness starts from all-zero state, so at power-up no
+sample precedes the reset.
 
 Sequencing and reference
 ------------------------
@@ -1254,6 +1271,18 @@ nlt_fill_sweep                 NLT_UNDER and NLT_OVER of zero, K = 1 and
                                path: the scoreboard compares every
                                ``nlt_fill_u`` with the reference model,
                                more than 1,000 fills, no fault
+nlt_rail1_own_settings         large only: rail 0 keeps the reset transient
+                               settings (EN clear, 40 codes, slope 5), rail 1
+                               has EN set and 60 codes with slope 10, and
+                               rail 1's error codes are forced to -5, -20,
+                               -45, -50 and -48. These pass rail 0's
+                               overshoot test and fail rail 1's, so neither
+                               the design nor the model starts an event
+nlt_rail1_equal_handback       large only: both rails at 60 codes and slope
+                               10, rail 1 forced to -5, -20, -70, -60 and
+                               -40. A blank starts in the cycle after the -70
+                               sample and hands back in the cycle after the
+                               -40 sample, where the error turns (LATE 0)
 =============================  ================================================
 
 The slew tests run at the reset SLEW (6.25 mV/us), where the review

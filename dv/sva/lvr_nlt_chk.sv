@@ -165,6 +165,28 @@ module lvr_nlt_chk #(
     wire late_due = (turn_here && late == 0) || (turned && since + 1 >= late);
     wire end_due = sample[r] && nlt_hold[r] && (count + 1 >= dur || late_due);
 
+    // The start and handback rules of each sample, judged one cycle later.
+    // They are flopped here because $past of a term declared in this block
+    // reads rail 0's copy in Verilator 5.052.
+    logic start_judged_q, under_q, over_q;
+    logic end_judged_q, end_due_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        start_judged_q <= 1'b0;
+        under_q <= 1'b0;
+        over_q <= 1'b0;
+        end_judged_q <= 1'b0;
+        end_due_q <= 1'b0;
+      end else begin
+        start_judged_q <= sample[r] && cfg_still && !nlt_hold[r] && steady[r];
+        under_q <= under;
+        over_q <= over;
+        end_judged_q <= sample[r] && cfg_still && nlt_hold[r] && !abort[r];
+        end_due_q <= end_due;
+      end
+    end
+
     // Overlap and blank exclude each other, and the hold is exactly an event
     assert property (@(posedge clk) disable iff (!rst_n) !(nlt_overlap[r] && nlt_blank[r]))
     else $error("rail %0d: overlap and blank together", r);
@@ -185,9 +207,8 @@ module lvr_nlt_chk #(
     else $error("rail %0d: event started against the start conditions", r);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        sample[r] && cfg_still && !nlt_hold[r] && steady[r] |=>
-        nlt_event[r] == ($past(under) || $past(over)) &&
-        (!nlt_event[r] || nlt_overlap[r] == $past(under)))
+        start_judged_q |->
+        nlt_event[r] == (under_q || over_q) && (!nlt_event[r] || nlt_overlap[r] == under_q))
     else $error("rail %0d: event start %0b against the tests on the output's slope", r, nlt_event[r]);
 
     assert property (@(posedge clk) disable iff (!rst_n) $rose(nlt_hold[r]) |-> nlt_event[r])
@@ -204,14 +225,14 @@ module lvr_nlt_chk #(
     // Handback exactly LATE samples after the turn or at MAX_DUR, and at
     // no other sample
     assert property (@(posedge clk) disable iff (!rst_n)
-        sample[r] && cfg_still && nlt_hold[r] && !abort[r] |=>
-        (!nlt_hold[r] && nlt_fill[r]) == $past(end_due))
+        end_judged_q |-> (!nlt_hold[r] && nlt_fill[r]) == end_due_q)
     else $error("rail %0d: handback %0b against the turn and LATE", r, nlt_fill[r]);
 
     // Load estimate of each sample, six cycles later
     longint est_want;
     longint est_pipe[EST_DELAY];
     logic [EST_DELAY-1:0] est_due;
+    logic [EST_DELAY-1:0] sample_due;
 
     always_comb begin
       longint mean, recip, fall, est, rate, gain, esr;
@@ -244,16 +265,18 @@ module lvr_nlt_chk #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         est_due <= '0;
+        sample_due <= '0;
         for (int i = 0; i < EST_DELAY; i++) est_pipe[i] <= 0;
       end else begin
         est_due  <= {est_due[EST_DELAY-2:0], sample[r] && cfg_still};
+        sample_due <= {sample_due[EST_DELAY-2:0], sample[r]};
         est_pipe[0] <= est_want;
         for (int i = 1; i < EST_DELAY; i++) est_pipe[i] <= est_pipe[i-1];
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        nlt_load_valid[r] == $past(sample[r], EST_DELAY))
+    // A reset abandons the samples in flight, so the history starts empty
+    assert property (@(posedge clk) disable iff (!rst_n) nlt_load_valid[r] == sample_due[EST_DELAY-1])
     else $error("rail %0d: load estimate valid %0b off its sample", r, nlt_load_valid[r]);
 
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -291,6 +314,7 @@ module lvr_nlt_chk #(
     // the pulse, with the path resistance of one phase shared by the count
     longint fill_want;
     longint fill_pipe[FILL_DELAY];
+    logic [FILL_DELAY-1:0] fill_live;
 
     always_comb begin
       longint dac, total, rpath, count, recip, drop, u;
@@ -307,15 +331,18 @@ module lvr_nlt_chk #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        fill_live <= '0;
         for (int i = 0; i < FILL_DELAY; i++) fill_pipe[i] <= 0;
       end else begin
+        fill_live <= {fill_live[FILL_DELAY-2:0], 1'b1};
         fill_pipe[0] <= fill_want;
         for (int i = 1; i < FILL_DELAY; i++) fill_pipe[i] <= fill_pipe[i-1];
       end
     end
 
+    // Judged once seven cycles have passed since a reset
     assert property (@(posedge clk) disable iff (!rst_n)
-        nlt_fill[r] && $past(rst_n, FILL_DELAY) |->
+        nlt_fill[r] && fill_live[FILL_DELAY-1] |->
         longint'(nlt_fill_u[r*18+:18]) == fill_pipe[FILL_DELAY-1])
     else
       $error(

@@ -498,19 +498,33 @@ module lvr_pwm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) pwm_level[p] || fall_now |-> stage_en[p])
     else $error("phase %0d: stage disabled during a pulse", p);
 
+    // Rail conditions of the cycle before, flopped here because $past of a
+    // term declared in this block is not reliable in Verilator 5.052
+    logic allowed_q;
+    logic blank_off_q;
+    logic blank_run_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        allowed_q <= 1'b0;
+        blank_off_q <= 1'b0;
+        blank_run_q <= 1'b0;
+      end else begin
+        allowed_q <= !prot_phase_fault[p] && !shut && !hold && !blank;
+        blank_off_q <= blank && !hold && !pwm_level[p];
+        blank_run_q <= blank && phm_active[p] && run;
+      end
+    end
+
     // No pulse starts on a faulted phase or a shut-down, held or blanked rail
-    assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> $past(
-        !prot_phase_fault[p] && !shut && !hold && !blank
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) rise_now |-> allowed_q)
     else $error("phase %0d: pulse started while not permitted", p);
 
     // Blanking turns the phase off once its pulse has ended, unless the hold
     // keeps it low, and leaves the stage enabled on a running rail
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $past(blank && !hold && !pwm_level[p]) && !pwm_level[p] |-> !pwm_drive[p])
+    assert property (@(posedge clk) disable iff (!rst_n) blank_off_q && !pwm_level[p] |-> !pwm_drive[p])
     else $error("phase %0d: driven while blanked", p);
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $past(blank && phm_active[p] && run) |-> stage_en[p])
+    assert property (@(posedge clk) disable iff (!rst_n) blank_run_q |-> stage_en[p])
     else $error("phase %0d: stage disabled while blanked", p);
   end
 

@@ -205,10 +205,18 @@ module lvr_top_chk #(
     assert property (@(posedge clk) disable iff (!rst_sync_n) nlt_fast_add[rail] |-> nlt_event[rail])
     else $error("rail %0d: fast add outside the start of an overlap", rail);
 
+    // Fast adds of the last seven cycles. A reset abandons a fill still
+    // due from one, so the history starts empty.
+    logic [6:0] fast_hist;
+
+    always_ff @(posedge clk or negedge rst_sync_n) begin
+      if (!rst_sync_n) fast_hist <= '0;
+      else fast_hist <= {fast_hist[5:0], phm_fast[rail]};
+    end
+
     a_fill_after_hold :
     assert property (@(posedge clk) disable iff (!rst_sync_n)
-        started && nlt_fill[rail] |->
-            !nlt_hold[rail] && ($past(nlt_hold[rail]) || $past(phm_fast[rail], 7)))
+        started && nlt_fill[rail] |-> !nlt_hold[rail] && ($past(nlt_hold[rail]) || fast_hist[6]))
     else $error("rail %0d: fill without an event ending or a fast add", rail);
 
     c_overlap :

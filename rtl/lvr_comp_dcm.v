@@ -25,13 +25,13 @@ module lvr_comp_dcm #(
     phm_count,
     ff_vin,
     ff_scale,
+    ff_period,
     ff_valid,
     ff_rail,
     ff_ton,
     ff_run,
     ref_dac,
     reg_cfg_isn,
-    reg_cfg_ff,
     reg_cfg_pwm,
     reg_cfg_nlt,
     reg_ph_ind,
@@ -162,13 +162,13 @@ module lvr_comp_dcm #(
   input wire [R*LVR_CNT_W-1:0] phm_count;
   input wire [R*LVR_VIN_W-1:0] ff_vin;
   input wire [R*LVR_SCALE_W-1:0] ff_scale;
+  input wire [R*LVR_PER_W-1:0] ff_period;
   input wire ff_valid;
   input wire [RAIL_W-1:0] ff_rail;
   input wire [LVR_TON_W-1:0] ff_ton;
   input wire ff_run;
   input wire [R*LVR_DAC_W-1:0] ref_dac;
   input wire [R*LVR_CISN_W-1:0] reg_cfg_isn;
-  input wire [R*LVR_CFF_W-1:0] reg_cfg_ff;
   input wire [R*LVR_CPWM_W-1:0] reg_cfg_pwm;
   input wire [R*LVR_CNLT_W-1:0] reg_cfg_nlt;
   input wire [N*LVR_IND_W-1:0] reg_ph_ind;
@@ -442,13 +442,13 @@ module lvr_comp_dcm #(
   reg [LVR_VIN_W-1:0] sel_vin;
   reg [LVR_DAC_W-1:0] sel_dac;
   reg [LVR_VF_W-1:0] sel_vf;
-  reg [LVR_PER_W-1:0] sel_cfg_p;
+  reg [LVR_PER_W-1:0] sel_p;
   reg [LVR_CNT_W-1:0] sel_n;
   reg [I16_W-1:0] sel_i;
   reg [LVR_IND_W-1:0] sel_l;
   reg [LVR_TON_W-1:0] sel_ton;
   reg [LVR_SCALE_W-1:0] sel_s;
-  reg [LVR_TON_W-1:0] sel_min_on;
+  reg [LVR_GUARD_W-1:0] sel_cfg_min_on;
   reg [I16_W-1:0] sel_load;
 
   always @(*) begin : p_select
@@ -456,38 +456,38 @@ module lvr_comp_dcm #(
     sel_vin = {LVR_VIN_W{1'b0}};
     sel_dac = {LVR_DAC_W{1'b0}};
     sel_vf = {LVR_VF_W{1'b0}};
-    sel_cfg_p = {LVR_PER_W{1'b0}};
+    sel_p = {LVR_PER_W{1'b0}};
     sel_n = {LVR_CNT_W{1'b0}};
     sel_i = {I16_W{1'b0}};
     sel_l = {LVR_IND_W{1'b0}};
     sel_ton = {LVR_TON_W{1'b0}};
     sel_s = {LVR_SCALE_W{1'b0}};
-    sel_min_on = {LVR_TON_W{1'b0}};
+    sel_cfg_min_on = {LVR_GUARD_W{1'b0}};
     sel_load = {I16_W{1'b0}};
     for (r = 0; r < R; r = r + 1) begin
       if (eng_rail == r[RAIL_W-1:0]) begin
         sel_vin = ff_vin[r*LVR_VIN_W+:LVR_VIN_W];
         sel_dac = ref_dac[r*LVR_DAC_W+:LVR_DAC_W];
         sel_vf = reg_cfg_isn[r*LVR_CISN_W+LVR_CISN_VF+:LVR_VF_W];
-        sel_cfg_p = reg_cfg_ff[r*LVR_CFF_W+LVR_CFF_PERIOD+:LVR_PER_W];
+        sel_p = ff_period[r*LVR_PER_W+:LVR_PER_W];
         sel_n = phm_count[r*LVR_CNT_W+:LVR_CNT_W];
         sel_i = dcm_filt[r*FILT_W+FILT_FRAC+:I16_W];
         sel_l = dcm_rail_ind[r*LVR_IND_W+:LVR_IND_W];
         sel_ton = dcm_ton[r*LVR_TON_W+:LVR_TON_W];
         sel_s = ff_scale[r*LVR_SCALE_W+:LVR_SCALE_W];
-        sel_min_on = {
-          {(LVR_TON_W - LVR_GUARD_W - GUARD_TO_TON) {1'b0}},
-          reg_cfg_pwm[r*LVR_CPWM_W+LVR_CPWM_MIN_ON+:LVR_GUARD_W],
-          {GUARD_TO_TON{1'b0}}
-        };
+        sel_cfg_min_on = reg_cfg_pwm[r*LVR_CPWM_W+LVR_CPWM_MIN_ON+:LVR_GUARD_W];
         sel_load = dcm_load[r*I16_W+:I16_W];
       end
     end
   end
 
-  // The period the phases run, limited as lvr_pwm takes it
-  wire [LVR_PER_W-1:0] sel_p = (sel_cfg_p < LVR_PER_MIN) ? LVR_PER_MIN :
-      (sel_cfg_p > LVR_PER_MAX) ? LVR_PER_MAX : sel_cfg_p;
+  // P is the period that lvr_ff took with the scale S, so a command never
+  // pairs one period with the scale of another. MIN_ON has lvr_pwm's floor.
+  wire [LVR_GUARD_W-1:0] sel_min_on_lim = (sel_cfg_min_on < LVR_MIN_ON_FLOOR) ? LVR_MIN_ON_FLOOR :
+      sel_cfg_min_on;
+  wire [LVR_TON_W-1:0] sel_min_on = {
+    {(LVR_TON_W - LVR_GUARD_W - GUARD_TO_TON) {1'b0}}, sel_min_on_lim, {GUARD_TO_TON{1'b0}}
+  };
 
   wire [VIN20_W-1:0] sel_vin20 = {sel_vin, 4'b0000} + {2'b00, sel_vin, 2'b00};
   wire [VIN20_W-1:0] sel_a1 = sel_vin20 + {{(VIN20_W - LVR_VF_W) {1'b0}}, sel_vf};

@@ -45,6 +45,7 @@ module lvr_ff #(
     ff_vin_valid,
     ff_filt_u,
     ff_scale,
+    ff_period,
     ff_droop
 );
 
@@ -119,6 +120,7 @@ module lvr_ff #(
   output reg [NUM_RAILS-1:0] ff_vin_valid;
   output wire [LVR_U_W-1:0] ff_filt_u;
   output wire [NUM_RAILS*LVR_SCALE_W-1:0] ff_scale;
+  output wire [NUM_RAILS*LVR_PER_W-1:0] ff_period;
   output wire [NUM_RAILS*LVR_DACX_W-1:0] ff_droop;
 
   genvar rail;
@@ -467,6 +469,9 @@ module lvr_ff #(
   endgenerate
 
   assign ff_scale = ff_scale_act_q;
+  // The taken period of each rail, which moves with the scale at a commit
+  // record
+  assign ff_period = ff_act_period_q;
 
   // On-time: pick the scale for the record
   reg [LVR_SCALE_W-1:0] ff_rec_scale_s0;

@@ -71,7 +71,6 @@ module lvr_pwm_rail (
   localparam [LVR_PER_W-1:0] PERIOD_RESET = 11'd400;
   localparam [LVR_GUARD_W-1:0] MIN_ON_RESET = 12'd128;
   localparam [LVR_GUARD_W-1:0] MIN_OFF_RESET = 12'd128;
-  localparam [LVR_GUARD_W-1:0] MIN_ON_FLOOR = 12'd32;
   localparam [LVR_DUTY_W-1:0] MAX_DUTY_RESET = 10'd922;
   localparam [LVR_STALE_W-1:0] STALE_RESET = 4'd4;
   localparam integer STALE_CNT_W = LVR_PER_W + 4;
@@ -91,7 +90,7 @@ module lvr_pwm_rail (
 
   assign pwm_cfg_period_lim = (pwm_cfg_period < LVR_PER_MIN) ? LVR_PER_MIN :
                           (pwm_cfg_period > LVR_PER_MAX) ? LVR_PER_MAX : pwm_cfg_period;
-  assign pwm_cfg_min_on_lim = (pwm_cfg_min_on < MIN_ON_FLOOR) ? MIN_ON_FLOOR : pwm_cfg_min_on;
+  assign pwm_cfg_min_on_lim = (pwm_cfg_min_on < LVR_MIN_ON_FLOOR) ? LVR_MIN_ON_FLOOR : pwm_cfg_min_on;
   assign pwm_take = pwm_rec_valid & pwm_rec_commit;
 
   // Latest record and limits taken with it

@@ -229,6 +229,7 @@ module lvr_top #(
   wire [      NUM_RAILS*LVR_U_W-1:0] dcm_drop_u;
   wire [      NUM_RAILS*LVR_U_W-1:0] hand_fill_u;
   wire [  NUM_RAILS*LVR_SCALE_W-1:0] ff_scale;
+  wire [    NUM_RAILS*LVR_PER_W-1:0] ff_period;
   wire [                LVR_U_W-1:0] comp_preset;
   wire [              NUM_RAILS-1:0] comp_clamp_hi;
   wire [              NUM_RAILS-1:0] comp_clamp_lo;
@@ -602,6 +603,7 @@ module lvr_top #(
       .ff_vin_valid   (ff_vin_valid),
       .ff_filt_u      (ff_filt_u),
       .ff_scale       (ff_scale),
+      .ff_period      (ff_period),
       .ff_droop       (ff_droop)
   );
 
@@ -620,13 +622,13 @@ module lvr_top #(
       .phm_count    (phm_count),
       .ff_vin       (ff_vin),
       .ff_scale     (ff_scale),
+      .ff_period    (ff_period),
       .ff_valid     (ff_valid),
       .ff_rail      (ff_rail),
       .ff_ton       (ff_ton),
       .ff_run       (ff_run),
       .ref_dac      (ref_dac),
       .reg_cfg_isn  (reg_cfg_isn),
-      .reg_cfg_ff   (reg_cfg_ff),
       .reg_cfg_pwm  (reg_cfg_pwm),
       .reg_cfg_nlt  (reg_cfg_nlt),
       .reg_ph_ind   (reg_ph_ind),

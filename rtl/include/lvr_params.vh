@@ -52,6 +52,8 @@ localparam integer LVR_SD_W = 4;
 localparam integer LVR_SUB_W = LVR_FINE_W + LVR_SD_W;
 localparam integer LVR_EDGE_W = LVR_PER_W + LVR_FINE_W + 1;
 localparam integer LVR_GUARD_W = 12;
+// Floor of the minimum on-time that lvr_pwm takes, cycles
+localparam [LVR_GUARD_W-1:0] LVR_MIN_ON_FLOOR = 12'd32;
 localparam integer LVR_TRIM_W = 12;
 localparam integer LVR_STALE_W = 4;
 localparam integer LVR_RAMP_W = 5;

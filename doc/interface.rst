@@ -584,11 +584,13 @@ stayed low. One engine visits the rails in turn
 * ``n = max(phm_count, 1)``
 * ``l``, PH_IND of the lowest-numbered phase mapped to the rail (nH)
 * ``v``, the rail's Vin code (``ff_vin``), ``d`` its DAC code, ``VF`` the
-  committed ISN_CTRL VF (0.25 mV), ``P`` the committed PWM_PERIOD limited
-  to 200 to 1333, which is the period lvr_pwm takes from it
+  committed ISN_CTRL VF (0.25 mV), ``P`` the rail's ``ff_period``, the
+  committed PWM_PERIOD limited to 200 to 1333 as lvr_pwm takes it, which
+  lvr_ff took with the scale S at the rail's latest commit record
 * ``t = max(t_rec, M)``, with ``t_rec`` the on-time of the rail's last
   on-time record (``ff_ton``, 0 for a record that does not run) and ``M``
-  the committed PWM_MIN_ON x 16, both in 1/512 cycle
+  the committed PWM_MIN_ON with lvr_pwm's floor of 32, times 16, both in
+  1/512 cycle
 * ``S``, the scale that lvr_ff applies to the rail's records now
 
 With ``a1 = 20 v + VF`` and ``a2 = 20 v - d`` (both in 0.25 mV), the

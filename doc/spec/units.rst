@@ -51,6 +51,7 @@ ff_commit, ff_swap, ff_run        20,1,                  flags and run bit passe
                                   1,1
 ff_ceiling                        R*18    lvr_ff         duty ceiling in u LSB
 ff_scale                          R*24    lvr_ff         scale S that the rail's records use now
+ff_period                         R*11    lvr_ff         taken period that S was formed with, cycles
 ff_vin, ff_vin_valid              R*12,R  lvr_ff         latest Vin code per rail and its update pulse
 ff_droop                          R*18    lvr_ff         load-line droop, 1/16 DAC LSB, never negative;
                                                          lvr_ref subtracts it before rounding
@@ -225,9 +226,11 @@ lvr_reg    the APB ports, and every status signal of the table above that
            phm_count feed STATUS and NLT_STATUS
 =========  ====================================================================
 
-lvr_comp_dcm takes comp_boundary (as dcm_boundary), isn_total, phm_count,
-ff_vin, ff_scale, ff_valid, ff_rail, ff_ton, ff_run, ref_dac, reg_cfg_isn,
-reg_cfg_ff, reg_ph_ind and reg_phase_map.
+lvr_comp_dcm takes comp_boundary (as dcm_boundary), ref_ramp_end (as
+dcm_ramp_end), isn_est_total, nlt_load_est and nlt_load_valid (as load_est
+and load_valid), phm_count, ff_vin, ff_scale, ff_period, ff_valid, ff_rail,
+ff_ton, ff_run, ref_dac, reg_cfg_isn, reg_cfg_pwm, reg_cfg_nlt, reg_ph_ind
+and reg_phase_map.
 
 lvr_ff carries PWM_MAX_DUTY in its own configuration bus (field DMAX), so it
 needs no PWM configuration. The outputs of each unit are the signals of the

@@ -208,19 +208,6 @@ release.
        load. A reference step starts from rest and has no such current.
        That this current supplies the 4 mV is an estimate from those
        figures, not yet confirmed in a trace, and no fix is built.
-   * - ``bal_commit_generation``, ``ref_trim_commit_generation`` (both
-       builds)
-     - lvr_bal takes KP, KI and LIMIT of a record in X + 2 and EN in
-       X + 8, so a commit that lands between them mixes two generations.
-       With EN clear, KP 255 and BAL_LIMIT 2047 committed, one commit of
-       EN, KP 16 and BAL_LIMIT 16 that lands 3 to 8 cycles after a record
-       gives a trim of 40 to 1149 for one period (1086 on small phase 2,
-       1149 on large phase 14) against the clamp of 16. lvr_ref takes the
-       hysteresis in T + 2 and TRIM in T + 1, and the boundary that takes
-       a commit is T + 1 on both builds. So a commit from trim 12 with
-       hysteresis 7 to trim 40 with none rounds the old trim against the
-       new hysteresis and gives one extra DAC step (48 code changes per
-       rail at the pins, 32 in the model).
 
 Targets and budgets missed
 --------------------------
@@ -313,8 +300,8 @@ Features of later releases
 Faults not yet mended
 ---------------------
 
-Each fault below was found at the block's ports and is not mended in this
-release. None of them has a test in the suite yet.
+These were found by reading the RTL against the specification, not by a
+test, and none has a test in the suite yet.
 
 .. list-table::
    :header-rows: 1
@@ -322,51 +309,28 @@ release. None of them has a test in the suite yet.
 
    * - fault
      - case and cause
-   * - Pre-biased start trips overvoltage
-     - Setpoint 0.75 V with the output held at 0.4 V while OFF, so every
-       error sample is saturated negative against ``ov_ref`` = 0. A sample
-       whose ``efe_valid`` falls in cycle S - 2, S - 1 or S of a start in
-       cycle S is judged with ``ref_prebias`` low, because lvr_ref raises
-       it in S + 1, and its tracking overvoltage fires in SOFTSTART (2 of
-       16 enable phases on each build). If the decision comes after the
-       stage enables, ``prot_hold_low`` holds the phases low for
-       PROT_OV_HOLD and they sink current from the pre-biased output.
-   * - Overvoltage hold with PROT_OV_HOLD = 0
-     - A release sample needs ``efe_sat`` low, so an output more than
-       128 mV below the held DAC code never releases the hold, and
-       SHUTDOWN's hold row outranks ``reg_rail_en`` low, so clearing
-       RAIL_CTRL.EN does not end it. With no time limit the rail stays in
-       SHUTDOWN with every phase held low until a reset.
-   * - Unlimited PWM_PERIOD in the command
-     - lvr_ff forms S = 25 P R / 2^14 and lvr_comp_dcm takes P from the
-       PWM_PERIOD field without the 200 to 1333 limit that lvr_pwm
-       applies. PWM_PERIOD = 2000 gives LAST_TON 63965 in periods of 1333
-       cycles, 1.5 times the duty asked.
-   * - Mixed generations in one decision
-     - lvr_phm_auto samples MIN, MAX, PHM_THR and PHM_CAP at the turn and
-       PHM_AUTO.EN three cycles later, so a commit between them can shed
-       below the new MIN (count 5 against MIN 7 on the small build).
-       lvr_bal reads KP, KI and LIMIT at X + 2 and EN at X + 8 (trims up
-       to 1149 against a new LIMIT of 16), and lvr_ref rounds with TRIM of
-       T + 1 and the hysteresis of T + 2 (one extra DAC step).
-   * - Bound checkers of lvr_nlt
-     - ``$past(sample[r], 6)`` reaches back across a reset shorter than
-       seven cycles and fails a legal run, and ``$past`` of terms declared
-       in the generate loop is evaluated by Verilator 5.052 with the first
-       rail's variables, so rail 1 is judged with rail 0's thresholds.
-   * - Further findings of a code reading
-     - These were found by reading the RTL against the specification and
-       not by a test. PROT_SLEW = 0 keeps a held tracking reference for
-       ever. PH_IND = 0 is read four ways (lvr_comp_dcm uses it raw,
-       lvr_isn_slope as 1, lvr_isn_cap as no cap, lvr_prot_oc as no
-       ripple). lvr_comp_dcm takes P at the commit boundary and S from
-       lvr_ff's flagged record about ten cycles later, and uses MIN_ON
-       without lvr_pwm's floor of 32. A hot flag set in the cycle of a
-       start is seen one cycle late by the start condition. Temperature
-       codes 0 and 1023, which lvr_isn treats as sensor faults, are taken
-       as temperatures by the overtemperature check. Detection thresholds
-       are read at T and responses at D, so a commit between them mixes
-       two generations.
+   * - Protection responses of a later commit
+     - The error-sample checks read their thresholds in cycle T and the
+       sequencer reads PROT_RESP in the decision cycle D = T + 2, so a
+       commit that lands between them handles a fault found with the old
+       thresholds by the new response. Dropping the sample, as lvr_bal
+       does with its record, would delay an overvoltage by one sample, and
+       carrying the responses down the sample pipeline was not built in
+       this release.
+   * - Settings read four ways
+     - PROT_SLEW = 0 keeps a held tracking reference for ever. PH_IND = 0
+       is read four ways (lvr_comp_dcm uses it raw, lvr_isn_slope as 1,
+       lvr_isn_cap as no cap, lvr_prot_oc as no ripple).
+   * - Hot flag and sensor faults
+     - A hot flag set in the cycle of a start is seen one cycle late by
+       the start condition. Temperature codes 0 and 1023, which lvr_isn
+       treats as sensor faults, are taken as temperatures by the
+       overtemperature check.
+   * - Minimum on-time in lvr_comp_dcm
+     - lvr_comp_dcm reads PWM_MIN_ON from the register bus, so for the
+       few cycles between a commit boundary and the commit record that
+       lvr_pwm takes it at, a visit judges skipping with the new minimum
+       while the phases still run the old one.
 
 Weaknesses
 ----------

@@ -243,8 +243,9 @@ in cycle d the dwell runs in cycles d + 1 to d + DWELL x 256, with DWELL
 read in cycle d. A rail whose ``prot_run`` is low has no dwell. A fast add
 needs no dwell to be over.
 
-So the count only changes while the rail is ON, never passes MAX or MIN by
-an add or a shed, and falls back one phase per dwell after a fast add once
+So the count only changes while the rail is ON, never passes the MAX or MIN
+of the decision by an add or a shed (an add whose decision came before a
+commit that lowers MAX still joins), and falls back one phase per dwell after a fast add once
 the filtered current allows it. Note that the filter lags the total after a
 step, so a dwell that is short against the filter's time constant (2^k
 updates of the total) lets the count fall back before f has caught up. The

@@ -24,7 +24,8 @@ module lvr_phm_chk #(
     input logic [    NUM_RAILS-1:0] phm_fast,
     input logic [   NUM_PHASES-1:0] phm_want,
     input logic [   NUM_PHASES-1:0] phm_counted,
-    input logic [   NUM_PHASES-1:0] phm_seen
+    input logic [   NUM_PHASES-1:0] phm_seen,
+    input logic [    NUM_RAILS-1:0] auto_add
 );
 
   localparam int PER_W = 11;
@@ -186,7 +187,11 @@ module lvr_phm_chk #(
     // Quiet: the automatic count ran and PHASE_EN held in the cycle before
     logic auto_q, run_q1, run_q2, en_same_q;
     logic [NUM_PHASES-1:0] en_q1;
-    logic [CNT_W-1:0] count_q, min_q, max_q;
+    logic [CNT_W-1:0] count_q, min_q;
+
+    // MAX of the latest add decision. The phase joins at least L + 2 cycles
+    // later, so the join is judged against the MAX that its decision used.
+    logic [CNT_W-1:0] add_max_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -197,8 +202,9 @@ module lvr_phm_chk #(
         en_q1 <= '0;
         count_q <= '0;
         min_q <= '0;
-        max_q <= '0;
+        add_max_q <= '0;
       end else begin
+        if (auto_add[r]) add_max_q <= max_eff;
         auto_q <= auto_r;
         run_q1 <= prot_run[r];
         run_q2 <= run_q1;
@@ -206,7 +212,6 @@ module lvr_phm_chk #(
         en_same_q <= reg_phase_en == en_q1;
         count_q <= count_now;
         min_q <= min_eff;
-        max_q <= max_eff;
       end
     end
 
@@ -220,8 +225,8 @@ module lvr_phm_chk #(
     a_count_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         quiet && !phm_fast[r] && count_now != count_q |->
-        ((count_now > count_q) ? count_now <= max_q : count_now >= min_q))
-    else $error("rail %0d: count %0d outside %0d to %0d", r, count_now, min_q, max_q);
+        ((count_now > count_q) ? count_now <= add_max_q : count_now >= min_q))
+    else $error("rail %0d: count %0d outside %0d to %0d", r, count_now, min_q, add_max_q);
 
     logic fast_full;
 
@@ -409,7 +414,8 @@ bind lvr_phm lvr_phm_chk #(
     .phm_fast        (phm_fast),
     .phm_want        (phm_want),
     .phm_counted     (phm_counted),
-    .phm_seen        (phm_seen)
+    .phm_seen        (phm_seen),
+    .auto_add        (auto_add)
 );
 
 // Automatic count checks: the filter against its formula, the dwell, and

@@ -119,21 +119,29 @@ reset_mid_traffic          rst_n in the access phase of a write while a phase
 reset_short_mid_traffic    rst_n low for one cycle, one cycle after an error
                            sample of the last rail while every rail
                            regulates, so the internal reset ends inside that
-                           sample's six-cycle load estimate. The reset falls
-                           between pulses and leaves no converter sample in
-                           the two cycles by which the internal reset
-                           outlasts rst_n. No load estimate follows, every
-                           rail is OFF, and once the outputs have discharged
-                           the rails start again and regulate for 50 us
+                           sample's six-cycle load estimate (PREADY is high
+                           again three cycles after the reset cycle). The
+                           reset falls between pulses and leaves no
+                           converter sample in the two cycles by which the
+                           internal reset outlasts rst_n. No load estimate
+                           follows, every rail is OFF with DAC 0, and once
+                           the outputs have discharged below 1 mV the rails
+                           start again and regulate for 50 us
 reset_short_power_up_lenN  power-up with rst_n low for the first N edges, N
-                           from 1 to 6: error samples reach lvr_efe, both
-                           rails start and regulate for 50 us
+                           from 1 to 6: the first error sample of every rail
+                           reaches lvr_efe 3 cycles later with e = 16 x code,
+                           and every rail starts and regulates for 50 us
 =========================  ====================================================
 
-The scoreboard restarts at the reset in both ``reset_short_`` tests and
-judges every record and access after it, and any bound checker that fires
-stops the run. The harness starts from all-zero state, so at power-up no
-sample precedes the reset.
+A rail regulates when it stays ON with no fault bit in STATUS and its
+output stays inside the reset protection window around the setpoint. The
+scoreboard restarts at the reset in both ``reset_short_`` tests and judges
+every record and access after it, and any bound checker that fires stops
+the run. The harness starts from all-zero state, so at power-up no sample
+precedes the reset. The first error sample reaches lvr_nlt in cycle 16 or
+later, after the internal reset of every N has ended, so these tests show
+that the checkers' reset-cleared histories stay quiet after a short reset
+but do not reach a history from before it.
 
 Sequencing and reference
 ------------------------
@@ -1393,12 +1401,16 @@ nlt_rail1_own_settings         large only: rail 0 keeps the reset transient
                                rail 1's error codes are forced to -5, -20,
                                -45, -50 and -48. These pass rail 0's
                                overshoot test and fail rail 1's, so neither
-                               the design nor the model starts an event
-nlt_rail1_equal_handback       large only: both rails at 60 codes and slope
-                               10, rail 1 forced to -5, -20, -70, -60 and
-                               -40. A blank starts in the cycle after the -70
-                               sample and hands back in the cycle after the
-                               -40 sample, where the error turns (LATE 0)
+                               the design nor the model starts an event, and
+                               STATUS.NLT_EVENT and the event count of
+                               NLT_STATUS stay clear
+nlt_rail1_equal_handback       large only: both rails with EN set, 60 codes
+                               and slope 10, rail 1 forced to -5, -20, -70,
+                               -60 and -40. A blank starts in the cycle after
+                               the -70 sample and hands back in the cycle
+                               after the -40 sample, where the error turns
+                               (LATE 0). NLT_STATUS counts one event, and the
+                               model gives one blank and one fill
 =============================  ================================================
 
 The slew tests run at the reset SLEW (6.25 mV/us), where the review

@@ -96,7 +96,7 @@ uint32_t TestEnv::setpoint_code(double volts) const {
     return static_cast<uint32_t>(std::lround(volts / 0.25e-3));
 }
 
-void TestEnv::reset_all(double initial_output) {
+void TestEnv::reset_all(double initial_output, int reset_edges) {
     h.assert_reset_now();
     h.plant.vin = 12.0;
     for (int r = 0; r < kRails; ++r) {
@@ -119,7 +119,7 @@ void TestEnv::reset_all(double initial_output) {
     h.vadc.stall = false;
     sb.reset();
     h.limits = GuardLimits();
-    h.run(4);
+    h.run(static_cast<uint64_t>(reset_edges));
     h.release_reset_now();
     h.run(4);
     h.clear_logs();

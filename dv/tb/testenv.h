@@ -69,7 +69,8 @@ public:
     bool use_core_board(int rail);
 
     // bring-up
-    void reset_all(double initial_output = 0.0);
+    // rst_n low for `reset_edges` clock edges; at power-up these are the first edges
+    void reset_all(double initial_output = 0.0, int reset_edges = 4);
     void map_phases();          // board split of the phases between rails
     bool set_phase_map(uint32_t map);  // PHASE_MAP and the plant's wiring together
     bool load_coefficients(int rail);

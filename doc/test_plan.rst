@@ -859,6 +859,15 @@ dcm_period_out_of_range        the rails start at 2% load with DE_EN clear,
                                discontinuous, and the scoreboard compares the
                                light flag and the command, computed with the
                                taken period, at every boundary
+dcm_period_commit_generation   in discontinuous conduction at 2% load,
+                               PWM_PERIOD committed 600 and 400 in turn 400
+                               times, each followed by 1,200 to 1,790
+                               cycles. About 15 visits of a rail (7.5 per
+                               rail on the large build) start between a
+                               commit boundary and its flagged record, where
+                               P and S must both still be the old ones. The
+                               scoreboard compares the light flag and the
+                               command at every boundary
 light_skip_no_load             rail 0 at no load with DE_EN set (six phases on
                                the small build, twelve on the large): over
                                200,000 cycles the mean applied on-time of the

@@ -596,7 +596,7 @@ DcmResult dcm_visit(const DcmOperands& o, bool light_before) {
   const wide d = wide(o.count) * uint64_t(a1) * uint64_t(a2);
   const wide limit = (wide(1) << 40) - 1;
   auto pass = [&](uint32_t current, uint64_t& z, uint64_t& t) {
-    const wide n = wide(25) * o.inductance * current * pwm_taken_period(o.period) * (uint64_t(o.dac) + o.vf);
+    const wide n = wide(25) * o.inductance * current * o.period * (uint64_t(o.dac) + o.vf);
     z = static_cast<uint64_t>(std::min<wide>((n << 17) / d, limit));
     t = isqrt(z);
     return t >= o.scale ? (1u << 18) - 1 : static_cast<uint32_t>((t << 18) / o.scale);

@@ -182,6 +182,9 @@ class CompRunTracker {
 // PWM_PERIOD as lvr_pwm takes it with a commit
 constexpr uint32_t kPeriodMin = 200, kPeriodMax = 1333;
 inline uint32_t pwm_taken_period(uint32_t field) { return std::min(std::max(field, kPeriodMin), kPeriodMax); }
+// PWM_MIN_ON as lvr_pwm takes it, in 1/32 cycle
+constexpr uint32_t kMinOnFloor = 32;
+inline uint32_t pwm_taken_min_on(uint32_t field) { return std::max(field, kMinOnFloor); }
 
 uint32_t ff_seed(unsigned index);
 uint32_t ff_recip(uint32_t vin_code);
@@ -406,9 +409,9 @@ struct DcmOperands {
   uint32_t vin = 0;       // ff_vin, 5 mV
   uint32_t dac = 0;       // ref_dac, 0.25 mV
   uint32_t vf = 0;        // ISN_CTRL.VF, 0.25 mV
-  uint32_t period = 0;    // PWM_PERIOD, cycles; the command takes it limited
+  uint32_t period = 0;    // ff_period, the limited PWM_PERIOD of the scale's commit, cycles
   uint32_t ton = 0;       // last on-time record, 1/512 cycle
-  uint32_t min_on = 0;    // PWM_MIN_ON x 16, 1/512 cycle
+  uint32_t min_on = 0;    // PWM_MIN_ON with its floor, x 16, 1/512 cycle
   uint32_t scale = 0;     // lvr_ff's scale
   uint32_t load = 0;      // load estimate L, 3.90625 mA
   bool operator==(const DcmOperands& o) const {

@@ -421,7 +421,8 @@ void Scoreboard::ff_seen(const FfRecordSeen& r) {
         fail(text);
     }
     if (r.commit) {
-        min_on_[r.rail] = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MIN_ON), LVR_PWM_MIN_ON_TIME);
+        min_on_[r.rail] =
+            lvr::pwm_taken_min_on(LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MIN_ON), LVR_PWM_MIN_ON_TIME));
         dmax_[r.rail] = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MAX_DUTY), LVR_PWM_MAX_DUTY_DUTY);
         uint32_t period =
             lvr::pwm_taken_period(LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_PERIOD), LVR_PWM_PERIOD_CYCLES));
@@ -435,7 +436,7 @@ void Scoreboard::ff_seen(const FfRecordSeen& r) {
     record.run = r.run;
     record.commit = r.commit;
     record.period = gen_period_[r.rail];
-    record.min_on = std::max<uint32_t>(min_on_[r.rail], 32);
+    record.min_on = min_on_[r.rail];
     record.min_off = LVR_FIELD_GET(rail_reg(r.rail, LVR_R_PWM_MIN_OFF), LVR_PWM_MIN_OFF_TIME);
     record.dmax = dmax_[r.rail];
     pulse.record(record);
@@ -733,11 +734,14 @@ void Scoreboard::dcm_cycle(uint64_t cycle, int rail, const RailLevels& l) {
     o.vin = l.vin;
     o.dac = l.dac;
     o.vf = LVR_FIELD_GET(rail_reg(rail, LVR_R_ISN_CTRL), LVR_ISN_CTRL_VF);
-    o.period = lvr::pwm_taken_period(LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_PERIOD), LVR_PWM_PERIOD_CYCLES));
     o.ton = t.last_ton;
-    o.min_on = 16 * LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_MIN_ON), LVR_PWM_MIN_ON_TIME);
+    o.min_on = 16 * lvr::pwm_taken_min_on(LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_MIN_ON), LVR_PWM_MIN_ON_TIME));
     o.load = t.load;
+
+    // P and S both come from lvr_ff's config of the latest commit record,
+    // so no operand set pairs a new period with the scale of the old one
     const lvr::FfConfig& f = ff_[rail].config();
+    o.period = f.period;
     o.scale = lvr::ff_scale(f.period, f.enable ? lvr::ff_recip(ff_[rail].latest_vin()) : f.recip);
 
     // For 16 cycles after a Vin sample lvr_ff may still apply the scale of

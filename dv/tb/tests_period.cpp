@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -147,6 +148,56 @@ void finish(TestEnv& env, const std::string& test, Checker& c) {
     env.report(test, c.reason.empty(), c.reason);
 }
 
+// Starts the rails at 2% load with DE_EN clear, then commits DE_EN and waits
+// until every rail runs in discontinuous conduction
+void enter_dcm(TestEnv& env, Checker& c) {
+    env.start_load = 0.02;
+    c.expect(env.start_rails(kVolts, 0.02), "rails did not reach ON");
+    env.start_load = -1.0;
+    const uint32_t ctrl = LVR_RST_PWM_CTRL | LVR_PWM_CTRL_DE_MASK;
+    for (int r = 0; r < kRails; ++r) c.expect(env.rail_write(r, LVR_R_PWM_CTRL, ctrl), "PWM_CTRL refused");
+    for (int r = 0; r < kRails; ++r) c.expect(env.commit(r), fmt("rail %.0f: DE_EN not committed", r));
+    const bool light = env.h.run_until([&] {
+        for (int r = 0; r < kRails; ++r)
+            if (!env.sb.rail_dcm[r]) return false;
+        return true;
+    }, 100000);
+    env.h.run(20000);
+    for (int r = 0; r < kRails; ++r)
+        c.expect(light && rail_dcm(env, r), fmt("rail %.0f not in discontinuous conduction at 2%% load", r));
+}
+
+// Fault status, sequencer state and the output against the reference over
+// a stretch of cycles
+struct Watch {
+    double above = 0.0, below = 0.0;
+    uint32_t faults = 0;
+    uint64_t first_fault = 0;
+    bool left = false;
+    void cycle(TestEnv& env) {
+        for (int r = 0; r < kRails; ++r) {
+            const RailLevels& l = env.h.rail_now[r];
+            if (l.fault_status && !faults) first_fault = env.h.cycle;
+            faults |= l.fault_status;
+            left = left || l.seq_state != LVR_SEQ_ON;
+            const double dev = env.h.plant.rails[r].output - env.h.dac(r) * kDacLsb;
+            above = std::max(above, dev);
+            below = std::max(below, -dev);
+        }
+    }
+    void run(TestEnv& env, uint64_t cycles) {
+        for (uint64_t n = 0; n < cycles; ++n) {
+            env.h.step();
+            cycle(env);
+        }
+    }
+    void expect(Checker& c, const std::string& what) const {
+        c.expect(faults == 0 && !left, what + fmt(": fault status 0x%02.0f or a rail left ON", faults));
+        c.expect(above < ov_window() && below < uv_window(),
+                 what + fmt(": output %.2f mV above or %.2f mV below the reference", above * 1e3, below * 1e3));
+    }
+};
+
 }  // namespace
 
 // PWM_PERIOD 2000 and then 100 committed while the rails regulate at 30%
@@ -173,23 +224,65 @@ LVR_TEST(dcm_period_out_of_range) {
     env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all();
     Checker c;
-    env.start_load = 0.02;
-    c.expect(env.start_rails(kVolts, 0.02), "rails did not reach ON");
-    env.start_load = -1.0;
-    const uint32_t ctrl = LVR_RST_PWM_CTRL | LVR_PWM_CTRL_DE_MASK;
-    for (int r = 0; r < kRails; ++r) c.expect(env.rail_write(r, LVR_R_PWM_CTRL, ctrl), "PWM_CTRL refused");
-    for (int r = 0; r < kRails; ++r) c.expect(env.commit(r), fmt("rail %.0f: DE_EN not committed", r));
-    const bool light = env.h.run_until([&] {
-        for (int r = 0; r < kRails; ++r)
-            if (!env.sb.rail_dcm[r]) return false;
-        return true;
-    }, 100000);
-    env.h.run(20000);
-    for (int r = 0; r < kRails; ++r)
-        c.expect(light && rail_dcm(env, r), fmt("rail %.0f not in discontinuous conduction at 2%% load", r));
+    enter_dcm(env, c);
     for (uint32_t field : {2000u, 100u}) {
         if (!c.reason.empty()) break;
         period_step(env, test, field, true, c);
     }
+    finish(env, test, c);
+}
+
+// PWM_PERIOD committed 600 and 400 in turn in discontinuous conduction. A
+// commit takes effect at a boundary, but lvr_ff takes the period with its
+// scale only at the flagged record 11 cycles later, so a visit of
+// lvr_comp_dcm that starts in between must still use the old P with the old
+// S. A rail is visited every 295 cycles on the small build and every 590 on
+// the large one, so 400 commits at random spacing start about 15 (small) or
+// 7.5 (large, per rail) visits inside such a window. Each commit is followed
+// by more than two visits of every rail.
+LVR_TEST(dcm_period_commit_generation) {
+    const std::string test = "dcm_period_commit_generation";
+    const int commits = 400;
+    const uint64_t visit = 295, settle = 1200;
+    env.h.watchdog = env.h.cycle + 2500000;
+    env.reset_all();
+    Checker c;
+    enter_dcm(env, c);
+
+    std::mt19937 random(env.seed);
+    Watch watch;
+    const uint64_t checks_before = env.sb.counts.dcm_checks, dcm_before = env.sb.counts.dcm_samples;
+    uint32_t field = LVR_RST_PWM_PERIOD;
+    int done = 0, fault_commit = -1;
+    for (; done < commits && c.reason.empty(); ++done) {
+        field = field == 400 ? 600 : 400;
+        for (int r = 0; r < kRails; ++r) c.expect(env.rail_write(r, LVR_R_PWM_PERIOD, field), "PWM_PERIOD refused");
+        for (int r = 0; r < kRails; ++r) c.expect(env.commit(r), fmt("rail %.0f: commit not applied", r));
+        watch.run(env, settle + random() % (2 * visit));
+        if (watch.faults && fault_commit < 0) fault_commit = done;
+    }
+    watch.run(env, 8 * field);
+
+    const double window = lvr::kCompLatency;
+    const double expected = done * window / static_cast<double>(visit * kRails);
+    const double checks = static_cast<double>(env.sb.counts.dcm_checks - checks_before);
+    const double dcm_samples = static_cast<double>(env.sb.counts.dcm_samples - dcm_before);
+    env.print_figure(test, fmt("commits %.0f window_cycles %.0f visit_cycles %.0f revisit_cycles %.0f "
+                               "expected_visits_in_window_per_rail %.1f",
+                               done, window, static_cast<double>(visit), static_cast<double>(visit * kRails),
+                               expected) +
+                               fmt(" dcm_checks %.0f dcm_samples %.0f worst_above_ref_mv %.2f worst_below_ref_mv %.2f",
+                                   checks, dcm_samples, watch.above * 1e3, watch.below * 1e3) +
+                               fmt(" fault_status 0x%02.0f first_fault_cycle %.0f after_commit %.0f", watch.faults,
+                                   static_cast<double>(watch.first_fault), fault_commit));
+    for (int r = 0; r < kRails; ++r) {
+        c.expect(env.h.rail_now[r].period == field,
+                 fmt("rail %.0f runs periods of %.0f after PWM_PERIOD %.0f", r, env.h.rail_now[r].period, field));
+        c.expect(rail_dcm(env, r), fmt("rail %.0f left discontinuous conduction", r));
+    }
+    c.expect(done == commits, fmt("only %.0f of %.0f commits", done, commits));
+    c.expect(checks > 0 && dcm_samples > 0,
+             fmt("%.0f discontinuous samples, %.0f light flags and commands predicted", dcm_samples, checks));
+    watch.expect(c, "PWM_PERIOD 400 and 600");
     finish(env, test, c);
 }

@@ -36,9 +36,10 @@ release.
        Rail 1 is not traced. ``tel_t4_de_v0750_l002`` (large) tripped
        overvoltage during soft-start with rail 0 at 0.20 V with the reset
        NLT_COUT, which is not traced either.
-   * - ``nlt_step_v0750`` (small), ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
-       ``nlt_core_step_v1000``, ``nlt_release_body_diode``,
-       ``nlt_release_sync_de``, ``nlt_release_totals_core`` (both builds)
+   * - ``nlt_step_v0750``, ``nlt_core_step_v1000`` (small),
+       ``nlt_core_step_v0600``, ``nlt_core_step_v0750``,
+       ``nlt_release_body_diode``, ``nlt_release_sync_de``,
+       ``nlt_release_totals_core`` (both builds)
      - The threshold rule now gives UMAG = OMAG = 40 codes on both core
        boards, because the floor at the reset REF_SLEW (100 and 151 codes)
        is above the ceilings, and the rated slew rate falls to 2.5 and 1.6
@@ -56,10 +57,9 @@ release.
        release ceiling) 43.9 against 40.1 mV and 41.6 against 34.6 mV. So
        these releases cross the 50 mV window (STATUS 0x4). Only the large
        core board's release at 1.0 V stays inside (14.1 mV of the 16.5 mV
-       allowed). Not traced further. Third, on the large core board the pre-biased start with
-       EN set trips overvoltage before ON at 0.6 V, and the restarts at
-       full load do not reach ON at any setpoint. At 1.0 V the steps that
-       do run there trip nothing.
+       allowed). Not traced further. Third, on the large core board the
+       restarts at full load do not reach ON at 0.6 V and 0.75 V. At 1.0 V
+       every step of ``nlt_core_step_v1000`` passes there.
    * - ``nlt_step_during_downslew`` (both builds), ``nlt_slew_landing_light``,
        ``nlt_slew_landing_heavy`` (small)
      - The 1.1 V to 0.6 V down-slew at full load runs at the landing rate

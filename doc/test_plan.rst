@@ -270,7 +270,11 @@ ff_period_out_of_range         PWM_PERIOD 2000 and then 100 committed while
                                and eight LAST_TON reads over 40,000 cycles
                                match the model's command for the taken
                                period, no fault, and the output stays within
-                               the reset PROT_VOUT thresholds of the reference
+                               the reset PROT_VOUT thresholds of the reference.
+                               The rails reach each out-of-range write through
+                               in-range periods, each move small enough that
+                               the board's open-loop swing stays within half
+                               the 50 mV window, and no move may fault
 relative_arrivals              rail 0's arrival in the 16-cycle frame steps
                                through all 16 values and, on the large build,
                                rail 1 follows it by 1 to 15 cycles (offset 0
@@ -353,6 +357,25 @@ the end the captures, LOST and RETRY_COUNT are read over APB and compared
 with the model. CAP_TIME holds the block's timestamp, so each capture's time
 is compared as its distance from the model's decision cycle, which must be
 the same for every capture.
+
+A period change is a disturbance for the board. In the first period at the
+new length every phase keeps the offset of the old spacing, so it starts
+from the old valley current, and its mean current moves by half the change
+of its ripple. On the small board a commit from 400 to 1333 cycles at 0.75 V
+moves the rail current by 33 A, which rings through the output capacitance
+with Z0 = sqrt(L / (n C)) = 4.1 mOhm to an open-loop swing of 134 mV (106 mV
+on large rail 0 and 77 mV on large rail 1). The six long pulses of that
+first period are latched within 0.83 us, and alone they lift the small rail
+69 mV even if every later pulse were dropped, far faster than a loop that
+crosses over at 46 kHz can act. The rail trips overvoltage. The
+out-of-range period tests therefore reach each write through in-range
+periods, moving by at most the period change whose open-loop swing is half
+of the 50 mV window (174 cycles on the small board and 220 on the large
+one). They print the swing of the direct change and the worst output seen
+on the way. ``dcm_period_out_of_range`` runs at 1% load because at 200
+cycles the large boards' critical current is 2.9% of full load, and at 2%
+a rail would sit at 0.68 of it, above the 0.66 at which discontinuous mode
+is left.
 
 Current path
 ------------
@@ -859,7 +882,7 @@ light_swap_mode_change         16 rounds of a DE_EN commit and a bank swap
                                the mode change on the same sample, and the
                                scoreboard holds every sample to one bank and
                                one set
-dcm_period_out_of_range        the rails start at 2% load with DE_EN clear,
+dcm_period_out_of_range        the rails start at 1% load with DE_EN clear,
                                take DE_EN with a commit and run in
                                discontinuous conduction; then the period
                                writes of ``ff_period_out_of_range`` with its

@@ -63,10 +63,86 @@ TonRead read_last_ton(TestEnv& env, int rail) {
     return t;
 }
 
+// Inductor ripple of one phase per cycle of period in continuous conduction, A
+double ripple_per_cycle(const TestEnv& env, int rail) {
+    const double vin = env.h.plant.vin;
+    return (vin - kVolts) * (kVolts / vin) * kCycleFs * kFsToS / env.board[rail].inductance;
+}
+
+// Rail current at the edge of discontinuous conduction, A
+double critical_current(const TestEnv& env, int rail, uint32_t period) {
+    return 0.5 * env.board[rail].phases * ripple_per_cycle(env, rail) * period;
+}
+
+// Output swing per cycle of period change, V. Right after a commit every
+// phase keeps its offset from the old spacing, so the first period at the new
+// length starts from the old valley current and each phase's mean current moves
+// by half the change of its ripple. The output capacitor rings with that step
+// through the rail's Z0 = sqrt(L / (n C)) until the loop takes it out.
+double swing_per_cycle(const TestEnv& env, int rail) {
+    const RailBoard& b = env.board[rail];
+    const double z0 = std::sqrt(b.inductance / (b.phases * b.capacitance));
+    return z0 * 0.5 * b.phases * ripple_per_cycle(env, rail);
+}
+
+// Steps every rail's PWM_PERIOD towards `taken` in moves whose swing stays
+// within half the protection window, so that the last move, to `taken`, is one
+// of them. Each move waits for lvr_phm to re-space and the loop to settle.
+void approach_period(TestEnv& env, const std::string& test, uint32_t field, uint32_t taken, Checker& c) {
+    const uint32_t from = env.h.rail_now[0].period;
+    double worst = 0.0;
+    for (int r = 0; r < kRails; ++r) worst = std::max(worst, swing_per_cycle(env, r));
+    const double window = std::min(ov_window(), uv_window());
+    const int largest = static_cast<int>(0.5 * window / worst);
+    const int distance = static_cast<int>(taken) - static_cast<int>(from);
+    const int moves = std::max(1, (std::abs(distance) + largest - 1) / largest);
+    env.print_figure(test, fmt("period_field %.0f taken %.0f from %.0f direct_swing_mv %.1f window_mv %.1f",
+                               field, taken, from, std::abs(distance) * worst * 1e3, window * 1e3) +
+                               fmt(" largest_move %.0f move_swing_mv %.1f moves %.0f", largest,
+                                   largest * worst * 1e3, moves));
+
+    double above = 0.0, below = 0.0;
+    auto track = [&] {
+        for (int r = 0; r < kRails; ++r) {
+            const double dev = env.h.plant.rails[r].output - env.h.dac(r) * kDacLsb;
+            above = std::max(above, dev);
+            below = std::max(below, -dev);
+        }
+    };
+    for (int k = 1; k < moves; ++k) {
+        const uint32_t period = static_cast<uint32_t>(static_cast<int>(from) + distance * k / moves);
+        for (int r = 0; r < kRails; ++r) c.expect(env.rail_write(r, LVR_R_PWM_PERIOD, period), "PWM_PERIOD refused");
+        for (int r = 0; r < kRails; ++r) c.expect(env.commit(r), fmt("rail %.0f: commit not applied", r));
+        const bool settled = env.h.run_until([&] {
+            track();
+            for (int r = 0; r < kRails; ++r)
+                if (env.h.rail_now[r].period != period || env.sb.current.rail[r].respace) return false;
+            return true;
+        }, 200 * period);
+        for (uint32_t n = 0; n < 16 * period; ++n) {
+            env.h.step();
+            track();
+        }
+        uint32_t faults = 0;
+        bool left = false;
+        for (int r = 0; r < kRails; ++r) {
+            faults |= env.h.rail_now[r].fault_status;
+            left = left || env.h.rail_now[r].seq_state != LVR_SEQ_ON;
+        }
+        c.expect(settled, fmt("PWM_PERIOD %.0f: the rails never ran re-spaced periods of that length", period));
+        c.expect(faults == 0 && !left, fmt("PWM_PERIOD %.0f on the way to %.0f: fault status 0x%02.0f or a rail left ON",
+                                           period, taken, faults));
+    }
+    env.print_figure(test, fmt("period_field %.0f approach_worst_above_ref_mv %.2f approach_worst_below_ref_mv %.2f",
+                               field, above * 1e3, below * 1e3));
+}
+
 // Writes PWM_PERIOD on every rail, commits it and regulates for a window at
 // the period lvr_pwm takes, with LAST_TON read against the model
 void period_step(TestEnv& env, const std::string& test, uint32_t field, bool dcm, Checker& c) {
     const uint32_t taken = lvr::pwm_taken_period(field);
+    approach_period(env, test, field, taken, c);
+    if (!c.reason.empty()) return;
     for (int r = 0; r < kRails; ++r) c.expect(env.rail_write(r, LVR_R_PWM_PERIOD, field), "PWM_PERIOD refused");
     for (int r = 0; r < kRails; ++r) c.expect(env.commit(r), fmt("rail %.0f: commit not applied", r));
     const bool in_use = env.h.run_until([&] {
@@ -165,7 +241,7 @@ LVR_TEST(ff_period_out_of_range) {
     finish(env, test, c);
 }
 
-// The same period writes at 2% load in diode emulation: the rails start in
+// The same period writes at 1% load in diode emulation: the rails start in
 // forced conduction, take DE_EN with a commit and run in discontinuous
 // conduction, whose command takes the period as lvr_pwm does
 LVR_TEST(dcm_period_out_of_range) {
@@ -173,8 +249,18 @@ LVR_TEST(dcm_period_out_of_range) {
     env.h.watchdog = env.h.cycle + 1500000;
     env.reset_all();
     Checker c;
-    env.start_load = 0.02;
-    c.expect(env.start_rails(kVolts, 0.02), "rails did not reach ON");
+
+    // The rails must stay discontinuous at the shortest period, whose
+    // critical current is lowest, so the load sits below half of it.
+    constexpr double kLight = 0.01;
+    for (int r = 0; r < kRails; ++r) {
+        const double load = kLight * env.board[r].full_load;
+        const double critical = critical_current(env, r, lvr::kPeriodMin);
+        env.print_figure(test, fmt("rail %.0f load_a %.2f critical_a_at_200 %.2f ratio %.2f", r, load, critical,
+                                   load / critical));
+    }
+    env.start_load = kLight;
+    c.expect(env.start_rails(kVolts, kLight), "rails did not reach ON");
     env.start_load = -1.0;
     const uint32_t ctrl = LVR_RST_PWM_CTRL | LVR_PWM_CTRL_DE_MASK;
     for (int r = 0; r < kRails; ++r) c.expect(env.rail_write(r, LVR_R_PWM_CTRL, ctrl), "PWM_CTRL refused");
@@ -186,7 +272,7 @@ LVR_TEST(dcm_period_out_of_range) {
     }, 100000);
     env.h.run(20000);
     for (int r = 0; r < kRails; ++r)
-        c.expect(light && rail_dcm(env, r), fmt("rail %.0f not in discontinuous conduction at 2%% load", r));
+        c.expect(light && rail_dcm(env, r), fmt("rail %.0f not in discontinuous conduction at 1%% load", r));
     for (uint32_t field : {2000u, 100u}) {
         if (!c.reason.empty()) break;
         period_step(env, test, field, true, c);

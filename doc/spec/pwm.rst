@@ -588,6 +588,14 @@ next period start. The period changes as described under Rail counter and
 period. A minimum on-time of one cycle is needed because a rise and a fall
 cannot use the same clock edge.
 
+Software should change the period of a running rail in steps. The phases
+keep their offsets at a change and move towards the new spacing by the
+PHM_CTRL step each period, so after a large jump their longer pulses start
+together for several periods, and in discontinuous conduction the current
+at a given command grows with the period. On the small harness board a
+jump from 400 to 1333 cycles at 30% load swings the output by about
+130 mV with the loop open, past the overvoltage window.
+
 Command generations
 ^^^^^^^^^^^^^^^^^^^
 

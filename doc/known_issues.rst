@@ -477,6 +477,16 @@ Weaknesses
        architecture asks. ``reg_fault_clr``, ``reg_tel_wr``, the telemetry
        read answer, ``comp_swap_taken`` and ``tel_irq`` leave their units
        from flops (doc/timing.rst, Unit outputs).
+   * - Tests of the checker repairs
+     - ``reset_short_mid_traffic``, ``nlt_rail1_own_settings`` and
+       ``nlt_rail1_equal_handback`` fail on the checkers as they were
+       before the per-rail flops and reset-cleared histories, each on the
+       check it is about. ``reset_short_power_up_len1`` to ``len6`` pass on
+       the old checkers too, because the harness starts from all-zero state
+       and the first error sample reaches lvr_nlt after the internal reset
+       has ended (cycle 16 on the large build, 24 on the small), so nothing
+       precedes the reset. The same rewrite in lvr_pwm_chk and lvr_top_chk
+       has no test that failed before it.
    * - Lint with checkers
      - Linting the RTL together with the bound checkers gives Verilator's
        SYNCASYNCNET on ``rst_n``, because the checkers sample the reset at

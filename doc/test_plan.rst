@@ -919,7 +919,7 @@ light_lid_dcm                  loop identification at 2% load with DE_EN set
 
 The discontinuous model in ``dv/py/loop_id.py`` averages a phase's
 triangle over its period and linearises it at the operating point, so the
-LC pair of continuous conduction becomes one pole at N |dI/dV| / C. It
+LC pair of continuous conduction becomes one pole at N x abs(dI/dV) / C. It
 is written apart from the design script's model, which also keeps the
 inductor current's pole near 2 / t_off. With the continuous coefficients it
 predicts a crossover of 4.2 kHz with 10 degrees of margin on the small

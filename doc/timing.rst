@@ -23,7 +23,9 @@ One flow configuration, ``syn/config.mk``, serves both builds. It reads the
 same file lists as lint and simulation, so ``LVR_BUILD=small`` or
 ``LVR_BUILD=large`` is all that differs. Synthesis uses the slang frontend,
 ``SYNTH_ARGS = -noabc`` and no adder map, and maps to the slow corner
-libraries. The flat netlist of the large build is mapped with ABC's area
+libraries. An early comparison with the generic ``abc`` pass gave about 5%
+fewer flops but less setup slack on the small build, so we keep
+``-noabc``. The flat netlist of the large build is mapped with ABC's area
 script (``ABC_AREA=1``), because the default speed script ran out of memory
 on it. Each build is synthesized twice. The flat netlist is the one we
 time. A hierarchical netlist, with all modules kept, gives the cell count of
@@ -95,208 +97,56 @@ worst path of each register pair.
 Results
 -------
 
+Every figure below comes from ``make synth`` at commit 808f5c5, on a
+machine shared with layout runs. The RTL after that commit differs only in
+comments, so the figures hold for this release.
+
 The hierarchical synthesis of each build (``make synth-hier-small`` and
-``make synth-hier-large``) at commit 2f672ee gives the size of each unit
-below. That commit has this release's RTL except the registered done flags
-of lvr_ref, which leave the unit's outputs unchanged. Areas are in square
-micrometres, and lvr_ref of the large build counts both rails.
+``make synth-hier-large``) gives the size of each unit. lvr_ref of the
+large build counts both rails, and lvr_comp_dcm, instantiated beside
+lvr_comp in lvr_top, is counted on its own.
 
-========  ===========  ======  ======  ===========  ======  ======
-unit      small cells   flops    area  large cells   flops    area
-========  ===========  ======  ======  ===========  ======  ======
-lvr_pwm        31,299   2,337   3,818       91,173   6,006  10,980
-lvr_isn        23,091   2,090   3,085       27,451   2,744   3,670
-lvr_nlt        22,523   2,146   2,990       34,207   3,349   4,533
-lvr_tel        18,826   2,436   2,470       33,743   4,453   4,442
-lvr_ff         17,249   1,180   2,203       22,992   1,754   2,957
-lvr_reg        14,800   2,527   2,034       34,238   5,720   4,626
-lvr_comp       13,530   1,422   1,788       18,014   1,924   2,378
-lvr_bal        13,276   1,369   1,765       22,828   2,378   3,016
-lvr_prot        8,778   1,100   1,214       12,551   1,745   1,739
-lvr_phm         8,351     784   1,093       16,206   1,499   2,085
-lvr_efe         2,411     110     289        2,477     140     302
-lvr_ref         2,092     120     255        4,707     240     562
-others             21       2       2           17       2       2
-total         176,247  17,623  23,005      320,604  31,954  41,290
-========  ===========  ======  ======  ===========  ======  ======
+============  ===========  ===========
+unit          small cells  large cells
+============  ===========  ===========
+lvr_pwm            28,822       80,984
+lvr_isn            54,798       74,261
+lvr_nlt            20,528       40,308
+lvr_reg            16,023       36,484
+lvr_tel            18,808       33,882
+lvr_ff             17,590       23,919
+lvr_bal            13,535       22,537
+lvr_comp_dcm       14,291       21,412
+lvr_comp           13,809       18,469
+lvr_phm             9,146       17,108
+lvr_prot           10,060       14,166
+lvr_ref             2,831        5,498
+lvr_efe             2,411        2,549
+others                 61           97
+total             222,713      391,674
+============  ===========  ===========
 
-The small build's netlist, timed by ``syn/sta.tcl`` after 12,394 buffers
-from the resizer, has no failing endpoint at either corner. The worst slacks in
-picoseconds are:
+The flat netlists are the ones we time. The small build
+(``make synth-flat-small``) has 185,576 cells, 21,654 flops and 25,559
+square micrometres, and Yosys peaked at 1.1 GB. The large build
+(``make synth-flat-large``, with ABC's area script) has 347,391 cells,
+38,823 flops and 45,203 square micrometres, and ABC peaked near 5.7 GB.
+After 14,410 and 18,071 buffers from the resizer, no endpoint fails at
+either corner in either build. The worst slacks in picoseconds are:
 
-=====  =======  =======  ========
-check  WC       BC       failing
-=====  =======  =======  ========
-setup  +451.1   +1125.5  0
-hold   +35.9    +26.9    0
-=====  =======  =======  ========
+=====  ===========  ===========  ===========  ===========  ========
+check  small WC     small BC     large WC     large BC     failing
+=====  ===========  ===========  ===========  ===========  ========
+setup  +408.9       +1143.3      +514.2       +1086.3      0
+hold   +35.3        +27.0        +35.3        +27.0        0
+=====  ===========  ===========  ===========  ===========  ========
 
-The flat synthesis of the small build (``make synth-flat-small``) of the
-same RTL has 148,288 cells, 17,095 flops and 20,215 square micrometres,
-and took 4,664 s on a shared machine. After 11,736 buffers from the
-resizer, no endpoint fails at either corner.
-
-=====  =======  =======  ========
-check  WC       BC       failing
-=====  =======  =======  ========
-setup  +309.4   +1166.7  0
-hold   +35.9    +26.9    0
-=====  =======  =======  ========
-
-The worst setup path runs from ``pwm_cycle`` to ``pwm_strobe_ton`` in the
-pulse guard of a phase slice of lvr_pwm (55 levels), and the next from
-``bal_recip_b3`` to ``bal_chi_b4`` in lvr_bal.
-
-The flat synthesis of the small build at commit a1c048b
-(``make synth-flat-small``, Yosys 0.69) has 159,784 cells, 18,627 flops and
-21,874 square micrometres, and took 2,207 s on a shared machine. After
-12,768 buffers from the resizer, no endpoint fails at either corner.
-
-=====  =======  =======  ========
-check  WC       BC       failing
-=====  =======  =======  ========
-setup  +304.0   +1152.1  0
-hold   +35.3    +27.1    0
-=====  =======  =======  ========
-
-The worst setup path still lies in a phase slice of lvr_pwm. It runs from
-``pwm_step`` of the channel to ``pwm_rise_target`` of the pulse guard (55
-levels), and the guard's ``pwm_cycle`` to ``pwm_strobe_ton`` path follows
-at +311.7 ps.
-
-The flat synthesis of the small build at commit 87881fd
-(``make synth-flat-small``) has 174,425 cells, 20,757 flops and 24,067
-square micrometres, and took 2,898 s on a machine loaded with other jobs
-(a load average near 37 on 8 cores). Its peak memory was 1.1 GB. After
-13,825 buffers from the resizer, no endpoint fails at either corner.
-
-=====  =======  =======  ========
-check  WC       BC       failing
-=====  =======  =======  ========
-setup  +342.9   +1114.0  0
-hold   +35.3    +27.1    0
-=====  =======  =======  ========
-
-The guard's ``pwm_cycle`` to ``pwm_strobe_ton`` path in a phase slice of
-lvr_pwm is again the worst (54 levels). ``bal_recip_b3`` to ``bal_chi_b4``
-in lvr_bal follows at +348.6 ps and ``op_kind_s4`` to ``tel_energy`` in
-lvr_tel at +362.0 ps. That commit still has the telemetry read answered
-combinationally and the unregistered fault clears, so it does not time the
-changes described under Unit outputs.
-
-The flat synthesis of the large build at commit b662d33
-(``make synth-flat-large``, with ABC's area script) has 329,255 cells,
-37,333 flops and 42,736 square micrometres. Yosys took 2,752 s and the
-whole step about 46 minutes on the same loaded machine, with a peak of
-5.4 GB in ABC. After 17,203 buffers from the resizer, no endpoint fails at
-either corner.
-
-=====  =======  =======  ========
-check  WC       BC       failing
-=====  =======  =======  ========
-setup  +537.4   +1097.0  0
-hold   +35.3    +27.1    0
-=====  =======  =======  ========
-
-The guard's ``pwm_cycle`` to ``pwm_strobe_ton`` path of a phase slice is
-the worst here too (51 levels). This commit has the registered telemetry
-answer, so a window read now ends at the read flops of lvr_tel. The APB
-address to ``tel_rdata`` has +658.5 ps in 22 levels.
-
-The remaining figures of this section are those of an earlier state.
-
-The figures below were measured with ``make synth`` at commit 796ce95, the
-first commit with the current sense, balance and telemetry units in the
-core, using Yosys 0.69 and the OpenROAD flow scripts. Areas are in square
-micrometres and slacks in picoseconds.
-
-=========  ===========  =======  ======  ==========  =========  ========  =======
-build      cells, flat  flops    area    synthesis   setup, WC  hold, BC  failing
-=========  ===========  =======  ======  ==========  =========  ========  =======
-lvr_small  116,354      13,901   16,014  1,326 s     +591.4     +26.9     0
-lvr_large  208,468      25,800   28,445  2,167 s     +362.9     +26.9     0
-=========  ===========  =======  ======  ==========  =========  ========  =======
-
-Timing passes at both corners in both builds, but the area does not. The
-small build is more than twice its budget of 55,000 cells, and lvr_isn,
-lvr_bal and lvr_tel together make up about 40% of the hierarchical count
-below. Setup at BC has +1064.5 ps (small) and +964.4 ps (large) of slack,
-and hold at WC has +35.9 ps in both builds. The resizer added 9,496 buffers
-to the small build and 17,715 to the large one before timing. The machine
-was shared with other jobs, so the synthesis times are longer than in
-earlier runs.
-
-The hierarchical netlist gives the size of each unit. It is larger than the
-flat one because no logic is shared or removed across a module boundary, but
-the proportions hold.
-
-=========  =========  =========
-unit       lvr_small  lvr_large
-=========  =========  =========
-lvr_pwm    23,391     68,492
-lvr_isn    23,036     26,930
-lvr_tel    18,799     33,903
-lvr_ff     16,621     20,478
-lvr_bal    13,363     22,978
-lvr_comp   13,272     17,774
-lvr_reg    13,184     31,079
-lvr_prot   8,643      12,726
-lvr_phm    4,446      10,981
-lvr_efe    2,282      2,657
-lvr_ref    1,967      4,375
-others     21         17
-total      139,026    252,391
-=========  =========  =========
-
-Both builds are also well past the roughly 60,000 cells that one layout run
-takes outside its macros. One phase slice of lvr_pwm (``lvr_pwm_channel``
-and ``lvr_pwm_guard``) is 3,704 cells against a budget of 1,500. In
-lvr_reg, the shadow words now keep a flop only for their writable bits. In
-the small build that took lvr_reg from 15,497 cells, in a run just before
-the change, to 13,184, the new phase configuration block included.
-
-The tightest register pairs at WC are listed below. None fails, and the
-closest leaves about 15% of the cycle.
-
-=====  =======  ==========================================  ==========================================
-build  slack    start                                       end
-=====  =======  ==========================================  ==========================================
-large  +362.9   ``paddr``                                   ``u_tel.u_lid.lid_count``
-large  +424.4   ``iadc_chan``                               ``u_isn.g_phase[9].isn_claim_rail_p``
-large  +439.9   ``iadc_chan``                               ``u_isn.isn_pending``
-large  +511.3   ``iadc_chan``                               ``u_isn.u_path.isn_tag``
-small  +591.4   ``paddr``                                   ``u_tel.u_lid.lid_run_cnt``
-small  +616.6   ``u_comp.u_acc.comp_valid``                 ``u_ff.u_filt.g_rail[0].filt_sum_q``
-small  +616.8   ``u_tel.op_kind_s4``                        ``u_tel.g_rail[0].u_rail.tel_energy``
-small  +624.0   ``u_comp.u_acc.comp_valid``                 ``u_ff.ff_rec_u_s1``
-small  +638.1   ``u_comp.win_pipe``                         ``u_comp.u_mac.mac_pp_hi_s1``
-small  +649.0   ``u_pwm.g_phase[5].u_slice.u_guard.``       ``u_pwm.g_phase[5].u_slice.u_guard.``
-                ``pwm_cycle``                               ``pwm_strobe_ton``
-small  +694.8   ``u_isn.u_path.isn_tag``                    ``u_isn.u_path.isn_dlo_s2``
-=====  =======  ==========================================  ==========================================
-
-In both builds the worst path starts at the APB address. lvr_tel decodes
-``reg_tel_addr`` (the APB address) combinationally, and its loop
-identification counters load in the access phase of a write, so the address
-arrives 1000 ps late by constraint and still passes through the decode and
-a 20-bit counter load.
-In the large build the current ADC's channel comes next. It arrives 1000 ps
-late as well and goes through lvr_isn's match against the 16 phases before
-it is registered.
-The worst hold slack is again on flops that drive a port directly
-(``prdata``, ``pslverr``, ``irq``).
-
-An earlier comparison at commit cbd2317, before the current-path and
-telemetry units, tried the generic ``abc`` pass with an empty
-``SYNTH_ARGS``. It gave a smaller netlist with about 5% fewer flops, and
-less slack on the small build, so we keep ``-noabc``.
-
-==============  ===========  ======  =========  ===========  ======  =========
-``SYNTH_ARGS``  small cells  flops   setup, WC  large cells  flops   setup, WC
-==============  ===========  ======  =========  ===========  ======  =========
-``-noabc``      67,138       8,395   +854.7     143,505      18,354  +766.3
-empty           62,699       7,903   +696.2     140,222      17,517  +763.2
-==============  ===========  ======  =========  ===========  ======  =========
+In both builds the worst setup path runs from ``pwm_cycle`` to
+``pwm_strobe_ton`` in the pulse guard of a phase slice of lvr_pwm (50
+levels on the small build, 54 on the large). The hierarchical netlists,
+timed the same way as a cross-check, have no failing endpoint either
+(+465.6 ps and +640.6 ps of setup slack at WC, +27.0 ps of hold slack at
+BC).
 
 Layout
 ------

@@ -319,7 +319,7 @@ on its own dynamics, which lvr_nlt does not know, and subtracting a lag that
 the output has not built yet would push the opposite test over its
 threshold at the start of every slew.
 
-**Noise.** Let e_pk be the largest |e| and s_pk the largest |s| that the
+**Noise.** Let e_pk be the largest magnitude of e and s_pk the largest magnitude of s that the
 rail shows in steady operation at its lightest and its full load (ripple,
 converter noise and dither together, in ADC codes, over at least 1 ms).
 The slope thresholds must be above s_pk and the magnitude thresholds above

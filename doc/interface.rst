@@ -589,8 +589,8 @@ stayed low. One engine visits the rails in turn
   lvr_ff took with the scale S at the rail's latest commit record
 * ``t = max(t_rec, M)``, with ``t_rec`` the on-time of the rail's last
   on-time record (``ff_ton``, 0 for a record that does not run) and ``M``
-  the committed PWM_MIN_ON with lvr_pwm's floor of 32, times 16, both in
-  1/512 cycle
+  the PWM_MIN_ON that lvr_pwm took at the rail's latest commit record (128
+  after reset), with lvr_pwm's floor of 32, times 16, both in 1/512 cycle
 * ``S``, the scale that lvr_ff applies to the rail's records now
 
 With ``a1 = 20 v + VF`` and ``a2 = 20 v - d`` (both in 0.25 mV), the

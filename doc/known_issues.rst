@@ -334,11 +334,6 @@ test, and none has a test in the suite yet.
        the start condition. Temperature codes 0 and 1023, which lvr_isn
        treats as sensor faults, are taken as temperatures by the
        overtemperature check.
-   * - Minimum on-time in lvr_comp_dcm
-     - lvr_comp_dcm reads PWM_MIN_ON from the register bus, so for the
-       few cycles between a commit boundary and the commit record that
-       lvr_pwm takes it at, a visit judges skipping with the new minimum
-       while the phases still run the old one.
 
 Weaknesses
 ----------

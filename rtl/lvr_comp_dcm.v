@@ -29,6 +29,7 @@ module lvr_comp_dcm #(
     ff_valid,
     ff_rail,
     ff_ton,
+    ff_commit,
     ff_run,
     ref_dac,
     reg_cfg_isn,
@@ -166,6 +167,7 @@ module lvr_comp_dcm #(
   input wire ff_valid;
   input wire [RAIL_W-1:0] ff_rail;
   input wire [LVR_TON_W-1:0] ff_ton;
+  input wire ff_commit;
   input wire ff_run;
   input wire [R*LVR_DAC_W-1:0] ref_dac;
   input wire [R*LVR_CISN_W-1:0] reg_cfg_isn;
@@ -182,10 +184,13 @@ module lvr_comp_dcm #(
   reg [R*LOAD_W-1:0] dcm_est_avg;
   // Only the path resistance of the transient settings is read here
   wire unused_cfg_nlt = ^reg_cfg_nlt;
+  // Only MIN_ON of the PWM settings is read here
+  wire unused_cfg_pwm = ^reg_cfg_pwm;
 
   reg [R*LOAD_W-1:0] dcm_load_filt;
   reg [R*I16_W-1:0] dcm_load;
   reg [R*LVR_TON_W-1:0] dcm_ton;
+  reg [R*LVR_GUARD_W-1:0] dcm_min_on_q;
   reg [R*LVR_IND_W-1:0] dcm_rail_ind;
   genvar g;
 
@@ -336,6 +341,14 @@ module lvr_comp_dcm #(
           dcm_ton[g*LVR_TON_W+:LVR_TON_W] <= ff_run ? ff_ton : {LVR_TON_W{1'b0}};
       end
 
+      // Minimum on-time in use, taken with lvr_pwm at the commit record
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) dcm_min_on_q[g*LVR_GUARD_W+:LVR_GUARD_W] <= LVR_MIN_ON_RESET;
+        else if (ff_valid && ff_commit && (ff_rail == g[RAIL_W-1:0]))
+          dcm_min_on_q[g*LVR_GUARD_W+:LVR_GUARD_W] <=
+              reg_cfg_pwm[g*LVR_CPWM_W+LVR_CPWM_MIN_ON+:LVR_GUARD_W];
+      end
+
       // Inductance of the rail's lowest-numbered phase
       always @(posedge clk or negedge rst_n) begin : p_ind
         integer p;
@@ -475,14 +488,15 @@ module lvr_comp_dcm #(
         sel_l = dcm_rail_ind[r*LVR_IND_W+:LVR_IND_W];
         sel_ton = dcm_ton[r*LVR_TON_W+:LVR_TON_W];
         sel_s = ff_scale[r*LVR_SCALE_W+:LVR_SCALE_W];
-        sel_cfg_min_on = reg_cfg_pwm[r*LVR_CPWM_W+LVR_CPWM_MIN_ON+:LVR_GUARD_W];
+        sel_cfg_min_on = dcm_min_on_q[r*LVR_GUARD_W+:LVR_GUARD_W];
         sel_load = dcm_load[r*I16_W+:I16_W];
       end
     end
   end
 
   // P is the period that lvr_ff took with the scale S, so a command never
-  // pairs one period with the scale of another. MIN_ON has lvr_pwm's floor.
+  // pairs one period with the scale of another. MIN_ON is the one lvr_pwm
+  // runs, with its floor.
   wire [LVR_GUARD_W-1:0] sel_min_on_lim = (sel_cfg_min_on < LVR_MIN_ON_FLOOR) ? LVR_MIN_ON_FLOOR :
       sel_cfg_min_on;
   wire [LVR_TON_W-1:0] sel_min_on = {

@@ -69,7 +69,6 @@ module lvr_pwm_rail (
 
   // Register reset values, used until the first flagged record
   localparam [LVR_PER_W-1:0] PERIOD_RESET = 11'd400;
-  localparam [LVR_GUARD_W-1:0] MIN_ON_RESET = 12'd128;
   localparam [LVR_GUARD_W-1:0] MIN_OFF_RESET = 12'd128;
   localparam [LVR_DUTY_W-1:0] MAX_DUTY_RESET = 10'd922;
   localparam [LVR_STALE_W-1:0] STALE_RESET = 4'd4;
@@ -155,7 +154,7 @@ module lvr_pwm_rail (
     if (!rst_n) begin
       pwm_period_taken <= PERIOD_RESET;
       pwm_taken_last <= PERIOD_RESET - 1'b1;
-      pwm_min_on <= MIN_ON_RESET;
+      pwm_min_on <= LVR_MIN_ON_RESET;
       pwm_min_off <= MIN_OFF_RESET;
       pwm_max_duty <= MAX_DUTY_RESET;
       pwm_stale_limit <= STALE_RESET;
@@ -183,7 +182,7 @@ module lvr_pwm_rail (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwm_min_on_hist  <= {HIST{MIN_ON_RESET}};
+      pwm_min_on_hist  <= {HIST{LVR_MIN_ON_RESET}};
       pwm_min_off_hist <= {HIST{MIN_OFF_RESET}};
       pwm_max_duty_d1  <= MAX_DUTY_RESET;
       pwm_max_duty_d2  <= MAX_DUTY_RESET[5:0];

@@ -626,6 +626,7 @@ module lvr_top #(
       .ff_valid     (ff_valid),
       .ff_rail      (ff_rail),
       .ff_ton       (ff_ton),
+      .ff_commit    (ff_commit),
       .ff_run       (ff_run),
       .ref_dac      (ref_dac),
       .reg_cfg_isn  (reg_cfg_isn),

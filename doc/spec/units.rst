@@ -229,8 +229,8 @@ lvr_reg    the APB ports, and every status signal of the table above that
 lvr_comp_dcm takes comp_boundary (as dcm_boundary), ref_ramp_end (as
 dcm_ramp_end), isn_est_total, nlt_load_est and nlt_load_valid (as load_est
 and load_valid), phm_count, ff_vin, ff_scale, ff_period, ff_valid, ff_rail,
-ff_ton, ff_run, ref_dac, reg_cfg_isn, reg_cfg_pwm, reg_cfg_nlt, reg_ph_ind
-and reg_phase_map.
+ff_ton, ff_commit, ff_run, ref_dac, reg_cfg_isn, reg_cfg_pwm, reg_cfg_nlt,
+reg_ph_ind and reg_phase_map.
 
 lvr_ff carries PWM_MAX_DUTY in its own configuration bus (field DMAX), so it
 needs no PWM configuration. The outputs of each unit are the signals of the

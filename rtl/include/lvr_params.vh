@@ -52,8 +52,10 @@ localparam integer LVR_SD_W = 4;
 localparam integer LVR_SUB_W = LVR_FINE_W + LVR_SD_W;
 localparam integer LVR_EDGE_W = LVR_PER_W + LVR_FINE_W + 1;
 localparam integer LVR_GUARD_W = 12;
-// Floor of the minimum on-time that lvr_pwm takes, cycles
+// Minimum on-time: floor that lvr_pwm takes and the register's reset value,
+// cycles
 localparam [LVR_GUARD_W-1:0] LVR_MIN_ON_FLOOR = 12'd32;
+localparam [LVR_GUARD_W-1:0] LVR_MIN_ON_RESET = 12'd128;
 localparam integer LVR_TRIM_W = 12;
 localparam integer LVR_STALE_W = 4;
 localparam integer LVR_RAMP_W = 5;

@@ -64,7 +64,8 @@ Each feature below is covered by checks, proofs or tests of `make lint elab test
   filter of 1 to 16 records that is filled with the preset command at every
   start.
 * Soft-start, soft-stop, margining and pre-bias start with the absolute
-  overvoltage check, and the reference's motion fed forward into the
+  overvoltage check (a sample taken across the start is not judged against
+  the tracking window), and the reference's motion fed forward into the
   integrator. Soft-stop ends at zero reference or, at the latest, 256
   sample periods after its slew would have reached zero.
 * Interleaved PWM with sigma-delta dither and the pulse guard in one phase
@@ -90,8 +91,9 @@ Each feature below is covered by checks, proofs or tests of `make lint elab test
   towards the rail mean, frozen during ramp-in, re-spacing and changes of
   the active set.
 * Protection: phase overcurrent from a predicted peak with cut, skip and a
-  consecutive count, total overcurrent, output over- and undervoltage with a
-  bounded overvoltage hold, input undervoltage, loss of feedback and
+  consecutive count, total overcurrent, output over- and undervoltage with an
+  overvoltage hold that ends on a release sample (a sample saturated below
+  the reference included), its time limit or a disable, input undervoltage, loss of feedback and
   overtemperature, each with its own status, capture and lost-event count.
   During an up-slew undervoltage is judged against the slew's starting
   reference plus the window, and during a down-slew overvoltage the same

@@ -192,14 +192,6 @@ release.
        (107 to 129 each, as the model predicts), which passes. On the
        large build the no-load start with DE_EN set does not reach ON,
        as in the other large starts in diode emulation above. Not traced.
-   * - ``dcm_period_commit_generation`` (large)
-     - Both rails reach discontinuous conduction at 2% load, but rail 0
-       trips overvoltage (fault status 0x04) at cycle 264,700, while it
-       settles after the ninth of the 400 PWM_PERIOD commits (600 cycles).
-       The design before the operand change of lvr_comp_dcm trips at the
-       same cycle, so the trip does not come from P or M. Rail 1 runs all
-       400 commits, and the scoreboard finds no light flag or command
-       outside the candidates of one commit generation. Not traced.
 
    * - ``integrator_clamp_max_duty`` (small)
      - The release overshoots 2.50 mV against the 0.82 mV of a reference

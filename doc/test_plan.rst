@@ -890,7 +890,8 @@ dcm_period_out_of_range        the rails start at 1% load with DE_EN clear,
                                discontinuous, and the scoreboard compares the
                                light flag and the command, computed with the
                                taken period, at every boundary
-dcm_period_commit_generation   in discontinuous conduction at 2% load,
+dcm_period_commit_generation   PH_IND written from the board, then in
+                               discontinuous conduction at 2% load,
                                PWM_PERIOD committed 600 and 400 in turn 400
                                times, each followed by 1,200 to 1,790
                                cycles. About 15 visits of a rail (7.5 per
@@ -898,7 +899,12 @@ dcm_period_commit_generation   in discontinuous conduction at 2% load,
                                commit boundary and its flagged record, where
                                P and S must both still be the old ones. The
                                scoreboard compares the light flag and the
-                               command at every boundary
+                               command at every boundary, no fault, both
+                               rails discontinuous at the end. The test
+                               also counts the commits whose command with
+                               the new P and the old S (22.5% above or
+                               18.4% below the right one) matches no
+                               operand set that the scoreboard accepts
 light_skip_no_load             rail 0 at no load with DE_EN set (six phases on
                                the small build, twelve on the large): over
                                200,000 cycles the mean applied on-time of the
@@ -930,6 +936,20 @@ with the body diode (10.4 kHz and 66.4 degrees with synchronous diode
 emulation) and 8.4 kHz and 58.6 degrees on large rail 1, within 2.2 degrees
 of the design figures in the coefficient file. The spread criterion of ``light_skip_no_load`` is the test's
 own reading of "spread evenly", since the specification gives no figure.
+
+In ``dcm_period_commit_generation`` the binding limit is the light compare,
+not the output. At a fixed command a step from 400 to 600 raises the
+current by half (6 A on large rail 0, 4.5 mV over the longest spacing
+without the loop), and the step back takes 3.0 mV, so the steps cancel
+rather than add up. Right after a step down, however, the on-time record
+falls to two thirds while the filtered current still holds the peaks of
+the old spacing. On large rail 0 the visit then reads 0.77 of half the
+ripple with PH_IND at the board's 120 nH, against 13/16 to leave the mode,
+which allows a period ratio of about 1.66. At the reset 150 nH it reads
+0.97, and the rail leaves discontinuous mode on the first step down. Its
+continuous preset then delivers 1.6 to 2.1 times the load through the body
+diode, and overvoltage trips after the ninth commit. The test therefore
+writes PH_IND from the board.
 
 Coverage closure
 ----------------

@@ -695,6 +695,12 @@ std::vector<uint32_t> Scoreboard::dcm_load_commands(int rail, bool light) const 
     return out;
 }
 
+std::vector<lvr::DcmOperands> Scoreboard::dcm_operands(int rail) const {
+    std::vector<lvr::DcmOperands> out;
+    for (const auto& held : dcm_[rail].operands) out.push_back(held.second);
+    return out;
+}
+
 // Operands of lvr_comp_dcm's engine as they stand in this cycle. The
 // boundary's total reaches the filter one cycle late, because the current
 // tap reports after this one.

@@ -88,6 +88,9 @@ public:
         std::vector<uint32_t> ton;
     };
     std::vector<std::deque<ModelTon>> model_tons;
+    // lvr_comp_dcm operand sets that a visit of the rail may still show,
+    // oldest first
+    std::vector<lvr::DcmOperands> dcm_operands(int rail) const;
 
 private:
     struct ExpectedEfe {

@@ -317,6 +317,24 @@ LVR_TEST(dcm_period_out_of_range) {
     finish(env, test, c);
 }
 
+// Share of half the ripple that a rail in discontinuous conduction carries
+// at `period`, which lvr_comp_dcm compares with 1/2 and 13/16. The on-time
+// and the fall last Ipk L K with K = (Vin + VF) / ((Vin - Vout) (Vout + VF)),
+// so (ton + tf) / T = sqrt(2 (I / n) L K / T).
+double light_ratio(const TestEnv& env, int rail, double amps, uint32_t period) {
+    const RailBoard& b = env.board[rail];
+    const double vin = env.h.plant.vin, vf = env.h.plant.diode_drop;
+    const double k = (vin + vf) / ((vin - kVolts) * (kVolts + vf));
+    return std::sqrt(2.0 * amps / b.phases * b.inductance * k / (period * kCycleFs * kFsToS));
+}
+
+// The same ratio as a visit of lvr_comp_dcm reads it, W / H
+double light_compare(const lvr::DcmOperands& o) {
+    const double a2 = 20.0 * o.vin - o.dac;
+    const double t = std::max(o.ton, o.min_on);
+    return a2 > 0 && t > 0 ? 6400.0 * o.inductance * o.current / (o.count * a2 * t) : 0.0;
+}
+
 // PWM_PERIOD committed 600 and 400 in turn in discontinuous conduction. A
 // commit takes effect at a boundary, but lvr_ff takes the period with its
 // scale only at the flagged record 11 cycles later, so a visit of
@@ -328,10 +346,40 @@ LVR_TEST(dcm_period_out_of_range) {
 LVR_TEST(dcm_period_commit_generation) {
     const std::string test = "dcm_period_commit_generation";
     const int commits = 400;
-    const uint64_t visit = 295, settle = 1200;
+    const uint32_t low = 400, high = 600;
+    const uint64_t visit = 295, settle = 1200, revisit = visit * kRails;
     env.h.watchdog = env.h.cycle + 2500000;
     env.reset_all();
     Checker c;
+
+    // The light compare and the command take l from PH_IND. At the reset
+    // 150 nH the 120 nH phases of large rail 0 read 1.25 times their share
+    // of the ripple, and the first step down to 400 then takes the rail out
+    // of discontinuous conduction.
+    for (int p = 0; p < kPhases; ++p) {
+        const uint32_t nh = static_cast<uint32_t>(std::lround(env.board[env.h.phase_rail[p]].inductance * 1e9));
+        c.expect(env.write(LVR_PHCFG_REG(p, LVR_Q_IND), nh), "PH_IND refused");
+    }
+
+    // board figures: the ratio at each period, its reading right after a
+    // step down, and the open-loop move of a step at a fixed command over
+    // the longest spacing
+    const double longest = (settle + 2 * visit - 1) * kCycleFs * kFsToS;
+    for (int r = 0; r < kRails; ++r) {
+        const RailBoard& b = env.board[r];
+        const double amps = 0.02 * b.full_load;
+        const double at_low = light_ratio(env, r, amps, low), at_high = light_ratio(env, r, amps, high);
+        const double stepped = at_high * high / low;
+        const double bound = std::pow(13.0 / 16.0 / at_low, 2.0);
+        env.print_figure(test, fmt("rail %.0f load_a %.2f critical_a_at_%.0f %.2f ratio_at_low %.3f", r, amps, low,
+                                   critical_current(env, r, low), at_low) +
+                                   fmt(" ratio_at_high %.3f read_after_step_down %.3f leave_at %.4f "
+                                       "largest_period_ratio_ideal_filter %.2f",
+                                       at_high, stepped, 13.0 / 16.0, bound) +
+                                   fmt(" open_loop_up_mv %.2f open_loop_down_mv %.2f",
+                                       amps * (double(high) / low - 1.0) * longest / b.capacitance * 1e3,
+                                       amps * (double(low) / high - 1.0) * longest / b.capacitance * 1e3));
+    }
     enter_dcm(env, 0.02, c);
 
     std::mt19937 random(env.seed);
@@ -339,27 +387,145 @@ LVR_TEST(dcm_period_commit_generation) {
     const uint64_t checks_before = env.sb.counts.dcm_checks, dcm_before = env.sb.counts.dcm_samples;
     uint32_t field = LVR_RST_PWM_PERIOD;
     int done = 0, fault_commit = -1;
+
+    // A visit that paired the new P with the old S would give a command off
+    // by the square root of the period ratio. For each commit that command
+    // is compared with every operand set the scoreboard accepts while such
+    // a visit's result is shown.
+    struct Pending {
+        int rail;
+        uint64_t record;
+        uint32_t from, to;
+        std::vector<lvr::DcmOperands> sets;
+        int looks;
+    };
+    std::vector<Pending> pending;
+    size_t comp_seen = env.h.comp_log.size();
+    std::vector<double> worst_read(kRails, 0.0);
+    std::vector<uint64_t> shown(kRails, 0);
+    std::vector<uint32_t> shown_u(kRails, 0);
+    std::vector<std::vector<uint64_t>> records(kRails);
+    int mixed = 0, distinct = 0;
+    uint32_t nearest = ~0u;
+    double effect_up = 0.0, effect_down = 0.0, typical_u = 0.0;
+    int ups = 0, downs = 0;
+    auto judge = [&](Pending& w) {
+        const lvr::DcmOperands* old = nullptr;
+        for (const lvr::DcmOperands& o : w.sets)
+            if (o.period == w.from) old = &o;
+        if (!old) return;
+        lvr::DcmOperands wrong = *old;
+        wrong.period = w.to;
+        const uint32_t before = lvr::dcm_visit(*old, true).command;
+        const uint32_t command = lvr::dcm_visit(wrong, true).command;
+        uint32_t gap = ~0u;
+        for (const lvr::DcmOperands& o : w.sets) {
+            const uint32_t u = lvr::dcm_visit(o, true).command;
+            gap = std::min(gap, u > command ? u - command : command - u);
+        }
+        ++mixed;
+        if (gap > 0) ++distinct;
+        nearest = std::min(nearest, gap);
+        typical_u += before;
+        const double effect = before ? double(command) / before - 1.0 : 0.0;
+        if (w.to > w.from) {
+            effect_up += effect;
+            ++ups;
+        } else {
+            effect_down += effect;
+            ++downs;
+        }
+    };
+    auto step = [&] {
+        env.h.step();
+        watch.cycle(env);
+        for (int r = 0; r < kRails; ++r) {
+            if (env.h.rail_now[r].dcm_u != shown_u[r]) {
+                shown_u[r] = env.h.rail_now[r].dcm_u;
+                shown[r] = env.h.cycle;
+            }
+        }
+        for (; comp_seen < env.h.comp_log.size(); ++comp_seen) {
+            const CompRecordSeen& rec = env.h.comp_log[comp_seen];
+            if (!rec.commit) continue;
+            records[rec.rail].push_back(rec.cycle);
+            pending.push_back({rec.rail, rec.cycle, field == low ? high : low, field, {}, 0});
+        }
+        for (auto it = pending.begin(); it != pending.end();) {
+            const uint64_t age = env.h.cycle - it->record;
+            if (age >= (it->looks ? 3 : 1) * visit + 5) {
+                for (const lvr::DcmOperands& o : env.sb.dcm_operands(it->rail)) it->sets.push_back(o);
+                ++it->looks;
+            }
+            if (it->looks < 2) {
+                ++it;
+                continue;
+            }
+            judge(*it);
+            it = pending.erase(it);
+        }
+        for (int r = 0; r < kRails; ++r)
+            if (env.h.rail_now[r].dcm_light)
+                for (const lvr::DcmOperands& o : env.sb.dcm_operands(r))
+                    worst_read[r] = std::max(worst_read[r], light_compare(o));
+    };
+
     for (; done < commits && c.reason.empty(); ++done) {
-        field = field == 400 ? 600 : 400;
+        field = field == low ? high : low;
         for (int r = 0; r < kRails; ++r) c.expect(env.rail_write(r, LVR_R_PWM_PERIOD, field), "PWM_PERIOD refused");
         for (int r = 0; r < kRails; ++r) c.expect(env.commit(r), fmt("rail %.0f: commit not applied", r));
-        watch.run(env, settle + random() % (2 * visit));
+        const uint64_t spacing = settle + random() % (2 * visit);
+        for (uint64_t n = 0; n < spacing; ++n) step();
         if (watch.faults && fault_commit < 0) fault_commit = done;
     }
-    watch.run(env, 8 * field);
+    for (uint64_t n = 0; n < 8 * field; ++n) step();
+
+    // Visits that started inside a window. The command of a visit is shown
+    // when the visit ends, and the rail's visits repeat every revisit
+    // cycles, so the start of each is the show cycle less one visit.
+    int in_window = 0;
+    std::vector<int> in_window_rail(kRails, 0);
+    for (int r = 0; r < kRails; ++r) {
+        if (!shown[r]) continue;
+        const uint64_t phase = (shown[r] + revisit - visit % revisit) % revisit;
+        for (uint64_t record : records[r]) {
+            const uint64_t boundary = record - lvr::kCompLatency;
+            for (uint64_t cycle = boundary; cycle < record; ++cycle)
+                if (cycle % revisit == phase) ++in_window_rail[r];
+        }
+        in_window += in_window_rail[r];
+    }
 
     const double window = lvr::kCompLatency;
-    const double expected = done * window / static_cast<double>(visit * kRails);
+    const double expected = done * window / static_cast<double>(revisit);
     const double checks = static_cast<double>(env.sb.counts.dcm_checks - checks_before);
     const double dcm_samples = static_cast<double>(env.sb.counts.dcm_samples - dcm_before);
     env.print_figure(test, fmt("commits %.0f window_cycles %.0f visit_cycles %.0f revisit_cycles %.0f "
                                "expected_visits_in_window_per_rail %.1f",
-                               done, window, static_cast<double>(visit), static_cast<double>(visit * kRails),
-                               expected) +
+                               done, window, static_cast<double>(visit), static_cast<double>(revisit), expected) +
                                fmt(" dcm_checks %.0f dcm_samples %.0f worst_above_ref_mv %.2f worst_below_ref_mv %.2f",
                                    checks, dcm_samples, watch.above * 1e3, watch.below * 1e3) +
                                fmt(" fault_status 0x%02.0f first_fault_cycle %.0f after_commit %.0f", watch.faults,
                                    static_cast<double>(watch.first_fault), fault_commit));
+    // The reading right after a step down grows with the square root of
+    // the period ratio, and with PH_IND in proportion.
+    for (int r = 0; r < kRails; ++r) {
+        const double leave = 13.0 / 16.0;
+        const double ratio = double(high) / low;
+        const double at_reset = worst_read[r] * LVR_RST_IND / (env.board[r].inductance * 1e9);
+        env.print_figure(test, fmt("rail %.0f visits_started_in_window %.0f worst_light_read %.3f leave_at %.4f", r,
+                                   in_window_rail[r], worst_read[r], leave) +
+                                   fmt(" largest_period_ratio_read %.2f read_at_reset_ph_ind %.3f "
+                                       "largest_period_ratio_at_reset_ph_ind %.2f",
+                                       worst_read[r] > 0 ? ratio * std::pow(leave / worst_read[r], 2.0) : 0.0,
+                                       at_reset, at_reset > 0 ? ratio * std::pow(leave / at_reset, 2.0) : 0.0));
+    }
+    env.print_figure(test, fmt("old_rule commits_judged %.0f typical_dcm_u %.0f new_p_old_s_effect_up_pct %.1f "
+                               "effect_down_pct %.1f",
+                               mixed, mixed ? typical_u / mixed : 0.0, ups ? 100.0 * effect_up / ups : 0.0,
+                               downs ? 100.0 * effect_down / downs : 0.0) +
+                               fmt(" outside_every_candidate %.0f nearest_candidate_lsb %.0f", distinct,
+                                   nearest == ~0u ? -1.0 : static_cast<double>(nearest)));
     for (int r = 0; r < kRails; ++r) {
         c.expect(env.h.rail_now[r].period == field,
                  fmt("rail %.0f runs periods of %.0f after PWM_PERIOD %.0f", r, env.h.rail_now[r].period, field));
@@ -368,6 +534,8 @@ LVR_TEST(dcm_period_commit_generation) {
     c.expect(done == commits, fmt("only %.0f of %.0f commits", done, commits));
     c.expect(checks > 0 && dcm_samples > 0,
              fmt("%.0f discontinuous samples, %.0f light flags and commands predicted", dcm_samples, checks));
+    c.expect(in_window > 0, "no visit started between a commit boundary and its record");
+    c.expect(distinct > 0, "no command of a new P with an old S differs from the candidates");
     watch.expect(c, "PWM_PERIOD 400 and 600");
     finish(env, test, c);
 }

@@ -474,6 +474,16 @@ Weaknesses
        has ended (cycle 16 on the large build, 24 on the small), so nothing
        precedes the reset. The same rewrite in lvr_pwm_chk and lvr_top_chk
        has no test that failed before it.
+   * - Inductance at bring-up
+     - The harness bring-up writes each board's coefficients and NLT_COUT
+       but leaves PH_IND at its reset value of 150 nH, so every large-build
+       test runs rail 0's 120 nH phases with a PH_IND 1.25 times too high
+       unless the test writes it. lvr_comp_dcm's light compare and
+       discontinuous command and the current estimate's slopes then see
+       the wrong ripple (``dcm_period_commit_generation`` left
+       discontinuous conduction and tripped overvoltage before it wrote
+       PH_IND). Several large-build light-load failures above may share
+       this cause. They were not run with PH_IND written.
    * - Lint with checkers
      - Linting the RTL together with the bound checkers gives Verilator's
        SYNCASYNCNET on ``rst_n``, because the checkers sample the reset at

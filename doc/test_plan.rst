@@ -776,8 +776,8 @@ set and the preset of every sample:
   estimate itself, and every set of the engine's operands (``F_i >> 8``,
   phase count, PH_IND, ``ff_vin``, ``ref_dac``, VF, PWM_PERIOD limited to
   200 to 1333, the last
-  on-time record, PWM_MIN_ON, lvr_ff's scale and the load estimate) with
-  the cycle it first held.
+  on-time record, PWM_MIN_ON with lvr_pwm's floor of 32, lvr_ff's scale
+  and the load estimate) with the cycle it first held.
 * At every boundary the ``dcm_light`` and ``dcm_u`` that lvr_comp takes
   must each be the result of one visit for operands that held within the
   last 917 cycles. A visit takes up to 295 cycles and a result is shown
@@ -785,6 +785,10 @@ set and the preset of every sample:
   old when the engine alternates between two rails. The flag of a visit is
   shown before its command, so flag and command are judged apart. The test
   prints the oldest operands a match needed (``dcm_age``).
+* With PWM_MIN_ON below 32, each flag that matches is searched for again
+  with 16 times the field itself as M, and a flag that no visit gives then
+  is counted (``dcm_floor``). Such a boundary tells the floored rule from
+  the unfloored one.
 * The scoreboard's reference model gives the ends of ramps (``ref_ramp_end``
   one cycle after the sample that ends soft-start or an up-slew, two cycles
   after the one that clears the down-slew hold). A sample in discontinuous
@@ -899,6 +903,17 @@ dcm_period_commit_generation   in discontinuous conduction at 2% load,
                                P and S must both still be the old ones. The
                                scoreboard compares the light flag and the
                                command at every boundary
+dcm_min_on_floor               PWM_MIN_ON 8 (below lvr_pwm's floor of 32) and
+                               synchronous diode emulation (VF 0) committed
+                               before a soft-start at the start load. Early
+                               in the ramp the current builds up against the
+                               low output while the on-time records are below
+                               512, and the rail keeps dcm_light up to twice
+                               the half ripple of a one-cycle pulse. The
+                               rails reach ON with no fault, the scoreboard
+                               compares the light flag and the command at
+                               every boundary, and at least one flag must be
+                               one that no recent visit gives with M = 8 x 16
 light_skip_no_load             rail 0 at no load with DE_EN set (six phases on
                                the small build, twelve on the large): over
                                200,000 cycles the mean applied on-time of the

@@ -110,6 +110,7 @@ void Scoreboard::reset() {
     level_.assign(kPhases, false);
     dcm_.assign(kRails, DcmTrack());
     dcm_changed_.assign(kRails, 0);
+    floor_split.assign(kRails, FloorSplit());
     de_request_seen_.assign(kRails, 0);
 }
 
@@ -772,6 +773,7 @@ lvr::DcmResult Scoreboard::dcm_predict(uint64_t cycle, int rail, const RailLevel
     const DcmTrack& t = dcm_[rail];
     ++counts.dcm_checks;
     bool light_ok = false, command_ok = false;
+    size_t light_visit = 0;
     lvr::DcmResult newest;
     for (size_t k = t.operands.size(); k-- > 0;) {
         const lvr::DcmResult r = lvr::dcm_visit(t.operands[k].second, l.dcm_light);
@@ -779,6 +781,7 @@ lvr::DcmResult Scoreboard::dcm_predict(uint64_t cycle, int rail, const RailLevel
         const uint64_t held_until = k + 1 < t.operands.size() ? t.operands[k + 1].first : cycle;
         if (!light_ok && r.light == l.dcm_light) {
             light_ok = true;
+            light_visit = k;
             counts.dcm_age = std::max(counts.dcm_age, cycle - held_until);
         }
         if (!command_ok && r.command == l.dcm_u) {
@@ -787,6 +790,7 @@ lvr::DcmResult Scoreboard::dcm_predict(uint64_t cycle, int rail, const RailLevel
         }
         if (light_ok && command_ok) break;
     }
+    if (light_ok) floor_check(cycle, rail, l, t.operands[light_visit].second);
     lvr::DcmResult seen;
     seen.light = l.dcm_light;
     seen.command = l.dcm_u;
@@ -801,6 +805,35 @@ lvr::DcmResult Scoreboard::dcm_predict(uint64_t cycle, int rail, const RailLevel
                   o.current, o.count, o.inductance, o.vin, o.dac, o.vf, o.period, o.ton, o.scale);
     fail(text);
     return seen;
+}
+
+// With PWM_MIN_ON below lvr_pwm's floor, the same search for the flag with
+// the committed field unfloored as M. A boundary that no visit explains then
+// is one that only the floor explains. `o` holds the operands of the newest
+// visit that gives the flag with the floor.
+void Scoreboard::floor_check(uint64_t cycle, int rail, const RailLevels& l, const lvr::DcmOperands& o) {
+    const DcmTrack& t = dcm_[rail];
+    const uint32_t field = LVR_FIELD_GET(rail_reg(rail, LVR_R_PWM_MIN_ON), LVR_PWM_MIN_ON_TIME);
+    if (field >= lvr::kMinOnFloor || t.operands.empty()) return;
+    for (size_t k = t.operands.size(); k-- > 0;) {
+        lvr::DcmOperands bare = t.operands[k].second;
+        bare.min_on = 16 * field;
+        if (lvr::dcm_visit(bare, l.dcm_light).light == l.dcm_light) return;
+    }
+    ++counts.dcm_floor;
+    FloorSplit& f = floor_split[rail];
+    if (!f.boundaries) {
+        f.first = cycle;
+        f.operands = o;
+        f.current_min = f.current_max = o.current;
+        f.ton_min = f.ton_max = o.ton;
+    }
+    ++f.boundaries;
+    f.last = cycle;
+    f.current_min = std::min(f.current_min, o.current);
+    f.current_max = std::max(f.current_max, o.current);
+    f.ton_min = std::min(f.ton_min, o.ton);
+    f.ton_max = std::max(f.ton_max, o.ton);
 }
 
 // ref_slew of the cycle before, which the transient tap still holds, against

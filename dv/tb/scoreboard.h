@@ -25,6 +25,7 @@ struct ScoreCounts {
     uint64_t dcm_reads = 0;     // RAIL_STATUS reads whose DCM bit was compared
     uint64_t dcm_checks = 0;    // boundaries whose light flag and command were predicted
     uint64_t dcm_age = 0;       // oldest operands that a light flag and command needed, cycles
+    uint64_t dcm_floor = 0;     // checked flags that no visit gives with M unfloored
     uint64_t skip_decisions = 0;  // skip decisions predicted
     uint64_t skip_flags = 0;      // of them, skips whose pwm_ph_skip was compared
     uint64_t skip_unsure = 0;     // decisions not compared after a re-spacing
@@ -82,6 +83,15 @@ public:
     std::vector<SkipCounts> skips;
     // applied mode of the latest compensator record per rail
     std::vector<bool> rail_dcm;
+    // Per rail, the boundaries whose light flag the scoreboard accepts but
+    // would reject with M = PWM_MIN_ON x 16 below lvr_pwm's floor, and the I
+    // and t_rec of the visits that give their flags
+    struct FloorSplit {
+        uint64_t boundaries = 0, first = 0, last = 0;
+        uint32_t current_min = 0, current_max = 0, ton_min = 0, ton_max = 0;
+        lvr::DcmOperands operands;  // of the first boundary's visit
+    };
+    std::vector<FloorSplit> floor_split;
     // per rail, the model's on-times of the latest run records, newest last
     struct ModelTon {
         uint64_t cycle;
@@ -222,5 +232,6 @@ private:
     std::vector<DcmTrack> dcm_;
     void dcm_cycle(uint64_t cycle, int rail, const RailLevels& l);
     lvr::DcmResult dcm_predict(uint64_t cycle, int rail, const RailLevels& l);
+    void floor_check(uint64_t cycle, int rail, const RailLevels& l, const lvr::DcmOperands& o);
     std::vector<uint32_t> dcm_load_commands(int rail, bool light) const;
 };

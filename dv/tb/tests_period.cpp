@@ -371,3 +371,57 @@ LVR_TEST(dcm_period_commit_generation) {
     watch.expect(c, "PWM_PERIOD 400 and 600");
     finish(env, test, c);
 }
+
+// PWM_MIN_ON 8 (0.25 cycle), below lvr_pwm's floor of 32, through a
+// soft-start with synchronous diode emulation. Early in the ramp the inductor
+// current freewheels against an output of a few millivolts, so it builds up
+// while the on-time records are still below one cycle. lvr_comp_dcm then
+// keeps dcm_light up to W = 2 H with t = 512, whereas an unfloored M of 128
+// would clear it from 16 W = 13 H with t = t_rec (above 128 there), at a
+// fraction of that current. The scoreboard counts the boundaries whose flag
+// no recent visit gives with the unfloored M.
+LVR_TEST(dcm_min_on_floor) {
+    const std::string test = "dcm_min_on_floor";
+    const uint32_t min_on = 8;
+    env.h.watchdog = env.h.cycle + 1500000;
+    env.reset_all();
+    Checker c;
+    const uint32_t isn = LVR_RST_ISN_CTRL & ~LVR_ISN_CTRL_VF_MASK;
+    for (int r = 0; r < kRails; ++r) {
+        c.expect(env.rail_write(r, LVR_R_PWM_MIN_ON, min_on), "PWM_MIN_ON refused");
+        c.expect(env.rail_write(r, LVR_R_ISN_CTRL, isn), "ISN_CTRL refused");
+    }
+    env.h.plant.synchronous_de = true;
+    env.h.limits.min_on = lvr::pwm_taken_min_on(min_on);
+
+    const uint64_t checks_before = env.sb.counts.dcm_checks, split_before = env.sb.counts.dcm_floor;
+    c.expect(env.start_rails(kVolts, env.default_start_load(kVolts)), "rails did not reach ON");
+    uint32_t faults = 0;
+    for (int r = 0; r < kRails; ++r) faults |= env.h.rail_now[r].fault_status;
+
+    // I above which each M clears the flag, at the first split boundary's visit
+    auto leave_current = [](const lvr::DcmOperands& o, uint32_t m) {
+        const double h =
+            static_cast<double>(o.count) * (20.0 * o.vin - o.dac) / (6400.0 * std::max<uint32_t>(o.inductance, 1));
+        return o.ton < m ? 2.0 * h * m : 13.0 / 16.0 * h * o.ton;
+    };
+    for (int r = 0; r < kRails; ++r) {
+        const Scoreboard::FloorSplit& f = env.sb.floor_split[r];
+        const double first = f.boundaries ? static_cast<double>(f.first - env.reset_cycle) : 0.0;
+        const double last = f.boundaries ? static_cast<double>(f.last - env.reset_cycle) : 0.0;
+        env.print_figure(test, fmt("rail %.0f split_boundaries %.0f first_cycle %.0f last_cycle %.0f", r,
+                                   static_cast<double>(f.boundaries), first, last) +
+                                   fmt(" current %.0f to %.0f t_rec %.0f to %.0f n %.0f", f.current_min,
+                                       f.current_max, f.ton_min, f.ton_max, f.operands.count) +
+                                   fmt(" leave_current_floored %.0f leave_current_unfloored %.0f",
+                                       leave_current(f.operands, 16 * lvr::pwm_taken_min_on(min_on)),
+                                       leave_current(f.operands, 16 * min_on)));
+    }
+    const double checks = static_cast<double>(env.sb.counts.dcm_checks - checks_before);
+    const double split = static_cast<double>(env.sb.counts.dcm_floor - split_before);
+    env.print_figure(test, fmt("dcm_checks %.0f split_boundaries %.0f fault_status 0x%02.0f", checks, split, faults));
+    c.expect(faults == 0, fmt("fault status 0x%02.0f after the start", faults));
+    c.expect(checks > 0, "no light flag compared");
+    c.expect(split > 0, "no boundary whose light flag depends on the MIN_ON floor");
+    finish(env, test, c);
+}

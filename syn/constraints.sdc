@@ -48,6 +48,14 @@ if { $::env(DESIGN_NAME) == "lvr_tel" } {
   set_input_delay -clock $clk_name -max [expr {0.5 * $clk_period}] [get_ports reg_tel_addr]
 }
 
+# Command filter output
+# ff_filt_u is the filtered command of the record in flight, read only by
+# the testbench's monitor. No flop of the block receives it and the flat
+# netlist drops it, so the lvr_ff run does not time it.
+if { $::env(DESIGN_NAME) == "lvr_ff" } {
+  set_false_path -to [get_ports ff_filt_u]
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 

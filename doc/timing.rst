@@ -66,6 +66,11 @@ which is ``paddr`` passed through) must leave by 50% of the cycle, and
 has 500 ps. In the lvr_tel run the address arrives at 50%. The flat run
 times the whole path with the block budgets above.
 
+The lvr_ff run does not time ``ff_filt_u``. That output is the filtered
+command of the record in flight, taken combinationally from the unit's
+inputs for the testbench's monitor. No flop of the block receives it, and
+the flat netlist drops it.
+
 How the netlist is timed
 ------------------------
 

@@ -102,7 +102,7 @@ worst path of each register pair.
 Results
 -------
 
-Every figure below comes from ``make synth`` at commit 808f5c5, on a
+Every figure below comes from ``make synth`` at commit 4e998f4, on a
 machine shared with layout runs. The RTL after that commit differs only in
 comments, so the figures hold for this release.
 
@@ -115,43 +115,43 @@ lvr_comp in lvr_top, is counted on its own.
 unit          small cells  large cells
 ============  ===========  ===========
 lvr_pwm            28,822       80,984
-lvr_isn            54,798       74,261
-lvr_nlt            20,528       40,308
-lvr_reg            16,023       36,484
-lvr_tel            18,808       33,882
+lvr_isn            54,798       74,212
+lvr_nlt            20,528       40,271
+lvr_reg            16,031       36,527
+lvr_tel            18,746       33,844
 lvr_ff             17,590       23,919
-lvr_bal            13,535       22,537
-lvr_comp_dcm       14,291       21,412
+lvr_bal            13,535       22,733
+lvr_comp_dcm       14,289       21,321
 lvr_comp           13,809       18,469
-lvr_phm             9,146       17,108
-lvr_prot           10,060       14,166
+lvr_phm             9,146       17,366
+lvr_prot           10,060       14,105
 lvr_ref             2,831        5,498
 lvr_efe             2,411        2,549
 others                 61           97
-total             222,713      391,674
+total             222,657      391,895
 ============  ===========  ===========
 
 The flat netlists are the ones we time. The small build
-(``make synth-flat-small``) has 185,576 cells, 21,654 flops and 25,559
+(``make synth-flat-small``) has 184,694 cells, 21,666 flops and 25,470
 square micrometres, and Yosys peaked at 1.1 GB. The large build
-(``make synth-flat-large``, with ABC's area script) has 347,391 cells,
-38,823 flops and 45,203 square micrometres, and ABC peaked near 5.7 GB.
-After 14,410 and 18,071 buffers from the resizer, no endpoint fails at
-either corner in either build. The worst slacks in picoseconds are:
+(``make synth-flat-large``, with ABC's area script) has 347,384 cells,
+38,847 flops and 45,198 square micrometres, and Yosys with ABC peaked at
+5.7 GB. After 14,319 and 18,057 buffers from the resizer, no endpoint
+fails at either corner in either build. The worst slacks in picoseconds
+are:
 
 =====  ===========  ===========  ===========  ===========  ========
 check  small WC     small BC     large WC     large BC     failing
 =====  ===========  ===========  ===========  ===========  ========
-setup  +408.9       +1143.3      +514.2       +1086.3      0
+setup  +352.6       +1140.3      +527.8       +1058.9      0
 hold   +35.3        +27.0        +35.3        +27.0        0
 =====  ===========  ===========  ===========  ===========  ========
 
 In both builds the worst setup path runs from ``pwm_cycle`` to
-``pwm_strobe_ton`` in the pulse guard of a phase slice of lvr_pwm (50
-levels on the small build, 54 on the large). The hierarchical netlists,
-timed the same way as a cross-check, have no failing endpoint either
-(+465.6 ps and +640.6 ps of setup slack at WC, +27.0 ps of hold slack at
-BC).
+``pwm_strobe_ton`` in the pulse guard of a phase slice of lvr_pwm. The
+hierarchical netlists, timed the same way as a cross-check, have no failing
+endpoint either (+465.6 ps and +641.5 ps of setup slack at WC, +27.0 ps of
+hold slack at BC).
 
 Layout
 ------

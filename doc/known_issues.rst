@@ -219,16 +219,12 @@ Targets and budgets missed
    * - item
      - figure
    * - Area of the small build
-     - ``make synth-flat-small`` counts 174,425 cells flat at commit
-       87881fd against the budget of 55,000, and ``make synth-flat-large``
-       329,255 cells at b662d33 (doc/timing.rst). ``make
-       synth-flat-small`` at 4cc01e3 counts 183,547 cells with +341.3 ps
-       of setup slack at WC and +27.0 ps of hold slack at BC. Neither build
-       was synthesized flat at the last commit, and the large build was not
-       synthesized again after b662d33. The largest savings left are a background
-       factor engine with one shared multiplier in lvr_isn, narrower
-       products in lvr_bal, and fewer window, min/max and snapshot flops in
-       lvr_tel (about 1,060 per rail).
+     - ``make synth-flat-small`` counts 184,694 cells flat at commit
+       4e998f4 against the budget of 55,000, and ``make synth-flat-large``
+       347,384 cells (doc/timing.rst). The largest savings left are a
+       background factor engine with one shared multiplier in lvr_isn,
+       narrower products in lvr_bal, and fewer window, min/max and snapshot
+       flops in lvr_tel (about 1,060 per rail).
    * - Phase slice of lvr_pwm
      - 4,477 cells in the flow's synthesis of ``lvr_pwm_slice`` alone
        (``syn/slice``) at an earlier state, against the budget of 1,500. It
@@ -239,24 +235,26 @@ Targets and budgets missed
        measured again.
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
-       SDC. Twelve of the 24 runs pass (doc/timing.rst, with the commit of
-       each). ``make pnr-large-nlt`` fails setup at WC on both attempts,
-       by 1.1 ps at 4cc01e3 and by 2.7 ps at f973202, on paths from the
-       ``efe_err`` port (1000 ps input delay) to the event state and
-       ``nlt_blank``, which carry about 150 ps of hold buffers that the
-       flow put on the input. Detailed routing of lvr_isn needs more memory
-       than the machine gives: ``make pnr-large-isn`` reached 22.9 GB of
-       23 GB and was stopped, and ``make pnr-small-isn`` was stopped by the
-       kernel at 12 GB beside another run. small-ff, small-pwm, small-tel,
-       large-bal, large-comp, large-ff, large-pwm, large-reg and large-tel
-       have no figure.
+       SDC. Fourteen of the 24 runs pass (doc/timing.rst, with the
+       commit of each). ``make pnr-large-nlt`` fails setup at WC on both
+       attempts, by 1.1 ps at 4cc01e3 and by 2.7 ps at f973202 (the RTL of
+       this release), on paths from the ``efe_err`` port (1000 ps input
+       delay) to the event state and ``nlt_blank``, which carry about
+       150 ps of hold buffers that the flow put on the input. Detailed
+       routing of lvr_isn needs more memory than the machine gives:
+       ``make pnr-large-isn`` reached 22.9 GB of 23 GB and was stopped, and
+       ``make pnr-small-isn`` was stopped by the kernel at 12 GB beside
+       another run. small-pwm, small-tel, large-bal, large-comp, large-pwm, large-reg and
+       large-tel have no figure, because they were not
+       run to their end.
    * - Gate-level test in the harness
      - ``make gate-top-small`` has no result. Verilator's build of the
-       174,425-cell flat netlist with the ASAP7 cell models took about 19
-       minutes of CPU and 5.3 GB to verilate with ``-fno-inline``, and its
-       compile of 1,446 C++ files was stopped before it ended, on the second
-       attempt. ``make gate-x-small`` passes (reset from X in Icarus, every
-       control output known), and ``make gate-x-large`` has no result.
+       174,425-cell flat netlist of an earlier release with the ASAP7 cell
+       models took about 19 minutes of CPU and 5.3 GB to verilate with
+       ``-fno-inline``, and its compile of 1,446 C++ files was stopped
+       before it ended, on the second attempt. ``make gate-x-small`` passes
+       on the netlist of 4e998f4 (reset from X in Icarus, every control
+       output known), and ``make gate-x-large`` has no result.
 
 Features of later releases
 --------------------------
@@ -295,7 +293,9 @@ Features of later releases
        simulated time to fit with coverage; its tests were shortened only
        where no criterion reads the time (the telemetry bring-up, the long
        energy run, the light-load soft-stop plateau and the transient
-       records).
+       records). Without coverage, the ``.ci/run`` of this release took
+       1,898 s (test 1,250 s, mutants 546 s) on 8 cores shared with two
+       layout runs, just over half an hour.
 
 Faults not yet mended
 ---------------------

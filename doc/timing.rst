@@ -189,41 +189,42 @@ the last step it logged, and a run never started shows as not run.
 
 The runs below were made on copies of the commits in the last column, each
 with the make target in the first column and ``NUM_CORES=2``, on a machine
-shared with other jobs. Slacks are in picoseconds and areas in square
-micrometres. A run passes with every net routed, no DRC violation and no negative slack.
+shared with other jobs. Each unit's RTL at that commit is that of this
+release, except in the first large-nlt run (see below). Slacks are in
+picoseconds and areas in square micrometres. A run passes with every net
+routed, no DRC violation and no negative slack.
 
 =======================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 target                   cells   area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted  commit
 =======================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 ``make pnr-small-efe``   2,746   299.9    +517.2    +878.9    +14.8    +28.1    0    0         a1c048b
-``make pnr-small-ref``   3,239   353.3    +406.1    +769.0    +6.1     +23.7    0    0         a1c048b
-``make pnr-small-phm``   9,165   1,079.9  +256.8    +800.4    +18.6    +20.6    0    0         a1c048b
-``make pnr-small-prot``  12,722  1,518.7  +470.1    +790.4    +24.1    +20.9    0    0         a1c048b
-``make pnr-small-bal``   14,684  1,815.3  +659.6    +827.1    +42.9    +16.2    0    0         a1c048b
+``make pnr-small-ref``   3,354   368.5    +366.9    +779.1    +8.4     +21.4    0    0         808f5c5
+``make pnr-small-phm``   9,687   1,166.4  +296.5    +804.8    +15.7    +18.3    0    0         808f5c5
+``make pnr-small-prot``  12,908  1,527.5  +457.7    +771.8    +15.8    +19.0    0    0         808f5c5
+``make pnr-small-bal``   14,937  1,851.5  +617.1    +827.2    +43.2    +19.6    0    0         808f5c5
 ``make pnr-small-comp``  15,993  1,907.7  +191.1    +763.4    +29.6    +23.0    0    0         2609922
-``make pnr-small-reg``   22,740  2,650.4  +1279.6   +1411.2   +61.8    +36.9    0    0         ff87fd5
+``make pnr-small-ff``    18,467  2,226.1  +91.1     +798.1    +41.3    +28.8    0    0         4324726
+``make pnr-small-reg``   23,227  2,696.2  +72.8     +160.5    +42.5    +25.9    0    0         808f5c5
+``make pnr-small-nlt``   24,143  2,907.2  +367.4    +817.4    +49.3    +19.5    0    0         808f5c5
 ``make pnr-large-efe``   2,923   323.7    +505.3    +872.0    +14.0    +32.3    0    0         a1c048b
-``make pnr-large-ref``   3,325   366.9    +436.4    +798.5    +7.9     +24.6    0    0         a1c048b
-``make pnr-large-prot``  18,946  2,213.9  +268.3    +769.1    +31.4    +19.4    0    0         ff87fd5
-``make pnr-large-phm``   19,826  2,302.9  +95.4     +751.1    +58.9    +23.7    0    0         ff87fd5
-``make pnr-small-nlt``   23,195  2,804.8  +241.8    +809.8    +56.3    +22.2    0    0         4cc01e3
+``make pnr-large-ref``   3,448   380.8    +428.6    +798.7    +9.7     +25.9    0    0         808f5c5
+``make pnr-large-prot``  19,019  2,224.7  +337.0    +760.3    +31.4    +15.6    0    0         808f5c5
+``make pnr-large-phm``   20,288  2,392.6  +111.4    +737.5    +39.5    +18.6    0    0         808f5c5
+``make pnr-large-ff``    25,409  3,031.1  +46.9     +776.6    +59.9    +31.0    0    0         4324726
 ``make pnr-large-nlt``   49,183  5,861.7  -1.1      +762.6    +50.0    +16.5    0    0         4cc01e3
 ``make pnr-large-nlt``   48,417  5,783.4  -2.7      +767.4    +49.5    +16.8    0    0         f973202
 =======================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 
-Twelve of the 24 runs pass, and large-nlt fails setup at WC on both of
+Fourteen of the 24 runs pass, and large-nlt fails setup at WC on both of
 its runs, on paths from the ``efe_err`` port to the event state that carry
-about 150 ps of hold buffers placed on the input. The small-nlt run
+about 150 ps of hold buffers placed on the input. The first large-nlt run
 predates the parallel sample tests of lvr_nlt (f973202), which shorten
-that path. Detailed routing of lvr_isn needs more memory than the
-machine's 23 GB allows beside other runs, so the two isn runs have no
-figure. The other nine (small-ff, small-pwm, small-tel, large-bal,
-large-comp, large-ff, large-pwm, large-reg and large-tel) have no figure
-either, because they were not run to their end. Three of
-the passing runs predate later changes to their units: small-prot the
-judging of input undervoltage in every state but OFF, the two lvr_ref runs
-the ramp-end pulse, and small-reg the registered fault clears and telemetry
-answer and the TAU field of NLT_COUT.
+that path, and the second has the RTL of this release. Detailed routing of
+lvr_isn needs more memory than the machine's 23 GB allows beside other
+runs, so the two isn runs have no figure. The other seven (small-pwm,
+small-tel, large-bal, large-comp, large-pwm, large-reg and large-tel) have
+no figure either, because they were not run to their end. The lvr_ff runs
+take the timing exception on ``ff_filt_u`` described under Constraints.
 
 The unit runs compose only as far as their budgets go. Hold between two
 units is checked in neither run, because each run builds its own clock tree

@@ -218,22 +218,22 @@ See doc/known_issues.rst.
 
 ## Measured results
 
-These figures come from runs on the RTL of this release: `.ci/run` (`make
-lint elab test coverage formal mutants`, seed 7, the harness built with
-coverage) on both builds. The unit testbenches all pass (lvr_comp 58,
-lvr_ff 18, lvr_pwm 58, lvr_prot 55, lvr_reg 8, the loop identification
-routine 5). The top-level suites ran 347 tests (175 small, 172 large): 297
-passed, and the 50 that failed are the known failures listed in
-`dv/tests/known_failures.txt` and grouped by cause in doc/known_issues.rst,
-most of them light-load starts in diode emulation on the large build, the
-core-rail boards' steps and releases, and slews faster than a board's
-rated rate. The CI times of each target are given below under CI time.
-The figures of targets 1, 3 and 4, the continuous loop identification, the
-load line and the phase count below were collected on earlier releases;
-the same tests pass on this one, and their figures were not collected
-again.
+These figures come from runs on the RTL of this release. `.ci/run` (`make
+lint elab test formal mutants`, seed 7, the harness built without
+coverage) passes on both builds. The unit testbenches all pass (lvr_comp
+58, lvr_ff 18, lvr_pwm 58, lvr_prot 63, lvr_reg 8, the loop
+identification routine 5). The top-level suites ran 383 tests (192 small,
+191 large): 334 passed, and the 49 that failed are the known failures
+listed in `dv/tests/known_failures.txt` and grouped by cause in
+doc/known_issues.rst, most of them light-load starts in diode emulation on
+the large build, the core-rail boards' steps and releases, and slews
+faster than a board's rated rate. The figures of targets 1, 3 and 4, the
+continuous loop identification, the load line, the phase count, coverage
+and the CI times below were collected on earlier releases. The same tests
+pass on this one, and those figures were not collected again.
 
-**Coverage** (`make coverage` on the data of that run, outside CI): with
+**Coverage** (`make coverage` on the data of an earlier release's `.ci/run`
+with the harness built with coverage, outside CI): with
 the exclusions of `dv/coverage/exclusions.txt` (77 of the line points, 2
 of the branch points, each with its reason), the RTL of the small build
 has 97.7% of its lines and 93.9% of its branches covered, and the large
@@ -384,20 +384,17 @@ history. M30 left the table with lvr_nlt_cap, whose overlap cap the cap
 on every pulse replaced, and M32 was drawn from lvr_nlt to top up its
 share. Each row runs against the tests it names, and a named test must pass
 on the unmutated design; a test's own cycle watchdog, not the wall clock,
-decides a kill. In this release's run 25 rows were killed and M04, M14,
-M23, M24 and M25 were proved equivalent by eqy. M31 (the sign of a partial
+decides a kill. In this release's `.ci/run` 25 rows were killed and M04,
+M14, M23, M24 and M25 were proved equivalent by eqy. M31 (the sign of a partial
 product of the fill's path drop) is killed by `nlt_fill_arithmetic`, so no
 row is waived. M22 (diode emulation kept through a soft-stop) names
 `light_softstop_light`, which catches it, because
 `softstop_forced_conduction`, which catches it too, is a known failure.
 
-**CI time** (`.ci/run` on a clean clone, 8 cores, with the harness built
-with coverage so that `make coverage` could read the same runs): lint 9 s,
-elab 8 s, test 2,024 s, coverage 10 s, formal 159 s and mutants 594 s,
-2,806 s in all, over the 40-minute limit. The `.ci/run` of this release
-builds the harness without coverage and leaves `make coverage` out, and
-its time on this tree was not measured; coverage made each test take 1.7
-to 1.95 times its CPU time without it (doc/harness.rst).
+**CI time** (`.ci/run` on a clean clone of this release, 8 cores shared
+with two layout runs): lint 9 s, elab 6 s, test 1,250 s, formal 84 s and
+mutants 546 s, 1,898 s in all. The coverage run is outside CI (see the
+known issues).
 
 **Formal proofs** (`make formal`, in CI): SymbiYosys proves five
 properties of the units at small sizes. Each is also a concurrent assertion
@@ -411,14 +408,15 @@ of the unit's bound checker, so every simulation checks it too.
 | `pwm_guard` | lvr_pwm_guard, reduced widths | minimum on-time and off-time on the pin edges with the fine code, a pulse at a period start falls at the next edge, no rise without permission or on a faulted phase | PDR, unbounded |
 | `pwm_duty` | lvr_pwm_guard, reduced widths | on-time within each period at most its duty limit | BMC, 20 cycles |
 
-**Timing and area** (outside CI, before placement, doc/timing.rst): the
-small build synthesizes flat to 174,425 cells, 20,757 flops and 24,067 um2
-(`make synth-flat-small` at commit 87881fd), with +342.9 ps of setup slack
-at the slow corner and +27.1 ps of hold slack at the fast one. The large
-build synthesizes flat with ABC's area script to 329,255 cells, 37,333
-flops and 42,736 um2 (`make synth-flat-large` at b662d33), with +537.4 ps
-of setup and +27.1 ps of hold slack. No path fails in either. The worst
-path runs inside a phase slice of lvr_pwm in both.
+**Timing and area** (`make synth`, outside CI, before placement,
+doc/timing.rst): at commit 4e998f4, whose RTL is that of this release, the
+small build synthesizes flat to 184,694 cells, 21,666 flops and 25,470 um2
+(`make synth-flat-small`), with +352.6 ps of setup slack at the slow
+corner and +27.0 ps of hold slack at the fast one. The large build
+synthesizes flat with ABC's area script to 347,384 cells, 38,847 flops and
+45,198 um2 (`make synth-flat-large`), with +527.8 ps of setup and +27.0 ps
+of hold slack. No path fails in either. The worst path runs inside a phase
+slice of lvr_pwm in both.
 
 **Layout** (`make pnr`, outside CI): both builds are past 40,000 cells, so
 every unit of each build is laid out on its own with the stock OpenROAD
@@ -426,33 +424,36 @@ flow on ASAP7 at 2.5 ns, slow (WC) and fast (BC) corners, from one
 `syn/config.mk` and one SDC. A unit's inputs get 40% of the cycle and its
 outputs 60%, so a path between two units gets one period in total, and the
 ports of lvr_small and lvr_large keep 40% each. lvr_pwm of the large build
-runs at 6 phases on 2 rails, because at 16 phases it is 91,173 cells.
+runs at 6 phases on 2 rails, because at 16 phases it is 80,984 cells.
 Hold between separately built clock trees is not checked by the unit runs,
 nor is recovery of the synchronized reset. `make pnr-report` reads the
-flow's reports. Eleven of the 24 runs finished on this machine and pass,
-at the commits given in doc/timing.rst; the other 13 did not reach their
-end in two attempts and are listed in the known issues:
+flow's reports. Fourteen of the 24 runs finished on this machine and
+pass, at the commits given below, whose unit RTL is that of this release.
+`make pnr-large-nlt` fails setup at WC by 2.7 ps, and the other nine did
+not reach their end; all ten are listed in the known issues:
 
-| target | cells | area (um2) | WC setup (ps) | BC setup (ps) | WC hold (ps) | BC hold (ps) | DRC | result |
+| target | cells | area (um2) | WC setup (ps) | BC setup (ps) | WC hold (ps) | BC hold (ps) | DRC | commit |
 |---|---|---|---|---|---|---|---|---|
-| `make pnr-small-efe` | 2,746 | 299.9 | +517.2 | +878.9 | +14.8 | +28.1 | 0 | pass |
-| `make pnr-small-ref` | 3,239 | 353.3 | +406.1 | +769.0 | +6.1 | +23.7 | 0 | pass |
-| `make pnr-small-phm` | 9,165 | 1,079.9 | +256.8 | +800.4 | +18.6 | +20.6 | 0 | pass |
-| `make pnr-small-prot` | 12,722 | 1,518.7 | +470.1 | +790.4 | +24.1 | +20.9 | 0 | pass |
-| `make pnr-small-bal` | 14,684 | 1,815.3 | +659.6 | +827.1 | +42.9 | +16.2 | 0 | pass |
-| `make pnr-small-comp` | 15,993 | 1,907.7 | +191.1 | +763.4 | +29.6 | +23.0 | 0 | pass |
-| `make pnr-small-reg` | 22,740 | 2,650.4 | +1279.6 | +1411.2 | +61.8 | +36.9 | 0 | pass |
-| `make pnr-large-efe` | 2,923 | 323.7 | +505.3 | +872.0 | +14.0 | +32.3 | 0 | pass |
-| `make pnr-large-ref` | 3,325 | 366.9 | +436.4 | +798.5 | +7.9 | +24.6 | 0 | pass |
-| `make pnr-large-prot` | 18,946 | 2,213.9 | +268.3 | +769.1 | +31.4 | +19.4 | 0 | pass |
-| `make pnr-large-phm` | 19,826 | 2,302.9 | +95.4 | +751.1 | +58.9 | +23.7 | 0 | pass |
+| `make pnr-small-efe` | 2,746 | 299.9 | +517.2 | +878.9 | +14.8 | +28.1 | 0 | a1c048b |
+| `make pnr-small-ref` | 3,354 | 368.5 | +366.9 | +779.1 | +8.4 | +21.4 | 0 | 808f5c5 |
+| `make pnr-small-phm` | 9,687 | 1,166.4 | +296.5 | +804.8 | +15.7 | +18.3 | 0 | 808f5c5 |
+| `make pnr-small-prot` | 12,908 | 1,527.5 | +457.7 | +771.8 | +15.8 | +19.0 | 0 | 808f5c5 |
+| `make pnr-small-bal` | 14,937 | 1,851.5 | +617.1 | +827.2 | +43.2 | +19.6 | 0 | 808f5c5 |
+| `make pnr-small-comp` | 15,993 | 1,907.7 | +191.1 | +763.4 | +29.6 | +23.0 | 0 | 2609922 |
+| `make pnr-small-ff` | 18,467 | 2,226.1 | +91.1 | +798.1 | +41.3 | +28.8 | 0 | 4324726 |
+| `make pnr-small-reg` | 23,227 | 2,696.2 | +72.8 | +160.5 | +42.5 | +25.9 | 0 | 808f5c5 |
+| `make pnr-small-nlt` | 24,143 | 2,907.2 | +367.4 | +817.4 | +49.3 | +19.5 | 0 | 808f5c5 |
+| `make pnr-large-efe` | 2,923 | 323.7 | +505.3 | +872.0 | +14.0 | +32.3 | 0 | a1c048b |
+| `make pnr-large-ref` | 3,448 | 380.8 | +428.6 | +798.7 | +9.7 | +25.9 | 0 | 808f5c5 |
+| `make pnr-large-prot` | 19,019 | 2,224.7 | +337.0 | +760.3 | +31.4 | +15.6 | 0 | 808f5c5 |
+| `make pnr-large-phm` | 20,288 | 2,392.6 | +111.4 | +737.5 | +39.5 | +18.6 | 0 | 808f5c5 |
+| `make pnr-large-ff` | 25,409 | 3,031.1 | +46.9 | +776.6 | +59.9 | +31.0 | 0 | 4324726 |
 
-Every net of these runs is routed. Some runs predate later changes to
-their unit (doc/timing.rst says which).
+Every net of these runs is routed.
 
 **Gate level** (`make gate`, outside CI): started from X in Icarus, the
 small build's synthesized flat netlist leaves reset with every control
-output known (`make gate-x-small`, netlist at commit 87881fd). The large
+output known (`make gate-x-small`, netlist at commit 4e998f4). The large
 build's reset check and the harness test on a netlist (`make
 gate-top-small`, whose build was stopped during its C++ compile) have no
 result.

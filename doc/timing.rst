@@ -294,10 +294,9 @@ inputs and carries the stream monitor that the scoreboard needs, and the
 first clock on which any output of the two differs after reset stops the
 test.
 
-The flat netlist of the small build at commit a1c048b leaves reset with
-every checked output known (``make gate-x-small``). So did both netlists
-of the small build at commit 2f672ee, flat and hierarchical, and the flat
-netlist at commit 87881fd (2,181 s for the Icarus build and run).
+The flat netlist of the small build at commit 4e998f4, whose RTL is that
+of this release, leaves reset with every checked output known
+(``make gate-x-small``). The large build's check has no result.
 
 The Verilator build of ``make gate-top-small`` had never finished. We
 traced it to Verilator itself, not to gcc. Its passes grow faster than

@@ -1,7 +1,7 @@
 # Layout of both builds unit by unit in the OpenROAD flow
 
 PNR_DIR = $(abspath $(BUILD))/pnr
-PNR_UNITS = ref efe bal phm ff nlt isn comp prot tel reg pwm
+PNR_UNITS = ref efe bal phm ff nlt isn comp comp_dcm prot tel reg pwm
 PNR_RUNS = $(foreach build,$(BUILDS),$(PNR_UNITS:%=$(build)-%))
 
 # Sizes of each run

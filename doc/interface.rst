@@ -282,6 +282,9 @@ to the new set when the flagged sample passes them:
   command (see PWM).
 
 lvr_efe, lvr_ref, lvr_phm and lvr_prot use the committed copy from B+1 on.
+lvr_prot judges and answers each fault event with the copy of the cycle in
+which the event's class reads its thresholds (see Protection, Timing
+convention).
 To keep two commits from overlapping in the pipeline, a commit applied at
 boundary B blocks the next one until the rail's second boundary after B;
 a commit armed earlier stays pending. RAIL_STATUS.COMMIT_PENDING is set from

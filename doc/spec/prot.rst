@@ -19,11 +19,39 @@ control outputs) is visible from cycle D + 1. Loss of feedback and the end
 of an overvoltage hold by its time limit have no input event and happen in
 the cycles given below.
 
-A detector reads its thresholds from ``reg_cfg_prot`` in cycle T, except
-total overcurrent, which reads its limit in cycle T + 1. The
-sequencer reads the responses, wait, retry count, releases and ``reg_rail_en``
-in the cycle in which it decides. A W1C strobe (``reg_fault_clr``) acts in
-the cycle in which it is high.
+**One committed generation per event.** Each class judges an event and
+picks its response from the committed copy of one cycle, the cycle in which
+it reads its thresholds:
+
+==================  ===================  ==================================
+class               read cycle           settings read there
+==================  ===================  ==================================
+overvoltage         T (``efe_valid``)    OV_TH, OV_REL, PROT_SLEW, response
+undervoltage        T (``efe_valid``)    UV_TH, PROT_SLEW, response
+overtemperature     T (``tadc_ok``)      OT_TH, OT release, response
+input undervoltage  T (``ff_vin_valid``) PROT_VIN threshold, response
+phase overcurrent   T (``isn_valid``)    PROT_OC limit and count, PH_IND,
+                                         response
+total overcurrent   T + 1                PROT_TOC limit, response
+loss of feedback    D                    PROT_LOF, response
+==================  ===================  ==================================
+
+The class's PROT_RESP field travels with the event down the same pipeline
+as its comparison, so a commit that lvr_reg applies between the read cycle
+and D acts from the next event. An event read before the commit is decided
+with the old thresholds and the old response, and an event read after it
+with the new ones. For example, take rail 0 ON with OV_TH 20 codes and
+every response hiccup committed, and shadows of OV_TH 120 codes and every
+response latch. A sample reading -60 codes has ``efe_valid`` in cycle T,
+and the commit flagged on it is applied so that the new copy is visible from
+T + 2. The sample fires overvoltage in D = T + 2 with the hiccup, and the
+rail restarts after the hold. Had the new copy been visible in T, the
+sample would not fire (60 < 120 codes).
+
+The sequencer reads the wait, the retry count, the hold limit, PROT_VIN
+release and ``reg_rail_en`` in the cycle in which it uses them; they steer
+the rail after a decision and are not part of an event's judgement. A W1C
+strobe (``reg_fault_clr``) acts in the cycle in which it is high.
 
 Sequencer
 ^^^^^^^^^
@@ -77,9 +105,10 @@ prot_shutdown      state is SHUTDOWN without the hold, WAIT or LATCHED
 low in OFF (the phases are off there because ``prot_run`` is low).
 
 **Response.** PROT_RESP gives each class a response: 0 latch, 1 hiccup, 2
-retry. Code 3 is treated as latch. The rail keeps the set of responses of
-every class that fired since its last start, including the cycle being
-decided. The set is cleared when a start is decided and when the rail goes
+retry. Code 3 is treated as latch. A class that fires brings the response
+taken in its read cycle (see Timing convention). The rail keeps the set of
+responses of every class that fired since its last start, including the
+cycle being decided. The set is cleared when a start is decided and when the rail goes
 to OFF. At the exit from SHUTDOWN, latch wins over retry and retry over
 hiccup. The order in which the classes fired does not matter, so two or
 three classes in one cycle or in any order end in the same response as long
@@ -202,7 +231,7 @@ its allowance has expired, ``ao >= 256 * go``. It lets ``uv_ref`` go when
 registers in 1/256 DAC code that are 0 after reset. In the decision cycle D
 of every sample of the rail, an allowance becomes 0 if the sample lets its
 reference go, and otherwise becomes its value of cycle T plus PROT_SLEW of
-cycle D. ``au`` is also 0 after every cycle in which ``uv_ref`` is set to
+cycle T. ``au`` is also 0 after every cycle in which ``uv_ref`` is set to
 the DAC code because undervoltage is not judged. With PROT_SLEW in the
 units of REF_SLEW, the allowance of a hold is therefore the reference
 change that a slew at PROT_SLEW would have made since the hold began, and

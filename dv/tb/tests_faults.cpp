@@ -1525,3 +1525,332 @@ LVR_TEST(ov_hold_disable) {
     check_records(env, shadow, c, name);
     finish(env, name, c);
 }
+
+// ---------------------------------------------------------------------------
+// One committed generation per protection event
+
+namespace {
+
+// A protection case decided by one forced error sample. The old settings
+// are committed and the new ones sit in the shadows when COMMIT is written.
+struct GenerationCase {
+    int cls;
+    int code;
+    uint32_t vout_old, vout_new;
+    uint32_t resp_old, resp_new;
+};
+
+uint32_t every_class(uint32_t code) {
+    uint32_t out = 0;
+    for (int k = 0; k < lvr::kClasses; ++k) out |= responses(k, code);
+    return out;
+}
+
+// OV_TH 20 codes committed with hiccup, 120 codes in the shadows with latch,
+// and a sample 60 codes above the reference
+GenerationCase overvoltage_case() {
+    return {LVR_FC_OV, -60, 0x00780514u, 0x00780578u, every_class(LVR_RESP_HICCUP), every_class(LVR_RESP_LATCH)};
+}
+
+// The mirror: UV_TH 20 codes committed, 120 in the shadows, a sample 60
+// codes below the reference, the overvoltage fields at their reset values
+GenerationCase undervoltage_case() {
+    return {LVR_FC_UV, 60, 0x00141464u, 0x00781464u, every_class(LVR_RESP_HICCUP), every_class(LVR_RESP_LATCH)};
+}
+
+// Restart wait 0 and three retries
+constexpr uint32_t kGenerationRetry = 0x00030000u;
+
+// Detector rules with both held references at the DAC code, which holds
+// while the rail regulates in REG
+bool class_candidate(int cls, int32_t err, bool sat, uint32_t vout) {
+    if (cls == LVR_FC_OV) {
+        const int64_t th = LVR_FIELD_GET(vout, LVR_PROT_VOUT_OV_TH);
+        return -int64_t(err) > 16 * th || (sat && err < 0 && 16 * th < 4096);
+    }
+    const int64_t th = LVR_FIELD_GET(vout, LVR_PROT_VOUT_UV_TH);
+    return int64_t(err) - 16 * th > 0 || (sat && err >= 0 && 16 * th < 4096);
+}
+
+bool release_sample(int32_t err, bool sat, uint32_t vout) {
+    const int64_t rel = LVR_FIELD_GET(vout, LVR_PROT_VOUT_OV_REL);
+    return (!sat && -int64_t(err) < 16 * rel) || (sat && err > 0);
+}
+
+int class_response(uint32_t resp, int cls) {
+    const int code = static_cast<int>((resp >> LVR_PROT_RESP_SHIFT(cls)) & 3u);
+    return code == 3 ? LVR_RESP_LATCH : code;
+}
+
+const EfeRecord* efe_record_from(const TestEnv& env, int rail, uint64_t port_cycle) {
+    for (const EfeRecord& e : env.h.efe_log)
+        if (e.rail == rail && e.cycle >= port_cycle) return &e;
+    return nullptr;
+}
+
+struct RailSnap {
+    uint64_t cycle;
+    int state;
+    bool hold, start, commit_boundary;
+    uint32_t faults;
+};
+
+// Suppresses the rail's conversion that is due on the port in the placed
+// cycle, so only the forced code arrives there, and records the sequencer
+// in every cycle from the placement on
+class GenerationWatch : public CurrentTap {
+public:
+    GenerationWatch(TestEnv& env, int rail) : env_(env), rail_(rail) {}
+    ~GenerationWatch() override { env_.h.eadc.rails[rail_].stall = false; }
+    void place(uint64_t port) {
+        port_ = port;
+        log.clear();
+        recording_ = true;
+    }
+    void stop() {
+        port_ = 0;
+        recording_ = false;
+        env_.h.eadc.rails[rail_].stall = false;
+    }
+    void on_current_cycle(uint64_t cycle, const CurrentInputs& in) override {
+        CurrentTap::on_current_cycle(cycle, in);
+        ErrorAdcRail& adc = env_.h.eadc.rails[rail_];
+        if (port_) adc.stall = cycle + 1 + static_cast<uint64_t>(adc.latency) == port_;
+        if (!recording_) return;
+        const RailLevels& l = env_.h.rail_now[rail_];
+        log.push_back({cycle, l.seq_state, l.hold_low, l.start, l.boundary && l.commit_armed,
+                       l.fault_status & LVR_STATUS_FAULT_MASK});
+    }
+    std::vector<RailSnap> log;
+
+private:
+    TestEnv& env_;
+    int rail_;
+    uint64_t port_ = 0;
+    bool recording_ = false;
+};
+
+// Brings the rail back to ON in REG if the last placement stopped it,
+// commits the old settings, clears the fault bits and writes the new
+// settings to the shadows
+bool prepare_generation(TestEnv& env, int rail, const GenerationCase& g) {
+    bool ok = true;
+    const int state = env.h.rail_now[rail].seq_state;
+    if (state == LVR_SEQ_LATCHED) {
+        ok &= env.enable_rail(rail, false);
+        ok &= env.h.run_until([&] { return env.h.rail_now[rail].seq_state == kOff; }, 100);
+        ok &= env.enable_rail(rail, true);
+    }
+    if (state != kOn) {
+        ok &= env.wait_state(rail, kOn, 1000000);
+        env.h.run(40000);
+    }
+    ok &= env.rail_write(rail, LVR_R_PROT_VOUT, g.vout_old);
+    ok &= env.rail_write(rail, LVR_R_PROT_RESP, g.resp_old);
+    ok &= env.rail_write(rail, LVR_R_PROT_RETRY, kGenerationRetry);
+    ok &= env.commit(rail);
+    ok &= env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_FAULT_MASK);
+    ok &= env.rail_write(rail, LVR_R_PROT_VOUT, g.vout_new);
+    ok &= env.rail_write(rail, LVR_R_PROT_RESP, g.resp_new);
+    env.h.run(2000);
+    const RailLevels& l = env.h.rail_now[rail];
+    return ok && l.seq_state == kOn && (l.fault_status & LVR_STATUS_FAULT_MASK) == 0;
+}
+
+// What the specification gives for one cycle of the placement
+struct RailExpect {
+    bool checked = true;
+    int state = kOn;
+    bool hold = false, start = false;
+    uint32_t faults = 0;
+};
+
+std::string outcome_text(int cls, bool fired, bool latched, bool restarted) {
+    if (!fired) return latched ? "latch" : "none";
+    std::string text = cls == LVR_FC_OV ? "ov" : "uv";
+    return text + (latched ? "+latch" : restarted ? "+hiccup" : "+stopped");
+}
+
+// COMMIT with its access phase in every cycle from T - 19 to T + 8 around
+// the port cycle T of the forced sample. The outcome of each placement is
+// predicted from the cycle in which the commit's boundary made the new copy
+// visible, relative to the sample's efe_valid, and compared cycle by cycle.
+void generation_sweep(TestEnv& env, const std::string& name, const GenerationCase& g, int rail) {
+    const int first = -19, last = 8;
+    const uint64_t frame = ErrorAdc::kFrame;
+    env.h.watchdog = env.h.cycle + static_cast<uint64_t>(last - first + 1) * 400000 + 600000;
+    Checker c;
+    if (rail >= kRails) {
+        env.report(name, false, "needs the large build");
+        return;
+    }
+    env.reset_all();
+    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    env.h.run(20000);
+    GenerationWatch watch(env, rail);
+
+    int old_generation = 0, new_generation = 0, latches = 0, wrong = 0, placed = 0;
+    std::string summary;
+    bool running = c.reason.empty();
+    for (int k = first; k <= last && running; ++k) {
+        const std::string at = "placement T" + std::string(k < 0 ? "" : "+") + std::to_string(k) + ": ";
+        if (!prepare_generation(env, rail, g)) {
+            const std::string why = at + "rail not back ON under the old settings, state " +
+                                    std::to_string(env.h.rail_now[rail].seq_state) + " faults " +
+                                    hex(env.h.rail_now[rail].fault_status & LVR_STATUS_FAULT_MASK);
+            env.print_figure(name, why);
+            c.expect(false, why);
+            running = false;
+            break;
+        }
+
+        uint64_t port = env.h.cycle + 40;
+        while (port % frame != static_cast<uint64_t>(env.h.eadc.rails[rail].arrival)) ++port;
+        const uint64_t access = static_cast<uint64_t>(static_cast<int64_t>(port) + k);
+        watch.place(port);
+        env.h.eadc.force(port, rail, g.code);
+        while (env.h.cycle + 1 < access) env.h.step();
+        const uint32_t addr = LVR_RAIL_REG(rail, LVR_R_COMMIT);
+        env.h.apb_setup(true, addr, LVR_COMMIT_GO_MASK, 0xF);
+        env.h.step();
+        const ApbResult w = env.h.apb_access();
+        env.sb.apb_done(env.h.cycle, true, addr, LVR_COMMIT_GO_MASK, 0xF, w);
+        c.expect(w.ok && !w.slverr && env.h.cycle == access + 1, at + "COMMIT not accepted in its access cycle");
+        const uint64_t end = port + 6 * frame;
+        while (env.h.cycle <= end) env.h.step();
+        watch.stop();
+
+        // The sample, the next one and the boundary that applied the commit
+        const EfeRecord* sample = efe_record_from(env, rail, port);
+        const EfeRecord* next = efe_record_from(env, rail, port + frame);
+        const EfeRecord* before = efe_record_from(env, rail, port - frame);
+        uint64_t applied = 0;
+        for (const RailSnap& s : watch.log)
+            if (s.commit_boundary && s.cycle > access) {
+                applied = s.cycle;
+                break;
+            }
+        bool flagged = false;
+        for (const CompRecordSeen& r : env.h.comp_log)
+            if (r.rail == rail && r.commit && r.cycle == applied + 11) flagged = true;
+        if (!sample || !next || !before || !applied || !flagged || sample->cycle != port + 3) {
+            env.print_figure(name, at + "the forced sample, the next sample or the commit's boundary was not seen");
+            c.expect(false, at + "the forced sample, the next sample or the commit's boundary was not seen");
+            running = false;
+            break;
+        }
+
+        // The copy read in the sample's efe_valid cycle decides it
+        const uint64_t te = sample->cycle;
+        const bool new_read = applied + 1 <= te;
+        const uint32_t vout = new_read ? g.vout_new : g.vout_old;
+        const uint32_t resp = new_read ? g.resp_new : g.resp_old;
+        const int other = g.cls == LVR_FC_OV ? LVR_FC_UV : LVR_FC_OV;
+        c.expect(!class_candidate(other, sample->err, sample->sat, vout), at + "the sample is a candidate of the other class");
+        const bool fires = class_candidate(g.cls, sample->err, sample->sat, vout);
+        const int response = class_response(resp, g.cls);
+        (new_read ? new_generation : old_generation)++;
+
+        // Expected sequencer from the placement on
+        const uint64_t d = te + 2;
+        const uint32_t bit = LVR_STATUS_FAULT(g.cls);
+        uint64_t exit_cycle = 0;  // first cycle out of SHUTDOWN
+        bool released = true;
+        if (fires && g.cls == LVR_FC_OV) {
+            const uint32_t next_vout = applied + 1 <= next->cycle ? g.vout_new : g.vout_old;
+            released = release_sample(next->err, next->sat, next_vout);
+            exit_cycle = next->cycle + 3;
+        } else if (fires) {
+            exit_cycle = d + 2;
+        }
+        const bool restart = fires && released && response != LVR_RESP_LATCH;
+        auto expect_at = [&](uint64_t cycle) {
+            RailExpect e;
+            if (!fires || cycle <= d) return e;
+            e.faults = bit;
+            if (!released || cycle < exit_cycle) {
+                e.state = kShutdown;
+                e.hold = g.cls == LVR_FC_OV;
+            } else if (response == LVR_RESP_LATCH) {
+                e.state = LVR_SEQ_LATCHED;
+            } else if (cycle == exit_cycle) {
+                e.state = kWait;
+            } else if (cycle == exit_cycle + 1) {
+                e.state = kSoftStart;
+                e.start = true;
+            } else {
+                e.checked = false;
+            }
+            return e;
+        };
+        std::string mismatch;
+        bool fired_seen = false, latched_seen = false, restarted_seen = false;
+        for (const RailSnap& s : watch.log) {
+            if (s.cycle < access) continue;
+            fired_seen = fired_seen || (s.faults & bit);
+            latched_seen = latched_seen || s.state == LVR_SEQ_LATCHED;
+            restarted_seen = restarted_seen || s.start;
+            const RailExpect e = expect_at(s.cycle);
+            if (!e.checked || !mismatch.empty()) continue;
+            if (s.state != e.state || s.hold != e.hold || s.start != e.start || s.faults != e.faults) {
+                char text[200];
+                std::snprintf(text, sizeof text,
+                              "efe_valid%+lld: state %d hold %d start %d faults 0x%X, expected %d %d %d 0x%X",
+                              static_cast<long long>(s.cycle) - static_cast<long long>(te), s.state, s.hold, s.start,
+                              s.faults, e.state, e.hold, e.start, e.faults);
+                mismatch = text;
+            }
+        }
+        latches += latched_seen;
+
+        // Capture of the event, read back after the window
+        const uint32_t status = env.rail_read(rail, LVR_R_STATUS) & LVR_STATUS_FAULT_MASK;
+        const uint32_t cap = env.rail_read(rail, LVR_R_CAP_VALUE(g.cls));
+        const uint32_t cap_want = fires ? (LVR_CAP_VALUE_VALID_MASK | (static_cast<uint32_t>(sample->err) & 0xFFFFu)) : 0;
+
+        const std::string expected = outcome_text(g.cls, fires, fires && released && !restart, restart);
+        const std::string seen = outcome_text(g.cls, fired_seen, latched_seen, restarted_seen);
+        char line[400];
+        std::snprintf(line, sizeof line,
+                      "placement T%+d commit_visible efe_valid%+lld generation %s codes %d %d %d expected %s seen %s%s",
+                      k, static_cast<long long>(applied + 1) - static_cast<long long>(te), new_read ? "new" : "old",
+                      before->err / 16, sample->err / 16, next->err / 16, expected.c_str(), seen.c_str(),
+                      mismatch.empty() ? "" : (" (" + mismatch + ")").c_str());
+        env.print_figure(name, line);
+        summary += (summary.empty() ? "" : " ") + std::to_string(k) + ":" + seen;
+        ++placed;
+        wrong += !mismatch.empty() || status != (fires ? bit : 0u) || cap != cap_want;
+
+        c.expect(sample->err == 16 * g.code && !sample->sat, at + "the forced sample was not calibrated to its code");
+        c.expect(mismatch.empty(), at + "expected " + expected + ", seen " + seen + " (" + mismatch + ")");
+        c.expect(status == (fires ? bit : 0u), at + "STATUS " + hex(status));
+        c.expect(cap == cap_want, at + "CAP_VALUE " + hex(cap) + ", expected " + hex(cap_want));
+    }
+    env.print_figure(name, "outcomes " + summary);
+    env.print_figure(name, fmt("placements %.0f new_generation %.0f old_generation %.0f latched %.0f", placed,
+                               new_generation, old_generation, latches) +
+                               fmt(" not_as_specified %.0f", wrong));
+    c.expect(placed == last - first + 1, "the sweep ended early");
+    if (c.reason.empty()) {
+        c.expect(new_generation > 0 && old_generation > 0, "the sweep did not meet both generations");
+        c.expect(latches == 0, "a placement latched the rail");
+    }
+    finish(env, name, c);
+}
+
+}  // namespace
+
+// Overvoltage on rail 0 with OV_TH and PROT_RESP changed by a COMMIT placed
+// around the sample that trips the old threshold
+LVR_TEST(prot_commit_sweep_ov) { generation_sweep(env, "prot_commit_sweep_ov", overvoltage_case(), 0); }
+
+LVR_TEST(prot_commit_sweep_ov_rail1) {
+    generation_sweep(env, "prot_commit_sweep_ov_rail1", overvoltage_case(), 1);
+}
+
+// Undervoltage with UV_TH and PROT_RESP changed the same way
+LVR_TEST(prot_commit_sweep_uv) { generation_sweep(env, "prot_commit_sweep_uv", undervoltage_case(), 0); }
+
+LVR_TEST(prot_commit_sweep_uv_rail1) {
+    generation_sweep(env, "prot_commit_sweep_uv_rail1", undervoltage_case(), 1);
+}

@@ -530,7 +530,8 @@ struct ProtRail {
 
 // Cycle model of lvr_prot. Call configure() with the committed values of
 // the cycle, then step() with the inputs of cycle C; the outputs read
-// afterwards are those visible in cycle C + 1.
+// afterwards are those visible in cycle C + 1. An event keeps the thresholds,
+// response and PROT_SLEW of its class's read cycle until its decision.
 class ProtModel {
  public:
   static constexpr int kPipe = 2;  // input event in T decides in T + 2
@@ -559,6 +560,8 @@ class ProtModel {
     uint32_t oc_phases = 0;
     bool sample = false, ov_expire = false, uv_follow = false, uv_expire = false;
     uint32_t ov_allow = 0, uv_allow = 0;
+    uint32_t slew = 0;  // PROT_SLEW of the sample's cycle
+    int resp[kClasses] = {};  // PROT_RESP of each class's read cycle
   };
   int rails_n_, phases_n_;
   std::vector<ProtConfig> cfg_;
@@ -574,6 +577,7 @@ class ProtModel {
     bool retire = false, event = false, candidate = false;
     uint32_t threshold = 1;
     uint32_t value = 0;
+    int resp = RESP_LATCH;
   };
   std::array<OcRecord, kOcPipe> oc_pipe_{};
   std::vector<uint32_t> oc_count_;

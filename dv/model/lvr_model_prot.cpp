@@ -77,6 +77,9 @@ void ProtModel::step(const ProtInputs& in) {
       cand.ov_blank = in.ref_prebias[r] || st.start;
       const bool uv = err - 16 * int64_t(cfg.uv_th) > gu * 8 || (in.efe_sat && err >= 0 && uv_fits);
       cand.sample = true;
+      cand.slew = cfg.slew;
+      cand.resp[FC_OV] = cfg.resp[FC_OV];
+      cand.resp[FC_UV] = cfg.resp[FC_UV];
       cand.ov_allow = st.ov_allow;
       cand.uv_allow = st.uv_allow;
       cand.ov_expire = int64_t(st.ov_allow) >= go * 256;
@@ -96,17 +99,19 @@ void ProtModel::step(const ProtInputs& in) {
     if (in.ff_vin_valid[r] && in.ff_vin[r] < cfg.vin_uv) {
       cand.classes |= 1u << FC_VIN_UV;
       cand.value[FC_VIN_UV] = in.ff_vin[r] & 0xFFF;
+      cand.resp[FC_VIN_UV] = cfg.resp[FC_VIN_UV];
     }
   }
 
-  // Total overcurrent: the total and limit of the cycle after the pulse,
-  // decided one cycle later
+  // Total overcurrent: the total, limit and response of the cycle after the
+  // pulse, decided one cycle later
   for (int r = 0; r < rails_n_; r++) {
     if (toc_pending_[r] && in.isn_total[r] > int64_t(cfg_[r].toc_lim)) {
       Candidate& next = pipe_[r][1];
       next.classes |= 1u << FC_TOTAL_OC;
       next.value[FC_TOTAL_OC] = uint32_t(in.isn_total[r] >> 4) & 0xFFFF;
       next.where[FC_TOTAL_OC] = 0;
+      next.resp[FC_TOTAL_OC] = cfg_[r].resp[FC_TOTAL_OC];
     }
     toc_pending_[r] = in.isn_total_valid[r];
   }
@@ -124,6 +129,7 @@ void ProtModel::step(const ProtInputs& in) {
                                                 in.ref_dac[in.isn_rail], in.ph_ind[in.isn_phase], c.oc_lim);
     fresh_oc.threshold = std::max<uint32_t>(c.oc_cnt, 1);
     fresh_oc.value = uint32_t(in.isn_mid) & 0xFFFF;
+    fresh_oc.resp = c.resp[FC_PHASE_OC];
   }
   oc_cut_ = 0;
   {
@@ -143,6 +149,7 @@ void ProtModel::step(const ProtInputs& in) {
       now.oc_phases = 1u << rec.phase;
       now.value[FC_PHASE_OC] = rec.value;
       now.where[FC_PHASE_OC] = uint32_t(rec.phase);
+      now.resp[FC_PHASE_OC] = rec.resp;
     }
   }
 
@@ -152,6 +159,7 @@ void ProtModel::step(const ProtInputs& in) {
       fresh[r].classes |= 1u << FC_OT;
       fresh[r].value[FC_OT] = in.tadc_data & 0x3FF;
       fresh[r].where[FC_OT] = uint32_t(in.tadc_chan);
+      fresh[r].resp[FC_OT] = cfg_[r].resp[FC_OT];
     }
   }
 
@@ -188,8 +196,10 @@ void ProtModel::step(const ProtInputs& in) {
 
     uint32_t value[kClasses];
     uint32_t where[kClasses];
+    int resp[kClasses];
     std::copy(dec.value, dec.value + kClasses, value);
     std::copy(dec.where, dec.where + kClasses, where);
+    std::copy(dec.resp, dec.resp + kClasses, resp);
 
     // Loss of feedback, decided in this cycle
     const bool sample_now = in.efe_valid && in.efe_rail == r;
@@ -197,6 +207,7 @@ void ProtModel::step(const ProtInputs& in) {
       fired |= 1u << FC_LOF;
       value[FC_LOF] = in.ref_dac[r] & kDacMask;
       where[FC_LOF] = 0;
+      resp[FC_LOF] = cfg.resp[FC_LOF];
     }
     st.lof_count = (sample_now || !runs) ? 0 : std::min(st.lof_count + 1, kLofMax);
 
@@ -229,9 +240,9 @@ void ProtModel::step(const ProtInputs& in) {
       st.first_fault = 0;
     st.fired = fired;
 
-    // Responses since the last start
+    // Responses since the last start, each taken with its class's thresholds
     for (int c = 0; c < kClasses; c++)
-      if ((fired >> c) & 1) st.responses |= response_bit((cfg.resp[c]));
+      if ((fired >> c) & 1) st.responses |= response_bit(resp[c]);
 
     // Overvoltage hold, ended by a release sample or by its time limit. At
     // the limit the state stays SHUTDOWN for one more cycle without the hold.
@@ -351,7 +362,7 @@ void ProtModel::step(const ProtInputs& in) {
     if (ov_let)
       st.ov_allow = 0;
     else if (dec.sample)
-      st.ov_allow = dec.ov_allow + cfg.slew;
+      st.ov_allow = dec.ov_allow + dec.slew;
     const bool uv_free = !uv_judged(state) || in.ref_prebias[r];
     const bool uv_let = dec.uv_follow || dec.uv_expire;
     if (uv_free) {
@@ -363,7 +374,7 @@ void ProtModel::step(const ProtInputs& in) {
     if (uv_free || uv_let)
       st.uv_allow = 0;
     else if (dec.sample)
-      st.uv_allow = dec.uv_allow + cfg.slew;
+      st.uv_allow = dec.uv_allow + dec.slew;
   }
 
   phase_fault_ = (phase_fault_ & ~fault_clear) | fault_set;

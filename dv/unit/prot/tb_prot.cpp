@@ -1887,6 +1887,496 @@ static void test_random(uint64_t seed) {
   report("random_seed" + std::to_string(seed), tb, "");
 }
 
+// ---------------------------------------------------------------------------
+// One committed generation per event. Each placement moves the commit that
+// replaces a rail's settings to another cycle around one event, and the
+// expected outcome follows from the class's read cycle alone.
+
+// Settings of the bench's other tests
+static ProtConfig bench_settings() {
+  ProtConfig c;
+  c.wait = 1;
+  c.lof = 40;
+  c.resp.fill(RESP_HICCUP);
+  c.oc_cnt = 1;
+  c.toc_lim = 40000;
+  return c;
+}
+
+// Settings that no stimulus below reaches, for the rail not under test. A
+// rail judged with them would neither fire nor answer as expected.
+static ProtConfig quiet_settings() {
+  ProtConfig c = bench_settings();
+  c.lof = 0;
+  c.ov_th = 255;
+  c.uv_th = 255;
+  c.ot_th = 1023;
+  c.ot_rel = 1023;
+  c.vin_uv = 0;
+  c.oc_lim = 0x7FFF;
+  c.oc_cnt = 15;
+  c.toc_lim = 0x7FFFF;
+  c.slew = 0;
+  c.resp.fill(RESP_RETRY);
+  return c;
+}
+
+// Collapsed state sequence of one rail as the RTL and the model show it, with
+// the first cycle in which each state is visible
+struct StateTrace {
+  int rail = 0;
+  std::vector<int> rtl, model;
+  uint64_t rtl_first[7] = {}, model_first[7] = {};
+
+  explicit StateTrace(int r) : rail(r) {}
+  void record(Tb& tb) {
+    const int seen = tb.state(rail);
+    const int expected = tb.model().rail(rail).state;
+    if (rtl.empty() || rtl.back() != seen) rtl.push_back(seen);
+    if (model.empty() || model.back() != expected) model.push_back(expected);
+    if (seen >= 0 && seen < 7 && !rtl_first[seen]) rtl_first[seen] = tb.cycle_;
+    if (!model_first[expected]) model_first[expected] = tb.cycle_;
+  }
+  char letter() const {
+    if (std::find(rtl.begin(), rtl.end(), RAIL_LATCHED) != rtl.end()) return 'L';
+    if (std::find(rtl.begin(), rtl.end(), RAIL_WAIT) != rtl.end()) return 'W';
+    if (std::find(rtl.begin(), rtl.end(), RAIL_SHUTDOWN) != rtl.end()) return 'S';
+    return '-';
+  }
+};
+
+static std::string sequence_text(const std::vector<int>& states) {
+  std::string text;
+  for (int s : states) text += (text.empty() ? "" : ">") + std::string(s >= 0 && s < 7 ? kStateName[s] : "?");
+  return text;
+}
+
+// Hiccup, and retry with its budget left, wait; latch and code 3 latch
+static int exit_state(int resp) { return resp == RESP_HICCUP || resp == RESP_RETRY ? RAIL_WAIT : RAIL_LATCHED; }
+
+struct GenerationExpect {
+  bool fires = false;
+  int resp = RESP_HICCUP;
+  uint64_t fired_at = 0;  // decision cycle
+  uint64_t exit_at = 0;   // first cycle of WAIT or LATCHED, 0 when SHUTDOWN lasts one cycle
+};
+
+// State sequence, the cycle that SHUTDOWN begins and ends, and STATUS, for
+// the RTL and the model alike
+static void check_outcome(Tb& tb, const std::string& label, const StateTrace& trace, int cls,
+                          const GenerationExpect& e) {
+  const int r = trace.rail;
+  std::vector<int> expected{RAIL_ON};
+  if (e.fires) expected.insert(expected.end(), {RAIL_SHUTDOWN, exit_state(e.resp)});
+  const uint64_t exit_at = e.exit_at ? e.exit_at : e.fired_at + 2;
+  if (trace.rtl != expected)
+    tb.error(label + ": RTL " + sequence_text(trace.rtl) + ", expected " + sequence_text(expected));
+  if (trace.model != expected)
+    tb.error(label + ": model " + sequence_text(trace.model) + ", expected " + sequence_text(expected));
+  if (e.fires) {
+    const int last = exit_state(e.resp);
+    if (trace.rtl_first[RAIL_SHUTDOWN] != e.fired_at + 1 || trace.rtl_first[last] != exit_at)
+      tb.error(label + ": RTL SHUTDOWN from " + std::to_string(trace.rtl_first[RAIL_SHUTDOWN]) + " and " +
+               kStateName[last] + " from " + std::to_string(trace.rtl_first[last]) + ", expected " +
+               std::to_string(e.fired_at + 1) + " and " + std::to_string(exit_at));
+    if (trace.model_first[RAIL_SHUTDOWN] != e.fired_at + 1 || trace.model_first[last] != exit_at)
+      tb.error(label + ": model SHUTDOWN from " + std::to_string(trace.model_first[RAIL_SHUTDOWN]) + " and " +
+               kStateName[last] + " from " + std::to_string(trace.model_first[last]) + ", expected " +
+               std::to_string(e.fired_at + 1) + " and " + std::to_string(exit_at));
+  }
+  const uint32_t status = e.fires ? 1u << cls : 0;
+  if (tb.status(r) != status)
+    tb.error(label + ": RTL STATUS " + std::to_string(tb.status(r)) + ", expected " + std::to_string(status));
+  if (tb.model().rail(r).status != status)
+    tb.error(label + ": model STATUS " + std::to_string(tb.model().rail(r).status) + ", expected " +
+             std::to_string(status));
+}
+
+static std::string placement_label(int r, const char* name, const char* from, int k) {
+  return "rail " + std::to_string(r) + " " + name + " commit visible from " + from + (k < 0 ? "" : "+") +
+         std::to_string(k);
+}
+
+// A class judged by one event. Thresholds, responses, the overcurrent count
+// and PH_IND before and after the commit, the event's input, and whether the
+// class's rule fires on it with each copy.
+struct GenerationCase {
+  const char* name;
+  uint32_t threshold[2];
+  int resp[2];
+  int64_t value;
+  bool fires[2];
+  uint32_t count[2];
+  uint32_t ind[2];
+  uint32_t ton;
+};
+
+struct GenerationClass {
+  int cls;
+  int read;    // cycle of the thresholds and the response, from T
+  int decide;  // D, from T
+};
+
+static void set_threshold(ProtConfig& c, int cls, uint32_t value) {
+  switch (cls) {
+    case FC_OV:
+      c.ov_th = value;
+      break;
+    case FC_UV:
+      c.uv_th = value;
+      break;
+    case FC_OT:
+      c.ot_th = value;
+      break;
+    case FC_VIN_UV:
+      c.vin_uv = value;
+      break;
+    case FC_PHASE_OC:
+      c.oc_lim = value;
+      break;
+    case FC_TOTAL_OC:
+      c.toc_lim = value;
+      break;
+    default:
+      break;
+  }
+}
+
+static void generation_event(Tb& tb, int cls, int r, const GenerationCase& g) {
+  switch (cls) {
+    case FC_OV:
+    case FC_UV:
+      tb.sample(r, g.value);
+      break;
+    case FC_OT:
+      tb.temp(tb.first_phase(r), uint32_t(g.value));
+      break;
+    case FC_VIN_UV:
+      tb.vin(r, uint32_t(g.value));
+      break;
+    case FC_PHASE_OC:
+      tb.record(r, tb.first_phase(r), g.value, g.ton);
+      break;
+    case FC_TOTAL_OC:
+      tb.total(r, g.value);
+      break;
+    default:
+      break;
+  }
+}
+
+// One placement: the new copy is visible from cycle T + k
+static char generation_placement(Tb& tb, const GenerationClass& gc, int r, const GenerationCase& g, int k) {
+  auto copy = [&](int i) {
+    ProtConfig c = bench_settings();
+    set_threshold(c, gc.cls, g.threshold[i]);
+    c.resp.fill(g.resp[i]);
+    c.oc_cnt = g.count[i];
+    return c;
+  };
+  tb.reset();
+  tb.in_.phase_map = split_map();
+  tb.cfg_.assign(kRails, quiet_settings());
+  tb.cfg_[r] = copy(0);
+  const int phase = tb.first_phase(r);
+  tb.in_.ph_ind[phase] = g.ind[0];
+  bring_up(tb);
+
+  // T on the rail's own sample slot, so the stream's sample makes way
+  while (!sample_slot(tb, r)) tb.tick();
+  const uint64_t t = tb.cycle_ + 2 * kSamplePeriod;
+  StateTrace trace(r);
+  while (tb.cycle_ < t + uint64_t(gc.decide) + 40) {
+    const int64_t rel = int64_t(tb.cycle_) - int64_t(t);
+    if (rel == k) {
+      tb.cfg_[r] = copy(1);
+      tb.in_.ph_ind[phase] = g.ind[1];
+    }
+    if (rel == 0) generation_event(tb, gc.cls, r, g);
+    if (gc.cls == FC_VIN_UV && rel == gc.decide + 30) tb.vin(r, 2400);
+    tb.tick();
+    trace.record(tb);
+  }
+
+  const int i = k <= gc.read ? 1 : 0;
+  GenerationExpect e;
+  e.fires = g.fires[i];
+  e.resp = g.resp[i];
+  e.fired_at = t + uint64_t(gc.decide);
+  // The overvoltage hold ends with the stream's next sample, decided in T + 18
+  if (gc.cls == FC_OV) e.exit_at = t + kSamplePeriod + 3;
+  check_outcome(tb, placement_label(r, g.name, "T", k), trace, gc.cls, e);
+  return trace.letter();
+}
+
+// The release sample of an overvoltage hold reads OV_REL in its own T: a
+// sample 10 codes above the reference releases with OV_REL 20 and not with
+// OV_REL 5, when the next sample of zero error does. The hold's response is
+// the hiccup of the overvoltage, whatever the commit brings.
+static char generation_release(Tb& tb, int r, int k) {
+  auto copy = [&](int i) {
+    ProtConfig c = bench_settings();
+    c.ov_th = 20;
+    c.ov_rel = i ? 5 : 20;
+    c.ov_hold = 0;
+    c.resp.fill(i ? RESP_LATCH : RESP_HICCUP);
+    return c;
+  };
+  tb.reset();
+  tb.in_.phase_map = split_map();
+  tb.cfg_.assign(kRails, quiet_settings());
+  tb.cfg_[r] = copy(0);
+  bring_up(tb);
+  tb.stream_on_[r] = false;
+  while (!sample_slot(tb, r)) tb.tick();
+  const uint64_t t0 = tb.cycle_ + 2 * kSamplePeriod;
+  const uint64_t t1 = t0 + kSamplePeriod;
+  StateTrace trace(r);
+  while (tb.cycle_ < t1 + 3 * kSamplePeriod) {
+    const int64_t rel = int64_t(tb.cycle_) - int64_t(t1);
+    if (rel == k) tb.cfg_[r] = copy(1);
+    if (sample_slot(tb, r)) tb.sample(r, tb.cycle_ == t0 ? -1600 : tb.cycle_ == t1 ? -160 : 0);
+    tb.tick();
+    trace.record(tb);
+  }
+  tb.stream_on_[r] = true;
+
+  GenerationExpect e;
+  e.fires = true;
+  e.resp = RESP_HICCUP;
+  e.fired_at = t0 + 2;
+  e.exit_at = (k <= 0 ? t1 + kSamplePeriod : t1) + 3;
+  check_outcome(tb, placement_label(r, "release", "T", k), trace, FC_OV, e);
+  // the sample whose decision ended the hold
+  if (trace.rtl_first[RAIL_WAIT] == t1 + 3) return '1';
+  if (trace.rtl_first[RAIL_WAIT] == t1 + kSamplePeriod + 3) return '2';
+  return trace.letter();
+}
+
+static void test_commit_generation(const GenerationClass& gc, const std::vector<GenerationCase>& cases) {
+  Tb tb;
+  std::string figures;
+  int placements = 0;
+  for (int r = 0; r < kRails; r++) {
+    for (const GenerationCase& g : cases) {
+      std::string letters;
+      for (int k = -2; k <= gc.decide + 2; k++) {
+        letters += generation_placement(tb, gc, r, g, k);
+        placements++;
+      }
+      figures += " rail" + std::to_string(r) + "_" + g.name + "=" + letters;
+    }
+    if (gc.cls == FC_OV) {
+      std::string letters;
+      for (int k = -2; k <= 4; k++) {
+        letters += generation_release(tb, r, k);
+        placements++;
+      }
+      figures += " rail" + std::to_string(r) + "_release=" + letters;
+    }
+  }
+  if (tb.fired_[gc.cls] == 0) tb.error(std::string(kClassName[gc.cls]) + " never fired");
+  report(std::string("commit_generation_") + kClassName[gc.cls], tb,
+         "placements=" + std::to_string(placements) + " from_T-2" + figures);
+}
+
+static void test_commit_generation_classes() {
+  const int H = RESP_HICCUP, L = RESP_LATCH;
+
+  // efe_err in 1/16 error code, thresholds in error codes
+  const std::vector<GenerationCase> ov = {
+      {"old_fires", {20, 120}, {H, L}, -960, {true, false}, {1, 1}, {150, 150}, 0},
+      {"both_fire", {20, 40}, {H, L}, -1600, {true, true}, {1, 1}, {150, 150}, 0},
+      {"both_fire_reversed", {20, 40}, {L, H}, -1600, {true, true}, {1, 1}, {150, 150}, 0},
+      {"new_fires", {120, 20}, {H, L}, -960, {false, true}, {1, 1}, {150, 150}, 0},
+  };
+  const std::vector<GenerationCase> uv = {
+      {"old_fires", {20, 120}, {H, L}, 960, {true, false}, {1, 1}, {150, 150}, 0},
+      {"both_fire", {20, 40}, {H, L}, 1600, {true, true}, {1, 1}, {150, 150}, 0},
+      {"both_fire_reversed", {20, 40}, {L, H}, 1600, {true, true}, {1, 1}, {150, 150}, 0},
+      {"new_fires", {120, 20}, {H, L}, 960, {false, true}, {1, 1}, {150, 150}, 0},
+  };
+  const std::vector<GenerationCase> ot = {
+      {"old_fires", {756, 800}, {H, L}, 780, {true, false}, {1, 1}, {150, 150}, 0},
+      {"both_fire", {756, 770}, {H, L}, 790, {true, true}, {1, 1}, {150, 150}, 0},
+      {"both_fire_reversed", {756, 770}, {L, H}, 790, {true, true}, {1, 1}, {150, 150}, 0},
+      {"new_fires", {800, 756}, {H, L}, 780, {false, true}, {1, 1}, {150, 150}, 0},
+  };
+  const std::vector<GenerationCase> vin = {
+      {"old_fires", {1600, 1536}, {H, L}, 1580, {true, false}, {1, 1}, {150, 150}, 0},
+      {"both_fire", {1600, 1560}, {H, L}, 1500, {true, true}, {1, 1}, {150, 150}, 0},
+      {"both_fire_reversed", {1600, 1560}, {L, H}, 1500, {true, true}, {1, 1}, {150, 150}, 0},
+      {"new_fires", {1536, 1600}, {H, L}, 1580, {false, true}, {1, 1}, {150, 150}, 0},
+  };
+
+  // With no on-time the record alone is compared with the limit. In the
+  // inductance case the half ripple is 600 LSB at 150 nH and 90 LSB at
+  // 1000 nH, against a record 360 LSB under the limit.
+  const std::vector<GenerationCase> phase_oc = {
+      {"old_fires", {0x3C00, 0x3E00}, {H, L}, 0x3D00, {true, false}, {1, 1}, {150, 150}, 0},
+      {"both_fire", {0x3C00, 0x3E00}, {H, L}, 0x3F00, {true, true}, {1, 1}, {150, 150}, 0},
+      {"both_fire_reversed", {0x3C00, 0x3E00}, {L, H}, 0x3F00, {true, true}, {1, 1}, {150, 150}, 0},
+      {"new_fires", {0x3E00, 0x3C00}, {H, L}, 0x3D00, {false, true}, {1, 1}, {150, 150}, 0},
+      {"count", {0x3C00, 0x3C00}, {H, L}, 0x3D00, {true, false}, {1, 2}, {150, 150}, 0},
+      {"inductance", {0x3C00, 0x3C00}, {H, L}, 15000, {true, false}, {1, 1}, {150, 1000}, 12800},
+  };
+  const std::vector<GenerationCase> total_oc = {
+      {"old_fires", {1000, 2000}, {H, L}, 1500, {true, false}, {1, 1}, {150, 150}, 0},
+      {"both_fire", {1000, 1200}, {H, L}, 2500, {true, true}, {1, 1}, {150, 150}, 0},
+      {"both_fire_reversed", {1000, 1200}, {L, H}, 2500, {true, true}, {1, 1}, {150, 150}, 0},
+      {"new_fires", {2000, 1000}, {H, L}, 1500, {false, true}, {1, 1}, {150, 150}, 0},
+  };
+
+  test_commit_generation({FC_OV, 0, 2}, ov);
+  test_commit_generation({FC_UV, 0, 2}, uv);
+  test_commit_generation({FC_OT, 0, 2}, ot);
+  test_commit_generation({FC_VIN_UV, 0, 2}, vin);
+  test_commit_generation({FC_PHASE_OC, 0, 4}, phase_oc);
+  test_commit_generation({FC_TOTAL_OC, 1, 2}, total_oc);
+}
+
+// Loss of feedback reads PROT_LOF and its response in the cycle it fires.
+// The rail's last sample is in s, so with the old copy the class fires in
+// D = s + 1 + 40; the commit is placed from D - 3 to D + 3.
+static void test_commit_generation_lof() {
+  Tb tb;
+  struct LofCase {
+    const char* name;
+    uint32_t lof[2];
+    int resp[2];
+  };
+  const LofCase cases[] = {
+      {"response", {40, 40}, {RESP_HICCUP, RESP_LATCH}},
+      {"response_reversed", {40, 40}, {RESP_LATCH, RESP_HICCUP}},
+      {"longer", {40, 50}, {RESP_HICCUP, RESP_LATCH}},
+      {"shorter", {40, 30}, {RESP_HICCUP, RESP_LATCH}},
+  };
+  std::string figures;
+  int placements = 0;
+  for (int r = 0; r < kRails; r++) {
+    for (const LofCase& g : cases) {
+      std::string letters;
+      for (int k = -3; k <= 3; k++) {
+        auto copy = [&](int i) {
+          ProtConfig c = bench_settings();
+          c.lof = g.lof[i];
+          c.resp.fill(g.resp[i]);
+          return c;
+        };
+        tb.reset();
+        tb.in_.phase_map = split_map();
+        tb.cfg_.assign(kRails, quiet_settings());
+        tb.cfg_[r] = copy(0);
+        bring_up(tb);
+        while (!sample_slot(tb, r)) tb.tick();
+        const uint64_t s = tb.cycle_ + 2 * kSamplePeriod;
+        const uint64_t d = s + 1 + g.lof[0];
+        const uint64_t change = uint64_t(int64_t(d) + k);
+        StateTrace trace(r);
+        while (tb.cycle_ < s + 150) {
+          if (tb.cycle_ == change) tb.cfg_[r] = copy(1);
+          if (tb.cycle_ == s + 1) tb.stream_on_[r] = false;
+          tb.tick();
+          trace.record(tb);
+        }
+        tb.stream_on_[r] = true;
+
+        // The counter is c - s - 1 in cycle c, compared with PROT_LOF of c
+        GenerationExpect e;
+        for (uint64_t c = s + 1; c < s + 150 && !e.fires; c++) {
+          const int i = c >= change ? 1 : 0;
+          if (g.lof[i] != 0 && c - s - 1 == g.lof[i]) {
+            e.fires = true;
+            e.resp = g.resp[i];
+            e.fired_at = c;
+          }
+        }
+        check_outcome(tb, placement_label(r, g.name, "D", k), trace, FC_LOF, e);
+        letters += trace.letter();
+        placements++;
+      }
+      figures += " rail" + std::to_string(r) + "_" + g.name + "=" + letters;
+    }
+  }
+  if (tb.fired_[FC_LOF] == 0) tb.error("loss of feedback never fired");
+  report("commit_generation_lof", tb, "placements=" + std::to_string(placements) + " from_D-3" + figures);
+}
+
+// The slew allowance of a held threshold grows in the decision cycle of each
+// sample by PROT_SLEW of the sample's cycle T. The DAC steps 100 codes away
+// from an output that stays behind, so the held bound sits 100 codes from the
+// DAC code and the allowance has to reach 25,600. PROT_SLEW 0x100 would take
+// 100 samples; the commit brings 0x6400 (and latch) around sample 3, so the
+// first sample judged with the new PROT_SLEW ends the hold at the next one
+// and the sample after that fires. Up, undervoltage fires; down, overvoltage.
+static void test_commit_generation_slew() {
+  Tb tb;
+  const uint32_t slew[2] = {0x100, 0x6400};
+  const int64_t gap = 100;
+  const int j = 3;
+  std::string figures;
+  int placements = 0;
+  for (int r = 0; r < kRails; r++) {
+    for (int dir : {1, -1}) {
+      const int cls = dir > 0 ? FC_UV : FC_OV;
+      std::string letters;
+      for (int k = -2; k <= 4; k++) {
+        auto copy = [&](int i) {
+          ProtConfig c = bench_settings();
+          c.ov_th = 20;
+          c.uv_th = 20;
+          c.slew = slew[i];
+          c.resp.fill(i ? RESP_LATCH : RESP_HICCUP);
+          return c;
+        };
+        tb.reset();
+        tb.in_.phase_map = split_map();
+        tb.cfg_.assign(kRails, quiet_settings());
+        tb.cfg_[r] = copy(0);
+        bring_up(tb);
+        tb.stream_on_[r] = false;
+        while (!sample_slot(tb, r)) tb.tick();
+        const uint64_t t0 = tb.cycle_ + 2 * kSamplePeriod;
+        const uint64_t change = uint64_t(int64_t(t0) + j * kSamplePeriod + k);
+        const int64_t out = tb.in_.ref_dac[r];
+        StateTrace trace(r);
+        while (tb.cycle_ < t0 + uint64_t(j + 4) * kSamplePeriod + 20) {
+          if (tb.cycle_ == t0 - 8) tb.in_.ref_dac[r] = uint32_t(out + dir * gap);
+          if (tb.cycle_ == change) tb.cfg_[r] = copy(1);
+          // Once the model has fired the output is back at the DAC code
+          const bool tripped = tb.model().rail(r).status != 0;
+          if (sample_slot(tb, r)) tb.sample(r, tripped ? 0 : (int64_t(tb.in_.ref_dac[r]) - out) * 8);
+          tb.tick();
+          trace.record(tb);
+        }
+        tb.stream_on_[r] = true;
+
+        // Allowance in T of sample n, from PROT_SLEW of each earlier sample's T
+        int expire = -1;
+        uint64_t allowance = 0;
+        for (int n = 0; n < 200 && expire < 0; n++) {
+          if (allowance >= uint64_t(256 * gap)) expire = n;
+          const uint64_t tn = t0 + uint64_t(n) * kSamplePeriod;
+          allowance += slew[tn >= change ? 1 : 0];
+        }
+        GenerationExpect e;
+        e.fires = true;
+        e.resp = RESP_LATCH;
+        e.fired_at = t0 + uint64_t(expire + 1) * kSamplePeriod + 2;
+        // The overvoltage hold ends with the sample after the trip
+        if (cls == FC_OV) e.exit_at = e.fired_at + kSamplePeriod + 1;
+        check_outcome(tb, placement_label(r, dir > 0 ? "up" : "down", "T", k) + " of sample 3", trace, cls, e);
+        // the sample that fired, as the RTL shows it
+        const uint64_t shut = trace.rtl_first[RAIL_SHUTDOWN];
+        letters += shut ? char('0' + (shut - t0 - 3) / kSamplePeriod) : '-';
+        placements++;
+      }
+      figures += " rail" + std::to_string(r) + (dir > 0 ? "_up" : "_down") + "=" + letters;
+    }
+  }
+  report("commit_generation_slew", tb, "placements=" + std::to_string(placements) + " from_T-2 fired_sample" + figures);
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 20260202;
@@ -1932,5 +2422,9 @@ int main(int argc, char** argv) {
     rng.seed(seed + 100 + k);
     if (want("random")) test_random(k);
   }
+  rng.seed(seed + 300);
+  if (want("generation")) test_commit_generation_classes();
+  if (want("generation_lof")) test_commit_generation_lof();
+  if (want("generation_slew")) test_commit_generation_slew();
   return 0;
 }

@@ -309,14 +309,6 @@ test, and none has a test in the suite yet.
 
    * - fault
      - case and cause
-   * - Protection responses of a later commit
-     - The error-sample checks read their thresholds in cycle T and the
-       sequencer reads PROT_RESP in the decision cycle D = T + 2, so a
-       commit that lands between them handles a fault found with the old
-       thresholds by the new response. Dropping the sample, as lvr_bal
-       does with its record, would delay an overvoltage by one sample, and
-       carrying the responses down the sample pipeline was not built in
-       this release.
    * - Settings read four ways
      - PROT_SLEW = 0 keeps a held tracking reference for ever. PH_IND = 0
        is read four ways (lvr_comp_dcm uses it raw, lvr_isn_slope as 1,

@@ -2,9 +2,11 @@
 
 // Protection and rail sequencing. Every fault class of every rail decides in
 // the second cycle after its input event, except phase overcurrent, whose two
-// wide products put its decision in the fourth. In the decision cycle each
-// rail's sequencer gates the candidates by state and picks the response, and
-// the rail's log updates the status, captures, loss counts and first fault.
+// wide products put its decision in the fourth. Each class takes its response
+// in the cycle in which it reads its thresholds, so a commit never splits a
+// decision. In the decision cycle each rail's sequencer gates the candidates
+// by state and picks the response, and the rail's log updates the status,
+// captures, loss counts and first fault.
 module lvr_prot #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -197,6 +199,19 @@ module lvr_prot #(
   wire [NUM_PHASES-1:0] prot_oc_onehot;
   wire [NUM_RAILS-1:0] prot_toc_cand;
   wire [NUM_RAILS*VAL_W-1:0] prot_toc_value;
+  wire [NUM_RAILS*LVR_RESP_W-1:0] prot_oc_resp_cfg;
+  wire [NUM_RAILS*LVR_RESP_W-1:0] prot_toc_resp_cfg;
+  wire [NUM_RAILS*LVR_RESP_W-1:0] prot_oc_resp;
+  wire [NUM_RAILS*LVR_RESP_W-1:0] prot_toc_resp;
+
+  generate
+    for (gr = 0; gr < NUM_RAILS; gr = gr + 1) begin : g_oc_resp
+      assign prot_oc_resp_cfg[gr*LVR_RESP_W+:LVR_RESP_W] =
+          prot_resp[gr*RESP_W+LVR_FC_PHASE_OC*LVR_RESP_W+:LVR_RESP_W];
+      assign prot_toc_resp_cfg[gr*LVR_RESP_W+:LVR_RESP_W] =
+          prot_resp[gr*RESP_W+LVR_FC_TOTAL_OC*LVR_RESP_W+:LVR_RESP_W];
+    end
+  endgenerate
 
   lvr_prot_oc #(
       .NUM_RAILS (NUM_RAILS),
@@ -219,20 +234,25 @@ module lvr_prot #(
       .prot_oc_lim    (prot_oc_lim),
       .prot_oc_cnt    (prot_oc_cnt),
       .prot_toc_lim   (prot_toc_lim),
+      .prot_oc_resp_cfg (prot_oc_resp_cfg),
+      .prot_toc_resp_cfg(prot_toc_resp_cfg),
       .prot_rail_clear(prot_rail_clear),
       .prot_oc_cut    (prot_oc_cut),
       .prot_oc_cand   (prot_oc_cand),
       .prot_oc_value  (prot_oc_value),
       .prot_oc_phase  (prot_oc_phase),
       .prot_oc_onehot (prot_oc_onehot),
+      .prot_oc_resp   (prot_oc_resp),
       .prot_toc_cand  (prot_toc_cand),
-      .prot_toc_value (prot_toc_value)
+      .prot_toc_value (prot_toc_value),
+      .prot_toc_resp  (prot_toc_resp)
   );
 
   // Detectors
   wire [NUM_RAILS*NC-1:0] prot_cand;
   wire [NUM_RAILS*NC*VAL_W-1:0] prot_cand_value;
   wire [NUM_RAILS*NC*PH_W-1:0] prot_cand_phase;
+  wire [NUM_RAILS*RESP_W-1:0] prot_cand_resp;
   wire [NUM_RAILS-1:0] prot_release;
   wire [NUM_RAILS-1:0] prot_hot;
   wire [NUM_RAILS-1:0] prot_uv_en;
@@ -269,12 +289,16 @@ module lvr_prot #(
       .prot_oc_phase  (prot_oc_phase),
       .prot_toc_cand  (prot_toc_cand),
       .prot_toc_value (prot_toc_value),
+      .prot_resp      (prot_resp),
+      .prot_oc_resp   (prot_oc_resp),
+      .prot_toc_resp  (prot_toc_resp),
       .prot_run       (prot_run),
       .prot_uv_en     (prot_uv_en),
       .prot_start     (prot_start),
       .prot_cand      (prot_cand),
       .prot_cand_value(prot_cand_value),
       .prot_cand_phase(prot_cand_phase),
+      .prot_cand_resp (prot_cand_resp),
       .prot_release   (prot_release),
       .prot_hot       (prot_hot)
   );
@@ -296,7 +320,7 @@ module lvr_prot #(
           .ff_vin          (ff_vin[gr*LVR_VIN_W+:LVR_VIN_W]),
           .prot_hot        (prot_hot[gr]),
           .prot_vin_rel    (prot_vin_rel[gr*LVR_VIN_W+:LVR_VIN_W]),
-          .prot_resp       (prot_resp[gr*RESP_W+:RESP_W]),
+          .prot_cand_resp  (prot_cand_resp[gr*RESP_W+:RESP_W]),
           .prot_wait       (prot_wait[gr*LVR_WAIT_W+:LVR_WAIT_W]),
           .prot_retries    (prot_retries[gr*LVR_RETRY_W+:LVR_RETRY_W]),
           .prot_ov_hold    (prot_ov_hold[gr*LVR_OV_HOLD_W+:LVR_OV_HOLD_W]),

@@ -42,12 +42,16 @@ module lvr_prot_detect #(
     prot_oc_phase,
     prot_toc_cand,
     prot_toc_value,
+    prot_resp,
+    prot_oc_resp,
+    prot_toc_resp,
     prot_run,
     prot_uv_en,
     prot_start,
     prot_cand,
     prot_cand_value,
     prot_cand_phase,
+    prot_cand_resp,
     prot_release,
     prot_hot
 );
@@ -70,6 +74,7 @@ module lvr_prot_detect #(
   localparam integer VAL_W = LVR_CAPV_W;
   localparam integer PH_W = LVR_PH_CH_W;
   localparam integer CNT_W = LVR_LOF_W;
+  localparam integer RESP_W = LVR_RESP_W;
   localparam signed [ERR_W-1:0] VAL_MAX = (1 <<< (VAL_W - 1)) - 1;
   localparam signed [ERR_W-1:0] VAL_MIN = -(1 <<< (VAL_W - 1));
 
@@ -109,6 +114,9 @@ module lvr_prot_detect #(
   input wire [NUM_RAILS*PH_W-1:0] prot_oc_phase;
   input wire [NUM_RAILS-1:0] prot_toc_cand;
   input wire [NUM_RAILS*VAL_W-1:0] prot_toc_value;
+  input wire [NUM_RAILS*NC*RESP_W-1:0] prot_resp;
+  input wire [NUM_RAILS*RESP_W-1:0] prot_oc_resp;
+  input wire [NUM_RAILS*RESP_W-1:0] prot_toc_resp;
   input wire [NUM_RAILS-1:0] prot_run;
   input wire [NUM_RAILS-1:0] prot_uv_en;
   input wire [NUM_RAILS-1:0] prot_start;
@@ -116,6 +124,7 @@ module lvr_prot_detect #(
   output reg [NUM_RAILS*NC-1:0] prot_cand;
   output reg [NUM_RAILS*NC*VAL_W-1:0] prot_cand_value;
   output reg [NUM_RAILS*NC*PH_W-1:0] prot_cand_phase;
+  output reg [NUM_RAILS*NC*RESP_W-1:0] prot_cand_resp;
   output reg [NUM_RAILS-1:0] prot_release;
   output reg [NUM_RAILS-1:0] prot_hot;
 
@@ -123,7 +132,9 @@ module lvr_prot_detect #(
 
   // Error sample, cycle T: pick the rail's reference and thresholds. A sample
   // that straddles a start is converted before ref_prebias rises, so
-  // prot_start blanks the tracking check here, in T+1 and again in D.
+  // prot_start blanks the tracking check here, in T+1 and again in D. The
+  // responses and the slew rate are taken with the thresholds and ride down
+  // the pipeline, so a commit landing before D does not answer this sample.
   reg [NUM_RAILS-1:0] prot_smp_sel;
   reg [LVR_DAC_W-1:0] prot_smp_dac;
   reg [LVR_DAC_W-1:0] prot_smp_ovref;
@@ -137,6 +148,9 @@ module lvr_prot_detect #(
   reg [LVR_DAC_W-1:0] prot_smp_uvref;
   reg [ALLOW_W-1:0] prot_smp_ov_allow;
   reg [ALLOW_W-1:0] prot_smp_uv_allow;
+  reg [RESP_W-1:0] prot_smp_ov_resp;
+  reg [RESP_W-1:0] prot_smp_uv_resp;
+  reg [LVR_PROT_SLEW_W-1:0] prot_smp_slew;
   reg [NUM_RAILS*LVR_DAC_W-1:0] prot_ov_ref;
   reg [NUM_RAILS*LVR_DAC_W-1:0] prot_uv_ref;
   reg [NUM_RAILS*ALLOW_W-1:0] prot_ov_allow;
@@ -156,6 +170,9 @@ module lvr_prot_detect #(
     prot_smp_uvref = {LVR_DAC_W{1'b0}};
     prot_smp_ov_allow = {ALLOW_W{1'b0}};
     prot_smp_uv_allow = {ALLOW_W{1'b0}};
+    prot_smp_ov_resp = {RESP_W{1'b0}};
+    prot_smp_uv_resp = {RESP_W{1'b0}};
+    prot_smp_slew = {LVR_PROT_SLEW_W{1'b0}};
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       prot_smp_sel[r] = efe_valid && (efe_rail == r[LVR_RAIL_CH_W-1:0]);
       if (prot_smp_sel[r]) begin
@@ -171,6 +188,9 @@ module lvr_prot_detect #(
         prot_smp_uvref = prot_uv_ref[r*LVR_DAC_W+:LVR_DAC_W];
         prot_smp_ov_allow = prot_ov_allow[r*ALLOW_W+:ALLOW_W];
         prot_smp_uv_allow = prot_uv_allow[r*ALLOW_W+:ALLOW_W];
+        prot_smp_ov_resp = prot_resp[(r*NC+LVR_FC_OV)*RESP_W+:RESP_W];
+        prot_smp_uv_resp = prot_resp[(r*NC+LVR_FC_UV)*RESP_W+:RESP_W];
+        prot_smp_slew = prot_slew[r*LVR_PROT_SLEW_W+:LVR_PROT_SLEW_W];
       end
     end
   end
@@ -216,6 +236,9 @@ module lvr_prot_detect #(
   reg prot_smp_uv_follow_s1;
   reg [ALLOW_W-1:0] prot_smp_ov_allow_s1;
   reg [ALLOW_W-1:0] prot_smp_uv_allow_s1;
+  reg [RESP_W-1:0] prot_smp_ov_resp_s1;
+  reg [RESP_W-1:0] prot_smp_uv_resp_s1;
+  reg [LVR_PROT_SLEW_W-1:0] prot_smp_slew_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,6 +262,9 @@ module lvr_prot_detect #(
       prot_smp_uv_follow_s1 <= 1'b0;
       prot_smp_ov_allow_s1 <= {ALLOW_W{1'b0}};
       prot_smp_uv_allow_s1 <= {ALLOW_W{1'b0}};
+      prot_smp_ov_resp_s1 <= {RESP_W{1'b0}};
+      prot_smp_uv_resp_s1 <= {RESP_W{1'b0}};
+      prot_smp_slew_s1 <= {LVR_PROT_SLEW_W{1'b0}};
     end else begin
       prot_smp_valid_s1 <= |prot_smp_sel;
       prot_smp_rail_s1 <= prot_smp_rail;
@@ -260,6 +286,9 @@ module lvr_prot_detect #(
       prot_smp_uv_follow_s1 <= prot_smp_uv_follow;
       prot_smp_ov_allow_s1 <= prot_smp_ov_allow;
       prot_smp_uv_allow_s1 <= prot_smp_uv_allow;
+      prot_smp_ov_resp_s1 <= prot_smp_ov_resp;
+      prot_smp_uv_resp_s1 <= prot_smp_uv_resp;
+      prot_smp_slew_s1 <= prot_smp_slew;
     end
   end
 
@@ -331,6 +360,9 @@ module lvr_prot_detect #(
   reg [ALLOW_W-1:0] prot_smp_ov_allow_s2;
   reg [ALLOW_W-1:0] prot_smp_uv_allow_s2;
   reg [VAL_W-1:0] prot_smp_val_s2;
+  reg [RESP_W-1:0] prot_smp_ov_resp_s2;
+  reg [RESP_W-1:0] prot_smp_uv_resp_s2;
+  reg [LVR_PROT_SLEW_W-1:0] prot_smp_slew_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,6 +380,9 @@ module lvr_prot_detect #(
       prot_smp_ov_allow_s2 <= {ALLOW_W{1'b0}};
       prot_smp_uv_allow_s2 <= {ALLOW_W{1'b0}};
       prot_smp_val_s2 <= {VAL_W{1'b0}};
+      prot_smp_ov_resp_s2 <= {RESP_W{1'b0}};
+      prot_smp_uv_resp_s2 <= {RESP_W{1'b0}};
+      prot_smp_slew_s2 <= {LVR_PROT_SLEW_W{1'b0}};
     end else begin
       prot_smp_valid_s2 <= prot_smp_valid_s1;
       prot_smp_rail_s2 <= prot_smp_rail_s1;
@@ -363,6 +398,9 @@ module lvr_prot_detect #(
       prot_smp_ov_allow_s2 <= prot_smp_ov_allow_s1;
       prot_smp_uv_allow_s2 <= prot_smp_uv_allow_s1;
       prot_smp_val_s2 <= prot_smp_val;
+      prot_smp_ov_resp_s2 <= prot_smp_ov_resp_s1;
+      prot_smp_uv_resp_s2 <= prot_smp_uv_resp_s1;
+      prot_smp_slew_s2 <= prot_smp_slew_s1;
     end
   end
 
@@ -411,7 +449,8 @@ module lvr_prot_detect #(
     end
   end
 
-  // Slew allowances: PROT_SLEW per held sample, cleared when the hold ends
+  // Slew allowances: PROT_SLEW of the sample's cycle T per held sample,
+  // cleared when the hold ends
   always @(posedge clk or negedge rst_n) begin : b_allow
     integer r;
     if (!rst_n) begin
@@ -423,14 +462,14 @@ module lvr_prot_detect #(
           prot_ov_allow[r*ALLOW_W+:ALLOW_W] <= {ALLOW_W{1'b0}};
         end else if (prot_smp_dec[r]) begin
           prot_ov_allow[r*ALLOW_W+:ALLOW_W] <= prot_smp_ov_allow_s2 +
-              {{(ALLOW_W - LVR_PROT_SLEW_W) {1'b0}}, prot_slew[r*LVR_PROT_SLEW_W+:LVR_PROT_SLEW_W]};
+              {{(ALLOW_W - LVR_PROT_SLEW_W) {1'b0}}, prot_smp_slew_s2};
         end
 
         if (prot_uv_free[r] || prot_uv_let[r]) begin
           prot_uv_allow[r*ALLOW_W+:ALLOW_W] <= {ALLOW_W{1'b0}};
         end else if (prot_smp_dec[r]) begin
           prot_uv_allow[r*ALLOW_W+:ALLOW_W] <= prot_smp_uv_allow_s2 +
-              {{(ALLOW_W - LVR_PROT_SLEW_W) {1'b0}}, prot_slew[r*LVR_PROT_SLEW_W+:LVR_PROT_SLEW_W]};
+              {{(ALLOW_W - LVR_PROT_SLEW_W) {1'b0}}, prot_smp_slew_s2};
         end
       end
     end
@@ -465,6 +504,8 @@ module lvr_prot_detect #(
   reg [NUM_RAILS-1:0] prot_vin_hit_s2;
   reg [NUM_RAILS*LVR_VIN_W-1:0] prot_vin_val_s1;
   reg [NUM_RAILS*LVR_VIN_W-1:0] prot_vin_val_s2;
+  reg [NUM_RAILS*RESP_W-1:0] prot_vin_resp_s1;
+  reg [NUM_RAILS*RESP_W-1:0] prot_vin_resp_s2;
 
   always @(posedge clk or negedge rst_n) begin : b_vin
     integer r;
@@ -473,11 +514,15 @@ module lvr_prot_detect #(
       prot_vin_hit_s2 <= {NUM_RAILS{1'b0}};
       prot_vin_val_s1 <= {NUM_RAILS * LVR_VIN_W{1'b0}};
       prot_vin_val_s2 <= {NUM_RAILS * LVR_VIN_W{1'b0}};
+      prot_vin_resp_s1 <= {NUM_RAILS * RESP_W{1'b0}};
+      prot_vin_resp_s2 <= {NUM_RAILS * RESP_W{1'b0}};
     end else begin
       for (r = 0; r < NUM_RAILS; r = r + 1) begin
         prot_vin_hit_s1[r] <= ff_vin_valid[r] &&
             (ff_vin[r*LVR_VIN_W+:LVR_VIN_W] < prot_vin_th[r*LVR_VIN_W+:LVR_VIN_W]);
+        prot_vin_resp_s1[r*RESP_W+:RESP_W] <= prot_resp[(r*NC+LVR_FC_VIN_UV)*RESP_W+:RESP_W];
       end
+      prot_vin_resp_s2 <= prot_vin_resp_s1;
       prot_vin_hit_s2 <= prot_vin_hit_s1;
       prot_vin_val_s1 <= ff_vin;
       prot_vin_val_s2 <= prot_vin_val_s1;
@@ -511,9 +556,12 @@ module lvr_prot_detect #(
   reg [PH_W-1:0] prot_ot_chan_s1;
   reg [PH_W-1:0] prot_ot_chan_s2;
   reg [NUM_PHASES-1:0] prot_ot_hot;
+  reg [NUM_RAILS*RESP_W-1:0] prot_ot_resp_s1;
+  reg [NUM_RAILS*RESP_W-1:0] prot_ot_resp_s2;
 
   always @(posedge clk or negedge rst_n) begin : b_ot
     integer p;
+    integer r;
     if (!rst_n) begin
       prot_ot_hit_s1 <= {NUM_RAILS{1'b0}};
       prot_ot_hit_s2 <= {NUM_RAILS{1'b0}};
@@ -522,6 +570,8 @@ module lvr_prot_detect #(
       prot_ot_chan_s1 <= {PH_W{1'b0}};
       prot_ot_chan_s2 <= {PH_W{1'b0}};
       prot_ot_hot <= {NUM_PHASES{1'b0}};
+      prot_ot_resp_s1 <= {NUM_RAILS * RESP_W{1'b0}};
+      prot_ot_resp_s2 <= {NUM_RAILS * RESP_W{1'b0}};
     end else begin
       prot_ot_hit_s1  <= prot_ot_rail_sel & prot_ot_over;
       prot_ot_hit_s2  <= prot_ot_hit_s1;
@@ -529,6 +579,10 @@ module lvr_prot_detect #(
       prot_ot_data_s2 <= prot_ot_data_s1;
       prot_ot_chan_s1 <= tadc_chan;
       prot_ot_chan_s2 <= prot_ot_chan_s1;
+      for (r = 0; r < NUM_RAILS; r = r + 1) begin
+        prot_ot_resp_s1[r*RESP_W+:RESP_W] <= prot_resp[(r*NC+LVR_FC_OT)*RESP_W+:RESP_W];
+      end
+      prot_ot_resp_s2 <= prot_ot_resp_s1;
       for (p = 0; p < NUM_PHASES; p = p + 1) begin
         if (prot_ot_sel[p]) begin
           prot_ot_hot[p] <= |(prot_ot_warm & prot_rail_of(p));
@@ -582,10 +636,12 @@ module lvr_prot_detect #(
     end
   end
 
-  // Candidates of every rail in the decision cycle
+  // Candidates of every rail in the decision cycle, each with the response
+  // of its read cycle
   always @* begin : b_cand
     integer r;
     prot_cand = {NUM_RAILS * NC{1'b0}};
+    prot_cand_resp = {NUM_RAILS * NC * RESP_W{1'b0}};
     prot_cand_value = {NUM_RAILS * NC * VAL_W{1'b0}};
     prot_cand_phase = {NUM_RAILS * NC * PH_W{1'b0}};
     prot_release = {NUM_RAILS{1'b0}};
@@ -593,9 +649,11 @@ module lvr_prot_detect #(
       prot_cand[r*NC+LVR_FC_PHASE_OC] = prot_oc_cand[r];
       prot_cand_value[(r*NC+LVR_FC_PHASE_OC)*VAL_W+:VAL_W] = prot_oc_value[r*VAL_W+:VAL_W];
       prot_cand_phase[(r*NC+LVR_FC_PHASE_OC)*PH_W+:PH_W] = prot_oc_phase[r*PH_W+:PH_W];
+      prot_cand_resp[(r*NC+LVR_FC_PHASE_OC)*RESP_W+:RESP_W] = prot_oc_resp[r*RESP_W+:RESP_W];
 
       prot_cand[r*NC+LVR_FC_TOTAL_OC] = prot_toc_cand[r];
       prot_cand_value[(r*NC+LVR_FC_TOTAL_OC)*VAL_W+:VAL_W] = prot_toc_value[r*VAL_W+:VAL_W];
+      prot_cand_resp[(r*NC+LVR_FC_TOTAL_OC)*RESP_W+:RESP_W] = prot_toc_resp[r*RESP_W+:RESP_W];
 
       if (prot_smp_valid_s2 && (prot_smp_rail_s2 == r[LVR_RAIL_CH_W-1:0])) begin
         prot_cand[r*NC+LVR_FC_OV] = (prot_smp_track_s2 && !prot_start[r]) || prot_smp_abs_s2;
@@ -604,22 +662,27 @@ module lvr_prot_detect #(
       end
       prot_cand_value[(r*NC+LVR_FC_OV)*VAL_W+:VAL_W] = prot_smp_val_s2;
       prot_cand_value[(r*NC+LVR_FC_UV)*VAL_W+:VAL_W] = prot_smp_val_s2;
+      prot_cand_resp[(r*NC+LVR_FC_OV)*RESP_W+:RESP_W] = prot_smp_ov_resp_s2;
+      prot_cand_resp[(r*NC+LVR_FC_UV)*RESP_W+:RESP_W] = prot_smp_uv_resp_s2;
 
       prot_cand[r*NC+LVR_FC_OT] = prot_ot_hit_s2[r];
       prot_cand_value[(r*NC+LVR_FC_OT)*VAL_W+:VAL_W] = {
         {(VAL_W - LVR_TADC_W) {1'b0}}, prot_ot_data_s2
       };
       prot_cand_phase[(r*NC+LVR_FC_OT)*PH_W+:PH_W] = prot_ot_chan_s2;
+      prot_cand_resp[(r*NC+LVR_FC_OT)*RESP_W+:RESP_W] = prot_ot_resp_s2[r*RESP_W+:RESP_W];
 
       prot_cand[r*NC+LVR_FC_VIN_UV] = prot_vin_hit_s2[r];
       prot_cand_value[(r*NC+LVR_FC_VIN_UV)*VAL_W+:VAL_W] = {
         {(VAL_W - LVR_VIN_W) {1'b0}}, prot_vin_val_s2[r*LVR_VIN_W+:LVR_VIN_W]
       };
+      prot_cand_resp[(r*NC+LVR_FC_VIN_UV)*RESP_W+:RESP_W] = prot_vin_resp_s2[r*RESP_W+:RESP_W];
 
       prot_cand[r*NC+LVR_FC_LOF] = prot_lof_hit[r];
       prot_cand_value[(r*NC+LVR_FC_LOF)*VAL_W+:VAL_W] = {
         {(VAL_W - LVR_DAC_W) {1'b0}}, ref_dac[r*LVR_DAC_W+:LVR_DAC_W]
       };
+      prot_cand_resp[(r*NC+LVR_FC_LOF)*RESP_W+:RESP_W] = prot_resp[(r*NC+LVR_FC_LOF)*RESP_W+:RESP_W];
     end
   end
 

@@ -27,20 +27,25 @@ module lvr_prot_oc #(
     prot_oc_lim,
     prot_oc_cnt,
     prot_toc_lim,
+    prot_oc_resp_cfg,
+    prot_toc_resp_cfg,
     prot_rail_clear,
     prot_oc_cut,
     prot_oc_cand,
     prot_oc_value,
     prot_oc_phase,
     prot_oc_onehot,
+    prot_oc_resp,
     prot_toc_cand,
-    prot_toc_value
+    prot_toc_value,
+    prot_toc_resp
 );
 
   // The shared includes carry constants for every unit
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off WIDTHEXPAND */
   `include "lvr_params.vh"
+  `include "lvr_states.vh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDPARAM */
 
@@ -52,6 +57,7 @@ module lvr_prot_oc #(
   localparam integer IND_W = LVR_IND_W;
   localparam integer I_W = LVR_I_W;
   localparam integer TOT_W = LVR_ITOT_W;
+  localparam integer RESP_W = LVR_RESP_W;
   localparam integer VIN20_W = LVR_VIN_W + 5;
   localparam integer V_W = VIN20_W + 1;
   localparam integer VPOS_W = VIN20_W;
@@ -89,6 +95,8 @@ module lvr_prot_oc #(
   input wire [R*LVR_OC_LIM_W-1:0] prot_oc_lim;
   input wire [R*CNT_W-1:0] prot_oc_cnt;
   input wire [R*LVR_TOC_LIM_W-1:0] prot_toc_lim;
+  input wire [R*RESP_W-1:0] prot_oc_resp_cfg;
+  input wire [R*RESP_W-1:0] prot_toc_resp_cfg;
   input wire [R-1:0] prot_rail_clear;
 
   output reg [N-1:0] prot_oc_cut;
@@ -96,8 +104,10 @@ module lvr_prot_oc #(
   output reg [R*VAL_W-1:0] prot_oc_value;
   output reg [R*PH_W-1:0] prot_oc_phase;
   output reg [N-1:0] prot_oc_onehot;
+  output reg [R*RESP_W-1:0] prot_oc_resp;
   output reg [R-1:0] prot_toc_cand;
   output reg [R*VAL_W-1:0] prot_toc_value;
+  output reg [R*RESP_W-1:0] prot_toc_resp;
 
   // Rail and phase of the record
   reg [R-1:0] prot_rec_rail;
@@ -106,6 +116,7 @@ module lvr_prot_oc #(
   reg [LVR_OC_LIM_W-1:0] prot_rec_lim;
   reg [CNT_W-1:0] prot_rec_cnt;
   reg [IND_W-1:0] prot_rec_ind;
+  reg [RESP_W-1:0] prot_rec_resp;
 
   always @* begin : b_rec_pick
     integer r;
@@ -115,6 +126,7 @@ module lvr_prot_oc #(
     prot_rec_lim = {LVR_OC_LIM_W{1'b0}};
     prot_rec_cnt = {CNT_W{1'b0}};
     prot_rec_ind = {IND_W{1'b0}};
+    prot_rec_resp = {RESP_W{1'b0}};
     for (r = 0; r < R; r = r + 1) begin
       prot_rec_rail[r] = (R == 1) || (isn_rail == r[LVR_RAIL_CH_W-1:0]);
       if (prot_rec_rail[r]) begin
@@ -122,6 +134,7 @@ module lvr_prot_oc #(
         prot_rec_dac = ref_dac[r*LVR_DAC_W+:LVR_DAC_W];
         prot_rec_lim = prot_oc_lim[r*LVR_OC_LIM_W+:LVR_OC_LIM_W];
         prot_rec_cnt = prot_oc_cnt[r*CNT_W+:CNT_W];
+        prot_rec_resp = prot_oc_resp_cfg[r*RESP_W+:RESP_W];
       end
     end
     for (p = 0; p < N; p = p + 1) begin
@@ -153,6 +166,7 @@ module lvr_prot_oc #(
   reg [PH_W-1:0] prot_phase_s1;
   reg [I_W-1:0] prot_mid_s1;
   reg [CNT_W-1:0] prot_cnt_s1;
+  reg [RESP_W-1:0] prot_resp_s1;
   reg [VPOS_W-1:0] prot_v_s1;
   reg [IND25_W-1:0] prot_ind25_s1;
   reg signed [DIFF_W-1:0] prot_diff_s1;
@@ -166,6 +180,7 @@ module lvr_prot_oc #(
       prot_phase_s1 <= {PH_W{1'b0}};
       prot_mid_s1 <= {I_W{1'b0}};
       prot_cnt_s1 <= {CNT_W{1'b0}};
+      prot_resp_s1 <= {RESP_W{1'b0}};
       prot_v_s1 <= {VPOS_W{1'b0}};
       prot_ind25_s1 <= {IND25_W{1'b0}};
       prot_diff_s1 <= {DIFF_W{1'b0}};
@@ -177,6 +192,7 @@ module lvr_prot_oc #(
       prot_phase_s1 <= isn_phase;
       prot_mid_s1 <= isn_mid;
       prot_cnt_s1 <= prot_rec_cnt;
+      prot_resp_s1 <= prot_rec_resp;
       prot_v_s1 <= (prot_v[V_W-1] || prot_no_ind) ? {VPOS_W{1'b0}} : prot_v[VPOS_W-1:0];
       prot_ind25_s1 <= prot_no_ind ? {{(IND25_W - 1) {1'b0}}, 1'b1} : prot_ind25;
       prot_diff_s1 <= prot_diff;
@@ -195,6 +211,7 @@ module lvr_prot_oc #(
   reg [PH_W-1:0] prot_phase_s2;
   reg [I_W-1:0] prot_mid_s2;
   reg [CNT_W-1:0] prot_cnt_s2;
+  reg [RESP_W-1:0] prot_resp_s2;
   reg [ALO_W-1:0] prot_alo_s2;
   reg signed [AHI_W-1:0] prot_ahi_s2;
   reg [BLO_W-1:0] prot_blo_s2;
@@ -208,6 +225,7 @@ module lvr_prot_oc #(
       prot_phase_s2 <= {PH_W{1'b0}};
       prot_mid_s2 <= {I_W{1'b0}};
       prot_cnt_s2 <= {CNT_W{1'b0}};
+      prot_resp_s2 <= {RESP_W{1'b0}};
       prot_alo_s2 <= {ALO_W{1'b0}};
       prot_ahi_s2 <= {AHI_W{1'b0}};
       prot_blo_s2 <= {BLO_W{1'b0}};
@@ -219,6 +237,7 @@ module lvr_prot_oc #(
       prot_phase_s2 <= prot_phase_s1;
       prot_mid_s2 <= prot_mid_s1;
       prot_cnt_s2 <= prot_cnt_s1;
+      prot_resp_s2 <= prot_resp_s1;
       prot_alo_s2 <= prot_ind25_s1 * prot_diff_lo;
       prot_ahi_s2 <= prot_ind25_x * prot_diff_hi;
       prot_blo_s2 <= prot_v_s1 * prot_ton_s1[TLO_W-1:0];
@@ -240,6 +259,7 @@ module lvr_prot_oc #(
   reg [PH_W-1:0] prot_phase_s3;
   reg [I_W-1:0] prot_mid_s3;
   reg [CNT_W-1:0] prot_cnt_s3;
+  reg [RESP_W-1:0] prot_resp_s3;
   reg signed [A_W-1:0] prot_a_s3;
   reg [B_W-1:0] prot_b_s3;
 
@@ -251,6 +271,7 @@ module lvr_prot_oc #(
       prot_phase_s3 <= {PH_W{1'b0}};
       prot_mid_s3 <= {I_W{1'b0}};
       prot_cnt_s3 <= {CNT_W{1'b0}};
+      prot_resp_s3 <= {RESP_W{1'b0}};
       prot_a_s3 <= {A_W{1'b0}};
       prot_b_s3 <= {B_W{1'b0}};
     end else begin
@@ -260,6 +281,7 @@ module lvr_prot_oc #(
       prot_phase_s3 <= prot_phase_s2;
       prot_mid_s3 <= prot_mid_s2;
       prot_cnt_s3 <= prot_cnt_s2;
+      prot_resp_s3 <= prot_resp_s2;
       prot_a_s3 <= prot_a;
       prot_b_s3 <= prot_b;
     end
@@ -317,6 +339,7 @@ module lvr_prot_oc #(
       prot_oc_value <= {R * VAL_W{1'b0}};
       prot_oc_phase <= {R * PH_W{1'b0}};
       prot_oc_onehot <= {N{1'b0}};
+      prot_oc_resp <= {R * RESP_W{1'b0}};
     end else begin
       prot_oc_cut <= prot_event ? prot_rec_onehot : {N{1'b0}};
       prot_oc_onehot <= prot_cand_now ? prot_rec_onehot : {N{1'b0}};
@@ -324,11 +347,13 @@ module lvr_prot_oc #(
         prot_oc_cand[r] <= prot_cand_now && prot_rail_s3[r];
         prot_oc_value[r*VAL_W+:VAL_W] <= prot_mid_s3;
         prot_oc_phase[r*PH_W+:PH_W] <= prot_phase_s3;
+        prot_oc_resp[r*RESP_W+:RESP_W] <= prot_resp_s3;
       end
     end
   end
 
-  // Rail totals: the new total is visible the cycle after its valid pulse
+  // Rail totals: the new total is visible the cycle after its valid pulse,
+  // and its limit and response are taken in that cycle
   reg [R-1:0] prot_toc_pend;
   reg [R-1:0] prot_toc_over;
 
@@ -346,9 +371,11 @@ module lvr_prot_oc #(
       prot_toc_pend  <= {R{1'b0}};
       prot_toc_cand  <= {R{1'b0}};
       prot_toc_value <= {R * VAL_W{1'b0}};
+      prot_toc_resp  <= {R * RESP_W{1'b0}};
     end else begin
       prot_toc_pend <= isn_total_valid;
       prot_toc_cand <= prot_toc_pend & prot_toc_over;
+      prot_toc_resp <= prot_toc_resp_cfg;
       for (r = 0; r < R; r = r + 1) begin
         prot_toc_value[r*VAL_W+:VAL_W] <= isn_total[r*TOT_W+TOT_W-VAL_W+:VAL_W];
       end

@@ -17,7 +17,7 @@ module lvr_prot_seq (
     ff_vin,
     prot_hot,
     prot_vin_rel,
-    prot_resp,
+    prot_cand_resp,
     prot_wait,
     prot_retries,
     prot_ov_hold,
@@ -56,7 +56,7 @@ module lvr_prot_seq (
   input wire [LVR_VIN_W-1:0] ff_vin;
   input wire prot_hot;
   input wire [LVR_VIN_W-1:0] prot_vin_rel;
-  input wire [NC*LVR_RESP_W-1:0] prot_resp;
+  input wire [NC*LVR_RESP_W-1:0] prot_cand_resp;
   input wire [LVR_WAIT_W-1:0] prot_wait;
   input wire [LVR_RETRY_W-1:0] prot_retries;
   input wire [LVR_OV_HOLD_W-1:0] prot_ov_hold;
@@ -95,7 +95,8 @@ module lvr_prot_seq (
     prot_fire = prot_cand & prot_allow;
   end
 
-  // Response set, latch over retry over hiccup; code 3 counts as latch
+  // Response set, latch over retry over hiccup; code 3 counts as latch. Each
+  // candidate brings the response taken with its thresholds.
   reg prot_set_latch;
   reg prot_set_retry;
   reg [LVR_RESP_W-1:0] prot_resp_c;
@@ -103,7 +104,7 @@ module lvr_prot_seq (
     prot_set_latch = 1'b0;
     prot_set_retry = 1'b0;
     for (c = 0; c < NC; c = c + 1) begin
-      prot_resp_c = prot_resp[c*LVR_RESP_W+:LVR_RESP_W];
+      prot_resp_c = prot_cand_resp[c*LVR_RESP_W+:LVR_RESP_W];
       if (prot_fire[c]) begin
         if (prot_resp_c == LVR_RESP_RETRY) prot_set_retry = 1'b1;
         else if (prot_resp_c != LVR_RESP_HICCUP) prot_set_latch = 1'b1;

@@ -1892,21 +1892,13 @@ static void test_random(uint64_t seed) {
 // replaces a rail's settings to another cycle around one event, and the
 // expected outcome follows from the class's read cycle alone.
 
-// Settings of the bench's other tests
-static ProtConfig bench_settings() {
-  ProtConfig c;
-  c.wait = 1;
-  c.lof = 40;
-  c.resp.fill(RESP_HICCUP);
-  c.oc_cnt = 1;
-  c.toc_lim = 40000;
-  return c;
-}
+// Register reset values
+static ProtConfig reset_settings() { return ProtConfig(); }
 
 // Settings that no stimulus below reaches, for the rail not under test. A
 // rail judged with them would neither fire nor answer as expected.
 static ProtConfig quiet_settings() {
-  ProtConfig c = bench_settings();
+  ProtConfig c = reset_settings();
   c.lof = 0;
   c.ov_th = 255;
   c.uv_th = 255;
@@ -2068,10 +2060,10 @@ static void generation_event(Tb& tb, int cls, int r, const GenerationCase& g) {
 // One placement: the new copy is visible from cycle T + k
 static char generation_placement(Tb& tb, const GenerationClass& gc, int r, const GenerationCase& g, int k) {
   auto copy = [&](int i) {
-    ProtConfig c = bench_settings();
+    ProtConfig c = reset_settings();
     set_threshold(c, gc.cls, g.threshold[i]);
     c.resp.fill(g.resp[i]);
-    c.oc_cnt = g.count[i];
+    if (gc.cls == FC_PHASE_OC) c.oc_cnt = g.count[i];
     return c;
   };
   tb.reset();
@@ -2115,7 +2107,7 @@ static char generation_placement(Tb& tb, const GenerationClass& gc, int r, const
 // the hiccup of the overvoltage, whatever the commit brings.
 static char generation_release(Tb& tb, int r, int k) {
   auto copy = [&](int i) {
-    ProtConfig c = bench_settings();
+    ProtConfig c = reset_settings();
     c.ov_th = 20;
     c.ov_rel = i ? 5 : 20;
     c.ov_hold = 0;
@@ -2258,7 +2250,7 @@ static void test_commit_generation_lof() {
       std::string letters;
       for (int k = -3; k <= 3; k++) {
         auto copy = [&](int i) {
-          ProtConfig c = bench_settings();
+          ProtConfig c = reset_settings();
           c.lof = g.lof[i];
           c.resp.fill(g.resp[i]);
           return c;
@@ -2322,7 +2314,7 @@ static void test_commit_generation_slew() {
       std::string letters;
       for (int k = -2; k <= 4; k++) {
         auto copy = [&](int i) {
-          ProtConfig c = bench_settings();
+          ProtConfig c = reset_settings();
           c.ov_th = 20;
           c.uv_th = 20;
           c.slew = slew[i];

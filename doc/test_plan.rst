@@ -1227,6 +1227,78 @@ abs_hold_saturated_release   a hold raised by the absolute check in PARK,
                              them and the rail latches (response latch)
 ===========================  ================================================
 
+The commit generation cases run on every rail of both unit builds. The rail
+under test is ON with the bench's settings, and the other rail holds
+settings that no stimulus reaches, so a rail judged with its neighbour's
+copy shows in the outcome. One commit replaces the rail's thresholds and
+every PROT_RESP field together, and the placements make the new copy visible
+from two cycles before the class's read cycle to two cycles after its
+decision, one cycle apart. The expected outcome comes from the read cycle
+alone: a copy visible by then decides the event with its threshold and its
+response, and a later copy leaves the old one in force. The RTL and the
+model must both show the state sequence (ON, SHUTDOWN, then WAIT or
+LATCHED), the cycles in which SHUTDOWN begins and ends, and STATUS, and they
+are compared with each other in every cycle as well.
+
+===========================  ================================================
+test                         checks
+===========================  ================================================
+commit_generation_ov         an error sample in T against OV_TH 20 codes
+                             with hiccup and 120 codes with latch (-60 codes,
+                             fires only with the old copy), against 20 and
+                             40 codes in both response orders (-100 codes,
+                             fires with either), and against 120 then 20
+                             codes (fires only with the new copy), placed
+                             from T - 2 to T + 4. Also the release of a
+                             hold: a sample 10 codes above the reference
+                             with OV_REL 20 then 5 codes ends the hold only
+                             under the old copy, and the rail waits with the
+                             hiccup of the overvoltage although the commit
+                             brings latch
+commit_generation_uv         the same four cases with samples below the
+                             reference against UV_TH
+commit_generation_ot         a sensor code in T against OT_TH 756 and 800
+                             (780 fires only with the old copy), 756 and 770
+                             in both response orders (790), and 800 then 756
+commit_generation_vin_uv     a Vin code in T against the PROT_VIN threshold
+                             1600 and 1536 (1580 fires only with the old
+                             copy), 1600 and 1560 in both response orders
+                             (1500), and 1536 then 1600
+commit_generation_phase_oc   a current record in T with no on-time against
+                             PROT_OC limits 0x3C00 and 0x3E00 in the same
+                             four cases, the count going from 1 to 2, and
+                             PH_IND going from 150 to 1000 nH with an
+                             on-time of 12,800 (half ripple 600 and 90 LSB,
+                             the record 360 LSB under the limit), placed
+                             from T - 2 to T + 6 for the decision in T + 4,
+                             with ``prot_oc_cut`` compared every cycle
+commit_generation_total_oc   a total of 1500 against PROT_TOC 1000 and 2000,
+                             2500 against 1000 and 1200 in both response
+                             orders, and 1500 against 2000 then 1000. The
+                             limit and response of T + 1 decide, so a copy
+                             visible by T + 1 is the new one
+commit_generation_lof        the rail's samples stop after cycle s, so loss
+                             of feedback fires in D = s + 41 with PROT_LOF
+                             40 and hiccup. The commit brings latch with
+                             PROT_LOF 40, 50 or 30, and a fourth case swaps
+                             the responses at 40. Placed from D - 3 to
+                             D + 3, a copy visible by D fires with its own
+                             count and response (in s + 51 for 50, never
+                             for 30, which the counter has passed), and a
+                             later one fires in D with the old response
+commit_generation_slew       the DAC steps 100 codes up (undervoltage) or
+                             down (overvoltage) from an output that stays,
+                             with both thresholds at 20 codes and PROT_SLEW
+                             0x100, so the allowance would take 100 samples
+                             to cover the gap. The commit brings PROT_SLEW
+                             0x6400 and latch, placed from T - 2 to T + 4
+                             of the fourth sample after the step. With the
+                             copy visible by T the fourth sample adds
+                             0x6400, the fifth ends the hold and the sixth
+                             fires. With a later copy the seventh fires.
+                             The cycle of the trip, LATCHED and STATUS
+===========================  ================================================
+
 Known failures
 --------------
 

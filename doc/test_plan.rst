@@ -358,6 +358,54 @@ with the model. CAP_TIME holds the block's timestamp, so each capture's time
 is compared as its distance from the model's decision cycle, which must be
 the same for every capture.
 
+The ``prot_commit_sweep_`` tests put the commit generation case on the
+closed loop. The rail regulates at 0.75 V and 3% load with the old settings
+committed (thresholds and hiccup for every class, PROT_RETRY wait 0 and
+count 3) and the new ones in the shadows (latch for every class). One error
+sample, with ``eadc_valid`` in port cycle T, is forced to a code between the
+two thresholds, and the samples around it come from the plant. COMMIT is
+written with its access phase in one cycle from T - 19 to T + 8, one
+placement after another, and the rail is brought back to ON and the old
+settings committed again before each.
+
+The expected outcome of a placement comes from the boundary that carried the
+commit flag (``comp_boundary`` with ``reg_commit_armed``, confirmed by the
+compensator record 11 cycles later). A new copy visible by the sample's
+``efe_valid`` decides it with the new threshold, so no fault fires, and a
+later copy leaves the old threshold and the hiccup in force. The rail's
+state, ``prot_hold_low``, ``prot_start`` and STATUS are compared with the
+specification's cycles in every cycle from the COMMIT access to the restart
+(or to T + 96 when nothing fires), and STATUS and the class's CAP_VALUE are
+read back after each placement. No placement may latch the rail. The sweep
+must meet both generations, and every placement prints its outcome on a
+figure line.
+
+=============================  ================================================
+test                           checks
+=============================  ================================================
+prot_commit_sweep_ov           rail 0, PROT_VOUT 0x00780514 (OV_TH 20 codes,
+                               OV_REL 5) committed with hiccup and 0x00780578
+                               (OV_TH 120) in the shadows with latch, the
+                               sample at -60 codes. With the old copy OV
+                               fires in D = T + 5, the hold runs from D + 1,
+                               the next sample releases it, the rail is in
+                               WAIT one cycle and ``prot_start`` follows;
+                               with the new copy the rail stays ON with no
+                               STATUS bit. The capture holds the sample's
+                               ``efe_err``
+prot_commit_sweep_ov_rail1     large build, the same on rail 1 with rail 0 at
+                               its reset protection settings
+prot_commit_sweep_uv           rail 0, PROT_VOUT 0x00141464 (UV_TH 20 codes)
+                               committed with hiccup and 0x00781464 (UV_TH
+                               120) in the shadows with latch, the sample at
+                               +60 codes. With the old copy UV fires in D,
+                               the rail is SHUTDOWN in D + 1, WAIT in D + 2
+                               and starts in D + 3; with the new copy it
+                               stays ON
+prot_commit_sweep_uv_rail1     large build, the same on rail 1 with rail 0 at
+                               its reset protection settings
+=============================  ================================================
+
 A period change is a disturbance for the board. In the first period at the
 new length every phase keeps the offset of the old spacing, so it starts
 from the old valley current, and its mean current moves by half the change

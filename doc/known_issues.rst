@@ -219,9 +219,9 @@ Targets and budgets missed
    * - item
      - figure
    * - Area of the small build
-     - ``make synth-flat-small`` counts 184,694 cells flat at commit
-       4e998f4 against the budget of 55,000, and ``make synth-flat-large``
-       347,384 cells (doc/timing.rst). The largest savings left are a
+     - ``make synth-flat-small`` counts 184,368 cells flat at commit
+       01282ac against the budget of 55,000, and ``make synth-flat-large``
+       347,208 cells (doc/timing.rst). The largest savings left are a
        background factor engine with one shared multiplier in lvr_isn,
        narrower products in lvr_bal, and fewer window, min/max and snapshot
        flops in lvr_tel (about 1,060 per rail).

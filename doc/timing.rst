@@ -102,9 +102,9 @@ worst path of each register pair.
 Results
 -------
 
-Every figure below comes from ``make synth`` at commit 4e998f4, on a
-machine shared with layout runs. The RTL after that commit differs only in
-comments, so the figures hold for this release.
+Every figure below comes from ``make synth`` at commit 01282ac, on a
+machine shared with layout runs. The RTL of this release is that of
+01282ac.
 
 The hierarchical synthesis of each build (``make synth-hier-small`` and
 ``make synth-hier-large``) gives the size of each unit. lvr_ref of the
@@ -124,31 +124,32 @@ lvr_bal            13,535       22,733
 lvr_comp_dcm       14,289       21,321
 lvr_comp           13,809       18,469
 lvr_phm             9,146       17,366
-lvr_prot           10,060       14,105
+lvr_prot           10,248       14,230
 lvr_ref             2,831        5,498
 lvr_efe             2,411        2,549
 others                 61           97
-total             222,657      391,895
+total             222,845      392,020
 ============  ===========  ===========
 
 The flat netlists are the ones we time. The small build
-(``make synth-flat-small``) has 184,694 cells, 21,666 flops and 25,470
-square micrometres, and Yosys peaked at 1.1 GB. The large build
-(``make synth-flat-large``, with ABC's area script) has 347,384 cells,
-38,847 flops and 45,198 square micrometres, and Yosys with ABC peaked at
-5.7 GB. After 14,319 and 18,057 buffers from the resizer, no endpoint
-fails at either corner in either build. The worst slacks in picoseconds
-are:
+(``make synth-flat-small``) has 184,368 cells, 21,724 flops and 25,460
+square micrometres, and Yosys reported a peak of 1.1 GB. The large build
+(``make synth-flat-large``, with ABC's area script) has 347,208 cells,
+38,915 flops and 45,189 square micrometres, and Yosys reported 2.0 GB.
+After 14,328 and 18,160 buffers from the resizer, no endpoint fails at
+either corner in either build. The worst slacks in picoseconds are:
 
 =====  ===========  ===========  ===========  ===========  ========
 check  small WC     small BC     large WC     large BC     failing
 =====  ===========  ===========  ===========  ===========  ========
-setup  +352.6       +1140.3      +527.8       +1058.9      0
+setup  +279.3       +1146.0      +501.3       +1092.4      0
 hold   +35.3        +27.0        +35.3        +27.0        0
 =====  ===========  ===========  ===========  ===========  ========
 
-In both builds the worst setup path runs from ``pwm_cycle`` to
-``pwm_strobe_ton`` in the pulse guard of a phase slice of lvr_pwm. The
+In the small build the worst setup path runs from ``op_kind_s4`` of lvr_tel
+to the energy accumulator of the rail (``tel_energy``), and in the large
+build from ``pwm_cycle`` to ``pwm_strobe_ton`` in the pulse guard of a phase
+slice of lvr_pwm. The
 hierarchical netlists, timed the same way as a cross-check, have no failing
 endpoint either (+465.6 ps and +641.5 ps of setup slack at WC, +27.0 ps of
 hold slack at BC).
@@ -165,16 +166,17 @@ The configuration and the SDC are the same files as for ``make synth``.
 described under Constraints.
 
 The runs are named after their make target, for example
-``make pnr-small-comp``, and ``make pnr`` runs all 24 of them. lvr_ref has no
-size parameter, so the small build's run takes rail 0 and the large build's
-run rail 1. lvr_pwm of the large build is past 40,000 cells at 16 phases
-(91,173 in the hierarchical synthesis), and the small build's lvr_pwm has
-31,299 cells at 6 phases, so 8 phases would be close to the limit. Its run
-therefore uses 6 phases on 2 rails. Every phase of lvr_pwm has
-its own slice and the rail logic is shared, so the reduced run contains every
-kind of path of the 16-phase unit.
-The reset and converter-channel glue of lvr_top (lvr_rst_sync and
-lvr_cvt_gate) is not laid out on its own. The flat synthesis times it.
+``make pnr-small-comp``, and ``make pnr`` runs all 26 of them, 13 units per
+build. lvr_comp_dcm, which lvr_top instantiates beside lvr_comp, is a unit
+of its own. lvr_ref has no size parameter, so the small build's run takes
+rail 0 and the large build's run rail 1. In the hierarchical synthesis
+above, lvr_pwm of the large build has 80,984 cells at 16 phases, and the
+small build's has 28,822 at 6 phases, so 8 phases would be close to the
+40,000-cell limit. Its run therefore uses 6 phases on 2 rails. Every phase
+of lvr_pwm has its own slice and the rail logic is shared, so the reduced
+run contains every kind of path of the 16-phase unit. The reset and
+converter-channel glue of lvr_top (lvr_rst_sync and lvr_cvt_gate) is not
+laid out on its own. The flat synthesis times it.
 
 A run passes when every net is routed, the router reports no DRC violation,
 and no setup or hold slack is negative at either corner. After the flow's

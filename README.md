@@ -409,14 +409,15 @@ of the unit's bound checker, so every simulation checks it too.
 | `pwm_duty` | lvr_pwm_guard, reduced widths | on-time within each period at most its duty limit | BMC, 20 cycles |
 
 **Timing and area** (`make synth`, outside CI, before placement,
-doc/timing.rst): at commit 4e998f4, whose RTL is that of this release, the
-small build synthesizes flat to 184,694 cells, 21,666 flops and 25,470 um2
-(`make synth-flat-small`), with +352.6 ps of setup slack at the slow
+doc/timing.rst): at commit 01282ac, whose RTL is that of this release, the
+small build synthesizes flat to 184,368 cells, 21,724 flops and 25,460 um2
+(`make synth-flat-small`), with +279.3 ps of setup slack at the slow
 corner and +27.0 ps of hold slack at the fast one. The large build
-synthesizes flat with ABC's area script to 347,384 cells, 38,847 flops and
-45,198 um2 (`make synth-flat-large`), with +527.8 ps of setup and +27.0 ps
-of hold slack. No path fails in either. The worst path runs inside a phase
-slice of lvr_pwm in both.
+synthesizes flat with ABC's area script to 347,208 cells, 38,915 flops and
+45,189 um2 (`make synth-flat-large`), with +501.3 ps of setup and +27.0 ps
+of hold slack. No path fails in either. The worst setup path runs in the
+energy accumulator of lvr_tel on the small build and inside a phase slice
+of lvr_pwm on the large one.
 
 **Layout** (`make pnr`, outside CI): both builds are past 40,000 cells, so
 every unit of each build is laid out on its own with the stock OpenROAD

@@ -253,7 +253,7 @@ Targets and budgets missed
        models took about 19 minutes of CPU and 5.3 GB to verilate with
        ``-fno-inline``, and its compile of 1,446 C++ files was stopped
        before it ended, on the second attempt. ``make gate-x-small`` passes
-       on the netlist of 4e998f4 (reset from X in Icarus, every control
+       on the netlist of 01282ac (reset from X in Icarus, every control
        output known), and ``make gate-x-large`` has no result.
 
 Features of later releases

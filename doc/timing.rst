@@ -296,7 +296,7 @@ inputs and carries the stream monitor that the scoreboard needs, and the
 first clock on which any output of the two differs after reset stops the
 test.
 
-The flat netlist of the small build at commit 4e998f4, whose RTL is that
+The flat netlist of the small build at commit 01282ac, whose RTL is that
 of this release, leaves reset with every checked output known
 (``make gate-x-small``). The large build's check has no result.
 

@@ -454,7 +454,7 @@ Every net of these runs is routed.
 
 **Gate level** (`make gate`, outside CI): started from X in Icarus, the
 small build's synthesized flat netlist leaves reset with every control
-output known (`make gate-x-small`, netlist at commit 4e998f4). The large
+output known (`make gate-x-small`, netlist at commit 01282ac). The large
 build's reset check and the harness test on a netlist (`make
 gate-top-small`, whose build was stopped during its C++ compile) have no
 result.

@@ -294,8 +294,11 @@ Features of later releases
        where no criterion reads the time (the telemetry bring-up, the long
        energy run, the light-load soft-stop plateau and the transient
        records). Without coverage, the ``.ci/run`` of this release took
-       1,898 s (test 1,250 s, mutants 546 s) on 8 cores shared with two
-       layout runs, just over half an hour.
+       2,084 s (test 1,502 s, mutants 490 s) on 8 cores shared with two
+       layout runs, 35 minutes against the half hour that CI aims at. The
+       six top-level commit sweeps of protection take about a quarter of
+       an hour of CPU between them, most of it in the soft-starts after
+       their restarts at the reset SS_SLEW.
 
 Faults not yet mended
 ---------------------

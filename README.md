@@ -221,16 +221,18 @@ See doc/known_issues.rst.
 These figures come from runs on the RTL of this release. `.ci/run` (`make
 lint elab test formal mutants`, seed 7, the harness built without
 coverage) passes on both builds. The unit testbenches all pass (lvr_comp
-58, lvr_ff 18, lvr_pwm 58, lvr_prot 63, lvr_reg 8, the loop
-identification routine 5). The top-level suites ran 383 tests (192 small,
-191 large): 334 passed, and the 49 that failed are the known failures
+58, lvr_ff 18, lvr_pwm 58, lvr_prot 79, lvr_reg 8, the loop
+identification routine 5). The top-level suites ran 389 tests (194 small,
+195 large): 340 passed, and the 49 that failed are the known failures
 listed in `dv/tests/known_failures.txt` and grouped by cause in
 doc/known_issues.rst, most of them light-load starts in diode emulation on
 the large build, the core-rail boards' steps and releases, and slews
-faster than a board's rated rate. The figures of targets 1, 3 and 4, the
-continuous loop identification, the load line, the phase count, coverage
-and the CI times below were collected on earlier releases. The same tests
-pass on this one, and those figures were not collected again.
+faster than a board's rated rate. The CI times below come from that
+`.ci/run`, on a clean clone of this release on 8 cores shared with two
+layout runs. The figures of targets 1, 3 and 4, the continuous loop
+identification, the load line, the phase count and coverage were collected
+on earlier releases. The same tests pass on this one, and those figures
+were not collected again.
 
 **Coverage** (`make coverage` on the data of an earlier release's `.ci/run`
 with the harness built with coverage, outside CI): with
@@ -391,10 +393,9 @@ row is waived. M22 (diode emulation kept through a soft-stop) names
 `light_softstop_light`, which catches it, because
 `softstop_forced_conduction`, which catches it too, is a known failure.
 
-**CI time** (`.ci/run` on a clean clone of this release, 8 cores shared
-with two layout runs): lint 9 s, elab 6 s, test 1,250 s, formal 84 s and
-mutants 546 s, 1,898 s in all. The coverage run is outside CI (see the
-known issues).
+**CI time**: lint 6 s, elab 5 s, test 1,502 s, formal 74 s and mutants
+490 s, 2,084 s in all. The coverage run is outside CI (see the known
+issues).
 
 **Formal proofs** (`make formal`, in CI): SymbiYosys proves five
 properties of the units at small sizes. Each is also a concurrent assertion

@@ -196,37 +196,41 @@ release, except in the first large-nlt run (see below). Slacks are in
 picoseconds and areas in square micrometres. A run passes with every net
 routed, no DRC violation and no negative slack.
 
-=======================  ======  =======  ========  ========  =======  =======  ===  ========  =======
-target                   cells   area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted  commit
-=======================  ======  =======  ========  ========  =======  =======  ===  ========  =======
-``make pnr-small-efe``   2,746   299.9    +517.2    +878.9    +14.8    +28.1    0    0         a1c048b
-``make pnr-small-ref``   3,354   368.5    +366.9    +779.1    +8.4     +21.4    0    0         808f5c5
-``make pnr-small-phm``   9,687   1,166.4  +296.5    +804.8    +15.7    +18.3    0    0         808f5c5
-``make pnr-small-prot``  12,908  1,527.5  +457.7    +771.8    +15.8    +19.0    0    0         808f5c5
-``make pnr-small-bal``   14,937  1,851.5  +617.1    +827.2    +43.2    +19.6    0    0         808f5c5
-``make pnr-small-comp``  15,993  1,907.7  +191.1    +763.4    +29.6    +23.0    0    0         2609922
-``make pnr-small-ff``    18,467  2,226.1  +91.1     +798.1    +41.3    +28.8    0    0         4324726
-``make pnr-small-reg``   23,227  2,696.2  +72.8     +160.5    +42.5    +25.9    0    0         808f5c5
-``make pnr-small-nlt``   24,143  2,907.2  +367.4    +817.4    +49.3    +19.5    0    0         808f5c5
-``make pnr-large-efe``   2,923   323.7    +505.3    +872.0    +14.0    +32.3    0    0         a1c048b
-``make pnr-large-ref``   3,448   380.8    +428.6    +798.7    +9.7     +25.9    0    0         808f5c5
-``make pnr-large-prot``  19,019  2,224.7  +337.0    +760.3    +31.4    +15.6    0    0         808f5c5
-``make pnr-large-phm``   20,288  2,392.6  +111.4    +737.5    +39.5    +18.6    0    0         808f5c5
-``make pnr-large-ff``    25,409  3,031.1  +46.9     +776.6    +59.9    +31.0    0    0         4324726
-``make pnr-large-nlt``   49,183  5,861.7  -1.1      +762.6    +50.0    +16.5    0    0         4cc01e3
-``make pnr-large-nlt``   48,417  5,783.4  -2.7      +767.4    +49.5    +16.8    0    0         f973202
-=======================  ======  =======  ========  ========  =======  =======  ===  ========  =======
+===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
+target                       cells   area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted  commit
+===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
+``make pnr-small-efe``       2,746   299.9    +517.2    +878.9    +14.8    +28.1    0    0         a1c048b
+``make pnr-small-ref``       3,354   368.5    +366.9    +779.1    +8.4     +21.4    0    0         808f5c5
+``make pnr-small-phm``       9,687   1,166.4  +296.5    +804.8    +15.7    +18.3    0    0         808f5c5
+``make pnr-small-prot``      13,040  1,556.8  +448.0    +771.3    +24.0    +17.3    0    0         01282ac
+``make pnr-small-bal``       14,937  1,851.5  +617.1    +827.2    +43.2    +19.6    0    0         808f5c5
+``make pnr-small-comp``      15,993  1,907.7  +191.1    +763.4    +29.6    +23.0    0    0         2609922
+``make pnr-small-comp_dcm``  16,983  2,067.6  +294.8    +819.7    +45.2    +23.3    0    0         20fc6ff
+``make pnr-small-ff``        18,467  2,226.1  +91.1     +798.1    +41.3    +28.8    0    0         4324726
+``make pnr-small-tel``       19,351  2,482.8  +340.8    +810.3    +39.0    +25.9    0    0         01282ac
+``make pnr-small-reg``       23,227  2,696.2  +72.8     +160.5    +42.5    +25.9    0    0         808f5c5
+``make pnr-small-nlt``       24,143  2,907.2  +367.4    +817.4    +49.3    +19.5    0    0         808f5c5
+``make pnr-small-pwm``       32,131  3,675.8  +35.2     +735.6    +52.1    +21.0    0    0         01282ac
+``make pnr-large-efe``       2,923   323.7    +505.3    +872.0    +14.0    +32.3    0    0         a1c048b
+``make pnr-large-ref``       3,448   380.8    +428.6    +798.7    +9.7     +25.9    0    0         808f5c5
+``make pnr-large-prot``      19,330  2,252.3  +293.3    +769.8    +32.6    +16.6    0    0         01282ac
+``make pnr-large-phm``       20,288  2,392.6  +111.4    +737.5    +39.5    +18.6    0    0         808f5c5
+``make pnr-large-ff``        25,409  3,031.1  +46.9     +776.6    +59.9    +31.0    0    0         4324726
+``make pnr-large-comp_dcm``  25,762  3,070.5  +333.6    +811.6    +50.8    +23.9    0    0         20fc6ff
+``make pnr-large-nlt``       49,183  5,861.7  -1.1      +762.6    +50.0    +16.5    0    0         4cc01e3
+``make pnr-large-nlt``       48,417  5,783.4  -2.7      +767.4    +49.5    +16.8    0    0         f973202
+===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 
-Fourteen of the 24 runs pass, and large-nlt fails setup at WC on both of
+Eighteen of the 26 runs pass, and large-nlt fails setup at WC on both of
 its runs, on paths from the ``efe_err`` port to the event state that carry
 about 150 ps of hold buffers placed on the input. The first large-nlt run
-predates the parallel sample tests of lvr_nlt (f973202), which shorten
-that path, and the second has the RTL of this release. Detailed routing of
+predates the parallel sample tests of lvr_nlt (f973202), which shorten that
+path, and the second has the RTL of this release. Detailed routing of
 lvr_isn needs more memory than the machine's 23 GB allows beside other
-runs, so the two isn runs have no figure. The other seven (small-pwm,
-small-tel, large-bal, large-comp, large-pwm, large-reg and large-tel) have
-no figure either, because they were not run to their end. The lvr_ff runs
-take the timing exception on ``ff_filt_u`` described under Constraints.
+runs, so the two isn runs have no figure. The other five (large-bal,
+large-comp, large-tel, large-reg and large-pwm) have no figure either,
+because they were not run to their end. The lvr_ff runs take the timing
+exception on ``ff_filt_u`` described under Constraints.
 
 The unit runs compose only as far as their budgets go. Hold between two
 units is checked in neither run, because each run builds its own clock tree

@@ -421,35 +421,41 @@ energy accumulator of lvr_tel on the small build and inside a phase slice
 of lvr_pwm on the large one.
 
 **Layout** (`make pnr`, outside CI): both builds are past 40,000 cells, so
-every unit of each build is laid out on its own with the stock OpenROAD
-flow on ASAP7 at 2.5 ns, slow (WC) and fast (BC) corners, from one
+each of the 13 units of each build is laid out on its own with the stock
+OpenROAD flow on ASAP7 at 2.5 ns, slow (WC) and fast (BC) corners, from one
 `syn/config.mk` and one SDC. A unit's inputs get 40% of the cycle and its
 outputs 60%, so a path between two units gets one period in total, and the
 ports of lvr_small and lvr_large keep 40% each. lvr_pwm of the large build
-runs at 6 phases on 2 rails, because at 16 phases it is 80,984 cells.
-Hold between separately built clock trees is not checked by the unit runs,
-nor is recovery of the synchronized reset. `make pnr-report` reads the
-flow's reports. Fourteen of the 24 runs finished on this machine and
-pass, at the commits given below, whose unit RTL is that of this release.
-`make pnr-large-nlt` fails setup at WC by 2.7 ps, and the other nine did
-not reach their end; all ten are listed in the known issues:
+runs at 6 phases on 2 rails, because at 16 phases it is 80,984 cells. Hold
+between separately built clock trees is not checked by the unit runs, nor
+is recovery of the synchronized reset. `make pnr-report` reads the flow's
+reports. Eighteen of the 26 runs finished on this machine and pass, at the
+commits given below, whose unit RTL is that of this release.
+`make pnr-large-nlt` fails setup at WC by 2.7 ps, the two lvr_isn runs
+exceed the machine's memory, and large-bal, large-comp, large-tel,
+large-reg and large-pwm did not reach their end; all eight are listed in
+the known issues:
 
 | target | cells | area (um2) | WC setup (ps) | BC setup (ps) | WC hold (ps) | BC hold (ps) | DRC | commit |
 |---|---|---|---|---|---|---|---|---|
 | `make pnr-small-efe` | 2,746 | 299.9 | +517.2 | +878.9 | +14.8 | +28.1 | 0 | a1c048b |
 | `make pnr-small-ref` | 3,354 | 368.5 | +366.9 | +779.1 | +8.4 | +21.4 | 0 | 808f5c5 |
 | `make pnr-small-phm` | 9,687 | 1,166.4 | +296.5 | +804.8 | +15.7 | +18.3 | 0 | 808f5c5 |
-| `make pnr-small-prot` | 12,908 | 1,527.5 | +457.7 | +771.8 | +15.8 | +19.0 | 0 | 808f5c5 |
+| `make pnr-small-prot` | 13,040 | 1,556.8 | +448.0 | +771.3 | +24.0 | +17.3 | 0 | 01282ac |
 | `make pnr-small-bal` | 14,937 | 1,851.5 | +617.1 | +827.2 | +43.2 | +19.6 | 0 | 808f5c5 |
 | `make pnr-small-comp` | 15,993 | 1,907.7 | +191.1 | +763.4 | +29.6 | +23.0 | 0 | 2609922 |
+| `make pnr-small-comp_dcm` | 16,983 | 2,067.6 | +294.8 | +819.7 | +45.2 | +23.3 | 0 | 20fc6ff |
 | `make pnr-small-ff` | 18,467 | 2,226.1 | +91.1 | +798.1 | +41.3 | +28.8 | 0 | 4324726 |
+| `make pnr-small-tel` | 19,351 | 2,482.8 | +340.8 | +810.3 | +39.0 | +25.9 | 0 | 01282ac |
 | `make pnr-small-reg` | 23,227 | 2,696.2 | +72.8 | +160.5 | +42.5 | +25.9 | 0 | 808f5c5 |
 | `make pnr-small-nlt` | 24,143 | 2,907.2 | +367.4 | +817.4 | +49.3 | +19.5 | 0 | 808f5c5 |
+| `make pnr-small-pwm` | 32,131 | 3,675.8 | +35.2 | +735.6 | +52.1 | +21.0 | 0 | 01282ac |
 | `make pnr-large-efe` | 2,923 | 323.7 | +505.3 | +872.0 | +14.0 | +32.3 | 0 | a1c048b |
 | `make pnr-large-ref` | 3,448 | 380.8 | +428.6 | +798.7 | +9.7 | +25.9 | 0 | 808f5c5 |
-| `make pnr-large-prot` | 19,019 | 2,224.7 | +337.0 | +760.3 | +31.4 | +15.6 | 0 | 808f5c5 |
+| `make pnr-large-prot` | 19,330 | 2,252.3 | +293.3 | +769.8 | +32.6 | +16.6 | 0 | 01282ac |
 | `make pnr-large-phm` | 20,288 | 2,392.6 | +111.4 | +737.5 | +39.5 | +18.6 | 0 | 808f5c5 |
 | `make pnr-large-ff` | 25,409 | 3,031.1 | +46.9 | +776.6 | +59.9 | +31.0 | 0 | 4324726 |
+| `make pnr-large-comp_dcm` | 25,762 | 3,070.5 | +333.6 | +811.6 | +50.8 | +23.9 | 0 | 20fc6ff |
 
 Every net of these runs is routed.
 

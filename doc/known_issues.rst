@@ -235,7 +235,7 @@ Targets and budgets missed
        measured again.
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
-       SDC. Eighteen of the 26 runs pass (doc/timing.rst, with the commit of
+       SDC. Nineteen of the 26 runs pass (doc/timing.rst, with the commit of
        each). ``make pnr-large-nlt`` fails setup at WC on both attempts, by
        1.1 ps at 4cc01e3 and by 2.7 ps at f973202 (the RTL of this release),
        on paths from the ``efe_err`` port (1000 ps input delay) to the event
@@ -243,17 +243,18 @@ Targets and budgets missed
        the flow put on the input. Detailed routing of lvr_isn needs more
        memory than the machine gives: ``make pnr-large-isn`` reached 22.9 GB
        of 23 GB and was stopped, and ``make pnr-small-isn`` was stopped by
-       the kernel at 12 GB beside another run. large-bal, large-comp,
-       large-tel, large-reg and large-pwm have no figure, because they were
-       not run to their end.
+       the kernel at 12 GB beside another run. large-bal, large-tel,
+       large-reg and large-pwm have no figure, because they were not run to
+       their end.
    * - Gate-level test in the harness
      - ``make gate-top-small`` has no result. Verilator's build of the
        174,425-cell flat netlist of an earlier release with the ASAP7 cell
        models took about 19 minutes of CPU and 5.3 GB to verilate with
        ``-fno-inline``, and its compile of 1,446 C++ files was stopped
-       before it ended, on the second attempt. ``make gate-x-small`` passes
-       on the netlist of 01282ac (reset from X in Icarus, every control
-       output known), and ``make gate-x-large`` has no result.
+       before it ended, on the second attempt, and ``make gate-top-large``
+       was not run. ``make gate-x-small`` and ``make gate-x-large`` pass on
+       the netlists of 01282ac (reset from X in Icarus, every control
+       output known).
 
 Features of later releases
 --------------------------

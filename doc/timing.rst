@@ -196,7 +196,7 @@ release, except in the first large-nlt run (see below). Slacks are in
 picoseconds and areas in square micrometres. A run passes with every net
 routed, no DRC violation and no negative slack.
 
-===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
+===============================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 target                       cells   area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted  commit
 ===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 ``make pnr-small-efe``       2,746   299.9    +517.2    +878.9    +14.8    +28.1    0    0         a1c048b
@@ -215,22 +215,23 @@ target                       cells   area     setup WC  setup BC  hold WC  hold 
 ``make pnr-large-ref``       3,448   380.8    +428.6    +798.7    +9.7     +25.9    0    0         808f5c5
 ``make pnr-large-prot``      19,330  2,252.3  +293.3    +769.8    +32.6    +16.6    0    0         01282ac
 ``make pnr-large-phm``       20,288  2,392.6  +111.4    +737.5    +39.5    +18.6    0    0         808f5c5
+``make pnr-large-comp``      23,762  2,746.6  +355.7    +769.1    +41.4    +21.5    0    0         01282ac
 ``make pnr-large-ff``        25,409  3,031.1  +46.9     +776.6    +59.9    +31.0    0    0         4324726
 ``make pnr-large-comp_dcm``  25,762  3,070.5  +333.6    +811.6    +50.8    +23.9    0    0         20fc6ff
 ``make pnr-large-nlt``       49,183  5,861.7  -1.1      +762.6    +50.0    +16.5    0    0         4cc01e3
 ``make pnr-large-nlt``       48,417  5,783.4  -2.7      +767.4    +49.5    +16.8    0    0         f973202
 ===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 
-Eighteen of the 26 runs pass, and large-nlt fails setup at WC on both of
+Nineteen of the 26 runs pass, and large-nlt fails setup at WC on both of
 its runs, on paths from the ``efe_err`` port to the event state that carry
 about 150 ps of hold buffers placed on the input. The first large-nlt run
 predates the parallel sample tests of lvr_nlt (f973202), which shorten that
 path, and the second has the RTL of this release. Detailed routing of
 lvr_isn needs more memory than the machine's 23 GB allows beside other
-runs, so the two isn runs have no figure. The other five (large-bal,
-large-comp, large-tel, large-reg and large-pwm) have no figure either,
-because they were not run to their end. The lvr_ff runs take the timing
-exception on ``ff_filt_u`` described under Constraints.
+runs, so the two isn runs have no figure. The other four (large-bal,
+large-tel, large-reg and large-pwm) have no figure either, because they
+were not run to their end. The lvr_ff runs take the timing exception on
+``ff_filt_u`` described under Constraints.
 
 The unit runs compose only as far as their budgets go. Hold between two
 units is checked in neither run, because each run builds its own clock tree
@@ -300,9 +301,10 @@ inputs and carries the stream monitor that the scoreboard needs, and the
 first clock on which any output of the two differs after reset stops the
 test.
 
-The flat netlist of the small build at commit 01282ac, whose RTL is that
-of this release, leaves reset with every checked output known
-(``make gate-x-small``). The large build's check has no result.
+The flat netlists of both builds at commit 01282ac, whose RTL is that of
+this release, leave reset with every checked output known
+(``make gate-x-small`` and ``make gate-x-large``). The large build's check
+took 9.6 minutes and 4.5 GB in Icarus.
 
 The Verilator build of ``make gate-top-small`` had never finished. We
 traced it to Verilator itself, not to gcc. Its passes grow faster than

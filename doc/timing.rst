@@ -196,7 +196,7 @@ release, except in the first large-nlt run (see below). Slacks are in
 picoseconds and areas in square micrometres. A run passes with every net
 routed, no DRC violation and no negative slack.
 
-===============================  ======  =======  ========  ========  =======  =======  ===  ========  =======
+===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 target                       cells   area     setup WC  setup BC  hold WC  hold BC  DRC  unrouted  commit
 ===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 ``make pnr-small-efe``       2,746   299.9    +517.2    +878.9    +14.8    +28.1    0    0         a1c048b

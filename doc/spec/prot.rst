@@ -23,18 +23,17 @@ the cycles given below.
 picks its response from the committed copy of one cycle, the cycle in which
 it reads its thresholds:
 
-==================  ===================  ==================================
-class               read cycle           settings read there
-==================  ===================  ==================================
-overvoltage         T (``efe_valid``)    OV_TH, OV_REL, PROT_SLEW, response
-undervoltage        T (``efe_valid``)    UV_TH, PROT_SLEW, response
-overtemperature     T (``tadc_ok``)      OT_TH, OT release, response
-input undervoltage  T (``ff_vin_valid``) PROT_VIN threshold, response
-phase overcurrent   T (``isn_valid``)    PROT_OC limit and count, PH_IND,
-                                         response
-total overcurrent   T + 1                PROT_TOC limit, response
-loss of feedback    D                    PROT_LOF, response
-==================  ===================  ==================================
+==================  ====================  =========================================
+class               read cycle            settings read there
+==================  ====================  =========================================
+overvoltage         T (``efe_valid``)     OV_TH, OV_REL, PROT_SLEW, response
+undervoltage        T (``efe_valid``)     UV_TH, PROT_SLEW, response
+overtemperature     T (``tadc_ok``)       OT_TH, OT release, response
+input undervoltage  T (``ff_vin_valid``)  PROT_VIN threshold, response
+phase overcurrent   T (``isn_valid``)     PROT_OC limit and count, PH_IND, response
+total overcurrent   T + 1                 PROT_TOC limit, response
+loss of feedback    D                     PROT_LOF, response
+==================  ====================  =========================================
 
 The class's PROT_RESP field travels with the event down the same pipeline
 as its comparison, so a commit that lvr_reg applies between the read cycle

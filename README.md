@@ -421,18 +421,18 @@ energy accumulator of lvr_tel on the small build and inside a phase slice
 of lvr_pwm on the large one.
 
 **Layout** (`make pnr`, outside CI): both builds are past 40,000 cells, so
-each of the 13 units of each build is laid out on its own with the stock
-OpenROAD flow on ASAP7 at 2.5 ns, slow (WC) and fast (BC) corners, from one
-`syn/config.mk` and one SDC. A unit's inputs get 40% of the cycle and its
-outputs 60%, so a path between two units gets one period in total, and the
-ports of lvr_small and lvr_large keep 40% each. lvr_pwm of the large build
-runs at 6 phases on 2 rails, because at 16 phases it is 80,984 cells. Hold
-between separately built clock trees is not checked by the unit runs, nor
-is recovery of the synchronized reset. `make pnr-report` reads the flow's
-reports. Nineteen of the 26 runs finished on this machine and pass, at the
-commits given below, whose unit RTL is that of this release.
-`make pnr-large-nlt` fails setup at WC by 2.7 ps, the two lvr_isn runs
-exceed the machine's memory, and large-bal, large-tel, large-reg and
+`make pnr` takes each of the 13 units of each build as a run of its own in
+the stock OpenROAD flow on ASAP7 at 2.5 ns, slow (WC) and fast (BC)
+corners, from one `syn/config.mk` and one SDC. A unit's inputs get 40% of
+the cycle and its outputs 60%, so a path between two units gets one period
+in total, and the ports of lvr_small and lvr_large keep 40% each. lvr_pwm
+of the large build runs at 6 phases on 2 rails, because at 16 phases it is
+80,984 cells. Hold between separately built clock trees is not checked by
+the unit runs, nor is recovery of the synchronized reset. `make pnr-report`
+reads the flow's reports. Nineteen of the 26 runs finished on this machine
+and pass, at the commits given below, whose unit RTL is that of this
+release. `make pnr-large-nlt` fails setup at WC by 2.7 ps, the two lvr_isn
+runs exceed the machine's memory, and large-bal, large-tel, large-reg and
 large-pwm did not reach their end; all seven are listed in the known
 issues:
 

@@ -15,6 +15,11 @@ PNR_SIZES_small-ref = RAIL 0
 PNR_SIZES_large-ref = RAIL 1
 PNR_SIZES_large-pwm = NUM_RAILS 2 NUM_PHASES 6
 
+# Flow settings of single runs
+# lvr_reg of the large build has 6,060 ports, more than the pin slots on the
+# edge of a die at 40% utilization (4,616), so its die is made larger.
+PNR_FLOW_large-reg = CORE_UTILIZATION=22
+
 pnr_build = $(word 1,$(subst -, ,$(1)))
 pnr_unit = $(word 2,$(subst -, ,$(1)))
 pnr_sizes = $(if $(PNR_SIZES_$(1)),$(PNR_SIZES_$(1)),$(PNR_SIZES_$(call pnr_build,$(1))))
@@ -30,7 +35,7 @@ $(PNR_RUNS:%=pnr-%): pnr-%: synth-flow-home
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk LVR_ROOT=$(abspath $(LVR_ROOT)) \
 	  LVR_BUILD=$(call pnr_build,$*) LVR_UNIT=$(call pnr_unit,$*) \
 	  VERILOG_TOP_PARAMS="$(call pnr_sizes,$*)" \
-	  NUM_CORES=2 WORK_HOME=$(PNR_DIR)/$*
+	  $(PNR_FLOW_$*) NUM_CORES=2 WORK_HOME=$(PNR_DIR)/$*
 	python3 syn/pnr_report.py $(PNR_DIR) $*
 
 # Table of every run, failing on a missing or failing run

@@ -163,7 +163,10 @@ both corners. Each unit of a build is one run, with the unit module as the
 top and the build's sizes passed as top parameters (``VERILOG_TOP_PARAMS``).
 The configuration and the SDC are the same files as for ``make synth``.
 ``LVR_UNIT`` selects the top, and the SDC gives a unit the port budgets
-described under Constraints.
+described under Constraints. One run differs. lvr_reg of the large build
+has 6,060 ports, more than the 4,616 pin slots on the edge of a die at the
+usual 40% utilization, so its run places it at 22% (``PNR_FLOW_large-reg``
+in ``syn/pnr.mk``).
 
 The runs are named after their make target, for example
 ``make pnr-small-comp``, and ``make pnr`` runs all 26 of them, 13 units per
@@ -215,6 +218,7 @@ target                       cells   area     setup WC  setup BC  hold WC  hold 
 ``make pnr-large-ref``       3,448   380.8    +428.6    +798.7    +9.7     +25.9    0    0         808f5c5
 ``make pnr-large-prot``      19,330  2,252.3  +293.3    +769.8    +32.6    +16.6    0    0         01282ac
 ``make pnr-large-phm``       20,288  2,392.6  +111.4    +737.5    +39.5    +18.6    0    0         808f5c5
+``make pnr-large-bal``       22,966  2,938.8  +186.1    +819.0    +52.4    +21.6    0    0         01282ac
 ``make pnr-large-comp``      23,762  2,746.6  +355.7    +769.1    +41.4    +21.5    0    0         01282ac
 ``make pnr-large-ff``        25,409  3,031.1  +46.9     +776.6    +59.9    +31.0    0    0         4324726
 ``make pnr-large-comp_dcm``  25,762  3,070.5  +333.6    +811.6    +50.8    +23.9    0    0         20fc6ff
@@ -222,16 +226,16 @@ target                       cells   area     setup WC  setup BC  hold WC  hold 
 ``make pnr-large-nlt``       48,417  5,783.4  -2.7      +767.4    +49.5    +16.8    0    0         f973202
 ===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 
-Nineteen of the 26 runs pass, and large-nlt fails setup at WC on both of
-its runs, on paths from the ``efe_err`` port to the event state that carry
+Twenty of the 26 runs pass, and large-nlt fails setup at WC on both of its
+runs, on paths from the ``efe_err`` port to the event state that carry
 about 150 ps of hold buffers placed on the input. The first large-nlt run
 predates the parallel sample tests of lvr_nlt (f973202), which shorten that
 path, and the second has the RTL of this release. Detailed routing of
 lvr_isn needs more memory than the machine's 23 GB allows beside other
-runs, so the two isn runs have no figure. The other four (large-bal,
-large-tel, large-reg and large-pwm) have no figure either, because they
-were not run to their end. The lvr_ff runs take the timing exception on
-``ff_filt_u`` described under Constraints.
+runs, so the two isn runs have no figure. The other three (large-tel,
+large-reg and large-pwm) have no figure either, because they were not run
+to their end. The lvr_ff runs take the timing exception on ``ff_filt_u``
+described under Constraints.
 
 The unit runs compose only as far as their budgets go. Hold between two
 units is checked in neither run, because each run builds its own clock tree

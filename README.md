@@ -429,12 +429,11 @@ in total, and the ports of lvr_small and lvr_large keep 40% each. lvr_pwm
 of the large build runs at 6 phases on 2 rails, because at 16 phases it is
 80,984 cells. Hold between separately built clock trees is not checked by
 the unit runs, nor is recovery of the synchronized reset. `make pnr-report`
-reads the flow's reports. Nineteen of the 26 runs finished on this machine
+reads the flow's reports. Twenty of the 26 runs finished on this machine
 and pass, at the commits given below, whose unit RTL is that of this
 release. `make pnr-large-nlt` fails setup at WC by 2.7 ps, the two lvr_isn
-runs exceed the machine's memory, and large-bal, large-tel, large-reg and
-large-pwm did not reach their end; all seven are listed in the known
-issues:
+runs exceed the machine's memory, and large-tel, large-reg and large-pwm
+did not reach their end; all six are listed in the known issues:
 
 | target | cells | area (um2) | WC setup (ps) | BC setup (ps) | WC hold (ps) | BC hold (ps) | DRC | commit |
 |---|---|---|---|---|---|---|---|---|
@@ -454,6 +453,7 @@ issues:
 | `make pnr-large-ref` | 3,448 | 380.8 | +428.6 | +798.7 | +9.7 | +25.9 | 0 | 808f5c5 |
 | `make pnr-large-prot` | 19,330 | 2,252.3 | +293.3 | +769.8 | +32.6 | +16.6 | 0 | 01282ac |
 | `make pnr-large-phm` | 20,288 | 2,392.6 | +111.4 | +737.5 | +39.5 | +18.6 | 0 | 808f5c5 |
+| `make pnr-large-bal` | 22,966 | 2,938.8 | +186.1 | +819.0 | +52.4 | +21.6 | 0 | 01282ac |
 | `make pnr-large-comp` | 23,762 | 2,746.6 | +355.7 | +769.1 | +41.4 | +21.5 | 0 | 01282ac |
 | `make pnr-large-ff` | 25,409 | 3,031.1 | +46.9 | +776.6 | +59.9 | +31.0 | 0 | 4324726 |
 | `make pnr-large-comp_dcm` | 25,762 | 3,070.5 | +333.6 | +811.6 | +50.8 | +23.9 | 0 | 20fc6ff |

@@ -235,16 +235,19 @@ Targets and budgets missed
        measured again.
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
-       SDC. Twenty of the 26 runs pass (doc/timing.rst, with the commit of
-       each). ``make pnr-large-nlt`` fails setup at WC on both attempts, by
-       1.1 ps at 4cc01e3 and by 2.7 ps at f973202 (the RTL of this release),
-       on paths from the ``efe_err`` port (1000 ps input delay) to the event
-       state and ``nlt_blank``, which carry about 150 ps of hold buffers that
-       the flow put on the input. Detailed routing of lvr_isn needs more
-       memory than the machine gives: ``make pnr-large-isn`` reached 22.9 GB
-       of 23 GB and was stopped, and ``make pnr-small-isn`` was stopped by
-       the kernel at 12 GB beside another run. large-tel, large-reg and
-       large-pwm have no figure, because they were not run to their end.
+       SDC. Twenty-one of the 26 runs pass (doc/timing.rst, with the commit
+       of each). ``make pnr-large-nlt`` fails setup at WC on both attempts,
+       by 1.1 ps at 4cc01e3 and by 2.7 ps at f973202 (the RTL of this
+       release), on paths from the ``efe_err`` port (1000 ps input delay) to
+       the event state and ``nlt_blank``, which carry about 150 ps of hold
+       buffers that the flow put on the input. Detailed routing of lvr_isn
+       needs more memory than the machine gives: ``make pnr-large-isn``
+       reached 22.9 GB of 23 GB and was stopped, and ``make pnr-small-isn``
+       was stopped by the kernel at 12 GB beside another run. large-reg has no
+       figure: its first run stopped at pin placement (6,060 ports against
+       4,616 pin slots at 40% utilization), and the run at 22% (cd62171)
+       had not finished detailed routing, at 15 GB, when the release was
+       made. large-pwm was not run.
    * - Gate-level test in the harness
      - ``make gate-top-small`` has no result. Verilator's build of the
        174,425-cell flat netlist of an earlier release with the ASAP7 cell

@@ -222,20 +222,23 @@ target                       cells   area     setup WC  setup BC  hold WC  hold 
 ``make pnr-large-comp``      23,762  2,746.6  +355.7    +769.1    +41.4    +21.5    0    0         01282ac
 ``make pnr-large-ff``        25,409  3,031.1  +46.9     +776.6    +59.9    +31.0    0    0         4324726
 ``make pnr-large-comp_dcm``  25,762  3,070.5  +333.6    +811.6    +50.8    +23.9    0    0         20fc6ff
+``make pnr-large-tel``       34,286  4,396.1  +340.3    +771.5    +52.3    +20.8    0    0         01282ac
 ``make pnr-large-nlt``       49,183  5,861.7  -1.1      +762.6    +50.0    +16.5    0    0         4cc01e3
 ``make pnr-large-nlt``       48,417  5,783.4  -2.7      +767.4    +49.5    +16.8    0    0         f973202
 ===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 
-Twenty of the 26 runs pass, and large-nlt fails setup at WC on both of its
-runs, on paths from the ``efe_err`` port to the event state that carry
+Twenty-one of the 26 runs pass, and large-nlt fails setup at WC on both of
+its runs, on paths from the ``efe_err`` port to the event state that carry
 about 150 ps of hold buffers placed on the input. The first large-nlt run
 predates the parallel sample tests of lvr_nlt (f973202), which shorten that
 path, and the second has the RTL of this release. Detailed routing of
 lvr_isn needs more memory than the machine's 23 GB allows beside other
-runs, so the two isn runs have no figure. The other three (large-tel,
-large-reg and large-pwm) have no figure either, because they were not run
-to their end. The lvr_ff runs take the timing exception on ``ff_filt_u``
-described under Constraints.
+runs, so the two isn runs have no figure. large-reg has no figure either.
+Its first run stopped at pin placement at 40% utilization, and the run at
+22% (commit cd62171) had not finished detailed routing, at 15 GB, when these
+figures were collected. large-pwm was not run.
+The lvr_ff runs take the timing exception on ``ff_filt_u`` described under
+Constraints.
 
 The unit runs compose only as far as their budgets go. Hold between two
 units is checked in neither run, because each run builds its own clock tree

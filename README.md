@@ -429,11 +429,11 @@ in total, and the ports of lvr_small and lvr_large keep 40% each. lvr_pwm
 of the large build runs at 6 phases on 2 rails, because at 16 phases it is
 80,984 cells. Hold between separately built clock trees is not checked by
 the unit runs, nor is recovery of the synchronized reset. `make pnr-report`
-reads the flow's reports. Twenty of the 26 runs finished on this machine
-and pass, at the commits given below, whose unit RTL is that of this
-release. `make pnr-large-nlt` fails setup at WC by 2.7 ps, the two lvr_isn
-runs exceed the machine's memory, and large-tel, large-reg and large-pwm
-did not reach their end; all six are listed in the known issues:
+reads the flow's reports. Twenty-one of the 26 runs finished on this
+machine and pass, at the commits given below, whose unit RTL is that of
+this release. `make pnr-large-nlt` fails setup at WC by 2.7 ps, the two
+lvr_isn runs exceed the machine's memory, large-reg did not reach its end
+and large-pwm was not run; all five are listed in the known issues:
 
 | target | cells | area (um2) | WC setup (ps) | BC setup (ps) | WC hold (ps) | BC hold (ps) | DRC | commit |
 |---|---|---|---|---|---|---|---|---|
@@ -457,6 +457,7 @@ did not reach their end; all six are listed in the known issues:
 | `make pnr-large-comp` | 23,762 | 2,746.6 | +355.7 | +769.1 | +41.4 | +21.5 | 0 | 01282ac |
 | `make pnr-large-ff` | 25,409 | 3,031.1 | +46.9 | +776.6 | +59.9 | +31.0 | 0 | 4324726 |
 | `make pnr-large-comp_dcm` | 25,762 | 3,070.5 | +333.6 | +811.6 | +50.8 | +23.9 | 0 | 20fc6ff |
+| `make pnr-large-tel` | 34,286 | 4,396.1 | +340.3 | +771.5 | +52.3 | +20.8 | 0 | 01282ac |
 
 Every net of these runs is routed.
 

@@ -1279,12 +1279,17 @@ private:
     uint64_t next_ = 0;
 };
 
-// The efe_valid cycle of the first calibrated sample of a rail at or after
-// a port cycle, or 0
-uint64_t efe_cycle_from(const TestEnv& env, int rail, uint64_t port_cycle) {
+// The first calibrated sample of a rail at or after a port cycle, and its
+// efe_valid cycle (0 when there is none)
+const EfeRecord* efe_record_from(const TestEnv& env, int rail, uint64_t port_cycle) {
     for (const EfeRecord& e : env.h.efe_log)
-        if (e.rail == rail && e.cycle >= port_cycle) return e.cycle;
-    return 0;
+        if (e.rail == rail && e.cycle >= port_cycle) return &e;
+    return nullptr;
+}
+
+uint64_t efe_cycle_from(const TestEnv& env, int rail, uint64_t port_cycle) {
+    const EfeRecord* e = efe_record_from(env, rail, port_cycle);
+    return e ? e->cycle : 0;
 }
 
 // Rail 0's enable and sequencer outputs and its phases' drive in every cycle,
@@ -1580,12 +1585,6 @@ bool release_sample(int32_t err, bool sat, uint32_t vout) {
 int class_response(uint32_t resp, int cls) {
     const int code = static_cast<int>((resp >> LVR_PROT_RESP_SHIFT(cls)) & 3u);
     return code == 3 ? LVR_RESP_LATCH : code;
-}
-
-const EfeRecord* efe_record_from(const TestEnv& env, int rail, uint64_t port_cycle) {
-    for (const EfeRecord& e : env.h.efe_log)
-        if (e.rail == rail && e.cycle >= port_cycle) return &e;
-    return nullptr;
 }
 
 struct RailSnap {

@@ -1913,6 +1913,15 @@ static ProtConfig quiet_settings() {
   return c;
 }
 
+// Reset with the phases split between the rails, rail r on its own settings
+// and every other rail on the quiet ones
+static void isolate_rail(Tb& tb, int r, const ProtConfig& c) {
+  tb.reset();
+  tb.in_.phase_map = split_map();
+  tb.cfg_.assign(kRails, quiet_settings());
+  tb.cfg_[r] = c;
+}
+
 // Collapsed state sequence of one rail as the RTL and the model show it, with
 // the first cycle in which each state is visible
 struct StateTrace {
@@ -2066,10 +2075,7 @@ static char generation_placement(Tb& tb, const GenerationClass& gc, int r, const
     if (gc.cls == FC_PHASE_OC) c.oc_cnt = g.count[i];
     return c;
   };
-  tb.reset();
-  tb.in_.phase_map = split_map();
-  tb.cfg_.assign(kRails, quiet_settings());
-  tb.cfg_[r] = copy(0);
+  isolate_rail(tb, r, copy(0));
   const int phase = tb.first_phase(r);
   tb.in_.ph_ind[phase] = g.ind[0];
   bring_up(tb);
@@ -2114,10 +2120,7 @@ static char generation_release(Tb& tb, int r, int k) {
     c.resp.fill(i ? RESP_LATCH : RESP_HICCUP);
     return c;
   };
-  tb.reset();
-  tb.in_.phase_map = split_map();
-  tb.cfg_.assign(kRails, quiet_settings());
-  tb.cfg_[r] = copy(0);
+  isolate_rail(tb, r, copy(0));
   bring_up(tb);
   tb.stream_on_[r] = false;
   while (!sample_slot(tb, r)) tb.tick();
@@ -2255,10 +2258,7 @@ static void test_commit_generation_lof() {
           c.resp.fill(g.resp[i]);
           return c;
         };
-        tb.reset();
-        tb.in_.phase_map = split_map();
-        tb.cfg_.assign(kRails, quiet_settings());
-        tb.cfg_[r] = copy(0);
+        isolate_rail(tb, r, copy(0));
         bring_up(tb);
         while (!sample_slot(tb, r)) tb.tick();
         const uint64_t s = tb.cycle_ + 2 * kSamplePeriod;
@@ -2321,10 +2321,7 @@ static void test_commit_generation_slew() {
           c.resp.fill(i ? RESP_LATCH : RESP_HICCUP);
           return c;
         };
-        tb.reset();
-        tb.in_.phase_map = split_map();
-        tb.cfg_.assign(kRails, quiet_settings());
-        tb.cfg_[r] = copy(0);
+        isolate_rail(tb, r, copy(0));
         bring_up(tb);
         tb.stream_on_[r] = false;
         while (!sample_slot(tb, r)) tb.tick();

@@ -4,9 +4,10 @@
 // the second cycle after its input event, except phase overcurrent, whose two
 // wide products put its decision in the fourth. Each class takes its response
 // in the cycle in which it reads its thresholds, so a commit never splits a
-// decision. In the decision cycle each rail's sequencer gates the candidates
-// by state and picks the response, and the rail's log updates the status,
-// captures, loss counts and first fault.
+// decision, with the PROT_RETRY count of the same copy that budgets a retry.
+// In the decision cycle each rail's sequencer gates the candidates by state
+// and picks the response, and the rail's log updates the status, captures,
+// loss counts and first fault.
 module lvr_prot #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -70,6 +71,7 @@ module lvr_prot #(
   localparam integer PH_W = LVR_PH_CH_W;
   localparam integer WORD_W = LVR_APB_DW;
   localparam integer RESP_W = NC * LVR_RESP_W;
+  localparam integer RWORD_W = LVR_RWORD_W;
 
   input wire clk;
   input wire rst_n;
@@ -121,6 +123,7 @@ module lvr_prot #(
   integer r;
   genvar gr;
   genvar gp;
+  genvar gc;
 
   // Phase to rail
   wire [NUM_RAILS*NUM_PHASES-1:0] prot_member;
@@ -147,6 +150,7 @@ module lvr_prot #(
   wire [NUM_RAILS*LVR_VIN_W-1:0] prot_vin_rel;
   wire [NUM_RAILS*LVR_LOF_W-1:0] prot_lof_time;
   wire [NUM_RAILS*RESP_W-1:0] prot_resp;
+  wire [NUM_RAILS*NC*RWORD_W-1:0] prot_rword;
   wire [NUM_RAILS*LVR_WAIT_W-1:0] prot_wait;
   wire [NUM_RAILS*LVR_RETRY_W-1:0] prot_retries;
   wire [NUM_RAILS*LVR_TADC_W-1:0] prot_ot_th;
@@ -157,6 +161,8 @@ module lvr_prot #(
   wire [NUM_RAILS*LVR_TOC_LIM_W-1:0] prot_toc_lim;
   wire [NUM_RAILS*LVR_OV_HOLD_W-1:0] prot_ov_hold;
   wire [NUM_RAILS*LVR_PROT_SLEW_W-1:0] prot_slew;
+  wire [NUM_RAILS*RWORD_W-1:0] prot_oc_resp_cfg;
+  wire [NUM_RAILS*RWORD_W-1:0] prot_toc_resp_cfg;
 
   generate
     for (gr = 0; gr < NUM_RAILS; gr = gr + 1) begin : g_cfg
@@ -188,6 +194,18 @@ module lvr_prot #(
       // The absolute limit is applied by the reference generator
       assign prot_abs_unused[gr*LVR_DAC_W+:LVR_DAC_W] =
           reg_cfg_prot[BASE+LVR_CPROT_OV_ABS+:LVR_DAC_W];
+      // Each class's response word pairs its PROT_RESP code with the
+      // PROT_RETRY count of the same committed copy
+      for (gc = 0; gc < NC; gc = gc + 1) begin : g_rword
+        assign prot_rword[(gr*NC+gc)*RWORD_W+:RWORD_W] = {
+          prot_retries[gr*LVR_RETRY_W+:LVR_RETRY_W],
+          prot_resp[gr*RESP_W+gc*LVR_RESP_W+:LVR_RESP_W]
+        };
+      end
+      assign prot_oc_resp_cfg[gr*RWORD_W+:RWORD_W] =
+          prot_rword[(gr*NC+LVR_FC_PHASE_OC)*RWORD_W+:RWORD_W];
+      assign prot_toc_resp_cfg[gr*RWORD_W+:RWORD_W] =
+          prot_rword[(gr*NC+LVR_FC_TOTAL_OC)*RWORD_W+:RWORD_W];
     end
   endgenerate
 
@@ -199,19 +217,8 @@ module lvr_prot #(
   wire [NUM_PHASES-1:0] prot_oc_onehot;
   wire [NUM_RAILS-1:0] prot_toc_cand;
   wire [NUM_RAILS*VAL_W-1:0] prot_toc_value;
-  wire [NUM_RAILS*LVR_RESP_W-1:0] prot_oc_resp_cfg;
-  wire [NUM_RAILS*LVR_RESP_W-1:0] prot_toc_resp_cfg;
-  wire [NUM_RAILS*LVR_RESP_W-1:0] prot_oc_resp;
-  wire [NUM_RAILS*LVR_RESP_W-1:0] prot_toc_resp;
-
-  generate
-    for (gr = 0; gr < NUM_RAILS; gr = gr + 1) begin : g_oc_resp
-      assign prot_oc_resp_cfg[gr*LVR_RESP_W+:LVR_RESP_W] =
-          prot_resp[gr*RESP_W+LVR_FC_PHASE_OC*LVR_RESP_W+:LVR_RESP_W];
-      assign prot_toc_resp_cfg[gr*LVR_RESP_W+:LVR_RESP_W] =
-          prot_resp[gr*RESP_W+LVR_FC_TOTAL_OC*LVR_RESP_W+:LVR_RESP_W];
-    end
-  endgenerate
+  wire [NUM_RAILS*RWORD_W-1:0] prot_oc_resp;
+  wire [NUM_RAILS*RWORD_W-1:0] prot_toc_resp;
 
   lvr_prot_oc #(
       .NUM_RAILS (NUM_RAILS),
@@ -252,7 +259,7 @@ module lvr_prot #(
   wire [NUM_RAILS*NC-1:0] prot_cand;
   wire [NUM_RAILS*NC*VAL_W-1:0] prot_cand_value;
   wire [NUM_RAILS*NC*PH_W-1:0] prot_cand_phase;
-  wire [NUM_RAILS*RESP_W-1:0] prot_cand_resp;
+  wire [NUM_RAILS*NC*RWORD_W-1:0] prot_cand_resp;
   wire [NUM_RAILS-1:0] prot_release;
   wire [NUM_RAILS-1:0] prot_hot;
   wire [NUM_RAILS-1:0] prot_uv_en;
@@ -289,7 +296,7 @@ module lvr_prot #(
       .prot_oc_phase  (prot_oc_phase),
       .prot_toc_cand  (prot_toc_cand),
       .prot_toc_value (prot_toc_value),
-      .prot_resp      (prot_resp),
+      .prot_resp      (prot_rword),
       .prot_oc_resp   (prot_oc_resp),
       .prot_toc_resp  (prot_toc_resp),
       .prot_run       (prot_run),
@@ -320,9 +327,8 @@ module lvr_prot #(
           .ff_vin          (ff_vin[gr*LVR_VIN_W+:LVR_VIN_W]),
           .prot_hot        (prot_hot[gr]),
           .prot_vin_rel    (prot_vin_rel[gr*LVR_VIN_W+:LVR_VIN_W]),
-          .prot_cand_resp  (prot_cand_resp[gr*RESP_W+:RESP_W]),
+          .prot_cand_resp  (prot_cand_resp[gr*NC*RWORD_W+:NC*RWORD_W]),
           .prot_wait       (prot_wait[gr*LVR_WAIT_W+:LVR_WAIT_W]),
-          .prot_retries    (prot_retries[gr*LVR_RETRY_W+:LVR_RETRY_W]),
           .prot_ov_hold    (prot_ov_hold[gr*LVR_OV_HOLD_W+:LVR_OV_HOLD_W]),
           .prot_fire       (prot_fire[gr*NC+:NC]),
           .prot_rail_clear (prot_rail_clear[gr]),

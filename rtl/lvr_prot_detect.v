@@ -74,7 +74,8 @@ module lvr_prot_detect #(
   localparam integer VAL_W = LVR_CAPV_W;
   localparam integer PH_W = LVR_PH_CH_W;
   localparam integer CNT_W = LVR_LOF_W;
-  localparam integer RESP_W = LVR_RESP_W;
+  // Responses travel as response words: PROT_RESP code and PROT_RETRY count
+  localparam integer RESP_W = LVR_RWORD_W;
   localparam signed [ERR_W-1:0] VAL_MAX = (1 <<< (VAL_W - 1)) - 1;
   localparam signed [ERR_W-1:0] VAL_MIN = -(1 <<< (VAL_W - 1));
 

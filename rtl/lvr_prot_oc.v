@@ -57,7 +57,8 @@ module lvr_prot_oc #(
   localparam integer IND_W = LVR_IND_W;
   localparam integer I_W = LVR_I_W;
   localparam integer TOT_W = LVR_ITOT_W;
-  localparam integer RESP_W = LVR_RESP_W;
+  // Responses travel as response words: PROT_RESP code and PROT_RETRY count
+  localparam integer RESP_W = LVR_RWORD_W;
   localparam integer VIN20_W = LVR_VIN_W + 5;
   localparam integer V_W = VIN20_W + 1;
   localparam integer VPOS_W = VIN20_W;

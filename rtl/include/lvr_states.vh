@@ -51,6 +51,9 @@ localparam integer LVR_RESP_W = 2;
 localparam [1:0] LVR_RESP_LATCH = 2'd0;
 localparam [1:0] LVR_RESP_HICCUP = 2'd1;
 localparam [1:0] LVR_RESP_RETRY = 2'd2;
+// Response word of one class: the PROT_RESP code in the low bits and the
+// PROT_RETRY count that budgets a retry above it, both from one committed copy
+localparam integer LVR_RWORD_W = LVR_RESP_W + LVR_RETRY_W;
 
 // Margin select
 localparam [1:0] LVR_MARGIN_NONE = 2'd0;

@@ -314,14 +314,6 @@ test, and none has a test in the suite yet.
 
    * - fault
      - case and cause
-   * - Retry budget of a later commit
-     - The sequencer reads the PROT_RETRY count when the rail leaves
-       SHUTDOWN, one cycle after the decision or at the end of an
-       overvoltage hold, as Protection, Timing convention states. A commit
-       visible between the decision and that exit judges a retry response
-       against the new count, so the answer to one fault can take its
-       response from one generation and its budget from the next. No test
-       places a commit there.
    * - Settings read four ways
      - PROT_SLEW = 0 keeps a held tracking reference for ever. PH_IND = 0
        is read four ways (lvr_comp_dcm uses it raw, lvr_isn_slope as 1,

@@ -21,7 +21,9 @@ the cycles given below.
 
 **One committed generation per event.** Each class judges an event and
 picks its response from the committed copy of one cycle, the cycle in which
-it reads its thresholds:
+it reads its thresholds. Its response is the class's PROT_RESP field
+together with the PROT_RETRY count, which budgets a retry (see Wait and
+retry):
 
 ==================  ====================  =========================================
 class               read cycle            settings read there
@@ -35,9 +37,11 @@ total overcurrent   T + 1                 PROT_TOC limit, response
 loss of feedback    D                     PROT_LOF, response
 ==================  ====================  =========================================
 
-The class's PROT_RESP field travels with the event down the same pipeline
-as its comparison, so a commit that lvr_reg applies between the read cycle
-and D acts from the next event. An event read before the commit is decided
+The response travels with the event down the same pipeline as its
+comparison and then stays in the rail's response set (see Response), so a
+commit that lvr_reg applies after the read cycle acts from the next event,
+also when it lands between the decision and the exit from SHUTDOWN or
+during an overvoltage hold. An event read before the commit is decided
 with the old thresholds and the old response, and an event read after it
 with the new ones. For example, take rail 0 ON with OV_TH 20 codes and
 every response hiccup committed, and shadows of OV_TH 120 codes and every
@@ -47,9 +51,9 @@ T + 2. The sample fires overvoltage in D = T + 2 with the hiccup, and the
 rail restarts after the hold. Had the new copy been visible in T, the
 sample would not fire (60 < 120 codes).
 
-The sequencer reads the wait, the retry count, the hold limit, PROT_VIN
-release and ``reg_rail_en`` in the cycle in which it uses them; they steer
-the rail after a decision and are not part of an event's judgement. A W1C
+The sequencer reads the wait, the hold limit, PROT_VIN release and
+``reg_rail_en`` in the cycle in which it uses them; they steer the rail
+after a decision and are not part of an event's judgement. A W1C
 strobe (``reg_fault_clr``) acts in the cycle in which it is high.
 
 Sequencer
@@ -76,7 +80,7 @@ SHUTDOWN    ``reg_rail_en`` low                            OFF
 SHUTDOWN    overvoltage fires, or the hold is running      SHUTDOWN
             and no release sample is decided
 SHUTDOWN    response latch                                 LATCHED
-SHUTDOWN    response retry and RETRY_COUNT >= retries      LATCHED
+SHUTDOWN    response retry and RETRY_COUNT >= its count    LATCHED
 SHUTDOWN    otherwise (hiccup, or retry with budget left)  WAIT
 WAIT        a class fires                                  SHUTDOWN
 WAIT        ``reg_rail_en`` low                            OFF
@@ -105,9 +109,9 @@ low in OFF (the phases are off there because ``prot_run`` is low).
 
 **Response.** PROT_RESP gives each class a response: 0 latch, 1 hiccup, 2
 retry. Code 3 is treated as latch. A class that fires brings the response
-taken in its read cycle (see Timing convention). The rail keeps the set of
-responses of every class that fired since its last start, including the
-cycle being decided. The set is cleared when a start is decided and when the rail goes
+and the PROT_RETRY count taken in its read cycle (see Timing convention).
+The rail keeps the set of responses of every class that fired since its
+last start, including the cycle being decided. The set is cleared when a start is decided and when the rail goes
 to OFF. At the exit from SHUTDOWN, latch wins over retry and retry over
 hiccup. The order in which the classes fired does not matter, so two or
 three classes in one cycle or in any order end in the same response as long
@@ -124,8 +128,13 @@ RETRY_COUNT counts every restart from WAIT, hiccup and retry alike, and
 saturates at 255. It increments with the restart, so the new value is
 visible together with ``prot_start``. It is cleared in the cycle the state
 becomes OFF. A retry response goes to WAIT only while RETRY_COUNT is below
-PROT_RETRY count, so a count of 0 latches at once and a count of 3 allows
-three restarts. The first start from OFF is not a restart.
+the PROT_RETRY count taken with it, so a count of 0 latches at once and a
+count of 3 allows three restarts. The first start from OFF is not a
+restart. When the set holds retry responses taken with different counts
+(events of two committed generations), the smallest count judges the retry,
+just as the most severe code wins. For example, an undervoltage read with
+count 255 and an overtemperature read with count 0 after a commit, both
+before the restart, latch the rail.
 
 Detectors
 ^^^^^^^^^

@@ -1010,6 +1010,10 @@ down or holds it low                                        once without a fill,
 fast add in the cycle of an ordinary add or shed            the fast add wins,
                                                             every enabled phase
                                                             is active next cycle
+commit applied between a fault's read cycle and the rail's   the fault keeps the
+exit from SHUTDOWN, or during an overvoltage hold           response and retry
+                                                            count of its read
+                                                            cycle
 commit of NLT, LL or PHM fields while an event runs         applies at the
                                                             boundary as any
                                                             commit; lvr_nlt and

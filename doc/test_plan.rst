@@ -1347,6 +1347,54 @@ commit_generation_slew       the DAC steps 100 codes up (undervoltage) or
                              The cycle of the trip, LATCHED and STATUS
 ===========================  ================================================
 
+The retry budget cases run the same way, with retry for every class and a
+wait of 0 in both copies. The committed copy has PROT_RETRY count 255 and
+the shadow count 0 with a threshold that the event does not reach, so the
+old copy restarts the rail with RETRY_COUNT 1 and the new one leaves it ON.
+A latch belongs to neither copy, and the placements must meet both.
+
+==============================  ================================================
+test                            checks
+==============================  ================================================
+commit_generation_retry         an error sample in T 60 codes below the
+                                reference against UV_TH 20 codes with count
+                                255 and 120 codes with count 0, placed from
+                                T - 2 to T + 4. A copy visible by T leaves
+                                the rail ON, and a later one fires
+                                undervoltage in D, with WAIT from D + 2,
+                                ``prot_start`` and RETRY_COUNT 1 in D + 3,
+                                then ON
+commit_generation_retry_hold    an error sample in T 60 codes above the
+                                reference against OV_TH 20 codes with count
+                                255 and 120 codes with count 0. With
+                                PROT_OV_HOLD 100 the stream's next sample
+                                releases the hold in T + 18, and the commit
+                                is placed from T - 2 to T + 20, through the
+                                hold and around the release sample's T + 16.
+                                With PROT_OV_HOLD 1 and no sample in the hold
+                                it ends by its limit in T + 1026, with
+                                placements from T - 1 to T + 3 and T + 1024
+                                to T + 1029. A copy visible by T leaves the
+                                rail ON, and a later one restarts it with
+                                RETRY_COUNT 1 one cycle after the first WAIT
+                                cycle (T + 19 or T + 1028), never LATCHED
+retry_two_generations           an undervoltage read with count 255 and a
+                                wait of 1 waits, a commit in T + 40 brings
+                                count 0, and an overtemperature read with it
+                                in T + 100 fires in the wait. The rail is
+                                LATCHED from T + 104 with STATUS 0x18 and
+                                RETRY_COUNT 0, also when a second commit
+                                brings 255 back from T + 101 to T + 104.
+                                In the reverse order two undervoltage
+                                restarts with count 2 bring RETRY_COUNT to 2,
+                                an overvoltage read with count 2 in T holds
+                                the phases low, a commit from T + 1 to T + 8
+                                brings 255, and an overtemperature read in
+                                T + 8 fires in the hold. The release in
+                                T + 18 latches the rail (LATCHED from
+                                T + 19, STATUS 0x1C, RETRY_COUNT 2)
+==============================  ================================================
+
 Known failures
 --------------
 

@@ -80,7 +80,8 @@ SHUTDOWN    ``reg_rail_en`` low                            OFF
 SHUTDOWN    overvoltage fires, or the hold is running      SHUTDOWN
             and no release sample is decided
 SHUTDOWN    response latch                                 LATCHED
-SHUTDOWN    response retry and RETRY_COUNT >= its count    LATCHED
+SHUTDOWN    response retry and RETRY_COUNT >= the set's    LATCHED
+            retry count
 SHUTDOWN    otherwise (hiccup, or retry with budget left)  WAIT
 WAIT        a class fires                                  SHUTDOWN
 WAIT        ``reg_rail_en`` low                            OFF

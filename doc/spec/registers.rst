@@ -108,7 +108,8 @@ offset   name          type  reset      fields
 0x50     PROT_RESP     SH    0          [2c+1:2c] response of class c: 0
                                         latch, 1 hiccup, 2 retry
 0x54     PROT_RETRY    SH    0x30064    [15:0] restart wait, 1024 cycles;
-                                        [23:16] retry count
+                                        [23:16] retry count, taken with
+                                        each fault's response
 0x58     PROT_OT       SH    0x2A402F4  [9:0] OT threshold, [25:16] OT
                                         release, temperature code
 0x5C     ISN_CTRL      SH    0x40960    [11:0] VF, freewheel drop, 0.25 mV

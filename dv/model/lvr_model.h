@@ -523,6 +523,7 @@ struct ProtRail {
   bool hold = false;
   uint64_t hold_timer = 0;  // cycles of the running hold, 1 in its first
   uint32_t responses = 0;  // bit per response code seen since the last start
+  uint32_t retry_budget = 255;  // smallest PROT_RETRY count among the set's retry responses
   uint64_t wait_timer = 0;
   uint32_t lof_count = 0;
   uint32_t fired = 0;  // classes that fired in the latest decision
@@ -531,7 +532,8 @@ struct ProtRail {
 // Cycle model of lvr_prot. Call configure() with the committed values of
 // the cycle, then step() with the inputs of cycle C; the outputs read
 // afterwards are those visible in cycle C + 1. An event keeps the thresholds,
-// response and PROT_SLEW of its class's read cycle until its decision.
+// response, retry count and PROT_SLEW of its class's read cycle until its
+// decision.
 class ProtModel {
  public:
   static constexpr int kPipe = 2;  // input event in T decides in T + 2
@@ -562,6 +564,7 @@ class ProtModel {
     uint32_t ov_allow = 0, uv_allow = 0;
     uint32_t slew = 0;  // PROT_SLEW of the sample's cycle
     int resp[kClasses] = {};  // PROT_RESP of each class's read cycle
+    uint32_t retries[kClasses] = {};  // PROT_RETRY count taken with it
   };
   int rails_n_, phases_n_;
   std::vector<ProtConfig> cfg_;
@@ -578,6 +581,7 @@ class ProtModel {
     uint32_t threshold = 1;
     uint32_t value = 0;
     int resp = RESP_LATCH;
+    uint32_t retries = 0;
   };
   std::array<OcRecord, kOcPipe> oc_pipe_{};
   std::vector<uint32_t> oc_count_;

@@ -80,6 +80,8 @@ void ProtModel::step(const ProtInputs& in) {
       cand.slew = cfg.slew;
       cand.resp[FC_OV] = cfg.resp[FC_OV];
       cand.resp[FC_UV] = cfg.resp[FC_UV];
+      cand.retries[FC_OV] = cfg.retries;
+      cand.retries[FC_UV] = cfg.retries;
       cand.ov_allow = st.ov_allow;
       cand.uv_allow = st.uv_allow;
       cand.ov_expire = int64_t(st.ov_allow) >= go * 256;
@@ -100,6 +102,7 @@ void ProtModel::step(const ProtInputs& in) {
       cand.classes |= 1u << FC_VIN_UV;
       cand.value[FC_VIN_UV] = in.ff_vin[r] & 0xFFF;
       cand.resp[FC_VIN_UV] = cfg.resp[FC_VIN_UV];
+      cand.retries[FC_VIN_UV] = cfg.retries;
     }
   }
 
@@ -112,6 +115,7 @@ void ProtModel::step(const ProtInputs& in) {
       next.value[FC_TOTAL_OC] = uint32_t(in.isn_total[r] >> 4) & 0xFFFF;
       next.where[FC_TOTAL_OC] = 0;
       next.resp[FC_TOTAL_OC] = cfg_[r].resp[FC_TOTAL_OC];
+      next.retries[FC_TOTAL_OC] = cfg_[r].retries;
     }
     toc_pending_[r] = in.isn_total_valid[r];
   }
@@ -130,6 +134,7 @@ void ProtModel::step(const ProtInputs& in) {
     fresh_oc.threshold = std::max<uint32_t>(c.oc_cnt, 1);
     fresh_oc.value = uint32_t(in.isn_mid) & 0xFFFF;
     fresh_oc.resp = c.resp[FC_PHASE_OC];
+    fresh_oc.retries = c.retries;
   }
   oc_cut_ = 0;
   {
@@ -150,6 +155,7 @@ void ProtModel::step(const ProtInputs& in) {
       now.value[FC_PHASE_OC] = rec.value;
       now.where[FC_PHASE_OC] = uint32_t(rec.phase);
       now.resp[FC_PHASE_OC] = rec.resp;
+      now.retries[FC_PHASE_OC] = rec.retries;
     }
   }
 
@@ -160,6 +166,7 @@ void ProtModel::step(const ProtInputs& in) {
       fresh[r].value[FC_OT] = in.tadc_data & 0x3FF;
       fresh[r].where[FC_OT] = uint32_t(in.tadc_chan);
       fresh[r].resp[FC_OT] = cfg_[r].resp[FC_OT];
+      fresh[r].retries[FC_OT] = cfg_[r].retries;
     }
   }
 
@@ -197,9 +204,11 @@ void ProtModel::step(const ProtInputs& in) {
     uint32_t value[kClasses];
     uint32_t where[kClasses];
     int resp[kClasses];
+    uint32_t retries[kClasses];
     std::copy(dec.value, dec.value + kClasses, value);
     std::copy(dec.where, dec.where + kClasses, where);
     std::copy(dec.resp, dec.resp + kClasses, resp);
+    std::copy(dec.retries, dec.retries + kClasses, retries);
 
     // Loss of feedback, decided in this cycle
     const bool sample_now = in.efe_valid && in.efe_rail == r;
@@ -208,6 +217,7 @@ void ProtModel::step(const ProtInputs& in) {
       value[FC_LOF] = in.ref_dac[r] & kDacMask;
       where[FC_LOF] = 0;
       resp[FC_LOF] = cfg.resp[FC_LOF];
+      retries[FC_LOF] = cfg.retries;
     }
     st.lof_count = (sample_now || !runs) ? 0 : std::min(st.lof_count + 1, kLofMax);
 
@@ -240,9 +250,13 @@ void ProtModel::step(const ProtInputs& in) {
       st.first_fault = 0;
     st.fired = fired;
 
-    // Responses since the last start, each taken with its class's thresholds
-    for (int c = 0; c < kClasses; c++)
-      if ((fired >> c) & 1) st.responses |= response_bit(resp[c]);
+    // Responses since the last start, each taken with its class's thresholds.
+    // Retries of two committed generations are judged by the smaller count.
+    for (int c = 0; c < kClasses; c++) {
+      if (!((fired >> c) & 1)) continue;
+      st.responses |= response_bit(resp[c]);
+      if (resp[c] == RESP_RETRY) st.retry_budget = std::min(st.retry_budget, retries[c]);
+    }
 
     // Overvoltage hold, ended by a release sample or by its time limit. At
     // the limit the state stays SHUTDOWN for one more cycle without the hold.
@@ -301,7 +315,7 @@ void ProtModel::step(const ProtInputs& in) {
           next = RAIL_SHUTDOWN;
         else if (st.responses & response_bit(RESP_LATCH))
           next = RAIL_LATCHED;
-        else if ((st.responses & response_bit(RESP_RETRY)) && st.retry_count >= cfg.retries)
+        else if ((st.responses & response_bit(RESP_RETRY)) && st.retry_count >= st.retry_budget)
           next = RAIL_LATCHED;
         else
           next = RAIL_WAIT;
@@ -328,7 +342,10 @@ void ProtModel::step(const ProtInputs& in) {
       st.wait_timer = (state == RAIL_WAIT) ? st.wait_timer + 1 : 1;
     else
       st.wait_timer = 0;
-    if (start || next == RAIL_OFF) st.responses = 0;
+    if (start || next == RAIL_OFF) {
+      st.responses = 0;
+      st.retry_budget = kRetryMax;
+    }
     if (next == RAIL_OFF) {
       st.retry_count = 0;
       st.hold = false;

@@ -1960,6 +1960,8 @@ struct GenerationExpect {
   int resp = RESP_HICCUP;
   uint64_t fired_at = 0;  // decision cycle
   uint64_t exit_at = 0;   // first cycle of WAIT or LATCHED, 0 when SHUTDOWN lasts one cycle
+  bool restart = false;   // SOFTSTART and ON follow a wait of 0
+  int retry_count = -1;   // RETRY_COUNT at the end, -1 when not checked
 };
 
 // State sequence, the cycle that SHUTDOWN begins and ends, and STATUS, for
@@ -1969,6 +1971,7 @@ static void check_outcome(Tb& tb, const std::string& label, const StateTrace& tr
   const int r = trace.rail;
   std::vector<int> expected{RAIL_ON};
   if (e.fires) expected.insert(expected.end(), {RAIL_SHUTDOWN, exit_state(e.resp)});
+  if (e.fires && e.restart) expected.insert(expected.end(), {RAIL_SOFTSTART, RAIL_ON});
   const uint64_t exit_at = e.exit_at ? e.exit_at : e.fired_at + 2;
   if (trace.rtl != expected)
     tb.error(label + ": RTL " + sequence_text(trace.rtl) + ", expected " + sequence_text(expected));
@@ -1984,6 +1987,22 @@ static void check_outcome(Tb& tb, const std::string& label, const StateTrace& tr
       tb.error(label + ": model SHUTDOWN from " + std::to_string(trace.model_first[RAIL_SHUTDOWN]) + " and " +
                kStateName[last] + " from " + std::to_string(trace.model_first[last]) + ", expected " +
                std::to_string(e.fired_at + 1) + " and " + std::to_string(exit_at));
+  }
+  if (e.fires && e.restart) {
+    if (trace.rtl_first[RAIL_SOFTSTART] != exit_at + 1)
+      tb.error(label + ": RTL SOFTSTART from " + std::to_string(trace.rtl_first[RAIL_SOFTSTART]) + ", expected " +
+               std::to_string(exit_at + 1));
+    if (trace.model_first[RAIL_SOFTSTART] != exit_at + 1)
+      tb.error(label + ": model SOFTSTART from " + std::to_string(trace.model_first[RAIL_SOFTSTART]) + ", expected " +
+               std::to_string(exit_at + 1));
+  }
+  if (e.retry_count >= 0) {
+    if (tb.retry_count(r) != uint32_t(e.retry_count))
+      tb.error(label + ": RTL RETRY_COUNT " + std::to_string(tb.retry_count(r)) + ", expected " +
+               std::to_string(e.retry_count));
+    if (tb.model().rail(r).retry_count != uint32_t(e.retry_count))
+      tb.error(label + ": model RETRY_COUNT " + std::to_string(tb.model().rail(r).retry_count) + ", expected " +
+               std::to_string(e.retry_count));
   }
   const uint32_t status = e.fires ? 1u << cls : 0;
   if (tb.status(r) != status)
@@ -2366,6 +2385,231 @@ static void test_commit_generation_slew() {
   report("commit_generation_slew", tb, "placements=" + std::to_string(placements) + " from_T-2 fired_sample" + figures);
 }
 
+// ---------------------------------------------------------------------------
+// The retry budget travels with the response. The committed copy answers
+// every class with retry and a count of 255, and the shadow brings a count of
+// 0 with a threshold that the event does not reach. The old copy restarts the
+// rail and the new one leaves it ON, so a latch would take the response of
+// one copy with the count of the other. Both copies wait 0.
+
+struct RetryCase {
+  const char* name;
+  int cls;                      // FC_UV or FC_OV
+  uint32_t threshold[2];        // UV_TH or OV_TH before and after the commit, codes
+  uint32_t hold;                // PROT_OV_HOLD of both copies
+  int64_t value;                // the event's sample, 1/16 code
+  bool stream;                  // the rail's samples go on during a hold
+  int exit;                     // first WAIT cycle with the old copy, from T
+  std::vector<int> placements;  // first cycle of the new copy, from T
+};
+
+static char retry_placement(Tb& tb, int r, const RetryCase& g, int k) {
+  auto copy = [&](int i) {
+    ProtConfig c = reset_settings();
+    set_threshold(c, g.cls, g.threshold[i]);
+    c.resp.fill(RESP_RETRY);
+    c.retries = i ? 0 : 255;
+    c.wait = 0;
+    c.ov_hold = g.hold;
+    return c;
+  };
+  isolate_rail(tb, r, copy(0));
+  bring_up(tb);
+
+  while (!sample_slot(tb, r)) tb.tick();
+  const uint64_t t = tb.cycle_ + 2 * kSamplePeriod;
+  StateTrace trace(r);
+  while (tb.cycle_ < t + uint64_t(g.exit) + 40) {
+    const int64_t rel = int64_t(tb.cycle_) - int64_t(t);
+    if (rel == k) tb.cfg_[r] = copy(1);
+    // No sample comes while the hold runs, so it ends at its limit
+    if (!g.stream) tb.stream_on_[r] = !tb.model().rail(r).hold_low;
+    if (rel == 0) tb.sample(r, g.value);
+    tb.tick();
+    trace.record(tb);
+  }
+  tb.stream_on_[r] = true;
+
+  const bool old = k > 0;
+  GenerationExpect e;
+  e.fires = old;
+  e.resp = RESP_RETRY;
+  e.fired_at = t + 2;
+  e.exit_at = t + uint64_t(g.exit);
+  e.restart = true;
+  e.retry_count = old ? 1 : 0;
+  check_outcome(tb, placement_label(r, g.name, "T", k), trace, g.cls, e);
+  return trace.rtl_first[RAIL_SOFTSTART] ? 'R' : trace.letter();
+}
+
+static void test_retry_generation(const std::string& name, const std::vector<RetryCase>& cases) {
+  Tb tb;
+  std::string figures;
+  int placements = 0;
+  int old_copy = 0, new_copy = 0;
+  for (int r = 0; r < kRails; r++) {
+    for (const RetryCase& g : cases) {
+      std::string letters;
+      for (int k : g.placements) {
+        letters += retry_placement(tb, r, g, k);
+        (k > 0 ? old_copy : new_copy)++;
+        placements++;
+      }
+      figures += " rail" + std::to_string(r) + "_" + g.name + "=" + letters;
+    }
+  }
+  if (old_copy == 0 || new_copy == 0) tb.error("the placements do not meet both copies");
+  if (tb.fired_[cases.front().cls] == 0) tb.error(std::string(kClassName[cases.front().cls]) + " never fired");
+  report(name, tb,
+         "placements=" + std::to_string(placements) + " old=" + std::to_string(old_copy) +
+             " new=" + std::to_string(new_copy) + figures);
+}
+
+static std::vector<int> cycles_between(int first, int last) {
+  std::vector<int> cycles;
+  for (int k = first; k <= last; k++) cycles.push_back(k);
+  return cycles;
+}
+
+static void test_retry_generation_cases() {
+  // The commit lands from T - 2 to D + 2
+  const std::vector<RetryCase> uv = {
+      {"uv", FC_UV, {20, 120}, 100, 960, true, 4, cycles_between(-2, 4)},
+  };
+
+  // The stream's next sample releases the hold in T + 18, so the commit also
+  // lands in the hold and around the release sample's T + 16. With PROT_OV_HOLD
+  // 1 and no samples the hold ends by its limit in T + 1026 and the rail
+  // leaves SHUTDOWN in T + 1027.
+  std::vector<int> limit = cycles_between(-1, 3);
+  for (int k : cycles_between(1024, 1029)) limit.push_back(k);
+  const std::vector<RetryCase> hold = {
+      {"release", FC_OV, {20, 120}, 100, -960, true, kSamplePeriod + 3, cycles_between(-2, kSamplePeriod + 4)},
+      {"limit", FC_OV, {20, 120}, 1, -960, false, 1028, limit},
+  };
+
+  test_retry_generation("commit_generation_retry", uv);
+  test_retry_generation("commit_generation_retry_hold", hold);
+}
+
+// State sequence, the first LATCHED cycle, STATUS and RETRY_COUNT of a run
+// that ends latched, for the RTL and the model alike
+static void check_latched(Tb& tb, const std::string& label, const StateTrace& trace, const std::vector<int>& expected,
+                          uint64_t latched_at, uint32_t status, uint32_t retries) {
+  const int r = trace.rail;
+  if (trace.rtl != expected)
+    tb.error(label + ": RTL " + sequence_text(trace.rtl) + ", expected " + sequence_text(expected));
+  if (trace.model != expected)
+    tb.error(label + ": model " + sequence_text(trace.model) + ", expected " + sequence_text(expected));
+  if (trace.rtl_first[RAIL_LATCHED] != latched_at || trace.model_first[RAIL_LATCHED] != latched_at)
+    tb.error(label + ": LATCHED from " + std::to_string(trace.rtl_first[RAIL_LATCHED]) + " (model " +
+             std::to_string(trace.model_first[RAIL_LATCHED]) + "), expected " + std::to_string(latched_at));
+  if (tb.status(r) != status || tb.model().rail(r).status != status)
+    tb.error(label + ": STATUS " + std::to_string(tb.status(r)) + " (model " +
+             std::to_string(tb.model().rail(r).status) + "), expected " + std::to_string(status));
+  if (tb.retry_count(r) != retries || tb.model().rail(r).retry_count != retries)
+    tb.error(label + ": RETRY_COUNT " + std::to_string(tb.retry_count(r)) + " (model " +
+             std::to_string(tb.model().rail(r).retry_count) + "), expected " + std::to_string(retries));
+}
+
+// An undervoltage read with count 255 waits (PROT_RETRY wait 1), a commit in
+// T + 40 brings count 0, and an overtemperature read with it in T + 100 fires
+// in the wait and latches at the exit. With restore nonzero a second commit
+// brings 255 back from T + 100 + restore, after the overtemperature's read
+// cycle, which must not change the outcome.
+static char two_generations_forward(Tb& tb, int r, int restore) {
+  auto copy = [&](uint32_t count) {
+    ProtConfig c = reset_settings();
+    c.uv_th = 20;
+    c.resp.fill(RESP_RETRY);
+    c.retries = count;
+    c.wait = 1;
+    return c;
+  };
+  isolate_rail(tb, r, copy(255));
+  bring_up(tb);
+
+  while (!sample_slot(tb, r)) tb.tick();
+  const uint64_t t = tb.cycle_ + 2 * kSamplePeriod;
+  const int64_t hot = 100;
+  StateTrace trace(r);
+  while (tb.cycle_ < t + uint64_t(hot) + 40) {
+    const int64_t rel = int64_t(tb.cycle_) - int64_t(t);
+    if (rel == 0) tb.sample(r, 960);
+    if (rel == 40) tb.cfg_[r] = copy(0);
+    if (restore && rel == hot + restore) tb.cfg_[r] = copy(255);
+    if (rel == hot) tb.temp(tb.first_phase(r), tb.cfg_[r].ot_th + 3);
+    tb.tick();
+    trace.record(tb);
+  }
+
+  const std::string label = "rail " + std::to_string(r) + " forward" +
+                            (restore ? " count 255 again from T+" + std::to_string(hot + restore) : "");
+  check_latched(tb, label, trace, {RAIL_ON, RAIL_SHUTDOWN, RAIL_WAIT, RAIL_SHUTDOWN, RAIL_LATCHED},
+                t + uint64_t(hot) + 4, (1u << FC_UV) | (1u << FC_OT), 0);
+  return trace.letter();
+}
+
+// Two undervoltage restarts with count 2 bring RETRY_COUNT to 2. An
+// overvoltage read with count 2 in T holds the phases low, a commit from
+// T + k brings count 255, and an overtemperature read in T + 8 joins the set
+// with it during the hold. The stream's sample releases the hold in T + 18,
+// where the count of 2 latches the rail.
+static char two_generations_reverse(Tb& tb, int r, int k) {
+  auto copy = [&](uint32_t count) {
+    ProtConfig c = reset_settings();
+    c.uv_th = 20;
+    c.ov_th = 20;
+    c.resp.fill(RESP_RETRY);
+    c.retries = count;
+    c.wait = 0;
+    return c;
+  };
+  isolate_rail(tb, r, copy(2));
+  bring_up(tb);
+  const std::string label = "rail " + std::to_string(r) + " reverse commit visible from T+" + std::to_string(k);
+
+  for (int n = 0; n < 2; n++) {
+    while (!sample_slot(tb, r)) tb.tick();
+    tb.sample(r, 960);
+    tb.run(8);
+    tb.run_until(r, RAIL_ON, 400);
+    tb.run(20);
+  }
+  if (tb.retry_count(r) != 2 || tb.model().rail(r).retry_count != 2)
+    tb.error(label + ": RETRY_COUNT " + std::to_string(tb.retry_count(r)) + " after two restarts");
+
+  while (!sample_slot(tb, r)) tb.tick();
+  const uint64_t t = tb.cycle_ + 2 * kSamplePeriod;
+  StateTrace trace(r);
+  while (tb.cycle_ < t + 3 * kSamplePeriod) {
+    const int64_t rel = int64_t(tb.cycle_) - int64_t(t);
+    if (rel == 0) tb.sample(r, -960);
+    if (rel == k) tb.cfg_[r] = copy(255);
+    if (rel == 8) tb.temp(tb.first_phase(r), tb.cfg_[r].ot_th + 3);
+    tb.tick();
+    trace.record(tb);
+  }
+
+  check_latched(tb, label, trace, {RAIL_ON, RAIL_SHUTDOWN, RAIL_LATCHED}, t + kSamplePeriod + 3,
+                (1u << FC_UV) | (1u << FC_OV) | (1u << FC_OT), 2);
+  return trace.letter();
+}
+
+static void test_retry_two_generations() {
+  Tb tb;
+  std::string figures;
+  int runs = 0;
+  for (int r = 0; r < kRails; r++) {
+    std::string forward, reverse;
+    for (int restore = 0; restore <= 4; restore++, runs++) forward += two_generations_forward(tb, r, restore);
+    for (int k = 1; k <= 8; k++, runs++) reverse += two_generations_reverse(tb, r, k);
+    figures += " rail" + std::to_string(r) + "_forward=" + forward + " rail" + std::to_string(r) + "_reverse=" + reverse;
+  }
+  if (tb.fired_[FC_OT] == 0) tb.error("overtemperature never fired");
+  report("retry_two_generations", tb, "runs=" + std::to_string(runs) + figures);
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 20260202;
@@ -2415,5 +2659,8 @@ int main(int argc, char** argv) {
   if (want("generation")) test_commit_generation_classes();
   if (want("generation_lof")) test_commit_generation_lof();
   if (want("generation_slew")) test_commit_generation_slew();
+  rng.seed(seed + 400);
+  if (want("generation_retry")) test_retry_generation_cases();
+  if (want("retry_generations")) test_retry_two_generations();
   return 0;
 }

@@ -404,6 +404,25 @@ prot_commit_sweep_uv           rail 0, PROT_VOUT 0x00141464 (UV_TH 20 codes)
                                stays ON
 prot_commit_sweep_uv_rail1     large build, the same on rail 1 with rail 0 at
                                its reset protection settings
+prot_commit_retry_budget       every class retries, PROT_RETRY wait 0 with
+                               count 255 committed and count 0 in the
+                               shadows, RETRY_COUNT 0 before each placement.
+                               Rail 0 with PROT_VOUT 0x00140578 (UV_TH 20
+                               codes) committed and 0x00780578 (UV_TH 120) in
+                               the shadows, a sample at +60 codes and COMMIT
+                               in T - 4, applied at the sample's own
+                               boundary: UV fires with the old copy, the rail
+                               is WAIT in D + 2 and starts in D + 3 with
+                               RETRY_COUNT 1. Then PROT_VOUT 0x00780514
+                               (OV_TH 20 codes) committed and 0x00780578 in
+                               the shadows, PROT_OV_HOLD 3, a sample at -60
+                               codes and COMMIT in T + 12, applied at the
+                               release sample's boundary after the decision
+                               (rail 1 in the large build): the hold ends at
+                               the release, the rail is WAIT one cycle and
+                               starts with RETRY_COUNT 1. The boundary that
+                               carried the commit is checked, and neither
+                               placement may latch
 =============================  ================================================
 
 A period change is a disturbance for the board. In the first period at the

@@ -1536,6 +1536,9 @@ LVR_TEST(ov_hold_disable) {
 
 namespace {
 
+// Restart wait 0 and three retries
+constexpr uint32_t kGenerationRetry = 0x00030000u;
+
 // A protection case decided by one forced error sample. The old settings
 // are committed and the new ones sit in the shadows when COMMIT is written.
 struct GenerationCase {
@@ -1543,6 +1546,8 @@ struct GenerationCase {
     int code;
     uint32_t vout_old, vout_new;
     uint32_t resp_old, resp_new;
+    uint32_t retry_old = kGenerationRetry, retry_new = kGenerationRetry;
+    uint32_t ov_hold = LVR_RST_PROT_OV_HOLD;
 };
 
 uint32_t every_class(uint32_t code) {
@@ -1563,8 +1568,21 @@ GenerationCase undervoltage_case() {
     return {LVR_FC_UV, 60, 0x00141464u, 0x00781464u, every_class(LVR_RESP_HICCUP), every_class(LVR_RESP_LATCH)};
 }
 
-// Restart wait 0 and three retries
-constexpr uint32_t kGenerationRetry = 0x00030000u;
+// Retry for every class in both copies, with a budget of 255 restarts
+// committed and 0 in the shadows. UV_TH goes from 20 to 120 codes and the
+// sample reads 60 codes below the reference.
+GenerationCase undervoltage_retry_case() {
+    const uint32_t retry = every_class(LVR_RESP_RETRY);
+    return {LVR_FC_UV, 60, 0x00140578u, 0x00780578u, retry, retry, 0x00FF0000u, 0u};
+}
+
+// The same budgets with OV_TH going from 20 to 120 codes, a sample 60 codes
+// above the reference and a hold limit of 3072 cycles, which the next
+// sample's release ends long before
+GenerationCase overvoltage_retry_case() {
+    const uint32_t retry = every_class(LVR_RESP_RETRY);
+    return {LVR_FC_OV, -60, 0x00780514u, 0x00780578u, retry, retry, 0x00FF0000u, 0u, 3u};
+}
 
 // Detector rules with both held references at the DAC code, which holds
 // while the rail regulates in REG
@@ -1590,7 +1608,7 @@ int class_response(uint32_t resp, int cls) {
 struct RailSnap {
     uint64_t cycle;
     int state;
-    bool hold, start, commit_boundary;
+    bool hold, start, boundary, commit_boundary;
     uint32_t faults;
 };
 
@@ -1617,7 +1635,7 @@ public:
         if (port_) adc.stall = cycle + 1 + static_cast<uint64_t>(adc.latency) == port_;
         if (!recording_) return;
         const RailLevels& l = env_.h.rail_now[rail_];
-        log.push_back({cycle, l.seq_state, l.hold_low, l.start, l.boundary && l.commit_armed,
+        log.push_back({cycle, l.seq_state, l.hold_low, l.start, l.boundary, l.boundary && l.commit_armed,
                        l.fault_status & LVR_STATUS_FAULT_MASK});
     }
     std::vector<RailSnap> log;
@@ -1635,22 +1653,29 @@ private:
 bool prepare_generation(TestEnv& env, int rail, const GenerationCase& g) {
     bool ok = true;
     const int state = env.h.rail_now[rail].seq_state;
-    if (state == LVR_SEQ_LATCHED) {
+
+    // A retry case is budgeted from RETRY_COUNT 0, and only OFF clears it
+    const bool used = class_response(g.resp_old, g.cls) == LVR_RESP_RETRY &&
+                      LVR_FIELD_GET(env.rail_read(rail, LVR_R_RETRY_COUNT), LVR_RETRY_COUNT_USED) != 0;
+    if (state == LVR_SEQ_LATCHED || used) {
         ok &= env.enable_rail(rail, false);
-        ok &= env.h.run_until([&] { return env.h.rail_now[rail].seq_state == kOff; }, 100);
+        ok &= env.h.run_until([&] { return env.h.rail_now[rail].seq_state == kOff; }, used ? 1000000 : 100);
         ok &= env.enable_rail(rail, true);
     }
-    if (state != kOn) {
+    if (state != kOn || used) {
         ok &= env.wait_state(rail, kOn, 1000000);
         env.h.run(40000);
     }
+
     ok &= env.rail_write(rail, LVR_R_PROT_VOUT, g.vout_old);
     ok &= env.rail_write(rail, LVR_R_PROT_RESP, g.resp_old);
-    ok &= env.rail_write(rail, LVR_R_PROT_RETRY, kGenerationRetry);
+    ok &= env.rail_write(rail, LVR_R_PROT_RETRY, g.retry_old);
+    ok &= env.rail_write(rail, LVR_R_PROT_OV_HOLD, g.ov_hold);
     ok &= env.commit(rail);
     ok &= env.rail_write(rail, LVR_R_STATUS, LVR_STATUS_FAULT_MASK);
     ok &= env.rail_write(rail, LVR_R_PROT_VOUT, g.vout_new);
     ok &= env.rail_write(rail, LVR_R_PROT_RESP, g.resp_new);
+    ok &= env.rail_write(rail, LVR_R_PROT_RETRY, g.retry_new);
     env.h.run(2000);
     const RailLevels& l = env.h.rail_now[rail];
     return ok && l.seq_state == kOn && (l.fault_status & LVR_STATUS_FAULT_MASK) == 0;
@@ -1670,160 +1695,206 @@ std::string outcome_text(int cls, bool fired, bool latched, bool restarted) {
     return text + (latched ? "+latch" : restarted ? "+hiccup" : "+stopped");
 }
 
-// COMMIT with its access phase in every cycle from T - 19 to T + 8 around
-// the port cycle T of the forced sample. The outcome of each placement is
-// predicted from the cycle in which the commit's boundary made the new copy
-// visible, relative to the sample's efe_valid, and compared cycle by cycle.
+// Rails at 0.75 V and 3% load in REG, with the watchdog set for the
+// placements to come
+void start_generation_bench(TestEnv& env, Checker& c, int placements) {
+    env.h.watchdog = env.h.cycle + static_cast<uint64_t>(placements) * 400000 + 600000;
+    env.reset_all();
+    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
+    env.h.run(20000);
+}
+
+// What one placement saw. Cycles are monitor cycles, 0 where not seen.
+struct Placement {
+    bool seen = false;  // prepared, placed and observed to its end
+    bool new_read = false, fired = false, latched = false, waited = false, wrong = false;
+    uint64_t efe_valid = 0, next_efe_valid = 0;
+    uint64_t sample_boundary = 0, next_boundary = 0, applied = 0;
+    uint64_t exit_cycle = 0;  // first cycle out of SHUTDOWN by the specification
+    uint64_t start = 0, start_expected = 0;
+    uint32_t budget = 0;  // PROT_RETRY count taken with the sample
+    uint32_t used_before = 0, used_after = 0, status = 0;
+    std::string seen_text;
+};
+
+// COMMIT with its access phase in cycle T + k around the port cycle T of the
+// forced sample. The outcome is predicted from the cycle in which the
+// commit's boundary made the new copy visible, relative to the sample's
+// efe_valid, and compared cycle by cycle.
+Placement place_commit(TestEnv& env, GenerationWatch& watch, const std::string& name, const GenerationCase& g,
+                       int rail, int k, Checker& c) {
+    Placement p;
+    const uint64_t frame = ErrorAdc::kFrame;
+    const std::string at = "placement T" + std::string(k < 0 ? "" : "+") + std::to_string(k) + ": ";
+    if (!prepare_generation(env, rail, g)) {
+        const std::string why = at + "rail not back ON under the old settings, state " +
+                                std::to_string(env.h.rail_now[rail].seq_state) + " faults " +
+                                hex(env.h.rail_now[rail].fault_status & LVR_STATUS_FAULT_MASK);
+        env.print_figure(name, why);
+        c.expect(false, why);
+        return p;
+    }
+    p.used_before = LVR_FIELD_GET(env.rail_read(rail, LVR_R_RETRY_COUNT), LVR_RETRY_COUNT_USED);
+
+    uint64_t port = env.h.cycle + 40;
+    while (port % frame != static_cast<uint64_t>(env.h.eadc.rails[rail].arrival)) ++port;
+    const uint64_t access = static_cast<uint64_t>(static_cast<int64_t>(port) + k);
+    watch.place(port);
+    env.h.eadc.force(port, rail, g.code);
+    while (env.h.cycle + 1 < access) env.h.step();
+    const uint32_t addr = LVR_RAIL_REG(rail, LVR_R_COMMIT);
+    env.h.apb_setup(true, addr, LVR_COMMIT_GO_MASK, 0xF);
+    env.h.step();
+    const ApbResult w = env.h.apb_access();
+    env.sb.apb_done(env.h.cycle, true, addr, LVR_COMMIT_GO_MASK, 0xF, w);
+    c.expect(w.ok && !w.slverr && env.h.cycle == access + 1, at + "COMMIT not accepted in its access cycle");
+    const uint64_t end = port + 6 * frame;
+    while (env.h.cycle <= end) env.h.step();
+    watch.stop();
+
+    // The sample, the next one and the boundary that applied the commit
+    const EfeRecord* sample = efe_record_from(env, rail, port);
+    const EfeRecord* next = efe_record_from(env, rail, port + frame);
+    const EfeRecord* before = efe_record_from(env, rail, port - frame);
+    for (const RailSnap& s : watch.log)
+        if (s.commit_boundary && s.cycle > access) {
+            p.applied = s.cycle;
+            break;
+        }
+    bool flagged = false;
+    for (const CompRecordSeen& r : env.h.comp_log)
+        if (r.rail == rail && r.commit && r.cycle == p.applied + 11) flagged = true;
+    if (!sample || !next || !before || !p.applied || !flagged || sample->cycle != port + 3) {
+        env.print_figure(name, at + "the forced sample, the next sample or the commit's boundary was not seen");
+        c.expect(false, at + "the forced sample, the next sample or the commit's boundary was not seen");
+        return p;
+    }
+    p.efe_valid = sample->cycle;
+    p.next_efe_valid = next->cycle;
+    for (const RailSnap& s : watch.log) {
+        if (s.boundary && s.cycle >= p.efe_valid && !p.sample_boundary) p.sample_boundary = s.cycle;
+        if (s.boundary && s.cycle >= p.next_efe_valid && !p.next_boundary) p.next_boundary = s.cycle;
+    }
+
+    // The copy read in the sample's efe_valid cycle decides it and budgets
+    // its retry
+    const uint64_t te = sample->cycle;
+    p.new_read = p.applied + 1 <= te;
+    const uint32_t vout = p.new_read ? g.vout_new : g.vout_old;
+    const uint32_t resp = p.new_read ? g.resp_new : g.resp_old;
+    p.budget = LVR_FIELD_GET(p.new_read ? g.retry_new : g.retry_old, LVR_PROT_RETRY_COUNT);
+    const int other = g.cls == LVR_FC_OV ? LVR_FC_UV : LVR_FC_OV;
+    c.expect(!class_candidate(other, sample->err, sample->sat, vout), at + "the sample is a candidate of the other class");
+    const bool fires = class_candidate(g.cls, sample->err, sample->sat, vout);
+    const int response = class_response(resp, g.cls);
+    const bool latch = response == LVR_RESP_LATCH || (response == LVR_RESP_RETRY && p.used_before >= p.budget);
+
+    // Expected sequencer from the placement on
+    const uint64_t d = te + 2;
+    const uint32_t bit = LVR_STATUS_FAULT(g.cls);
+    bool released = true;
+    if (fires && g.cls == LVR_FC_OV) {
+        const uint32_t next_vout = p.applied + 1 <= next->cycle ? g.vout_new : g.vout_old;
+        released = release_sample(next->err, next->sat, next_vout);
+        p.exit_cycle = next->cycle + 3;
+    } else if (fires) {
+        p.exit_cycle = d + 2;
+    }
+    const bool restart = fires && released && !latch;
+    if (restart) p.start_expected = p.exit_cycle + 1;
+    auto expect_at = [&](uint64_t cycle) {
+        RailExpect e;
+        if (!fires || cycle <= d) return e;
+        e.faults = bit;
+        if (!released || cycle < p.exit_cycle) {
+            e.state = kShutdown;
+            e.hold = g.cls == LVR_FC_OV;
+        } else if (latch) {
+            e.state = LVR_SEQ_LATCHED;
+        } else if (cycle == p.exit_cycle) {
+            e.state = kWait;
+        } else if (cycle == p.exit_cycle + 1) {
+            e.state = kSoftStart;
+            e.start = true;
+        } else {
+            e.checked = false;
+        }
+        return e;
+    };
+    std::string mismatch;
+    bool restarted = false;
+    for (const RailSnap& s : watch.log) {
+        if (s.cycle < access) continue;
+        p.fired = p.fired || (s.faults & bit);
+        p.latched = p.latched || s.state == LVR_SEQ_LATCHED;
+        p.waited = p.waited || s.state == kWait;
+        restarted = restarted || s.start;
+        if (s.start && !p.start) p.start = s.cycle;
+        const RailExpect e = expect_at(s.cycle);
+        if (!e.checked || !mismatch.empty()) continue;
+        if (s.state != e.state || s.hold != e.hold || s.start != e.start || s.faults != e.faults) {
+            char text[200];
+            std::snprintf(text, sizeof text,
+                          "efe_valid%+lld: state %d hold %d start %d faults 0x%X, expected %d %d %d 0x%X",
+                          static_cast<long long>(s.cycle) - static_cast<long long>(te), s.state, s.hold, s.start,
+                          s.faults, e.state, e.hold, e.start, e.faults);
+            mismatch = text;
+        }
+    }
+
+    // Capture and restart count of the event, read back after the window
+    p.status = env.rail_read(rail, LVR_R_STATUS) & LVR_STATUS_FAULT_MASK;
+    const uint32_t cap = env.rail_read(rail, LVR_R_CAP_VALUE(g.cls));
+    const uint32_t cap_want = fires ? (LVR_CAP_VALUE_VALID_MASK | (static_cast<uint32_t>(sample->err) & 0xFFFFu)) : 0;
+    p.used_after = LVR_FIELD_GET(env.rail_read(rail, LVR_R_RETRY_COUNT), LVR_RETRY_COUNT_USED);
+    const uint32_t used_want = restart ? std::min(p.used_before + 1, 255u) : p.used_before;
+
+    const std::string expected = outcome_text(g.cls, fires, fires && released && !restart, restart);
+    p.seen_text = outcome_text(g.cls, p.fired, p.latched, restarted);
+    char line[400];
+    std::snprintf(line, sizeof line,
+                  "placement T%+d commit_visible efe_valid%+lld generation %s codes %d %d %d expected %s seen %s%s", k,
+                  static_cast<long long>(p.applied + 1) - static_cast<long long>(te), p.new_read ? "new" : "old",
+                  before->err / 16, sample->err / 16, next->err / 16, expected.c_str(), p.seen_text.c_str(),
+                  mismatch.empty() ? "" : (" (" + mismatch + ")").c_str());
+    env.print_figure(name, line);
+    p.wrong = !mismatch.empty() || p.status != (fires ? bit : 0u) || cap != cap_want || p.used_after != used_want;
+
+    c.expect(sample->err == 16 * g.code && !sample->sat, at + "the forced sample was not calibrated to its code");
+    c.expect(mismatch.empty(), at + "expected " + expected + ", seen " + p.seen_text + " (" + mismatch + ")");
+    c.expect(p.status == (fires ? bit : 0u), at + "STATUS " + hex(p.status));
+    c.expect(cap == cap_want, at + "CAP_VALUE " + hex(cap) + ", expected " + hex(cap_want));
+    c.expect(p.used_after == used_want, at + "RETRY_COUNT " + std::to_string(p.used_after) + ", expected " +
+                                            std::to_string(used_want));
+    p.seen = true;
+    return p;
+}
+
+// COMMIT placed in every cycle from T - 19 to T + 8
 void generation_sweep(TestEnv& env, const std::string& name, const GenerationCase& g, int rail) {
     const int first = -19, last = 8;
-    const uint64_t frame = ErrorAdc::kFrame;
-    env.h.watchdog = env.h.cycle + static_cast<uint64_t>(last - first + 1) * 400000 + 600000;
     Checker c;
     if (rail >= kRails) {
         env.report(name, false, "needs the large build");
         return;
     }
-    env.reset_all();
-    c.expect(env.start_rails(0.75, 0.03), "rails did not reach ON");
-    env.h.run(20000);
+    start_generation_bench(env, c, last - first + 1);
     GenerationWatch watch(env, rail);
 
     int old_generation = 0, new_generation = 0, latches = 0, wrong = 0, placed = 0;
     std::string summary;
     bool running = c.reason.empty();
     for (int k = first; k <= last && running; ++k) {
-        const std::string at = "placement T" + std::string(k < 0 ? "" : "+") + std::to_string(k) + ": ";
-        if (!prepare_generation(env, rail, g)) {
-            const std::string why = at + "rail not back ON under the old settings, state " +
-                                    std::to_string(env.h.rail_now[rail].seq_state) + " faults " +
-                                    hex(env.h.rail_now[rail].fault_status & LVR_STATUS_FAULT_MASK);
-            env.print_figure(name, why);
-            c.expect(false, why);
+        const Placement p = place_commit(env, watch, name, g, rail, k, c);
+        if (!p.seen) {
             running = false;
             break;
         }
-
-        uint64_t port = env.h.cycle + 40;
-        while (port % frame != static_cast<uint64_t>(env.h.eadc.rails[rail].arrival)) ++port;
-        const uint64_t access = static_cast<uint64_t>(static_cast<int64_t>(port) + k);
-        watch.place(port);
-        env.h.eadc.force(port, rail, g.code);
-        while (env.h.cycle + 1 < access) env.h.step();
-        const uint32_t addr = LVR_RAIL_REG(rail, LVR_R_COMMIT);
-        env.h.apb_setup(true, addr, LVR_COMMIT_GO_MASK, 0xF);
-        env.h.step();
-        const ApbResult w = env.h.apb_access();
-        env.sb.apb_done(env.h.cycle, true, addr, LVR_COMMIT_GO_MASK, 0xF, w);
-        c.expect(w.ok && !w.slverr && env.h.cycle == access + 1, at + "COMMIT not accepted in its access cycle");
-        const uint64_t end = port + 6 * frame;
-        while (env.h.cycle <= end) env.h.step();
-        watch.stop();
-
-        // The sample, the next one and the boundary that applied the commit
-        const EfeRecord* sample = efe_record_from(env, rail, port);
-        const EfeRecord* next = efe_record_from(env, rail, port + frame);
-        const EfeRecord* before = efe_record_from(env, rail, port - frame);
-        uint64_t applied = 0;
-        for (const RailSnap& s : watch.log)
-            if (s.commit_boundary && s.cycle > access) {
-                applied = s.cycle;
-                break;
-            }
-        bool flagged = false;
-        for (const CompRecordSeen& r : env.h.comp_log)
-            if (r.rail == rail && r.commit && r.cycle == applied + 11) flagged = true;
-        if (!sample || !next || !before || !applied || !flagged || sample->cycle != port + 3) {
-            env.print_figure(name, at + "the forced sample, the next sample or the commit's boundary was not seen");
-            c.expect(false, at + "the forced sample, the next sample or the commit's boundary was not seen");
-            running = false;
-            break;
-        }
-
-        // The copy read in the sample's efe_valid cycle decides it
-        const uint64_t te = sample->cycle;
-        const bool new_read = applied + 1 <= te;
-        const uint32_t vout = new_read ? g.vout_new : g.vout_old;
-        const uint32_t resp = new_read ? g.resp_new : g.resp_old;
-        const int other = g.cls == LVR_FC_OV ? LVR_FC_UV : LVR_FC_OV;
-        c.expect(!class_candidate(other, sample->err, sample->sat, vout), at + "the sample is a candidate of the other class");
-        const bool fires = class_candidate(g.cls, sample->err, sample->sat, vout);
-        const int response = class_response(resp, g.cls);
-        (new_read ? new_generation : old_generation)++;
-
-        // Expected sequencer from the placement on
-        const uint64_t d = te + 2;
-        const uint32_t bit = LVR_STATUS_FAULT(g.cls);
-        uint64_t exit_cycle = 0;  // first cycle out of SHUTDOWN
-        bool released = true;
-        if (fires && g.cls == LVR_FC_OV) {
-            const uint32_t next_vout = applied + 1 <= next->cycle ? g.vout_new : g.vout_old;
-            released = release_sample(next->err, next->sat, next_vout);
-            exit_cycle = next->cycle + 3;
-        } else if (fires) {
-            exit_cycle = d + 2;
-        }
-        const bool restart = fires && released && response != LVR_RESP_LATCH;
-        auto expect_at = [&](uint64_t cycle) {
-            RailExpect e;
-            if (!fires || cycle <= d) return e;
-            e.faults = bit;
-            if (!released || cycle < exit_cycle) {
-                e.state = kShutdown;
-                e.hold = g.cls == LVR_FC_OV;
-            } else if (response == LVR_RESP_LATCH) {
-                e.state = LVR_SEQ_LATCHED;
-            } else if (cycle == exit_cycle) {
-                e.state = kWait;
-            } else if (cycle == exit_cycle + 1) {
-                e.state = kSoftStart;
-                e.start = true;
-            } else {
-                e.checked = false;
-            }
-            return e;
-        };
-        std::string mismatch;
-        bool fired_seen = false, latched_seen = false, restarted_seen = false;
-        for (const RailSnap& s : watch.log) {
-            if (s.cycle < access) continue;
-            fired_seen = fired_seen || (s.faults & bit);
-            latched_seen = latched_seen || s.state == LVR_SEQ_LATCHED;
-            restarted_seen = restarted_seen || s.start;
-            const RailExpect e = expect_at(s.cycle);
-            if (!e.checked || !mismatch.empty()) continue;
-            if (s.state != e.state || s.hold != e.hold || s.start != e.start || s.faults != e.faults) {
-                char text[200];
-                std::snprintf(text, sizeof text,
-                              "efe_valid%+lld: state %d hold %d start %d faults 0x%X, expected %d %d %d 0x%X",
-                              static_cast<long long>(s.cycle) - static_cast<long long>(te), s.state, s.hold, s.start,
-                              s.faults, e.state, e.hold, e.start, e.faults);
-                mismatch = text;
-            }
-        }
-        latches += latched_seen;
-
-        // Capture of the event, read back after the window
-        const uint32_t status = env.rail_read(rail, LVR_R_STATUS) & LVR_STATUS_FAULT_MASK;
-        const uint32_t cap = env.rail_read(rail, LVR_R_CAP_VALUE(g.cls));
-        const uint32_t cap_want = fires ? (LVR_CAP_VALUE_VALID_MASK | (static_cast<uint32_t>(sample->err) & 0xFFFFu)) : 0;
-
-        const std::string expected = outcome_text(g.cls, fires, fires && released && !restart, restart);
-        const std::string seen = outcome_text(g.cls, fired_seen, latched_seen, restarted_seen);
-        char line[400];
-        std::snprintf(line, sizeof line,
-                      "placement T%+d commit_visible efe_valid%+lld generation %s codes %d %d %d expected %s seen %s%s",
-                      k, static_cast<long long>(applied + 1) - static_cast<long long>(te), new_read ? "new" : "old",
-                      before->err / 16, sample->err / 16, next->err / 16, expected.c_str(), seen.c_str(),
-                      mismatch.empty() ? "" : (" (" + mismatch + ")").c_str());
-        env.print_figure(name, line);
-        summary += (summary.empty() ? "" : " ") + std::to_string(k) + ":" + seen;
+        (p.new_read ? new_generation : old_generation)++;
+        latches += p.latched;
+        summary += (summary.empty() ? "" : " ") + std::to_string(k) + ":" + p.seen_text;
         ++placed;
-        wrong += !mismatch.empty() || status != (fires ? bit : 0u) || cap != cap_want;
-
-        c.expect(sample->err == 16 * g.code && !sample->sat, at + "the forced sample was not calibrated to its code");
-        c.expect(mismatch.empty(), at + "expected " + expected + ", seen " + seen + " (" + mismatch + ")");
-        c.expect(status == (fires ? bit : 0u), at + "STATUS " + hex(status));
-        c.expect(cap == cap_want, at + "CAP_VALUE " + hex(cap) + ", expected " + hex(cap_want));
+        wrong += p.wrong;
     }
     env.print_figure(name, "outcomes " + summary);
     env.print_figure(name, fmt("placements %.0f new_generation %.0f old_generation %.0f latched %.0f", placed,
@@ -1852,4 +1923,83 @@ LVR_TEST(prot_commit_sweep_uv) { generation_sweep(env, "prot_commit_sweep_uv", u
 
 LVR_TEST(prot_commit_sweep_uv_rail1) {
     generation_sweep(env, "prot_commit_sweep_uv_rail1", undervoltage_case(), 1);
+}
+
+// A retry that takes its budget from the commit after its event. Every
+// class retries, the budget goes from 255 to 0 and RETRY_COUNT is 0, so a
+// judgement with the new count would latch. The commit becomes visible
+// after the sample's read cycle and before the rail leaves SHUTDOWN: at the
+// undervoltage sample's own boundary, and at the boundary of the sample that
+// releases an overvoltage hold. Both must restart through WAIT with
+// RETRY_COUNT 1.
+LVR_TEST(prot_commit_retry_budget) {
+    const std::string name = "prot_commit_retry_budget";
+    struct Target {
+        std::string label;
+        GenerationCase g;
+        int k;
+        bool at_release;  // the commit's boundary is the release sample's
+        int rail;
+    };
+
+    // The large build puts the hold on rail 1, which is still in REG, to save
+    // a second soft-start of rail 0
+    const Target targets[] = {
+        {"uv_sample", undervoltage_retry_case(), -4, false, 0},
+        {"ov_release", overvoltage_retry_case(), 12, true, kRails - 1},
+    };
+    Checker c;
+    start_generation_bench(env, c, 2);
+
+    int placed = 0, restarts = 0, latches = 0;
+    bool running = c.reason.empty();
+    for (const Target& t : targets) {
+        if (!running) break;
+        GenerationWatch watch(env, t.rail);
+        const Placement p = place_commit(env, watch, name, t.g, t.rail, t.k, c);
+        if (!p.seen) {
+            running = false;
+            break;
+        }
+        const std::string at = t.label + ": ";
+        const uint64_t boundary = t.at_release ? p.next_boundary : p.sample_boundary;
+        const int64_t te = static_cast<int64_t>(p.efe_valid);
+        const int64_t decision = te + 2;
+        const int64_t visible = static_cast<int64_t>(p.applied) + 1;
+        const int64_t exit_decision = static_cast<int64_t>(p.exit_cycle) - 1;
+        auto relative = [&](uint64_t cycle) {
+            return cycle ? fmt("efe_valid%+.0f", static_cast<double>(static_cast<int64_t>(cycle) - te)) : "none";
+        };
+        char line[400];
+        std::snprintf(line, sizeof line,
+                      "%s rail %d boundary %s efe_valid%+lld commit_visible D%+lld exit_decision D%+lld budget %u "
+                      "retry_count %u->%u restart %s expected %s",
+                      t.label.c_str(), t.rail, t.at_release ? "release" : "sample",
+                      static_cast<long long>(static_cast<int64_t>(p.applied) - te),
+                      static_cast<long long>(visible - decision), static_cast<long long>(exit_decision - decision),
+                      p.budget, p.used_before, p.used_after, relative(p.start).c_str(),
+                      relative(p.start_expected).c_str());
+        env.print_figure(name, line);
+        ++placed;
+        restarts += p.start != 0;
+        latches += p.latched;
+
+        // The commit landed where it was aimed, after the read cycle and in
+        // time for the exit from SHUTDOWN
+        c.expect(boundary && p.applied == boundary, at + "the commit missed the intended boundary");
+        c.expect(!p.new_read, at + "the sample read the new copy");
+        c.expect(!t.at_release || visible > decision, at + "the commit was visible before the decision");
+        c.expect(p.exit_cycle && visible <= exit_decision, at + "the commit was visible only after the exit");
+
+        // Fault, wait and restart with the old budget
+        c.expect(p.status == LVR_STATUS_FAULT(t.g.cls), at + "STATUS " + hex(p.status));
+        c.expect(p.budget == 255 && p.used_before == 0, at + "budget or RETRY_COUNT not as set up");
+        c.expect(!p.latched, at + "the rail latched");
+        c.expect(p.waited, at + "the rail did not wait");
+        c.expect(p.start && p.start == p.start_expected, at + "no restart in the specified cycle");
+        c.expect(p.used_after == 1, at + "RETRY_COUNT " + std::to_string(p.used_after) + " after the restart");
+    }
+    env.print_figure(name, fmt("placements %.0f restarts %.0f latched %.0f", placed, restarts, latches));
+    c.expect(placed == 2, "a placement was not seen");
+    finish(env, name, c);
 }

@@ -3,11 +3,11 @@
 // Protection and rail sequencing. Every fault class of every rail decides in
 // the second cycle after its input event, except phase overcurrent, whose two
 // wide products put its decision in the fourth. Each class takes its response
-// in the cycle in which it reads its thresholds, so a commit never splits a
-// decision, with the PROT_RETRY count of the same copy that budgets a retry.
-// In the decision cycle each rail's sequencer gates the candidates by state
-// and picks the response, and the rail's log updates the status, captures,
-// loss counts and first fault.
+// word (PROT_RESP code and the PROT_RETRY count that budgets a retry) in the
+// cycle in which it reads its thresholds, so a commit never splits a decision
+// or its answer. In the decision cycle each rail's sequencer gates the
+// candidates by state and picks the response, and the rail's log updates the
+// status, captures, loss counts and first fault.
 module lvr_prot #(
     parameter integer NUM_RAILS  = 1,
     parameter integer NUM_PHASES = 6
@@ -70,7 +70,7 @@ module lvr_prot #(
   localparam integer VAL_W = LVR_CAPV_W;
   localparam integer PH_W = LVR_PH_CH_W;
   localparam integer WORD_W = LVR_APB_DW;
-  localparam integer RESP_W = NC * LVR_RESP_W;
+  localparam integer RESP_FIELD_W = NC * LVR_RESP_W;
   localparam integer RWORD_W = LVR_RWORD_W;
 
   input wire clk;
@@ -149,7 +149,7 @@ module lvr_prot #(
   wire [NUM_RAILS*LVR_VIN_W-1:0] prot_vin_th;
   wire [NUM_RAILS*LVR_VIN_W-1:0] prot_vin_rel;
   wire [NUM_RAILS*LVR_LOF_W-1:0] prot_lof_time;
-  wire [NUM_RAILS*RESP_W-1:0] prot_resp;
+  wire [NUM_RAILS*RESP_FIELD_W-1:0] prot_resp;
   wire [NUM_RAILS*NC*RWORD_W-1:0] prot_rword;
   wire [NUM_RAILS*LVR_WAIT_W-1:0] prot_wait;
   wire [NUM_RAILS*LVR_RETRY_W-1:0] prot_retries;
@@ -161,8 +161,8 @@ module lvr_prot #(
   wire [NUM_RAILS*LVR_TOC_LIM_W-1:0] prot_toc_lim;
   wire [NUM_RAILS*LVR_OV_HOLD_W-1:0] prot_ov_hold;
   wire [NUM_RAILS*LVR_PROT_SLEW_W-1:0] prot_slew;
-  wire [NUM_RAILS*RWORD_W-1:0] prot_oc_resp_cfg;
-  wire [NUM_RAILS*RWORD_W-1:0] prot_toc_resp_cfg;
+  wire [NUM_RAILS*RWORD_W-1:0] prot_oc_rword_cfg;
+  wire [NUM_RAILS*RWORD_W-1:0] prot_toc_rword_cfg;
 
   generate
     for (gr = 0; gr < NUM_RAILS; gr = gr + 1) begin : g_cfg
@@ -174,7 +174,8 @@ module lvr_prot #(
       assign prot_vin_rel[gr*LVR_VIN_W+:LVR_VIN_W] =
           reg_cfg_prot[BASE+LVR_CPROT_VIN_REL+:LVR_VIN_W];
       assign prot_lof_time[gr*LVR_LOF_W+:LVR_LOF_W] = reg_cfg_prot[BASE+LVR_CPROT_LOF+:LVR_LOF_W];
-      assign prot_resp[gr*RESP_W+:RESP_W] = reg_cfg_prot[BASE+LVR_CPROT_RESP+:RESP_W];
+      assign prot_resp[gr*RESP_FIELD_W+:RESP_FIELD_W] =
+          reg_cfg_prot[BASE+LVR_CPROT_RESP+:RESP_FIELD_W];
       assign prot_wait[gr*LVR_WAIT_W+:LVR_WAIT_W] = reg_cfg_prot[BASE+LVR_CPROT_WAIT+:LVR_WAIT_W];
       assign prot_retries[gr*LVR_RETRY_W+:LVR_RETRY_W] =
           reg_cfg_prot[BASE+LVR_CPROT_RETRIES+:LVR_RETRY_W];
@@ -199,12 +200,12 @@ module lvr_prot #(
       for (gc = 0; gc < NC; gc = gc + 1) begin : g_rword
         assign prot_rword[(gr*NC+gc)*RWORD_W+:RWORD_W] = {
           prot_retries[gr*LVR_RETRY_W+:LVR_RETRY_W],
-          prot_resp[gr*RESP_W+gc*LVR_RESP_W+:LVR_RESP_W]
+          prot_resp[gr*RESP_FIELD_W+gc*LVR_RESP_W+:LVR_RESP_W]
         };
       end
-      assign prot_oc_resp_cfg[gr*RWORD_W+:RWORD_W] =
+      assign prot_oc_rword_cfg[gr*RWORD_W+:RWORD_W] =
           prot_rword[(gr*NC+LVR_FC_PHASE_OC)*RWORD_W+:RWORD_W];
-      assign prot_toc_resp_cfg[gr*RWORD_W+:RWORD_W] =
+      assign prot_toc_rword_cfg[gr*RWORD_W+:RWORD_W] =
           prot_rword[(gr*NC+LVR_FC_TOTAL_OC)*RWORD_W+:RWORD_W];
     end
   endgenerate
@@ -217,8 +218,8 @@ module lvr_prot #(
   wire [NUM_PHASES-1:0] prot_oc_onehot;
   wire [NUM_RAILS-1:0] prot_toc_cand;
   wire [NUM_RAILS*VAL_W-1:0] prot_toc_value;
-  wire [NUM_RAILS*RWORD_W-1:0] prot_oc_resp;
-  wire [NUM_RAILS*RWORD_W-1:0] prot_toc_resp;
+  wire [NUM_RAILS*RWORD_W-1:0] prot_oc_rword;
+  wire [NUM_RAILS*RWORD_W-1:0] prot_toc_rword;
 
   lvr_prot_oc #(
       .NUM_RAILS (NUM_RAILS),
@@ -241,25 +242,25 @@ module lvr_prot #(
       .prot_oc_lim    (prot_oc_lim),
       .prot_oc_cnt    (prot_oc_cnt),
       .prot_toc_lim   (prot_toc_lim),
-      .prot_oc_resp_cfg (prot_oc_resp_cfg),
-      .prot_toc_resp_cfg(prot_toc_resp_cfg),
+      .prot_oc_rword_cfg (prot_oc_rword_cfg),
+      .prot_toc_rword_cfg(prot_toc_rword_cfg),
       .prot_rail_clear(prot_rail_clear),
       .prot_oc_cut    (prot_oc_cut),
       .prot_oc_cand   (prot_oc_cand),
       .prot_oc_value  (prot_oc_value),
       .prot_oc_phase  (prot_oc_phase),
       .prot_oc_onehot (prot_oc_onehot),
-      .prot_oc_resp   (prot_oc_resp),
+      .prot_oc_rword  (prot_oc_rword),
       .prot_toc_cand  (prot_toc_cand),
       .prot_toc_value (prot_toc_value),
-      .prot_toc_resp  (prot_toc_resp)
+      .prot_toc_rword (prot_toc_rword)
   );
 
   // Detectors
   wire [NUM_RAILS*NC-1:0] prot_cand;
   wire [NUM_RAILS*NC*VAL_W-1:0] prot_cand_value;
   wire [NUM_RAILS*NC*PH_W-1:0] prot_cand_phase;
-  wire [NUM_RAILS*NC*RWORD_W-1:0] prot_cand_resp;
+  wire [NUM_RAILS*NC*RWORD_W-1:0] prot_cand_rword;
   wire [NUM_RAILS-1:0] prot_release;
   wire [NUM_RAILS-1:0] prot_hot;
   wire [NUM_RAILS-1:0] prot_uv_en;
@@ -296,16 +297,16 @@ module lvr_prot #(
       .prot_oc_phase  (prot_oc_phase),
       .prot_toc_cand  (prot_toc_cand),
       .prot_toc_value (prot_toc_value),
-      .prot_resp      (prot_rword),
-      .prot_oc_resp   (prot_oc_resp),
-      .prot_toc_resp  (prot_toc_resp),
+      .prot_rword     (prot_rword),
+      .prot_oc_rword  (prot_oc_rword),
+      .prot_toc_rword (prot_toc_rword),
       .prot_run       (prot_run),
       .prot_uv_en     (prot_uv_en),
       .prot_start     (prot_start),
       .prot_cand      (prot_cand),
       .prot_cand_value(prot_cand_value),
       .prot_cand_phase(prot_cand_phase),
-      .prot_cand_resp (prot_cand_resp),
+      .prot_cand_rword(prot_cand_rword),
       .prot_release   (prot_release),
       .prot_hot       (prot_hot)
   );
@@ -327,7 +328,7 @@ module lvr_prot #(
           .ff_vin          (ff_vin[gr*LVR_VIN_W+:LVR_VIN_W]),
           .prot_hot        (prot_hot[gr]),
           .prot_vin_rel    (prot_vin_rel[gr*LVR_VIN_W+:LVR_VIN_W]),
-          .prot_cand_resp  (prot_cand_resp[gr*NC*RWORD_W+:NC*RWORD_W]),
+          .prot_cand_rword (prot_cand_rword[gr*NC*RWORD_W+:NC*RWORD_W]),
           .prot_wait       (prot_wait[gr*LVR_WAIT_W+:LVR_WAIT_W]),
           .prot_ov_hold    (prot_ov_hold[gr*LVR_OV_HOLD_W+:LVR_OV_HOLD_W]),
           .prot_fire       (prot_fire[gr*NC+:NC]),

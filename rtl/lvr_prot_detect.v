@@ -42,16 +42,16 @@ module lvr_prot_detect #(
     prot_oc_phase,
     prot_toc_cand,
     prot_toc_value,
-    prot_resp,
-    prot_oc_resp,
-    prot_toc_resp,
+    prot_rword,
+    prot_oc_rword,
+    prot_toc_rword,
     prot_run,
     prot_uv_en,
     prot_start,
     prot_cand,
     prot_cand_value,
     prot_cand_phase,
-    prot_cand_resp,
+    prot_cand_rword,
     prot_release,
     prot_hot
 );
@@ -74,8 +74,8 @@ module lvr_prot_detect #(
   localparam integer VAL_W = LVR_CAPV_W;
   localparam integer PH_W = LVR_PH_CH_W;
   localparam integer CNT_W = LVR_LOF_W;
-  // Responses travel as response words: PROT_RESP code and PROT_RETRY count
-  localparam integer RESP_W = LVR_RWORD_W;
+  // Response word: PROT_RESP code and the PROT_RETRY count
+  localparam integer RWORD_W = LVR_RWORD_W;
   localparam signed [ERR_W-1:0] VAL_MAX = (1 <<< (VAL_W - 1)) - 1;
   localparam signed [ERR_W-1:0] VAL_MIN = -(1 <<< (VAL_W - 1));
 
@@ -115,9 +115,9 @@ module lvr_prot_detect #(
   input wire [NUM_RAILS*PH_W-1:0] prot_oc_phase;
   input wire [NUM_RAILS-1:0] prot_toc_cand;
   input wire [NUM_RAILS*VAL_W-1:0] prot_toc_value;
-  input wire [NUM_RAILS*NC*RESP_W-1:0] prot_resp;
-  input wire [NUM_RAILS*RESP_W-1:0] prot_oc_resp;
-  input wire [NUM_RAILS*RESP_W-1:0] prot_toc_resp;
+  input wire [NUM_RAILS*NC*RWORD_W-1:0] prot_rword;
+  input wire [NUM_RAILS*RWORD_W-1:0] prot_oc_rword;
+  input wire [NUM_RAILS*RWORD_W-1:0] prot_toc_rword;
   input wire [NUM_RAILS-1:0] prot_run;
   input wire [NUM_RAILS-1:0] prot_uv_en;
   input wire [NUM_RAILS-1:0] prot_start;
@@ -125,7 +125,7 @@ module lvr_prot_detect #(
   output reg [NUM_RAILS*NC-1:0] prot_cand;
   output reg [NUM_RAILS*NC*VAL_W-1:0] prot_cand_value;
   output reg [NUM_RAILS*NC*PH_W-1:0] prot_cand_phase;
-  output reg [NUM_RAILS*NC*RESP_W-1:0] prot_cand_resp;
+  output reg [NUM_RAILS*NC*RWORD_W-1:0] prot_cand_rword;
   output reg [NUM_RAILS-1:0] prot_release;
   output reg [NUM_RAILS-1:0] prot_hot;
 
@@ -149,8 +149,8 @@ module lvr_prot_detect #(
   reg [LVR_DAC_W-1:0] prot_smp_uvref;
   reg [ALLOW_W-1:0] prot_smp_ov_allow;
   reg [ALLOW_W-1:0] prot_smp_uv_allow;
-  reg [RESP_W-1:0] prot_smp_ov_resp;
-  reg [RESP_W-1:0] prot_smp_uv_resp;
+  reg [RWORD_W-1:0] prot_smp_ov_rword;
+  reg [RWORD_W-1:0] prot_smp_uv_rword;
   reg [LVR_PROT_SLEW_W-1:0] prot_smp_slew;
   reg [NUM_RAILS*LVR_DAC_W-1:0] prot_ov_ref;
   reg [NUM_RAILS*LVR_DAC_W-1:0] prot_uv_ref;
@@ -171,8 +171,8 @@ module lvr_prot_detect #(
     prot_smp_uvref = {LVR_DAC_W{1'b0}};
     prot_smp_ov_allow = {ALLOW_W{1'b0}};
     prot_smp_uv_allow = {ALLOW_W{1'b0}};
-    prot_smp_ov_resp = {RESP_W{1'b0}};
-    prot_smp_uv_resp = {RESP_W{1'b0}};
+    prot_smp_ov_rword = {RWORD_W{1'b0}};
+    prot_smp_uv_rword = {RWORD_W{1'b0}};
     prot_smp_slew = {LVR_PROT_SLEW_W{1'b0}};
     for (r = 0; r < NUM_RAILS; r = r + 1) begin
       prot_smp_sel[r] = efe_valid && (efe_rail == r[LVR_RAIL_CH_W-1:0]);
@@ -189,8 +189,8 @@ module lvr_prot_detect #(
         prot_smp_uvref = prot_uv_ref[r*LVR_DAC_W+:LVR_DAC_W];
         prot_smp_ov_allow = prot_ov_allow[r*ALLOW_W+:ALLOW_W];
         prot_smp_uv_allow = prot_uv_allow[r*ALLOW_W+:ALLOW_W];
-        prot_smp_ov_resp = prot_resp[(r*NC+LVR_FC_OV)*RESP_W+:RESP_W];
-        prot_smp_uv_resp = prot_resp[(r*NC+LVR_FC_UV)*RESP_W+:RESP_W];
+        prot_smp_ov_rword = prot_rword[(r*NC+LVR_FC_OV)*RWORD_W+:RWORD_W];
+        prot_smp_uv_rword = prot_rword[(r*NC+LVR_FC_UV)*RWORD_W+:RWORD_W];
         prot_smp_slew = prot_slew[r*LVR_PROT_SLEW_W+:LVR_PROT_SLEW_W];
       end
     end
@@ -237,8 +237,8 @@ module lvr_prot_detect #(
   reg prot_smp_uv_follow_s1;
   reg [ALLOW_W-1:0] prot_smp_ov_allow_s1;
   reg [ALLOW_W-1:0] prot_smp_uv_allow_s1;
-  reg [RESP_W-1:0] prot_smp_ov_resp_s1;
-  reg [RESP_W-1:0] prot_smp_uv_resp_s1;
+  reg [RWORD_W-1:0] prot_smp_ov_rword_s1;
+  reg [RWORD_W-1:0] prot_smp_uv_rword_s1;
   reg [LVR_PROT_SLEW_W-1:0] prot_smp_slew_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -263,8 +263,8 @@ module lvr_prot_detect #(
       prot_smp_uv_follow_s1 <= 1'b0;
       prot_smp_ov_allow_s1 <= {ALLOW_W{1'b0}};
       prot_smp_uv_allow_s1 <= {ALLOW_W{1'b0}};
-      prot_smp_ov_resp_s1 <= {RESP_W{1'b0}};
-      prot_smp_uv_resp_s1 <= {RESP_W{1'b0}};
+      prot_smp_ov_rword_s1 <= {RWORD_W{1'b0}};
+      prot_smp_uv_rword_s1 <= {RWORD_W{1'b0}};
       prot_smp_slew_s1 <= {LVR_PROT_SLEW_W{1'b0}};
     end else begin
       prot_smp_valid_s1 <= |prot_smp_sel;
@@ -287,8 +287,8 @@ module lvr_prot_detect #(
       prot_smp_uv_follow_s1 <= prot_smp_uv_follow;
       prot_smp_ov_allow_s1 <= prot_smp_ov_allow;
       prot_smp_uv_allow_s1 <= prot_smp_uv_allow;
-      prot_smp_ov_resp_s1 <= prot_smp_ov_resp;
-      prot_smp_uv_resp_s1 <= prot_smp_uv_resp;
+      prot_smp_ov_rword_s1 <= prot_smp_ov_rword;
+      prot_smp_uv_rword_s1 <= prot_smp_uv_rword;
       prot_smp_slew_s1 <= prot_smp_slew;
     end
   end
@@ -361,8 +361,8 @@ module lvr_prot_detect #(
   reg [ALLOW_W-1:0] prot_smp_ov_allow_s2;
   reg [ALLOW_W-1:0] prot_smp_uv_allow_s2;
   reg [VAL_W-1:0] prot_smp_val_s2;
-  reg [RESP_W-1:0] prot_smp_ov_resp_s2;
-  reg [RESP_W-1:0] prot_smp_uv_resp_s2;
+  reg [RWORD_W-1:0] prot_smp_ov_rword_s2;
+  reg [RWORD_W-1:0] prot_smp_uv_rword_s2;
   reg [LVR_PROT_SLEW_W-1:0] prot_smp_slew_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -381,8 +381,8 @@ module lvr_prot_detect #(
       prot_smp_ov_allow_s2 <= {ALLOW_W{1'b0}};
       prot_smp_uv_allow_s2 <= {ALLOW_W{1'b0}};
       prot_smp_val_s2 <= {VAL_W{1'b0}};
-      prot_smp_ov_resp_s2 <= {RESP_W{1'b0}};
-      prot_smp_uv_resp_s2 <= {RESP_W{1'b0}};
+      prot_smp_ov_rword_s2 <= {RWORD_W{1'b0}};
+      prot_smp_uv_rword_s2 <= {RWORD_W{1'b0}};
       prot_smp_slew_s2 <= {LVR_PROT_SLEW_W{1'b0}};
     end else begin
       prot_smp_valid_s2 <= prot_smp_valid_s1;
@@ -399,8 +399,8 @@ module lvr_prot_detect #(
       prot_smp_ov_allow_s2 <= prot_smp_ov_allow_s1;
       prot_smp_uv_allow_s2 <= prot_smp_uv_allow_s1;
       prot_smp_val_s2 <= prot_smp_val;
-      prot_smp_ov_resp_s2 <= prot_smp_ov_resp_s1;
-      prot_smp_uv_resp_s2 <= prot_smp_uv_resp_s1;
+      prot_smp_ov_rword_s2 <= prot_smp_ov_rword_s1;
+      prot_smp_uv_rword_s2 <= prot_smp_uv_rword_s1;
       prot_smp_slew_s2 <= prot_smp_slew_s1;
     end
   end
@@ -505,8 +505,8 @@ module lvr_prot_detect #(
   reg [NUM_RAILS-1:0] prot_vin_hit_s2;
   reg [NUM_RAILS*LVR_VIN_W-1:0] prot_vin_val_s1;
   reg [NUM_RAILS*LVR_VIN_W-1:0] prot_vin_val_s2;
-  reg [NUM_RAILS*RESP_W-1:0] prot_vin_resp_s1;
-  reg [NUM_RAILS*RESP_W-1:0] prot_vin_resp_s2;
+  reg [NUM_RAILS*RWORD_W-1:0] prot_vin_rword_s1;
+  reg [NUM_RAILS*RWORD_W-1:0] prot_vin_rword_s2;
 
   always @(posedge clk or negedge rst_n) begin : b_vin
     integer r;
@@ -515,15 +515,15 @@ module lvr_prot_detect #(
       prot_vin_hit_s2 <= {NUM_RAILS{1'b0}};
       prot_vin_val_s1 <= {NUM_RAILS * LVR_VIN_W{1'b0}};
       prot_vin_val_s2 <= {NUM_RAILS * LVR_VIN_W{1'b0}};
-      prot_vin_resp_s1 <= {NUM_RAILS * RESP_W{1'b0}};
-      prot_vin_resp_s2 <= {NUM_RAILS * RESP_W{1'b0}};
+      prot_vin_rword_s1 <= {NUM_RAILS * RWORD_W{1'b0}};
+      prot_vin_rword_s2 <= {NUM_RAILS * RWORD_W{1'b0}};
     end else begin
       for (r = 0; r < NUM_RAILS; r = r + 1) begin
         prot_vin_hit_s1[r] <= ff_vin_valid[r] &&
             (ff_vin[r*LVR_VIN_W+:LVR_VIN_W] < prot_vin_th[r*LVR_VIN_W+:LVR_VIN_W]);
-        prot_vin_resp_s1[r*RESP_W+:RESP_W] <= prot_resp[(r*NC+LVR_FC_VIN_UV)*RESP_W+:RESP_W];
+        prot_vin_rword_s1[r*RWORD_W+:RWORD_W] <= prot_rword[(r*NC+LVR_FC_VIN_UV)*RWORD_W+:RWORD_W];
       end
-      prot_vin_resp_s2 <= prot_vin_resp_s1;
+      prot_vin_rword_s2 <= prot_vin_rword_s1;
       prot_vin_hit_s2 <= prot_vin_hit_s1;
       prot_vin_val_s1 <= ff_vin;
       prot_vin_val_s2 <= prot_vin_val_s1;
@@ -557,8 +557,8 @@ module lvr_prot_detect #(
   reg [PH_W-1:0] prot_ot_chan_s1;
   reg [PH_W-1:0] prot_ot_chan_s2;
   reg [NUM_PHASES-1:0] prot_ot_hot;
-  reg [NUM_RAILS*RESP_W-1:0] prot_ot_resp_s1;
-  reg [NUM_RAILS*RESP_W-1:0] prot_ot_resp_s2;
+  reg [NUM_RAILS*RWORD_W-1:0] prot_ot_rword_s1;
+  reg [NUM_RAILS*RWORD_W-1:0] prot_ot_rword_s2;
 
   always @(posedge clk or negedge rst_n) begin : b_ot
     integer p;
@@ -571,8 +571,8 @@ module lvr_prot_detect #(
       prot_ot_chan_s1 <= {PH_W{1'b0}};
       prot_ot_chan_s2 <= {PH_W{1'b0}};
       prot_ot_hot <= {NUM_PHASES{1'b0}};
-      prot_ot_resp_s1 <= {NUM_RAILS * RESP_W{1'b0}};
-      prot_ot_resp_s2 <= {NUM_RAILS * RESP_W{1'b0}};
+      prot_ot_rword_s1 <= {NUM_RAILS * RWORD_W{1'b0}};
+      prot_ot_rword_s2 <= {NUM_RAILS * RWORD_W{1'b0}};
     end else begin
       prot_ot_hit_s1  <= prot_ot_rail_sel & prot_ot_over;
       prot_ot_hit_s2  <= prot_ot_hit_s1;
@@ -581,9 +581,9 @@ module lvr_prot_detect #(
       prot_ot_chan_s1 <= tadc_chan;
       prot_ot_chan_s2 <= prot_ot_chan_s1;
       for (r = 0; r < NUM_RAILS; r = r + 1) begin
-        prot_ot_resp_s1[r*RESP_W+:RESP_W] <= prot_resp[(r*NC+LVR_FC_OT)*RESP_W+:RESP_W];
+        prot_ot_rword_s1[r*RWORD_W+:RWORD_W] <= prot_rword[(r*NC+LVR_FC_OT)*RWORD_W+:RWORD_W];
       end
-      prot_ot_resp_s2 <= prot_ot_resp_s1;
+      prot_ot_rword_s2 <= prot_ot_rword_s1;
       for (p = 0; p < NUM_PHASES; p = p + 1) begin
         if (prot_ot_sel[p]) begin
           prot_ot_hot[p] <= |(prot_ot_warm & prot_rail_of(p));
@@ -642,7 +642,7 @@ module lvr_prot_detect #(
   always @* begin : b_cand
     integer r;
     prot_cand = {NUM_RAILS * NC{1'b0}};
-    prot_cand_resp = {NUM_RAILS * NC * RESP_W{1'b0}};
+    prot_cand_rword = {NUM_RAILS * NC * RWORD_W{1'b0}};
     prot_cand_value = {NUM_RAILS * NC * VAL_W{1'b0}};
     prot_cand_phase = {NUM_RAILS * NC * PH_W{1'b0}};
     prot_release = {NUM_RAILS{1'b0}};
@@ -650,11 +650,11 @@ module lvr_prot_detect #(
       prot_cand[r*NC+LVR_FC_PHASE_OC] = prot_oc_cand[r];
       prot_cand_value[(r*NC+LVR_FC_PHASE_OC)*VAL_W+:VAL_W] = prot_oc_value[r*VAL_W+:VAL_W];
       prot_cand_phase[(r*NC+LVR_FC_PHASE_OC)*PH_W+:PH_W] = prot_oc_phase[r*PH_W+:PH_W];
-      prot_cand_resp[(r*NC+LVR_FC_PHASE_OC)*RESP_W+:RESP_W] = prot_oc_resp[r*RESP_W+:RESP_W];
+      prot_cand_rword[(r*NC+LVR_FC_PHASE_OC)*RWORD_W+:RWORD_W] = prot_oc_rword[r*RWORD_W+:RWORD_W];
 
       prot_cand[r*NC+LVR_FC_TOTAL_OC] = prot_toc_cand[r];
       prot_cand_value[(r*NC+LVR_FC_TOTAL_OC)*VAL_W+:VAL_W] = prot_toc_value[r*VAL_W+:VAL_W];
-      prot_cand_resp[(r*NC+LVR_FC_TOTAL_OC)*RESP_W+:RESP_W] = prot_toc_resp[r*RESP_W+:RESP_W];
+      prot_cand_rword[(r*NC+LVR_FC_TOTAL_OC)*RWORD_W+:RWORD_W] = prot_toc_rword[r*RWORD_W+:RWORD_W];
 
       if (prot_smp_valid_s2 && (prot_smp_rail_s2 == r[LVR_RAIL_CH_W-1:0])) begin
         prot_cand[r*NC+LVR_FC_OV] = (prot_smp_track_s2 && !prot_start[r]) || prot_smp_abs_s2;
@@ -663,27 +663,29 @@ module lvr_prot_detect #(
       end
       prot_cand_value[(r*NC+LVR_FC_OV)*VAL_W+:VAL_W] = prot_smp_val_s2;
       prot_cand_value[(r*NC+LVR_FC_UV)*VAL_W+:VAL_W] = prot_smp_val_s2;
-      prot_cand_resp[(r*NC+LVR_FC_OV)*RESP_W+:RESP_W] = prot_smp_ov_resp_s2;
-      prot_cand_resp[(r*NC+LVR_FC_UV)*RESP_W+:RESP_W] = prot_smp_uv_resp_s2;
+      prot_cand_rword[(r*NC+LVR_FC_OV)*RWORD_W+:RWORD_W] = prot_smp_ov_rword_s2;
+      prot_cand_rword[(r*NC+LVR_FC_UV)*RWORD_W+:RWORD_W] = prot_smp_uv_rword_s2;
 
       prot_cand[r*NC+LVR_FC_OT] = prot_ot_hit_s2[r];
       prot_cand_value[(r*NC+LVR_FC_OT)*VAL_W+:VAL_W] = {
         {(VAL_W - LVR_TADC_W) {1'b0}}, prot_ot_data_s2
       };
       prot_cand_phase[(r*NC+LVR_FC_OT)*PH_W+:PH_W] = prot_ot_chan_s2;
-      prot_cand_resp[(r*NC+LVR_FC_OT)*RESP_W+:RESP_W] = prot_ot_resp_s2[r*RESP_W+:RESP_W];
+      prot_cand_rword[(r*NC+LVR_FC_OT)*RWORD_W+:RWORD_W] = prot_ot_rword_s2[r*RWORD_W+:RWORD_W];
 
       prot_cand[r*NC+LVR_FC_VIN_UV] = prot_vin_hit_s2[r];
       prot_cand_value[(r*NC+LVR_FC_VIN_UV)*VAL_W+:VAL_W] = {
         {(VAL_W - LVR_VIN_W) {1'b0}}, prot_vin_val_s2[r*LVR_VIN_W+:LVR_VIN_W]
       };
-      prot_cand_resp[(r*NC+LVR_FC_VIN_UV)*RESP_W+:RESP_W] = prot_vin_resp_s2[r*RESP_W+:RESP_W];
+      prot_cand_rword[(r*NC+LVR_FC_VIN_UV)*RWORD_W+:RWORD_W] =
+          prot_vin_rword_s2[r*RWORD_W+:RWORD_W];
 
       prot_cand[r*NC+LVR_FC_LOF] = prot_lof_hit[r];
       prot_cand_value[(r*NC+LVR_FC_LOF)*VAL_W+:VAL_W] = {
         {(VAL_W - LVR_DAC_W) {1'b0}}, ref_dac[r*LVR_DAC_W+:LVR_DAC_W]
       };
-      prot_cand_resp[(r*NC+LVR_FC_LOF)*RESP_W+:RESP_W] = prot_resp[(r*NC+LVR_FC_LOF)*RESP_W+:RESP_W];
+      prot_cand_rword[(r*NC+LVR_FC_LOF)*RWORD_W+:RWORD_W] =
+          prot_rword[(r*NC+LVR_FC_LOF)*RWORD_W+:RWORD_W];
     end
   end
 

@@ -27,18 +27,18 @@ module lvr_prot_oc #(
     prot_oc_lim,
     prot_oc_cnt,
     prot_toc_lim,
-    prot_oc_resp_cfg,
-    prot_toc_resp_cfg,
+    prot_oc_rword_cfg,
+    prot_toc_rword_cfg,
     prot_rail_clear,
     prot_oc_cut,
     prot_oc_cand,
     prot_oc_value,
     prot_oc_phase,
     prot_oc_onehot,
-    prot_oc_resp,
+    prot_oc_rword,
     prot_toc_cand,
     prot_toc_value,
-    prot_toc_resp
+    prot_toc_rword
 );
 
   // The shared includes carry constants for every unit
@@ -57,8 +57,8 @@ module lvr_prot_oc #(
   localparam integer IND_W = LVR_IND_W;
   localparam integer I_W = LVR_I_W;
   localparam integer TOT_W = LVR_ITOT_W;
-  // Responses travel as response words: PROT_RESP code and PROT_RETRY count
-  localparam integer RESP_W = LVR_RWORD_W;
+  // Response word: PROT_RESP code and the PROT_RETRY count
+  localparam integer RWORD_W = LVR_RWORD_W;
   localparam integer VIN20_W = LVR_VIN_W + 5;
   localparam integer V_W = VIN20_W + 1;
   localparam integer VPOS_W = VIN20_W;
@@ -96,8 +96,8 @@ module lvr_prot_oc #(
   input wire [R*LVR_OC_LIM_W-1:0] prot_oc_lim;
   input wire [R*CNT_W-1:0] prot_oc_cnt;
   input wire [R*LVR_TOC_LIM_W-1:0] prot_toc_lim;
-  input wire [R*RESP_W-1:0] prot_oc_resp_cfg;
-  input wire [R*RESP_W-1:0] prot_toc_resp_cfg;
+  input wire [R*RWORD_W-1:0] prot_oc_rword_cfg;
+  input wire [R*RWORD_W-1:0] prot_toc_rword_cfg;
   input wire [R-1:0] prot_rail_clear;
 
   output reg [N-1:0] prot_oc_cut;
@@ -105,10 +105,10 @@ module lvr_prot_oc #(
   output reg [R*VAL_W-1:0] prot_oc_value;
   output reg [R*PH_W-1:0] prot_oc_phase;
   output reg [N-1:0] prot_oc_onehot;
-  output reg [R*RESP_W-1:0] prot_oc_resp;
+  output reg [R*RWORD_W-1:0] prot_oc_rword;
   output reg [R-1:0] prot_toc_cand;
   output reg [R*VAL_W-1:0] prot_toc_value;
-  output reg [R*RESP_W-1:0] prot_toc_resp;
+  output reg [R*RWORD_W-1:0] prot_toc_rword;
 
   // Rail and phase of the record
   reg [R-1:0] prot_rec_rail;
@@ -117,7 +117,7 @@ module lvr_prot_oc #(
   reg [LVR_OC_LIM_W-1:0] prot_rec_lim;
   reg [CNT_W-1:0] prot_rec_cnt;
   reg [IND_W-1:0] prot_rec_ind;
-  reg [RESP_W-1:0] prot_rec_resp;
+  reg [RWORD_W-1:0] prot_rec_rword;
 
   always @* begin : b_rec_pick
     integer r;
@@ -127,7 +127,7 @@ module lvr_prot_oc #(
     prot_rec_lim = {LVR_OC_LIM_W{1'b0}};
     prot_rec_cnt = {CNT_W{1'b0}};
     prot_rec_ind = {IND_W{1'b0}};
-    prot_rec_resp = {RESP_W{1'b0}};
+    prot_rec_rword = {RWORD_W{1'b0}};
     for (r = 0; r < R; r = r + 1) begin
       prot_rec_rail[r] = (R == 1) || (isn_rail == r[LVR_RAIL_CH_W-1:0]);
       if (prot_rec_rail[r]) begin
@@ -135,7 +135,7 @@ module lvr_prot_oc #(
         prot_rec_dac = ref_dac[r*LVR_DAC_W+:LVR_DAC_W];
         prot_rec_lim = prot_oc_lim[r*LVR_OC_LIM_W+:LVR_OC_LIM_W];
         prot_rec_cnt = prot_oc_cnt[r*CNT_W+:CNT_W];
-        prot_rec_resp = prot_oc_resp_cfg[r*RESP_W+:RESP_W];
+        prot_rec_rword = prot_oc_rword_cfg[r*RWORD_W+:RWORD_W];
       end
     end
     for (p = 0; p < N; p = p + 1) begin
@@ -167,7 +167,7 @@ module lvr_prot_oc #(
   reg [PH_W-1:0] prot_phase_s1;
   reg [I_W-1:0] prot_mid_s1;
   reg [CNT_W-1:0] prot_cnt_s1;
-  reg [RESP_W-1:0] prot_resp_s1;
+  reg [RWORD_W-1:0] prot_rword_s1;
   reg [VPOS_W-1:0] prot_v_s1;
   reg [IND25_W-1:0] prot_ind25_s1;
   reg signed [DIFF_W-1:0] prot_diff_s1;
@@ -181,7 +181,7 @@ module lvr_prot_oc #(
       prot_phase_s1 <= {PH_W{1'b0}};
       prot_mid_s1 <= {I_W{1'b0}};
       prot_cnt_s1 <= {CNT_W{1'b0}};
-      prot_resp_s1 <= {RESP_W{1'b0}};
+      prot_rword_s1 <= {RWORD_W{1'b0}};
       prot_v_s1 <= {VPOS_W{1'b0}};
       prot_ind25_s1 <= {IND25_W{1'b0}};
       prot_diff_s1 <= {DIFF_W{1'b0}};
@@ -193,7 +193,7 @@ module lvr_prot_oc #(
       prot_phase_s1 <= isn_phase;
       prot_mid_s1 <= isn_mid;
       prot_cnt_s1 <= prot_rec_cnt;
-      prot_resp_s1 <= prot_rec_resp;
+      prot_rword_s1 <= prot_rec_rword;
       prot_v_s1 <= (prot_v[V_W-1] || prot_no_ind) ? {VPOS_W{1'b0}} : prot_v[VPOS_W-1:0];
       prot_ind25_s1 <= prot_no_ind ? {{(IND25_W - 1) {1'b0}}, 1'b1} : prot_ind25;
       prot_diff_s1 <= prot_diff;
@@ -212,7 +212,7 @@ module lvr_prot_oc #(
   reg [PH_W-1:0] prot_phase_s2;
   reg [I_W-1:0] prot_mid_s2;
   reg [CNT_W-1:0] prot_cnt_s2;
-  reg [RESP_W-1:0] prot_resp_s2;
+  reg [RWORD_W-1:0] prot_rword_s2;
   reg [ALO_W-1:0] prot_alo_s2;
   reg signed [AHI_W-1:0] prot_ahi_s2;
   reg [BLO_W-1:0] prot_blo_s2;
@@ -226,7 +226,7 @@ module lvr_prot_oc #(
       prot_phase_s2 <= {PH_W{1'b0}};
       prot_mid_s2 <= {I_W{1'b0}};
       prot_cnt_s2 <= {CNT_W{1'b0}};
-      prot_resp_s2 <= {RESP_W{1'b0}};
+      prot_rword_s2 <= {RWORD_W{1'b0}};
       prot_alo_s2 <= {ALO_W{1'b0}};
       prot_ahi_s2 <= {AHI_W{1'b0}};
       prot_blo_s2 <= {BLO_W{1'b0}};
@@ -238,7 +238,7 @@ module lvr_prot_oc #(
       prot_phase_s2 <= prot_phase_s1;
       prot_mid_s2 <= prot_mid_s1;
       prot_cnt_s2 <= prot_cnt_s1;
-      prot_resp_s2 <= prot_resp_s1;
+      prot_rword_s2 <= prot_rword_s1;
       prot_alo_s2 <= prot_ind25_s1 * prot_diff_lo;
       prot_ahi_s2 <= prot_ind25_x * prot_diff_hi;
       prot_blo_s2 <= prot_v_s1 * prot_ton_s1[TLO_W-1:0];
@@ -260,7 +260,7 @@ module lvr_prot_oc #(
   reg [PH_W-1:0] prot_phase_s3;
   reg [I_W-1:0] prot_mid_s3;
   reg [CNT_W-1:0] prot_cnt_s3;
-  reg [RESP_W-1:0] prot_resp_s3;
+  reg [RWORD_W-1:0] prot_rword_s3;
   reg signed [A_W-1:0] prot_a_s3;
   reg [B_W-1:0] prot_b_s3;
 
@@ -272,7 +272,7 @@ module lvr_prot_oc #(
       prot_phase_s3 <= {PH_W{1'b0}};
       prot_mid_s3 <= {I_W{1'b0}};
       prot_cnt_s3 <= {CNT_W{1'b0}};
-      prot_resp_s3 <= {RESP_W{1'b0}};
+      prot_rword_s3 <= {RWORD_W{1'b0}};
       prot_a_s3 <= {A_W{1'b0}};
       prot_b_s3 <= {B_W{1'b0}};
     end else begin
@@ -282,7 +282,7 @@ module lvr_prot_oc #(
       prot_phase_s3 <= prot_phase_s2;
       prot_mid_s3 <= prot_mid_s2;
       prot_cnt_s3 <= prot_cnt_s2;
-      prot_resp_s3 <= prot_resp_s2;
+      prot_rword_s3 <= prot_rword_s2;
       prot_a_s3 <= prot_a;
       prot_b_s3 <= prot_b;
     end
@@ -340,7 +340,7 @@ module lvr_prot_oc #(
       prot_oc_value <= {R * VAL_W{1'b0}};
       prot_oc_phase <= {R * PH_W{1'b0}};
       prot_oc_onehot <= {N{1'b0}};
-      prot_oc_resp <= {R * RESP_W{1'b0}};
+      prot_oc_rword <= {R * RWORD_W{1'b0}};
     end else begin
       prot_oc_cut <= prot_event ? prot_rec_onehot : {N{1'b0}};
       prot_oc_onehot <= prot_cand_now ? prot_rec_onehot : {N{1'b0}};
@@ -348,7 +348,7 @@ module lvr_prot_oc #(
         prot_oc_cand[r] <= prot_cand_now && prot_rail_s3[r];
         prot_oc_value[r*VAL_W+:VAL_W] <= prot_mid_s3;
         prot_oc_phase[r*PH_W+:PH_W] <= prot_phase_s3;
-        prot_oc_resp[r*RESP_W+:RESP_W] <= prot_resp_s3;
+        prot_oc_rword[r*RWORD_W+:RWORD_W] <= prot_rword_s3;
       end
     end
   end
@@ -372,11 +372,11 @@ module lvr_prot_oc #(
       prot_toc_pend  <= {R{1'b0}};
       prot_toc_cand  <= {R{1'b0}};
       prot_toc_value <= {R * VAL_W{1'b0}};
-      prot_toc_resp  <= {R * RESP_W{1'b0}};
+      prot_toc_rword  <= {R * RWORD_W{1'b0}};
     end else begin
       prot_toc_pend <= isn_total_valid;
       prot_toc_cand <= prot_toc_pend & prot_toc_over;
-      prot_toc_resp <= prot_toc_resp_cfg;
+      prot_toc_rword <= prot_toc_rword_cfg;
       for (r = 0; r < R; r = r + 1) begin
         prot_toc_value[r*VAL_W+:VAL_W] <= isn_total[r*TOT_W+TOT_W-VAL_W+:VAL_W];
       end

@@ -17,7 +17,7 @@ module lvr_prot_seq (
     ff_vin,
     prot_hot,
     prot_vin_rel,
-    prot_cand_resp,
+    prot_cand_rword,
     prot_wait,
     prot_ov_hold,
     prot_fire,
@@ -41,7 +41,6 @@ module lvr_prot_seq (
 
   localparam integer NC = LVR_NCLASS;
   localparam integer RWORD_W = LVR_RWORD_W;
-  localparam [LVR_RETRY_W-1:0] RETRY_NONE = {LVR_RETRY_W{1'b1}};
   localparam integer TIMER_W = LVR_WAIT_W + LVR_WAIT_UNIT_LOG2;
   localparam integer HOLD_T_W = LVR_OV_HOLD_W + LVR_WAIT_UNIT_LOG2;
 
@@ -57,7 +56,7 @@ module lvr_prot_seq (
   input wire [LVR_VIN_W-1:0] ff_vin;
   input wire prot_hot;
   input wire [LVR_VIN_W-1:0] prot_vin_rel;
-  input wire [NC*RWORD_W-1:0] prot_cand_resp;
+  input wire [NC*RWORD_W-1:0] prot_cand_rword;
   input wire [LVR_WAIT_W-1:0] prot_wait;
   input wire [LVR_OV_HOLD_W-1:0] prot_ov_hold;
 
@@ -76,7 +75,7 @@ module lvr_prot_seq (
   reg prot_hold;
   reg prot_pend_latch;
   reg prot_pend_retry;
-  reg [LVR_RETRY_W-1:0] prot_pend_retries;
+  reg prot_pend_spent;
   reg [TIMER_W-1:0] prot_timer;
   reg [HOLD_T_W-1:0] prot_hold_timer;
 
@@ -98,24 +97,25 @@ module lvr_prot_seq (
 
   // Response set, latch over retry over hiccup; code 3 counts as latch. Each
   // candidate brings the response and the retry count taken with its
-  // thresholds. The set keeps the smallest count of its retry responses, so
-  // the strictest budget judges the retry, as the most severe code wins.
+  // thresholds. RETRY_COUNT only moves in a cycle that also clears the set,
+  // so we judge each retry's budget as it fires and keep one sticky bit. The
+  // set's smallest count thus decides, and no minimum sits on the exit path.
   reg prot_set_latch;
   reg prot_set_retry;
-  reg [LVR_RETRY_W-1:0] prot_set_retries;
+  reg prot_set_spent;
   reg [LVR_RESP_W-1:0] prot_resp_c;
   reg [LVR_RETRY_W-1:0] prot_retries_c;
   always @* begin
     prot_set_latch = 1'b0;
     prot_set_retry = 1'b0;
-    prot_set_retries = prot_pend_retries;
+    prot_set_spent = 1'b0;
     for (c = 0; c < NC; c = c + 1) begin
-      prot_resp_c = prot_cand_resp[c*RWORD_W+:LVR_RESP_W];
-      prot_retries_c = prot_cand_resp[c*RWORD_W+LVR_RESP_W+:LVR_RETRY_W];
+      prot_resp_c = prot_cand_rword[c*RWORD_W+:LVR_RESP_W];
+      prot_retries_c = prot_cand_rword[c*RWORD_W+LVR_RESP_W+:LVR_RETRY_W];
       if (prot_fire[c]) begin
         if (prot_resp_c == LVR_RESP_RETRY) begin
           prot_set_retry = 1'b1;
-          if (prot_retries_c < prot_set_retries) prot_set_retries = prot_retries_c;
+          if (prot_retry_count >= prot_retries_c) prot_set_spent = 1'b1;
         end else if (prot_resp_c != LVR_RESP_HICCUP) begin
           prot_set_latch = 1'b1;
         end
@@ -127,7 +127,7 @@ module lvr_prot_seq (
   wire prot_ov_fire = prot_fire[LVR_FC_OV];
   wire prot_resp_latch = prot_pend_latch || prot_set_latch;
   wire prot_resp_retry = prot_pend_retry || prot_set_retry;
-  wire prot_budget_out = (prot_retry_count >= prot_set_retries);
+  wire prot_budget_out = prot_pend_spent || prot_set_spent;
   wire prot_start_ok = reg_rail_en && (ff_vin >= prot_vin_rel) && !prot_hot;
   wire prot_wait_done = (prot_timer >= {prot_wait, {LVR_WAIT_UNIT_LOG2{1'b0}}});
   wire prot_holding = prot_ov_fire || (prot_hold && !prot_release);
@@ -226,15 +226,15 @@ module lvr_prot_seq (
     if (!rst_n) begin
       prot_pend_latch <= 1'b0;
       prot_pend_retry <= 1'b0;
-      prot_pend_retries <= RETRY_NONE;
+      prot_pend_spent <= 1'b0;
     end else if (prot_rail_clear) begin
       prot_pend_latch <= 1'b0;
       prot_pend_retry <= 1'b0;
-      prot_pend_retries <= RETRY_NONE;
+      prot_pend_spent <= 1'b0;
     end else begin
       prot_pend_latch <= prot_resp_latch;
       prot_pend_retry <= prot_resp_retry;
-      prot_pend_retries <= prot_set_retries;
+      prot_pend_spent <= prot_budget_out;
     end
   end
 

@@ -219,9 +219,9 @@ Targets and budgets missed
    * - item
      - figure
    * - Area of the small build
-     - ``make synth-flat-small`` counts 184,368 cells flat at commit
-       01282ac against the budget of 55,000, and ``make synth-flat-large``
-       347,208 cells (doc/timing.rst). The largest savings left are a
+     - ``make synth-flat-small`` counts 186,576 cells flat at commit
+       b9fad9e against the budget of 55,000, and ``make synth-flat-large``
+       348,070 cells (doc/timing.rst). The largest savings left are a
        background factor engine with one shared multiplier in lvr_isn,
        narrower products in lvr_bal, and fewer window, min/max and snapshot
        flops in lvr_tel (about 1,060 per rail).
@@ -235,7 +235,7 @@ Targets and budgets missed
        measured again.
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
-       SDC. Twenty-one of the 26 runs pass (doc/timing.rst, with the commit
+       SDC. Twenty-two of the 26 runs pass (doc/timing.rst, with the commit
        of each). ``make pnr-large-nlt`` fails setup at WC on both attempts,
        by 1.1 ps at 4cc01e3 and by 2.7 ps at f973202 (the RTL of this
        release), on paths from the ``efe_err`` port (1000 ps input delay) to
@@ -247,7 +247,7 @@ Targets and budgets missed
        figure: its first run stopped at pin placement (6,060 ports against
        4,616 pin slots at 40% utilization), and the run at 22% (cd62171)
        had not finished detailed routing, at 15 GB, when the release was
-       made. large-pwm was not run.
+       made.
    * - Gate-level test in the harness
      - ``make gate-top-small`` has no result. Verilator's build of the
        174,425-cell flat netlist of an earlier release with the ASAP7 cell
@@ -255,7 +255,7 @@ Targets and budgets missed
        ``-fno-inline``, and its compile of 1,446 C++ files was stopped
        before it ended, on the second attempt, and ``make gate-top-large``
        was not run. ``make gate-x-small`` and ``make gate-x-large`` pass on
-       the netlists of 01282ac (reset from X in Icarus, every control
+       the netlists of b9fad9e (reset from X in Icarus, every control
        output known).
 
 Features of later releases
@@ -295,9 +295,10 @@ Features of later releases
        simulated time to fit with coverage; its tests were shortened only
        where no criterion reads the time (the telemetry bring-up, the long
        energy run, the light-load soft-stop plateau and the transient
-       records). Without coverage, the ``.ci/run`` of this release took
-       2,084 s (test 1,502 s, mutants 490 s) on 8 cores shared with two
-       layout runs, 35 minutes against the half hour that CI aims at. The
+       records). Without coverage, the ``.ci/run`` of this release (at
+       b9fad9e) took 1,802 s (test 1,260 s, mutants 452 s) on 8 cores
+       shared with a layout run and a synthesis, 2 s over the half hour
+       that CI aims at. The
        six top-level commit sweeps of protection take about a quarter of
        an hour of CPU between them, most of it in the soft-starts after
        their restarts at the reset SS_SLEW.

@@ -102,9 +102,9 @@ worst path of each register pair.
 Results
 -------
 
-Every figure below comes from ``make synth`` at commit 01282ac, on a
+Every figure below comes from ``make synth`` at commit b9fad9e, on a
 machine shared with layout runs. The RTL of this release is that of
-01282ac.
+b9fad9e.
 
 The hierarchical synthesis of each build (``make synth-hier-small`` and
 ``make synth-hier-large``) gives the size of each unit. lvr_ref of the
@@ -118,38 +118,36 @@ lvr_pwm            28,822       80,984
 lvr_isn            54,798       74,212
 lvr_nlt            20,528       40,271
 lvr_reg            16,031       36,527
-lvr_tel            18,746       33,844
+lvr_tel            18,763       33,904
 lvr_ff             17,590       23,919
 lvr_bal            13,535       22,733
-lvr_comp_dcm       14,289       21,321
+lvr_comp_dcm       14,286       21,321
 lvr_comp           13,809       18,469
 lvr_phm             9,146       17,366
-lvr_prot           10,248       14,230
+lvr_prot           10,227       14,907
 lvr_ref             2,831        5,498
 lvr_efe             2,411        2,549
 others                 61           97
-total             222,845      392,020
+total             222,838      392,757
 ============  ===========  ===========
 
 The flat netlists are the ones we time. The small build
-(``make synth-flat-small``) has 184,368 cells, 21,724 flops and 25,460
+(``make synth-flat-small``) has 186,576 cells, 21,773 flops and 25,654
 square micrometres, and Yosys reported a peak of 1.1 GB. The large build
-(``make synth-flat-large``, with ABC's area script) has 347,208 cells,
-38,915 flops and 45,189 square micrometres, and Yosys reported 2.0 GB.
-After 14,328 and 18,160 buffers from the resizer, no endpoint fails at
+(``make synth-flat-large``, with ABC's area script) has 348,070 cells,
+38,997 flops and 45,306 square micrometres, and Yosys reported 2.0 GB.
+After 14,549 and 18,128 buffers from the resizer, no endpoint fails at
 either corner in either build. The worst slacks in picoseconds are:
 
 =====  ===========  ===========  ===========  ===========  ========
 check  small WC     small BC     large WC     large BC     failing
 =====  ===========  ===========  ===========  ===========  ========
-setup  +279.3       +1146.0      +501.3       +1092.4      0
+setup  +390.8       +1153.4      +560.9       +1081.7      0
 hold   +35.3        +27.0        +35.3        +27.0        0
 =====  ===========  ===========  ===========  ===========  ========
 
-In the small build the worst setup path runs from ``op_kind_s4`` of lvr_tel
-to the energy accumulator of the rail (``tel_energy``), and in the large
-build from ``pwm_cycle`` to ``pwm_strobe_ton`` in the pulse guard of a phase
-slice of lvr_pwm. The
+In both builds the worst setup path runs from ``pwm_cycle`` to
+``pwm_strobe_ton`` in the pulse guard of a phase slice of lvr_pwm. The
 hierarchical netlists, timed the same way as a cross-check, have no failing
 endpoint either (+465.6 ps and +641.5 ps of setup slack at WC, +27.0 ps of
 hold slack at BC).
@@ -205,7 +203,7 @@ target                       cells   area     setup WC  setup BC  hold WC  hold 
 ``make pnr-small-efe``       2,746   299.9    +517.2    +878.9    +14.8    +28.1    0    0         a1c048b
 ``make pnr-small-ref``       3,354   368.5    +366.9    +779.1    +8.4     +21.4    0    0         808f5c5
 ``make pnr-small-phm``       9,687   1,166.4  +296.5    +804.8    +15.7    +18.3    0    0         808f5c5
-``make pnr-small-prot``      13,040  1,556.8  +448.0    +771.3    +24.0    +17.3    0    0         01282ac
+``make pnr-small-prot``      13,235  1,582.6  +429.0    +787.2    +20.5    +20.5    0    0         b9fad9e
 ``make pnr-small-bal``       14,937  1,851.5  +617.1    +827.2    +43.2    +19.6    0    0         808f5c5
 ``make pnr-small-comp``      15,993  1,907.7  +191.1    +763.4    +29.6    +23.0    0    0         2609922
 ``make pnr-small-comp_dcm``  16,983  2,067.6  +294.8    +819.7    +45.2    +23.3    0    0         20fc6ff
@@ -216,18 +214,19 @@ target                       cells   area     setup WC  setup BC  hold WC  hold 
 ``make pnr-small-pwm``       32,131  3,675.8  +35.2     +735.6    +52.1    +21.0    0    0         01282ac
 ``make pnr-large-efe``       2,923   323.7    +505.3    +872.0    +14.0    +32.3    0    0         a1c048b
 ``make pnr-large-ref``       3,448   380.8    +428.6    +798.7    +9.7     +25.9    0    0         808f5c5
-``make pnr-large-prot``      19,330  2,252.3  +293.3    +769.8    +32.6    +16.6    0    0         01282ac
+``make pnr-large-prot``      19,287  2,277.2  +294.0    +771.8    +34.4    +22.0    0    0         b9fad9e
 ``make pnr-large-phm``       20,288  2,392.6  +111.4    +737.5    +39.5    +18.6    0    0         808f5c5
 ``make pnr-large-bal``       22,966  2,938.8  +186.1    +819.0    +52.4    +21.6    0    0         01282ac
 ``make pnr-large-comp``      23,762  2,746.6  +355.7    +769.1    +41.4    +21.5    0    0         01282ac
 ``make pnr-large-ff``        25,409  3,031.1  +46.9     +776.6    +59.9    +31.0    0    0         4324726
 ``make pnr-large-comp_dcm``  25,762  3,070.5  +333.6    +811.6    +50.8    +23.9    0    0         20fc6ff
 ``make pnr-large-tel``       34,286  4,396.1  +340.3    +771.5    +52.3    +20.8    0    0         01282ac
+``make pnr-large-pwm``       37,701  4,249.4  +24.0     +724.6    +55.8    +21.5    0    0         e4214c1
 ``make pnr-large-nlt``       49,183  5,861.7  -1.1      +762.6    +50.0    +16.5    0    0         4cc01e3
 ``make pnr-large-nlt``       48,417  5,783.4  -2.7      +767.4    +49.5    +16.8    0    0         f973202
 ===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 
-Twenty-one of the 26 runs pass, and large-nlt fails setup at WC on both of
+Twenty-two of the 26 runs pass, and large-nlt fails setup at WC on both of
 its runs, on paths from the ``efe_err`` port to the event state that carry
 about 150 ps of hold buffers placed on the input. The first large-nlt run
 predates the parallel sample tests of lvr_nlt (f973202), which shorten that
@@ -236,7 +235,7 @@ lvr_isn needs more memory than the machine's 23 GB allows beside other
 runs, so the two isn runs have no figure. large-reg has no figure either.
 Its first run stopped at pin placement at 40% utilization, and the run at
 22% (commit cd62171) had not finished detailed routing, at 15 GB, when these
-figures were collected. large-pwm was not run.
+figures were collected.
 The lvr_ff runs take the timing exception on ``ff_filt_u`` described under
 Constraints.
 
@@ -308,10 +307,10 @@ inputs and carries the stream monitor that the scoreboard needs, and the
 first clock on which any output of the two differs after reset stops the
 test.
 
-The flat netlists of both builds at commit 01282ac, whose RTL is that of
+The flat netlists of both builds at commit b9fad9e, whose RTL is that of
 this release, leave reset with every checked output known
 (``make gate-x-small`` and ``make gate-x-large``). The large build's check
-took 9.6 minutes and 4.5 GB in Icarus.
+took about 10 minutes in Icarus.
 
 The Verilator build of ``make gate-top-small`` had never finished. We
 traced it to Verilator itself, not to gcc. Its passes grow faster than

@@ -221,17 +221,19 @@ See doc/known_issues.rst.
 These figures come from runs on the RTL of this release. `.ci/run` (`make
 lint elab test formal mutants`, seed 7, the harness built without
 coverage) passes on both builds. The unit testbenches all pass (lvr_comp
-58, lvr_ff 18, lvr_pwm 58, lvr_prot 79, lvr_reg 8, the loop
-identification routine 5). The top-level suites ran 389 tests (194 small,
-195 large): 340 passed, and the 49 that failed are the known failures
+58, lvr_ff 18, lvr_pwm 58, lvr_prot 85, lvr_reg 8, the loop
+identification routine 5). The top-level suites ran 391 tests (195 small,
+196 large): 342 passed, and the 49 that failed are the known failures
 listed in `dv/tests/known_failures.txt` and grouped by cause in
 doc/known_issues.rst, most of them light-load starts in diode emulation on
 the large build, the core-rail boards' steps and releases, and slews
-faster than a board's rated rate. The CI times below come from that
-`.ci/run`, on a clean clone of this release on 8 cores shared with two
-layout runs. The figures of targets 1, 3 and 4, the continuous loop
-identification, the load line, the phase count and coverage were collected
-on earlier releases. The same tests pass on this one, and those figures
+faster than a board's rated rate. These counts and the CI times below
+come from that `.ci/run`, on a clean clone of commit b9fad9e, whose code
+and tests are those of this release (later commits change only
+documents), on 8 cores shared with a layout run and a synthesis. The
+figures of targets 1, 3 and 4, the continuous loop identification, the
+load line, the phase count and coverage were collected on earlier
+releases. The same tests pass on this one, and those figures
 were not collected again.
 
 **Coverage** (`make coverage` on the data of an earlier release's `.ci/run`
@@ -386,16 +388,16 @@ history. M30 left the table with lvr_nlt_cap, whose overlap cap the cap
 on every pulse replaced, and M32 was drawn from lvr_nlt to top up its
 share. Each row runs against the tests it names, and a named test must pass
 on the unmutated design; a test's own cycle watchdog, not the wall clock,
-decides a kill. In this release's `.ci/run` 25 rows were killed and M04,
+decides a kill. In the `.ci/run` at b9fad9e 25 rows were killed and M04,
 M14, M23, M24 and M25 were proved equivalent by eqy. M31 (the sign of a partial
 product of the fill's path drop) is killed by `nlt_fill_arithmetic`, so no
 row is waived. M22 (diode emulation kept through a soft-stop) names
 `light_softstop_light`, which catches it, because
 `softstop_forced_conduction`, which catches it too, is a known failure.
 
-**CI time**: lint 6 s, elab 5 s, test 1,502 s, formal 74 s and mutants
-490 s, 2,084 s in all. The coverage run is outside CI (see the known
-issues).
+**CI time**: lint 5 s, elab 4 s, test 1,260 s, formal 79 s and mutants
+452 s, 1,802 s in all, 2 s over the half hour that CI aims at. The
+coverage run is outside CI (see the known issues).
 
 **Formal proofs** (`make formal`, in CI): SymbiYosys proves five
 properties of the units at small sizes. Each is also a concurrent assertion
@@ -410,15 +412,14 @@ of the unit's bound checker, so every simulation checks it too.
 | `pwm_duty` | lvr_pwm_guard, reduced widths | on-time within each period at most its duty limit | BMC, 20 cycles |
 
 **Timing and area** (`make synth`, outside CI, before placement,
-doc/timing.rst): at commit 01282ac, whose RTL is that of this release, the
-small build synthesizes flat to 184,368 cells, 21,724 flops and 25,460 um2
-(`make synth-flat-small`), with +279.3 ps of setup slack at the slow
+doc/timing.rst): at commit b9fad9e, whose RTL is that of this release, the
+small build synthesizes flat to 186,576 cells, 21,773 flops and 25,654 um2
+(`make synth-flat-small`), with +390.8 ps of setup slack at the slow
 corner and +27.0 ps of hold slack at the fast one. The large build
-synthesizes flat with ABC's area script to 347,208 cells, 38,915 flops and
-45,189 um2 (`make synth-flat-large`), with +501.3 ps of setup and +27.0 ps
-of hold slack. No path fails in either. The worst setup path runs in the
-energy accumulator of lvr_tel on the small build and inside a phase slice
-of lvr_pwm on the large one.
+synthesizes flat with ABC's area script to 348,070 cells, 38,997 flops and
+45,306 um2 (`make synth-flat-large`), with +560.9 ps of setup and +27.0 ps
+of hold slack. No path fails in either. In both builds the worst setup
+path runs inside a phase slice of lvr_pwm.
 
 **Layout** (`make pnr`, outside CI): both builds are past 40,000 cells, so
 `make pnr` takes each of the 13 units of each build as a run of its own in
@@ -429,18 +430,18 @@ in total, and the ports of lvr_small and lvr_large keep 40% each. lvr_pwm
 of the large build runs at 6 phases on 2 rails, because at 16 phases it is
 80,984 cells. Hold between separately built clock trees is not checked by
 the unit runs, nor is recovery of the synchronized reset. `make pnr-report`
-reads the flow's reports. Twenty-one of the 26 runs finished on this
+reads the flow's reports. Twenty-two of the 26 runs finished on this
 machine and pass, at the commits given below, whose unit RTL is that of
 this release. `make pnr-large-nlt` fails setup at WC by 2.7 ps, the two
-lvr_isn runs exceed the machine's memory, large-reg did not reach its end
-and large-pwm was not run; all five are listed in the known issues:
+lvr_isn runs exceed the machine's memory and large-reg did not reach its
+end; all four are listed in the known issues:
 
 | target | cells | area (um2) | WC setup (ps) | BC setup (ps) | WC hold (ps) | BC hold (ps) | DRC | commit |
 |---|---|---|---|---|---|---|---|---|
 | `make pnr-small-efe` | 2,746 | 299.9 | +517.2 | +878.9 | +14.8 | +28.1 | 0 | a1c048b |
 | `make pnr-small-ref` | 3,354 | 368.5 | +366.9 | +779.1 | +8.4 | +21.4 | 0 | 808f5c5 |
 | `make pnr-small-phm` | 9,687 | 1,166.4 | +296.5 | +804.8 | +15.7 | +18.3 | 0 | 808f5c5 |
-| `make pnr-small-prot` | 13,040 | 1,556.8 | +448.0 | +771.3 | +24.0 | +17.3 | 0 | 01282ac |
+| `make pnr-small-prot` | 13,235 | 1,582.6 | +429.0 | +787.2 | +20.5 | +20.5 | 0 | b9fad9e |
 | `make pnr-small-bal` | 14,937 | 1,851.5 | +617.1 | +827.2 | +43.2 | +19.6 | 0 | 808f5c5 |
 | `make pnr-small-comp` | 15,993 | 1,907.7 | +191.1 | +763.4 | +29.6 | +23.0 | 0 | 2609922 |
 | `make pnr-small-comp_dcm` | 16,983 | 2,067.6 | +294.8 | +819.7 | +45.2 | +23.3 | 0 | 20fc6ff |
@@ -451,20 +452,22 @@ and large-pwm was not run; all five are listed in the known issues:
 | `make pnr-small-pwm` | 32,131 | 3,675.8 | +35.2 | +735.6 | +52.1 | +21.0 | 0 | 01282ac |
 | `make pnr-large-efe` | 2,923 | 323.7 | +505.3 | +872.0 | +14.0 | +32.3 | 0 | a1c048b |
 | `make pnr-large-ref` | 3,448 | 380.8 | +428.6 | +798.7 | +9.7 | +25.9 | 0 | 808f5c5 |
-| `make pnr-large-prot` | 19,330 | 2,252.3 | +293.3 | +769.8 | +32.6 | +16.6 | 0 | 01282ac |
+| `make pnr-large-prot` | 19,287 | 2,277.2 | +294.0 | +771.8 | +34.4 | +22.0 | 0 | b9fad9e |
 | `make pnr-large-phm` | 20,288 | 2,392.6 | +111.4 | +737.5 | +39.5 | +18.6 | 0 | 808f5c5 |
 | `make pnr-large-bal` | 22,966 | 2,938.8 | +186.1 | +819.0 | +52.4 | +21.6 | 0 | 01282ac |
 | `make pnr-large-comp` | 23,762 | 2,746.6 | +355.7 | +769.1 | +41.4 | +21.5 | 0 | 01282ac |
 | `make pnr-large-ff` | 25,409 | 3,031.1 | +46.9 | +776.6 | +59.9 | +31.0 | 0 | 4324726 |
 | `make pnr-large-comp_dcm` | 25,762 | 3,070.5 | +333.6 | +811.6 | +50.8 | +23.9 | 0 | 20fc6ff |
 | `make pnr-large-tel` | 34,286 | 4,396.1 | +340.3 | +771.5 | +52.3 | +20.8 | 0 | 01282ac |
+| `make pnr-large-pwm` | 37,701 | 4,249.4 | +24.0 | +724.6 | +55.8 | +21.5 | 0 | e4214c1 |
 
-Every net of these runs is routed.
+Every net of these runs is routed. None of them needed an ECO or a metal
+change, so the tree holds no such script.
 
 **Gate level** (`make gate`, outside CI): started from X in Icarus, the
 synthesized flat netlists of both builds leave reset with every control
 output known (`make gate-x-small` and `make gate-x-large`, netlists at
-commit 01282ac). The harness test on a netlist (`make gate-top-small`,
+commit b9fad9e). The harness test on a netlist (`make gate-top-small`,
 whose build was stopped during its C++ compile) has no result.
 
 The worst latency from an error sample to its on-time record, measured by

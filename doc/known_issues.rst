@@ -245,9 +245,11 @@ Targets and budgets missed
        reached 22.9 GB of 23 GB and was stopped, and ``make pnr-small-isn``
        was stopped by the kernel at 12 GB beside another run. large-reg has no
        figure: its first run stopped at pin placement (6,060 ports against
-       4,616 pin slots at 40% utilization), and the run at 22% (cd62171)
-       had not finished detailed routing, at 15 GB, when the release was
-       made.
+       4,616 pin slots at 40% utilization), and the two runs at 22% did not
+       finish detailed routing. The one at cd62171 was stopped at 15 GB, and
+       the one at b9fad9e ended its first routing iteration with 12,200
+       violations after 28 minutes and was stopped in the second, still at
+       12,480 violations and 18.9 GB, when the release was made.
    * - Gate-level test in the harness
      - ``make gate-top-small`` has no result. Verilator's build of the
        174,425-cell flat netlist of an earlier release with the ASAP7 cell

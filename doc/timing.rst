@@ -233,9 +233,10 @@ predates the parallel sample tests of lvr_nlt (f973202), which shorten that
 path, and the second has the RTL of this release. Detailed routing of
 lvr_isn needs more memory than the machine's 23 GB allows beside other
 runs, so the two isn runs have no figure. large-reg has no figure either.
-Its first run stopped at pin placement at 40% utilization, and the run at
-22% (commit cd62171) had not finished detailed routing, at 15 GB, when these
-figures were collected.
+Its first run stopped at pin placement at 40% utilization. Two runs at 22%
+(commits cd62171 and b9fad9e) did not finish detailed routing. The second
+left 12,200 violations after the first routing iteration and was stopped
+in the next one at 18.9 GB, when these figures were collected.
 The lvr_ff runs take the timing exception on ``ff_filt_u`` described under
 Constraints.
 

@@ -2403,13 +2403,19 @@ struct RetryCase {
   std::vector<int> placements;  // first cycle of the new copy, from T
 };
 
+// Reset settings with retry for every class and the given count and wait
+static ProtConfig retry_settings(uint32_t count, uint32_t wait) {
+  ProtConfig c = reset_settings();
+  c.resp.fill(RESP_RETRY);
+  c.retries = count;
+  c.wait = wait;
+  return c;
+}
+
 static char retry_placement(Tb& tb, int r, const RetryCase& g, int k) {
   auto copy = [&](int i) {
-    ProtConfig c = reset_settings();
+    ProtConfig c = retry_settings(i ? 0 : 255, 0);
     set_threshold(c, g.cls, g.threshold[i]);
-    c.resp.fill(RESP_RETRY);
-    c.retries = i ? 0 : 255;
-    c.wait = 0;
     c.ov_hold = g.hold;
     return c;
   };
@@ -2518,12 +2524,9 @@ static void check_latched(Tb& tb, const std::string& label, const StateTrace& tr
 // brings 255 back from T + 100 + restore, after the overtemperature's read
 // cycle, which must not change the outcome.
 static char two_generations_forward(Tb& tb, int r, int restore) {
-  auto copy = [&](uint32_t count) {
-    ProtConfig c = reset_settings();
+  auto copy = [](uint32_t count) {
+    ProtConfig c = retry_settings(count, 1);
     c.uv_th = 20;
-    c.resp.fill(RESP_RETRY);
-    c.retries = count;
-    c.wait = 1;
     return c;
   };
   isolate_rail(tb, r, copy(255));
@@ -2556,13 +2559,10 @@ static char two_generations_forward(Tb& tb, int r, int restore) {
 // with it during the hold. The stream's sample releases the hold in T + 18,
 // where the count of 2 latches the rail.
 static char two_generations_reverse(Tb& tb, int r, int k) {
-  auto copy = [&](uint32_t count) {
-    ProtConfig c = reset_settings();
+  auto copy = [](uint32_t count) {
+    ProtConfig c = retry_settings(count, 0);
     c.uv_th = 20;
     c.ov_th = 20;
-    c.resp.fill(RESP_RETRY);
-    c.retries = count;
-    c.wait = 0;
     return c;
   };
   isolate_rail(tb, r, copy(2));

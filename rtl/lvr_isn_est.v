@@ -211,7 +211,19 @@ module lvr_isn_est #(
     end
   end
 
-  // Per-phase update: one add and a clamp
+  // Saturation of one sum to the estimate's range
+  function [EST_W-1:0] est_clamp;
+    input [SUM_W-1:0] sum;
+    reg wide;
+    begin
+      wide = (sum[SUM_W-1:MAG_W] != {(SUM_W - MAG_W) {1'b0}}) &&
+          (sum[SUM_W-1:MAG_W] != {(SUM_W - MAG_W) {1'b1}});
+      if (wide) est_clamp = sum[SUM_W-1] ? EST_MIN : EST_MAX;
+      else est_clamp = sum[EST_W-1:0];
+    end
+  endfunction
+
+  // Per-phase update: three adds and a pick
   reg [N*LVR_I_W-1:0] est_out;
 
   genvar p;
@@ -224,40 +236,42 @@ module lvr_isn_est #(
       wire est_high = pwm_level[p];
       wire est_driven = pwm_drive[p];
       wire est_stop = !phm_active[p] || prot_phase_fault[p] || !prot_run[est_rail[p]];
-      reg [CAND_W-1:0] est_step;
-      reg est_carry;
 
-      // A falling slope is added as its complement with a carry in, so the
-      // phase keeps a single adder
-      always @(*) begin
-        est_carry = 1'b0;
-        if (est_cand_hit[p]) begin
-          if (est_high) est_step = est_cand_up;
-          else if (est_driven) est_step = est_cand_low;
-          else est_step = est_cand_off;
-        end else if (est_high) begin
-          est_step = {{(CAND_W - SLOPE_W) {1'b0}}, est_up};
-        end else begin
-          est_step  = ~{{(CAND_W - SLOPE_W) {1'b0}}, est_driven ? est_low : est_off};
-          est_carry = 1'b1;
-        end
-      end
+      // One sum for each pin state, so the pins only pick a result. They
+      // arrive late in the cycle from lvr_pwm. A falling slope is added as
+      // its complement with a carry in, and a correction replaces the slope
+      // with its candidate.
+      wire [CAND_W-1:0] est_step_up = est_cand_hit[p] ? est_cand_up :
+          {{(CAND_W - SLOPE_W) {1'b0}}, est_up};
+      wire [CAND_W-1:0] est_step_low = est_cand_hit[p] ? est_cand_low :
+          ~{{(CAND_W - SLOPE_W) {1'b0}}, est_low};
+      wire [CAND_W-1:0] est_step_off = est_cand_hit[p] ? est_cand_off :
+          ~{{(CAND_W - SLOPE_W) {1'b0}}, est_off};
+      wire est_carry_in = !est_cand_hit[p];
+      wire [SUM_W-1:0] est_now_x = {{(SUM_W - EST_W) {est_now[EST_W-1]}}, est_now};
 
-      wire [SUM_W-1:0] est_sum = {{(SUM_W - EST_W) {est_now[EST_W-1]}}, est_now} +
-          {est_step[CAND_W-1], est_step} + {{(SUM_W - 1) {1'b0}}, est_carry};
-      wire est_neg = est_sum[SUM_W-1];
-      wire est_wide = (est_sum[SUM_W-1:MAG_W] != {(SUM_W - MAG_W) {1'b0}}) &&
-          (est_sum[SUM_W-1:MAG_W] != {(SUM_W - MAG_W) {1'b1}});
+      wire [SUM_W-1:0] est_sum_up = est_now_x + {est_step_up[CAND_W-1], est_step_up};
+      wire [SUM_W-1:0] est_sum_low = est_now_x + {est_step_low[CAND_W-1], est_step_low} +
+          {{(SUM_W - 1) {1'b0}}, est_carry_in};
+      wire [SUM_W-1:0] est_sum_off = est_now_x + {est_step_off[CAND_W-1], est_step_off} +
+          {{(SUM_W - 1) {1'b0}}, est_carry_in};
 
-      // An off phase stops at zero. A negative current left in an off stage
-      // returns to zero through the high-side diode within a few cycles, so
-      // we zero it at once.
+      // A sum past the estimate's range saturates. An off phase stops at
+      // zero: a negative current left in an off stage returns to zero
+      // through the high-side diode within a few cycles, so we zero it at
+      // once.
+      wire [EST_W-1:0] est_next_up = est_clamp(est_sum_up);
+      wire [EST_W-1:0] est_next_low = est_clamp(est_sum_low);
+      wire [EST_W-1:0] est_next_off = est_sum_off[SUM_W-1] ? {EST_W{1'b0}} :
+          est_clamp(est_sum_off);
+
       reg [EST_W-1:0] est_next;
 
       always @(*) begin
-        if (est_stop || (est_neg && !est_high && !est_driven)) est_next = {EST_W{1'b0}};
-        else if (est_wide) est_next = est_neg ? EST_MIN : EST_MAX;
-        else est_next = est_sum[EST_W-1:0];
+        if (est_stop) est_next = {EST_W{1'b0}};
+        else if (est_high) est_next = est_next_up;
+        else if (est_driven) est_next = est_next_low;
+        else est_next = est_next_off;
       end
 
       always @(posedge clk or negedge rst_n) begin

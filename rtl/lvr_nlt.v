@@ -61,13 +61,6 @@ module lvr_nlt #(
   localparam integer EXIT_PAD = CMP_W - LVR_NLT_EXIT_W - LVR_ERR_FRAC;
   localparam signed [LVR_ERR_W-1:0] FULL_POS = 18'sd4096;
   localparam signed [LVR_ERR_W-1:0] FULL_NEG = -18'sd4096;
-  localparam signed [CMP_W-1:0] FULL_POS_X = 19'sd4096;
-  localparam signed [CMP_W-1:0] FULL_NEG_X = -19'sd4096;
-  localparam integer TEST_W = 4;
-  localparam integer TEST_UNDER = 0;
-  localparam integer TEST_OVER = 1;
-  localparam integer TEST_BACK_HI = 2;
-  localparam integer TEST_BACK_LO = 3;
   localparam [LVR_NLT_K_W-1:0] K_ONE = 3'd1;
   localparam [LVR_NLT_DUR_W-1:0] DUR_ONE = 8'd1;
 
@@ -162,28 +155,6 @@ module lvr_nlt #(
   wire nlt_drop = efe_sat && nlt_neg && ($signed(efe_err) > FULL_NEG);
   wire [LVR_ERR_W-1:0] nlt_e = nlt_lift ? FULL_POS : (nlt_drop ? FULL_NEG : efe_err);
   wire signed [CMP_W-1:0] nlt_ex = $signed({nlt_e[LVR_ERR_W-1], nlt_e});
-  wire signed [CMP_W-1:0] nlt_raw_x = $signed({efe_err[LVR_ERR_W-1], efe_err});
-
-  // Sample tests on one code: magnitude against the threshold and slope
-  // against the reference of K samples back
-  function [TEST_W-1:0] nlt_tests;
-    input signed [CMP_W-1:0] code;
-    input signed [CMP_W-1:0] umag;
-    input signed [CMP_W-1:0] omag_neg;
-    input signed [CMP_W-1:0] exit_hi;
-    input signed [CMP_W-1:0] exit_lo;
-    input signed [REF_W-1:0] up_ref;
-    input signed [REF_W-1:0] dn_ref;
-    input signed [REF_W-1:0] turn_ref;
-    reg signed [REF_W-1:0] code_ref;
-    begin
-      code_ref = {code[CMP_W-1], code};
-      nlt_tests[TEST_UNDER] = (code >= umag) && (code_ref >= up_ref);
-      nlt_tests[TEST_OVER] = (code <= omag_neg) && (code_ref <= dn_ref);
-      nlt_tests[TEST_BACK_HI] = (code <= exit_hi) && (code_ref <= turn_ref);
-      nlt_tests[TEST_BACK_LO] = (code >= exit_lo) && (code_ref >= turn_ref);
-    end
-  endfunction
 
   genvar r;
   generate
@@ -241,26 +212,29 @@ module lvr_nlt #(
         end
       end
 
-      // Values K samples back, for the next sample
+      // Values K samples back, for the next sample, and the slope
+      // references two stages ahead of the sample so that the tests on it
+      // are single compares: s >= USLOPE is e >= w[n-K] + USLOPE + 8 d
       wire [LVR_NLT_K_W-1:0] nlt_k_index = nlt_k - K_ONE;
-      reg [CMP_W-1:0] nlt_past;
-      reg [LVR_ITOT_W-1:0] nlt_tpast;
-      integer j;
+      wire signed [REF_W-1:0] nlt_past_x;
+      wire signed [REF_W-1:0] nlt_up_pre;
+      wire signed [REF_W-1:0] nlt_dn_pre;
+      wire [LVR_ITOT_W-1:0] nlt_tpast;
 
-      always @(*) begin
-        nlt_past  = nlt_hist_q[CMP_W-1:0];
-        nlt_tpast = nlt_thist_q[LVR_ITOT_W-1:0];
-        for (j = 1; j < HIST; j = j + 1) begin
-          if (nlt_k_index == j[LVR_NLT_K_W-1:0]) begin
-            nlt_past  = nlt_hist_q[j*CMP_W+:CMP_W];
-            nlt_tpast = nlt_thist_q[j*LVR_ITOT_W+:LVR_ITOT_W];
-          end
-        end
-      end
+      lvr_nlt_past #(
+          .HIST(HIST)
+      ) u_past (
+          .hist   (nlt_hist_q),
+          .thist  (nlt_thist_q),
+          .k_index(nlt_k_index),
+          .uslope (nlt_uslope),
+          .oslope (nlt_oslope),
+          .past   (nlt_past_x),
+          .up_pre (nlt_up_pre),
+          .dn_pre (nlt_dn_pre),
+          .tpast  (nlt_tpast)
+      );
 
-      // Slope references, two stages ahead of the sample so that the tests
-      // on it are single compares: s >= USLOPE is e >= w[n-K] + USLOPE + 8 d
-      wire signed [REF_W-1:0] nlt_past_x = $signed({nlt_past[CMP_W-1], nlt_past});
       wire signed [REF_W-1:0] nlt_dx8_x = $signed({{(REF_W - DX8_W) {1'b0}}, nlt_dx8_q1});
       reg signed [REF_W-1:0] nlt_up_pre_q;
       reg signed [REF_W-1:0] nlt_dn_pre_q;
@@ -284,8 +258,8 @@ module lvr_nlt #(
           nlt_exit_lo_q  <= {CMP_W{1'b0}};
           nlt_tpast_q    <= {LVR_ITOT_W{1'b0}};
         end else begin
-          nlt_up_pre_q   <= nlt_past_x + nlt_uslope;
-          nlt_dn_pre_q   <= nlt_past_x - nlt_oslope;
+          nlt_up_pre_q   <= nlt_up_pre;
+          nlt_dn_pre_q   <= nlt_dn_pre;
           nlt_turn_pre_q <= nlt_past_x;
           nlt_up_ref_q   <= nlt_up_pre_q + nlt_dx8_x;
           nlt_dn_ref_q   <= nlt_dn_pre_q + nlt_dx8_x;
@@ -296,44 +270,28 @@ module lvr_nlt #(
         end
       end
 
-      // Trigger and turn tests on the sample. They run on the raw code and on
-      // both full-scale codes at once, and the saturation clamp only picks a
-      // result, so its compare stays off the path from the error port.
-      wire [TEST_W-1:0] nlt_test_raw = nlt_tests(
-          nlt_raw_x,
-          nlt_umag,
-          nlt_omag_q,
-          nlt_exit,
-          nlt_exit_lo_q,
-          nlt_up_ref_q,
-          nlt_dn_ref_q,
-          nlt_turn_ref_q
+      // Trigger and turn tests on the sample
+      wire nlt_under;
+      wire nlt_over;
+      wire nlt_back_hi;
+      wire nlt_back_lo;
+
+      lvr_nlt_tests u_tests (
+          .err     (efe_err),
+          .lift    (nlt_lift),
+          .drop    (nlt_drop),
+          .umag    (nlt_umag),
+          .omag_neg(nlt_omag_q),
+          .exit_hi (nlt_exit),
+          .exit_lo (nlt_exit_lo_q),
+          .up_ref  (nlt_up_ref_q),
+          .dn_ref  (nlt_dn_ref_q),
+          .turn_ref(nlt_turn_ref_q),
+          .under   (nlt_under),
+          .over    (nlt_over),
+          .back_hi (nlt_back_hi),
+          .back_lo (nlt_back_lo)
       );
-      wire [TEST_W-1:0] nlt_test_pos = nlt_tests(
-          FULL_POS_X,
-          nlt_umag,
-          nlt_omag_q,
-          nlt_exit,
-          nlt_exit_lo_q,
-          nlt_up_ref_q,
-          nlt_dn_ref_q,
-          nlt_turn_ref_q
-      );
-      wire [TEST_W-1:0] nlt_test_neg = nlt_tests(
-          FULL_NEG_X,
-          nlt_umag,
-          nlt_omag_q,
-          nlt_exit,
-          nlt_exit_lo_q,
-          nlt_up_ref_q,
-          nlt_dn_ref_q,
-          nlt_turn_ref_q
-      );
-      wire [TEST_W-1:0] nlt_test = nlt_lift ? nlt_test_pos : (nlt_drop ? nlt_test_neg : nlt_test_raw);
-      wire nlt_under = nlt_test[TEST_UNDER];
-      wire nlt_over = nlt_test[TEST_OVER];
-      wire nlt_back_hi = nlt_test[TEST_BACK_HI];
-      wire nlt_back_lo = nlt_test[TEST_BACK_LO];
 
       // Start conditions and protection
       wire [LVR_RAIL_ST_W-1:0] nlt_prot_st = prot_state[r*LVR_RAIL_ST_W+:LVR_RAIL_ST_W];
@@ -470,6 +428,20 @@ module lvr_nlt #(
       wire [G_SHIFT-1:0] unused_gsum_frac = nlt_gsum_g2[G_SHIFT-1:0];
       wire unused_gsum_top = nlt_gsum_g2[GSUM_W-1];
 
+      wire signed [REF_W-1:0] nlt_slope;
+      wire signed [TSUM_W-1:0] nlt_tsum;
+      wire signed [DT_W-1:0] nlt_tdiff;
+
+      lvr_nlt_sample u_sample (
+          .e_ref   (nlt_e_ref),
+          .turn_ref(nlt_turn_ref_q),
+          .total   (nlt_total),
+          .tpast   (nlt_tpast_q),
+          .slope   (nlt_slope),
+          .tsum    (nlt_tsum),
+          .tdiff   (nlt_tdiff)
+      );
+
       reg signed [REF_W-1:0] nlt_slope_l1;
       reg signed [TSUM_W-1:0] nlt_tsum_l1;
       reg signed [DT_W-1:0] nlt_tdiff_l1;
@@ -488,11 +460,9 @@ module lvr_nlt #(
         end else begin
           nlt_valid_l1 <= nlt_sample;
           if (nlt_sample) begin
-            nlt_slope_l1 <= nlt_e_ref - nlt_turn_ref_q;
-            nlt_tsum_l1  <= {nlt_total[LVR_ITOT_W-1], nlt_total} +
-                {nlt_tpast_q[LVR_ITOT_W-1], nlt_tpast_q};
-            nlt_tdiff_l1 <= {nlt_total[LVR_ITOT_W-1], nlt_total} -
-                {nlt_tpast_q[LVR_ITOT_W-1], nlt_tpast_q};
+            nlt_slope_l1 <= nlt_slope;
+            nlt_tsum_l1  <= nlt_tsum;
+            nlt_tdiff_l1 <= nlt_tdiff;
             nlt_rk_l1 <= nlt_rk;
             nlt_cout_l1 <= cfg_cout;
           end

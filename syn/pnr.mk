@@ -15,6 +15,12 @@ PNR_SIZES_small-ref = RAIL 0
 PNR_SIZES_large-ref = RAIL 1
 PNR_SIZES_large-pwm = NUM_RAILS 2 NUM_PHASES 6
 
+# lvr_isn of the large build is past 40,000 cells at 16 phases, and its
+# detailed routing at that size needs more memory than 24 GB. Nine phases
+# keep the widths of the phase index and the depth of the rail adder tree
+# of 16, so the reduced run still has every kind of path.
+PNR_SIZES_large-isn = NUM_RAILS 2 NUM_PHASES 9
+
 # Flow settings of single runs
 # lvr_reg of the large build has 6,060 ports, more than the pin slots on the
 # edge of a die at 40% utilization (4,616), so its die is made larger.
@@ -26,7 +32,10 @@ pnr_sizes = $(if $(PNR_SIZES_$(1)),$(PNR_SIZES_$(1)),$(PNR_SIZES_$(call pnr_buil
 
 .PHONY: pnr pnr-report $(PNR_RUNS:%=pnr-%)
 
-pnr: $(PNR_RUNS:%=pnr-%)
+# Every run, even past a failing one, then the table, which fails if any
+# run failed
+pnr: synth-flow-home
+	-$(MAKE) --no-print-directory -k $(PNR_RUNS:%=pnr-%)
 	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS)
 
 # One unit of one build, from synthesis to the final report

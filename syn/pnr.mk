@@ -23,8 +23,10 @@ PNR_SIZES_large-isn = NUM_RAILS 2 NUM_PHASES 9
 
 # Flow settings of single runs
 # lvr_reg of the large build has 6,060 ports, more than the pin slots on the
-# edge of a die at 40% utilization (4,616), so its die is made larger.
-PNR_FLOW_large-reg = CORE_UTILIZATION=22
+# edge of a die at 40% utilization (4,616). Its die is made larger, its pins
+# take two layer pairs, and syn/pnr_pins.tcl spreads them over the edges.
+PNR_FLOW_large-reg = CORE_UTILIZATION=22 'IO_PLACER_H=M4 M6' 'IO_PLACER_V=M5 M7' \
+  PRE_IO_PLACEMENT_TCL=$(CURDIR)/syn/pnr_pins.tcl
 
 pnr_build = $(word 1,$(subst -, ,$(1)))
 pnr_unit = $(word 2,$(subst -, ,$(1)))

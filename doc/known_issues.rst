@@ -219,9 +219,9 @@ Targets and budgets missed
    * - item
      - figure
    * - Area of the small build
-     - ``make synth-flat-small`` counts 186,576 cells flat at commit
-       b9fad9e against the budget of 55,000, and ``make synth-flat-large``
-       348,070 cells (doc/timing.rst). The largest savings left are a
+     - ``make synth-flat-small`` counts 188,441 cells flat on the RTL of
+       a607209 against the budget of 55,000, and ``make synth-flat-large``
+       359,748 cells (doc/timing.rst). The largest savings left are a
        background factor engine with one shared multiplier in lvr_isn,
        narrower products in lvr_bal, and fewer window, min/max and snapshot
        flops in lvr_tel (about 1,060 per rail).
@@ -235,30 +235,26 @@ Targets and budgets missed
        measured again.
    * - Layout of every unit
      - ``make pnr`` lays out every unit of both builds from one config and
-       SDC. Twenty-two of the 26 runs pass (doc/timing.rst, with the commit
-       of each). ``make pnr-large-nlt`` fails setup at WC on both attempts,
-       by 1.1 ps at 4cc01e3 and by 2.7 ps at f973202 (the RTL of this
-       release), on paths from the ``efe_err`` port (1000 ps input delay) to
-       the event state and ``nlt_blank``, which carry about 150 ps of hold
-       buffers that the flow put on the input. Detailed routing of lvr_isn
-       needs more memory than the machine gives: ``make pnr-large-isn``
-       reached 22.9 GB of 23 GB and was stopped, and ``make pnr-small-isn``
-       was stopped by the kernel at 12 GB beside another run. large-reg has no
-       figure: its first run stopped at pin placement (6,060 ports against
-       4,616 pin slots at 40% utilization), and the two runs at 22% did not
-       finish detailed routing. The one at cd62171 was stopped at 15 GB, and
-       the one at b9fad9e ended its first routing iteration with 12,200
-       violations after 28 minutes and was stopped in the second, still at
-       12,480 violations and 18.9 GB, when the release was made.
+       SDC, and 23 of the 26 runs pass (doc/timing.rst, with the commit of
+       each). Detailed routing of the large lvr_isn and lvr_reg runs needs
+       more memory than the machine had free beside other jobs.
+       ``make pnr-large-isn`` (9 phases) was killed at 12.7 GB once and was
+       still routing at 19.9 GB with 435 violations left when the release
+       was made, with +182 ps of setup slack at CTS. ``make pnr-large-reg``
+       passes global routing without overflow (+67.5 ps of setup slack) and
+       was killed at 16.3 GB in its first routing iteration. Both targets
+       fail until a run completes. ``make pnr-small-isn`` was not run again
+       after lvr_isn_est changed at a607209.
    * - Gate-level test in the harness
      - ``make gate-top-small`` has no result. Verilator's build of the
        174,425-cell flat netlist of an earlier release with the ASAP7 cell
        models took about 19 minutes of CPU and 5.3 GB to verilate with
        ``-fno-inline``, and its compile of 1,446 C++ files was stopped
        before it ended, on the second attempt, and ``make gate-top-large``
-       was not run. ``make gate-x-small`` and ``make gate-x-large`` pass on
-       the netlists of b9fad9e (reset from X in Icarus, every control
-       output known).
+       was not run. Reset from X in Icarus leaves every control
+       output known in ``make gate-x-small`` on the netlist of the RTL of
+       a607209 and in ``make gate-x-large`` on that of b9fad9e. The large
+       check was not run again after lvr_nlt and lvr_isn_est changed.
 
 Features of later releases
 --------------------------
@@ -298,9 +294,10 @@ Features of later releases
        where no criterion reads the time (the telemetry bring-up, the long
        energy run, the light-load soft-stop plateau and the transient
        records). Without coverage, the ``.ci/run`` of this release (at
-       b9fad9e) took 1,802 s (test 1,260 s, mutants 452 s) on 8 cores
-       shared with a layout run and a synthesis, 2 s over the half hour
-       that CI aims at. The
+       8191b9a) took 4,235 s (test 3,156 s, mutants 883 s), run at low
+       priority on 8 cores shared with two layout runs and a synthesis.
+       The run before, at b9fad9e with one layout run beside it, took
+       1,802 s, 2 s over the half hour that CI aims at. The
        six top-level commit sweeps of protection take about a quarter of
        an hour of CPU between them, most of it in the soft-starts after
        their restarts at the reset SS_SLEW.
@@ -454,6 +451,14 @@ Weaknesses
      - Each layout run builds its own clock tree, so hold on a path from
        one unit to another is checked in neither run. The flat synthesis
        checks it with an ideal clock only.
+   * - Hold buffers of the unit runs
+     - A unit's minimum input delay of 50 ps is taken from the ideal clock,
+       while its own clock tree reaches the flops about 300 ps later, so
+       the flow puts a chain of hold buffers behind every input (4,041 in
+       the large lvr_nlt run, about 9,000 in the large lvr_isn and lvr_reg
+       runs). A layout of the whole block would need few of them. They are
+       counted in the unit areas and cost setup time on every path from an
+       input.
    * - Reset recovery in layout runs
      - ``rst_n`` is a false path in every run, so recovery and removal of
        the synchronized reset at the flops are not timed anywhere.

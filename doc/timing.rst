@@ -102,9 +102,10 @@ worst path of each register pair.
 Results
 -------
 
-Every figure below comes from ``make synth`` at commit b9fad9e, on a
-machine shared with layout runs. The RTL of this release is that of
-b9fad9e.
+The cell counts of units and the flat figures below come from ``make
+synth`` at commit b9fad9e, on a machine shared with layout runs, except
+where a607209 is named. The RTL of lvr_nlt and lvr_isn_est changed at
+a607209, which is the RTL of this release.
 
 The hierarchical synthesis of each build (``make synth-hier-small`` and
 ``make synth-hier-large``) gives the size of each unit. lvr_ref of the
@@ -146,7 +147,14 @@ setup  +390.8       +1153.4      +560.9       +1081.7      0
 hold   +35.3        +27.0        +35.3        +27.0        0
 =====  ===========  ===========  ===========  ===========  ========
 
-In both builds the worst setup path runs from ``pwm_cycle`` to
+``make synth`` passes on the RTL of a607209 as well. The flat small build has 188,441
+cells with +358.1 ps of setup slack at WC and +27.0 ps of hold slack at BC,
+and the flat large build 359,748 cells with +526.8 ps and +27.0 ps. In the
+hierarchical netlists lvr_isn has 59,340 and 84,024 cells and lvr_nlt
+21,375 and 42,368 (small and large), about 4,500 and 9,800 cells more
+than before, mostly the two extra sums per phase in lvr_isn_est.
+
+In both builds at b9fad9e the worst setup path runs from ``pwm_cycle`` to
 ``pwm_strobe_ton`` in the pulse guard of a phase slice of lvr_pwm. The
 hierarchical netlists, timed the same way as a cross-check, have no failing
 endpoint either (+465.6 ps and +641.5 ps of setup slack at WC, +27.0 ps of
@@ -161,23 +169,71 @@ both corners. Each unit of a build is one run, with the unit module as the
 top and the build's sizes passed as top parameters (``VERILOG_TOP_PARAMS``).
 The configuration and the SDC are the same files as for ``make synth``.
 ``LVR_UNIT`` selects the top, and the SDC gives a unit the port budgets
-described under Constraints. One run differs. lvr_reg of the large build
-has 6,060 ports, more than the 4,616 pin slots on the edge of a die at the
-usual 40% utilization, so its run places it at 22% (``PNR_FLOW_large-reg``
-in ``syn/pnr.mk``).
+described under Constraints.
 
 The runs are named after their make target, for example
 ``make pnr-small-comp``, and ``make pnr`` runs all 26 of them, 13 units per
-build. lvr_comp_dcm, which lvr_top instantiates beside lvr_comp, is a unit
-of its own. lvr_ref has no size parameter, so the small build's run takes
-rail 0 and the large build's run rail 1. In the hierarchical synthesis
-above, lvr_pwm of the large build has 80,984 cells at 16 phases, and the
-small build's has 28,822 at 6 phases, so 8 phases would be close to the
-40,000-cell limit. Its run therefore uses 6 phases on 2 rails. Every phase
-of lvr_pwm has its own slice and the rail logic is shared, so the reduced
-run contains every kind of path of the 16-phase unit. The reset and
-converter-channel glue of lvr_top (lvr_rst_sync and lvr_cvt_gate) is not
-laid out on its own. The flat synthesis times it.
+build, one after another. It goes on past a failing run and ends with the
+table described below, which fails if any run failed. lvr_comp_dcm, which
+lvr_top instantiates beside lvr_comp, is a unit of its own. lvr_ref has no
+size parameter, so the small build's run takes rail 0 and the large
+build's run rail 1. The reset and converter-channel glue of lvr_top
+(lvr_rst_sync and lvr_cvt_gate) is not laid out on its own. The flat
+synthesis times it.
+
+Two units of the large build are laid out at reduced sizes. In the
+hierarchical synthesis above, lvr_pwm of the large build has 80,984 cells
+at 16 phases, and the small build's has 28,822 at 6 phases, so 8 phases
+would be close to the 40,000-cell limit. Its run therefore uses 6 phases on
+2 rails. Every phase of lvr_pwm has its own slice and the rail logic is
+shared, so the reduced run contains every kind of path of the 16-phase
+unit. lvr_isn of the large build has 74,212 cells at 16 phases, and the
+detailed routing of a full-size run reached 22.9 GB of the machine's 23 GB
+before it was stopped. Its run uses 9 phases on 2 rails. The phase index
+and the adder tree of the rail totals in lvr_isn_est are as wide and as
+deep at 9 phases as at 16 (the tree has ``$clog2(N)`` levels), so this run
+too contains every kind of path of the full unit. Both sizes are set in
+``syn/pnr.mk`` (``PNR_SIZES_large-pwm`` and ``PNR_SIZES_large-isn``).
+
+lvr_reg of the large build keeps its full size but has its own floorplan
+settings (``PNR_FLOW_large-reg``). It has 6,060 ports, more than the 4,616
+pin slots on the edge of a die at the usual 40% utilization, so its run
+places it at 22%, puts the pins on two layer pairs (M4 and M6 across, M5
+and M7 up), and ``syn/pnr_pins.tcl`` hands the ports to the four edges in
+turn, bit by bit. Placed next to their flops, the status inputs of one unit
+landed on one 45 um stretch of edge with about 3,400 hold buffers behind
+them, which global routing could not clear. The same script keeps the
+input-to-output paths together: each ``paddr`` bit beside its copy on
+``reg_tel_addr``, and the telemetry answer beside ``prdata`` and
+``pslverr``.
+
+Inputs and hold in a unit run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each run builds its own clock tree, which delays the clock at the flops by
+about 300 ps at WC. An input may change 50 ps after the edge at the port
+(its minimum delay), so the flow adds 250 to 350 ps of hold buffers between
+each input and the flops it reaches, thousands of buffers in a large unit
+(4,041 in the large lvr_nlt run). The buffers mostly sit on the input net
+itself, where they also delay the setup paths. A path from an input, which
+arrives 1000 ps into the cycle, therefore keeps about 1.1 ns for logic
+instead of 1.5 ns. Synthesis cannot see this. ABC maps the unit without the
+input delays and turns compares and adds that are fast enough on their own
+into ripple chains to save area. That is how the large lvr_nlt run missed
+setup by 2.7 ps, on the compares of the error sample, and how the large
+lvr_isn run came within 27 ps at CTS, on the per-phase estimate update.
+
+Two changes keep the logic after such inputs short. In lvr_nlt, the sample
+tests (lvr_nlt_tests), the pick of the values K samples back with the
+slope pre-adds (lvr_nlt_past), and the sums of the load estimate
+(lvr_nlt_sample) are small modules with the ``keep_hierarchy`` attribute.
+Synthesis maps each one on its own, where these compares and adds are the
+longest paths, so they are mapped for depth. In lvr_isn_est every phase
+forms one sum for each pin state, and the pin states, which arrive late
+from lvr_pwm, only pick the result.
+
+Passing a run
+~~~~~~~~~~~~~
 
 A run passes when every net is routed, the router reports no DRC violation,
 and no setup or hold slack is negative at either corner. After the flow's
@@ -193,7 +249,7 @@ the last step it logged, and a run never started shows as not run.
 The runs below were made on copies of the commits in the last column, each
 with the make target in the first column and ``NUM_CORES=2``, on a machine
 shared with other jobs. Each unit's RTL at that commit is that of this
-release, except in the first large-nlt run (see below). Slacks are in
+release, except in the two older large-nlt runs (see below). Slacks are in
 picoseconds and areas in square micrometres. A run passes with every net
 routed, no DRC violation and no negative slack.
 
@@ -210,7 +266,7 @@ target                       cells   area     setup WC  setup BC  hold WC  hold 
 ``make pnr-small-ff``        18,467  2,226.1  +91.1     +798.1    +41.3    +28.8    0    0         4324726
 ``make pnr-small-tel``       19,351  2,482.8  +340.8    +810.3    +39.0    +25.9    0    0         01282ac
 ``make pnr-small-reg``       23,227  2,696.2  +72.8     +160.5    +42.5    +25.9    0    0         808f5c5
-``make pnr-small-nlt``       24,143  2,907.2  +367.4    +817.4    +49.3    +19.5    0    0         808f5c5
+``make pnr-small-nlt``       25,244  2,989.1  +452.5    +812.2    +55.8    +22.8    0    0         a607209
 ``make pnr-small-pwm``       32,131  3,675.8  +35.2     +735.6    +52.1    +21.0    0    0         01282ac
 ``make pnr-large-efe``       2,923   323.7    +505.3    +872.0    +14.0    +32.3    0    0         a1c048b
 ``make pnr-large-ref``       3,448   380.8    +428.6    +798.7    +9.7     +25.9    0    0         808f5c5
@@ -224,19 +280,24 @@ target                       cells   area     setup WC  setup BC  hold WC  hold 
 ``make pnr-large-pwm``       37,701  4,249.4  +24.0     +724.6    +55.8    +21.5    0    0         e4214c1
 ``make pnr-large-nlt``       49,183  5,861.7  -1.1      +762.6    +50.0    +16.5    0    0         4cc01e3
 ``make pnr-large-nlt``       48,417  5,783.4  -2.7      +767.4    +49.5    +16.8    0    0         f973202
+``make pnr-large-nlt``       51,396  6,026.3  +103.6    +759.4    +49.2    +20.7    0    0         a607209
 ===========================  ======  =======  ========  ========  =======  =======  ===  ========  =======
 
-Twenty-two of the 26 runs pass, and large-nlt fails setup at WC on both of
-its runs, on paths from the ``efe_err`` port to the event state that carry
-about 150 ps of hold buffers placed on the input. The first large-nlt run
-predates the parallel sample tests of lvr_nlt (f973202), which shorten that
-path, and the second has the RTL of this release. Detailed routing of
-lvr_isn needs more memory than the machine's 23 GB allows beside other
-runs, so the two isn runs have no figure. large-reg has no figure either.
-Its first run stopped at pin placement at 40% utilization. Two runs at 22%
-(commits cd62171 and b9fad9e) did not finish detailed routing. The second
-left 12,200 violations after the first routing iteration and was stopped
-in the next one at 18.9 GB, when these figures were collected.
+Twenty-three of the 26 runs pass. large-nlt failed setup at WC at
+4cc01e3 and f973202, on paths from the ``efe_err`` port to the event state,
+and passes at a607209 with the sample logic of lvr_nlt in kept modules.
+Three runs have no figure on this release. ``make pnr-large-isn`` at 9
+phases reached detailed routing twice on a607209. The first run was killed
+for memory at 12.7 GB in its first iteration, beside a synthesis, and the
+second was in its third iteration at 19.9 GB with 435 violations left when
+these figures were collected. Its global route had +182 ps of setup slack
+at CTS. ``make pnr-large-reg`` passes global routing with the pin settings
+above (no overflow, +67.5 ps of setup slack at WC), but its detailed
+routing was killed for memory at 16.3 GB in the first iteration while the
+lvr_isn run was routing beside it. ``make pnr-small-isn`` passed at 77cbf68 in a run whose
+figures we do not have, and was not run again after lvr_isn_est
+changed at a607209. The other runs in the table were not run again either,
+because no RTL of their units changed.
 The lvr_ff runs take the timing exception on ``ff_filt_u`` described under
 Constraints.
 
@@ -308,9 +369,10 @@ inputs and carries the stream monitor that the scoreboard needs, and the
 first clock on which any output of the two differs after reset stops the
 test.
 
-The flat netlists of both builds at commit b9fad9e, whose RTL is that of
-this release, leave reset with every checked output known
-(``make gate-x-small`` and ``make gate-x-large``). The large build's check
+The flat small netlist of the RTL of a607209, which is that of this
+release, leaves reset with every checked output known
+(``make gate-x-small``). ``make gate-x-large`` passed on the netlist of
+b9fad9e and was not run again after lvr_nlt and lvr_isn_est changed. The large build's check
 took about 10 minutes in Icarus.
 
 The Verilator build of ``make gate-top-small`` had never finished. We

@@ -228,9 +228,11 @@ listed in `dv/tests/known_failures.txt` and grouped by cause in
 doc/known_issues.rst, most of them light-load starts in diode emulation on
 the large build, the core-rail boards' steps and releases, and slews
 faster than a board's rated rate. These counts and the CI times below
-come from that `.ci/run`, on a clean clone of commit b9fad9e, whose code
-and tests are those of this release (later commits change only
-documents), on 8 cores shared with a layout run and a synthesis. The
+come from that `.ci/run`, on a clean clone of commit 8191b9a, whose RTL
+and tests are those of this release. Later commits change only
+`syn/pnr.mk`, `syn/pnr_pins.tcl` (layout settings, which CI does not run),
+README.md and doc/. The run had low priority on 8 cores shared with two
+layout runs and a synthesis. The
 figures of targets 1, 3 and 4, the continuous loop identification, the
 load line, the phase count and coverage were collected on earlier
 releases. The same tests pass on this one, and those figures
@@ -388,15 +390,17 @@ history. M30 left the table with lvr_nlt_cap, whose overlap cap the cap
 on every pulse replaced, and M32 was drawn from lvr_nlt to top up its
 share. Each row runs against the tests it names, and a named test must pass
 on the unmutated design; a test's own cycle watchdog, not the wall clock,
-decides a kill. In the `.ci/run` at b9fad9e 25 rows were killed and M04,
+decides a kill. In the `.ci/run` at 8191b9a 25 rows were killed and M04,
 M14, M23, M24 and M25 were proved equivalent by eqy. M31 (the sign of a partial
 product of the fill's path drop) is killed by `nlt_fill_arithmetic`, so no
 row is waived. M22 (diode emulation kept through a soft-stop) names
 `light_softstop_light`, which catches it, because
 `softstop_forced_conduction`, which catches it too, is a known failure.
 
-**CI time**: lint 5 s, elab 4 s, test 1,260 s, formal 79 s and mutants
-452 s, 1,802 s in all, 2 s over the half hour that CI aims at. The
+**CI time**: lint 8 s, elab 9 s, test 3,156 s, formal 162 s and mutants
+883 s, 4,235 s in all, at low priority beside the layout runs. The run
+before this release's RTL change, with one layout run beside it, took
+1,802 s. The
 coverage run is outside CI (see the known issues).
 
 **Formal proofs** (`make formal`, in CI): SymbiYosys proves five
@@ -412,14 +416,12 @@ of the unit's bound checker, so every simulation checks it too.
 | `pwm_duty` | lvr_pwm_guard, reduced widths | on-time within each period at most its duty limit | BMC, 20 cycles |
 
 **Timing and area** (`make synth`, outside CI, before placement,
-doc/timing.rst): at commit b9fad9e, whose RTL is that of this release, the
-small build synthesizes flat to 186,576 cells, 21,773 flops and 25,654 um2
-(`make synth-flat-small`), with +390.8 ps of setup slack at the slow
-corner and +27.0 ps of hold slack at the fast one. The large build
-synthesizes flat with ABC's area script to 348,070 cells, 38,997 flops and
-45,306 um2 (`make synth-flat-large`), with +560.9 ps of setup and +27.0 ps
-of hold slack. No path fails in either. In both builds the worst setup
-path runs inside a phase slice of lvr_pwm.
+doc/timing.rst): on the RTL of a607209, that of this release, the small
+build synthesizes flat to 188,441 cells (`make synth-flat-small`), with
++358.1 ps of setup slack at the slow corner and +27.0 ps of hold slack at
+the fast one. The large build synthesizes flat with ABC's area script to
+359,748 cells (`make synth-flat-large`), with +526.8 ps of setup and
++27.0 ps of hold slack. No path fails in either.
 
 **Layout** (`make pnr`, outside CI): both builds are past 40,000 cells, so
 `make pnr` takes each of the 13 units of each build as a run of its own in
@@ -429,12 +431,17 @@ the cycle and its outputs 60%, so a path between two units gets one period
 in total, and the ports of lvr_small and lvr_large keep 40% each. lvr_pwm
 of the large build runs at 6 phases on 2 rails, because at 16 phases it is
 80,984 cells. Hold between separately built clock trees is not checked by
-the unit runs, nor is recovery of the synchronized reset. `make pnr-report`
-reads the flow's reports. Twenty-two of the 26 runs finished on this
-machine and pass, at the commits given below, whose unit RTL is that of
-this release. `make pnr-large-nlt` fails setup at WC by 2.7 ps, the two
-lvr_isn runs exceed the machine's memory and large-reg did not reach its
-end; all four are listed in the known issues:
+the unit runs, nor is recovery of the synchronized reset. lvr_isn of the large build runs at 9 phases on 2 rails, because at 16 phases
+its detailed routing needs more memory than the machine has. lvr_reg of
+the large build keeps its size on a die at 22% utilization with its pins
+spread over two layer pairs and four edges (`syn/pnr.mk`). `make pnr` goes
+on past a failing run and fails at the end if any run failed. `make
+pnr-report` reads the flow's reports. Twenty-three runs pass, at the
+commits given below, whose unit RTL is that of this release. `make
+pnr-large-isn` and `make pnr-large-reg` have no result: their detailed
+routing needed more memory than was free beside the other jobs, and
+`make pnr-small-isn` was not run again after lvr_isn_est changed; all
+three are listed in the known issues:
 
 | target | cells | area (um2) | WC setup (ps) | BC setup (ps) | WC hold (ps) | BC hold (ps) | DRC | commit |
 |---|---|---|---|---|---|---|---|---|
@@ -448,7 +455,7 @@ end; all four are listed in the known issues:
 | `make pnr-small-ff` | 18,467 | 2,226.1 | +91.1 | +798.1 | +41.3 | +28.8 | 0 | 4324726 |
 | `make pnr-small-tel` | 19,351 | 2,482.8 | +340.8 | +810.3 | +39.0 | +25.9 | 0 | 01282ac |
 | `make pnr-small-reg` | 23,227 | 2,696.2 | +72.8 | +160.5 | +42.5 | +25.9 | 0 | 808f5c5 |
-| `make pnr-small-nlt` | 24,143 | 2,907.2 | +367.4 | +817.4 | +49.3 | +19.5 | 0 | 808f5c5 |
+| `make pnr-small-nlt` | 25,244 | 2,989.1 | +452.5 | +812.2 | +55.8 | +22.8 | 0 | a607209 |
 | `make pnr-small-pwm` | 32,131 | 3,675.8 | +35.2 | +735.6 | +52.1 | +21.0 | 0 | 01282ac |
 | `make pnr-large-efe` | 2,923 | 323.7 | +505.3 | +872.0 | +14.0 | +32.3 | 0 | a1c048b |
 | `make pnr-large-ref` | 3,448 | 380.8 | +428.6 | +798.7 | +9.7 | +25.9 | 0 | 808f5c5 |
@@ -460,14 +467,15 @@ end; all four are listed in the known issues:
 | `make pnr-large-comp_dcm` | 25,762 | 3,070.5 | +333.6 | +811.6 | +50.8 | +23.9 | 0 | 20fc6ff |
 | `make pnr-large-tel` | 34,286 | 4,396.1 | +340.3 | +771.5 | +52.3 | +20.8 | 0 | 01282ac |
 | `make pnr-large-pwm` | 37,701 | 4,249.4 | +24.0 | +724.6 | +55.8 | +21.5 | 0 | e4214c1 |
+| `make pnr-large-nlt` | 51,396 | 6,026.3 | +103.6 | +759.4 | +49.2 | +20.7 | 0 | a607209 |
 
 Every net of these runs is routed. None of them needed an ECO or a metal
 change, so the tree holds no such script.
 
 **Gate level** (`make gate`, outside CI): started from X in Icarus, the
 synthesized flat netlists of both builds leave reset with every control
-output known (`make gate-x-small` and `make gate-x-large`, netlists at
-commit b9fad9e). The harness test on a netlist (`make gate-top-small`,
+output known (`make gate-x-small` on the RTL of a607209, `make gate-x-large` on that
+of b9fad9e, not run again since). The harness test on a netlist (`make gate-top-small`,
 whose build was stopped during its C++ compile) has no result.
 
 The worst latency from an error sample to its on-time record, measured by

@@ -4,10 +4,12 @@ if {$::env(DESIGN_NAME) eq "lvr_reg"} {
   # ps, so each such output is placed beside the inputs that drive it:
   # every paddr bit beside its copy on reg_tel_addr, and the telemetry
   # answer beside prdata and pslverr, which it is merged into.
+  set grouped {}
   set width [llength [get_ports paddr*]]
   for {set bit 0} {$bit < $width} {incr bit} {
-    set_io_pin_constraint -group -order \
-      -pin_names [list "paddr\[$bit\]" "reg_tel_addr\[$bit\]"]
+    set pair [list "paddr\[$bit\]" "reg_tel_addr\[$bit\]"]
+    set_io_pin_constraint -group -order -pin_names $pair
+    lappend grouped {*}$pair
   }
 
   set answer [list tel_map tel_wable pslverr]
@@ -16,15 +18,12 @@ if {$::env(DESIGN_NAME) eq "lvr_reg"} {
     lappend answer "tel_rdata\[$bit\]" "prdata\[$bit\]"
   }
   set_io_pin_constraint -group -order -pin_names $answer
+  lappend grouped {*}$answer
 
   # Every other port goes to the four edges in turn, bit by bit. Placed
   # next to their flops, the status inputs of one unit end up on one
   # stretch of edge, and the hold buffers behind them congest it beyond
   # what global routing can clear.
-  set grouped {}
-  foreach port [get_ports {paddr* reg_tel_addr* tel_map tel_wable pslverr tel_rdata* prdata*}] {
-    lappend grouped [get_full_name $port]
-  }
   set edges {bottom right top left}
   set sets {{} {} {} {}}
   set count 0
